@@ -1,0 +1,68 @@
+# =============================================================================
+# Makefile : lint, test, elaborate and model-check Crewel-HN
+# =============================================================================
+
+BUILD   ?= build
+JOBS    ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+RTL_F    := rtl/crw_hn.f
+MODELS_F := dv/models/models.f
+MACROS   := syn/asap7_macros_bb.v
+VLT      := rtl/lint/verilator.vlt
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
+SLANG          := slang --quiet --error-limit=50
+
+.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab model clean
+
+all: lint test elab
+
+# =============================================================================
+# Lint: simulation build, synthesis build and the layout build of one slice
+# =============================================================================
+
+lint: lint-sim lint-syn lint-layout
+
+lint-sim:
+	$(VERILATOR_LINT) --top-module crw_hn -f $(RTL_F) -f $(MODELS_F)
+	$(SLANG) --top crw_hn -f $(RTL_F) -f $(MODELS_F)
+
+lint-syn:
+	$(VERILATOR_LINT) -DSYNTHESIS --top-module crw_hn -f $(RTL_F) $(MACROS)
+	$(SLANG) -DSYNTHESIS --top crw_hn -f $(RTL_F) $(MACROS)
+
+lint-layout:
+	$(VERILATOR_LINT) -DSYNTHESIS --top-module crw_slice_layout -f $(RTL_F) $(MACROS) syn/crw_slice_layout.sv
+	$(SLANG) -DSYNTHESIS --top crw_slice_layout -f $(RTL_F) $(MACROS) syn/crw_slice_layout.sv
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+test: test-unit test-top
+
+test-unit:
+	python3 dv/run_unit.py --build $(BUILD)
+
+test-top:
+	python3 dv/run_tests.py --build $(BUILD)
+
+# =============================================================================
+# Elaboration in Yosys
+# =============================================================================
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab_full.log -s syn/elab_full.ys
+	yosys -q -l $(BUILD)/elab/elab_small.log -s syn/elab_small.ys
+
+# =============================================================================
+# Protocol and pipeline models (outside CI)
+# =============================================================================
+
+model:
+	bash model/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,13 @@
+// =============================================================================
+// verilator.vlt : lint waivers for the shipped builds
+// =============================================================================
+
+`verilator_config
+
+// The macro declarations are empty blackboxes read only to elaborate the
+// synthesis build, so their ports are neither driven nor used.
+lint_off -rule UNDRIVEN -file "*syn/asap7_macros_bb.v"
+lint_off -rule UNUSEDSIGNAL -file "*syn/asap7_macros_bb.v"
+
+// The package holds the configurations of every build; each build uses one.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/crw_pkg.sv"

@@ -1,0 +1,629 @@
+// =============================================================================
+// crw_pkg.sv : Crewel-HN configuration, flits and bus types
+// =============================================================================
+
+package crw_pkg;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  typedef struct packed {
+    int unsigned NumCores;
+    int unsigned NumIo;
+    int unsigned NumSlices;
+    int unsigned LlcSets;
+    int unsigned LlcWays;
+    int unsigned SfSets;
+    int unsigned SfWays;
+    int unsigned TrkWb;
+    int unsigned TrkVic;
+    int unsigned TrkIo;
+    int unsigned TrkGen;
+    int unsigned AckWait;
+    int unsigned MemRd;
+    int unsigned MemWr;
+    int unsigned NumParts;
+    int unsigned SnpTimeout;
+    int unsigned XbarReqDepth;
+    int unsigned XbarRspDepth;
+    int unsigned XbarDatDepth;
+    int unsigned XbarSnpDepth;
+  } cfg_t;
+
+  // Full-size build
+  localparam cfg_t CrwCfgFull = '{
+      NumCores     : 16,
+      NumIo        : 2,
+      NumSlices    : 8,
+      LlcSets      : 2048,
+      LlcWays      : 16,
+      SfSets       : 4096,
+      SfWays       : 16,
+      TrkWb        : 8,
+      TrkVic       : 4,
+      TrkIo        : 4,
+      TrkGen       : 32,
+      AckWait      : 8,
+      MemRd        : 32,
+      MemWr        : 16,
+      NumParts     : 8,
+      SnpTimeout   : 4096,
+      XbarReqDepth : 4,
+      XbarRspDepth : 4,
+      XbarDatDepth : 8,
+      XbarSnpDepth : 4
+  };
+
+  // Formal and small simulation build
+  localparam cfg_t CrwCfgSmall = '{
+      NumCores     : 16,
+      NumIo        : 2,
+      NumSlices    : 8,
+      LlcSets      : 16,
+      LlcWays      : 4,
+      SfSets       : 16,
+      SfWays       : 4,
+      TrkWb        : 2,
+      TrkVic       : 1,
+      TrkIo        : 4,
+      TrkGen       : 4,
+      AckWait      : 2,
+      MemRd        : 4,
+      MemWr        : 2,
+      NumParts     : 8,
+      SnpTimeout   : 64,
+      XbarReqDepth : 2,
+      XbarRspDepth : 2,
+      XbarDatDepth : 4,
+      XbarSnpDepth : 2
+  };
+
+  // Layout build of one slice
+  localparam cfg_t CrwCfgLayout = '{
+      NumCores     : 16,
+      NumIo        : 2,
+      NumSlices    : 8,
+      LlcSets      : 256,
+      LlcWays      : 16,
+      SfSets       : 256,
+      SfWays       : 16,
+      TrkWb        : 8,
+      TrkVic       : 4,
+      TrkIo        : 4,
+      TrkGen       : 32,
+      AckWait      : 8,
+      MemRd        : 32,
+      MemWr        : 16,
+      NumParts     : 8,
+      SnpTimeout   : 4096,
+      XbarReqDepth : 4,
+      XbarRspDepth : 4,
+      XbarDatDepth : 8,
+      XbarSnpDepth : 4
+  };
+
+  // ===========================================================================
+  // Fixed widths
+  // ===========================================================================
+
+  localparam int unsigned AddrWidth     = 48;
+  localparam int unsigned LineBytes     = 64;
+  localparam int unsigned LineOffWidth  = 6;
+  localparam int unsigned LineAddrWidth = AddrWidth - LineOffWidth;
+  localparam int unsigned BeatWidth     = 256;
+  localparam int unsigned BeatBytes     = BeatWidth / 8;
+  localparam int unsigned LineWidth     = 2 * BeatWidth;
+  localparam int unsigned BeatsPerLine  = 2;
+  localparam int unsigned WordWidth     = 64;
+  localparam int unsigned WordsPerLine  = LineWidth / WordWidth;
+
+  localparam int unsigned MaxCores      = 16;
+  localparam int unsigned MaxIo         = 2;
+  localparam int unsigned MaxSlices     = 8;
+  localparam int unsigned NodeIdWidth   = 5;
+  localparam int unsigned TxnIdWidth    = 8;
+  localparam int unsigned DbidWidth     = 6;
+  localparam int unsigned PartIdWidth   = 3;
+  localparam int unsigned MaxLlcSetW    = 11;
+  localparam int unsigned MaxLlcWayW    = 4;
+  localparam int unsigned MaxLlcWays    = 16;
+  localparam int unsigned MaxSfSetW     = 12;
+  localparam int unsigned MaxSfWayW     = 4;
+
+  // Node identifiers: cores 0..15, I/O bridges 16..17, slices 24..31
+  localparam int unsigned NodeIoBase    = 16;
+  localparam int unsigned NodeSliceBase = 24;
+
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [NodeIdWidth-1:0] node_id_t;
+  typedef logic [TxnIdWidth-1:0] txn_id_t;
+  typedef logic [DbidWidth-1:0] dbid_t;
+  typedef logic [PartIdWidth-1:0] part_id_t;
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [BeatBytes-1:0] beat_be_t;
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [2*BeatBytes-1:0] line_be_t;
+  typedef logic [MaxCores-1:0] core_vec_t;
+  typedef logic [MaxLlcSetW-1:0] llc_set_t;
+  typedef logic [MaxLlcWayW-1:0] llc_way_t;
+  typedef logic [MaxLlcWays-1:0] llc_way_vec_t;
+  typedef logic [MaxSfSetW-1:0] sf_set_t;
+  typedef logic [MaxSfWayW-1:0] sf_way_t;
+
+  // ===========================================================================
+  // Address mapping
+  // ===========================================================================
+
+  localparam int unsigned SliceIdWidth = 3;
+  localparam int unsigned HashFields   = 14;
+
+  // XOR fold of the fourteen 3-bit fields of addr[47:6]
+  function automatic logic [SliceIdWidth-1:0] slice_hash(addr_t addr);
+    logic [SliceIdWidth-1:0] fold;
+    fold = '0;
+    for (int field = 0; field < HashFields; field++) begin
+      fold ^= addr[LineOffWidth+SliceIdWidth*field+:SliceIdWidth];
+    end
+    return fold;
+  endfunction
+
+  function automatic llc_set_t llc_set_of(addr_t addr);
+    return addr[LineOffWidth+:MaxLlcSetW];
+  endfunction
+
+  function automatic sf_set_t sf_set_of(addr_t addr);
+    return addr[LineOffWidth+:MaxSfSetW];
+  endfunction
+
+  function automatic node_id_t slice_node(logic [SliceIdWidth-1:0] slice);
+    return node_id_t'(NodeSliceBase) + node_id_t'(slice);
+  endfunction
+
+  // ===========================================================================
+  // Protocol enumerations
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    ReqReadShared      = 4'd0,
+    ReqReadUnique      = 4'd1,
+    ReqCleanUnique     = 4'd2,
+    ReqWriteBack       = 4'd3,
+    ReqEvictClean      = 4'd4,
+    ReqAtomic          = 4'd5,
+    ReqReadOnce        = 4'd6,
+    ReqWriteUniqueFull = 4'd7,
+    ReqWriteUniquePtl  = 4'd8
+  } req_op_e;
+
+  typedef enum logic [2:0] {
+    SnpShared      = 3'd0,
+    SnpUnique      = 3'd1,
+    SnpOnce        = 3'd2,
+    SnpInvalidate  = 3'd3,
+    SnpMakeInvalid = 3'd4,
+    SnpClean       = 3'd5
+  } snp_op_e;
+
+  typedef enum logic [2:0] {
+    RspComp    = 3'd0,
+    RspDbid    = 3'd1,
+    RspRetry   = 3'd2,
+    RspGrant   = 3'd3,
+    RspSnpResp = 3'd4,
+    RspCompAck = 3'd5
+  } rsp_op_e;
+
+  typedef enum logic [1:0] {
+    DatCompData    = 2'd0,
+    DatWriteData   = 2'd1,
+    DatSnpRespData = 2'd2
+  } dat_op_e;
+
+  // MOESI state of a private cache line
+  typedef enum logic [2:0] {
+    StI = 3'd0,
+    StS = 3'd1,
+    StE = 3'd2,
+    StO = 3'd3,
+    StM = 3'd4
+  } moesi_e;
+
+  typedef enum logic [3:0] {
+    AtomAdd  = 4'd0,
+    AtomAnd  = 4'd1,
+    AtomOr   = 4'd2,
+    AtomXor  = 4'd3,
+    AtomSwap = 4'd4,
+    AtomCas  = 4'd5,
+    AtomSmin = 4'd6,
+    AtomSmax = 4'd7,
+    AtomUmin = 4'd8,
+    AtomUmax = 4'd9
+  } atom_op_e;
+
+  typedef enum logic [1:0] {
+    RespOk     = 2'd0,
+    RespErr    = 2'd1,
+    RespPoison = 2'd2
+  } resp_err_e;
+
+  // Tracker pools, and the pools that Retry and Grant name
+  typedef enum logic [1:0] {
+    PoolGen = 2'd0,
+    PoolWb  = 2'd1,
+    PoolVic = 2'd2,
+    PoolIo  = 2'd3
+  } pool_e;
+
+  localparam int unsigned NumRetryPools = 2;
+
+  // ===========================================================================
+  // Flits
+  // ===========================================================================
+
+  typedef struct packed {
+    req_op_e  op;
+    node_id_t src;
+    txn_id_t  txn;
+    addr_t    addr;
+    logic     granted;
+    part_id_t part;
+    atom_op_e atom_op;
+    logic     atom_dw;
+  } req_flit_t;
+
+  typedef struct packed {
+    snp_op_e  op;
+    node_id_t src;
+    dbid_t    htid;
+    addr_t    addr;
+    logic     copy;
+    logic     fwd;
+    node_id_t fwd_tgt;
+    txn_id_t  fwd_txn;
+  } snp_flit_t;
+
+  typedef struct packed {
+    rsp_op_e   op;
+    node_id_t  src;
+    node_id_t  tgt;
+    txn_id_t   txn;
+    dbid_t     dbid;
+    moesi_e    state;
+    logic      fwded;
+    logic      copy;
+    pool_e     pool;
+    resp_err_e err;
+  } rsp_flit_t;
+
+  typedef struct packed {
+    dat_op_e   op;
+    node_id_t  src;
+    node_id_t  tgt;
+    txn_id_t   txn;
+    dbid_t     dbid;
+    moesi_e    state;
+    logic      beat;
+    logic      last;
+    logic      poison;
+    logic      cancel;
+    resp_err_e err;
+    beat_be_t  be;
+    beat_t     data;
+  } dat_flit_t;
+
+  // Snoop on a slice link, with its multicast target vector
+  typedef struct packed {
+    core_vec_t targets;
+    snp_flit_t flit;
+  } snp_link_t;
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  // Requester (core or I/O bridge) to home node
+  typedef struct packed {
+    logic      req_valid;
+    req_flit_t req;
+    logic      rsp_valid;
+    rsp_flit_t rsp;
+    logic      dat_valid;
+    dat_flit_t dat;
+    logic      snp_credit;
+    logic      rsp_credit;
+    logic      dat_credit;
+  } port_in_t;
+
+  // Home node to requester
+  typedef struct packed {
+    logic      snp_valid;
+    snp_flit_t snp;
+    logic      rsp_valid;
+    rsp_flit_t rsp;
+    logic      dat_valid;
+    dat_flit_t dat;
+    logic      req_credit;
+    logic      rsp_credit;
+    logic      dat_credit;
+  } port_out_t;
+
+  // Retry manager report of a rejected request
+  typedef struct packed {
+    node_id_t src;
+    txn_id_t  txn;
+    pool_e    pool;
+  } retry_rej_t;
+
+  // Crossbar to slice
+  typedef struct packed {
+    logic                     req_valid;
+    req_flit_t                req;
+    logic                     rsp_valid;
+    rsp_flit_t                rsp;
+    logic                     dat_valid;
+    dat_flit_t                dat;
+    logic                     snp_credit;
+    logic                     rsp_credit;
+    logic                     dat_credit;
+    logic [NumRetryPools-1:0] grant_pend;
+  } slice_in_t;
+
+  // Slice to crossbar
+  typedef struct packed {
+    logic                     snp_valid;
+    snp_link_t                snp;
+    logic                     rsp_valid;
+    rsp_flit_t                rsp;
+    logic                     dat_valid;
+    dat_flit_t                dat;
+    logic                     req_credit;
+    logic                     rsp_credit;
+    logic                     dat_credit;
+    logic                     rej_valid;
+    retry_rej_t               rej;
+    logic [NumRetryPools-1:0] reserve;
+    logic                     init_done;
+  } slice_out_t;
+
+  // ===========================================================================
+  // AXI4 and APB4
+  // ===========================================================================
+
+  localparam int unsigned AxiIdWidth   = 6;
+  localparam int unsigned AxiDataWidth = 256;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiUserWidth = 1;
+
+  typedef logic [AxiIdWidth-1:0] axi_id_t;
+
+  typedef enum logic [1:0] {
+    AxiBurstFixed = 2'b00,
+    AxiBurstIncr  = 2'b01,
+    AxiBurstWrap  = 2'b10
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    AxiRespOkay   = 2'b00,
+    AxiRespExOkay = 2'b01,
+    AxiRespSlvErr = 2'b10,
+    AxiRespDecErr = 2'b11
+  } axi_resp_e;
+
+  typedef struct packed {
+    axi_id_t    id;
+    addr_t      addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    axi_burst_e burst;
+    logic       lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    last;
+    logic [AxiUserWidth-1:0] user;
+  } axi_w_t;
+
+  typedef struct packed {
+    axi_id_t   id;
+    axi_resp_e resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    axi_id_t                 id;
+    logic [AxiDataWidth-1:0] data;
+    axi_resp_e               resp;
+    logic                    last;
+    logic [AxiUserWidth-1:0] user;
+  } axi_r_t;
+
+  // Manager to subordinate
+  typedef struct packed {
+    logic    aw_valid;
+    axi_ax_t aw;
+    logic    w_valid;
+    axi_w_t  w;
+    logic    b_ready;
+    logic    ar_valid;
+    axi_ax_t ar;
+    logic    r_ready;
+  } axi_req_t;
+
+  // Subordinate to manager
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    logic   b_valid;
+    axi_b_t b;
+    logic   ar_ready;
+    logic   r_valid;
+    axi_r_t r;
+  } axi_rsp_t;
+
+  localparam int unsigned ApbAddrWidth = 16;
+  localparam int unsigned ApbDataWidth = 32;
+
+  typedef struct packed {
+    logic                      psel;
+    logic                      penable;
+    logic                      pwrite;
+    logic [ApbAddrWidth-1:0]   paddr;
+    logic [ApbDataWidth-1:0]   pwdata;
+    logic [ApbDataWidth/8-1:0] pstrb;
+    logic [2:0]                pprot;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic                    pready;
+    logic [ApbDataWidth-1:0] prdata;
+    logic                    pslverr;
+  } apb_rsp_t;
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    ErrSrcTag  = 3'd0,
+    ErrSrcSf   = 3'd1,
+    ErrSrcDat  = 3'd2,
+    ErrSrcMem  = 3'd3,
+    ErrSrcSnp  = 3'd4,
+    ErrSrcProt = 3'd5
+  } err_src_e;
+
+  typedef enum logic [1:0] {
+    SevCorrected   = 2'd0,
+    SevContained   = 2'd1,
+    SevUncontained = 2'd2
+  } err_sev_e;
+
+  typedef struct packed {
+    err_src_e   src;
+    err_sev_e   sev;
+    logic       addr_valid;
+    addr_t      addr;
+    llc_set_t   set;
+    llc_way_t   way;
+    logic [7:0] syndrome;
+  } err_evt_t;
+
+  localparam int unsigned NumErrSrc = 6;
+
+  // ===========================================================================
+  // Partition configuration
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    AllocNone  = 2'd0,
+    AllocFill  = 2'd1,
+    AllocEvict = 2'd2,
+    AllocBoth  = 2'd3
+  } alloc_pol_e;
+
+  localparam int unsigned NumPartsMax = 8;
+
+  typedef struct packed {
+    llc_way_vec_t way_mask;
+    alloc_pol_e   alloc;
+  } part_cfg_t;
+
+  localparam part_cfg_t PartCfgReset = '{way_mask: '1, alloc: AllocBoth};
+
+  // LLC tag update decided in P4 and applied by the P5 row write
+  typedef enum logic [2:0] {
+    TagNone       = 3'd0,
+    TagTouch      = 3'd1,
+    TagInstall    = 3'd2,
+    TagSetDirty   = 3'd3,
+    TagClean      = 3'd4,
+    TagInvalidate = 3'd5,
+    TagClearHint  = 3'd6
+  } tag_upd_op_e;
+
+  typedef struct packed {
+    tag_upd_op_e op;
+    llc_way_t    way;
+    logic        dirty;
+    logic        hint;
+  } tag_upd_t;
+
+  // Egress line: one CompData of one or two beats
+  typedef struct packed {
+    dat_flit_t hdr;
+    logic      one_beat;
+    logic      poison_lo;
+    logic      poison_hi;
+    line_t     data;
+  } egr_line_t;
+
+  // ===========================================================================
+  // Slice internal: tracker and home pipeline
+  // ===========================================================================
+
+  // Pass offered by the tracker to P0
+  typedef struct packed {
+    dbid_t     trk;
+    req_flit_t req;
+    logic      spec;
+    logic      replay;
+    logic      wdata_valid;
+    logic      wdata_cancel;
+  } pass_req_t;
+
+  typedef enum logic [1:0] {
+    PassDone   = 2'd0,
+    PassAbort  = 2'd1,
+    PassKilled = 2'd2
+  } pass_status_e;
+
+  // Outcome of a pass, registered out of P4
+  typedef struct packed {
+    dbid_t        trk;
+    pass_status_e status;
+    logic         exp_dlv;
+    logic         exp_fill;
+    logic         exp_wdata;
+    logic         exp_ack;
+    logic         lock;
+    llc_set_t     lock_set;
+    llc_way_t     lock_way;
+  } pass_res_t;
+
+  // Data array access, one per cycle
+  typedef enum logic [1:0] {
+    DatUseHit     = 2'd0,
+    DatUseVictim  = 2'd1,
+    DatUseWrite   = 2'd2,
+    DatUseCorrect = 2'd3
+  } dat_use_e;
+
+  typedef struct packed {
+    logic     write;
+    llc_set_t set;
+    llc_way_t way;
+    dbid_t    trk;
+    dat_use_e use_kind;
+    logic     poison;
+    line_t    data;
+  } dat_acc_t;
+
+  typedef struct packed {
+    llc_set_t set;
+    llc_way_t way;
+    dbid_t    trk;
+    dat_use_e use_kind;
+    logic     poison;
+    logic     ce;
+    logic     ue;
+    line_t    data;
+  } dat_rd_t;
+
+endpackage

@@ -1,0 +1,142 @@
+// =============================================================================
+// crw_hn.sv : Crewel-HN coherent home node top level
+// =============================================================================
+
+module crw_hn
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg          = CrwCfgFull,
+    parameter type  port_in_t    = crw_pkg::port_in_t,
+    parameter type  port_out_t   = crw_pkg::port_out_t,
+    parameter type  slice_in_t   = crw_pkg::slice_in_t,
+    parameter type  slice_out_t  = crw_pkg::slice_out_t,
+    parameter type  axi_req_t    = crw_pkg::axi_req_t,
+    parameter type  axi_rsp_t    = crw_pkg::axi_rsp_t,
+    parameter type  apb_req_t    = crw_pkg::apb_req_t,
+    parameter type  apb_rsp_t    = crw_pkg::apb_rsp_t
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  port_in_t  core_in_i    [Cfg.NumCores],
+    output port_out_t core_out_o   [Cfg.NumCores],
+    input  axi_req_t  io_axi_req_i [Cfg.NumIo],
+    output axi_rsp_t  io_axi_rsp_o [Cfg.NumIo],
+    output axi_req_t  mem_axi_req_o[Cfg.NumSlices],
+    input  axi_rsp_t  mem_axi_rsp_i[Cfg.NumSlices],
+    input  apb_req_t  apb_req_i,
+    output apb_rsp_t  apb_rsp_o,
+    output logic      irq_o
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic rst_sync_n;
+
+  crw_rst_sync u_rst_sync (
+      .clk    (clk),
+      .rst_ni (rst_n),
+      .rst_no (rst_sync_n)
+  );
+
+  // ===========================================================================
+  // Crossbar
+  // ===========================================================================
+
+  port_in_t   io_in  [Cfg.NumIo];
+  port_out_t  io_out [Cfg.NumIo];
+  slice_in_t  slice_in  [Cfg.NumSlices];
+  slice_out_t slice_out [Cfg.NumSlices];
+
+  crw_xbar #(
+      .Cfg         (Cfg),
+      .port_in_t   (port_in_t),
+      .port_out_t  (port_out_t),
+      .slice_in_t  (slice_in_t),
+      .slice_out_t (slice_out_t)
+  ) u_xbar (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .core_in_i   (core_in_i),
+      .core_out_o  (core_out_o),
+      .io_in_i     (io_in),
+      .io_out_o    (io_out),
+      .slice_in_o  (slice_in),
+      .slice_out_i (slice_out)
+  );
+
+  // ===========================================================================
+  // Slices
+  // ===========================================================================
+
+  part_cfg_t part_cfg [NumPartsMax];
+
+  // Partition registers held at reset until the register block exists
+  always_comb begin
+    for (int part = 0; part < NumPartsMax; part++) begin
+      part_cfg[part] = PartCfgReset;
+    end
+  end
+
+  logic     [NumErrSrc-1:0] err_valid[Cfg.NumSlices];
+  err_evt_t                 err_evt  [Cfg.NumSlices][NumErrSrc];
+
+  for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : g_slice
+    crw_slice #(
+        .Cfg         (Cfg),
+        .slice_in_t  (slice_in_t),
+        .slice_out_t (slice_out_t),
+        .axi_req_t   (axi_req_t),
+        .axi_rsp_t   (axi_rsp_t)
+    ) u_slice (
+        .clk           (clk),
+        .rst_n         (rst_sync_n),
+        .slice_id_i    (SliceIdWidth'(slice)),
+        .link_i        (slice_in[slice]),
+        .link_o        (slice_out[slice]),
+        .mem_axi_req_o (mem_axi_req_o[slice]),
+        .mem_axi_rsp_i (mem_axi_rsp_i[slice]),
+        .part_cfg_i    (part_cfg),
+        .err_valid_o   (err_valid[slice]),
+        .err_evt_o     (err_evt[slice])
+    );
+  end
+
+  // ===========================================================================
+  // Units not yet present
+  // ===========================================================================
+
+  // I/O bridges absent: AXI slave ports never accept, crossbar side idle
+  always_comb begin
+    for (int io = 0; io < Cfg.NumIo; io++) begin
+      io_axi_rsp_o[io] = '0;
+      io_in[io]        = '0;
+    end
+  end
+
+  // Register block absent: every APB access completes with PSLVERR
+  assign apb_rsp_o = '{pready: 1'b1, prdata: '0, pslverr: 1'b1};
+  assign irq_o     = 1'b0;
+
+  // Error events have no register block to log into yet
+  logic unused_err;
+  always_comb begin
+    unused_err = 1'b0;
+    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
+      unused_err |= |err_valid[slice];
+      for (int src = 0; src < NumErrSrc; src++) begin
+        unused_err |= ^err_evt[slice][src];
+      end
+    end
+  end
+
+  logic unused_io;
+  always_comb begin
+    unused_io = ^apb_req_i;
+    for (int io = 0; io < Cfg.NumIo; io++) begin
+      unused_io |= ^io_axi_req_i[io] | ^io_out[io];
+    end
+  end
+
+endmodule
