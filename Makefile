@@ -9,7 +9,7 @@ export TMPDIR ?= /tmp
 RTL_F    := rtl/crw_hn.f
 MODELS_F := dv/models/models.f
 MACROS   := syn/asap7_macros_bb.v
-VLT      := rtl/lint/verilator.vlt
+VLT      := rtl/lint/waivers.vlt
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50

@@ -1,5 +1,5 @@
 // =============================================================================
-// verilator.vlt : lint waivers for the shipped builds
+// waivers.vlt : Verilator lint waivers for the shipped builds
 // =============================================================================
 
 `verilator_config
@@ -11,3 +11,10 @@ lint_off -rule UNUSEDSIGNAL -file "*syn/asap7_macros_bb.v"
 
 // The package holds the configurations of every build; each build uses one.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/crw_pkg.sv"
+
+// The address helpers each read one field of a full address.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/crw_pkg.sv"
+
+// The synchronized reset also disables the concurrent assertions, which
+// Verilator counts as a synchronous use of the same net.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/crw_rst_sync.sv"
