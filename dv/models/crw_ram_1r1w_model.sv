@@ -1,0 +1,111 @@
+// =============================================================================
+// crw_ram_1r1w_model.sv : 1R1W bit-mask RAM model with bit-flip injector
+// =============================================================================
+
+module crw_ram_1r1w_model #(
+    parameter  int unsigned Depth     = 64,
+    parameter  int unsigned Width     = 32,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk,
+    input  logic                 rd_en_i,
+    input  logic [AddrWidth-1:0] rd_addr_i,
+    output logic [    Width-1:0] rd_data_o,
+    input  logic                 wr_en_i,
+    input  logic [AddrWidth-1:0] wr_addr_i,
+    input  logic [    Width-1:0] wr_data_i,
+    input  logic [    Width-1:0] wr_mask_i
+);
+
+  localparam int unsigned Chunks = (Width + 63) / 64;
+  localparam int unsigned BitWidth = (Width > 1) ? $clog2(Width) : 1;
+
+  // ===========================================================================
+  // Array and injector state
+  // ===========================================================================
+
+  logic            [Width-1:0] mem        [Depth];
+  int unsigned                 flip_every;
+  int unsigned                 flip_seed;
+  int unsigned                 flip_count;
+  int unsigned                 read_count;
+  longint unsigned             flip_state;
+  longint unsigned             fill_state;
+
+  function automatic longint unsigned name_hash(string name);
+    longint unsigned hash;
+    hash = 64'hcbf29ce484222325;
+    for (int i = 0; i < name.len(); i++) begin
+      hash = (hash ^ longint'(name[i])) * 64'h100000001b3;
+    end
+    return hash;
+  endfunction
+
+  function automatic longint unsigned xorshift(longint unsigned state);
+    longint unsigned next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 7);
+    next = next ^ (next << 17);
+    return next;
+  endfunction
+
+  initial begin
+    flip_every = 0;
+    flip_seed  = 1;
+    flip_count = 0;
+    read_count = 0;
+    void'($value$plusargs("ram_flip_every=%d", flip_every));
+    void'($value$plusargs("ram_flip_seed=%d", flip_seed));
+    flip_state = name_hash($sformatf("%m")) ^ (longint'(flip_seed) * 64'h9e3779b97f4a7c15);
+    if (flip_state == 0) begin
+      flip_state = 64'h1;
+    end
+    fill_state = ~flip_state;
+  end
+
+  // ===========================================================================
+  // Testbench access
+  // ===========================================================================
+
+  task automatic flip_bit(input logic [AddrWidth-1:0] addr, input logic [BitWidth-1:0] bit_index);
+    mem[addr][bit_index] = ~mem[addr][bit_index];
+    flip_count++;
+  endtask
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  // A read and a write of one row in the same cycle return the old row.
+  // The output takes random bits in a cycle that follows no read.
+  /* verilator lint_off BLKSEQ */  // model array is also written by flip_bit
+  always @(posedge clk) begin
+    logic [   Width-1:0] fill;
+    logic [   Width-1:0] row;
+    logic [BitWidth-1:0] flip_index;
+    if (rd_en_i) begin
+      row = mem[rd_addr_i];
+      read_count++;
+      flip_state = xorshift(flip_state);
+      if ((flip_every != 0) && ((flip_state % longint'(flip_every)) == 0)) begin
+        flip_state = xorshift(flip_state);
+        flip_index = BitWidth'(flip_state % longint'(Width));
+        row[flip_index] ^= 1'b1;
+        mem[rd_addr_i] = row;
+        flip_count++;
+      end
+      rd_data_o <= row;
+    end else begin
+      for (int chunk = 0; chunk < Chunks; chunk++) begin
+        fill_state = xorshift(fill_state);
+        fill = Width'({fill, fill_state});
+      end
+      rd_data_o <= fill;
+    end
+    if (wr_en_i) begin
+      mem[wr_addr_i] = (mem[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule

@@ -1,0 +1,110 @@
+// =============================================================================
+// crw_ram_sp_model.sv : One-port RAM model with bit-flip injector
+// =============================================================================
+
+module crw_ram_sp_model #(
+    parameter  int unsigned Depth     = 64,
+    parameter  int unsigned Width     = 32,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                 clk,
+    input  logic                 ce_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  localparam int unsigned Chunks = (Width + 63) / 64;
+  localparam int unsigned BitWidth = (Width > 1) ? $clog2(Width) : 1;
+
+  // ===========================================================================
+  // Array and injector state
+  // ===========================================================================
+
+  logic            [Width-1:0] mem        [Depth];
+  int unsigned                 flip_every;
+  int unsigned                 flip_seed;
+  int unsigned                 flip_count;
+  int unsigned                 read_count;
+  longint unsigned             flip_state;
+  longint unsigned             fill_state;
+
+  function automatic longint unsigned name_hash(string name);
+    longint unsigned hash;
+    hash = 64'hcbf29ce484222325;
+    for (int i = 0; i < name.len(); i++) begin
+      hash = (hash ^ longint'(name[i])) * 64'h100000001b3;
+    end
+    return hash;
+  endfunction
+
+  function automatic longint unsigned xorshift(longint unsigned state);
+    longint unsigned next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 7);
+    next = next ^ (next << 17);
+    return next;
+  endfunction
+
+  initial begin
+    flip_every = 0;
+    flip_seed  = 1;
+    flip_count = 0;
+    read_count = 0;
+    void'($value$plusargs("ram_flip_every=%d", flip_every));
+    void'($value$plusargs("ram_flip_seed=%d", flip_seed));
+    flip_state = name_hash($sformatf("%m")) ^ (longint'(flip_seed) * 64'h9e3779b97f4a7c15);
+    if (flip_state == 0) begin
+      flip_state = 64'h1;
+    end
+    fill_state = ~flip_state;
+  end
+
+  // ===========================================================================
+  // Testbench access
+  // ===========================================================================
+
+  task automatic flip_bit(input logic [AddrWidth-1:0] addr, input logic [BitWidth-1:0] bit_index);
+    mem[addr][bit_index] = ~mem[addr][bit_index];
+    flip_count++;
+  endtask
+
+  // ===========================================================================
+  // Port
+  // ===========================================================================
+
+  // The output is valid only in the cycle after a read. It takes random
+  // bits otherwise, so that a late sample fails in simulation as it would
+  // on the macro.
+  /* verilator lint_off BLKSEQ */  // model array is also written by flip_bit
+  always @(posedge clk) begin
+    logic [   Width-1:0] fill;
+    logic [   Width-1:0] row;
+    logic [BitWidth-1:0] flip_index;
+    if (ce_i && !we_i) begin
+      row = mem[addr_i];
+      read_count++;
+      flip_state = xorshift(flip_state);
+      if ((flip_every != 0) && ((flip_state % longint'(flip_every)) == 0)) begin
+        flip_state = xorshift(flip_state);
+        flip_index = BitWidth'(flip_state % longint'(Width));
+        row[flip_index] ^= 1'b1;
+        mem[addr_i] = row;
+        flip_count++;
+      end
+      rdata_o <= row;
+    end else begin
+      for (int chunk = 0; chunk < Chunks; chunk++) begin
+        fill_state = xorshift(fill_state);
+        fill = Width'({fill, fill_state});
+      end
+      rdata_o <= fill;
+      if (ce_i) begin
+        mem[addr_i] = wdata_i;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule
