@@ -1,0 +1,478 @@
+// =============================================================================
+// crw_tag.sv : LLC tag array, lookup, replacement and repair
+// =============================================================================
+
+module crw_tag
+  import crw_pkg::*;
+  import crw_ecc_pkg::*;
+#(
+    parameter cfg_t Cfg = CrwCfgFull
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    // reset-time walk
+    input  logic         init_valid_i,
+    input  llc_set_t     init_set_i,
+    // P0 lookup
+    input  logic         lkp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // line offset bits are not part of a lookup
+    input  addr_t        lkp_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  part_id_t     lkp_part_i,
+    input  part_cfg_t    part_cfg_i         [NumPartsMax],
+    // way locks, P3
+    input  llc_way_vec_t lk_mask_i,
+    // P3 results
+    output logic         p3_hit_o,
+    output llc_way_t     p3_hit_way_o,
+    output logic         p3_hit_dirty_o,
+    output logic         p3_hit_locked_o,
+    output logic         p3_ue_o,
+    output logic         p3_ue_dirty_o,
+    // P4 victim
+    output logic         p4_vic_valid_o,
+    output llc_way_t     p4_vic_way_o,
+    output logic         p4_vic_line_valid_o,
+    output logic         p4_vic_dirty_o,
+    output addr_t        p4_vic_addr_o,
+    // P4 decision
+    input  logic         upd_valid_i,
+    input  tag_upd_t     upd_i,
+    // error events
+    output logic         err_valid_o,
+    output err_evt_t     err_o
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+
+  localparam int unsigned Sets = Cfg.LlcSets;
+  localparam int unsigned Ways = Cfg.LlcWays;
+  localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned WayWidth = $clog2(Ways);
+  localparam int unsigned TagWidth = AddrWidth - LineOffWidth - SetWidth;
+  localparam int unsigned EccData = TagWidth + 2;
+  localparam int unsigned CheckWidth = secded_check_bits(EccData);
+  localparam int unsigned CodeWidth = EccData + CheckWidth;
+  localparam int unsigned EntryWidth = CodeWidth + 6;
+  localparam int unsigned RowWidth = EntryWidth * Ways;
+  localparam int unsigned ErrDepth = 4;
+
+  localparam logic [1:0] RrpvInsert = 2'd2;
+  localparam logic [1:0] RrpvMax = 2'd3;
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [Ways-1:0] way_vec_t;
+
+  // Fields kept between the read and the write of a row
+  typedef struct packed {
+    tag_t       tag;
+    logic       valid;
+    logic       dirty;
+    logic [1:0] rrpv;
+    logic       hint;
+  } entry_t;
+
+  typedef entry_t [Ways-1:0] row_t;
+
+  // Invalid way, farthest re-reference, good codes and parity
+  localparam logic [EntryWidth-1:0] InitEntry = {RrpvMax, 1'b0, 1'b0, 1'b0, 1'b0, CodeWidth'(0)};
+
+  // ===========================================================================
+  // P0 lookup and array port
+  // ===========================================================================
+
+  // Row held from P4 through the P5 write
+  row_t                    p4_row_q;
+  tag_t                    p4_tag_q;
+  set_t                    p4_set_q;
+  way_vec_t                p4_cand_q;
+  logic     [         1:0] p4_age_q;
+
+  logic                    ram_req;
+  logic                    ram_we;
+  set_t                    ram_addr;
+  logic     [RowWidth-1:0] ram_wdata;
+  logic     [RowWidth-1:0] ram_rdata;
+  logic                    wr_pass;
+  logic     [RowWidth-1:0] wr_row;
+
+  logic                    p1_valid_q;
+  logic                    p2_valid_q;
+  logic                    p3_valid_q;
+  logic                    p4_valid_q;
+  logic                    p5_valid_q;
+
+  // Lookup fields, held from P1 through P2
+  tag_t                    p1_tag_q;
+  set_t                    p1_set_q;
+  way_vec_t                p1_mask_q;
+
+  assign ram_req = lkp_valid_i || wr_pass || init_valid_i;
+  assign ram_we = wr_pass || init_valid_i;
+  assign ram_addr  = init_valid_i ? set_t'(init_set_i) :
+                     wr_pass      ? p4_set_q :
+                                    lkp_addr_i[LineOffWidth+:SetWidth];
+  assign ram_wdata = init_valid_i ? {Ways{InitEntry}} : wr_row;
+
+  crw_ram_sp #(
+      .Depth(Sets),
+      .Width(RowWidth)
+  ) u_ram (
+      .clk    (clk),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Stage valids, one bit per cycle of a pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
+      p5_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= lkp_valid_i;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+      p4_valid_q <= p3_valid_q;
+      p5_valid_q <= p4_valid_q;
+    end
+  end
+
+  assign wr_pass = p5_valid_q;
+
+  // Passes issue at most every other cycle, so each stage register below
+  // holds its pass for two cycles.
+  always_ff @(posedge clk) begin
+    if (lkp_valid_i) begin
+      p1_tag_q  <= lkp_addr_i[AddrWidth-1-:TagWidth];
+      p1_set_q  <= lkp_addr_i[LineOffWidth+:SetWidth];
+      p1_mask_q <= way_vec_t'(part_cfg_i[lkp_part_i].way_mask);
+    end
+  end
+
+  // ===========================================================================
+  // P2 check, repair and compare
+  // ===========================================================================
+
+  row_t                                rd_row;
+  way_vec_t                            rd_ce;
+  way_vec_t                            rd_ue;
+  way_vec_t                            rd_ue_dirty;
+  way_vec_t                            rd_repl_err;
+  way_vec_t                            rd_shadow_err;
+  logic     [Ways-1:0][CheckWidth-1:0] rd_syndrome;
+  way_vec_t                            rd_hit;
+
+  for (genvar w = 0; w < Ways; w++) begin : gen_way_dec
+    crw_tag_entry_dec #(
+        .TagWidth(TagWidth)
+    ) u_entry_dec (
+        .entry_i     (ram_rdata[w*EntryWidth+:EntryWidth]),
+        .tag_o       (rd_row[w].tag),
+        .valid_o     (rd_row[w].valid),
+        .dirty_o     (rd_row[w].dirty),
+        .rrpv_o      (rd_row[w].rrpv),
+        .hint_o      (rd_row[w].hint),
+        .ce_o        (rd_ce[w]),
+        .ue_o        (rd_ue[w]),
+        .ue_dirty_o  (rd_ue_dirty[w]),
+        .repl_err_o  (rd_repl_err[w]),
+        .shadow_err_o(rd_shadow_err[w]),
+        .syndrome_o  (rd_syndrome[w])
+    );
+
+    assign rd_hit[w] = rd_row[w].valid && (rd_row[w].tag == p1_tag_q);
+  end
+
+  // ===========================================================================
+  // P3 register and victim choice
+  // ===========================================================================
+
+  row_t                                p3_row_q;
+  tag_t                                p3_tag_q;
+  set_t                                p3_set_q;
+  way_vec_t                            p3_mask_q;
+  way_vec_t                            p3_hit_vec_q;
+  way_vec_t                            p3_ce_q;
+  way_vec_t                            p3_ue_q;
+  way_vec_t                            p3_ue_dirty_q;
+  way_vec_t                            p3_repl_err_q;
+  way_vec_t                            p3_shadow_err_q;
+  logic     [Ways-1:0][CheckWidth-1:0] p3_syndrome_q;
+  llc_way_t                            hit_way;
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (rd_hit[w]) hit_way = llc_way_t'(w);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid_q) begin
+      p3_row_q        <= rd_row;
+      p3_tag_q        <= p1_tag_q;
+      p3_set_q        <= p1_set_q;
+      p3_mask_q       <= p1_mask_q;
+      p3_hit_vec_q    <= rd_hit;
+      p3_ce_q         <= rd_ce;
+      p3_ue_q         <= rd_ue;
+      p3_ue_dirty_q   <= rd_ue_dirty;
+      p3_repl_err_q   <= rd_repl_err;
+      p3_shadow_err_q <= rd_shadow_err;
+      p3_syndrome_q   <= rd_syndrome;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_hit_o       <= 1'b0;
+      p3_hit_way_o   <= '0;
+      p3_hit_dirty_o <= 1'b0;
+      p3_ue_o        <= 1'b0;
+      p3_ue_dirty_o  <= 1'b0;
+    end else if (p2_valid_q) begin
+      p3_hit_o       <= |rd_hit;
+      p3_hit_way_o   <= hit_way;
+      p3_hit_dirty_o <= |(rd_hit & rd_dirty_vec(rd_row));
+      p3_ue_o        <= |rd_ue;
+      p3_ue_dirty_o  <= |rd_ue_dirty;
+    end
+  end
+
+  function automatic way_vec_t rd_dirty_vec(row_t row);
+    way_vec_t dirty;
+    for (int w = 0; w < Ways; w++) dirty[w] = row[w].dirty;
+    return dirty;
+  endfunction
+
+  assign p3_hit_locked_o = |(p3_hit_vec_q & way_vec_t'(lk_mask_i));
+
+  way_vec_t                     cand;
+  way_vec_t                     p3_valid_vec;
+  logic     [    Ways-1:0][1:0] p3_rrpv_vec;
+  way_vec_t                     p3_hint_vec;
+  logic                         vic_valid;
+  logic     [WayWidth-1:0]      vic_way;
+  logic                         vic_line_valid;
+  logic     [         1:0]      vic_age;
+
+  assign cand = p3_mask_q & ~way_vec_t'(lk_mask_i);
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      p3_valid_vec[w] = p3_row_q[w].valid;
+      p3_rrpv_vec[w]  = p3_row_q[w].rrpv;
+      p3_hint_vec[w]  = p3_row_q[w].hint;
+    end
+  end
+
+  crw_tag_victim #(
+      .Ways(Ways)
+  ) u_victim (
+      .cand_i          (cand),
+      .valid_i         (p3_valid_vec),
+      .rrpv_i          (p3_rrpv_vec),
+      .hint_i          (p3_hint_vec),
+      .vic_valid_o     (vic_valid),
+      .vic_way_o       (vic_way),
+      .vic_line_valid_o(vic_line_valid),
+      .age_o           (vic_age)
+  );
+
+  // ===========================================================================
+  // P4 register
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (p3_valid_q) begin
+      p4_row_q      <= p3_row_q;
+      p4_tag_q      <= p3_tag_q;
+      p4_set_q      <= p3_set_q;
+      p4_cand_q     <= cand;
+      p4_age_q      <= vic_age;
+      p4_vic_addr_o <= {p3_row_q[vic_way].tag, p3_set_q, LineOffWidth'(0)};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_vic_valid_o      <= 1'b0;
+      p4_vic_way_o        <= '0;
+      p4_vic_line_valid_o <= 1'b0;
+      p4_vic_dirty_o      <= 1'b0;
+    end else if (p3_valid_q) begin
+      p4_vic_valid_o      <= vic_valid;
+      p4_vic_way_o        <= llc_way_t'(vic_way);
+      p4_vic_line_valid_o <= vic_line_valid;
+      p4_vic_dirty_o      <= p3_row_q[vic_way].dirty && vic_line_valid;
+    end
+  end
+
+  // ===========================================================================
+  // P5 update and row write
+  // ===========================================================================
+
+  logic     p5_upd_valid_q;
+  tag_upd_t p5_upd_q;
+  row_t     wr_fields;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_upd_valid_q <= 1'b0;
+    end else begin
+      p5_upd_valid_q <= upd_valid_i && p4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4_valid_q) begin
+      p5_upd_q <= upd_i;
+    end
+  end
+
+  // Every pass writes back the repairs made in P2, with the P4 decision
+  // applied on top of them.
+  always_comb begin
+    wr_fields = p4_row_q;
+    if (p5_upd_valid_q) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (llc_way_t'(w) == p5_upd_q.way) begin
+          unique case (p5_upd_q.op)
+            TagTouch: begin
+              wr_fields[w].rrpv = 2'd0;
+              wr_fields[w].hint = p4_row_q[w].hint || p5_upd_q.hint;
+            end
+            TagInstall: begin
+              wr_fields[w].tag   = p4_tag_q;
+              wr_fields[w].valid = 1'b1;
+              wr_fields[w].dirty = p5_upd_q.dirty;
+              wr_fields[w].rrpv  = RrpvInsert;
+              wr_fields[w].hint  = p5_upd_q.hint;
+            end
+            TagSetDirty: wr_fields[w].dirty = 1'b1;
+            TagClean: wr_fields[w].dirty = 1'b0;
+            TagInvalidate: begin
+              wr_fields[w].valid = 1'b0;
+              wr_fields[w].dirty = 1'b0;
+            end
+            TagClearHint: wr_fields[w].hint = 1'b0;
+            default: ;
+          endcase
+        end else if (p5_upd_q.op == TagInstall && p4_cand_q[w]) begin
+          wr_fields[w].rrpv = saturate_add(p4_row_q[w].rrpv, p4_age_q);
+        end
+      end
+    end
+  end
+
+  function automatic logic [1:0] saturate_add(logic [1:0] rrpv, logic [1:0] age);
+    logic [2:0] sum;
+    sum = {1'b0, rrpv} + {1'b0, age};
+    return sum[2] ? RrpvMax : sum[1:0];
+  endfunction
+
+  for (genvar w = 0; w < Ways; w++) begin : gen_way_enc
+    logic [CodeWidth-1:0] code;
+
+    crw_secded_enc #(
+        .DataWidth(EccData)
+    ) u_enc (
+        .data_i({wr_fields[w].tag, wr_fields[w].valid, wr_fields[w].dirty}),
+        .code_o(code)
+    );
+
+    assign wr_row[w*EntryWidth+:EntryWidth] = {
+      wr_fields[w].rrpv,
+      wr_fields[w].hint,
+      ^{wr_fields[w].rrpv, wr_fields[w].hint},
+      wr_fields[w].dirty,
+      wr_fields[w].dirty,
+      code
+    };
+  end
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  logic [Ways-1:0][2:0] err_kind;
+  logic                 err_push;
+  logic                 err_full;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      err_kind[w] = {p3_shadow_err_q[w], p3_repl_err_q[w], p3_ce_q[w] || p3_ue_q[w]};
+    end
+  end
+
+  assign err_push = p3_valid_q && (err_kind != '0);
+
+  crw_tag_err #(
+      .Ways      (Ways),
+      .CheckWidth(CheckWidth),
+      .Depth     (ErrDepth)
+  ) u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (err_push),
+      .set_i      (llc_set_t'(p3_set_q)),
+      .kind_i     (err_kind),
+      .ue_i       (p3_ue_q),
+      .ue_dirty_i (p3_ue_dirty_q),
+      .syndrome_i (p3_syndrome_q),
+      .full_o     (err_full),
+      .err_valid_o(err_valid_o),
+      .err_o      (err_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lkp_valid_i, wr_pass, init_valid_i}
+  ));
+  a_pass_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) lkp_valid_i |=> !lkp_valid_i);
+  a_write_in_p5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_req && ram_we && !init_valid_i |-> p5_valid_q && ram_addr == p4_set_q);
+  a_init_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_valid_i |-> !(p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q));
+  a_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_valid_q |-> $onehot0(rd_hit));
+  a_upd_in_p4 :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_i |-> p4_valid_q);
+  a_upd_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid_i && upd_i.op != TagNone |-> int'(upd_i.way) < Ways);
+  a_install_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid_i && upd_i.op == TagInstall |-> !p3_hit_o);
+  a_install_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid_i && upd_i.op == TagInstall |-> p4_cand_q[upd_i.way[WayWidth-1:0]]);
+  a_init_set :
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid_i |-> int'(init_set_i) < Sets);
+  if (Ways < MaxLlcWays) begin : gen_lock_range
+    a_lock_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) lk_mask_i[MaxLlcWays-1:Ways] == '0);
+  end
+  a_err_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !err_full);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
