@@ -1,0 +1,733 @@
+###########################
+Crewel-HN Microarchitecture
+###########################
+
+Crewel-HN is a crossbar, two I/O bridges, eight identical slices and one
+register block. Each slice owns the lines that hash to it and holds every
+coherence resource for them, so slices never talk to each other. The block
+runs on one 400 MHz clock (2,500 ps at the ASAP7 slow corner) with one
+active-low asynchronous reset, released through a wrapped synchronizer. What
+is seen at the ports is specified in the interface specification, and this
+document describes how the block is built to meet it.
+
+::
+
+   16 core ports                           2 AXI4 slaves      APB4, irq
+   REQ RSP DAT in, SNP RSP DAT out               |                 |
+        |                                    crw_io x2          crw_ras
+        +------------------ crw_xbar -------------+                 |
+                  |                                                 |
+                  |  one REQ, RSP, DAT, SNP link per slice          |
+   +------------ crw_slice x8 ---------------------------------------+
+   | crw_trk   48 trackers, line CAM, pools, way locks, CompAck-wait |
+   | crw_pipe  home pipeline P0 to P8, interlocks, slots, decisions  |
+   | crw_tag   LLC tags 2048 x 16, RRIP with hint, way masks, SECDED |
+   | crw_sf    snoop filter 4096 x 16, presence, owner, parity       |
+   | crw_snp   snoop fan-out, response collection, timeout           |
+   | crw_dat   data array in 4 banks, SECDED, poison, line buffers   |
+   | crw_atom  atomic ALU and partial-write merge                    |
+   | crw_mnt   reset walk, range and set/way operations, scrubber    |
+   | crw_mem   AXI4 master, 32 reads, 16 writes, write-buffer CAM    |
+   +-----------------------------------------------------------------+
+                  |
+   8 AXI4 256-bit memory masters
+
+=======
+1 Units
+=======
+
+The units and their state in the RTL are given in the following table.
+"In the RTL" means that the unit's source is part of the design, and
+"planned" means that its function is specified but its source does not exist
+yet. The interface specification (section 1.4) gives what the ports show
+until the planned units are added.
+
+============  ==============================================  ===========
+Unit          Function                                        State
+============  ==============================================  ===========
+crw_hn        Top level, reset synchronizer                   In the RTL
+crw_xbar      Port and slice links, routing, retry manager    In the RTL
+crw_slice     Slice top level, link ingress and egress        In the RTL
+crw_trk       Trackers, line CAM, pools, way locks            In the RTL
+crw_pipe      Home pipeline and decisions                     In the RTL
+crw_tag       LLC tags, replacement, way masks, SECDED        In the RTL
+crw_dat       Data array, ingress buffer, egress FIFO         In the RTL
+crw_mem       AXI4 memory master, read and write buffers      In the RTL
+crw_mnt       Reset-time walk                                 In the RTL
+crw_mnt       Range, set/way and flush operations,            Planned
+              patrol scrubber
+crw_sf        Snoop filter                                    Planned
+crw_snp       Snoop engine                                    Planned
+crw_atom      Atomic ALU and partial-write merge              Planned
+crw_io        AXI4 I/O bridge                                 Planned
+crw_ras       Registers, error records, interrupt             Planned
+rtl/common    FIFO, credit, arbiter, SECDED, RAM and          In the RTL
+              reset wrappers
+============  ==============================================  ===========
+
+===============
+2 Configuration
+===============
+
+Every size comes from one configuration struct, ``crw_pkg::cfg_t``, passed as
+the parameter ``Cfg`` of every module. Struct fields in ``crw_pkg`` use the
+largest widths, and a reduced build uses their low bits. The three builds are
+given in the following table.
+
+================  ======  =====  ======  ==========================================
+Field             Full    Small  Layout  Meaning
+================  ======  =====  ======  ==========================================
+NumCores          16      16     16      Core ports
+NumIo             2       2      2       I/O bridges
+NumSlices         8       8      8       Slices
+LlcSets           2048    16     256     LLC sets per slice
+LlcWays           16      4      16      LLC ways
+SfSets            4096    16     256     Filter sets per slice
+SfWays            16      4      16      Filter ways
+TrkWb             8       2      8       Writeback trackers
+TrkVic            4       1      4       Victim trackers
+TrkIo             4       4      4       I/O trackers, half per bridge
+TrkGen            32      4      32      General trackers
+AckWait           8       2      8       CompAck-wait entries
+MemRd             32      4      32      Memory reads outstanding
+MemWr             16      2      16      Memory writes outstanding
+NumParts          8       8      8       Partitions
+SnpTimeout        4096    64     4096    Snoop timeout, cycles
+XbarReqDepth      4       2      4       REQ buffer per crossbar port
+XbarRspDepth      4       2      4       RSP buffer per crossbar port
+XbarDatDepth      8       4      8       DAT beats per crossbar port
+XbarSnpDepth      4       2      4       SNP buffer per slice link
+================  ======  =====  ======  ==========================================
+
+The small build serves the formal proofs and the fast simulations. The layout
+build is one slice at reduced array sizes for the place-and-route run.
+
+=================
+3 Address mapping
+=================
+
+The slice hash and the LLC and filter set and tag fields are defined in the
+interface specification (section 3.2). Inside a slice the LLC set also selects
+the data bank, as given in the following table.
+
+==================  =========================  ====================================
+Index               Bits                       Use
+==================  =========================  ====================================
+Data bank           set[1:0] = ``addr[7:6]``   One of four data banks
+Data bank row       {set[10:2], way}           8,192 rows per bank
+Tag row             set = ``addr[16:6]``       One row holds all 16 ways
+Filter row          ``addr[17:6]``             One row holds all 16 ways
+==================  =========================  ====================================
+
+Consecutive lines go to different slices, and every set of every slice is
+used.
+
+==========
+4 Crossbar
+==========
+
+The crossbar connects the 16 core ports and the two I/O bridges to the eight
+slice links. It registers every channel at the port and at the slice link, so
+each direction costs two cycles. REQ is routed by the slice hash and every
+other message by its ``tgt``, or by the target vector for SNP. A message for a
+busy destination never holds back a message from the same source to another
+destination, because the REQ ingress of each port selects by slice and the DAT
+input from each slice selects by destination port from a shared buffer. Every
+output arbiter and every input settles one match per cycle. One FIFO per slice
+would block on its head message and cap the block near 3.1 lines per cycle
+(HN-R8). Messages from one source to one destination on one channel stay in
+order, and a two-beat DAT message holds its output for both beats.
+
+A snoop leaves the slice with a 16-bit target vector. The crossbar delivers it
+to every target port as that port's SNP credit and arbitration allow, and
+releases it from the slice when every target has taken it. Core-to-core DAT
+for direct forwarding uses the same output arbiters as slice DAT.
+
+The crossbar also holds the retry manager of each slice. When the slice
+rejects a request, the manager sends Retry and counts a pending grant for that
+core and pool. When the slice frees an entry of that pool while grants are
+pending, the slice reserves it and the manager sends Grant to the next core
+with a pending count, in round-robin order over the 16 cores.
+
+The ports of ``crw_xbar`` are given in the following table.
+
+===============  ===  ========================  ===================================
+Signal           Dir  Type                      Description
+===============  ===  ========================  ===================================
+``core_in_i``    in   port_in_t [NumCores]      Core ports, core to home
+``core_out_o``   out  port_out_t [NumCores]     Core ports, home to core
+``io_in_i``      in   port_in_t [NumIo]         I/O bridges, bridge to home
+``io_out_o``     out  port_out_t [NumIo]        I/O bridges, home to bridge
+``slice_in_o``   out  slice_in_t [NumSlices]    Slice links, 441 bits each
+``slice_out_i``  in   slice_out_t [NumSlices]   Slice links, 477 bits each
+===============  ===  ========================  ===================================
+
+A slice link carries the port channels plus the retry manager signals. The
+fields that a slice link adds to the port structures are given in the
+following table.
+
+=================  =========  =====  ===========================================
+Field              Direction  Width  Description
+=================  =========  =====  ===========================================
+``grant_pend``     to slice   2      A grant is pending in the general or
+                                     writeback pool
+``snp.targets``    to xbar    16     Target vector of the snoop
+``rej_valid``      to xbar    1      A request was rejected
+``rej``            to xbar    15     Rejected request {src, txn, pool}
+``reserve``        to xbar    2      An entry of the pool was reserved, send
+                                     Grant
+``init_done``      to xbar    1      Reset-time walk done, credits may start
+=================  =========  =====  ===========================================
+
+=======
+5 Slice
+=======
+
+The ports of ``crw_slice`` are given in the following table.
+
+=================  ===  ========================  ================================
+Signal             Dir  Type                      Description
+=================  ===  ========================  ================================
+``slice_id_i``     in   logic [2:0]               Slice number
+``link_i``         in   slice_in_t                Link from the crossbar
+``link_o``         out  slice_out_t               Link to the crossbar
+``mem_axi_req_o``  out  axi_req_t                 AXI4 master, manager side
+``mem_axi_rsp_i``  in   axi_rsp_t                 AXI4 master, subordinate side
+``part_cfg_i``     in   part_cfg_t [8]            Way mask and policy per
+                                                  partition
+``err_valid_o``    out  logic [6]                 Error event valid, per source
+``err_evt_o``      out  err_evt_t [6]             Error event, per source
+=================  ===  ========================  ================================
+
+5.1 Trackers
+------------
+
+Every transaction holds a tracker from acceptance to completion. An entry
+holds the line address, the request, the protocol state, and an optional way
+lock (set, way) that keeps the LLC way from being replaced while the tracker
+has a data-array access or a deferred write outstanding. The 48 entries are
+indexed by ``dbid`` and split into fixed pools, as given in the following
+table.
+
+============  =====  ========  ======================================================
+Pool          Size   Index     Users
+============  =====  ========  ======================================================
+General       32     0 to 31   ReadShared, ReadUnique, CleanUnique, Atomic
+Writeback     8      32 to 39  WriteBack, EvictClean
+I/O           4      40 to 43  Two per I/O bridge, never retried
+Victim        4      44 to 47  Filter victims and maintenance operations
+CompAck-wait  8      none      Reads whose data has left, waiting for CompAck
+============  =====  ========  ======================================================
+
+A request is accepted when its pool has an entry that is neither busy nor
+reserved, or when it carries ``granted`` and its pool has a reserved entry.
+Otherwise it is dropped and reported to the retry manager in the same cycle.
+When an entry of a retry pool frees while a grant is pending for that pool,
+the entry becomes reserved and the tracker pulses ``reserve_o``.
+
+A new request compares its line with every live tracker and CompAck-wait
+entry. On a match it is queued behind the last entry for that line and starts
+when that entry completes, so requests to one line start in arrival order and
+at most one tracker per line is active. A victim tracker is placed directly
+behind the line's tracker that has made its pass, or at the head of the queue
+when none has. It therefore waits only for a tracker that needs no further
+tracker, and no pass for the line reads the filter before the holders are
+invalidated (HN-R1).
+
+A read whose last data beat has left the slice moves its line into a
+CompAck-wait entry, which stays in the line CAM until the CompAck arrives, and
+frees its tracker. When no CompAck-wait entry is free the tracker waits for
+the CompAck itself. A WriteBack sends DBID when it becomes active and is
+offered for its pass after its WriteData has arrived.
+
+A new request with no older ready work is offered to P0 speculatively in the
+cycle it arrives. Its CAM result is registered, and on a match the pass is
+killed in P1 and becomes an aborted pass that applies only its error actions.
+Each pass reads the 16-bit way-lock mask of its set from the trackers. A
+locked way is not replaced, and a pass that would read or write a locked way
+aborts and is replayed.
+
+5.2 Home pipeline
+-----------------
+
+Each transaction makes one pass through the pipeline, in which all tag and
+filter state of its line is read, decided and written. Data that arrives later
+(memory fill, snoop copy, merged write) is written into the data array through
+a deferred slot at the locked way, with no second tag pass. The stages of a
+pass issued in cycle *t* are given in the following table.
+
+======  ======  ==============================================================
+Stage   Cycle   Work
+======  ======  ==============================================================
+P0      t       Issue, LLC and filter RAM read (even cycle), CAM compare starts
+P1      t+1     RAM output, speculative pass killed on a CAM match
+P2      t+2     RAM output register, SECDED decode
+P3      t+3     Corrected row, tag compare, way-lock mask, victim candidates
+P4      t+4     Decide, victim way registered at the end of P3
+P5      t+5     Tag and filter row write (odd cycle), data array slot A
+slot B  t+6     Data array slot B
+P6      t+6     Data RAM output
+P7      t+7     Data RAM output register
+P8      t+8     Correct and deliver
+======  ======  ==============================================================
+
+The tag and filter arrays are one-port RAMs without a write mask, so every
+pass reads the whole set row and writes it back. Each macro takes one
+operation per cycle, and its two-cycle read latency is the macro access plus
+an output register (HN-R9). Passes issue on even cycles and write on odd
+cycles, which gives one pass every two cycles. A free-running phase flop,
+reset to even, gives the parity. A pass is not issued while an earlier pass
+to the same LLC set or filter set is in P0 to P4, which means checking the two
+older passes, and there is no bypass.
+
+The data array is one-port as well. Slot A (odd) belongs to the pass in P5.
+Slot B (even) serves a pending correction write-back first, then deferred
+writes and second accesses (such as a victim read followed by a write) in
+round-robin order. P0 reserves slot B, egress FIFO space for any read data,
+and a line-buffer slot for any data that the pass moves. A pass that reads a
+data way locks it from P4 until its read and any correction write-back are
+done (HN-R3).
+
+A pass that lacks a resource found only in P4 (a victim tracker or a memory
+write-buffer entry) aborts, and the tracker replays it later. An aborted pass
+writes its rows back unchanged except for its error actions, which every pass
+applies whether or not it aborts (HN-R5). Single-bit errors are corrected, a
+tag way with an uncorrectable error is written invalid, and a filter entry
+with a parity error is rewritten in its safe form. The pipeline never stalls
+on a resource, so a pass that a victim or a WriteBack needs is never blocked
+by the pass that waits for it.
+
+The filter entry written in a pass is the state that the line will have when
+the tracker completes (HN-R7). The decisions themselves, and the states they
+write, are those of the interface specification (sections 4.6 to 4.14).
+
+5.3 LLC tags
+------------
+
+A tag row holds 16 ways of 46 bits each. The entry format is given in the
+following table.
+
+=================  =====  ==============================================
+Field              Bits   Protection
+=================  =====  ==============================================
+tag[47:17]         31     SECDED over tag, valid and dirty
+valid              1      SECDED
+dirty              1      SECDED
+check bits         7      Hsiao SECDED(40,33)
+rrpv               2      One parity bit over rrpv and hint
+hint               1      Same parity bit
+parity             1
+dirty shadow       1      Own parity bit
+shadow parity      1
+=================  =====  ==============================================
+
+Victim selection, insertion, aging and the hint follow the interface
+specification (section 4.11). The 16-way minimum of the effective RRPV is
+computed in P3 and the choice is registered into P4. A tag double-bit error
+is contained when the dirty shadow reads clean with good parity and
+uncontained otherwise. The replacement bias toward lines held in a private
+cache follows *Inclusive, Exclusive, and Non-Inclusive Last-Level Caches*,
+section "Back-invalidation is the price".
+
+5.4 Snoop filter (planned)
+--------------------------
+
+A filter row holds 16 entries of 60 bits. An entry holds the tag
+``addr[47:18]`` (30 bits) under a 7-bit SECDED code, and the 16-bit presence
+vector and the owner field (2-bit state none, unique, owned or unknown, and a
+4-bit owner ID) under one parity bit. An entry is valid while its presence
+vector is not zero. A pass that needs a new entry in a full set evicts the
+entry with the fewest sharers, lowest way on a tie. The 16-way popcount and
+minimum take P3 and P4, and the victim goes to a victim tracker, which
+back-invalidates every holder.
+
+An entry with a parity error is treated as present in every core. The pass
+that finds it rewrites it in its safe form (present in every core, owner
+unknown, good parity). When the entry is not the pass's own line, the pass
+hands it to a victim tracker for a broadcast invalidation. When no victim
+tracker is free the entry stays in its safe form, which is correct, and a
+later pass or the scrubber hands it over.
+
+5.5 Snoop engine (planned)
+--------------------------
+
+The snoop engine takes the snoop decided in P4 (type, target vector, forward
+target), sends it as one multicast snoop, and collects one SnpResp per target
+into the tracker. It records whether data went to the requester, whether a
+copy or dirty data is coming to the home, and the final owner state. A timer
+with a 512-cycle tick detects a snoop not answered within 4,096 to 4,608
+cycles. The slice then logs a timeout, completes the silent targets as
+answered invalid with no data, poisons the line when a silent target was the
+owner, and sets the snoop-disabled bit of each silent core.
+
+5.6 Data path
+-------------
+
+The data array is four banks selected by set[1:0]. A row is one way of one
+set, 512 data bits stored as eight SECDED(72,64) words plus three poison
+copies read by majority, 579 bits in all. A correctable error is corrected on
+delivery and the corrected line is written back through slot B. An
+uncorrectable error poisons the delivered data and writes the line back
+poisoned, so it is logged once. The read result leaves the array three cycles
+after the access (RAM, output register, correction).
+
+The buffers of a slice are given in the following table.
+
+====================  ==========  ====================  ===========================================
+Buffer                Size        Storage               Use
+====================  ==========  ====================  ===========================================
+Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DAT from the crossbar,
+                                                        old data for merges and atomics, merge
+                                                        results. Byte enables in flops.
+Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding memory read
+Memory write buffer   16 lines    1R1W, bit mask, CAM   Lines being written to memory, with an
+                                                        address CAM for the read-after-write and
+                                                        write-after-write holds
+Egress FIFO           4 lines     Flops                 CompData lines leaving at one beat per
+                                                        cycle, bypassed when empty (HN-R12)
+====================  ==========  ====================  ===========================================
+
+``crw_mem`` issues each line as a two-beat INCR burst with one AXI ID per
+outstanding transaction. The ID of a read is its read-buffer slot and the ID
+of a write is its write-buffer entry.
+
+5.7 Atomics and merges (planned)
+--------------------------------
+
+Atomics and I/O partial writes first gain unique ownership, collect the old
+line in the tracker's ingress buffer, and then solicit the operand or write
+data with DBID. The merge uses the byte mask of the buffer write. The atomic
+ALU has two pipeline stages, because a 64-bit add and compare take more than
+half of the 2,500 ps cycle at the slow corner.
+
+5.8 Maintenance
+---------------
+
+After reset the slice walks every tag set (and, once the filter is present,
+every filter set) and writes it invalid before the crossbar sends any credit.
+This walk is in the RTL. The range, set/way and flush operations and the
+patrol scrubber are planned. A range operation steps one aligned group of
+eight lines per cycle and gives the one line of the group that maps to the
+slice a victim tracker and one pass. A flush walks every filter entry first
+and then every LLC way (HN-R2). The scrubber issues one pass every
+SCRUB_INTERVAL cycles.
+
+5.9 Registers (planned)
+-----------------------
+
+``crw_ras`` collects the error events of the eight slices into per-slice
+records and counters, compares the corrected counts with their thresholds,
+drives the interrupt, and holds the partition, I/O, scrub, maintenance and
+snoop-disabled registers of the interface specification (section 7). Until
+it exists the top level holds every partition at its reset value.
+
+=================
+6 Unit interfaces
+=================
+
+Every module imports ``crw_pkg``, takes ``Cfg`` as its first parameter and
+request and response structs as type parameters with ``crw_pkg`` defaults,
+and has the clock ``clk`` and the active-low asynchronous reset ``rst_n``.
+Port names end in ``_i`` or ``_o``. Derived widths are local parameters
+computed from ``Cfg``.
+
+6.1 crw_trk
+-----------
+
+The tracker has the type parameters ``req_t``, ``rsp_t``, ``pass_req_t`` and
+``pass_res_t``. Its ports are given in the following table.
+
+======================  ===  =====================  =========================================
+Signal                  Dir  Type                   Description
+======================  ===  =====================  =========================================
+``slice_id_i``          in   logic [2:0]            Slice number
+``req_valid_i``         in   logic                  REQ ingress, sunk in the cycle it is valid
+``req_i``               in   req_t                  Request flit
+``rej_valid_o``         out  logic                  Request rejected this cycle
+``rej_o``               out  retry_rej_t            {src, txn, pool} of the rejected request
+``grant_pend_i``        in   logic [1:0]            Grants pending per retry pool
+``reserve_o``           out  logic [1:0]            Entry reserved, one pulse per reservation
+``ack_valid_i``         in   logic                  CompAck received
+``ack_src_i``           in   node_id_t              CompAck source
+``ack_txn_i``           in   txn_id_t               CompAck transaction ID
+``wdata_valid_i``       in   logic                  Both WriteData beats are in the buffer
+``wdata_trk_i``         in   dbid_t                 Tracker of the WriteData
+``wdata_cancel_i``      in   logic                  WriteData was cancelled
+``iss_valid_o``         out  logic                  Pass offered to P0, independent of ack
+``iss_o``               out  pass_req_t             Offered pass (84 bits)
+``iss_ack_i``           in   logic                  Pass taken into P0
+``busy_valid_i``        in   logic [1:0]            Older passes in P0 to P4
+``busy_set_i``          in   llc_set_t [2]          Their LLC sets
+``kill_valid_o``        out  logic                  Speculative pass hit the CAM, kill in P1
+``kill_trk_o``          out  dbid_t                 Tracker of the killed pass
+``lk_set_i``            in   llc_set_t              Set whose lock mask is wanted
+``lk_mask_o``           out  llc_way_vec_t          Locked ways of that set, combinational
+``res_valid_i``         in   logic                  Pass outcome, registered out of P4
+``res_i``               in   pass_res_t             Outcome (28 bits)
+``dlv_valid_i``         in   logic                  Last CompData beat left the slice
+``dlv_trk_i``           in   dbid_t                 Its tracker
+``unlock_valid_i``      in   logic [1:0]            Way-lock releases
+``unlock_trk_i``        in   dbid_t [2]             Trackers released
+``rsp_valid_o``         out  logic                  RSP egress (DBID of a WriteBack)
+``rsp_o``               out  rsp_t                  Response flit
+``rsp_ready_i``         in   logic                  RSP egress ready
+``live_count_o``        out  logic [7:0]            Live trackers, for monitors
+======================  ===  =====================  =========================================
+
+The pass request ``pass_req_t`` holds {trk, req, spec, replay, wdata_valid,
+wdata_cancel}. The outcome ``pass_res_t`` holds {trk, status, exp_dlv,
+exp_fill, exp_wdata, exp_ack, lock, lock_set, lock_way}, where status is
+PassDone, PassAbort or PassKilled. A done tracker waits for every expected
+event, moves into a CompAck-wait entry when only the CompAck remains, and
+completes when nothing remains.
+
+6.2 crw_tag
+-----------
+
+The tag unit's ports are given in the following table.
+
+========================  ===  =====================  =========================================
+Signal                    Dir  Type                   Description
+========================  ===  =====================  =========================================
+``init_valid_i``          in   logic                  Reset walk writes one set invalid
+``init_set_i``            in   llc_set_t              Set of the walk
+``lkp_valid_i``           in   logic                  P0 lookup, row written back in P5
+``lkp_addr_i``            in   addr_t                 Lookup address
+``lkp_part_i``            in   part_id_t              Partition of the request
+``part_cfg_i``            in   part_cfg_t [8]         Way masks and policies
+``lk_mask_i``             in   llc_way_vec_t          Locked ways of the set, sampled in P3
+``p3_hit_o``              out  logic                  Hit
+``p3_hit_way_o``          out  llc_way_t              Hit way
+``p3_hit_dirty_o``        out  logic                  Hit way is dirty
+``p3_hit_locked_o``       out  logic                  Hit way is locked
+``p3_ue_o``               out  logic                  Uncorrectable error in the row
+``p3_ue_dirty_o``         out  logic                  That way may have been dirty
+``p4_vic_valid_o``        out  logic                  A victim candidate exists
+``p4_vic_way_o``          out  llc_way_t              Victim way
+``p4_vic_line_valid_o``   out  logic                  Victim way holds a line
+``p4_vic_dirty_o``        out  logic                  Victim line is dirty
+``p4_vic_addr_o``         out  addr_t                 Victim line address
+``upd_valid_i``           in   logic                  P4 decision for the P5 write
+``upd_i``                 in   tag_upd_t              {op, way, dirty, hint}
+``err_valid_o``           out  logic                  Error event
+``err_o``                 out  err_evt_t              Error event record
+========================  ===  =====================  =========================================
+
+The update operations are TagTouch (RRPV 0, hint kept or set), TagInstall
+(tag, valid, dirty, RRPV 2, hint, and aging of the other candidates),
+TagSetDirty, TagClean, TagInvalidate and TagClearHint. Error actions are
+applied on every lookup whether or not an update is given.
+
+6.3 crw_dat
+-----------
+
+The data unit's ports are given in the following table.
+
+======================  ===  =============  =================================================
+Signal                  Dir  Type           Description
+======================  ===  =============  =================================================
+``acc_valid_i``         in   logic          Array access, at most one per cycle
+``acc_i``               in   dat_acc_t      {write, set, way, trk, use, poison, data}
+``rd_valid_o``          out  logic          Read result, three cycles after the access
+``rd_o``                out  dat_rd_t       Corrected data with ce, ue and poison
+``corr_req_o``          out  logic          A correction write-back is pending
+``corr_gnt_i``          in   logic          Slot B given to the correction
+``corr_done_o``         out  logic          Correction written
+``corr_done_trk_o``     out  dbid_t         Tracker of the read that needed it
+``ibuf_wr_valid_i``     in   logic          Ingress buffer beat write
+``ibuf_wr_idx_i``       in   dbid_t         Buffer line (tracker)
+``ibuf_wr_beat_i``      in   logic          Beat
+``ibuf_wr_data_i``      in   beat_t         Beat data
+``ibuf_wr_be_i``        in   beat_be_t      Byte enables
+``ibuf_wr_poison_i``    in   logic          Beat poison
+``ibuf_rd_valid_i``     in   logic          Ingress buffer line read
+``ibuf_rd_idx_i``       in   dbid_t         Buffer line
+``ibuf_rd_valid_o``     out  logic          Line read result, two cycles later
+``ibuf_rd_data_o``      out  line_t         Line data
+``ibuf_rd_be_o``        out  line_be_t      Line byte enables
+``ibuf_rd_poison_o``    out  logic          Line poison
+``egr_push_i``          in   logic          CompData line into the egress FIFO
+``egr_line_i``          in   egr_line_t     Header, beat count, poison and data
+``egr_free_o``          out  logic [3:0]    Free egress lines
+``egr_valid_o``         out  logic          Egress beat valid
+``egr_beat_o``          out  dat_flit_t     Egress beat
+``egr_ready_i``         in   logic          Link credit available
+``egr_last_o``          out  logic          Last beat of a line left
+``egr_last_trk_o``      out  dbid_t         Its tracker
+``err_valid_o``         out  logic          Error event
+``err_o``               out  err_evt_t      Error event record
+======================  ===  =============  =================================================
+
+A write of beat 0 of a new WriteData clears the byte enables of the other
+beat of that buffer line. A push into an empty egress FIFO presents its first
+beat in the same cycle.
+
+6.4 crw_mem
+-----------
+
+The memory master has the type parameters ``axi_req_t`` and ``axi_rsp_t``.
+Its ports are given in the following table.
+
+======================  ===  =============  =================================================
+Signal                  Dir  Type           Description
+======================  ===  =============  =================================================
+``rd_valid_i``          in   logic          Line read request
+``rd_ready_o``          out  logic          Read accepted
+``rd_addr_i``           in   addr_t         Line address
+``rd_trk_i``            in   dbid_t         Requesting tracker
+``rd_slot_o``           out  logic [4:0]    Read-buffer slot taken
+``fill_valid_o``        out  logic          Both beats of a read are in its slot
+``fill_ready_i``        in   logic          Fill taken
+``fill_slot_o``         out  logic [4:0]    Slot
+``fill_trk_o``          out  dbid_t         Tracker
+``fill_poison_o``       out  logic          Line poisoned (RUSER or error response)
+``rbuf_rd_valid_i``     in   logic          Read-buffer line read
+``rbuf_rd_slot_i``      in   logic [4:0]    Slot
+``rbuf_rd_valid_o``     out  logic          Line read result, two cycles later
+``rbuf_rd_data_o``      out  line_t         Line data
+``rbuf_rd_poison_o``    out  logic [1:0]    Poison per beat
+``rbuf_free_i``         in   logic          Release a slot
+``rbuf_free_slot_i``    in   logic [4:0]    Slot released
+``wr_avail_o``          out  logic [4:0]    Free write-buffer entries
+``wr_rsv_i``            in   logic          Reserve a write entry
+``wr_valid_i``          in   logic          Line write, uses a reservation
+``wr_addr_i``           in   addr_t         Line address
+``wr_data_i``           in   line_t         Line data
+``wr_poison_i``         in   logic          Line poison
+``axi_req_o``           out  axi_req_t      AXI4 manager outputs
+``axi_rsp_i``           in   axi_rsp_t      AXI4 subordinate outputs
+``err_valid_o``         out  logic          Error event
+``err_o``               out  err_evt_t      Error event record
+======================  ===  =============  =================================================
+
+6.5 crw_mnt
+-----------
+
+The present part of the maintenance unit is the reset-time walk. Its ports
+are given in the following table.
+
+==================  ===  ==========  =============================================
+Signal              Dir  Type        Description
+==================  ===  ==========  =============================================
+``init_valid_o``    out  logic       Walk writes one set this cycle
+``init_set_o``      out  llc_set_t   Set being written
+``init_done_o``     out  logic       Walk complete, held until reset
+==================  ===  ==========  =============================================
+
+6.6 Common library
+------------------
+
+The shared modules in ``rtl/common`` are given in the following table. The
+RAM wrappers have no reset on the array or on the output register.
+
+==================  ====================================  ==========================================
+Module              Parameters                            Function
+==================  ====================================  ==========================================
+crw_fifo            data_t, Depth                         FIFO, head on ``pop_data_o``
+crw_credit          Width                                 Sender credit counter, resets to 0
+crw_credit_init     Depth                                 Receiver credit return, Depth credits
+                                                          after enable, then one per consumed entry
+crw_rr_arb          N                                     Round-robin arbiter, pointer moves past
+                                                          the grant on ``advance_i``
+crw_secded_enc      DataWidth                             Hsiao SECDED encoder
+crw_secded_dec      DataWidth                             Decoder with syndrome, ce and ue
+crw_ecc_pkg         none                                  Check width and column functions
+crw_rst_sync        none                                  Reset synchronizer, two flops,
+                                                          asynchronous assertion
+crw_ram_sp          Depth, Width                          One-port RAM, two-cycle read
+crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask, two-cycle read
+==================  ====================================  ==========================================
+
+=======================
+7 RAMs and macro tiling
+=======================
+
+The RAM wrappers map every array over 4,096 bits onto ASAP7 fakeram7 macros
+(one port, no write mask) or fakeregfile macros (1R1W, bit mask), and smaller
+arrays onto flops. Each wrapper picks, among the macros of its kind, the one
+with the smallest total footprint including a 2 um placement halo. The
+tiling that this rule gives for the full-size slice is in the following
+table. It is computed from the wrappers' macro table, not taken from a
+synthesis run.
+
+=====================  =============  ============  ===================  ======
+Array                  Depth x width  Wrapper       Macro                Tiles
+=====================  =============  ============  ===================  ======
+LLC tags               2048 x 736     crw_ram_sp    fakeram7_256x256     24
+Snoop filter           4096 x 960     crw_ram_sp    fakeram7_2048x39     50
+Data, each of 4 banks  8192 x 579     crw_ram_sp    fakeram7_2048x39     60
+Ingress line buffer    48 x 512       crw_ram_1r1w  fakeregfile_64x64    8
+Memory read buffer     32 x 512       crw_ram_1r1w  fakeregfile_32x46    12
+Memory write buffer    16 x 512       crw_ram_1r1w  fakeregfile_32x46    12
+=====================  =============  ============  ===================  ======
+
+A full slice therefore holds 314 SRAM macros and 32 register-file macros. The
+layout build (256 LLC and filter sets) maps the tags onto 3, the filter onto 4
+and each data bank onto 12 fakeram7_256x256 macros. The fakeram7 macros give
+about 220 ps access and a 157 ps minimum period in their timing models, so one
+operation per cycle leaves most of the 2,500 ps cycle to the output register
+and the logic behind it.
+
+=========
+8 Budgets
+=========
+
+8.1 Latency
+-----------
+
+The planned path of an unloaded read hit is given in the following table. It
+reaches the first beat at the core port in 15 cycles, or 16 when the request
+waits for an even cycle, against the target of 18. New requests enter P0 in
+the cycle they reach the slice with the CAM compare overlapped, and hit data
+bypasses an empty egress FIFO (HN-R12).
+
+=============================  ======
+Step                           Cycles
+=============================  ======
+Crossbar, port to slice        2
+P0 to P8                       9
+Egress                         1
+Crossbar, slice to port        2
+Port output register           1
+Total                          15
+=============================  ======
+
+A dirty forward reaches the requester 15 cycles plus the owner's delay after
+its request, against the target of 30. These are planned figures. They will
+be measured by the hit-latency and forward-latency tests of ``make test`` and
+are not yet measured.
+
+8.2 Throughput
+--------------
+
+A slice makes one pass every two cycles and moves one beat per cycle in each
+direction, which is 12.8 GB/s per slice and 102 GB/s for the block. With 16
+cores each holding 8 hits, 128 requests are spread over eight slices, and 3.6
+lines per cycle needs every slice at 90% of its pass rate. The latency this
+allows is 128 / 3.6 = 35 cycles per request, which leaves about 20 cycles for
+queueing behind the 15-cycle hit.
+
+Memory latency is 120 ns, or 48 cycles, so a slice streaming misses at one
+request every two cycles needs 24 reads in flight, within its 32. A streaming
+miss holds its tracker about 58 cycles (allocation and P0 to P4, the read
+request, 48 cycles of memory, delivery), so it needs 29 of the 32 general
+trackers. The CompAck-wait entries keep the CompAck round trip off the
+tracker (HN-R11).
+
+8.3 Storage
+-----------
+
+The storage of one slice is given in the following table.
+
+======================  ======================  ===========
+Array                   Size                    Bits
+======================  ======================  ===========
+LLC tags                46 x 16 x 2,048         1.51 Mbit
+Snoop filter            60 x 16 x 4,096         3.93 Mbit
+Data                    579 x 16 x 2,048        18.97 Mbit
+Line buffers            96 lines of 512 bits    49 kbit
+======================  ======================  ===========
+
+At 400 MHz a 32-bit add takes under half a cycle (about 1,100 ps at the slow
+corner), so the 64-bit atomic ALU gets two stages and the filter's 16-way
+popcount and minimum gets P3 and P4.
