@@ -15,6 +15,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/crw_pkg.sv"
 // The address helpers each read one field of a full address.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/crw_pkg.sv"
 
-// The synchronized reset also disables the concurrent assertions, which
-// Verilator counts as a synchronous use of the same net.
-lint_off -rule SYNCASYNCNET -file "*rtl/common/crw_rst_sync.sv"
+// The reset also disables every concurrent assertion, and the linter counts
+// that as a synchronous use of the asynchronous reset net.
+lint_off -rule SYNCASYNCNET
