@@ -1,0 +1,484 @@
+// =============================================================================
+// tb_datmem_mem.sv : crw_mem bench with requester and scoreboard
+// =============================================================================
+
+module tb_datmem_mem
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg = CrwCfgFull
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic run_i,
+    output logic done_o
+);
+
+  localparam int unsigned Slots = Cfg.MemRd;
+  localparam int unsigned Entries = Cfg.MemWr;
+  localparam int unsigned MaxLines = 256;
+  localparam int unsigned DrainMax = 20000;
+
+  // ===========================================================================
+  // Knobs
+  // ===========================================================================
+
+  int unsigned           rd_pct = 40;
+  int unsigned           wr_pct = 20;
+  int unsigned           rsv_max = 4;
+  int unsigned           lines = 64;
+  int unsigned           fill_ready_pct = 80;
+  int unsigned           poison_pct = 10;
+  int unsigned           free_delay = 4;
+  longint unsigned       cycles = 6000;
+  int unsigned           min_reads = 100;
+  int unsigned           min_writes = 0;
+  int unsigned           min_raw = 0;
+  int unsigned           min_waw = 0;
+  int unsigned           min_rd_err = 0;
+  int unsigned           min_wr_err = 0;
+  int unsigned           min_reorders = 10;
+  bit                    expect_full = 0;
+
+  // ===========================================================================
+  // Device under test and memory model
+  // ===========================================================================
+
+  logic                  rd_valid;
+  logic                  rd_ready;
+  addr_t                 rd_addr;
+  dbid_t                 rd_trk;
+  logic            [4:0] rd_slot;
+  logic                  fill_valid;
+  logic                  fill_ready;
+  logic            [4:0] fill_slot;
+  dbid_t                 fill_trk;
+  logic                  fill_poison;
+  logic                  rbuf_rd_valid;
+  logic            [4:0] rbuf_rd_slot;
+  logic                  rbuf_rd_valid_out;
+  line_t                 rbuf_rd_data;
+  logic            [1:0] rbuf_rd_poison;
+  logic                  rbuf_free;
+  logic            [4:0] rbuf_free_slot;
+  logic            [4:0] wr_avail;
+  logic                  wr_rsv;
+  logic                  wr_valid;
+  addr_t                 wr_addr;
+  line_t                 wr_data;
+  logic                  wr_poison;
+  axi_req_t              axi_req;
+  axi_rsp_t              axi_rsp;
+  logic                  err_valid;
+  err_evt_t              err;
+
+  crw_mem #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_valid_i      (rd_valid),
+      .rd_ready_o      (rd_ready),
+      .rd_addr_i       (rd_addr),
+      .rd_trk_i        (rd_trk),
+      .rd_slot_o       (rd_slot),
+      .fill_valid_o    (fill_valid),
+      .fill_ready_i    (fill_ready),
+      .fill_slot_o     (fill_slot),
+      .fill_trk_o      (fill_trk),
+      .fill_poison_o   (fill_poison),
+      .rbuf_rd_valid_i (rbuf_rd_valid),
+      .rbuf_rd_slot_i  (rbuf_rd_slot),
+      .rbuf_rd_valid_o (rbuf_rd_valid_out),
+      .rbuf_rd_data_o  (rbuf_rd_data),
+      .rbuf_rd_poison_o(rbuf_rd_poison),
+      .rbuf_free_i     (rbuf_free),
+      .rbuf_free_slot_i(rbuf_free_slot),
+      .wr_avail_o      (wr_avail),
+      .wr_rsv_i        (wr_rsv),
+      .wr_valid_i      (wr_valid),
+      .wr_addr_i       (wr_addr),
+      .wr_data_i       (wr_data),
+      .wr_poison_i     (wr_poison),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .err_valid_o     (err_valid),
+      .err_o           (err)
+  );
+
+  tb_datmem_axi #(
+      .MaxReads (Slots),
+      .MaxWrites(Entries)
+  ) u_axi (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req_i(axi_req),
+      .rsp_o(axi_rsp)
+  );
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [4:0]      slot;
+    longint unsigned due;
+  } action_t;
+
+  line_addr_t      pool        [   MaxLines];
+  line_t           ref_data    [line_addr_t];
+  logic            ref_poison  [line_addr_t];
+  int              rd_pending  [line_addr_t];
+  int              wr_inflight [line_addr_t];
+  line_addr_t      aw_line     [    Entries];
+
+  bit              slot_busy   [      Slots];
+  bit              slot_filled [      Slots];
+  line_addr_t      slot_line   [      Slots];
+  dbid_t           slot_trk    [      Slots];
+  line_t           slot_data   [      Slots];
+  logic            slot_poison [      Slots];
+  logic            slot_error  [      Slots];
+
+  line_addr_t      cur_line;
+  line_t           cur_data;
+  logic            cur_poison;
+
+  action_t         rbuf_reads  [          $];
+  action_t         rbuf_checks [          $];
+  action_t         frees       [          $];
+
+  longint unsigned now;
+  int unsigned     rsv_held;
+  int unsigned     busy_slots;
+  bit              stopping;
+  bit              saw_full;
+  int unsigned     reads_done;
+  int unsigned     writes_done;
+  int unsigned     raw_hazards;
+  int unsigned     waw_hazards;
+  int unsigned     events_seen;
+  int unsigned     errors = 0;
+
+  task automatic fail(string message);
+    errors++;
+    $display("TEST FAILED: mem: %s", message);
+    $error("%s", message);
+  endtask
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t value;
+    for (int word = 0; word < LineWidth / 32; word++) begin
+      value[word*32+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Setup
+  // ===========================================================================
+
+  initial begin
+    int unsigned value;
+    longint unsigned long_value;
+    if ($value$plusargs("rd_pct=%d", value)) rd_pct = value;
+    if ($value$plusargs("wr_pct=%d", value)) wr_pct = value;
+    if ($value$plusargs("rsv_max=%d", value)) rsv_max = value;
+    if ($value$plusargs("lines=%d", value)) lines = (value > MaxLines) ? MaxLines : value;
+    if ($value$plusargs("fill_ready_pct=%d", value)) fill_ready_pct = value;
+    if ($value$plusargs("poison_pct=%d", value)) poison_pct = value;
+    if ($value$plusargs("free_delay=%d", value)) free_delay = value;
+    if ($value$plusargs("cycles=%d", long_value)) cycles = long_value;
+    if ($value$plusargs("min_reads=%d", value)) min_reads = value;
+    if ($value$plusargs("min_writes=%d", value)) min_writes = value;
+    if ($value$plusargs("min_raw=%d", value)) min_raw = value;
+    if ($value$plusargs("min_waw=%d", value)) min_waw = value;
+    if ($value$plusargs("min_rd_err=%d", value)) min_rd_err = value;
+    if ($value$plusargs("min_wr_err=%d", value)) min_wr_err = value;
+    if ($value$plusargs("min_reorders=%d", value)) min_reorders = value;
+    if ($test$plusargs("expect_full")) expect_full = 1;
+    if ($value$plusargs("mem_latency=%d", value)) u_axi.latency = value;
+    if ($value$plusargs("mem_jitter=%d", value)) u_axi.jitter = value;
+    if ($value$plusargs("mem_ready_pct=%d", value)) begin
+      u_axi.ar_ready_pct = value;
+      u_axi.aw_ready_pct = value;
+      u_axi.w_ready_pct  = value;
+    end
+    if ($value$plusargs("mem_rd_err=%d", value)) u_axi.rd_err_pct = value;
+    if ($value$plusargs("mem_wr_err=%d", value)) u_axi.wr_err_pct = value;
+    if ($value$plusargs("mem_interleave=%d", value)) u_axi.interleave = value[0];
+    if ($test$plusargs("mem_first_beats")) u_axi.first_beats = 1;
+    if ($value$plusargs("mem_stall_pct=%d", value)) u_axi.stall_pct = value;
+    if ($value$plusargs("mem_stall_len=%d", value)) u_axi.stall_len = value;
+
+    // Pool lines get known contents in memory and in the reference
+    for (int i = 0; i < MaxLines; i++) begin
+      pool[i] = {$urandom(), $urandom()};
+      if (i < int'(lines)) begin
+        ref_data[pool[i]]         = random_line();
+        ref_poison[pool[i]]       = 1'b0;
+        rd_pending[pool[i]]       = 0;
+        wr_inflight[pool[i]]      = 0;
+        u_axi.mem_data[pool[i]]   = ref_data[pool[i]];
+        u_axi.mem_poison[pool[i]] = 2'b00;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Requester and scoreboard
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid       <= 1'b0;
+      rd_addr        <= '0;
+      rd_trk         <= '0;
+      fill_ready     <= 1'b0;
+      rbuf_rd_valid  <= 1'b0;
+      rbuf_rd_slot   <= '0;
+      rbuf_free      <= 1'b0;
+      rbuf_free_slot <= '0;
+      wr_rsv         <= 1'b0;
+      wr_valid       <= 1'b0;
+      wr_addr        <= '0;
+      wr_data        <= '0;
+      wr_poison      <= 1'b0;
+      done_o         <= 1'b0;
+      now         = 0;
+      rsv_held    = 0;
+      busy_slots  = 0;
+      stopping    = 0;
+      saw_full    = 0;
+      reads_done  = 0;
+      writes_done = 0;
+      raw_hazards = 0;
+      waw_hazards = 0;
+      events_seen = 0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_busy[slot]   = 0;
+        slot_filled[slot] = 0;
+      end
+      rbuf_reads.delete();
+      rbuf_checks.delete();
+      frees.delete();
+
+      // Writes without a response are lost, so the reference takes memory back
+      for (int i = 0; i < int'(lines); i++) begin
+        if (u_axi.mem_data.exists(pool[i])) begin
+          ref_data[pool[i]]   = u_axi.mem_data[pool[i]];
+          ref_poison[pool[i]] = u_axi.mem_poison[pool[i]][0];
+        end
+        rd_pending[pool[i]]  = 0;
+        wr_inflight[pool[i]] = 0;
+      end
+    end else if (run_i && !done_o) begin
+      bit rd_taken;
+      now++;
+
+      // Slot availability seen by the pipe
+      if (rd_ready != (busy_slots < Slots)) begin
+        fail($sformatf("rd_ready %0d with %0d slots busy", rd_ready, busy_slots));
+      end
+      if (busy_slots == Slots) saw_full = 1;
+
+      // Read accepted
+      rd_taken = rd_valid && rd_ready;
+      if (rd_taken) begin
+        if (int'(rd_slot) >= Slots || slot_busy[rd_slot]) begin
+          fail($sformatf("read given slot %0d which is not free", rd_slot));
+        end else begin
+          slot_busy[rd_slot]   = 1;
+          slot_filled[rd_slot] = 0;
+          slot_line[rd_slot]   = cur_line;
+          slot_trk[rd_slot]    = rd_trk;
+          slot_data[rd_slot]   = cur_data;
+          slot_poison[rd_slot] = cur_poison;
+          busy_slots++;
+        end
+      end
+
+      // Fill notification
+      if (fill_valid && fill_ready) begin
+        if (int'(fill_slot) >= Slots || !slot_busy[fill_slot] || slot_filled[fill_slot]) begin
+          fail($sformatf("fill for slot %0d which waits for no fill", fill_slot));
+        end else begin
+          slot_filled[fill_slot] = 1;
+          slot_error[fill_slot]  = u_axi.rd_resp_lo[fill_slot][1] || u_axi.rd_resp_hi[fill_slot][1];
+          if (fill_trk != slot_trk[fill_slot]) begin
+            fail($sformatf(
+                 "fill slot %0d trk %0d, expected %0d", fill_slot, fill_trk, slot_trk[fill_slot]));
+          end
+          if (fill_poison != (slot_poison[fill_slot] || slot_error[fill_slot])) begin
+            fail($sformatf(
+                 "fill slot %0d poison %0d, expected %0d",
+                 fill_slot,
+                 fill_poison,
+                 slot_poison[fill_slot] || slot_error[fill_slot]
+                 ));
+          end
+          rd_pending[slot_line[fill_slot]]--;
+          rbuf_reads.push_back('{slot: fill_slot, due: now + $urandom_range(3)});
+        end
+      end
+
+      // Read buffer data
+      if (rbuf_rd_valid_out) begin
+        action_t check;
+        logic    line_poison;
+        if (rbuf_checks.size() == 0 || rbuf_checks[0].due != now) begin
+          fail("read buffer data without a read two cycles earlier");
+        end else begin
+          check       = rbuf_checks.pop_front();
+          line_poison = slot_poison[check.slot] || slot_error[check.slot];
+          if (rbuf_rd_poison != {2{line_poison}}) begin
+            fail($sformatf(
+                 "slot %0d poison %b, expected %b", check.slot, rbuf_rd_poison, {2{line_poison}}));
+          end
+          if (!slot_error[check.slot] && rbuf_rd_data != slot_data[check.slot]) begin
+            fail($sformatf("slot %0d line %h data mismatch", check.slot, slot_line[check.slot]));
+          end
+          reads_done++;
+          frees.push_back('{slot: check.slot, due: now + $urandom_range(free_delay)});
+        end
+      end else if (rbuf_checks.size() != 0 && rbuf_checks[0].due == now) begin
+        fail("read buffer data missing two cycles after its read");
+        void'(rbuf_checks.pop_front());
+      end
+
+      // Release seen by the device
+      if (rbuf_free) begin
+        slot_busy[rbuf_free_slot] = 0;
+        busy_slots--;
+      end
+
+      // Write monitor on the bus
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        aw_line[int'(axi_req.aw.id)%Entries] = axi_req.aw.addr[AddrWidth-1:LineOffWidth];
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        wr_inflight[aw_line[int'(axi_rsp.b.id)%Entries]]--;
+      end
+
+      // Error events
+      if (err_valid) begin
+        logic [49:0] key;
+        events_seen++;
+        key = {err.sev, err.addr};
+        if (err.src != ErrSrcMem || !err.addr_valid || err.set != llc_set_of(err.addr)) begin
+          fail($sformatf("malformed event src %0d addr_valid %0d", err.src, err.addr_valid));
+        end
+        if (!u_axi.exp_events.exists(key) || u_axi.exp_events[key] == 0) begin
+          fail($sformatf("unexpected event sev %0d addr %h", err.sev, err.addr));
+        end else begin
+          u_axi.exp_events[key]--;
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Inputs of the next cycle
+      // -----------------------------------------------------------------------
+
+      stopping = (now >= cycles);
+
+      // Reservation, ignoring releases that the pipe cannot see yet
+      if (wr_rsv) rsv_held++;
+      wr_rsv <= !stopping && (rsv_held < rsv_max) && (int'(wr_avail) - int'(wr_rsv) > 0) && chance(
+          50
+      );
+
+      // Write with a held reservation, never to a line with a read in flight
+      wr_valid <= 1'b0;
+      if (rsv_held > 0 && chance(wr_pct)) begin
+        line_addr_t line;
+        line = pool[$urandom_range(lines-1)];
+        if (rd_pending[line] == 0) begin
+          line_t data;
+          logic  poison;
+          data   = random_line();
+          poison = chance(poison_pct);
+          if (wr_inflight[line] != 0) waw_hazards++;
+          wr_inflight[line]++;
+          ref_data[line]   = data;
+          ref_poison[line] = poison;
+          rsv_held--;
+          writes_done++;
+          wr_valid  <= 1'b1;
+          wr_addr   <= {line, LineOffWidth'(0)};
+          wr_data   <= data;
+          wr_poison <= poison;
+        end
+      end
+
+      // Read; a write of this cycle to the same line is older
+      if (rd_taken || !rd_valid) begin
+        rd_valid <= 1'b0;
+        if (!stopping && chance(rd_pct)) begin
+          cur_line   = pool[$urandom_range(lines-1)];
+          cur_data   = ref_data[cur_line];
+          cur_poison = ref_poison[cur_line];
+          if (wr_inflight[cur_line] != 0) raw_hazards++;
+          rd_pending[cur_line]++;
+          rd_valid <= 1'b1;
+          rd_addr  <= {cur_line, LineOffWidth'(0)};
+          rd_trk   <= dbid_t'($urandom_range(47));
+        end
+      end
+
+      fill_ready <= chance(fill_ready_pct);
+
+      rbuf_rd_valid <= 1'b0;
+      if (rbuf_reads.size() != 0 && rbuf_reads[0].due <= now) begin
+        action_t action;
+        action = rbuf_reads.pop_front();
+        rbuf_rd_valid <= 1'b1;
+        rbuf_rd_slot  <= action.slot;
+        rbuf_checks.push_back('{slot: action.slot, due: now + 3});
+      end
+
+      rbuf_free <= 1'b0;
+      if (frees.size() != 0 && frees[0].due <= now) begin
+        action_t action;
+        action = frees.pop_front();
+        rbuf_free      <= 1'b1;
+        rbuf_free_slot <= action.slot;
+      end
+
+      // -----------------------------------------------------------------------
+      // Drain and final checks
+      // -----------------------------------------------------------------------
+
+      if (stopping && !rd_valid && !wr_rsv && rsv_held == 0 && busy_slots == 0 &&
+          !rbuf_free && u_axi.reads.size() == 0 && u_axi.writes.size() == 0 &&
+          u_axi.aw_order.size() == 0 && !axi_rsp.b_valid && !err_valid &&
+          wr_avail == 5'(Entries)) begin
+        int unsigned missing;
+        missing = 0;
+        foreach (u_axi.exp_events[key]) missing += u_axi.exp_events[key];
+        if (missing != 0) fail($sformatf("%0d error events never reported", missing));
+        if (reads_done < min_reads) fail($sformatf("only %0d reads checked", reads_done));
+        if (writes_done < min_writes) fail($sformatf("only %0d writes", writes_done));
+        if (raw_hazards < min_raw) fail($sformatf("only %0d reads behind writes", raw_hazards));
+        if (waw_hazards < min_waw) fail($sformatf("only %0d writes behind writes", waw_hazards));
+        if (u_axi.rd_errors_sent < min_rd_err) fail("too few read errors injected");
+        if (u_axi.wr_errors_sent < min_wr_err) fail("too few write errors injected");
+        if (u_axi.reorders < min_reorders) fail("too few reordered responses");
+        if (expect_full && (u_axi.rd_out_max != Slots || !saw_full)) begin
+          fail($sformatf("at most %0d reads in flight", u_axi.rd_out_max));
+        end
+        if (u_axi.errors != 0) fail("memory model saw protocol errors");
+        $display("mem: %0d reads, %0d writes, %0d raw, %0d waw, %0d events, max %0d/%0d in flight",
+                 reads_done, writes_done, raw_hazards, waw_hazards, events_seen, u_axi.rd_out_max,
+                 u_axi.wr_out_max);
+        done_o <= 1'b1;
+      end else if (now > cycles + DrainMax) begin
+        fail("did not drain");
+        done_o <= 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,335 @@
+// =============================================================================
+// crw_dat.sv : LLC data array, ingress buffer and egress
+// =============================================================================
+
+module crw_dat
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg = CrwCfgFull
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    // array access, one per cycle
+    input  logic            acc_valid_i,
+    input  dat_acc_t        acc_i,
+    // read result
+    output logic            rd_valid_o,
+    output dat_rd_t         rd_o,
+    // correction write-back
+    output logic            corr_req_o,
+    input  logic            corr_gnt_i,
+    output logic            corr_done_o,
+    output dbid_t           corr_done_trk_o,
+    // ingress line buffer
+    input  logic            ibuf_wr_valid_i,
+    input  dbid_t           ibuf_wr_idx_i,
+    input  logic            ibuf_wr_beat_i,
+    input  beat_t           ibuf_wr_data_i,
+    input  beat_be_t        ibuf_wr_be_i,
+    input  logic            ibuf_wr_poison_i,
+    input  logic            ibuf_rd_valid_i,
+    input  dbid_t           ibuf_rd_idx_i,
+    output logic            ibuf_rd_valid_o,
+    output line_t           ibuf_rd_data_o,
+    output line_be_t        ibuf_rd_be_o,
+    output logic            ibuf_rd_poison_o,
+    // egress
+    input  logic            egr_push_i,
+    input  egr_line_t       egr_line_i,
+    output logic      [3:0] egr_free_o,
+    output logic            egr_valid_o,
+    output dat_flit_t       egr_beat_o,
+    input  logic            egr_ready_i,
+    output logic            egr_last_o,
+    output dbid_t           egr_last_trk_o,
+    // error events
+    output logic            err_valid_o,
+    output err_evt_t        err_o
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+
+  localparam int unsigned NumBanks = 4;
+  localparam int unsigned BankWidth = $clog2(NumBanks);
+  localparam int unsigned SetWidth = $clog2(Cfg.LlcSets);
+  localparam int unsigned WayWidth = $clog2(Cfg.LlcWays);
+  localparam int unsigned BankRows = Cfg.LlcSets / NumBanks * Cfg.LlcWays;
+  localparam int unsigned RowAddrWidth = $clog2(BankRows);
+  localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
+  localparam int unsigned CodeWidth = WordWidth + CheckWidth;
+  localparam int unsigned PoisonCopies = 3;
+  localparam int unsigned RowWidth = WordsPerLine * CodeWidth + PoisonCopies;
+
+  // Four entries hold the worst case of three when every slot-B cycle serves
+  // a queued correction, which the pipe must guarantee.
+  localparam int unsigned CorrDepth = 4;
+  localparam int unsigned EgrDepth = 4;
+  localparam int unsigned IbufLines = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+
+  typedef logic [BankWidth-1:0] bank_t;
+  typedef logic [RowAddrWidth-1:0] row_addr_t;
+  typedef logic [RowWidth-1:0] row_t;
+
+  // Queued correction write-back
+  typedef struct packed {
+    llc_set_t set;
+    llc_way_t way;
+    dbid_t    trk;
+    logic     poison;
+    line_t    data;
+  } corr_t;
+
+  // Read in flight through the array
+  typedef struct packed {
+    llc_set_t set;
+    llc_way_t way;
+    dbid_t    trk;
+    dat_use_e use_kind;
+  } rd_meta_t;
+
+  // ===========================================================================
+  // Array port
+  // ===========================================================================
+
+  corr_t     corr_head;
+  logic      corr_full;
+  logic      corr_empty;
+  logic      corr_push;
+  corr_t     corr_push_data;
+
+  logic      op_valid;
+  logic      op_write;
+  /* verilator lint_off UNUSEDSIGNAL */  // reduced builds use the low bits
+  llc_set_t  op_set;
+  llc_way_t  op_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      op_poison;
+  line_t     op_data;
+  bank_t     op_bank;
+  row_addr_t op_row;
+  row_t      op_code;
+  row_t      bank_rdata     [NumBanks];
+
+  // A granted correction owns the port, since the pipe leaves the slot empty
+  always_comb begin
+    op_valid  = acc_valid_i || corr_gnt_i;
+    op_write  = acc_i.write;
+    op_set    = acc_i.set;
+    op_way    = acc_i.way;
+    op_poison = acc_i.poison;
+    op_data   = acc_i.data;
+    if (corr_gnt_i) begin
+      op_write  = 1'b1;
+      op_set    = corr_head.set;
+      op_way    = corr_head.way;
+      op_poison = corr_head.poison;
+      op_data   = corr_head.data;
+    end
+  end
+
+  assign op_bank = op_set[BankWidth-1:0];
+  assign op_row  = {op_set[SetWidth-1:BankWidth], op_way[WayWidth-1:0]};
+
+  crw_dat_row_enc u_enc (
+      .data_i  (op_data),
+      .poison_i(op_poison),
+      .row_o   (op_code)
+  );
+
+  // Banks by set[1:0]
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    crw_ram_sp #(
+        .Depth(BankRows),
+        .Width(RowWidth)
+    ) u_ram (
+        .clk    (clk),
+        .req_i  (op_valid && (op_bank == bank_t'(bank))),
+        .we_i   (op_write),
+        .addr_i (op_row),
+        .wdata_i(op_code),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // ===========================================================================
+  // Read pipeline
+  // ===========================================================================
+
+  logic     [           1:0] rd_valid_q;
+  rd_meta_t                  rd_meta_q    [2];
+  row_t                      rd_row;
+  line_t                     dec_data;
+  logic                      dec_poison;
+  logic                      dec_ce;
+  logic                      dec_ue;
+  logic     [CheckWidth-1:0] dec_syndrome;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= '0;
+    end else begin
+      rd_valid_q <= {rd_valid_q[0], acc_valid_i && !acc_i.write};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_meta_q[0] <= '{set: acc_i.set, way: acc_i.way, trk: acc_i.trk, use_kind: acc_i.use_kind};
+    rd_meta_q[1] <= rd_meta_q[0];
+  end
+
+  assign rd_row = bank_rdata[rd_meta_q[1].set[BankWidth-1:0]];
+
+  crw_dat_row_dec u_dec (
+      .row_i     (rd_row),
+      .data_o    (dec_data),
+      .poison_o  (dec_poison),
+      .ce_o      (dec_ce),
+      .ue_o      (dec_ue),
+      .syndrome_o(dec_syndrome)
+  );
+
+  // Corrected result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_o <= 1'b0;
+    end else begin
+      rd_valid_o <= rd_valid_q[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_o.set      <= rd_meta_q[1].set;
+    rd_o.way      <= rd_meta_q[1].way;
+    rd_o.trk      <= rd_meta_q[1].trk;
+    rd_o.use_kind <= rd_meta_q[1].use_kind;
+    rd_o.poison   <= dec_poison || dec_ue;
+    rd_o.ce       <= dec_ce;
+    rd_o.ue       <= dec_ue;
+    rd_o.data     <= dec_data;
+  end
+
+  // ===========================================================================
+  // Correction write-back
+  // ===========================================================================
+
+  // An uncorrectable line goes back poisoned, so its next read logs nothing.
+  assign corr_push = rd_valid_q[1] && (dec_ce || dec_ue);
+  assign corr_push_data = '{
+          set: rd_meta_q[1].set,
+          way: rd_meta_q[1].way,
+          trk: rd_meta_q[1].trk,
+          poison: dec_poison || dec_ue,
+          data: dec_data
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(corr_t),
+      .Depth (CorrDepth)
+  ) u_corr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (corr_push),
+      .push_data_i(corr_push_data),
+      .full_o     (corr_full),
+      .pop_i      (corr_gnt_i),
+      .pop_data_o (corr_head),
+      .empty_o    (corr_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign corr_req_o = !corr_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_done_o     <= 1'b0;
+      corr_done_trk_o <= '0;
+    end else begin
+      corr_done_o <= corr_gnt_i;
+      if (corr_gnt_i) begin
+        corr_done_trk_o <= corr_head.trk;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_o <= 1'b0;
+    end else begin
+      err_valid_o <= rd_valid_q[1] && (dec_ce || dec_ue);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    err_o.src        <= ErrSrcDat;
+    err_o.sev        <= dec_ue ? SevContained : SevCorrected;
+    err_o.addr_valid <= 1'b0;
+    err_o.addr       <= '0;
+    err_o.set        <= rd_meta_q[1].set;
+    err_o.way        <= rd_meta_q[1].way;
+    err_o.syndrome   <= 8'(dec_syndrome);
+  end
+
+  // ===========================================================================
+  // Ingress line buffer
+  // ===========================================================================
+
+  crw_dat_ibuf #(
+      .Lines(IbufLines)
+  ) u_ibuf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_valid_i (ibuf_wr_valid_i),
+      .wr_idx_i   (ibuf_wr_idx_i),
+      .wr_beat_i  (ibuf_wr_beat_i),
+      .wr_data_i  (ibuf_wr_data_i),
+      .wr_be_i    (ibuf_wr_be_i),
+      .wr_poison_i(ibuf_wr_poison_i),
+      .rd_valid_i (ibuf_rd_valid_i),
+      .rd_idx_i   (ibuf_rd_idx_i),
+      .rd_valid_o (ibuf_rd_valid_o),
+      .rd_data_o  (ibuf_rd_data_o),
+      .rd_be_o    (ibuf_rd_be_o),
+      .rd_poison_o(ibuf_rd_poison_o)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Egress FIFO
+  // ===========================================================================
+
+  crw_dat_egr #(
+      .Depth(EgrDepth)
+  ) u_egr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_i    (egr_push_i),
+      .line_i    (egr_line_i),
+      .free_o    (egr_free_o),
+      .valid_o   (egr_valid_o),
+      .beat_o    (egr_beat_o),
+      .ready_i   (egr_ready_i),
+      .last_o    (egr_last_o),
+      .last_trk_o(egr_last_trk_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_one_op_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acc_valid_i && corr_gnt_i));
+  a_gnt_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_gnt_i |-> corr_req_o);
+  a_corr_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_push |-> !corr_full || corr_gnt_i);
+
+endmodule

@@ -1,0 +1,128 @@
+// =============================================================================
+// crw_dat_ibuf.sv : Ingress line buffer, one line per tracker
+// =============================================================================
+
+module crw_dat_ibuf
+  import crw_pkg::*;
+#(
+    parameter  int unsigned Lines    = 48,
+    localparam int unsigned IdxWidth = (Lines > 1) ? $clog2(Lines) : 1
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    // beat write
+    input  logic     wr_valid_i,
+    input  dbid_t    wr_idx_i,
+    input  logic     wr_beat_i,
+    input  beat_t    wr_data_i,
+    input  beat_be_t wr_be_i,
+    input  logic     wr_poison_i,
+    // line read, two-cycle latency
+    input  logic     rd_valid_i,
+    input  dbid_t    rd_idx_i,
+    output logic     rd_valid_o,
+    output line_t    rd_data_o,
+    output line_be_t rd_be_o,
+    output logic     rd_poison_o
+);
+
+  logic     [IdxWidth-1:0] wr_row;
+  logic     [IdxWidth-1:0] rd_row;
+  line_t                   wr_line;
+  line_t                   wr_mask;
+
+  // Byte enables and poison per beat
+  beat_be_t                be_q       [Lines] [BeatsPerLine];
+  logic                    poison_q   [Lines] [BeatsPerLine];
+
+  logic     [         1:0] rd_valid_q;
+  line_be_t                rd_be_q    [    2];
+  logic                    rd_poison_q[    2];
+
+  assign wr_row = IdxWidth'(wr_idx_i);
+  assign rd_row = IdxWidth'(rd_idx_i);
+
+  // ===========================================================================
+  // Data array
+  // ===========================================================================
+
+  // Byte enables expanded to the bit mask of the written beat
+  always_comb begin
+    wr_line = {wr_data_i, wr_data_i};
+    wr_mask = '0;
+    for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+      wr_mask[(wr_beat_i?BeatWidth : 0)+8*byte_index+:8] = {8{wr_be_i[byte_index]}};
+    end
+  end
+
+  crw_ram_1r1w #(
+      .Depth(Lines),
+      .Width(LineWidth)
+  ) u_ram (
+      .clk      (clk),
+      .rd_req_i (rd_valid_i),
+      .rd_addr_i(rd_row),
+      .rd_data_o(rd_data_o),
+      .wr_req_i (wr_valid_i),
+      .wr_addr_i(wr_row),
+      .wr_data_i(wr_line),
+      .wr_mask_i(wr_mask)
+  );
+
+  // ===========================================================================
+  // Byte enables and poison
+  // ===========================================================================
+
+  // Beat 0 starts a new line, so the other beat's enables are cleared.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int line = 0; line < Lines; line++) begin
+        for (int beat = 0; beat < BeatsPerLine; beat++) begin
+          be_q[line][beat]     <= '0;
+          poison_q[line][beat] <= 1'b0;
+        end
+      end
+    end else if (wr_valid_i) begin
+      be_q[wr_row][wr_beat_i]     <= wr_be_i;
+      poison_q[wr_row][wr_beat_i] <= wr_poison_i;
+      if (!wr_beat_i) begin
+        be_q[wr_row][1]     <= '0;
+        poison_q[wr_row][1] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read pipeline
+  // ===========================================================================
+
+  // Flops are sampled in the read cycle, matching the array's old-row read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= '0;
+    end else begin
+      rd_valid_q <= {rd_valid_q[0], rd_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_be_q[0]     <= {be_q[rd_row][1], be_q[rd_row][0]};
+    rd_poison_q[0] <= poison_q[rd_row][0] || poison_q[rd_row][1];
+    rd_be_q[1]     <= rd_be_q[0];
+    rd_poison_q[1] <= rd_poison_q[0];
+  end
+
+  assign rd_valid_o  = rd_valid_q[1];
+  assign rd_be_o     = rd_be_q[1];
+  assign rd_poison_o = rd_poison_q[1];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_wr_idx_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> int'(wr_idx_i) < Lines);
+  a_rd_idx_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid_i |-> int'(rd_idx_i) < Lines);
+
+endmodule

@@ -1,0 +1,483 @@
+// =============================================================================
+// crw_mem_rd.sv : Memory read slots, read buffer and AXI read engine
+// =============================================================================
+
+module crw_mem_rd
+  import crw_pkg::*;
+#(
+    parameter  cfg_t        Cfg        = CrwCfgFull,
+    localparam int unsigned Slots      = Cfg.MemRd,
+    localparam int unsigned SlotWidth  = (Slots > 1) ? $clog2(Slots) : 1,
+    localparam int unsigned WrIdxWidth = (Cfg.MemWr > 1) ? $clog2(Cfg.MemWr) : 1
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // line read
+    input  logic                        rd_valid_i,
+    output logic                        rd_ready_o,
+    input  line_addr_t                  rd_line_i,
+    input  dbid_t                       rd_trk_i,
+    output logic       [           4:0] rd_slot_o,
+    // write hazard from the write buffer
+    input  logic                        hold_i,
+    input  logic       [WrIdxWidth-1:0] hold_idx_i,
+    input  logic                        retire_valid_i,
+    input  logic       [WrIdxWidth-1:0] retire_idx_i,
+    // fill notification
+    output logic                        fill_valid_o,
+    input  logic                        fill_ready_i,
+    output logic       [           4:0] fill_slot_o,
+    output dbid_t                       fill_trk_o,
+    output logic                        fill_poison_o,
+    // read buffer port and release
+    input  logic                        rbuf_rd_valid_i,
+    input  logic       [           4:0] rbuf_rd_slot_i,
+    output logic                        rbuf_rd_valid_o,
+    output line_t                       rbuf_rd_data_o,
+    output logic       [           1:0] rbuf_rd_poison_o,
+    input  logic                        rbuf_free_i,
+    input  logic       [           4:0] rbuf_free_slot_i,
+    // AXI read channels
+    output logic                        ar_valid_o,
+    output axi_ax_t                     ar_o,
+    input  logic                        ar_ready_i,
+    input  logic                        r_valid_i,
+    input  axi_r_t                      r_i,
+    output logic                        r_ready_o,
+    // error events
+    output logic                        err_valid_o,
+    output err_evt_t                    err_o,
+    input  logic                        err_ready_i
+);
+
+  localparam int unsigned CountWidth = $clog2(Slots + 1);
+  localparam int unsigned ErrDepth = 2;
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [WrIdxWidth-1:0] wr_idx_t;
+
+  typedef enum logic [2:0] {
+    SlotFree,
+    SlotHold,
+    SlotReady,
+    SlotArReg,
+    SlotData,
+    SlotFilled,
+    SlotFillReg,
+    SlotDone
+  } slot_state_e;
+
+  slot_state_e             state_q     [Slots];
+  wr_idx_t                 hold_idx_q  [Slots];
+  logic        [Slots-1:0] beat_q;
+  axi_resp_e               resp_q      [Slots];
+  logic        [Slots-1:0] poison_lo_q;
+  logic        [Slots-1:0] poison_hi_q;
+  line_addr_t              line_q      [Slots];
+  dbid_t                   trk_q       [Slots];
+
+  logic        [Slots-1:0] free_vec;
+  logic        [Slots-1:0] ready_vec;
+  logic        [Slots-1:0] filled_vec;
+  slot_t                   alloc_slot;
+  logic                    accept;
+
+  // ===========================================================================
+  // Slot allocation
+  // ===========================================================================
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      free_vec[slot]   = (state_q[slot] == SlotFree);
+      ready_vec[slot]  = (state_q[slot] == SlotReady);
+      filled_vec[slot] = (state_q[slot] == SlotFilled);
+    end
+  end
+
+  always_comb begin
+    alloc_slot = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (free_vec[slot]) begin
+        alloc_slot = slot_t'(slot);
+      end
+    end
+  end
+
+  assign rd_ready_o = |free_vec;
+  assign rd_slot_o  = 5'(alloc_slot);
+  assign accept     = rd_valid_i && rd_ready_o;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      line_q[alloc_slot] <= rd_line_i;
+      trk_q[alloc_slot]  <= rd_trk_i;
+    end
+  end
+
+  // ===========================================================================
+  // AR issue
+  // ===========================================================================
+
+  logic       [Slots-1:0] ar_gnt;
+  slot_t                  ar_gnt_idx;
+  logic                   ar_gnt_valid;
+  logic                   ar_load;
+  logic                   ar_fire;
+  slot_t                  ar_slot_q;
+  line_addr_t             ar_line_q;
+
+  crw_rr_arb #(
+      .N(Slots)
+  ) u_ar_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (ready_vec),
+      .advance_i  (ar_load),
+      .gnt_o      (ar_gnt),
+      .gnt_idx_o  (ar_gnt_idx),
+      .gnt_valid_o(ar_gnt_valid)
+  );
+
+  assign ar_fire = ar_valid_o && ar_ready_i;
+  assign ar_load = ar_gnt_valid && (!ar_valid_o || ar_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_o <= 1'b0;
+      ar_slot_q  <= '0;
+    end else if (ar_load) begin
+      ar_valid_o <= 1'b1;
+      ar_slot_q  <= ar_gnt_idx;
+    end else if (ar_fire) begin
+      ar_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_line_q <= line_q[ar_gnt_idx];
+    end
+  end
+
+  always_comb begin
+    ar_o       = '0;
+    ar_o.id    = axi_id_t'(ar_slot_q);
+    ar_o.addr  = {ar_line_q, LineOffWidth'(0)};
+    ar_o.len   = 8'(BeatsPerLine - 1);
+    ar_o.size  = 3'($clog2(BeatBytes));
+    ar_o.burst = AxiBurstIncr;
+    ar_o.cache = 4'b0011;
+  end
+
+  // ===========================================================================
+  // R beats into the read buffer
+  // ===========================================================================
+
+  logic      r_q_valid;
+  axi_r_t    r_q;
+  slot_t     r_slot;
+  logic      r_second;
+  logic      r_beat_err;
+  axi_resp_e r_line_resp;
+  logic      r_line_err;
+  logic      r_done;
+  line_t     rbuf_wr_mask;
+
+  logic      err_fifo_empty;
+  logic      err_push;
+  err_evt_t  err_push_data;
+  addr_t     r_addr;
+
+  // Beats stop while an error event waits, so none is lost
+  assign r_ready_o = err_fifo_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_q_valid <= 1'b0;
+    end else begin
+      r_q_valid <= r_valid_i && r_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid_i && r_ready_o) begin
+      r_q <= r_i;
+    end
+  end
+
+  assign r_slot = r_q.id[SlotWidth-1:0];
+  assign r_second = beat_q[r_slot];
+  assign r_beat_err = r_q.resp[1];
+  assign r_line_resp = r_beat_err ? r_q.resp : resp_q[r_slot];
+  assign r_line_err = r_line_resp[1];
+  assign r_done = r_q_valid && r_second;
+
+  assign rbuf_wr_mask = r_second ? {{BeatWidth{1'b1}}, {BeatWidth{1'b0}}} :
+      {{BeatWidth{1'b0}}, {BeatWidth{1'b1}}};
+
+  crw_ram_1r1w #(
+      .Depth(Slots),
+      .Width(LineWidth)
+  ) u_rbuf (
+      .clk      (clk),
+      .rd_req_i (rbuf_rd_valid_i),
+      .rd_addr_i(slot_t'(rbuf_rd_slot_i)),
+      .rd_data_o(rbuf_rd_data_o),
+      .wr_req_i (r_q_valid),
+      .wr_addr_i(r_slot),
+      .wr_data_i({r_q.data, r_q.data}),
+      .wr_mask_i(rbuf_wr_mask)
+  );
+
+  // Beat poison, and the whole line on an error response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q      <= '0;
+      poison_lo_q <= '0;
+      poison_hi_q <= '0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        resp_q[slot] <= AxiRespOkay;
+      end
+    end else begin
+      if (accept) begin
+        resp_q[alloc_slot] <= AxiRespOkay;
+      end
+      if (r_q_valid) begin
+        beat_q[r_slot] <= !r_second;
+        if (!r_second) begin
+          poison_lo_q[r_slot] <= r_q.user[0];
+          resp_q[r_slot]      <= r_q.resp;
+        end else begin
+          poison_lo_q[r_slot] <= poison_lo_q[r_slot] || r_line_err;
+          poison_hi_q[r_slot] <= r_q.user[0] || r_line_err;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read error events
+  // ===========================================================================
+
+  assign r_addr   = {line_q[r_slot], LineOffWidth'(0)};
+  assign err_push = r_done && r_line_err;
+
+  always_comb begin
+    err_push_data            = '0;
+    err_push_data.src        = ErrSrcMem;
+    err_push_data.sev        = SevContained;
+    err_push_data.addr_valid = 1'b1;
+    err_push_data.addr       = r_addr;
+    err_push_data.set        = llc_set_of(r_addr);
+    err_push_data.syndrome   = 8'(r_line_resp);
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(err_evt_t),
+      .Depth (ErrDepth)
+  ) u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (err_push),
+      .push_data_i(err_push_data),
+      .full_o     (),
+      .pop_i      (err_valid_o && err_ready_i),
+      .pop_data_o (err_o),
+      .empty_o    (err_fifo_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign err_valid_o = !err_fifo_empty;
+
+  // ===========================================================================
+  // Fill notification
+  // ===========================================================================
+
+  logic  [Slots-1:0] fill_gnt;
+  slot_t             fill_gnt_idx;
+  logic              fill_gnt_valid;
+  logic              fill_load;
+  logic              fill_fire;
+  slot_t             fill_slot_q;
+
+  crw_rr_arb #(
+      .N(Slots)
+  ) u_fill_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (filled_vec),
+      .advance_i  (fill_load),
+      .gnt_o      (fill_gnt),
+      .gnt_idx_o  (fill_gnt_idx),
+      .gnt_valid_o(fill_gnt_valid)
+  );
+
+  assign fill_fire = fill_valid_o && fill_ready_i;
+  assign fill_load = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_o  <= 1'b0;
+      fill_slot_q   <= '0;
+      fill_trk_o    <= '0;
+      fill_poison_o <= 1'b0;
+    end else if (fill_load) begin
+      fill_valid_o  <= 1'b1;
+      fill_slot_q   <= fill_gnt_idx;
+      fill_trk_o    <= trk_q[fill_gnt_idx];
+      fill_poison_o <= poison_lo_q[fill_gnt_idx] || poison_hi_q[fill_gnt_idx];
+    end else if (fill_fire) begin
+      fill_valid_o <= 1'b0;
+    end
+  end
+
+  assign fill_slot_o = 5'(fill_slot_q);
+
+  // ===========================================================================
+  // Read buffer port
+  // ===========================================================================
+
+  logic [1:0] rbuf_valid_q;
+  logic [1:0] rbuf_poison_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rbuf_valid_q <= '0;
+    end else begin
+      rbuf_valid_q <= {rbuf_valid_q[0], rbuf_rd_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rbuf_poison_q[0] <= {
+      poison_hi_q[slot_t'(rbuf_rd_slot_i)], poison_lo_q[slot_t'(rbuf_rd_slot_i)]
+    };
+    rbuf_poison_q[1] <= rbuf_poison_q[0];
+  end
+
+  assign rbuf_rd_valid_o  = rbuf_valid_q[1];
+  assign rbuf_rd_poison_o = rbuf_poison_q[1];
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        state_q[slot]    <= SlotFree;
+        hold_idx_q[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        case (state_q[slot])
+          SlotFree: begin
+            if (accept && (alloc_slot == slot_t'(slot))) begin
+              state_q[slot]    <= hold_i ? SlotHold : SlotReady;
+              hold_idx_q[slot] <= hold_idx_i;
+            end
+          end
+          SlotHold: begin
+            if (retire_valid_i && (retire_idx_i == hold_idx_q[slot])) begin
+              state_q[slot] <= SlotReady;
+            end
+          end
+          SlotReady: begin
+            if (ar_load && ar_gnt[slot]) begin
+              state_q[slot] <= SlotArReg;
+            end
+          end
+          SlotArReg: begin
+            if (ar_fire && (ar_slot_q == slot_t'(slot))) begin
+              state_q[slot] <= SlotData;
+            end
+          end
+          SlotData: begin
+            if (r_done && (r_slot == slot_t'(slot))) begin
+              state_q[slot] <= SlotFilled;
+            end
+          end
+          SlotFilled: begin
+            if (fill_load && fill_gnt[slot]) begin
+              state_q[slot] <= SlotFillReg;
+            end
+          end
+          SlotFillReg: begin
+            if (fill_fire && (fill_slot_q == slot_t'(slot))) begin
+              state_q[slot] <= SlotDone;
+            end
+          end
+          SlotDone: begin
+            if (rbuf_free_i && (slot_t'(rbuf_free_slot_i) == slot_t'(slot))) begin
+              state_q[slot] <= SlotFree;
+            end
+          end
+          default: state_q[slot] <= SlotFree;
+        endcase
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic [     Slots-1:0] ar_out_q;
+  logic [CountWidth-1:0] ar_out_count_q;
+  logic                  r_fire_last;
+
+  assign r_fire_last = r_valid_i && r_ready_o && r_i.last;
+
+  // Independent record of IDs between AR and the last R beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_out_q       <= '0;
+      ar_out_count_q <= '0;
+    end else begin
+      if (ar_fire) begin
+        ar_out_q[ar_slot_q] <= 1'b1;
+      end
+      if (r_fire_last) begin
+        ar_out_q[r_i.id[SlotWidth-1:0]] <= 1'b0;
+      end
+      ar_out_count_q <= ar_out_count_q + CountWidth'(ar_fire) - CountWidth'(r_fire_last);
+    end
+  end
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+  a_fill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
+      fill_slot_o
+  ) && $stable(
+      fill_trk_o
+  ) && $stable(
+      fill_poison_o
+  ));
+  a_ar_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !ar_out_q[ar_slot_q]);
+  a_r_id_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_i && r_ready_o |-> int'(r_i.id) < Slots && ar_out_q[r_i.id[SlotWidth-1:0]]);
+  a_r_last_on_second :
+  assert property (@(posedge clk) disable iff (!rst_n) r_q_valid |-> r_q.last == r_second);
+  a_r_slot_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) r_q_valid |-> state_q[r_slot] == SlotData);
+  a_ar_outstanding_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_out_count_q <= CountWidth'(Cfg.MemRd));
+  a_free_done_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbuf_free_i |-> int'(rbuf_free_slot_i) < Slots &&
+      state_q[slot_t'(rbuf_free_slot_i)] == SlotDone);
+  a_rbuf_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbuf_rd_valid_i |-> int'(rbuf_rd_slot_i) < Slots &&
+      state_q[slot_t'(rbuf_rd_slot_i)] inside {SlotFillReg, SlotDone});
+
+endmodule

@@ -1,0 +1,467 @@
+// =============================================================================
+// crw_mem_wr.sv : Memory write buffer and AXI write engine
+// =============================================================================
+
+module crw_mem_wr
+  import crw_pkg::*;
+#(
+    parameter  cfg_t        Cfg      = CrwCfgFull,
+    localparam int unsigned Entries  = Cfg.MemWr,
+    localparam int unsigned IdxWidth = (Entries > 1) ? $clog2(Entries) : 1
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    // line write with reservation
+    output logic       [         4:0] wr_avail_o,
+    input  logic                      wr_rsv_i,
+    input  logic                      wr_valid_i,
+    input  line_addr_t                wr_line_i,
+    input  line_t                     wr_data_i,
+    input  logic                      wr_poison_i,
+    // read lookup against writes without a response
+    input  line_addr_t                rd_line_i,
+    output logic                      rd_hold_o,
+    output logic       [IdxWidth-1:0] rd_hold_idx_o,
+    output logic                      retire_valid_o,
+    output logic       [IdxWidth-1:0] retire_idx_o,
+    // AXI write channels
+    output logic                      aw_valid_o,
+    output axi_ax_t                   aw_o,
+    input  logic                      aw_ready_i,
+    output logic                      w_valid_o,
+    output axi_w_t                    w_o,
+    input  logic                      w_ready_i,
+    input  logic                      b_valid_i,
+    input  axi_b_t                    b_i,
+    output logic                      b_ready_o,
+    // error events
+    output logic                      err_valid_o,
+    output err_evt_t                  err_o,
+    input  logic                      err_ready_i
+);
+
+  localparam int unsigned CountWidth = $clog2(Entries + 1);
+  localparam int unsigned BeatDepth = 4;
+  localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
+  localparam int unsigned ErrDepth = 2;
+
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  typedef enum logic [2:0] {
+    WrFree,
+    WrHold,
+    WrReady,
+    WrAwReg,
+    WrSent
+  } wr_state_e;
+
+  wr_state_e                   state_q       [Entries];
+  idx_t                        hold_idx_q    [Entries];
+  logic       [   Entries-1:0] poison_q;
+  line_addr_t                  entry_line    [Entries];
+
+  logic       [CountWidth-1:0] avail_q;
+  logic       [CountWidth-1:0] rsv_q;
+
+  logic       [   Entries-1:0] free_vec;
+  logic       [   Entries-1:0] ready_vec;
+  idx_t                        alloc_idx;
+  logic                        alloc_ok;
+  logic                        alloc_hit;
+  idx_t                        alloc_hit_idx;
+
+  logic                        b_q_valid;
+  axi_b_t                      b_q;
+  logic                        retire;
+
+  // ===========================================================================
+  // Reservations and occupancy
+  // ===========================================================================
+
+  assign retire = b_q_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q <= CountWidth'(Entries);
+      rsv_q   <= '0;
+    end else begin
+      avail_q <= avail_q + CountWidth'(retire) - CountWidth'(wr_rsv_i);
+      rsv_q   <= rsv_q + CountWidth'(wr_rsv_i) - CountWidth'(wr_valid_i);
+    end
+  end
+
+  assign wr_avail_o = 5'(avail_q);
+
+  // ===========================================================================
+  // Allocation and address CAM
+  // ===========================================================================
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      free_vec[entry]  = (state_q[entry] == WrFree);
+      ready_vec[entry] = (state_q[entry] == WrReady);
+    end
+  end
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (free_vec[entry]) begin
+        alloc_idx = idx_t'(entry);
+      end
+    end
+  end
+
+  assign alloc_ok = |free_vec;
+
+  crw_mem_cam #(
+      .Entries(Entries)
+  ) u_cam (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid_i  (wr_valid_i),
+      .alloc_idx_i    (alloc_idx),
+      .alloc_line_i   (wr_line_i),
+      .alloc_hit_o    (alloc_hit),
+      .alloc_hit_idx_o(alloc_hit_idx),
+      .retire_valid_i (retire),
+      .retire_idx_i   (b_q.id[IdxWidth-1:0]),
+      .rd_line_i      (rd_line_i),
+      .rd_hit_o       (rd_hold_o),
+      .rd_hit_idx_o   (rd_hold_idx_o),
+      .line_o         (entry_line)
+  );
+
+  assign retire_valid_o = retire;
+  assign retire_idx_o   = b_q.id[IdxWidth-1:0];
+
+  // ===========================================================================
+  // Line storage
+  // ===========================================================================
+
+  logic  wbuf_rd_req;
+  idx_t  wbuf_rd_idx;
+  line_t wbuf_rd_data;
+
+  crw_ram_1r1w #(
+      .Depth(Entries),
+      .Width(LineWidth)
+  ) u_wbuf (
+      .clk      (clk),
+      .rd_req_i (wbuf_rd_req),
+      .rd_addr_i(wbuf_rd_idx),
+      .rd_data_o(wbuf_rd_data),
+      .wr_req_i (wr_valid_i),
+      .wr_addr_i(alloc_idx),
+      .wr_data_i(wr_data_i),
+      .wr_mask_i('1)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= '0;
+    end else if (wr_valid_i) begin
+      poison_q[alloc_idx] <= wr_poison_i;
+    end
+  end
+
+  // ===========================================================================
+  // AW issue
+  // ===========================================================================
+
+  logic       [Entries-1:0] aw_gnt;
+  idx_t                     aw_gnt_idx;
+  logic                     aw_gnt_valid;
+  logic                     aw_load;
+  logic                     aw_fire;
+  idx_t                     aw_idx_q;
+  line_addr_t               aw_line_q;
+
+  crw_rr_arb #(
+      .N(Entries)
+  ) u_aw_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (ready_vec),
+      .advance_i  (aw_load),
+      .gnt_o      (aw_gnt),
+      .gnt_idx_o  (aw_gnt_idx),
+      .gnt_valid_o(aw_gnt_valid)
+  );
+
+  assign aw_fire = aw_valid_o && aw_ready_i;
+  assign aw_load = aw_gnt_valid && (!aw_valid_o || aw_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_o <= 1'b0;
+      aw_idx_q   <= '0;
+    end else if (aw_load) begin
+      aw_valid_o <= 1'b1;
+      aw_idx_q   <= aw_gnt_idx;
+    end else if (aw_fire) begin
+      aw_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      aw_line_q <= entry_line[aw_gnt_idx];
+    end
+  end
+
+  always_comb begin
+    aw_o       = '0;
+    aw_o.id    = axi_id_t'(aw_idx_q);
+    aw_o.addr  = {aw_line_q, LineOffWidth'(0)};
+    aw_o.len   = 8'(BeatsPerLine - 1);
+    aw_o.size  = 3'($clog2(BeatBytes));
+    aw_o.burst = AxiBurstIncr;
+    aw_o.cache = 4'b0011;
+  end
+
+  // ===========================================================================
+  // W data, in AW order
+  // ===========================================================================
+
+  idx_t                    order_head;
+  logic                    order_empty;
+  logic                    order_pop;
+  logic                    rd_beat_q;
+  logic   [           1:0] beat_valid_q;
+  logic   [           1:0] beat_index_q;
+  logic   [           1:0] beat_poison_q;
+  logic                    beat_fifo_empty;
+  logic   [BeatCountW-1:0] beat_fifo_count;
+  logic                    beat_push;
+  axi_w_t                  beat_push_data;
+  logic   [           2:0] beats_owed;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(idx_t),
+      .Depth (Entries)
+  ) u_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (aw_load),
+      .push_data_i(aw_gnt_idx),
+      .full_o     (),
+      .pop_i      (order_pop),
+      .pop_data_o (order_head),
+      .empty_o    (order_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Beats in the FIFO or still in the buffer read
+  assign beats_owed  = 3'(beat_fifo_count) + 3'(beat_valid_q[0]) + 3'(beat_valid_q[1]);
+  assign wbuf_rd_req = !order_empty && (beats_owed < 3'(BeatDepth));
+  assign wbuf_rd_idx = order_head;
+  assign order_pop   = wbuf_rd_req && rd_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_beat_q    <= 1'b0;
+      beat_valid_q <= '0;
+    end else begin
+      if (wbuf_rd_req) begin
+        rd_beat_q <= !rd_beat_q;
+      end
+      beat_valid_q <= {beat_valid_q[0], wbuf_rd_req};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beat_index_q  <= {beat_index_q[0], rd_beat_q};
+    beat_poison_q <= {beat_poison_q[0], poison_q[order_head]};
+  end
+
+  assign beat_push = beat_valid_q[1];
+
+  always_comb begin
+    beat_push_data = '0;
+    beat_push_data.data = beat_index_q[1] ? wbuf_rd_data[BeatWidth+:BeatWidth] : wbuf_rd_data[0+:BeatWidth];
+    beat_push_data.strb = '1;
+    beat_push_data.last = beat_index_q[1];
+    beat_push_data.user = AxiUserWidth'(beat_poison_q[1]);
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(axi_w_t),
+      .Depth (BeatDepth)
+  ) u_beats (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (beat_push),
+      .push_data_i(beat_push_data),
+      .full_o     (),
+      .pop_i      (w_valid_o && w_ready_i),
+      .pop_data_o (w_o),
+      .empty_o    (beat_fifo_empty),
+      .count_o    (beat_fifo_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign w_valid_o = !beat_fifo_empty;
+
+  // ===========================================================================
+  // Write response
+  // ===========================================================================
+
+  logic     err_fifo_empty;
+  logic     err_push;
+  err_evt_t err_push_data;
+  addr_t    b_addr;
+
+  // Responses stop while an error event waits, so none is lost
+  assign b_ready_o = err_fifo_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_q_valid <= 1'b0;
+    end else begin
+      b_q_valid <= b_valid_i && b_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid_i && b_ready_o) begin
+      b_q <= b_i;
+    end
+  end
+
+  assign b_addr   = {entry_line[b_q.id[IdxWidth-1:0]], LineOffWidth'(0)};
+  assign err_push = b_q_valid && b_q.resp[1];
+
+  always_comb begin
+    err_push_data            = '0;
+    err_push_data.src        = ErrSrcMem;
+    err_push_data.sev        = SevUncontained;
+    err_push_data.addr_valid = 1'b1;
+    err_push_data.addr       = b_addr;
+    err_push_data.set        = llc_set_of(b_addr);
+    err_push_data.syndrome   = 8'(b_q.resp);
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(err_evt_t),
+      .Depth (ErrDepth)
+  ) u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (err_push),
+      .push_data_i(err_push_data),
+      .full_o     (),
+      .pop_i      (err_valid_o && err_ready_i),
+      .pop_data_o (err_o),
+      .empty_o    (err_fifo_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign err_valid_o = !err_fifo_empty;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        state_q[entry]    <= WrFree;
+        hold_idx_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        case (state_q[entry])
+          WrFree: begin
+            if (wr_valid_i && (alloc_idx == idx_t'(entry))) begin
+              state_q[entry]    <= alloc_hit ? WrHold : WrReady;
+              hold_idx_q[entry] <= alloc_hit_idx;
+            end
+          end
+          WrHold: begin
+            if (retire && (retire_idx_o == hold_idx_q[entry])) begin
+              state_q[entry] <= WrReady;
+            end
+          end
+          WrReady: begin
+            if (aw_load && aw_gnt[entry]) begin
+              state_q[entry] <= WrAwReg;
+            end
+          end
+          WrAwReg: begin
+            if (aw_fire && (aw_idx_q == idx_t'(entry))) begin
+              state_q[entry] <= WrSent;
+            end
+          end
+          WrSent: begin
+            if (retire && (retire_idx_o == idx_t'(entry))) begin
+              state_q[entry] <= WrFree;
+            end
+          end
+          default: state_q[entry] <= WrFree;
+        endcase
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic [Entries-1:0] aw_out_q;
+  logic [CountWidth-1:0] aw_out_count_q;
+  logic [CountWidth-1:0] w_done_q;
+
+  // Independent record of IDs between AW and B, and of finished W bursts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_out_q       <= '0;
+      aw_out_count_q <= '0;
+      w_done_q       <= '0;
+    end else begin
+      if (aw_fire) begin
+        aw_out_q[aw_idx_q] <= 1'b1;
+      end
+      if (retire) begin
+        aw_out_q[retire_idx_o] <= 1'b0;
+      end
+      aw_out_count_q <= aw_out_count_q + CountWidth'(aw_fire) - CountWidth'(retire);
+      w_done_q <= w_done_q + CountWidth'(w_valid_o && w_ready_i && w_o.last) - CountWidth'(retire);
+    end
+  end
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+  a_aw_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !aw_out_q[aw_idx_q]);
+  a_b_id_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> aw_out_q[retire_idx_o]);
+  a_b_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> w_done_q != '0);
+  a_b_id_range :
+  assert property (@(posedge clk) disable iff (!rst_n) b_q_valid |-> int'(b_q.id) < Entries);
+  a_aw_outstanding_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_out_count_q <= CountWidth'(Cfg.MemWr));
+  a_write_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> alloc_ok);
+  a_write_has_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> (rsv_q != '0) || wr_rsv_i);
+  a_reserve_available :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_rsv_i |-> avail_q != '0);
+  a_beat_fifo_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_owed <= 3'(BeatDepth));
+
+endmodule
