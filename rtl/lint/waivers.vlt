@@ -9,6 +9,9 @@
 lint_off -rule UNDRIVEN -file "*syn/asap7_macros_bb.v"
 lint_off -rule UNUSEDSIGNAL -file "*syn/asap7_macros_bb.v"
 
+// One file declares every macro, named as the ASAP7 library names them.
+lint_off -rule DECLFILENAME -file "*syn/asap7_macros_bb.v"
+
 // The package holds the configurations of every build; each build uses one.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/crw_pkg.sv"
 

@@ -555,6 +555,10 @@ package crw_pkg;
     logic        hint;
   } tag_upd_t;
 
+  // CompData egress lines per slice: a read holds its line from P0 to its
+  // last beat, about ten cycles, so five lines keep one pass every two cycles
+  localparam int unsigned EgrLines = 6;
+
   // Egress line: one CompData of one or two beats
   typedef struct packed {
     dat_flit_t hdr;

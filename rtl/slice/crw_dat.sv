@@ -65,7 +65,7 @@ module crw_dat
   // Four entries hold the worst case of three when every slot-B cycle serves
   // a queued correction, which the pipe must guarantee.
   localparam int unsigned CorrDepth = 4;
-  localparam int unsigned EgrDepth = 4;
+  localparam int unsigned EgrDepth = EgrLines;
   localparam int unsigned IbufLines = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
 
   typedef logic [BankWidth-1:0] bank_t;

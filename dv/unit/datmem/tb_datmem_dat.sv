@@ -16,7 +16,7 @@ module tb_datmem_dat
   localparam int unsigned SetWidth = $clog2(Cfg.LlcSets);
   localparam int unsigned WayWidth = $clog2(Cfg.LlcWays);
   localparam int unsigned IbufLines = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
-  localparam int unsigned EgrDepth = 4;
+  localparam int unsigned EgrDepth = crw_pkg::EgrLines;
   localparam int unsigned PoolRows = 48;
   localparam int unsigned NumTrk = 48;
   localparam int unsigned DrainMax = 2000;
