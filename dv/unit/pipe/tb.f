@@ -1,0 +1,12 @@
+rtl/pkg/crw_pkg.sv
+-f rtl/common/common.f
+-f dv/models/models.f
+rtl/slice/crw_pipe_dec.sv
+rtl/slice/crw_pipe_hdr.sv
+rtl/slice/crw_pipe_dwq.sv
+rtl/slice/crw_pipe.sv
+dv/unit/pipe/tb_pipe_pkg.sv
+dv/unit/pipe/tb_pipe_tag.sv
+dv/unit/pipe/tb_pipe_dat.sv
+dv/unit/pipe/tb_pipe_mem.sv
+dv/unit/pipe/tb_pipe.sv

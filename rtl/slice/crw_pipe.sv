@@ -1,0 +1,761 @@
+// =============================================================================
+// crw_pipe.sv : Home pipeline of one slice
+// =============================================================================
+
+module crw_pipe
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg        = CrwCfgFull,
+    parameter type  pass_req_t = crw_pkg::pass_req_t,
+    parameter type  pass_res_t = crw_pkg::pass_res_t,
+    parameter type  rsp_t      = crw_pkg::rsp_flit_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic      [SliceIdWidth-1:0] slice_id_i,
+    input  logic                         init_done_i,
+    input  part_cfg_t                    part_cfg_i             [NumPartsMax],
+    // tracker
+    input  logic                         iss_valid_i,
+    input  pass_req_t                    iss_i,
+    output logic                         iss_ack_o,
+    output logic      [             1:0] busy_valid_o,
+    output llc_set_t                     busy_set_o             [          2],
+    input  logic                         kill_valid_i,
+    input  dbid_t                        kill_trk_i,
+    output llc_set_t                     lk_set_o,
+    output logic                         res_valid_o,
+    output pass_res_t                    res_o,
+    output logic      [             1:0] unlock_valid_o,
+    output dbid_t                        unlock_trk_o           [          2],
+    input  logic                         wdata_valid_i,
+    input  dbid_t                        wdata_trk_i,
+    input  logic                         wdata_cancel_i,
+    // tag unit
+    output logic                         tag_lkp_valid_o,
+    output addr_t                        tag_lkp_addr_o,
+    output part_id_t                     tag_lkp_part_o,
+    input  logic                         tag_p3_hit_i,
+    input  llc_way_t                     tag_p3_hit_way_i,
+    input  logic                         tag_p3_hit_dirty_i,
+    input  logic                         tag_p3_hit_locked_i,
+    input  logic                         tag_p3_ue_i,
+    input  logic                         tag_p3_ue_dirty_i,
+    input  logic                         tag_p4_vic_valid_i,
+    input  llc_way_t                     tag_p4_vic_way_i,
+    input  logic                         tag_p4_vic_line_valid_i,
+    input  logic                         tag_p4_vic_dirty_i,
+    input  addr_t                        tag_p4_vic_addr_i,
+    output logic                         tag_upd_valid_o,
+    output tag_upd_t                     tag_upd_o,
+    // data array
+    output logic                         dat_acc_valid_o,
+    output dat_acc_t                     dat_acc_o,
+    input  logic                         dat_rd_valid_i,
+    input  dat_rd_t                      dat_rd_i,
+    input  logic                         dat_corr_req_i,
+    output logic                         dat_corr_gnt_o,
+    input  logic                         dat_corr_done_i,
+    input  dbid_t                        dat_corr_done_trk_i,
+    output logic                         ibuf_rd_valid_o,
+    output dbid_t                        ibuf_rd_idx_o,
+    input  logic                         ibuf_rd_valid_i,
+    input  line_t                        ibuf_rd_data_i,
+    input  line_be_t                     ibuf_rd_be_i,
+    input  logic                         ibuf_rd_poison_i,
+    output logic                         egr_push_o,
+    output egr_line_t                    egr_line_o,
+    input  logic      [             3:0] egr_free_i,
+    // memory master
+    output logic                         mem_rd_valid_o,
+    input  logic                         mem_rd_ready_i,
+    output addr_t                        mem_rd_addr_o,
+    output dbid_t                        mem_rd_trk_o,
+    input  logic                         mem_fill_valid_i,
+    output logic                         mem_fill_ready_o,
+    input  logic      [             4:0] mem_fill_slot_i,
+    input  dbid_t                        mem_fill_trk_i,
+    input  logic                         mem_fill_poison_i,
+    output logic                         rbuf_rd_valid_o,
+    output logic      [             4:0] rbuf_rd_slot_o,
+    input  logic                         rbuf_rd_valid_i,
+    input  line_t                        rbuf_rd_data_i,
+    input  logic      [             1:0] rbuf_rd_poison_i,
+    output logic                         rbuf_free_o,
+    output logic      [             4:0] rbuf_free_slot_o,
+    input  logic      [             4:0] mem_wr_avail_i,
+    output logic                         mem_wr_rsv_o,
+    output logic                         mem_wr_valid_o,
+    output addr_t                        mem_wr_addr_o,
+    output line_t                        mem_wr_data_o,
+    output logic                         mem_wr_poison_o,
+    // completions sent by the pipe
+    output logic                         rsp_rsv_o,
+    output logic                         rsp_cancel_o,
+    input  logic                         rsp_rsv_ok_i,
+    output logic                         rsp_valid_o,
+    output rsp_t                         rsp_o
+);
+
+  localparam int unsigned SetWidth = $clog2(Cfg.LlcSets);
+  localparam int unsigned NumStages = 5;
+  localparam int unsigned RdCntWidth = $clog2(Cfg.MemRd + 1);
+  localparam int unsigned EgrWidth = 5;
+  localparam int unsigned RdqDepth = 4;
+  localparam int unsigned VicqDepth = 4;
+
+  // Pass state carried from P1 to P4
+  typedef struct packed {
+    logic     valid;
+    dbid_t    trk;
+    node_id_t src;
+    txn_id_t  txn;
+    addr_t    addr;
+    llc_set_t set;
+    part_id_t part;
+    logic     spec;
+    logic     killed;
+    logic     kind_read;
+    logic     kind_writeback;
+    logic     kind_evict;
+    logic     cancel;
+    logic     rsp_rsv;
+    logic     hit;
+    llc_way_t hit_way;
+    logic     hit_locked;
+    logic     ue_dirty;
+  } pass_t;
+
+  // P5 work decided in P4
+  typedef struct packed {
+    logic      slot_a;
+    logic      write;
+    llc_set_t  set;
+    llc_way_t  way;
+    dbid_t     trk;
+    dat_use_e  use_kind;
+    logic      mem_wr;
+    addr_t     addr;
+    logic      rsp;
+    rsp_op_e   rsp_op;
+    resp_err_e rsp_err;
+    node_id_t  src;
+    txn_id_t   txn;
+  } p5_t;
+
+  typedef struct packed {
+    addr_t addr;
+    dbid_t trk;
+  } mem_rd_t;
+
+  // ===========================================================================
+  // Phase
+  // ===========================================================================
+
+  // Passes issue in even cycles counted from reset, and the tag and data units follow that parity
+  logic phase_odd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_odd_q <= 1'b0;
+    end else begin
+      phase_odd_q <= !phase_odd_q;
+    end
+  end
+
+  // ===========================================================================
+  // P0 issue
+  // ===========================================================================
+
+  pass_t                   stage_q       [1:NumStages-1];
+  llc_set_t                iss_set;
+  logic                    iss_read;
+  logic                    iss_writeback;
+  logic                    iss_evict;
+  logic                    iss_rsp;
+  logic                    busy_hit;
+  logic                    egr_ok_pass;
+  logic                    egr_ok_fill;
+  logic                    res_ok;
+  logic     [EgrWidth-1:0] egr_rsv_q;
+
+  assign iss_set = llc_set_t'(iss_i.req.addr[LineOffWidth+:SetWidth]);
+  assign iss_read      = (iss_i.req.op == ReqReadShared) || (iss_i.req.op == ReqReadUnique) ||
+                         (iss_i.req.op == ReqCleanUnique);
+  assign iss_writeback = (iss_i.req.op == ReqWriteBack);
+  assign iss_evict = (iss_i.req.op == ReqEvictClean);
+  assign iss_rsp = !iss_read && !iss_writeback;
+
+  // Set interlock against the passes that have not yet written their row
+  always_comb begin
+    busy_hit = 1'b0;
+    for (int stage = 1; stage < NumStages; stage++) begin
+      busy_hit |= stage_q[stage].valid && (stage_q[stage].set == iss_set);
+    end
+  end
+
+  // A waiting fill keeps one egress line, so hits cannot starve memory data.
+  assign egr_ok_pass     = EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(mem_fill_valid_i);
+  assign egr_ok_fill     = EgrWidth'(egr_free_i) > egr_rsv_q;
+
+  assign res_ok          = iss_read ? egr_ok_pass : (iss_rsp ? rsp_rsv_ok_i : 1'b1);
+  assign iss_ack_o       = init_done_i && !phase_odd_q && iss_valid_i && !busy_hit && res_ok;
+
+  assign tag_lkp_valid_o = iss_ack_o;
+  assign tag_lkp_addr_o  = iss_i.req.addr;
+  assign tag_lkp_part_o  = iss_i.req.part;
+  assign rsp_rsv_o       = iss_ack_o && iss_rsp;
+
+  // ===========================================================================
+  // P1 to P4 stages
+  // ===========================================================================
+
+  logic kill_hit;
+
+  assign kill_hit = kill_valid_i && stage_q[1].valid && stage_q[1].spec &&
+                    (stage_q[1].trk == kill_trk_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 1; stage < NumStages; stage++) begin
+        stage_q[stage] <= '0;
+      end
+    end else begin
+      stage_q[1] <= '{
+          valid: iss_ack_o,
+          trk: iss_i.trk,
+          src: iss_i.req.src,
+          txn: iss_i.req.txn,
+          addr: iss_i.req.addr,
+          set: iss_set,
+          part: iss_i.req.part,
+          spec: iss_i.spec,
+          killed: 1'b0,
+          kind_read: iss_read,
+          kind_writeback: iss_writeback,
+          kind_evict: iss_evict,
+          cancel: iss_i.wdata_cancel,
+          rsp_rsv: iss_rsp,
+          hit: 1'b0,
+          hit_way: '0,
+          hit_locked: 1'b0,
+          ue_dirty: 1'b0
+      };
+
+      // P1: line CAM result of a speculative pass
+      stage_q[2] <= stage_q[1];
+      stage_q[2].killed <= stage_q[1].killed || kill_hit;
+
+      stage_q[3] <= stage_q[2];
+
+      // P3: tag compare
+      stage_q[4] <= stage_q[3];
+      stage_q[4].hit <= tag_p3_hit_i;
+      stage_q[4].hit_way <= tag_p3_hit_way_i;
+      stage_q[4].hit_locked <= tag_p3_hit_locked_i;
+      stage_q[4].ue_dirty <= tag_p3_ue_i && tag_p3_ue_dirty_i;
+    end
+  end
+
+  assign lk_set_o = stage_q[3].set;
+
+  always_comb begin
+    busy_valid_o[0] = stage_q[1].valid || stage_q[2].valid;
+    busy_set_o[0]   = stage_q[1].valid ? stage_q[1].set : stage_q[2].set;
+    busy_valid_o[1] = stage_q[3].valid || stage_q[4].valid;
+    busy_set_o[1]   = stage_q[3].valid ? stage_q[3].set : stage_q[4].set;
+  end
+
+  // WriteBack data for slot A and the memory write, read in P3 for P5
+  logic  pass_ibuf_rd;
+  logic  dwq_ibuf_rd;
+  dbid_t dwq_ibuf_idx;
+
+  assign pass_ibuf_rd = stage_q[3].valid && stage_q[3].kind_writeback && !stage_q[3].cancel &&
+                        !stage_q[3].killed;
+
+  assign ibuf_rd_valid_o = pass_ibuf_rd || dwq_ibuf_rd;
+  assign ibuf_rd_idx_o = pass_ibuf_rd ? stage_q[3].trk : dwq_ibuf_idx;
+
+  // ===========================================================================
+  // P4 decision
+  // ===========================================================================
+
+  pass_t                         p4;
+  logic                          owed;
+  logic         [RdCntWidth-1:0] rd_cnt_q;
+  logic                          rdq_full;
+  logic                          rd_slot_ok;
+  logic                          wr_ok;
+
+  pass_status_e                  dec_status;
+  logic                          dec_upd_valid;
+  tag_upd_t                      dec_upd;
+  logic                          dec_slot_a_valid;
+  logic                          dec_slot_a_write;
+  llc_way_t                      dec_slot_a_way;
+  dat_use_e                      dec_slot_a_use;
+  logic                          dec_mem_rd;
+  logic                          dec_mem_wr_rsv;
+  logic                          dec_mem_wr_now;
+  logic                          dec_vic_rd;
+  logic                          dec_dw_valid;
+  logic                          dec_dw_fill;
+  logic                          dec_dw_alloc;
+  logic                          dec_dw_wait_vic;
+  logic                          dec_dw_wait_data;
+  logic                          dec_rsp_valid;
+  rsp_op_e                       dec_rsp_op;
+  resp_err_e                     dec_rsp_err;
+  logic                          dec_egr_keep;
+  logic                          dec_hdr_write;
+  logic                          dec_poison;
+  logic                          dec_exp_dlv;
+  logic                          dec_exp_fill;
+  logic                          dec_exp_wdata;
+  logic                          dec_exp_ack;
+  logic                          dec_lock;
+  llc_way_t                      dec_lock_way;
+
+  assign p4         = stage_q[4];
+  assign rd_slot_ok = (rd_cnt_q < RdCntWidth'(Cfg.MemRd)) && !rdq_full;
+  assign wr_ok      = (mem_wr_avail_i != '0);
+
+  crw_pipe_dec u_dec (
+      .valid_i         (p4.valid),
+      .killed_i        (p4.killed),
+      .kind_read_i     (p4.kind_read),
+      .kind_writeback_i(p4.kind_writeback),
+      .kind_evict_i    (p4.kind_evict),
+      .cancel_i        (p4.cancel),
+      .alloc_i         (part_cfg_i[p4.part].alloc),
+      .poison_sticky_i (owed),
+      .hit_i           (p4.hit),
+      .hit_way_i       (p4.hit_way),
+      .hit_locked_i    (p4.hit_locked),
+      .ue_dirty_i      (p4.ue_dirty),
+      .vic_valid_i     (tag_p4_vic_valid_i),
+      .vic_way_i       (tag_p4_vic_way_i),
+      .vic_line_valid_i(tag_p4_vic_line_valid_i),
+      .vic_dirty_i     (tag_p4_vic_dirty_i),
+      .rd_slot_ok_i    (rd_slot_ok),
+      .wr_ok_i         (wr_ok),
+      .status_o        (dec_status),
+      .upd_valid_o     (dec_upd_valid),
+      .upd_o           (dec_upd),
+      .slot_a_valid_o  (dec_slot_a_valid),
+      .slot_a_write_o  (dec_slot_a_write),
+      .slot_a_way_o    (dec_slot_a_way),
+      .slot_a_use_o    (dec_slot_a_use),
+      .mem_rd_o        (dec_mem_rd),
+      .mem_wr_rsv_o    (dec_mem_wr_rsv),
+      .mem_wr_now_o    (dec_mem_wr_now),
+      .vic_rd_o        (dec_vic_rd),
+      .dw_valid_o      (dec_dw_valid),
+      .dw_fill_o       (dec_dw_fill),
+      .dw_alloc_o      (dec_dw_alloc),
+      .dw_wait_vic_o   (dec_dw_wait_vic),
+      .dw_wait_data_o  (dec_dw_wait_data),
+      .rsp_valid_o     (dec_rsp_valid),
+      .rsp_op_o        (dec_rsp_op),
+      .rsp_err_o       (dec_rsp_err),
+      .egr_keep_o      (dec_egr_keep),
+      .hdr_write_o     (dec_hdr_write),
+      .poison_o        (dec_poison),
+      .exp_dlv_o       (dec_exp_dlv),
+      .exp_fill_o      (dec_exp_fill),
+      .exp_wdata_o     (dec_exp_wdata),
+      .exp_ack_o       (dec_exp_ack),
+      .lock_o          (dec_lock),
+      .lock_way_o      (dec_lock_way)
+  );
+
+  assign tag_upd_valid_o = dec_upd_valid;
+  assign tag_upd_o       = dec_upd;
+  assign mem_wr_rsv_o    = dec_mem_wr_rsv;
+  assign rsp_cancel_o    = p4.valid && p4.rsp_rsv && !dec_rsp_valid;
+
+  // Outcome, registered out of P4
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_o <= 1'b0;
+      res_o       <= '0;
+    end else begin
+      res_valid_o <= p4.valid;
+      if (p4.valid) begin
+        res_o <= '{
+            trk: p4.trk,
+            status: dec_status,
+            exp_dlv: dec_exp_dlv,
+            exp_fill: dec_exp_fill,
+            exp_wdata: dec_exp_wdata,
+            exp_ack: dec_exp_ack,
+            lock: dec_lock,
+            lock_set: p4.set,
+            lock_way: dec_lock_way
+        };
+      end
+    end
+  end
+
+  // ===========================================================================
+  // P5 slot A, memory write and completion
+  // ===========================================================================
+
+  p5_t p5_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_q <= '0;
+    end else begin
+      p5_q <= '{
+          slot_a: dec_slot_a_valid,
+          write: dec_slot_a_write,
+          set: p4.set,
+          way: dec_slot_a_way,
+          trk: p4.trk,
+          use_kind: dec_slot_a_use,
+          mem_wr: dec_mem_wr_now,
+          addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
+          rsp: dec_rsp_valid,
+          rsp_op: dec_rsp_op,
+          rsp_err: dec_rsp_err,
+          src: p4.src,
+          txn: p4.txn
+      };
+    end
+  end
+
+  logic     dwq_acc_valid;
+  dat_acc_t dwq_acc;
+
+  always_comb begin
+    dat_acc_valid_o = dwq_acc_valid;
+    dat_acc_o       = dwq_acc;
+    if (p5_q.slot_a) begin
+      dat_acc_valid_o = 1'b1;
+      dat_acc_o = '{
+          write: p5_q.write,
+          set: p5_q.set,
+          way: p5_q.way,
+          trk: p5_q.trk,
+          use_kind: p5_q.use_kind,
+          poison: ibuf_rd_poison_i,
+          data: ibuf_rd_data_i
+      };
+    end
+  end
+
+  always_comb begin
+    rsp_valid_o = p5_q.rsp;
+    rsp_o       = '0;
+    rsp_o.op    = p5_q.rsp_op;
+    rsp_o.src   = slice_node(slice_id_i);
+    rsp_o.tgt   = p5_q.src;
+    rsp_o.txn   = p5_q.txn;
+    rsp_o.dbid  = p5_q.trk;
+    rsp_o.state = StI;
+    rsp_o.pool  = PoolWb;
+    rsp_o.err   = p5_q.rsp_err;
+  end
+
+  // ===========================================================================
+  // Memory reads
+  // ===========================================================================
+
+  logic [$clog2(RdqDepth+1)-1:0] unused_rdq_count;
+  mem_rd_t rdq_push_data;
+  mem_rd_t rdq_head;
+  logic    rdq_empty;
+
+  assign rdq_push_data = '{
+          addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
+          trk: p4.trk
+      };
+
+  crw_fifo #(
+      .data_t(mem_rd_t),
+      .Depth (RdqDepth)
+  ) u_rdq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (dec_mem_rd),
+      .push_data_i(rdq_push_data),
+      .full_o     (rdq_full),
+      .pop_i      (mem_rd_valid_o && mem_rd_ready_i),
+      .pop_data_o (rdq_head),
+      .empty_o    (rdq_empty),
+      .count_o    (unused_rdq_count)
+  );
+
+  assign mem_rd_valid_o = !rdq_empty;
+  assign mem_rd_addr_o  = rdq_head.addr;
+  assign mem_rd_trk_o   = rdq_head.trk;
+
+  // Read-buffer slots held from the P4 decision until the fill is released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_cnt_q <= '0;
+    end else begin
+      rd_cnt_q <= rd_cnt_q + RdCntWidth'(dec_mem_rd) - RdCntWidth'(rbuf_free_o);
+    end
+  end
+
+  // ===========================================================================
+  // Delivery header table
+  // ===========================================================================
+
+  node_id_t hit_tgt;
+  txn_id_t  hit_txn;
+  logic     hit_poison;
+  dbid_t    fill_hdr_trk;
+  node_id_t fill_tgt;
+  txn_id_t  fill_txn;
+  logic     fill_poison;
+
+  crw_pipe_hdr #(
+      .Cfg(Cfg)
+  ) u_hdr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid_i   (dec_hdr_write),
+      .wr_trk_i     (p4.trk),
+      .wr_tgt_i     (p4.src),
+      .wr_txn_i     (p4.txn),
+      .wr_poison_i  (dec_poison),
+      .owed_trk_i   (p4.trk),
+      .owed_o       (owed),
+      .owed_set_i   (p4.valid && p4.kind_read && p4.ue_dirty && (dec_status != PassDone)),
+      .owed_clear_i (p4.valid && p4.kind_read && (dec_status == PassDone)),
+      .hit_trk_i    (dat_rd_i.trk),
+      .hit_tgt_o    (hit_tgt),
+      .hit_txn_o    (hit_txn),
+      .hit_poison_o (hit_poison),
+      .fill_trk_i   (fill_hdr_trk),
+      .fill_tgt_o   (fill_tgt),
+      .fill_txn_o   (fill_txn),
+      .fill_poison_o(fill_poison)
+  );
+
+  // ===========================================================================
+  // Deferred writes and slot B
+  // ===========================================================================
+
+  logic      fill_egr_rsv;
+  logic      fill_push;
+  egr_line_t fill_line;
+
+  crw_pipe_dwq #(
+      .Cfg(Cfg)
+  ) u_dwq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phase_odd_i     (phase_odd_q),
+      .slice_id_i      (slice_id_i),
+      .dw_valid_i      (dec_dw_valid),
+      .dw_trk_i        (p4.trk),
+      .dw_fill_i       (dec_dw_fill),
+      .dw_alloc_i      (dec_dw_alloc),
+      .dw_wait_vic_i   (dec_dw_wait_vic),
+      .dw_wait_data_i  (dec_dw_wait_data),
+      .dw_set_i        (p4.set),
+      .dw_way_i        (tag_p4_vic_way_i),
+      .rd_valid_i      (dat_rd_valid_i),
+      .rd_i            (dat_rd_i),
+      .corr_req_i      (dat_corr_req_i),
+      .corr_gnt_o      (dat_corr_gnt_o),
+      .corr_done_i     (dat_corr_done_i),
+      .corr_done_trk_i (dat_corr_done_trk_i),
+      .wdata_valid_i   (wdata_valid_i),
+      .wdata_trk_i     (wdata_trk_i),
+      .wdata_cancel_i  (wdata_cancel_i),
+      .fill_valid_i    (mem_fill_valid_i),
+      .fill_ready_o    (mem_fill_ready_o),
+      .fill_slot_i     (mem_fill_slot_i),
+      .fill_trk_i      (mem_fill_trk_i),
+      .fill_poison_i   (mem_fill_poison_i),
+      .rbuf_rd_valid_o (rbuf_rd_valid_o),
+      .rbuf_rd_slot_o  (rbuf_rd_slot_o),
+      .rbuf_rd_valid_i (rbuf_rd_valid_i),
+      .rbuf_rd_data_i  (rbuf_rd_data_i),
+      .rbuf_rd_poison_i(rbuf_rd_poison_i),
+      .rbuf_free_o     (rbuf_free_o),
+      .rbuf_free_slot_o(rbuf_free_slot_o),
+      .egr_ok_i        (egr_ok_fill),
+      .egr_rsv_o       (fill_egr_rsv),
+      .hdr_trk_o       (fill_hdr_trk),
+      .hdr_tgt_i       (fill_tgt),
+      .hdr_txn_i       (fill_txn),
+      .hdr_poison_i    (fill_poison),
+      .egr_push_o      (fill_push),
+      .egr_line_o      (fill_line),
+      .ibuf_rd_valid_o (dwq_ibuf_rd),
+      .ibuf_rd_idx_o   (dwq_ibuf_idx),
+      .ibuf_rd_valid_i (ibuf_rd_valid_i),
+      .ibuf_rd_data_i  (ibuf_rd_data_i),
+      .ibuf_rd_poison_i(ibuf_rd_poison_i),
+      .acc_valid_o     (dwq_acc_valid),
+      .acc_o           (dwq_acc),
+      .unlock_valid_o  (unlock_valid_o),
+      .unlock_trk_o    (unlock_trk_o)
+  );
+
+  // ===========================================================================
+  // P8 delivery and victim write-back
+  // ===========================================================================
+
+  logic                                 hit_push;
+  logic                                 vic_wr;
+  line_addr_t                           vicq_head;
+  logic                                 vicq_empty;
+  logic                                 vicq_full;
+  logic       [$clog2(VicqDepth+1)-1:0] unused_vicq_count;
+  egr_line_t                            hit_line;
+
+  assign hit_push = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseHit);
+  assign vic_wr   = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseVictim);
+
+  always_comb begin
+    hit_line           = '0;
+    hit_line.hdr.op    = DatCompData;
+    hit_line.hdr.src   = slice_node(slice_id_i);
+    hit_line.hdr.tgt   = hit_tgt;
+    hit_line.hdr.txn   = hit_txn;
+    hit_line.hdr.dbid  = dat_rd_i.trk;
+    hit_line.hdr.state = StE;
+    hit_line.hdr.err   = RespOk;
+    hit_line.hdr.be    = '1;
+    hit_line.one_beat  = 1'b0;
+    hit_line.poison_lo = dat_rd_i.poison || hit_poison;
+    hit_line.poison_hi = dat_rd_i.poison || hit_poison;
+    hit_line.data      = dat_rd_i.data;
+  end
+
+  // Hit lines are pushed in even cycles and fill lines in odd cycles
+  assign egr_push_o = hit_push || fill_push;
+  assign egr_line_o = hit_push ? hit_line : fill_line;
+
+  crw_fifo #(
+      .data_t(line_addr_t),
+      .Depth (VicqDepth)
+  ) u_vicq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (dec_vic_rd),
+      .push_data_i(tag_p4_vic_addr_i[AddrWidth-1:LineOffWidth]),
+      .full_o     (vicq_full),
+      .pop_i      (vic_wr),
+      .pop_data_o (vicq_head),
+      .empty_o    (vicq_empty),
+      .count_o    (unused_vicq_count)
+  );
+
+  // Victims leave in even cycles and unallocated WriteBacks in odd cycles
+  always_comb begin
+    mem_wr_valid_o  = 1'b0;
+    mem_wr_addr_o   = p5_q.addr;
+    mem_wr_data_o   = ibuf_rd_data_i;
+    mem_wr_poison_o = ibuf_rd_poison_i;
+    if (vic_wr) begin
+      mem_wr_valid_o  = 1'b1;
+      mem_wr_addr_o   = {vicq_head, LineOffWidth'(0)};
+      mem_wr_data_o   = dat_rd_i.data;
+      mem_wr_poison_o = dat_rd_i.poison;
+    end else if (p5_q.mem_wr) begin
+      mem_wr_valid_o = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Egress reservations
+  // ===========================================================================
+
+  logic egr_take_pass;
+  logic egr_drop_pass;
+
+  // A read keeps its line only when P3 shows an unlocked hit, the one case that delivers in P8
+  assign egr_take_pass = iss_ack_o && iss_read;
+  assign egr_drop_pass = stage_q[3].valid && stage_q[3].kind_read &&
+                         !(tag_p3_hit_i && !tag_p3_hit_locked_i && !stage_q[3].killed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_rsv_q <= '0;
+    end else begin
+      egr_rsv_q <= egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) -
+                   EgrWidth'(egr_drop_pass) - EgrWidth'(egr_push_o);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Dirty state of a hit and the byte enables of full-line writes are not needed yet
+  logic unused_inputs;
+  assign unused_inputs = ^{tag_p3_hit_dirty_i, ibuf_rd_be_i, iss_i.replay, p4.spec,
+                           tag_p4_vic_addr_i[LineOffWidth-1:0]};
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_issue_even :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |-> !phase_odd_q);
+  a_issue_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |=> !iss_ack_o);
+  a_issue_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |-> init_done_i);
+  a_p2_p4_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_q[2].valid && stage_q[4].valid |-> stage_q[2].set != stage_q[4].set);
+  a_p1_p3_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_q[1].valid && stage_q[3].valid |-> stage_q[1].set != stage_q[3].set);
+  a_issue_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |-> !busy_hit);
+  a_pass_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   iss_ack_o |-> ##5 res_valid_o && (res_o.trk == $past(
+      iss_i.trk, 5
+  )));
+  a_result_has_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid_o |-> $past(p4.valid));
+  a_kill_spec_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid_i |-> kill_hit);
+  a_slot_a_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) p5_q.slot_a |-> phase_odd_q);
+  a_slot_a_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) p5_q.slot_a |-> !dwq_acc_valid && !dat_corr_gnt_o);
+  a_read_even :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_rd_valid_i |-> !phase_odd_q);
+  a_push_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hit_push && fill_push));
+  a_mem_wr_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(vic_wr && p5_q.mem_wr));
+  a_victim_known :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_wr |-> !vicq_empty);
+  a_egr_rsv_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) >=
+                   EgrWidth'(egr_drop_pass) + EgrWidth'(egr_push_o));
+  a_egr_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_push_o |-> egr_free_i != '0);
+  a_rd_cnt_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) rbuf_free_o |-> rd_cnt_q != '0);
+  a_rd_cnt_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_cnt_q <= RdCntWidth'(Cfg.MemRd));
+  a_egr_kept_for_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p4.valid && p4.kind_read |->
+                   dec_egr_keep == (p4.hit && !p4.hit_locked && !p4.killed));
+  a_wb_has_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   iss_ack_o && iss_writeback |-> iss_i.wdata_valid);
+  a_pass_ibuf_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (p5_q.mem_wr || (p5_q.slot_a && p5_q.write)) |-> ibuf_rd_valid_i);
+  a_victim_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_vic_rd && vicq_full |-> vic_wr);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

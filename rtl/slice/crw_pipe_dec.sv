@@ -1,0 +1,238 @@
+// =============================================================================
+// crw_pipe_dec.sv : Home pipeline P4 decision
+// =============================================================================
+
+module crw_pipe_dec
+  import crw_pkg::*;
+(
+    // pass in P4
+    input  logic         valid_i,
+    input  logic         killed_i,
+    input  logic         kind_read_i,
+    input  logic         kind_writeback_i,
+    input  logic         kind_evict_i,
+    input  logic         cancel_i,
+    input  alloc_pol_e   alloc_i,
+    input  logic         poison_sticky_i,
+    // tag lookup, P3 flags registered into P4
+    input  logic         hit_i,
+    input  llc_way_t     hit_way_i,
+    input  logic         hit_locked_i,
+    input  logic         ue_dirty_i,
+    input  logic         vic_valid_i,
+    input  llc_way_t     vic_way_i,
+    input  logic         vic_line_valid_i,
+    input  logic         vic_dirty_i,
+    // resources found in P4
+    input  logic         rd_slot_ok_i,
+    input  logic         wr_ok_i,
+    // outcome
+    output pass_status_e status_o,
+    output logic         upd_valid_o,
+    output tag_upd_t     upd_o,
+    // slot A access in P5
+    output logic         slot_a_valid_o,
+    output logic         slot_a_write_o,
+    output llc_way_t     slot_a_way_o,
+    output dat_use_e     slot_a_use_o,
+    // memory
+    output logic         mem_rd_o,
+    output logic         mem_wr_rsv_o,
+    output logic         mem_wr_now_o,
+    output logic         vic_rd_o,
+    // deferred write of the locked way
+    output logic         dw_valid_o,
+    output logic         dw_fill_o,
+    output logic         dw_alloc_o,
+    output logic         dw_wait_vic_o,
+    output logic         dw_wait_data_o,
+    // completion sent by the pipe
+    output logic         rsp_valid_o,
+    output rsp_op_e      rsp_op_o,
+    output resp_err_e    rsp_err_o,
+    // delivery
+    output logic         egr_keep_o,
+    output logic         hdr_write_o,
+    output logic         poison_o,
+    // tracker expectations
+    output logic         exp_dlv_o,
+    output logic         exp_fill_o,
+    output logic         exp_wdata_o,
+    output logic         exp_ack_o,
+    output logic         lock_o,
+    output llc_way_t     lock_way_o
+);
+
+  logic kind_other;
+  logic alloc_fill;
+  logic alloc_evict;
+  logic vic_dirty;
+
+  // Read side
+  logic read_hit;
+  logic read_miss;
+  logic read_install;
+  logic read_abort;
+
+  // WriteBack side
+  logic wb_live;
+  logic wb_hit;
+  logic wb_install;
+  logic wb_to_mem;
+  logic wb_abort;
+
+  // EvictClean side
+  logic evict_dbid;
+
+  logic abort;
+  logic done;
+
+  assign kind_other = !kind_read_i && !kind_writeback_i && !kind_evict_i;
+  assign alloc_fill = (alloc_i == AllocFill) || (alloc_i == AllocBoth);
+  assign alloc_evict = (alloc_i == AllocEvict) || (alloc_i == AllocBoth);
+  assign vic_dirty = vic_valid_i && vic_line_valid_i && vic_dirty_i;
+
+  // ===========================================================================
+  // Reads
+  // ===========================================================================
+
+  assign read_hit = kind_read_i && hit_i;
+  assign read_miss = kind_read_i && !hit_i;
+  assign read_install = read_miss && alloc_fill && vic_valid_i;
+  assign read_abort   = (read_hit && hit_locked_i) ||
+                        (read_miss && !rd_slot_ok_i) ||
+                        (read_install && vic_dirty && !wr_ok_i);
+
+  // ===========================================================================
+  // WriteBack and EvictClean
+  // ===========================================================================
+
+  // A cancelled WriteBack carries no data and completes without touching the set
+  assign wb_live = kind_writeback_i && !cancel_i;
+  assign wb_hit = wb_live && hit_i;
+  assign wb_install = wb_live && !hit_i && alloc_evict && vic_valid_i;
+  assign wb_to_mem = wb_live && !hit_i && !wb_install;
+  assign wb_abort   = (wb_hit && hit_locked_i) ||
+                      ((wb_to_mem || (wb_install && vic_dirty)) && !wr_ok_i);
+
+  // EvictClean data is optional, so a missing write-buffer entry turns DBID into Comp
+  assign evict_dbid = kind_evict_i && !hit_i && alloc_evict && vic_valid_i &&
+                      (!vic_dirty || wr_ok_i);
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+
+  assign abort = !killed_i && (read_abort || wb_abort);
+  assign done = valid_i && !killed_i && !abort;
+
+  always_comb begin
+    if (killed_i) begin
+      status_o = PassKilled;
+    end else if (abort) begin
+      status_o = PassAbort;
+    end else begin
+      status_o = PassDone;
+    end
+  end
+
+  // ===========================================================================
+  // Tag update
+  // ===========================================================================
+
+  always_comb begin
+    upd_o = '{op: TagNone, way: '0, dirty: 1'b0, hint: 1'b0};
+    if (read_hit) begin
+      upd_o = '{op: TagTouch, way: hit_way_i, dirty: 1'b0, hint: 1'b1};
+    end else if (read_install) begin
+      upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b0, hint: 1'b1};
+    end else if (wb_hit) begin
+      upd_o = '{op: TagSetDirty, way: hit_way_i, dirty: 1'b1, hint: 1'b0};
+    end else if (wb_install) begin
+      upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b1, hint: 1'b0};
+    end else if (kind_evict_i && hit_i) begin
+      upd_o = '{op: TagClearHint, way: hit_way_i, dirty: 1'b0, hint: 1'b0};
+    end else if (evict_dbid) begin
+      upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b0, hint: 1'b0};
+    end
+  end
+
+  assign upd_valid_o = done && (upd_o.op != TagNone);
+
+  // ===========================================================================
+  // Data array and memory
+  // ===========================================================================
+
+  assign vic_rd_o = done && vic_dirty && (read_install || wb_install || evict_dbid);
+
+  always_comb begin
+    slot_a_valid_o = 1'b0;
+    slot_a_write_o = 1'b0;
+    slot_a_way_o   = hit_way_i;
+    slot_a_use_o   = DatUseHit;
+    if (done) begin
+      if (read_hit) begin
+        slot_a_valid_o = 1'b1;
+      end else if (wb_hit) begin
+        slot_a_valid_o = 1'b1;
+        slot_a_write_o = 1'b1;
+        slot_a_use_o   = DatUseWrite;
+      end else if (vic_rd_o) begin
+        slot_a_valid_o = 1'b1;
+        slot_a_way_o   = vic_way_i;
+        slot_a_use_o   = DatUseVictim;
+      end else if (wb_install) begin
+        slot_a_valid_o = 1'b1;
+        slot_a_write_o = 1'b1;
+        slot_a_way_o   = vic_way_i;
+        slot_a_use_o   = DatUseWrite;
+      end
+    end
+  end
+
+  assign mem_rd_o       = done && read_miss;
+  assign mem_wr_now_o   = done && wb_to_mem;
+  assign mem_wr_rsv_o   = vic_rd_o || mem_wr_now_o;
+
+  // ===========================================================================
+  // Deferred writes
+  // ===========================================================================
+
+  // Every miss gets an entry, so that its fill is delivered even when nothing is allocated
+  assign dw_valid_o     = done && (read_miss || (wb_install && vic_dirty) || evict_dbid);
+  assign dw_fill_o      = read_miss;
+  assign dw_alloc_o     = read_miss ? read_install : 1'b1;
+  assign dw_wait_vic_o  = vic_rd_o;
+  assign dw_wait_data_o = evict_dbid;
+
+  // ===========================================================================
+  // Completion and expectations
+  // ===========================================================================
+
+  assign rsp_valid_o    = done && (kind_evict_i || kind_other);
+  assign rsp_op_o       = evict_dbid ? RspDbid : RspComp;
+  assign rsp_err_o      = kind_other ? RespErr : RespOk;
+
+  assign egr_keep_o     = done && read_hit;
+  assign hdr_write_o    = done && kind_read_i;
+  assign poison_o       = ue_dirty_i || poison_sticky_i;
+
+  assign exp_dlv_o      = done && kind_read_i;
+  assign exp_fill_o     = done && read_miss;
+  assign exp_wdata_o    = done && evict_dbid;
+  assign exp_ack_o      = done && kind_read_i;
+
+  always_comb begin
+    lock_o     = 1'b0;
+    lock_way_o = vic_way_i;
+    if (done) begin
+      if (read_hit) begin
+        lock_o     = 1'b1;
+        lock_way_o = hit_way_i;
+      end else if (read_install || evict_dbid || (wb_install && vic_dirty)) begin
+        lock_o = 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,112 @@
+// =============================================================================
+// crw_pipe_hdr.sv : Per-tracker CompData header table
+// =============================================================================
+
+module crw_pipe_hdr
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg = CrwCfgFull
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    // header of a read pass, written in P4
+    input  logic     wr_valid_i,
+    input  dbid_t    wr_trk_i,
+    input  node_id_t wr_tgt_i,
+    input  txn_id_t  wr_txn_i,
+    input  logic     wr_poison_i,
+    // poison owed to a request whose pass saw a possibly dirty tag error and did not complete
+    input  dbid_t    owed_trk_i,
+    output logic     owed_o,
+    input  logic     owed_set_i,
+    input  logic     owed_clear_i,
+    // hit delivery
+    input  dbid_t    hit_trk_i,
+    output node_id_t hit_tgt_o,
+    output txn_id_t  hit_txn_o,
+    output logic     hit_poison_o,
+    // fill delivery
+    input  dbid_t    fill_trk_i,
+    output node_id_t fill_tgt_o,
+    output txn_id_t  fill_txn_o,
+    output logic     fill_poison_o
+);
+
+  localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+
+  typedef struct packed {
+    node_id_t tgt;
+    txn_id_t  txn;
+    logic     poison;
+  } hdr_t;
+
+  localparam int unsigned TrkWidth = $clog2(NumTrk);
+
+  typedef logic [TrkWidth-1:0] trk_idx_t;
+
+  hdr_t                  table_q  [NumTrk];
+  logic     [NumTrk-1:0] owed_q;
+  trk_idx_t              wr_idx;
+  trk_idx_t              owed_idx;
+  trk_idx_t              hit_idx;
+  trk_idx_t              fill_idx;
+
+  assign wr_idx   = trk_idx_t'(wr_trk_i);
+  assign owed_idx = trk_idx_t'(owed_trk_i);
+  assign hit_idx  = trk_idx_t'(hit_trk_i);
+  assign fill_idx = trk_idx_t'(fill_trk_i);
+
+  // Tracker numbers above the table exist only in the type, in reduced builds
+  logic unused_index;
+  assign unused_index = ^{hit_trk_i, fill_trk_i};
+
+  // ===========================================================================
+  // Header entries
+  // ===========================================================================
+
+  // Data only; an entry is always written by the pass before it is read
+  always_ff @(posedge clk) begin
+    if (wr_valid_i) begin
+      table_q[wr_idx] <= '{tgt: wr_tgt_i, txn: wr_txn_i, poison: wr_poison_i};
+    end
+  end
+
+  assign hit_tgt_o     = table_q[hit_idx].tgt;
+  assign hit_txn_o     = table_q[hit_idx].txn;
+  assign hit_poison_o  = table_q[hit_idx].poison;
+  assign fill_tgt_o    = table_q[fill_idx].tgt;
+  assign fill_txn_o    = table_q[fill_idx].txn;
+  assign fill_poison_o = table_q[fill_idx].poison;
+
+  // ===========================================================================
+  // Owed poison
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if (owed_set_i) begin
+      owed_q[owed_idx] <= 1'b1;
+    end else if (owed_clear_i) begin
+      owed_q[owed_idx] <= 1'b0;
+    end
+  end
+
+  assign owed_o = owed_q[owed_idx];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+  a_wr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> int'(wr_trk_i) < NumTrk);
+  a_owed_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (owed_set_i || owed_clear_i) |-> int'(owed_trk_i) < NumTrk);
+  a_owed_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(owed_set_i && owed_clear_i));
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,530 @@
+// =============================================================================
+// crw_slice.sv : One home-node slice
+// =============================================================================
+
+module crw_slice
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg         = CrwCfgFull,
+    parameter type  slice_in_t  = crw_pkg::slice_in_t,
+    parameter type  slice_out_t = crw_pkg::slice_out_t,
+    parameter type  axi_req_t   = crw_pkg::axi_req_t,
+    parameter type  axi_rsp_t   = crw_pkg::axi_rsp_t
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic       [SliceIdWidth-1:0] slice_id_i,
+    input  slice_in_t                     link_i,
+    output slice_out_t                    link_o,
+    output axi_req_t                      mem_axi_req_o,
+    input  axi_rsp_t                      mem_axi_rsp_i,
+    input  part_cfg_t                     part_cfg_i   [NumPartsMax],
+    output logic       [   NumErrSrc-1:0] err_valid_o,
+    output err_evt_t                      err_evt_o    [  NumErrSrc]
+);
+
+  // ===========================================================================
+  // Reset-time walk
+  // ===========================================================================
+
+  logic     init_valid;
+  llc_set_t init_set;
+  logic     init_done;
+
+  crw_mnt #(
+      .Cfg(Cfg)
+  ) u_mnt (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_valid_o(init_valid),
+      .init_set_o  (init_set),
+      .init_done_o (init_done)
+  );
+
+  // ===========================================================================
+  // Link ingress
+  // ===========================================================================
+
+  logic      req_valid;
+  req_flit_t req;
+  logic      ack_valid;
+  node_id_t  ack_src;
+  txn_id_t   ack_txn;
+  logic      ibuf_wr_valid;
+  dbid_t     ibuf_wr_idx;
+  logic      ibuf_wr_beat;
+  beat_t     ibuf_wr_data;
+  beat_be_t  ibuf_wr_be;
+  logic      ibuf_wr_poison;
+  logic      wdata_valid;
+  dbid_t     wdata_trk;
+  logic      wdata_cancel;
+  logic      req_credit;
+  logic      rsp_credit;
+  logic      dat_credit;
+
+  crw_slice_ingress #(
+      .Cfg       (Cfg),
+      .slice_in_t(slice_in_t),
+      .req_t     (req_flit_t)
+  ) u_ingress (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done_i     (init_done),
+      .link_i          (link_i),
+      .req_valid_o     (req_valid),
+      .req_o           (req),
+      .ack_valid_o     (ack_valid),
+      .ack_src_o       (ack_src),
+      .ack_txn_o       (ack_txn),
+      .ibuf_wr_valid_o (ibuf_wr_valid),
+      .ibuf_wr_idx_o   (ibuf_wr_idx),
+      .ibuf_wr_beat_o  (ibuf_wr_beat),
+      .ibuf_wr_data_o  (ibuf_wr_data),
+      .ibuf_wr_be_o    (ibuf_wr_be),
+      .ibuf_wr_poison_o(ibuf_wr_poison),
+      .wdata_valid_o   (wdata_valid),
+      .wdata_trk_o     (wdata_trk),
+      .wdata_cancel_o  (wdata_cancel),
+      .req_credit_o    (req_credit),
+      .rsp_credit_o    (rsp_credit),
+      .dat_credit_o    (dat_credit)
+  );
+
+  // ===========================================================================
+  // Tracker
+  // ===========================================================================
+
+  logic                             rej_valid;
+  retry_rej_t                       rej;
+  logic         [NumRetryPools-1:0] reserve;
+  logic                             iss_valid;
+  pass_req_t                        iss;
+  logic                             iss_ack;
+  logic         [              1:0] busy_valid;
+  llc_set_t                         busy_set      [2];
+  logic                             kill_valid;
+  dbid_t                            kill_trk;
+  llc_set_t                         lk_set;
+  llc_way_vec_t                     lk_mask;
+  logic                             res_valid;
+  pass_res_t                        res;
+  logic                             dlv_valid;
+  dbid_t                            dlv_trk;
+  logic         [              1:0] unlock_valid;
+  dbid_t                            unlock_trk    [2];
+  logic                             trk_rsp_valid;
+  rsp_flit_t                        trk_rsp;
+  logic                             trk_rsp_ready;
+  logic         [              7:0] live_count;
+
+  crw_trk #(
+      .Cfg       (Cfg),
+      .req_t     (req_flit_t),
+      .rsp_t     (rsp_flit_t),
+      .pass_req_t(pass_req_t),
+      .pass_res_t(pass_res_t)
+  ) u_trk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slice_id_i    (slice_id_i),
+      .req_valid_i   (req_valid),
+      .req_i         (req),
+      .rej_valid_o   (rej_valid),
+      .rej_o         (rej),
+      .grant_pend_i  (link_i.grant_pend),
+      .reserve_o     (reserve),
+      .ack_valid_i   (ack_valid),
+      .ack_src_i     (ack_src),
+      .ack_txn_i     (ack_txn),
+      .wdata_valid_i (wdata_valid),
+      .wdata_trk_i   (wdata_trk),
+      .wdata_cancel_i(wdata_cancel),
+      .iss_valid_o   (iss_valid),
+      .iss_o         (iss),
+      .iss_ack_i     (iss_ack),
+      .busy_valid_i  (busy_valid),
+      .busy_set_i    (busy_set),
+      .kill_valid_o  (kill_valid),
+      .kill_trk_o    (kill_trk),
+      .lk_set_i      (lk_set),
+      .lk_mask_o     (lk_mask),
+      .res_valid_i   (res_valid),
+      .res_i         (res),
+      .dlv_valid_i   (dlv_valid),
+      .dlv_trk_i     (dlv_trk),
+      .unlock_valid_i(unlock_valid),
+      .unlock_trk_i  (unlock_trk),
+      .rsp_valid_o   (trk_rsp_valid),
+      .rsp_o         (trk_rsp),
+      .rsp_ready_i   (trk_rsp_ready),
+      .live_count_o  (live_count)
+  );
+
+  // ===========================================================================
+  // LLC tags
+  // ===========================================================================
+
+  logic     tag_lkp_valid;
+  addr_t    tag_lkp_addr;
+  part_id_t tag_lkp_part;
+  logic     tag_p3_hit;
+  llc_way_t tag_p3_hit_way;
+  logic     tag_p3_hit_dirty;
+  logic     tag_p3_hit_locked;
+  logic     tag_p3_ue;
+  logic     tag_p3_ue_dirty;
+  logic     tag_p4_vic_valid;
+  llc_way_t tag_p4_vic_way;
+  logic     tag_p4_vic_line_valid;
+  logic     tag_p4_vic_dirty;
+  addr_t    tag_p4_vic_addr;
+  logic     tag_upd_valid;
+  tag_upd_t tag_upd;
+  logic     tag_err_valid;
+  err_evt_t tag_err;
+
+  crw_tag #(
+      .Cfg(Cfg)
+  ) u_tag (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_valid_i       (init_valid),
+      .init_set_i         (init_set),
+      .lkp_valid_i        (tag_lkp_valid),
+      .lkp_addr_i         (tag_lkp_addr),
+      .lkp_part_i         (tag_lkp_part),
+      .part_cfg_i         (part_cfg_i),
+      .lk_mask_i          (lk_mask),
+      .p3_hit_o           (tag_p3_hit),
+      .p3_hit_way_o       (tag_p3_hit_way),
+      .p3_hit_dirty_o     (tag_p3_hit_dirty),
+      .p3_hit_locked_o    (tag_p3_hit_locked),
+      .p3_ue_o            (tag_p3_ue),
+      .p3_ue_dirty_o      (tag_p3_ue_dirty),
+      .p4_vic_valid_o     (tag_p4_vic_valid),
+      .p4_vic_way_o       (tag_p4_vic_way),
+      .p4_vic_line_valid_o(tag_p4_vic_line_valid),
+      .p4_vic_dirty_o     (tag_p4_vic_dirty),
+      .p4_vic_addr_o      (tag_p4_vic_addr),
+      .upd_valid_i        (tag_upd_valid),
+      .upd_i              (tag_upd),
+      .err_valid_o        (tag_err_valid),
+      .err_o              (tag_err)
+  );
+
+  // ===========================================================================
+  // Data array and buffers
+  // ===========================================================================
+
+  logic            dat_acc_valid;
+  dat_acc_t        dat_acc;
+  logic            dat_rd_valid;
+  dat_rd_t         dat_rd;
+  logic            dat_corr_req;
+  logic            dat_corr_gnt;
+  logic            dat_corr_done;
+  dbid_t           dat_corr_done_trk;
+  logic            ibuf_rd_valid;
+  dbid_t           ibuf_rd_idx;
+  logic            ibuf_rd_data_valid;
+  line_t           ibuf_rd_data;
+  line_be_t        ibuf_rd_be;
+  logic            ibuf_rd_poison;
+  logic            egr_push;
+  egr_line_t       egr_line;
+  logic      [3:0] egr_free;
+  logic            egr_valid;
+  dat_flit_t       egr_beat;
+  logic            egr_ready;
+  logic            dat_err_valid;
+  err_evt_t        dat_err;
+
+  crw_dat #(
+      .Cfg(Cfg)
+  ) u_dat (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .acc_valid_i     (dat_acc_valid),
+      .acc_i           (dat_acc),
+      .rd_valid_o      (dat_rd_valid),
+      .rd_o            (dat_rd),
+      .corr_req_o      (dat_corr_req),
+      .corr_gnt_i      (dat_corr_gnt),
+      .corr_done_o     (dat_corr_done),
+      .corr_done_trk_o (dat_corr_done_trk),
+      .ibuf_wr_valid_i (ibuf_wr_valid),
+      .ibuf_wr_idx_i   (ibuf_wr_idx),
+      .ibuf_wr_beat_i  (ibuf_wr_beat),
+      .ibuf_wr_data_i  (ibuf_wr_data),
+      .ibuf_wr_be_i    (ibuf_wr_be),
+      .ibuf_wr_poison_i(ibuf_wr_poison),
+      .ibuf_rd_valid_i (ibuf_rd_valid),
+      .ibuf_rd_idx_i   (ibuf_rd_idx),
+      .ibuf_rd_valid_o (ibuf_rd_data_valid),
+      .ibuf_rd_data_o  (ibuf_rd_data),
+      .ibuf_rd_be_o    (ibuf_rd_be),
+      .ibuf_rd_poison_o(ibuf_rd_poison),
+      .egr_push_i      (egr_push),
+      .egr_line_i      (egr_line),
+      .egr_free_o      (egr_free),
+      .egr_valid_o     (egr_valid),
+      .egr_beat_o      (egr_beat),
+      .egr_ready_i     (egr_ready),
+      .egr_last_o      (dlv_valid),
+      .egr_last_trk_o  (dlv_trk),
+      .err_valid_o     (dat_err_valid),
+      .err_o           (dat_err)
+  );
+
+  // ===========================================================================
+  // Memory master
+  // ===========================================================================
+
+  logic           mem_rd_valid;
+  logic           mem_rd_ready;
+  addr_t          mem_rd_addr;
+  dbid_t          mem_rd_trk;
+  logic     [4:0] mem_rd_slot;
+  logic           mem_fill_valid;
+  logic           mem_fill_ready;
+  logic     [4:0] mem_fill_slot;
+  dbid_t          mem_fill_trk;
+  logic           mem_fill_poison;
+  logic           rbuf_rd_valid;
+  logic     [4:0] rbuf_rd_slot;
+  logic           rbuf_rd_data_valid;
+  line_t          rbuf_rd_data;
+  logic     [1:0] rbuf_rd_poison;
+  logic           rbuf_free;
+  logic     [4:0] rbuf_free_slot;
+  logic     [4:0] mem_wr_avail;
+  logic           mem_wr_rsv;
+  logic           mem_wr_valid;
+  addr_t          mem_wr_addr;
+  line_t          mem_wr_data;
+  logic           mem_wr_poison;
+  logic           mem_err_valid;
+  err_evt_t       mem_err;
+
+  crw_mem #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_mem (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_valid_i      (mem_rd_valid),
+      .rd_ready_o      (mem_rd_ready),
+      .rd_addr_i       (mem_rd_addr),
+      .rd_trk_i        (mem_rd_trk),
+      .rd_slot_o       (mem_rd_slot),
+      .fill_valid_o    (mem_fill_valid),
+      .fill_ready_i    (mem_fill_ready),
+      .fill_slot_o     (mem_fill_slot),
+      .fill_trk_o      (mem_fill_trk),
+      .fill_poison_o   (mem_fill_poison),
+      .rbuf_rd_valid_i (rbuf_rd_valid),
+      .rbuf_rd_slot_i  (rbuf_rd_slot),
+      .rbuf_rd_valid_o (rbuf_rd_data_valid),
+      .rbuf_rd_data_o  (rbuf_rd_data),
+      .rbuf_rd_poison_o(rbuf_rd_poison),
+      .rbuf_free_i     (rbuf_free),
+      .rbuf_free_slot_i(rbuf_free_slot),
+      .wr_avail_o      (mem_wr_avail),
+      .wr_rsv_i        (mem_wr_rsv),
+      .wr_valid_i      (mem_wr_valid),
+      .wr_addr_i       (mem_wr_addr),
+      .wr_data_i       (mem_wr_data),
+      .wr_poison_i     (mem_wr_poison),
+      .axi_req_o       (mem_axi_req_o),
+      .axi_rsp_i       (mem_axi_rsp_i),
+      .err_valid_o     (mem_err_valid),
+      .err_o           (mem_err)
+  );
+
+  // ===========================================================================
+  // Home pipeline
+  // ===========================================================================
+
+  logic      pipe_rsv;
+  logic      pipe_cancel;
+  logic      pipe_rsv_ok;
+  logic      pipe_rsp_valid;
+  rsp_flit_t pipe_rsp;
+
+  crw_pipe #(
+      .Cfg       (Cfg),
+      .pass_req_t(pass_req_t),
+      .pass_res_t(pass_res_t),
+      .rsp_t     (rsp_flit_t)
+  ) u_pipe (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slice_id_i             (slice_id_i),
+      .init_done_i            (init_done),
+      .part_cfg_i             (part_cfg_i),
+      .iss_valid_i            (iss_valid),
+      .iss_i                  (iss),
+      .iss_ack_o              (iss_ack),
+      .busy_valid_o           (busy_valid),
+      .busy_set_o             (busy_set),
+      .kill_valid_i           (kill_valid),
+      .kill_trk_i             (kill_trk),
+      .lk_set_o               (lk_set),
+      .res_valid_o            (res_valid),
+      .res_o                  (res),
+      .unlock_valid_o         (unlock_valid),
+      .unlock_trk_o           (unlock_trk),
+      .wdata_valid_i          (wdata_valid),
+      .wdata_trk_i            (wdata_trk),
+      .wdata_cancel_i         (wdata_cancel),
+      .tag_lkp_valid_o        (tag_lkp_valid),
+      .tag_lkp_addr_o         (tag_lkp_addr),
+      .tag_lkp_part_o         (tag_lkp_part),
+      .tag_p3_hit_i           (tag_p3_hit),
+      .tag_p3_hit_way_i       (tag_p3_hit_way),
+      .tag_p3_hit_dirty_i     (tag_p3_hit_dirty),
+      .tag_p3_hit_locked_i    (tag_p3_hit_locked),
+      .tag_p3_ue_i            (tag_p3_ue),
+      .tag_p3_ue_dirty_i      (tag_p3_ue_dirty),
+      .tag_p4_vic_valid_i     (tag_p4_vic_valid),
+      .tag_p4_vic_way_i       (tag_p4_vic_way),
+      .tag_p4_vic_line_valid_i(tag_p4_vic_line_valid),
+      .tag_p4_vic_dirty_i     (tag_p4_vic_dirty),
+      .tag_p4_vic_addr_i      (tag_p4_vic_addr),
+      .tag_upd_valid_o        (tag_upd_valid),
+      .tag_upd_o              (tag_upd),
+      .dat_acc_valid_o        (dat_acc_valid),
+      .dat_acc_o              (dat_acc),
+      .dat_rd_valid_i         (dat_rd_valid),
+      .dat_rd_i               (dat_rd),
+      .dat_corr_req_i         (dat_corr_req),
+      .dat_corr_gnt_o         (dat_corr_gnt),
+      .dat_corr_done_i        (dat_corr_done),
+      .dat_corr_done_trk_i    (dat_corr_done_trk),
+      .ibuf_rd_valid_o        (ibuf_rd_valid),
+      .ibuf_rd_idx_o          (ibuf_rd_idx),
+      .ibuf_rd_valid_i        (ibuf_rd_data_valid),
+      .ibuf_rd_data_i         (ibuf_rd_data),
+      .ibuf_rd_be_i           (ibuf_rd_be),
+      .ibuf_rd_poison_i       (ibuf_rd_poison),
+      .egr_push_o             (egr_push),
+      .egr_line_o             (egr_line),
+      .egr_free_i             (egr_free),
+      .mem_rd_valid_o         (mem_rd_valid),
+      .mem_rd_ready_i         (mem_rd_ready),
+      .mem_rd_addr_o          (mem_rd_addr),
+      .mem_rd_trk_o           (mem_rd_trk),
+      .mem_fill_valid_i       (mem_fill_valid),
+      .mem_fill_ready_o       (mem_fill_ready),
+      .mem_fill_slot_i        (mem_fill_slot),
+      .mem_fill_trk_i         (mem_fill_trk),
+      .mem_fill_poison_i      (mem_fill_poison),
+      .rbuf_rd_valid_o        (rbuf_rd_valid),
+      .rbuf_rd_slot_o         (rbuf_rd_slot),
+      .rbuf_rd_valid_i        (rbuf_rd_data_valid),
+      .rbuf_rd_data_i         (rbuf_rd_data),
+      .rbuf_rd_poison_i       (rbuf_rd_poison),
+      .rbuf_free_o            (rbuf_free),
+      .rbuf_free_slot_o       (rbuf_free_slot),
+      .mem_wr_avail_i         (mem_wr_avail),
+      .mem_wr_rsv_o           (mem_wr_rsv),
+      .mem_wr_valid_o         (mem_wr_valid),
+      .mem_wr_addr_o          (mem_wr_addr),
+      .mem_wr_data_o          (mem_wr_data),
+      .mem_wr_poison_o        (mem_wr_poison),
+      .rsp_rsv_o              (pipe_rsv),
+      .rsp_cancel_o           (pipe_cancel),
+      .rsp_rsv_ok_i           (pipe_rsv_ok),
+      .rsp_valid_o            (pipe_rsp_valid),
+      .rsp_o                  (pipe_rsp)
+  );
+
+  // ===========================================================================
+  // Link egress
+  // ===========================================================================
+
+  logic      link_rsp_valid;
+  rsp_flit_t link_rsp;
+  logic      link_dat_valid;
+  dat_flit_t link_dat;
+
+  crw_slice_egress #(
+      .rsp_t(rsp_flit_t),
+      .dat_t(dat_flit_t)
+  ) u_egress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pipe_rsv_i   (pipe_rsv),
+      .pipe_cancel_i(pipe_cancel),
+      .pipe_rsv_ok_o(pipe_rsv_ok),
+      .pipe_valid_i (pipe_rsp_valid),
+      .pipe_rsp_i   (pipe_rsp),
+      .trk_valid_i  (trk_rsp_valid),
+      .trk_rsp_i    (trk_rsp),
+      .trk_ready_o  (trk_rsp_ready),
+      .egr_valid_i  (egr_valid),
+      .egr_beat_i   (egr_beat),
+      .egr_ready_o  (egr_ready),
+      .rsp_credit_i (link_i.rsp_credit),
+      .dat_credit_i (link_i.dat_credit),
+      .rsp_valid_o  (link_rsp_valid),
+      .rsp_o        (link_rsp),
+      .dat_valid_o  (link_dat_valid),
+      .dat_o        (link_dat)
+  );
+
+  // Snoops are never sent until the snoop filter exists
+  always_comb begin
+    link_o            = '0;
+    link_o.snp_valid  = 1'b0;
+    link_o.rsp_valid  = link_rsp_valid;
+    link_o.rsp        = link_rsp;
+    link_o.dat_valid  = link_dat_valid;
+    link_o.dat        = link_dat;
+    link_o.req_credit = req_credit;
+    link_o.rsp_credit = rsp_credit;
+    link_o.dat_credit = dat_credit;
+    link_o.rej_valid  = rej_valid;
+    link_o.rej        = rej;
+    link_o.reserve    = reserve;
+    link_o.init_done  = init_done;
+  end
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  always_comb begin
+    err_valid_o = '0;
+    for (int src = 0; src < NumErrSrc; src++) begin
+      err_evt_o[src] = '0;
+    end
+    err_valid_o[ErrSrcTag] = tag_err_valid;
+    err_evt_o[ErrSrcTag]   = tag_err;
+    err_valid_o[ErrSrcDat] = dat_err_valid;
+    err_evt_o[ErrSrcDat]   = dat_err;
+    err_valid_o[ErrSrcMem] = mem_err_valid;
+    err_evt_o[ErrSrcMem]   = mem_err;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+  logic unused_signals;
+  assign unused_signals = ^{mem_rd_slot, live_count, link_i.snp_credit};
+
+  a_no_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) !link_o.snp_valid);
+  a_rsp_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) link_o.rsp_valid |-> init_done);
+  a_credit_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (link_o.req_credit || link_o.rsp_credit || link_o.dat_credit) |-> init_done);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

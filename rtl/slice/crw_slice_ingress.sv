@@ -1,0 +1,160 @@
+// =============================================================================
+// crw_slice_ingress.sv : Slice link input, WriteData beats and credits
+// =============================================================================
+
+module crw_slice_ingress
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg        = CrwCfgFull,
+    parameter type  slice_in_t = crw_pkg::slice_in_t,
+    parameter type  req_t      = crw_pkg::req_flit_t
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      init_done_i,
+    input  slice_in_t link_i,
+    // requests to the tracker
+    output logic      req_valid_o,
+    output req_t      req_o,
+    // CompAck
+    output logic      ack_valid_o,
+    output node_id_t  ack_src_o,
+    output txn_id_t   ack_txn_o,
+    // WriteData beats into the ingress buffer
+    output logic      ibuf_wr_valid_o,
+    output dbid_t     ibuf_wr_idx_o,
+    output logic      ibuf_wr_beat_o,
+    output beat_t     ibuf_wr_data_o,
+    output beat_be_t  ibuf_wr_be_o,
+    output logic      ibuf_wr_poison_o,
+    // WriteData line complete
+    output logic      wdata_valid_o,
+    output dbid_t     wdata_trk_o,
+    output logic      wdata_cancel_o,
+    // credits returned to the crossbar
+    output logic      req_credit_o,
+    output logic      rsp_credit_o,
+    output logic      dat_credit_o
+);
+
+  localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+
+  // ===========================================================================
+  // Requests and responses
+  // ===========================================================================
+
+  assign req_valid_o = link_i.req_valid;
+  assign req_o       = link_i.req;
+
+  // Snoop responses have no consumer until the snoop engine exists, so only CompAck is taken
+  assign ack_valid_o = link_i.rsp_valid && (link_i.rsp.op == RspCompAck);
+  assign ack_src_o   = link_i.rsp.src;
+  assign ack_txn_o   = link_i.rsp.txn;
+
+  // ===========================================================================
+  // WriteData
+  // ===========================================================================
+
+  localparam int unsigned TrkWidth = $clog2(NumTrk);
+
+  logic                wdata_beat;
+  logic [TrkWidth-1:0] beat_idx;
+  logic [  NumTrk-1:0] first_seen_q;
+  logic [  NumTrk-1:0] first_cancel_q;
+
+  assign wdata_beat       = link_i.dat_valid && (link_i.dat.op == DatWriteData);
+
+  assign beat_idx         = TrkWidth'(link_i.dat.dbid);
+
+  assign ibuf_wr_valid_o  = wdata_beat;
+  assign ibuf_wr_idx_o    = link_i.dat.dbid;
+  assign ibuf_wr_beat_o   = link_i.dat.beat;
+  assign ibuf_wr_data_o   = link_i.dat.data;
+  assign ibuf_wr_be_o     = link_i.dat.be;
+  assign ibuf_wr_poison_o = link_i.dat.poison;
+
+  // Beats counted per tracker; the line is complete on its last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen_q   <= '0;
+      first_cancel_q <= '0;
+      wdata_valid_o  <= 1'b0;
+      wdata_trk_o    <= '0;
+      wdata_cancel_o <= 1'b0;
+    end else begin
+      wdata_valid_o <= wdata_beat && link_i.dat.last;
+      if (wdata_beat) begin
+        if (link_i.dat.last) begin
+          first_seen_q[beat_idx] <= 1'b0;
+          wdata_trk_o            <= link_i.dat.dbid;
+          wdata_cancel_o         <= link_i.dat.cancel || first_cancel_q[beat_idx];
+        end else begin
+          first_seen_q[beat_idx]   <= 1'b1;
+          first_cancel_q[beat_idx] <= link_i.dat.cancel;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+
+  crw_credit_init #(
+      .Depth(Cfg.XbarReqDepth)
+  ) u_req_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (init_done_i),
+      .consumed_i(link_i.req_valid),
+      .credit_o  (req_credit_o)
+  );
+
+  crw_credit_init #(
+      .Depth(Cfg.XbarRspDepth)
+  ) u_rsp_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (init_done_i),
+      .consumed_i(link_i.rsp_valid),
+      .credit_o  (rsp_credit_o)
+  );
+
+  crw_credit_init #(
+      .Depth(Cfg.XbarDatDepth)
+  ) u_dat_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (init_done_i),
+      .consumed_i(link_i.dat_valid),
+      .credit_o  (dat_credit_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Credit returns and pending grants are taken by the slice egress and the tracker
+  logic unused_link;
+  assign unused_link = ^{link_i.snp_credit, link_i.rsp_credit, link_i.dat_credit, link_i.grant_pend};
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+  a_wdata_index :
+  assert property (@(posedge clk) disable iff (!rst_n) wdata_beat |-> int'(link_i.dat.dbid) < NumTrk);
+  a_wdata_two_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wdata_beat && link_i.dat.last |-> first_seen_q[beat_idx]);
+  a_wdata_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wdata_beat |-> link_i.dat.beat == link_i.dat.last);
+  a_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) link_i.rsp_valid |-> link_i.rsp.op == RspCompAck);
+  a_dat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) link_i.dat_valid |-> link_i.dat.op == DatWriteData);
+  a_no_traffic_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_i.req_valid || link_i.rsp_valid || link_i.dat_valid |-> init_done_i);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
