@@ -14,7 +14,7 @@ VLT      := rtl/lint/waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
-.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab model clean
+.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab model synth floorplan clean
 
 all: lint test elab
 
@@ -46,7 +46,7 @@ test-unit:
 	python3 dv/run_unit.py --build $(BUILD)
 
 test-top:
-	python3 dv/run_tests.py --build $(BUILD)
+	python3 dv/run_tests.py --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
 
 # =============================================================================
 # Elaboration in Yosys
@@ -63,6 +63,18 @@ elab:
 
 model:
 	bash model/run_models.sh $(BUILD)/model
+
+# =============================================================================
+# ASAP7 synthesis and floorplan of one slice at layout sizes (outside CI)
+# =============================================================================
+
+FLOW_BUILD ?= $(abspath $(BUILD))/../crw_flow
+
+synth:
+	bash syn/run_flow.sh synth $(FLOW_BUILD)
+
+floorplan:
+	bash syn/run_flow.sh floorplan $(FLOW_BUILD)
 
 clean:
 	rm -rf $(BUILD)

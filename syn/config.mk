@@ -1,0 +1,76 @@
+# =============================================================================
+# config.mk : ASAP7 flow settings for one slice at layout sizes
+# =============================================================================
+
+# Source root, which run_flow.sh can point at a frozen copy of the tree
+ifeq ($(CRW_ROOT),)
+  CRW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+export CRW_ROOT
+
+export PLATFORM    = asap7
+export DESIGN_NAME = crw_slice_layout
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+# Nested .f lists are expanded here because VERILOG_FILES must name files
+CRW_RTL_FILES := $(shell cd $(CRW_ROOT) && awk ' \
+  function list(name, line, word) { \
+    while ((getline line < name) > 0) { \
+      if (line ~ /^[ \t]*-f[ \t]/) { split(line, word, " "); list(word[2]) } \
+      else if (line ~ /[^ \t]/ && line !~ /^[ \t]*\/\//) print line \
+    } \
+    close(name) \
+  } \
+  BEGIN { list("rtl/crw_hn.f") }')
+
+export VERILOG_FILES = $(addprefix $(CRW_ROOT)/,$(CRW_RTL_FILES)) \
+                       $(CRW_ROOT)/syn/asap7_macros_bb.v \
+                       $(CRW_ROOT)/syn/crw_slice_layout.sv
+export SDC_FILE      = $(CRW_ROOT)/syn/constraints.sdc
+
+# The flow already reads with -D SYNTHESIS and --ignore-assertions
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   =
+export SYNTH_ARGS         = -noabc
+
+# Full adders are left to abc, so no adder map
+export ADDER_MAP_FILE =
+
+# =============================================================================
+# Macros
+# =============================================================================
+
+CRW_MACROS = fakeram7_256x256 \
+             fakeregfile_64x64 \
+             fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach macro,$(CRW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CRW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# Rows stop 3 um short of each macro, so the 4 um channel between two halos
+# holds no cells. The power grid cannot strap rows that narrow (PDN-0179).
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3

@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_flow.sh : run the ASAP7 flow on one slice
+# =============================================================================
+
+set -euo pipefail
+
+usage="usage: run_flow.sh synth|floorplan|gpl|all BUILD_DIR"
+stage=${1:?$usage}
+build=${2:?$usage}
+
+syn_dir=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$syn_dir/.." && pwd)
+
+case $stage in
+  synth | floorplan) target=$stage ;;
+  gpl) target=3_3_place_gp ;;
+  all) target=all ;;
+  *)
+    echo "$usage" >&2
+    exit 2
+    ;;
+esac
+
+build=$(realpath -m "$build")
+case $build/ in
+  "$root"/*)
+    echo "run_flow.sh: build folder must be outside $root" >&2
+    exit 2
+    ;;
+esac
+
+# Yosys abc can hang with a long TMPDIR
+export TMPDIR=/tmp
+export CRW_ROOT=${CRW_ROOT:-$root}
+
+mkdir -p "$build"
+cd "$build"
+make -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$syn_dir/config.mk" \
+  WORK_HOME="$build" \
+  NUM_CORES="${NUM_CORES:-$(nproc)}" \
+  "$target"
