@@ -1,0 +1,4 @@
+rtl/pkg/crw_pkg.sv
+-f rtl/slice/trk.f
+dv/unit/trk/tb_trk_env.sv
+dv/unit/trk/tb_trk.sv

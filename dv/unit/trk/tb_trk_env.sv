@@ -1,0 +1,1370 @@
+// =============================================================================
+// tb_trk_env.sv : Tracker stimulus, pipe model and reference model
+// =============================================================================
+
+module tb_trk_env
+  import crw_pkg::*;
+#(
+    parameter cfg_t  Cfg     = CrwCfgFull,
+    parameter string CfgName = "full"
+) (
+    input logic clk
+);
+
+  localparam int NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+  localparam int NumAck = Cfg.AckWait;
+  localparam int WbBase = Cfg.TrkGen;
+  localparam int IoBase = WbBase + Cfg.TrkWb;
+  localparam int IoHalf = Cfg.TrkIo / 2;
+  localparam int SetW = $clog2(Cfg.LlcSets);
+  localparam int NumSrc = NodeIoBase + MaxIo;
+  localparam int NumCores = Cfg.NumCores;
+  localparam int IoLimit = 2;
+  localparam int Never = 32'h3fff_ffff;
+  localparam int MoveSlack = NumTrk + 8;
+  localparam int StarveLimit = 2000;
+  localparam int MaxCycles = 400000;
+  localparam logic [SliceIdWidth-1:0] SliceId = 3'd5;
+
+  localparam int PoolSize[2] = '{Cfg.TrkGen, Cfg.TrkWb};
+
+  // request states in the model
+  localparam int StPending = 0;
+  localparam int StPass = 1;
+  localparam int StPost = 2;
+
+  // event kinds
+  localparam int EvDlv = 0;
+  localparam int EvUnlock = 1;
+  localparam int EvWdata = 2;
+  localparam int EvAck = 3;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic                             rst_n = 1'b0;
+
+  logic                             req_valid;
+  req_flit_t                        req;
+  logic                             rej_valid;
+  retry_rej_t                       rej;
+  logic         [NumRetryPools-1:0] grant_pend;
+  logic         [NumRetryPools-1:0] reserve;
+  logic                             ack_valid;
+  node_id_t                         ack_src;
+  txn_id_t                          ack_txn;
+  logic                             wdata_valid;
+  dbid_t                            wdata_trk;
+  logic                             wdata_cancel;
+  logic                             iss_valid;
+  pass_req_t                        iss;
+  logic                             iss_ack;
+  logic         [              1:0] busy_valid;
+  llc_set_t                         busy_set     [2];
+  logic                             kill_valid;
+  dbid_t                            kill_trk;
+  llc_set_t                         lk_set;
+  llc_way_vec_t                     lk_mask;
+  logic                             res_valid;
+  pass_res_t                        res;
+  logic                             dlv_valid;
+  dbid_t                            dlv_trk;
+  logic         [              1:0] unlock_valid;
+  dbid_t                            unlock_trk   [2];
+  logic                             rsp_valid;
+  rsp_flit_t                        rsp;
+  logic                             rsp_ready;
+  logic         [              7:0] live_count;
+
+  logic                             ack_en_q;
+  logic                             even_q;
+
+  crw_trk #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slice_id_i    (SliceId),
+      .req_valid_i   (req_valid),
+      .req_i         (req),
+      .rej_valid_o   (rej_valid),
+      .rej_o         (rej),
+      .grant_pend_i  (grant_pend),
+      .reserve_o     (reserve),
+      .ack_valid_i   (ack_valid),
+      .ack_src_i     (ack_src),
+      .ack_txn_i     (ack_txn),
+      .wdata_valid_i (wdata_valid),
+      .wdata_trk_i   (wdata_trk),
+      .wdata_cancel_i(wdata_cancel),
+      .iss_valid_o   (iss_valid),
+      .iss_o         (iss),
+      .iss_ack_i     (iss_ack),
+      .busy_valid_i  (busy_valid),
+      .busy_set_i    (busy_set),
+      .kill_valid_o  (kill_valid),
+      .kill_trk_o    (kill_trk),
+      .lk_set_i      (lk_set),
+      .lk_mask_o     (lk_mask),
+      .res_valid_i   (res_valid),
+      .res_i         (res),
+      .dlv_valid_i   (dlv_valid),
+      .dlv_trk_i     (dlv_trk),
+      .unlock_valid_i(unlock_valid),
+      .unlock_trk_i  (unlock_trk),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_o         (rsp),
+      .rsp_ready_i   (rsp_ready),
+      .live_count_o  (live_count)
+  );
+
+  // The pipe takes a pass on even cycles only
+  assign iss_ack = iss_valid && ack_en_q && even_q;
+
+  // ===========================================================================
+  // Test profile
+  // ===========================================================================
+
+  string test;
+  int    traffic_cycles;
+  int    req_pct;
+  int    num_lines;
+  int    num_sets;
+  int    core_limit;
+  int w_rs, w_ru, w_cu, w_wb, w_ec, w_atom;
+  int io_pct;
+  int abort_pct;
+  int ack_en_pct;
+  int rsp_ready_pct;
+  int busy_inj_pct;
+  int lock_pct;
+  int cancel_pct;
+  int dlv_pct;
+  int ack_pct;
+  int ec_dbid_pct;
+  int dlv_lo, dlv_hi;
+  int ack_lo, ack_hi;
+  int unlock_lo, unlock_hi;
+  int wdata_lo, wdata_hi;
+  int grant_lo, grant_hi;
+  int grant_lag;
+  int num_resets;
+
+  // minimum event counts that show the test reached its target
+  int min_done, min_rej_gen, min_rej_wb, min_grant, min_spec, min_kill;
+  int min_abort, min_moved, min_ackfull, min_depth, min_dbid, min_lock;
+
+  task automatic set_defaults();
+    traffic_cycles = 20000;
+    req_pct        = 40;
+    num_lines      = 64;
+    num_sets       = 16;
+    core_limit     = 8;
+    w_rs           = 30;
+    w_ru           = 20;
+    w_cu           = 10;
+    w_wb           = 15;
+    w_ec           = 15;
+    w_atom         = 5;
+    io_pct         = 8;
+    abort_pct      = 10;
+    ack_en_pct     = 90;
+    rsp_ready_pct  = 80;
+    busy_inj_pct   = 20;
+    lock_pct       = 30;
+    cancel_pct     = 20;
+    dlv_pct        = 90;
+    ack_pct        = 90;
+    ec_dbid_pct    = 50;
+    dlv_lo         = 2;
+    dlv_hi         = 20;
+    ack_lo         = 2;
+    ack_hi         = 30;
+    unlock_lo      = 1;
+    unlock_hi      = 40;
+    wdata_lo       = 2;
+    wdata_hi       = 20;
+    grant_lag      = 3;
+    grant_lo       = 2;
+    grant_hi       = 8;
+    num_resets     = 0;
+    min_done       = 1000;
+    min_rej_gen    = 0;
+    min_rej_wb     = 0;
+    min_grant      = 0;
+    min_spec       = 0;
+    min_kill       = 0;
+    min_abort      = 0;
+    min_moved      = 0;
+    min_ackfull    = 0;
+    min_depth      = 0;
+    min_dbid       = 0;
+    min_lock       = 100;
+  endtask
+
+  task automatic set_profile();
+    set_defaults();
+    case (test)
+      "basic_mix": begin
+        grant_lag = 0;
+        min_spec  = 50;
+        min_kill  = 5;
+        min_abort = 100;
+        min_dbid  = 300;
+        min_moved = 20;
+      end
+      "same_line_pileup": begin
+        num_lines  = 3;
+        num_sets   = 2;
+        req_pct    = 60;
+        core_limit = 3;
+        io_pct     = 4;
+        dlv_hi     = 10;
+        ack_hi     = 12;
+        unlock_hi  = 12;
+        min_done   = 800;
+        min_depth  = 10;
+        min_kill   = 20;
+      end
+      "retry_storm": begin
+        traffic_cycles = 30000;
+        req_pct        = 95;
+        num_lines      = 512;
+        num_sets       = 256;
+        core_limit     = 24;
+        w_wb           = 25;
+        w_ec           = 10;
+        dlv_lo         = 40;
+        dlv_hi         = 250;
+        ack_lo         = 10;
+        ack_hi         = 100;
+        unlock_lo      = 10;
+        unlock_hi      = 200;
+        wdata_lo       = 20;
+        wdata_hi       = 120;
+        busy_inj_pct   = 5;
+        min_rej_gen    = 500;
+        min_rej_wb     = 500;
+        min_grant      = 1000;
+      end
+      "wb_flow": begin
+        w_rs          = 5;
+        w_ru          = 5;
+        w_cu          = 0;
+        w_wb          = 60;
+        w_ec          = 30;
+        w_atom        = 0;
+        io_pct        = 4;
+        rsp_ready_pct = 30;
+        cancel_pct    = 30;
+        wdata_hi      = 40;
+        num_lines     = 32;
+        min_dbid      = 1500;
+        min_rej_wb    = 50;
+      end
+      "abort_replay": begin
+        abort_pct    = 50;
+        busy_inj_pct = 60;
+        ack_en_pct   = 60;
+        num_lines    = 24;
+        num_sets     = 6;
+        min_abort    = 1500;
+      end
+      "spec_kill": begin
+        grant_lag  = 0;
+        req_pct    = 25;
+        num_lines  = 6;
+        num_sets   = 6;
+        ack_en_pct = 100;
+        dlv_hi     = 6;
+        ack_hi     = 6;
+        unlock_hi  = 6;
+        wdata_hi   = 6;
+        min_spec   = 400;
+        min_kill   = 100;
+      end
+      "ackwait_pressure": begin
+        w_rs        = 50;
+        w_ru        = 30;
+        w_cu        = 20;
+        w_wb        = 0;
+        w_ec        = 0;
+        w_atom      = 0;
+        io_pct      = 0;
+        req_pct     = 60;
+        num_lines   = 256;
+        num_sets    = 64;
+        core_limit  = 6;
+        dlv_pct     = 100;
+        ack_pct     = 100;
+        lock_pct    = 10;
+        dlv_hi      = 8;
+        unlock_hi   = 8;
+        ack_lo      = 40;
+        ack_hi      = 300;
+        min_moved   = 300;
+        min_ackfull = 1000;
+      end
+      "reset_traffic": begin
+        num_resets = 2;
+        min_done   = 500;
+      end
+      "small_mix": begin
+        core_limit  = 3;
+        num_lines   = 24;
+        num_sets    = 6;
+        min_rej_gen = 200;
+        min_rej_wb  = 100;
+        min_spec    = 20;
+        min_kill    = 5;
+        min_moved   = 20;
+        min_ackfull = 20;
+      end
+      "small_storm": begin
+        traffic_cycles = 30000;
+        req_pct        = 90;
+        w_wb           = 25;
+        core_limit     = 4;
+        num_lines      = 64;
+        num_sets       = 12;
+        dlv_lo         = 10;
+        dlv_hi         = 80;
+        ack_lo         = 10;
+        ack_hi         = 80;
+        unlock_hi      = 80;
+        wdata_hi       = 60;
+        min_done       = 500;
+        min_rej_gen    = 1000;
+        min_rej_wb     = 500;
+        min_grant      = 1500;
+        min_ackfull    = 500;
+      end
+      default: begin
+        $display("TEST FAILED %s: unknown test", test);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  endtask
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic int between(int lo, int hi);
+    return lo + $urandom_range(hi - lo);
+  endfunction
+
+  // ===========================================================================
+  // Reference model state
+  // ===========================================================================
+
+  typedef struct {
+    int         id;
+    req_flit_t  flit;
+    int         pool;
+    line_addr_t line;
+    int         acc;
+    int         dbid;
+    int         st;
+    bit         had_abort;
+    bit         kill_pend;
+    bit         dbid_sent;
+    bit         wdata_in;
+    int         wdata_at;
+    bit         cancel;
+    bit         exp_dlv;
+    bit         exp_wdata;
+    bit         exp_ack;
+    bit         lock;
+    int         lock_set;
+    int         lock_way;
+    int         ackonly_at;
+    bit         ackonly_clear;
+    int         free_min;
+    int         free_max;
+    bit         moved;
+    int         ready_since;
+  } mreq_t;
+
+  typedef struct {
+    int        core;
+    int        pool;
+    req_flit_t flit;
+  } retried_t;
+
+  typedef struct {
+    int due;
+    int core;
+    int pool;
+  } resend_t;
+
+  typedef struct {
+    int id;
+    int trk;
+    bit spec;
+    int issue;
+    bit expect_kill;
+    bit killed;
+    int set;
+  } pass_t;
+
+  typedef struct {
+    int kind;
+    int id;
+    int due;
+  } event_t;
+
+  mreq_t      reqs          [int];
+  int         next_id;
+  int         dbid_holder   [NumTrk];
+  int         dbid_prev_free[NumTrk];
+  int         rsv           [     2];
+  int         pend          [     2] [NumSrc];
+  int         grant_ptr     [     2];
+  int         src_out       [NumSrc];
+  bit         txn_busy      [NumSrc] [   256];
+  retried_t   retried       [     $];
+  resend_t    resends       [     $];
+  pass_t      passes        [     $];
+  event_t     events        [     $];
+  line_addr_t lines         [     $];
+
+  // what was driven into the current cycle
+  bit         drv_req;
+  bit         drv_granted;
+  int         drv_pass;
+  bit         drv_res_done;
+  bit         drv_res_abort;
+  int         drv_dlv;
+  int         drv_unlock    [     2];
+  int         drv_wdata;
+  int         drv_ack;
+  bit         rsp_hold;
+  rsp_flit_t  rsp_prev;
+
+  int         cyc;
+  int         last_progress;
+  int         traffic_end;
+  int         reset_at      [     $];
+  bit         pend_hist     [     2] [     $];
+
+  // statistics
+  int n_acc, n_done, n_rej_gen, n_rej_wb, n_grant, n_spec, n_kill, n_abort;
+  int n_moved, n_ackfull, n_depth, n_dbid, n_lock, n_iss, n_io, n_resets;
+
+  task automatic fail(string message);
+    $display("TEST FAILED %s: cycle %0d: %s", test, cyc, message);
+    $fatal(1, "%s", message);
+  endtask
+
+  function automatic int pool_of(req_flit_t flit);
+    if (flit.op == ReqWriteBack || flit.op == ReqEvictClean) return PoolWb;
+    if (flit.src >= node_id_t'(NodeIoBase) && flit.src < node_id_t'(NodeIoBase + MaxIo))
+      return PoolIo;
+    return PoolGen;
+  endfunction
+
+  function automatic bit dbid_fits(int dbid, int pool, int src);
+    case (pool)
+      PoolGen: return dbid >= 0 && dbid < WbBase;
+      PoolWb:  return dbid >= WbBase && dbid < IoBase;
+      default: begin
+        if (src == NodeIoBase) return dbid >= IoBase && dbid < IoBase + IoHalf;
+        return dbid >= IoBase + IoHalf && dbid < IoBase + Cfg.TrkIo;
+      end
+    endcase
+  endfunction
+
+  function automatic int set_of_line(line_addr_t line);
+    return int'(line[SetW-1:0]);
+  endfunction
+
+  function automatic line_addr_t line_of(addr_t addr);
+    return addr[AddrWidth-1:LineOffWidth];
+  endfunction
+
+  task automatic model_reset();
+    reqs.delete();
+    retried.delete();
+    resends.delete();
+    passes.delete();
+    events.delete();
+    for (int d = 0; d < NumTrk; d++) begin
+      dbid_holder[d]    = -1;
+      dbid_prev_free[d] = 0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      pend_hist[p].delete();
+      rsv[p]       = 0;
+      grant_ptr[p] = 0;
+      for (int s = 0; s < NumSrc; s++) pend[p][s] = 0;
+    end
+    for (int s = 0; s < NumSrc; s++) begin
+      src_out[s] = 0;
+      for (int t = 0; t < 256; t++) txn_busy[s][t] = 1'b0;
+    end
+    drv_req       = 1'b0;
+    drv_granted   = 1'b0;
+    drv_pass      = -1;
+    drv_res_done  = 1'b0;
+    drv_res_abort = 1'b0;
+    drv_dlv       = -1;
+    drv_unlock[0] = -1;
+    drv_unlock[1] = -1;
+    drv_wdata     = -1;
+    drv_ack       = -1;
+    rsp_hold      = 1'b0;
+    last_progress = cyc;
+  endtask
+
+  task automatic drive_idle();
+    req_valid     <= 1'b0;
+    req           <= '0;
+    grant_pend    <= '0;
+    ack_valid     <= 1'b0;
+    ack_src       <= '0;
+    ack_txn       <= '0;
+    wdata_valid   <= 1'b0;
+    wdata_trk     <= '0;
+    wdata_cancel  <= 1'b0;
+    busy_valid    <= '0;
+    busy_set[0]   <= '0;
+    busy_set[1]   <= '0;
+    lk_set        <= '0;
+    res_valid     <= 1'b0;
+    res           <= '0;
+    dlv_valid     <= 1'b0;
+    dlv_trk       <= '0;
+    unlock_valid  <= '0;
+    unlock_trk[0] <= '0;
+    unlock_trk[1] <= '0;
+    rsp_ready     <= 1'b0;
+    ack_en_q      <= 1'b0;
+    even_q        <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Model helpers
+  // ===========================================================================
+
+  // A request is the head of its line when no earlier request to the line is
+  // still live (a CompAck-wait entry counts as live)
+  function automatic bit is_head(int id);
+    foreach (reqs[k]) begin
+      if (k < id && reqs[k].line == reqs[id].line) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int line_depth(line_addr_t line);
+    int depth = 0;
+    foreach (reqs[k]) if (reqs[k].line == line) depth++;
+    return depth;
+  endfunction
+
+  function automatic int find_req(node_id_t src, txn_id_t txn);
+    foreach (reqs[k]) begin
+      if (reqs[k].flit.src == src && reqs[k].flit.txn == txn) return k;
+    end
+    return -1;
+  endfunction
+
+  task automatic complete(int id, int c);
+    int dbid = reqs[id].dbid;
+    int src = int'(reqs[id].flit.src);
+    if (dbid >= 0 && dbid_holder[dbid] == id) begin
+      dbid_holder[dbid]    = -1;
+      // A tracker that waited only for its CompAck may have left earlier
+      dbid_prev_free[dbid] = (reqs[id].ackonly_at >= 0) ? reqs[id].free_min : c + 1;
+    end
+    src_out[src]--;
+    txn_busy[src][reqs[id].flit.txn] = 1'b0;
+    reqs.delete(id);
+    n_done++;
+    last_progress = c;
+  endtask
+
+  // Binds a tracker index seen at the ports to a request, and infers a move
+  // into a CompAck-wait entry when the index is reused
+  task automatic bind_dbid(int id, int dbid, int c);
+    int holder;
+    int moved_live;
+    if (reqs[id].dbid >= 0) begin
+      if (reqs[id].dbid != dbid)
+        fail($sformatf("request %0d uses dbid %0d, bound to %0d", id, dbid, reqs[id].dbid));
+      return;
+    end
+    if (!dbid_fits(dbid, reqs[id].pool, int'(reqs[id].flit.src))) begin
+      fail($sformatf("request %0d of pool %0d got dbid %0d", id, reqs[id].pool, dbid));
+    end
+    holder = dbid_holder[dbid];
+    if (holder >= 0 && holder != id) begin
+      if (!(reqs[holder].ackonly_at >= 0 && reqs[holder].free_min <= reqs[id].acc)) begin
+        fail($sformatf("dbid %0d given to request %0d while request %0d holds it", dbid, id, holder
+             ));
+      end
+      reqs[holder].moved = 1'b1;
+      if (reqs[id].acc < reqs[holder].free_max) reqs[holder].free_max = reqs[id].acc;
+      n_moved++;
+      moved_live = 0;
+      foreach (reqs[k]) if (reqs[k].moved) moved_live++;
+      if (moved_live > NumAck)
+        fail($sformatf("%0d trackers left for CompAck-wait entries", moved_live));
+    end else if (holder < 0 && dbid_prev_free[dbid] > reqs[id].acc) begin
+      fail($sformatf(
+           "dbid %0d given to request %0d at %0d before its last holder left at %0d",
+           dbid,
+           id,
+           reqs[id].acc,
+           dbid_prev_free[dbid]
+           ));
+    end
+    dbid_holder[dbid] = id;
+    reqs[id].dbid     = dbid;
+  endtask
+
+  task automatic post_update(int id, int c);
+    if (!reqs.exists(id) || reqs[id].st != StPost) return;
+    if (!reqs[id].exp_dlv && !reqs[id].exp_wdata && !reqs[id].exp_ack && !reqs[id].lock) begin
+      complete(id, c);
+    end else if (reqs[id].exp_ack && !reqs[id].exp_dlv && !reqs[id].exp_wdata && !reqs[id].lock &&
+                 reqs[id].ackonly_at < 0) begin
+      reqs[id].ackonly_at    = c;
+      reqs[id].ackonly_clear = 1'b1;
+      reqs[id].free_min      = c + 2;
+    end
+  endtask
+
+  task automatic add_event(int kind, int id, int due);
+    event_t ev;
+    ev.kind = kind;
+    ev.id   = id;
+    ev.due  = due;
+    events.push_back(ev);
+  endtask
+
+  // ===========================================================================
+  // Checks of one cycle
+  // ===========================================================================
+
+  int arrival_id;
+
+  task automatic check_occupancy(int c);
+    int bmin[4];
+    int bmax[4];
+    int bmin_all, bmax_all;
+    int eligible, moved_live, maybe_in_ackw, must_free, lower;
+    llc_way_vec_t mask;
+    for (int p = 0; p < 4; p++) begin
+      bmin[p] = 0;
+      bmax[p] = 0;
+    end
+    eligible      = 0;
+    moved_live    = 0;
+    maybe_in_ackw = 0;
+    must_free     = 0;
+    mask          = '0;
+    foreach (reqs[k]) begin
+      if (reqs[k].acc < c) begin
+        if (c < reqs[k].free_min) bmin[reqs[k].pool]++;
+        if (c < reqs[k].free_max) bmax[reqs[k].pool]++;
+      end
+      if (reqs[k].ackonly_at >= 0 && reqs[k].free_min <= c) begin
+        maybe_in_ackw++;
+        if (c < reqs[k].free_max) eligible++;
+      end
+      if (reqs[k].moved) moved_live++;
+      if (reqs[k].lock && reqs[k].lock_set == int'(lk_set[SetW-1:0])) mask[reqs[k].lock_way] = 1'b1;
+    end
+
+    // a request that only the tracker holds up must make progress
+    begin
+      int head_of[line_addr_t];
+      foreach (reqs[k]) begin
+        if (!head_of.exists(reqs[k].line) || k < head_of[reqs[k].line]) head_of[reqs[k].line] = k;
+      end
+      foreach (reqs[k]) begin
+        bit ready = reqs[k].st == StPending && !reqs[k].kill_pend && head_of[reqs[k].line] == k &&
+                    (reqs[k].flit.op != ReqWriteBack || reqs[k].wdata_in || !reqs[k].dbid_sent) &&
+                    reqs[k].acc < c;
+        if (!ready) reqs[k].ready_since = -1;
+        else if (reqs[k].ready_since < 0) reqs[k].ready_since = c;
+        else if (c - reqs[k].ready_since > StarveLimit)
+          fail($sformatf("request %0d ready for %0d cycles", k, StarveLimit));
+      end
+    end
+
+    // way locks
+    if (lk_mask !== mask)
+      fail($sformatf("lock mask of set %0d is %h, model %h", lk_set, lk_mask, mask));
+    if (mask != '0) n_lock++;
+
+    // CompAck-wait capacity and prompt moves. A tracker that has not moved
+    // finds a free entry unless the others fill all of them.
+    if (maybe_in_ackw > NumAck) begin
+      foreach (reqs[k]) reqs[k].ackonly_clear = 1'b0;
+    end
+    if (eligible > NumAck) n_ackfull++;
+    foreach (reqs[k]) begin
+      if (reqs[k].ackonly_at >= 0 && reqs[k].ackonly_clear &&
+          c >= reqs[k].ackonly_at + 2 + MoveSlack &&
+          c < reqs[k].free_max && reqs[k].acc < c) begin
+        must_free++;
+      end
+    end
+    bmin_all = bmin[PoolGen] + bmin[PoolWb] + bmin[PoolIo];
+    bmax_all = bmax[PoolGen] + bmax[PoolWb] + bmax[PoolIo];
+    lower    = bmin_all + ((eligible > NumAck - moved_live) ? eligible - (NumAck - moved_live) : 0);
+    if (int'(live_count) < lower || int'(live_count) > bmax_all - must_free) begin
+      fail($sformatf("live count %0d outside [%0d, %0d]", live_count, lower, bmax_all - must_free));
+    end
+
+    // reservations
+    for (int p = 0; p < 2; p++) begin
+      int sure_free = PoolSize[p] - bmax[p] - rsv[p];
+      int may_free = PoolSize[p] - bmin[p] - rsv[p];
+      int owed = 0;
+      for (int s = 0; s < NumSrc; s++) owed += pend[p][s];
+      if (reserve[p] && owed == 0) fail($sformatf("pool %0d reserved beyond its rejections", p));
+      if (reserve[p] && !(grant_pend[p] && may_free >= 1)) begin
+        fail($sformatf(
+             "pool %0d reserved with pending %b, at most %0d free", p, grant_pend[p], may_free));
+      end
+      if (!reserve[p] && grant_pend[p] && owed > 0 && sure_free >= 1) begin
+        fail($sformatf("pool %0d not reserved with a grant pending and %0d free", p, sure_free));
+      end
+    end
+
+    // acceptance
+    arrival_id = -1;
+    if (drv_req) begin
+      int pool = pool_of(req);
+      bit accepted = !rej_valid;
+      if (pool == PoolIo) begin
+        if (!accepted) fail("I/O request rejected");
+      end else if (drv_granted) begin
+        if (!accepted)
+          fail($sformatf("granted request src %0d txn %0d rejected", req.src, req.txn));
+        if (rsv[pool] < 1) fail("granted request without a reservation");
+        rsv[pool]--;
+        n_grant++;
+      end else begin
+        int sure_free = PoolSize[pool] - bmax[pool] - rsv[pool] - int'(reserve[pool]);
+        int may_free = PoolSize[pool] - bmin[pool] - rsv[pool] - int'(reserve[pool]);
+        if (accepted && may_free < 1)
+          fail($sformatf("pool %0d accepted with at most %0d free", pool, may_free));
+        if (!accepted && sure_free >= 1)
+          fail($sformatf("pool %0d rejected with %0d free", pool, sure_free));
+      end
+      if (rej_valid && (rej.src != req.src || rej.txn != req.txn ||
+                        rej.pool != pool_e'(pool))) begin
+        fail("reject report does not name the request");
+      end
+      if (accepted) begin
+        mreq_t r;
+        r.id            = next_id;
+        r.flit          = req;
+        r.pool          = pool;
+        r.line          = line_of(req.addr);
+        r.acc           = c;
+        r.dbid          = -1;
+        r.st            = StPending;
+        r.had_abort     = 1'b0;
+        r.kill_pend     = 1'b0;
+        r.dbid_sent     = 1'b0;
+        r.wdata_in      = 1'b0;
+        r.wdata_at      = 0;
+        r.cancel        = 1'b0;
+        r.exp_dlv       = 1'b0;
+        r.exp_wdata     = 1'b0;
+        r.exp_ack       = 1'b0;
+        r.lock          = 1'b0;
+        r.lock_set      = 0;
+        r.lock_way      = 0;
+        r.ackonly_at    = -1;
+        r.ackonly_clear = 1'b0;
+        r.free_min      = Never;
+        r.free_max      = Never;
+        r.moved         = 1'b0;
+        r.ready_since   = -1;
+        reqs[next_id]   = r;
+        arrival_id      = next_id;
+        next_id++;
+        n_acc++;
+        if (pool == PoolIo) n_io++;
+        if (line_depth(r.line) > n_depth) n_depth = line_depth(r.line);
+      end else begin
+        retried_t item;
+        item.core = int'(req.src);
+        item.pool = pool;
+        item.flit = req;
+        retried.push_back(item);
+        pend[pool][req.src]++;
+        if (pool == PoolGen) n_rej_gen++;
+        else n_rej_wb++;
+      end
+    end else if (rej_valid) begin
+      fail("reject without a request");
+    end
+
+    // grants follow reservations round-robin over the requesters
+    for (int p = 0; p < 2; p++) begin
+      if (reserve[p]) begin
+        rsv[p]++;
+        for (int step = 0; step < NumSrc; step++) begin
+          int s = (grant_ptr[p] + step) % NumSrc;
+          if (pend[p][s] > 0) begin
+            resend_t item;
+            pend[p][s]--;
+            grant_ptr[p] = (s + 1) % NumSrc;
+            item.due = c + between(grant_lo, grant_hi);
+            item.core = s;
+            item.pool = p;
+            resends.push_back(item);
+            break;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_kill(int c);
+    bit found = 1'b0;
+    foreach (passes[k]) begin
+      if (passes[k].spec && passes[k].issue == c - 1) begin
+        found = 1'b1;
+        if (passes[k].expect_kill) begin
+          if (!kill_valid || kill_trk != dbid_t'(passes[k].trk)) begin
+            fail($sformatf("speculative pass of trk %0d on a live line not killed", passes[k].trk));
+          end
+          passes[k].killed             = 1'b1;
+          reqs[passes[k].id].st        = StPending;
+          reqs[passes[k].id].kill_pend = 1'b1;
+          n_kill++;
+        end else if (kill_valid) begin
+          fail($sformatf("speculative pass of trk %0d killed on a free line", passes[k].trk));
+        end
+      end
+    end
+    if (!found && kill_valid) fail("kill without a speculative pass");
+  endtask
+
+  task automatic check_issue(int c);
+    int id;
+    pass_t pass;
+    if (!iss_ack) return;
+    n_iss++;
+    if (iss.spec) begin
+      if (!drv_req || rej_valid || arrival_id < 0 || iss.req != req)
+        fail("speculative pass is not the arriving request");
+      id = arrival_id;
+      if (pool_of(req) == PoolWb && req.op == ReqWriteBack) fail("speculative WriteBack pass");
+      n_spec++;
+    end else begin
+      id = find_req(iss.req.src, iss.req.txn);
+      if (id < 0) fail($sformatf("pass for unknown src %0d txn %0d", iss.req.src, iss.req.txn));
+      if (reqs[id].acc >= c) fail("non-speculative pass in the arrival cycle");
+    end
+    if (iss.req != reqs[id].flit) fail("pass carries a different request");
+    bind_dbid(id, int'(iss.trk), c);
+    if (reqs[id].st != StPending)
+      fail($sformatf("request %0d issued in state %0d", id, reqs[id].st));
+    if (reqs[id].kill_pend)
+      fail($sformatf("request %0d issued before its killed pass returned", id));
+    if (reqs[id].flit.op == ReqWriteBack) begin
+      if (!reqs[id].wdata_in || reqs[id].wdata_at >= c) fail("WriteBack issued before its data");
+      if (!iss.wdata_valid || iss.wdata_cancel != reqs[id].cancel)
+        fail("WriteBack pass data flags wrong");
+    end else if (iss.wdata_valid) begin
+      fail("wdata_valid on a pass that has no data");
+    end
+    if (iss.replay != reqs[id].had_abort)
+      fail($sformatf("replay %b after abort %b", iss.replay, reqs[id].had_abort));
+    for (int k = 0; k < 2; k++) begin
+      if (busy_valid[k] && busy_set[k][SetW-1:0] == iss.req.addr[LineOffWidth+:SetW]) begin
+        fail($sformatf("pass issued to busy set %0d", busy_set[k]));
+      end
+    end
+    pass.id          = id;
+    pass.trk         = int'(iss.trk);
+    pass.spec        = iss.spec;
+    pass.issue       = c;
+    pass.killed      = 1'b0;
+    pass.set         = set_of_line(reqs[id].line);
+    pass.expect_kill = !is_head(id);
+    if (!iss.spec && pass.expect_kill)
+      fail($sformatf("request %0d issued behind a live request to its line", id));
+    reqs[id].st = StPass;
+    passes.push_back(pass);
+  endtask
+
+  task automatic check_rsp(int c);
+    int id;
+    if (rsp_hold && (!rsp_valid || rsp != rsp_prev)) fail("DBID response changed while stalled");
+    rsp_hold = rsp_valid && !rsp_ready;
+    rsp_prev = rsp;
+    if (!(rsp_valid && rsp_ready)) return;
+    if (rsp.op != RspDbid || rsp.src != slice_node(SliceId) || rsp.err != RespOk)
+      fail("bad DBID response fields");
+    id = find_req(rsp.tgt, rsp.txn);
+    if (id < 0 || reqs[id].flit.op != ReqWriteBack)
+      fail($sformatf("DBID for unknown WriteBack tgt %0d txn %0d", rsp.tgt, rsp.txn));
+    if (reqs[id].dbid_sent) fail("second DBID for one WriteBack");
+    if (!is_head(id)) fail($sformatf("DBID for request %0d behind a live request to its line", id));
+    bind_dbid(id, int'(rsp.dbid), c);
+    reqs[id].dbid_sent = 1'b1;
+    reqs[id].cancel    = chance(cancel_pct);
+    add_event(EvWdata, id, c + between(wdata_lo, wdata_hi));
+    n_dbid++;
+  endtask
+
+  task automatic apply_res(int c);
+    int id;
+    pass_t pass;
+    int index = -1;
+    if (drv_pass < 0) return;
+    foreach (passes[k]) if (passes[k].issue == drv_pass) index = k;
+    if (index < 0) fail("result for a pass that is not in flight");
+    pass = passes[index];
+    passes.delete(index);
+    id = pass.id;
+    if (pass.killed) begin
+      reqs[id].kill_pend = 1'b0;
+    end else if (drv_res_abort) begin
+      reqs[id].st        = StPending;
+      reqs[id].had_abort = 1'b1;
+      n_abort++;
+    end else begin
+      reqs[id].st        = StPost;
+      reqs[id].exp_dlv   = res.exp_dlv;
+      reqs[id].exp_wdata = res.exp_wdata;
+      reqs[id].exp_ack   = res.exp_ack;
+      reqs[id].lock      = res.lock;
+      reqs[id].lock_set  = int'(res.lock_set[SetW-1:0]);
+      reqs[id].lock_way  = int'(res.lock_way);
+      if (res.exp_dlv) add_event(EvDlv, id, c + between(dlv_lo, dlv_hi));
+      else if (res.exp_ack) add_event(EvAck, id, c + between(ack_lo, ack_hi));
+      if (res.lock) add_event(EvUnlock, id, c + between(unlock_lo, unlock_hi));
+      if (res.exp_wdata) add_event(EvWdata, id, c + between(wdata_lo, wdata_hi));
+      post_update(id, c);
+    end
+  endtask
+
+  task automatic apply_events(int c);
+    int touched[$];
+    if (drv_dlv >= 0) begin
+      reqs[drv_dlv].exp_dlv = 1'b0;
+      if (reqs[drv_dlv].exp_ack) add_event(EvAck, drv_dlv, c + between(ack_lo, ack_hi));
+      touched.push_back(drv_dlv);
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (drv_unlock[k] >= 0) begin
+        reqs[drv_unlock[k]].lock = 1'b0;
+        touched.push_back(drv_unlock[k]);
+      end
+    end
+    if (drv_wdata >= 0) begin
+      if (reqs[drv_wdata].st == StPending) begin
+        reqs[drv_wdata].wdata_in = 1'b1;
+        reqs[drv_wdata].wdata_at = c;
+      end else begin
+        reqs[drv_wdata].exp_wdata = 1'b0;
+        touched.push_back(drv_wdata);
+      end
+    end
+    if (drv_ack >= 0) begin
+      reqs[drv_ack].exp_ack = 1'b0;
+      touched.push_back(drv_ack);
+    end
+    foreach (touched[k]) post_update(touched[k], c);
+  endtask
+
+  task automatic check_cycle(int c);
+    check_occupancy(c);
+    check_kill(c);
+    check_issue(c);
+    check_rsp(c);
+    apply_res(c);
+    apply_events(c);
+  endtask
+
+  // ===========================================================================
+  // Stimulus for the next cycle
+  // ===========================================================================
+
+  function automatic bit src_has_line(int src, line_addr_t line);
+    foreach (reqs[k]) if (int'(reqs[k].flit.src) == src && reqs[k].line == line) return 1'b1;
+    foreach (retried[k])
+    if (retried[k].core == src && line_of(retried[k].flit.addr) == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit new_request(output req_flit_t flit);
+    int src = -1;
+    int pick;
+    req_op_e op;
+    line_addr_t line;
+    bit found = 1'b0;
+    flit = '0;
+    if (chance(io_pct)) begin
+      int io = NodeIoBase + $urandom_range(MaxIo - 1);
+      if (src_out[io] < IoLimit) src = io;
+    end
+    if (src < 0) begin
+      int core = $urandom_range(NumCores - 1);
+      if (src_out[core] < core_limit) src = core;
+    end
+    if (src < 0) return 1'b0;
+    if (src >= NodeIoBase) begin
+      pick = $urandom_range(2);
+      op   = (pick == 0) ? ReqReadOnce : (pick == 1) ? ReqWriteUniqueFull : ReqWriteUniquePtl;
+    end else begin
+      pick = $urandom_range(w_rs + w_ru + w_cu + w_wb + w_ec + w_atom - 1);
+      if (pick < w_rs) op = ReqReadShared;
+      else if (pick < w_rs + w_ru) op = ReqReadUnique;
+      else if (pick < w_rs + w_ru + w_cu) op = ReqCleanUnique;
+      else if (pick < w_rs + w_ru + w_cu + w_wb) op = ReqWriteBack;
+      else if (pick < w_rs + w_ru + w_cu + w_wb + w_ec) op = ReqEvictClean;
+      else op = ReqAtomic;
+    end
+    for (int tries = 0; tries < 8 && !found; tries++) begin
+      line  = lines[$urandom_range(lines.size()-1)];
+      found = !src_has_line(src, line);
+    end
+    if (!found) return 1'b0;
+    flit.op      = op;
+    flit.src     = node_id_t'(src);
+    flit.addr    = {line, 6'b0};
+    flit.granted = 1'b0;
+    flit.part    = part_id_t'($urandom_range(7));
+    if (op == ReqAtomic) begin
+      flit.addr[5:3] = 3'($urandom_range(7));
+      flit.atom_op   = AtomAdd;
+      flit.atom_dw   = 1'($urandom_range(1));
+    end
+    found = 1'b0;
+    for (int tries = 0; tries < 16 && !found; tries++) begin
+      flit.txn = txn_id_t'($urandom_range(255));
+      found    = !txn_busy[src][flit.txn];
+    end
+    if (!found) return 1'b0;
+    txn_busy[src][flit.txn] = 1'b1;
+    src_out[src]++;
+    return 1'b1;
+  endfunction
+
+  task automatic drive_request(int nc);
+    req_flit_t flit;
+    int resend = -1;
+    drv_req     = 1'b0;
+    drv_granted = 1'b0;
+    foreach (resends[k]) begin
+      if (resend < 0 && resends[k].due <= nc) resend = k;
+    end
+    if (resend >= 0) begin
+      int index = -1;
+      foreach (retried[k]) begin
+        if (index < 0 && retried[k].core == resends[resend].core &&
+            retried[k].pool == resends[resend].pool)
+          index = k;
+      end
+      if (index < 0) fail("grant for a requester with no retried request");
+      flit         = retried[index].flit;
+      flit.granted = 1'b1;
+      retried.delete(index);
+      resends.delete(resend);
+      drv_req     = 1'b1;
+      drv_granted = 1'b1;
+    end else if (nc < traffic_end && chance(req_pct)) begin
+      drv_req = new_request(flit);
+    end
+    req_valid <= drv_req;
+    req       <= drv_req ? flit : '0;
+    // The crossbar sees rejections and reservations through registers, so
+    // grant_pend arrives grant_lag cycles late
+    for (int p = 0; p < 2; p++) begin
+      bit any = 1'b0;
+      for (int s = 0; s < NumSrc; s++) if (pend[p][s] > 0) any = 1'b1;
+      pend_hist[p].push_back(any);
+      if (pend_hist[p].size() > grant_lag + 1) void'(pend_hist[p].pop_front());
+      grant_pend[p] <= (pend_hist[p].size() == grant_lag + 1) ? pend_hist[p][0] : 1'b0;
+    end
+  endtask
+
+  // One event of each kind per cycle, two unlocks, earliest due first
+  task automatic drive_events(int nc);
+    int pick[4];
+    int second = -1;
+    for (int kind = 0; kind < 4; kind++) pick[kind] = -1;
+    foreach (events[k]) begin
+      int kind = events[k].kind;
+      if (events[k].due <= nc) begin
+        if (pick[kind] < 0 || events[k].due < events[pick[kind]].due) begin
+          if (kind == EvUnlock) second = pick[kind];
+          pick[kind] = k;
+        end else if (kind == EvUnlock && (second < 0 || events[k].due < events[second].due)) begin
+          second = k;
+        end
+      end
+    end
+    drv_dlv       = (pick[EvDlv] >= 0) ? events[pick[EvDlv]].id : -1;
+    drv_unlock[0] = (pick[EvUnlock] >= 0) ? events[pick[EvUnlock]].id : -1;
+    drv_unlock[1] = (second >= 0) ? events[second].id : -1;
+    drv_wdata     = (pick[EvWdata] >= 0) ? events[pick[EvWdata]].id : -1;
+    drv_ack       = (pick[EvAck] >= 0) ? events[pick[EvAck]].id : -1;
+
+    dlv_valid     <= drv_dlv >= 0;
+    dlv_trk       <= (drv_dlv >= 0) ? dbid_t'(reqs[drv_dlv].dbid) : '0;
+    unlock_valid  <= {drv_unlock[1] >= 0, drv_unlock[0] >= 0};
+    unlock_trk[0] <= (drv_unlock[0] >= 0) ? dbid_t'(reqs[drv_unlock[0]].dbid) : '0;
+    unlock_trk[1] <= (drv_unlock[1] >= 0) ? dbid_t'(reqs[drv_unlock[1]].dbid) : '0;
+    wdata_valid   <= drv_wdata >= 0;
+    wdata_trk     <= (drv_wdata >= 0) ? dbid_t'(reqs[drv_wdata].dbid) : '0;
+    wdata_cancel  <= (drv_wdata >= 0) ? reqs[drv_wdata].cancel : 1'b0;
+    ack_valid     <= drv_ack >= 0;
+    ack_src       <= (drv_ack >= 0) ? reqs[drv_ack].flit.src : '0;
+    ack_txn       <= (drv_ack >= 0) ? reqs[drv_ack].flit.txn : '0;
+
+    // drop the chosen events, highest index first
+    for (int k = events.size() - 1; k >= 0; k--) begin
+      if (k == pick[EvDlv] || k == pick[EvUnlock] || k == second || k == pick[EvWdata] ||
+          k == pick[EvAck]) begin
+        events.delete(k);
+      end
+    end
+  endtask
+
+  task automatic drive_pipe(int nc);
+    pass_res_t result;
+    int slot = 0;
+    llc_set_t sets[2];
+    logic [1:0] valid = '0;
+
+    sets[0]       = '0;
+    sets[1]       = '0;
+
+    // pass outcome five cycles after issue
+    drv_pass      = -1;
+    drv_res_abort = 1'b0;
+    result        = '0;
+    foreach (passes[k]) begin
+      if (passes[k].issue == nc - 5) begin
+        mreq_t r = reqs[passes[k].id];
+        drv_pass   = passes[k].issue;
+        result.trk = dbid_t'(passes[k].trk);
+        if (passes[k].killed) begin
+          result.status = PassKilled;
+        end else if (chance(abort_pct)) begin
+          result.status = PassAbort;
+          drv_res_abort = 1'b1;
+        end else begin
+          result.status = PassDone;
+          case (r.flit.op)
+            ReqReadShared, ReqReadUnique, ReqCleanUnique: begin
+              result.exp_dlv = chance(dlv_pct);
+              result.exp_ack = chance(ack_pct);
+            end
+            ReqAtomic: begin
+              result.exp_dlv   = chance(dlv_pct);
+              result.exp_wdata = chance(50);
+            end
+            ReqReadOnce: result.exp_dlv = chance(dlv_pct);
+            ReqWriteUniqueFull, ReqWriteUniquePtl: result.exp_wdata = chance(80);
+            ReqEvictClean: result.exp_wdata = chance(ec_dbid_pct);
+            default: ;
+          endcase
+          result.exp_fill = 1'($urandom_range(1));
+          result.lock     = chance(lock_pct);
+          result.lock_set = llc_set_t'(passes[k].set);
+          result.lock_way = llc_way_t'($urandom_range(MaxLlcWays - 1));
+        end
+      end
+    end
+    res_valid <= drv_pass >= 0;
+    res       <= result;
+
+    // sets of passes in P0 to P4 at the next cycle, then injected ones
+    foreach (passes[k]) begin
+      if (passes[k].issue >= nc - 4 && passes[k].issue <= nc - 1 && slot < 2) begin
+        sets[slot]  = llc_set_t'(passes[k].set);
+        valid[slot] = 1'b1;
+        slot++;
+      end
+    end
+    if (slot < 2 && chance(busy_inj_pct)) begin
+      if (reqs.size() != 0 && chance(50)) begin
+        int pick = $urandom_range(reqs.size() - 1);
+        int step = 0;
+        foreach (reqs[k]) begin
+          if (step == pick) sets[slot] = llc_set_t'(set_of_line(reqs[k].line));
+          step++;
+        end
+      end else begin
+        sets[slot] = llc_set_t'(set_of_line(lines[$urandom_range(lines.size()-1)]));
+      end
+      valid[slot] = 1'b1;
+      slot++;
+    end
+    if (chance(50)) begin
+      llc_set_t first = sets[0];
+      valid   = {valid[0], valid[1]};
+      sets[0] = sets[1];
+      sets[1] = first;
+    end
+    foreach (passes[k]) begin
+      if (passes[k].issue >= nc - 4 && passes[k].issue <= nc - 1 &&
+          !(valid[0] && sets[0] == llc_set_t'(passes[k].set)) &&
+          !(valid[1] && sets[1] == llc_set_t'(passes[k].set))) begin
+        fail($sformatf("pipe model lost the busy set of the pass issued at %0d", passes[k].issue));
+      end
+    end
+    busy_valid  <= valid;
+    busy_set[0] <= valid[0] ? sets[0] : llc_set_t'($urandom);
+    busy_set[1] <= valid[1] ? sets[1] : llc_set_t'($urandom);
+
+    ack_en_q  <= chance(ack_en_pct);
+    even_q    <= (nc % 2) == 0;
+    rsp_ready <= chance(rsp_ready_pct);
+  endtask
+
+  // Lock probes go to a locked set, a locked set with one bit flipped, or
+  // the set of a line in use
+  task automatic drive_lock_probe();
+    int locked[$];
+    llc_set_t set;
+    foreach (reqs[k]) if (reqs[k].lock) locked.push_back(reqs[k].lock_set);
+    if (locked.size() != 0 && chance(60)) begin
+      set = llc_set_t'(locked[$urandom_range(locked.size()-1)]);
+      if (chance(30)) set[$urandom_range(SetW-1)] ^= 1'b1;
+    end else begin
+      set = llc_set_t'(set_of_line(lines[$urandom_range(lines.size()-1)]));
+    end
+    lk_set <= set;
+  endtask
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+
+  bit running = 1'b0;
+  bit started = 1'b0;
+  int quiet = 0;
+
+  always @(posedge clk) begin
+    if (!started) begin
+    end else if (!rst_n) begin
+      if (running) model_reset();
+      drive_idle();
+    end else if (running) begin
+      check_cycle(cyc);
+      drive_request(cyc + 1);
+      drive_events(cyc + 1);
+      drive_pipe(cyc + 1);
+      drive_lock_probe();
+      if (cyc - last_progress > 20000) fail("no request completed for 20000 cycles");
+      if (cyc >= traffic_end && reqs.size() == 0 && retried.size() == 0 && resends.size() == 0 &&
+          passes.size() == 0 && events.size() == 0) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    if (started) begin
+      cyc++;
+      if (cyc > MaxCycles) fail($sformatf("watchdog after %0d cycles", MaxCycles));
+    end
+  end
+
+  task automatic final_checks();
+    if (live_count != 0) fail($sformatf("%0d trackers live after the drain", live_count));
+    if (rsp_valid || iss_valid || reserve != '0) fail("outputs active after the drain");
+    if (rsv[0] != 0 || rsv[1] != 0) fail($sformatf("reservations left: %0d %0d", rsv[0], rsv[1]));
+    if (n_done < min_done)
+      fail($sformatf("only %0d requests completed, need %0d", n_done, min_done));
+    if (n_rej_gen < min_rej_gen)
+      fail($sformatf("only %0d general rejects, need %0d", n_rej_gen, min_rej_gen));
+    if (n_rej_wb < min_rej_wb)
+      fail($sformatf("only %0d writeback rejects, need %0d", n_rej_wb, min_rej_wb));
+    if (n_grant < min_grant)
+      fail($sformatf("only %0d granted requests, need %0d", n_grant, min_grant));
+    if (n_spec < min_spec)
+      fail($sformatf("only %0d speculative passes, need %0d", n_spec, min_spec));
+    if (n_kill < min_kill) fail($sformatf("only %0d kills, need %0d", n_kill, min_kill));
+    if (n_abort < min_abort) fail($sformatf("only %0d aborts, need %0d", n_abort, min_abort));
+    if (n_moved < min_moved)
+      fail($sformatf("only %0d CompAck-wait moves seen, need %0d", n_moved, min_moved));
+    if (n_ackfull < min_ackfull)
+      fail($sformatf("only %0d cycles with CompAck-wait full, need %0d", n_ackfull, min_ackfull));
+    if (n_depth < min_depth)
+      fail($sformatf("line queue depth reached %0d, need %0d", n_depth, min_depth));
+    if (n_dbid < min_dbid) fail($sformatf("only %0d DBIDs, need %0d", n_dbid, min_dbid));
+    if (n_lock < min_lock)
+      fail($sformatf("only %0d cycles with a lock probed, need %0d", n_lock, min_lock));
+    if (n_resets < num_resets) fail("reset under traffic did not run");
+  endtask
+
+  initial begin
+    int sets[$];
+    string cfg_name;
+    cyc = 0;
+    if (!$value$plusargs("cfg=%s", cfg_name)) cfg_name = "full";
+    if (cfg_name != CfgName) begin
+      wait (1'b0);
+    end
+    if (!$value$plusargs("test=%s", test)) test = "basic_mix";
+    set_profile();
+    for (int s = 0; s < num_sets; s++) sets.push_back($urandom_range(Cfg.LlcSets - 1));
+    for (int l = 0; l < num_lines; l++) begin
+      line_addr_t line;
+      line           = line_addr_t'({$urandom, $urandom});
+      line[SetW-1:0] = SetW'(sets[$urandom_range(num_sets-1)]);
+      lines.push_back(line);
+    end
+    n_acc = 0;
+    n_done = 0;
+    n_rej_gen = 0;
+    n_rej_wb = 0;
+    n_grant = 0;
+    n_spec = 0;
+    n_kill = 0;
+    n_abort = 0;
+    n_moved = 0;
+    n_ackfull = 0;
+    n_depth = 0;
+    n_dbid = 0;
+    n_lock = 0;
+    n_iss = 0;
+    n_io = 0;
+    n_resets = 0;
+    next_id = 0;
+    model_reset();
+    started     = 1'b1;
+    traffic_end = 10 + traffic_cycles;
+    for (int k = 0; k < num_resets; k++)
+    reset_at.push_back((k + 1) * traffic_cycles / (num_resets + 1));
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+    foreach (reset_at[k]) begin
+      wait (cyc >= reset_at[k]);
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      n_resets++;
+    end
+    wait (cyc >= traffic_end && quiet >= 20);
+    @(negedge clk);
+    $display("%s: accepted %0d completed %0d issued %0d spec %0d killed %0d aborted %0d", test,
+             n_acc, n_done, n_iss, n_spec, n_kill, n_abort);
+    $display("%s: rejects %0d/%0d granted %0d dbid %0d moves %0d", test, n_rej_gen, n_rej_wb,
+             n_grant, n_dbid, n_moved);
+    $display("%s: ackw-full cycles %0d depth %0d io %0d resets %0d", test, n_ackfull, n_depth,
+             n_io, n_resets);
+    final_checks();
+    $display("TEST PASSED %s after %0d cycles", test, cyc);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,788 @@
+// =============================================================================
+// crw_trk.sv : Slice tracker with line queues and pass issue
+// =============================================================================
+
+module crw_trk
+  import crw_pkg::*;
+#(
+    parameter cfg_t Cfg        = CrwCfgFull,
+    parameter type  req_t      = crw_pkg::req_flit_t,
+    parameter type  rsp_t      = crw_pkg::rsp_flit_t,
+    parameter type  pass_req_t = crw_pkg::pass_req_t,
+    parameter type  pass_res_t = crw_pkg::pass_res_t
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic         [ SliceIdWidth-1:0] slice_id_i,
+    // REQ ingress, sunk in the cycle it is valid
+    input  logic                             req_valid_i,
+    input  req_t                             req_i,
+    // retry manager
+    output logic                             rej_valid_o,
+    output retry_rej_t                       rej_o,
+    input  logic         [NumRetryPools-1:0] grant_pend_i,
+    output logic         [NumRetryPools-1:0] reserve_o,
+    // CompAck from the RSP ingress
+    input  logic                             ack_valid_i,
+    input  node_id_t                         ack_src_i,
+    input  txn_id_t                          ack_txn_i,
+    // WriteData complete in the ingress buffer
+    input  logic                             wdata_valid_i,
+    input  dbid_t                            wdata_trk_i,
+    input  logic                             wdata_cancel_i,
+    // issue candidate to P0
+    output logic                             iss_valid_o,
+    output pass_req_t                        iss_o,
+    input  logic                             iss_ack_i,
+    // LLC sets of passes that have not written their row
+    input  logic         [              1:0] busy_valid_i,
+    input  llc_set_t                         busy_set_i    [2],
+    // speculative pass killed by a line CAM match
+    output logic                             kill_valid_o,
+    output dbid_t                            kill_trk_o,
+    // way-lock mask of one set
+    input  llc_set_t                         lk_set_i,
+    output llc_way_vec_t                     lk_mask_o,
+    // pass outcome
+    input  logic                             res_valid_i,
+    input  pass_res_t                        res_i,
+    // delivery and lock releases
+    input  logic                             dlv_valid_i,
+    input  dbid_t                            dlv_trk_i,
+    input  logic         [              1:0] unlock_valid_i,
+    input  dbid_t                            unlock_trk_i  [2],
+    // RSP egress
+    output logic                             rsp_valid_o,
+    output rsp_t                             rsp_o,
+    input  logic                             rsp_ready_i,
+    // occupancy
+    output logic         [              7:0] live_count_o
+);
+
+  localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+  localparam int unsigned NumAck = Cfg.AckWait;
+  localparam int unsigned NumNode = NumTrk + NumAck;
+  localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1;
+  localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1;
+  localparam int unsigned WbIdxW = (Cfg.TrkWb > 1) ? $clog2(Cfg.TrkWb) : 1;
+  localparam int unsigned SetW = $clog2(Cfg.LlcSets);
+  localparam int unsigned WbBase = Cfg.TrkGen;
+
+  if (NumTrk > (1 << DbidWidth)) begin : g_dbid_check
+    $error("crw_trk: tracker count exceeds the DBID range");
+  end
+  if (Cfg.TrkIo != 2 * (Cfg.TrkIo / 2)) begin : g_io_check
+    $error("crw_trk: I/O pool must split evenly over two ports");
+  end
+
+  typedef logic [NumTrk-1:0] trk_vec_t;
+  typedef logic [SetW-1:0] set_idx_t;
+  typedef logic [TrkIdxW-1:0] trk_idx_t;
+
+  typedef enum logic [2:0] {
+    TrkFree  = 3'd0,
+    TrkLink  = 3'd1,
+    TrkWait  = 3'd2,
+    TrkDbid  = 3'd3,
+    TrkData  = 3'd4,
+    TrkReady = 3'd5,
+    TrkPass  = 3'd6,
+    TrkPost  = 3'd7
+  } trk_state_e;
+
+  typedef enum logic [1:0] {
+    IssStored = 2'd0,
+    IssLink   = 2'd1,
+    IssSpec   = 2'd2
+  } iss_src_e;
+
+  function automatic trk_vec_t onehot(dbid_t idx);
+    trk_vec_t vec;
+    for (int i = 0; i < NumTrk; i++) begin
+      vec[i] = (idx == dbid_t'(i));
+    end
+    return vec;
+  endfunction
+
+  // Bit i is the OR of the bits below i, a prefix OR in log2(NumTrk) levels
+  function automatic trk_vec_t or_below(trk_vec_t vec);
+    trk_vec_t below;
+    below = vec << 1;
+    for (int shift = 1; shift < NumTrk; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return below;
+  endfunction
+
+  function automatic set_idx_t set_of(addr_t addr);
+    return set_idx_t'(llc_set_of(addr));
+  endfunction
+
+  function automatic logic hits_busy(set_idx_t set, logic [1:0] valid, set_idx_t busy0,
+                                     set_idx_t busy1);
+    return (valid[0] && (set == busy0)) || (valid[1] && (set == busy1));
+  endfunction
+
+  function automatic logic is_wb(req_op_e op);
+    return op == ReqWriteBack;
+  endfunction
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  trk_state_e                 state_q         [ NumTrk];
+  req_t                       req_q           [ NumTrk];
+  trk_vec_t                   replay_q;
+  trk_vec_t                   wdata_q;
+  trk_vec_t                   cancel_q;
+  trk_vec_t                   kill_pend_q;
+  trk_vec_t                   exp_dlv_q;
+  trk_vec_t                   exp_wdata_q;
+  trk_vec_t                   exp_ack_q;
+  trk_vec_t                   lock_q;
+  set_idx_t                   lock_set_q      [ NumTrk];
+  llc_way_t                   lock_way_q      [ NumTrk];
+  trk_vec_t                   has_succ_q;
+  dbid_t                      succ_q          [ NumTrk];
+
+  trk_vec_t                   busy_vec;
+  line_addr_t                 trk_line        [ NumTrk];
+
+  // allocation
+  logic                       acc_valid;
+  dbid_t                      acc_idx;
+  trk_vec_t                   alloc_vec;
+
+  // line queue
+  logic                       link_valid;
+  dbid_t                      link_idx;
+  req_t                       link_req;
+  logic                       link_spec;
+  logic                       link_match;
+  logic                       link_wait;
+  logic       [  NumNode-1:0] link_tail;
+  logic       [  NumNode-1:0] link_target;
+  logic       [  NumNode-1:0] node_live;
+  line_addr_t                 node_line       [NumNode];
+  logic       [  NumNode-1:0] node_has_succ;
+  logic       [  NumNode-1:0] node_done;
+  trk_vec_t                   wake_vec;
+
+  // CompAck-wait entries
+  logic                       move_valid;
+  line_addr_t                 move_line;
+  node_id_t                   move_node;
+  txn_id_t                    move_txn;
+  logic                       move_has_succ;
+  dbid_t                      move_succ;
+  trk_vec_t                   move_cand;
+  trk_vec_t                   move_first;
+  trk_vec_t                   move_vec;
+  logic                       ackw_free_valid;
+  logic       [  AckIdxW-1:0] ackw_free_idx;
+  logic       [   NumAck-1:0] ackw_hit;
+  logic       [   NumAck-1:0] ackw_live;
+  line_addr_t                 ackw_line       [ NumAck];
+  logic       [   NumAck-1:0] ackw_has_succ;
+  dbid_t                      ackw_succ       [ NumAck];
+
+  // events
+  trk_vec_t                   res_vec;
+  trk_vec_t                   dlv_vec;
+  trk_vec_t                   unlock_vec;
+  trk_vec_t                   wdata_vec;
+  trk_vec_t                   ack_trk_vec;
+  logic                       res_left;
+  trk_vec_t                   post_left;
+  trk_vec_t                   res_done;
+  trk_vec_t                   done_vec;
+  trk_vec_t                   free_vec;
+
+  // issue
+  trk_vec_t                   set_busy;
+  trk_vec_t                   ready_vec;
+  trk_vec_t                   pick_vec;
+  logic       [  TrkIdxW-1:0] pick_idx;
+  logic                       pick_valid;
+  req_t                       pick_req;
+  set_idx_t                   busy_idx        [      2];
+  logic                       link_busy;
+  logic                       spec_busy;
+  logic                       link_offer;
+  logic                       spec_offer;
+  iss_src_e                   iss_src;
+  logic                       iss_fire;
+  trk_vec_t                   iss_vec;
+
+  // DBID responses
+  logic       [Cfg.TrkWb-1:0] dbid_req;
+  logic       [Cfg.TrkWb-1:0] dbid_gnt;
+  logic       [   WbIdxW-1:0] dbid_pick;
+  logic                       dbid_any;
+  logic                       dbid_load;
+  dbid_t                      dbid_trk;
+  trk_vec_t                   dbid_vec;
+  logic                       rsp_valid_q;
+  rsp_t                       rsp_q;
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      busy_vec[i] = (state_q[i] != TrkFree);
+      trk_line[i] = req_q[i].addr[AddrWidth-1:LineOffWidth];
+    end
+  end
+
+  // ===========================================================================
+  // Allocation
+  // ===========================================================================
+
+  crw_trk_alloc #(
+      .Cfg(Cfg)
+  ) u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid_i  (req_valid_i),
+      .req_op_i     (req_i.op),
+      .req_src_i    (req_i.src),
+      .req_txn_i    (req_i.txn),
+      .req_granted_i(req_i.granted),
+      .busy_i       (busy_vec),
+      .acc_valid_o  (acc_valid),
+      .acc_idx_o    (acc_idx),
+      .rej_valid_o  (rej_valid_o),
+      .rej_o        (rej_o),
+      .grant_pend_i (grant_pend_i),
+      .reserve_o    (reserve_o)
+  );
+
+  assign alloc_vec = acc_valid ? onehot(acc_idx) : '0;
+
+  // ===========================================================================
+  // Line CAM and queue
+  // ===========================================================================
+
+  always_comb begin
+    node_live     = {ackw_live, busy_vec};
+    node_has_succ = {ackw_has_succ, has_succ_q};
+    node_done     = {ackw_hit, done_vec};
+    for (int i = 0; i < NumTrk; i++) begin
+      node_line[i] = trk_line[i];
+    end
+    for (int k = 0; k < NumAck; k++) begin
+      node_line[NumTrk+k] = ackw_line[k];
+    end
+  end
+
+  crw_trk_cam #(
+      .Cfg  (Cfg),
+      .req_t(req_t)
+  ) u_cam (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_valid_i  (acc_valid),
+      .alloc_idx_i    (acc_idx),
+      .alloc_req_i    (req_i),
+      .alloc_spec_i   (iss_fire && (iss_src == IssSpec)),
+      .node_live_i    (node_live),
+      .node_line_i    (node_line),
+      .node_has_succ_i(node_has_succ),
+      .node_done_i    (node_done),
+      .move_valid_i   (move_valid),
+      .move_src_i     (move_first),
+      .move_dst_i     (ackw_free_idx),
+      .link_valid_o   (link_valid),
+      .link_idx_o     (link_idx),
+      .link_req_o     (link_req),
+      .link_spec_o    (link_spec),
+      .link_match_o   (link_match),
+      .link_wait_o    (link_wait),
+      .link_tail_o    (link_tail),
+      .link_target_o  (link_target),
+      .kill_valid_o   (kill_valid_o),
+      .kill_trk_o     (kill_trk_o)
+  );
+
+  // A completing node wakes exactly the entry queued behind it
+  always_comb begin
+    wake_vec = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (done_vec[i] && has_succ_q[i]) begin
+        wake_vec |= onehot(succ_q[i]);
+      end
+    end
+    for (int k = 0; k < NumAck; k++) begin
+      if (ackw_hit[k] && ackw_has_succ[k]) begin
+        wake_vec |= onehot(ackw_succ[k]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // CompAck-wait entries
+  // ===========================================================================
+
+  // Candidates use registered flags, so a tracker moves one cycle after its
+  // last other expectation cleared. A tracker that is the link target in this
+  // cycle stays, because its successor pointer is being written.
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      move_cand[i] = (state_q[i] == TrkPost) && exp_ack_q[i] && !exp_dlv_q[i] &&
+                     !exp_wdata_q[i] && !lock_q[i] && !ack_trk_vec[i] && !link_target[i];
+    end
+  end
+
+  assign move_first = move_cand & ~or_below(move_cand);
+
+  // One-hot AND-OR select of the mover's fields
+  always_comb begin
+    move_line     = '0;
+    move_node     = '0;
+    move_txn      = '0;
+    move_has_succ = 1'b0;
+    move_succ     = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      move_line     = move_line | (move_first[i] ? trk_line[i] : '0);
+      move_node     = move_node | (move_first[i] ? req_q[i].src : '0);
+      move_txn      = move_txn | (move_first[i] ? req_q[i].txn : '0);
+      move_has_succ = move_has_succ | (move_first[i] && has_succ_q[i]);
+      move_succ     = move_succ | (move_first[i] ? succ_q[i] : '0);
+    end
+  end
+  assign move_valid = (|move_cand) && ackw_free_valid;
+  assign move_vec   = move_valid ? move_first : '0;
+
+  crw_trk_ackw #(
+      .Cfg(Cfg)
+  ) u_ackw (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .move_valid_i   (move_valid),
+      .move_line_i    (move_line),
+      .move_src_i     (move_node),
+      .move_txn_i     (move_txn),
+      .move_has_succ_i(move_has_succ),
+      .move_succ_i    (move_succ),
+      .free_valid_o   (ackw_free_valid),
+      .free_idx_o     (ackw_free_idx),
+      .ack_valid_i    (ack_valid_i),
+      .ack_src_i      (ack_src_i),
+      .ack_txn_i      (ack_txn_i),
+      .hit_o          (ackw_hit),
+      .link_i         (link_tail[NumNode-1:NumTrk]),
+      .link_succ_i    (link_idx),
+      .live_o         (ackw_live),
+      .line_o         (ackw_line),
+      .has_succ_o     (ackw_has_succ),
+      .succ_o         (ackw_succ)
+  );
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  always_comb begin
+    res_vec = res_valid_i ? onehot(res_i.trk) : '0;
+    dlv_vec = dlv_valid_i ? onehot(dlv_trk_i) : '0;
+    wdata_vec = wdata_valid_i ? onehot(wdata_trk_i) : '0;
+    unlock_vec = (unlock_valid_i[0] ? onehot(unlock_trk_i[0]) : '0) |
+        (unlock_valid_i[1] ? onehot(unlock_trk_i[1]) : '0);
+    for (int i = 0; i < NumTrk; i++) begin
+      ack_trk_vec[i] = ack_valid_i && (state_q[i] == TrkPost) && exp_ack_q[i] &&
+                       (req_q[i].src == ack_src_i) && (req_q[i].txn == ack_txn_i);
+    end
+  end
+
+  // Fills are followed by the pipe, which releases the fill's way lock
+  logic unused_exp_fill;
+  assign unused_exp_fill = res_i.exp_fill;
+
+  assign res_left = res_i.exp_dlv || res_i.exp_wdata || res_i.exp_ack || res_i.lock;
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      post_left[i] = (exp_dlv_q[i] && !dlv_vec[i]) || (exp_wdata_q[i] && !wdata_vec[i]) ||
+                     (exp_ack_q[i] && !ack_trk_vec[i]) || (lock_q[i] && !unlock_vec[i]);
+      res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left;
+      done_vec[i] = ((state_q[i] == TrkPost) && !post_left[i]) ||
+                     ((state_q[i] == TrkPass) && res_done[i]);
+    end
+  end
+
+  assign free_vec = done_vec | move_vec;
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_q    <= '0;
+      wdata_q     <= '0;
+      cancel_q    <= '0;
+      kill_pend_q <= '0;
+      exp_dlv_q   <= '0;
+      exp_wdata_q <= '0;
+      exp_ack_q   <= '0;
+      lock_q      <= '0;
+      has_succ_q  <= '0;
+      for (int i = 0; i < NumTrk; i++) begin
+        state_q[i]    <= TrkFree;
+        lock_set_q[i] <= '0;
+        lock_way_q[i] <= '0;
+        succ_q[i]     <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumTrk; i++) begin
+        unique case (state_q[i])
+          TrkFree: begin
+            if (alloc_vec[i]) begin
+              state_q[i]     <= TrkLink;
+              replay_q[i]    <= 1'b0;
+              wdata_q[i]     <= 1'b0;
+              cancel_q[i]    <= 1'b0;
+              kill_pend_q[i] <= 1'b0;
+            end
+          end
+          TrkLink: begin
+            if (link_spec) begin
+              if (link_match) begin
+                kill_pend_q[i] <= 1'b1;
+                state_q[i]     <= link_wait ? TrkWait : TrkReady;
+              end else begin
+                state_q[i] <= TrkPass;
+              end
+            end else if (link_wait) begin
+              state_q[i] <= TrkWait;
+            end else if (is_wb(req_q[i].op)) begin
+              state_q[i] <= TrkDbid;
+            end else if (iss_fire && (iss_src == IssLink)) begin
+              state_q[i] <= TrkPass;
+            end else begin
+              state_q[i] <= TrkReady;
+            end
+          end
+          TrkWait: begin
+            if (wake_vec[i]) begin
+              state_q[i] <= is_wb(req_q[i].op) ? TrkDbid : TrkReady;
+            end
+          end
+          TrkDbid: begin
+            if (dbid_vec[i]) begin
+              state_q[i] <= TrkData;
+            end
+          end
+          TrkData: begin
+            if (wdata_vec[i]) begin
+              state_q[i]  <= TrkReady;
+              wdata_q[i]  <= 1'b1;
+              cancel_q[i] <= wdata_cancel_i;
+            end
+          end
+          TrkReady: begin
+            if (iss_vec[i]) begin
+              state_q[i] <= TrkPass;
+            end
+          end
+          TrkPass: begin
+            if (res_vec[i] && (res_i.status == PassDone)) begin
+              state_q[i]     <= done_vec[i] ? TrkFree : TrkPost;
+              exp_dlv_q[i]   <= res_i.exp_dlv;
+              exp_wdata_q[i] <= res_i.exp_wdata;
+              exp_ack_q[i]   <= res_i.exp_ack;
+              lock_q[i]      <= res_i.lock;
+              lock_set_q[i]  <= set_idx_t'(res_i.lock_set);
+              lock_way_q[i]  <= res_i.lock_way;
+            end else if (res_vec[i] && (res_i.status == PassAbort)) begin
+              state_q[i]  <= TrkReady;
+              replay_q[i] <= 1'b1;
+            end
+          end
+          TrkPost: begin
+            exp_dlv_q[i]   <= exp_dlv_q[i] && !dlv_vec[i];
+            exp_wdata_q[i] <= exp_wdata_q[i] && !wdata_vec[i];
+            exp_ack_q[i]   <= exp_ack_q[i] && !ack_trk_vec[i] && !move_vec[i];
+            lock_q[i]      <= lock_q[i] && !unlock_vec[i];
+            if (free_vec[i]) begin
+              state_q[i] <= TrkFree;
+            end
+          end
+        endcase
+
+        if (res_vec[i] && (res_i.status == PassKilled)) begin
+          kill_pend_q[i] <= 1'b0;
+        end
+
+        if (free_vec[i]) begin
+          has_succ_q[i] <= 1'b0;
+        end else if (link_tail[i]) begin
+          has_succ_q[i] <= 1'b1;
+          succ_q[i]     <= link_idx;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumTrk; i++) begin
+      if (alloc_vec[i]) begin
+        req_q[i] <= req_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  assign busy_idx[0] = set_idx_t'(busy_set_i[0]);
+  assign busy_idx[1] = set_idx_t'(busy_set_i[1]);
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      set_busy[i]  = hits_busy(set_of(req_q[i].addr), busy_valid_i, busy_idx[0], busy_idx[1]);
+      ready_vec[i] = (state_q[i] == TrkReady) && !kill_pend_q[i] && !set_busy[i];
+    end
+  end
+
+  crw_trk_pick #(
+      .N(NumTrk)
+  ) u_iss_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (ready_vec),
+      .advance_i  (iss_fire && (iss_src == IssStored)),
+      .gnt_o      (pick_vec),
+      .gnt_idx_o  (pick_idx),
+      .gnt_valid_o(pick_valid)
+  );
+
+  assign link_busy  = hits_busy(set_of(link_req.addr), busy_valid_i, busy_idx[0], busy_idx[1]);
+  assign link_offer = link_valid && !link_spec && !link_match && !is_wb(link_req.op) && !link_busy;
+
+  assign spec_busy  = hits_busy(set_of(req_i.addr), busy_valid_i, busy_idx[0], busy_idx[1]);
+  assign spec_offer = acc_valid && !is_wb(req_i.op) && !spec_busy;
+
+  // One-hot AND-OR select of the picked request
+  always_comb begin
+    logic [$bits(req_t)-1:0] bits;
+    bits = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      bits = bits | (pick_vec[i] ? req_q[i] : '0);
+    end
+    pick_req = req_t'(bits);
+  end
+
+  // Stored entries go first, then the request that arrived last cycle once
+  // its CAM result is known clean, then the request arriving now.
+  always_comb begin
+    iss_o = '0;
+    if (pick_valid) begin
+      iss_src            = IssStored;
+      iss_o.trk          = dbid_t'(pick_idx);
+      iss_o.req          = pick_req;
+      iss_o.replay       = |(pick_vec & replay_q);
+      iss_o.wdata_valid  = |(pick_vec & wdata_q);
+      iss_o.wdata_cancel = |(pick_vec & cancel_q);
+    end else if (link_offer) begin
+      iss_src   = IssLink;
+      iss_o.trk = link_idx;
+      iss_o.req = link_req;
+    end else begin
+      iss_src    = IssSpec;
+      iss_o.trk  = acc_idx;
+      iss_o.req  = req_i;
+      iss_o.spec = 1'b1;
+    end
+  end
+
+  assign iss_valid_o = pick_valid || link_offer || spec_offer;
+  assign iss_fire    = iss_valid_o && iss_ack_i;
+  assign iss_vec     = (iss_fire && (iss_src == IssStored)) ? pick_vec : '0;
+
+  // ===========================================================================
+  // DBID responses
+  // ===========================================================================
+
+  always_comb begin
+    for (int w = 0; w < Cfg.TrkWb; w++) begin
+      dbid_req[w] = (state_q[WbBase+w] == TrkDbid);
+    end
+  end
+
+  crw_trk_pick #(
+      .N(Cfg.TrkWb)
+  ) u_dbid_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (dbid_req),
+      .advance_i  (dbid_load),
+      .gnt_o      (dbid_gnt),
+      .gnt_idx_o  (dbid_pick),
+      .gnt_valid_o(dbid_any)
+  );
+
+  assign dbid_load = dbid_any && (!rsp_valid_q || rsp_ready_i);
+  assign dbid_trk  = dbid_t'(WbBase) + dbid_t'(dbid_pick);
+  assign dbid_vec  = dbid_load ? (trk_vec_t'(dbid_gnt) << WbBase) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else if (dbid_load) begin
+      rsp_valid_q <= 1'b1;
+    end else if (rsp_ready_i) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dbid_load) begin
+      rsp_q      <= '0;
+      rsp_q.op   <= RspDbid;
+      rsp_q.src  <= slice_node(slice_id_i);
+      rsp_q.tgt  <= req_q[trk_idx_t'(dbid_trk)].src;
+      rsp_q.txn  <= req_q[trk_idx_t'(dbid_trk)].txn;
+      rsp_q.dbid <= dbid_trk;
+      rsp_q.pool <= PoolWb;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+  // ===========================================================================
+  // Way locks
+  // ===========================================================================
+
+  always_comb begin
+    lk_mask_o = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (lock_q[i] && (lock_set_q[i] == set_idx_t'(lk_set_i))) begin
+        lk_mask_o[lock_way_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Reduced builds compare fewer set bits than the port carries
+  logic unused_lk_set;
+  assign unused_lk_set = ^lk_set_i;
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  // Balanced adder tree over 64 leaves
+  always_comb begin
+    logic [63:0] leaves;
+    logic [ 7:0] sum    [64];
+    leaves = 64'(busy_vec);
+    for (int i = 0; i < 64; i++) begin
+      sum[i] = 8'(leaves[i]);
+    end
+    for (int width = 32; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        sum[i] = sum[2*i] + sum[2*i+1];
+      end
+    end
+    live_count_o = sum[0];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  function automatic logic lines_exclusive(logic [NumNode-1:0] active, line_addr_t line[NumNode]);
+    for (int a = 0; a < NumNode; a++) begin
+      for (int b = a + 1; b < NumNode; b++) begin
+        if (active[a] && active[b] && (line[a] == line[b])) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic     [NumNode-1:0] node_active;
+  trk_vec_t               wait_vec;
+  trk_vec_t               link_state_vec;
+  trk_vec_t               pass_vec;
+  trk_vec_t               lock_ok_vec;
+  trk_vec_t               dlv_ok_vec;
+  trk_vec_t               wdata_ok_vec;
+  logic                   iss_busy;
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      node_active[i]    = !(state_q[i] inside {TrkFree, TrkLink, TrkWait});
+      wait_vec[i]       = (state_q[i] == TrkWait);
+      link_state_vec[i] = (state_q[i] == TrkLink);
+      pass_vec[i]       = (state_q[i] == TrkPass);
+      lock_ok_vec[i]    = (state_q[i] == TrkPost) && lock_q[i];
+      dlv_ok_vec[i]     = (state_q[i] == TrkPost) && exp_dlv_q[i];
+      wdata_ok_vec[i]   = (state_q[i] == TrkData) || ((state_q[i] == TrkPost) && exp_wdata_q[i]);
+    end
+    for (int k = 0; k < NumAck; k++) begin
+      node_active[NumTrk+k] = ackw_live[k];
+    end
+  end
+
+  assign iss_busy = hits_busy(set_of(iss_o.req.addr), busy_valid_i, busy_idx[0], busy_idx[1]);
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_active_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_exclusive(node_active, node_line));
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid |-> !busy_vec[trk_idx_t'(acc_idx)]);
+  a_link_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link_valid |-> link_state_vec[trk_idx_t'(link_idx)]);
+  a_iss_ack_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_i |-> iss_valid_o);
+  a_iss_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_o |-> !iss_busy);
+  a_res_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid_i && (res_i.status != PassKilled) |-> pass_vec[trk_idx_t'(res_i.trk)]);
+  a_res_killed_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid_i && (res_i.status == PassKilled) |-> kill_pend_q[trk_idx_t'(res_i.trk)]);
+  a_res_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid_i |-> (res_i.status inside {PassDone, PassAbort, PassKilled}));
+  a_res_abort_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid_i && (res_i.status != PassDone) |-> !res_left);
+  a_unlock0_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unlock_valid_i[0] |-> lock_ok_vec[trk_idx_t'(unlock_trk_i[0])]);
+  a_unlock1_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unlock_valid_i[1] |-> lock_ok_vec[trk_idx_t'(unlock_trk_i[1])]);
+  a_unlock_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (&unlock_valid_i) |-> (unlock_trk_i[0] != unlock_trk_i[1]));
+  a_dlv_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dlv_valid_i |-> dlv_ok_vec[trk_idx_t'(dlv_trk_i)]);
+  a_wdata_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wdata_valid_i |-> wdata_ok_vec[trk_idx_t'(wdata_trk_i)]);
+  a_ack_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ackw_hit, ack_trk_vec}));
+  a_wake_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (wake_vec & ~wait_vec) == '0);
+  a_free_no_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_vec & kill_pend_q) == '0);
+  a_free_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_vec & lock_q & ~unlock_vec) == '0);
+  a_rsp_hold_data :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o && !rsp_ready_i |-> !dbid_load);
+  a_rsp_hold_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o && !rsp_ready_i |=> rsp_valid_o);
+  a_kill_pend_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) (iss_vec & kill_pend_q) == '0);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,132 @@
+// =============================================================================
+// crw_trk_ackw.sv : CompAck-wait entries held in the line CAM
+// =============================================================================
+
+module crw_trk_ackw
+  import crw_pkg::*;
+#(
+    parameter  cfg_t        Cfg     = CrwCfgFull,
+    localparam int unsigned NumAck  = Cfg.AckWait,
+    localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // tracker moving in
+    input  logic                     move_valid_i,
+    input  line_addr_t               move_line_i,
+    input  node_id_t                 move_src_i,
+    input  txn_id_t                  move_txn_i,
+    input  logic                     move_has_succ_i,
+    input  dbid_t                    move_succ_i,
+    output logic                     free_valid_o,
+    output logic       [AckIdxW-1:0] free_idx_o,
+    // CompAck from the RSP ingress
+    input  logic                     ack_valid_i,
+    input  node_id_t                 ack_src_i,
+    input  txn_id_t                  ack_txn_i,
+    output logic       [ NumAck-1:0] hit_o,
+    // line queue
+    input  logic       [ NumAck-1:0] link_i,
+    input  dbid_t                    link_succ_i,
+    output logic       [ NumAck-1:0] live_o,
+    output line_addr_t               line_o         [NumAck],
+    output logic       [ NumAck-1:0] has_succ_o,
+    output dbid_t                    succ_o         [NumAck]
+);
+
+  logic       [NumAck-1:0] valid_q;
+  line_addr_t              line_q     [NumAck];
+  node_id_t                src_q      [NumAck];
+  txn_id_t                 txn_q      [NumAck];
+  logic       [NumAck-1:0] has_succ_q;
+  dbid_t                   succ_q     [NumAck];
+  logic       [NumAck-1:0] move_vec;
+
+  // ===========================================================================
+  // Free entry and CompAck match
+  // ===========================================================================
+
+  // Lowest free entry through a prefix OR
+  always_comb begin
+    logic [NumAck-1:0] free;
+    logic [NumAck-1:0] below;
+    free  = ~valid_q;
+    below = free << 1;
+    for (int shift = 1; shift < NumAck; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    free_idx_o = '0;
+    for (int k = 0; k < NumAck; k++) begin
+      free_idx_o = free_idx_o | ((free[k] && !below[k]) ? AckIdxW'(k) : '0);
+    end
+  end
+
+  assign free_valid_o = !(&valid_q);
+
+  always_comb begin
+    for (int k = 0; k < NumAck; k++) begin
+      hit_o[k]    = ack_valid_i && valid_q[k] && (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
+      move_vec[k] = move_valid_i && (free_idx_o == AckIdxW'(k));
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q    <= '0;
+      has_succ_q <= '0;
+      for (int k = 0; k < NumAck; k++) begin
+        succ_q[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NumAck; k++) begin
+        if (move_vec[k]) begin
+          valid_q[k]    <= 1'b1;
+          has_succ_q[k] <= move_has_succ_i;
+          succ_q[k]     <= move_succ_i;
+        end else if (hit_o[k]) begin
+          valid_q[k]    <= 1'b0;
+          has_succ_q[k] <= 1'b0;
+        end else if (link_i[k]) begin
+          has_succ_q[k] <= 1'b1;
+          succ_q[k]     <= link_succ_i;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumAck; k++) begin
+      if (move_vec[k]) begin
+        line_q[k] <= move_line_i;
+        src_q[k]  <= move_src_i;
+        txn_q[k]  <= move_txn_i;
+      end
+    end
+  end
+
+  assign live_o     = valid_q;
+  assign line_o     = line_q;
+  assign has_succ_o = has_succ_q;
+  assign succ_o     = succ_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) move_valid_i |-> free_valid_o);
+  a_hit_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_o));
+  a_link_live_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (link_i & ~(valid_q & ~has_succ_q & ~hit_o)) == '0);
+  a_link_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_i));
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,272 @@
+// =============================================================================
+// crw_trk_alloc.sv : Tracker pool allocation and retry reservations
+// =============================================================================
+
+module crw_trk_alloc
+  import crw_pkg::*;
+#(
+    parameter  cfg_t        Cfg    = CrwCfgFull,
+    localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // request in its arrival cycle
+    input  logic                           req_valid_i,
+    input  req_op_e                        req_op_i,
+    input  node_id_t                       req_src_i,
+    input  txn_id_t                        req_txn_i,
+    input  logic                           req_granted_i,
+    // entries that hold a transaction
+    input  logic       [       NumTrk-1:0] busy_i,
+    // accepted request and its entry
+    output logic                           acc_valid_o,
+    output dbid_t                          acc_idx_o,
+    // rejected request and grant reservations
+    output logic                           rej_valid_o,
+    output retry_rej_t                     rej_o,
+    input  logic       [NumRetryPools-1:0] grant_pend_i,
+    output logic       [NumRetryPools-1:0] reserve_o
+);
+
+  localparam int unsigned GenBase = 0;
+  localparam int unsigned WbBase = GenBase + Cfg.TrkGen;
+  localparam int unsigned IoBase = WbBase + Cfg.TrkWb;
+  localparam int unsigned IoHalf = Cfg.TrkIo / 2;
+  localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1;
+  localparam int unsigned OwedW = $clog2(MaxCores * (1 << TxnIdWidth) + 1);
+
+  typedef logic [NumTrk-1:0] trk_vec_t;
+  typedef logic [TrkIdxW-1:0] trk_idx_t;
+
+  function automatic trk_vec_t range_mask(int unsigned base, int unsigned size);
+    trk_vec_t mask;
+    for (int unsigned i = 0; i < NumTrk; i++) begin
+      mask[i] = (i >= base) && (i < base + size);
+    end
+    return mask;
+  endfunction
+
+  // Prefix ORs in log2(NumTrk) levels: bit i of or_below is the OR of the
+  // bits below i, and of or_above the OR of the bits above i
+  function automatic trk_vec_t or_below(trk_vec_t vec);
+    trk_vec_t below;
+    below = vec << 1;
+    for (int shift = 1; shift < NumTrk; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return below;
+  endfunction
+
+  function automatic trk_vec_t or_above(trk_vec_t vec);
+    trk_vec_t above;
+    above = vec >> 1;
+    for (int shift = 1; shift < NumTrk; shift = shift << 1) begin
+      above = above | (above >> shift);
+    end
+    return above;
+  endfunction
+
+  function automatic trk_idx_t index_of(trk_vec_t single);
+    trk_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      idx = idx | (single[i] ? trk_idx_t'(i) : '0);
+    end
+    return idx;
+  endfunction
+
+  function automatic trk_idx_t first_index(trk_vec_t vec);
+    return index_of(vec & ~or_below(vec));
+  endfunction
+
+  function automatic trk_idx_t last_index(trk_vec_t vec);
+    return index_of(vec & ~or_above(vec));
+  endfunction
+
+  // Retry pools are indexed by pool_e (PoolGen, PoolWb)
+  localparam trk_vec_t RetryMask[NumRetryPools] = '{
+      range_mask(GenBase, Cfg.TrkGen),
+      range_mask(WbBase, Cfg.TrkWb)
+  };
+  localparam trk_vec_t IoMask[MaxIo] = '{
+      range_mask(IoBase, IoHalf),
+      range_mask(IoBase + IoHalf, Cfg.TrkIo - IoHalf)
+  };
+
+  trk_vec_t                     rsvd_q;
+  trk_vec_t                     free_unres;
+
+  pool_e                        req_pool;
+  logic                         req_io;
+  logic                         req_io_port;
+  logic                         req_wb_pool;
+
+  trk_vec_t                     cand        [NumRetryPools];
+  trk_vec_t                     held        [NumRetryPools];
+  logic     [NumRetryPools-1:0] rsv_fire;
+  logic     [        OwedW-1:0] owed_q      [NumRetryPools];
+  logic     [        OwedW-1:0] owed_inc    [NumRetryPools];
+  logic     [        OwedW-1:0] owed_dec    [NumRetryPools];
+  logic     [NumRetryPools-1:0] rej_pool;
+  trk_idx_t                     rsv_idx     [NumRetryPools];
+  trk_idx_t                     new_idx     [NumRetryPools];
+  logic     [NumRetryPools-1:0] new_ok;
+  trk_idx_t                     held_idx    [NumRetryPools];
+  logic     [NumRetryPools-1:0] held_ok;
+  trk_vec_t                     io_cand;
+
+  logic                         accept;
+  logic                         take_rsv;
+  trk_idx_t                     pick_idx;
+
+  // ===========================================================================
+  // Request pool
+  // ===========================================================================
+
+  always_comb begin
+    req_io = (req_src_i >= node_id_t'(NodeIoBase)) && (req_src_i < node_id_t'(NodeIoBase + MaxIo));
+    req_io_port = (req_src_i == node_id_t'(NodeIoBase + 1));
+    if ((req_op_i == ReqWriteBack) || (req_op_i == ReqEvictClean)) begin
+      req_pool = PoolWb;
+    end else if (req_io) begin
+      req_pool = PoolIo;
+    end else begin
+      req_pool = PoolGen;
+    end
+    req_wb_pool = (req_pool == PoolWb);
+  end
+
+  // ===========================================================================
+  // Free entries and reservations
+  // ===========================================================================
+
+  assign free_unres = ~busy_i & ~rsvd_q;
+
+  // A pool reserves only for rejections it has not yet covered, because
+  // grant_pend_i reaches the tracker several cycles after each reservation.
+  // The reservation takes the lowest free entry and a new request the highest,
+  // so the two collide only when a single entry is left, and then the pending
+  // grant wins.
+  always_comb begin
+    for (int p = 0; p < NumRetryPools; p++) begin
+      cand[p]     = free_unres & RetryMask[p];
+      held[p]     = rsvd_q & RetryMask[p];
+      rsv_fire[p] = grant_pend_i[p] && (owed_q[p] != '0) && (|cand[p]);
+      rsv_idx[p]  = first_index(cand[p]);
+      new_idx[p]  = last_index(cand[p]);
+      new_ok[p]   = (|cand[p]) && !(rsv_fire[p] && (rsv_idx[p] == new_idx[p]));
+      held_idx[p] = first_index(held[p]);
+      held_ok[p]  = |held[p];
+    end
+    io_cand = ~busy_i & IoMask[req_io_port];
+  end
+
+  assign reserve_o = rsv_fire;
+
+  // ===========================================================================
+  // Accept or reject
+  // ===========================================================================
+
+  always_comb begin
+    take_rsv = 1'b0;
+    if (req_pool == PoolIo) begin
+      accept   = |io_cand;
+      pick_idx = first_index(io_cand);
+    end else if (req_granted_i && held_ok[req_wb_pool]) begin
+      accept   = 1'b1;
+      take_rsv = 1'b1;
+      pick_idx = held_idx[req_wb_pool];
+    end else begin
+      accept   = new_ok[req_wb_pool];
+      pick_idx = new_idx[req_wb_pool];
+    end
+  end
+
+  assign acc_valid_o = req_valid_i && accept;
+  assign acc_idx_o   = dbid_t'(pick_idx);
+  assign rej_valid_o = req_valid_i && !accept && (req_pool != PoolIo);
+
+  // The late reject and reserve only select among precomputed counts
+  always_comb begin
+    for (int p = 0; p < NumRetryPools; p++) begin
+      rej_pool[p] = rej_valid_o && (req_wb_pool == (p == int'(PoolWb)));
+      owed_inc[p] = owed_q[p] + OwedW'(1);
+      owed_dec[p] = owed_q[p] - OwedW'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumRetryPools; p++) begin
+        owed_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumRetryPools; p++) begin
+        if (rej_pool[p] && !rsv_fire[p]) begin
+          owed_q[p] <= owed_inc[p];
+        end else if (rsv_fire[p] && !rej_pool[p]) begin
+          owed_q[p] <= owed_dec[p];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rej_o      = '0;
+    rej_o.src  = req_src_i;
+    rej_o.txn  = req_txn_i;
+    rej_o.pool = req_pool;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsvd_q <= '0;
+    end else begin
+      for (int p = 0; p < NumRetryPools; p++) begin
+        if (rsv_fire[p]) begin
+          rsvd_q[rsv_idx[p]] <= 1'b1;
+        end
+      end
+      if (req_valid_i && take_rsv) begin
+        rsvd_q[pick_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid_o |-> !busy_i[pick_idx]);
+  a_alloc_in_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid_o |-> ((req_pool == PoolIo) ? IoMask[req_io_port][pick_idx]
+                                          : RetryMask[req_wb_pool][pick_idx]));
+  a_alloc_unreserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid_o && !take_rsv |-> !rsvd_q[pick_idx]);
+  a_alloc_not_reserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid_o && (req_pool != PoolIo) && !take_rsv && rsv_fire[req_wb_pool]
+    |-> (pick_idx != rsv_idx[req_wb_pool]));
+  a_rsvd_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsvd_q & busy_i) == '0);
+  a_rsvd_retry_pools :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rsvd_q & ~(RetryMask[0] | RetryMask[1])) == '0);
+  a_io_never_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_i && (req_pool == PoolIo) |-> accept);
+  a_grant_has_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_i && req_granted_i && (req_pool != PoolIo) |-> held_ok[req_wb_pool]);
+  a_reserve_on_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (reserve_o & ~grant_pend_i) == '0);
+  a_owed_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(&owed_q[0] && rej_pool[0]) && !(&owed_q[1] && rej_pool[1]));
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

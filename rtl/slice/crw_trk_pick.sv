@@ -1,0 +1,78 @@
+// =============================================================================
+// crw_trk_pick.sv : Round-robin picker with log-depth priority
+// =============================================================================
+
+module crw_trk_pick #(
+    parameter  int unsigned N    = 4,
+    localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic [   N-1:0] req_i,
+    input  logic            advance_i,
+    output logic [   N-1:0] gnt_o,
+    output logic [IdxW-1:0] gnt_idx_o,
+    output logic            gnt_valid_o
+);
+
+  typedef logic [N-1:0] vec_t;
+
+  // Bit i is the OR of the bits below i, built as a prefix OR in log2(N)
+  // levels so that 48 requests resolve in six
+  function automatic vec_t or_below(vec_t vec);
+    vec_t below;
+    below = vec << 1;
+    for (int shift = 1; shift < N; shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return below;
+  endfunction
+
+  function automatic vec_t lowest_one(vec_t vec);
+    return vec & ~or_below(vec);
+  endfunction
+
+  function automatic logic [IdxW-1:0] index_of(vec_t single);
+    logic [IdxW-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < N; i++) begin
+      idx = idx | (single[i] ? IdxW'(i) : '0);
+    end
+    return idx;
+  endfunction
+
+  // Thermometer of indices above the last grant
+  vec_t allowed_q;
+  vec_t req_high;
+  vec_t gnt_high;
+  vec_t gnt_any;
+
+  assign req_high    = req_i & allowed_q;
+  assign gnt_high    = lowest_one(req_high);
+  assign gnt_any     = lowest_one(req_i);
+  assign gnt_o       = (|req_high) ? gnt_high : gnt_any;
+  assign gnt_idx_o   = index_of(gnt_o);
+  assign gnt_valid_o = |req_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allowed_q <= '1;
+    end else if (advance_i && gnt_valid_o) begin
+      allowed_q <= or_below(gnt_o);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_gnt_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_valid_o |-> $onehot(gnt_o));
+  a_gnt_is_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (gnt_o & ~req_i) == '0);
+  a_advance_on_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) advance_i |-> gnt_valid_o);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

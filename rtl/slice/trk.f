@@ -1,0 +1,5 @@
+rtl/slice/crw_trk_pick.sv
+rtl/slice/crw_trk_alloc.sv
+rtl/slice/crw_trk_cam.sv
+rtl/slice/crw_trk_ackw.sv
+rtl/slice/crw_trk.sv
