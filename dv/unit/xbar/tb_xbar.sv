@@ -1,0 +1,1481 @@
+// =============================================================================
+// tb_xbar.sv : Crossbar unit testbench
+// =============================================================================
+
+module tb_xbar;
+  import crw_pkg::*;
+
+  localparam cfg_t Cfg           = CrwCfgFull;
+  localparam int   NumCores      = Cfg.NumCores;
+  localparam int   NumIo         = Cfg.NumIo;
+  localparam int   NumPorts      = NumCores + NumIo;
+  localparam int   NumSlices     = Cfg.NumSlices;
+  localparam int   NumPools      = NumRetryPools;
+  localparam int   ReqDepth      = Cfg.XbarReqDepth;
+  localparam int   RspDepth      = Cfg.XbarRspDepth;
+  localparam int   DatDepth      = Cfg.XbarDatDepth;
+  localparam int   SnpDepth      = Cfg.XbarSnpDepth;
+  localparam int   GrantBound    = 16;
+  // Crossbar cycles per direction in the unloaded hit budget
+  localparam int   LatencyBudget = 2;
+  // Lines per cycle the block must carry with 16 requesters
+  localparam real  LineRate      = 3.6;
+  localparam int   StallLimit    = 3000;
+  localparam int   DrainLimit    = 40000;
+  localparam int   SendLimit     = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  port_in_t   port_in  [NumPorts];
+  port_out_t  port_out [NumPorts];
+  port_in_t   core_in  [NumCores];
+  port_out_t  core_out [NumCores];
+  port_in_t   io_in    [NumIo];
+  port_out_t  io_out   [NumIo];
+  slice_in_t  slice_in [NumSlices];
+  slice_out_t slice_out[NumSlices];
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      core_in[core] = port_in[core];
+    end
+    for (int io = 0; io < NumIo; io++) begin
+      io_in[io] = port_in[NumCores+io];
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      port_out[core] = core_out[core];
+    end
+    for (int io = 0; io < NumIo; io++) begin
+      port_out[NumCores+io] = io_out[io];
+    end
+  end
+
+  crw_xbar #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .core_in_i  (core_in),
+      .core_out_o (core_out),
+      .io_in_i    (io_in),
+      .io_out_o   (io_out),
+      .slice_in_o (slice_in),
+      .slice_out_i(slice_out)
+  );
+
+  // ===========================================================================
+  // Test knobs
+  // ===========================================================================
+
+  string test;
+  int    traffic_cycles;
+  int    port_req_rate;
+  int    port_rsp_rate;
+  int    port_dat_rate;
+  int    port_fwd_rate;
+  int    slice_snp_rate;
+  int    slice_rsp_rate;
+  int    slice_dat_rate;
+  int    send_rate;
+  int    reject_rate;
+  int    reserve_rate;
+  int    port_sink  [NumPorts][3];
+  int    slice_sink [NumSlices][3];
+  int    snp_depth  [NumPorts];
+  int    rsp_depth  [NumPorts];
+  int    dat_depth  [NumPorts];
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  int        cyc;
+  int        errors;
+  bit        traffic_on;
+  bit        draining;
+  int        last_progress;
+  int        delivered;
+
+  // Port senders, with credits granted by the crossbar
+  req_flit_t send_req   [NumPorts][$];
+  rsp_flit_t send_rsp   [NumPorts][$];
+  dat_flit_t send_dat   [NumPorts][$];
+  int        req_credit [NumPorts];
+  int        rsp_credit [NumPorts];
+  int        dat_credit [NumPorts];
+
+  // Port receivers
+  int        snp_occ    [NumPorts];
+  int        rsp_occ    [NumPorts];
+  int        dat_occ    [NumPorts];
+  int        snp_owed   [NumPorts];
+  int        rsp_owed   [NumPorts];
+  int        dat_owed   [NumPorts];
+  int        port_open  [NumPorts];
+  txn_id_t   port_open_txn[NumPorts];
+
+  // Slice receivers; REQs are kept to decide rejections when consumed
+  req_flit_t slice_req_buf [NumSlices][$];
+  int        slice_rsp_occ [NumSlices];
+  int        slice_dat_occ [NumSlices];
+  int        slice_req_owed[NumSlices];
+  int        slice_rsp_owed[NumSlices];
+  int        slice_dat_owed[NumSlices];
+  int        slice_open    [NumSlices];
+  int        init_cycle    [NumSlices];
+  bit        slice_ready   [NumSlices];
+  bit        all_init;
+
+  // Slice senders
+  snp_link_t send_snp    [NumSlices][$];
+  rsp_flit_t send_srsp   [NumSlices][$];
+  dat_flit_t send_sdat   [NumSlices][$];
+  int        snp_credit  [NumSlices];
+  int        srsp_credit [NumSlices];
+  int        sdat_credit [NumSlices];
+
+  // Expected messages per source, destination and channel, in order
+  req_flit_t exp_req  [NumPorts][NumSlices][$];
+  rsp_flit_t exp_rspu [NumPorts][NumSlices][$];
+  dat_flit_t exp_datu [NumPorts][NumSlices][$];
+  dat_flit_t exp_datf [NumPorts][NumPorts][$];
+  snp_flit_t exp_snp  [NumSlices][NumCores][$];
+  int        exp_snp_id[NumSlices][NumCores][$];
+  rsp_flit_t exp_rspd [NumSlices][NumPorts][$];
+  dat_flit_t exp_datd [NumSlices][NumPorts][$];
+  int        snp_left [int];
+  int        snp_next_id;
+
+  // Credit bookkeeping of the crossbar buffers
+  int        xret_req  [NumPorts];
+  int        xret_rsp  [NumPorts];
+  int        xret_dat  [NumPorts];
+  int        left_req  [NumPorts];
+  int        left_rsp  [NumPorts];
+  int        left_dat  [NumPorts];
+  int        xret_snp  [NumSlices];
+  int        xret_srsp [NumSlices];
+  int        xret_sdat [NumSlices];
+  int        snp_done  [NumSlices];
+  int        left_srsp [NumSlices];
+  int        left_sdat [NumSlices];
+
+  // Retry and Grant
+  typedef struct packed {
+    txn_id_t txn;
+    logic    pool;
+  } retry_t;
+
+  retry_t    exp_retry   [NumSlices][NumCores][$];
+  int        rej_total   [NumSlices][NumPools];
+  int        res_total   [NumSlices][NumPools];
+  int        grant_total [NumSlices][NumPools];
+  int        grant_seen  [NumSlices][NumPools];
+  int        retry_wait  [NumSlices][NumCores][NumPools];
+  int        window_start[NumSlices][NumCores][NumPools];
+  int        max_window;
+  int        retries_seen;
+  bit        pend_model_q[NumSlices][NumPools];
+  int        pend_stable [NumSlices][NumPools];
+
+  // Directed tests
+  int        phase;
+  int        phase_cycle;
+  int        mark_first;
+  int        mark_last;
+  int        mark_count;
+  int        lat_sent;
+  int        lat_result [6];
+  int        lines_seen;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // The simulator stops at the first $error, so the verdict line goes first
+  task automatic fail(string message);
+    errors++;
+    $display("TEST FAILED %s at cycle %0d: %s", test, cyc, message);
+    $error("%s", message);
+  endtask
+
+  // Slice of a line: bit b of the line address folds into bit (b - 6) mod 3
+  function automatic int slice_of(addr_t addr);
+    /* verilator no_inline_task */
+    logic [2:0] fold;
+    fold = '0;
+    /* verilator unroll_disable */
+    for (int bit_pos = 6; bit_pos < 48; bit_pos++) begin
+      fold[(bit_pos-6)%3] ^= addr[bit_pos];
+    end
+    return int'(fold);
+  endfunction
+
+  function automatic addr_t addr_for_slice(int slice);
+    /* verilator no_inline_task */
+    addr_t addr;
+    addr       = {$urandom(), $urandom()};
+    addr[5:0]  = '0;
+    addr[8:6] ^= 3'(slice_of(addr) ^ slice);
+    return addr;
+  endfunction
+
+  function automatic beat_t random_beat();
+    /* verilator no_inline_task */
+    beat_t beat;
+    /* verilator unroll_disable */
+    for (int word = 0; word < 8; word++) begin
+      beat[word*32+:32] = $urandom();
+    end
+    return beat;
+  endfunction
+
+  function automatic bit chance(int percent);
+    /* verilator no_inline_task */
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic req_flit_t new_req(int port, int slice);
+    /* verilator no_inline_task */
+    req_flit_t req;
+    if (port >= NumCores) begin
+      req.op = req_op_e'($urandom_range(8, 6));
+    end else begin
+      req.op = req_op_e'($urandom_range(5, 0));
+    end
+    req.src     = node_id_t'(port);
+    req.txn     = txn_id_t'($urandom());
+    req.addr    = addr_for_slice(slice);
+    req.granted = 1'($urandom());
+    req.part    = part_id_t'($urandom());
+    req.atom_op = atom_op_e'($urandom_range(9, 0));
+    req.atom_dw = 1'($urandom());
+    return req;
+  endfunction
+
+  function automatic rsp_flit_t new_rsp(int src_node, int tgt_node, bit from_slice);
+    /* verilator no_inline_task */
+    rsp_flit_t rsp;
+    if (from_slice) begin
+      rsp.op = chance(50) ? RspComp : RspDbid;
+    end else begin
+      rsp.op = chance(50) ? RspSnpResp : RspCompAck;
+    end
+    rsp.src   = node_id_t'(src_node);
+    rsp.tgt   = node_id_t'(tgt_node);
+    rsp.txn   = txn_id_t'($urandom());
+    rsp.dbid  = dbid_t'($urandom());
+    rsp.state = moesi_e'($urandom_range(4, 0));
+    rsp.fwded = 1'($urandom());
+    rsp.copy  = 1'($urandom());
+    rsp.pool  = pool_e'($urandom_range(3, 0));
+    rsp.err   = resp_err_e'($urandom_range(2, 0));
+    return rsp;
+  endfunction
+
+  task automatic queue_dat(bit from_slice, int src, int tgt_node, int beats, dat_op_e op);
+    dat_flit_t beat;
+    beat.op    = op;
+    beat.src   = node_id_t'(from_slice ? NodeSliceBase + src : src);
+    beat.tgt   = node_id_t'(tgt_node);
+    beat.txn   = txn_id_t'($urandom());
+    beat.dbid  = dbid_t'($urandom());
+    beat.state = moesi_e'($urandom_range(4, 0));
+    beat.err   = resp_err_e'($urandom_range(2, 0));
+    /* verilator unroll_disable */
+    for (int index = 0; index < beats; index++) begin
+      beat.beat   = 1'(index);
+      beat.last   = (index == beats - 1);
+      beat.poison = 1'($urandom());
+      beat.cancel = 1'($urandom());
+      beat.be     = {$urandom(), $urandom()};
+      beat.data   = random_beat();
+      if (from_slice) begin
+        send_sdat[src].push_back(beat);
+      end else begin
+        send_dat[src].push_back(beat);
+      end
+    end
+  endtask
+
+  task automatic queue_snp(int slice, core_vec_t targets);
+    snp_link_t snp;
+    snp.targets       = targets;
+    snp.flit.op       = snp_op_e'($urandom_range(5, 0));
+    snp.flit.src      = node_id_t'(NodeSliceBase + slice);
+    snp.flit.htid     = dbid_t'($urandom());
+    snp.flit.addr     = addr_for_slice(slice);
+    snp.flit.copy     = 1'($urandom());
+    snp.flit.fwd      = 1'($urandom());
+    snp.flit.fwd_tgt  = node_id_t'($urandom_range(NumPorts - 1, 0));
+    snp.flit.fwd_txn  = txn_id_t'($urandom());
+    send_snp[slice].push_back(snp);
+  endtask
+
+  function automatic int random_port_except(int port);
+    /* verilator no_inline_task */
+    int pick;
+    pick = $urandom_range(NumPorts - 2, 0);
+    return (pick >= port) ? pick + 1 : pick;
+  endfunction
+
+  // ===========================================================================
+  // Test configuration
+  // ===========================================================================
+
+  task automatic set_sinks(int low, int high);
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      /* verilator unroll_disable */
+      for (int chan = 0; chan < 3; chan++) begin
+        port_sink[port][chan] = $urandom_range(high, low);
+      end
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      /* verilator unroll_disable */
+      for (int chan = 0; chan < 3; chan++) begin
+        slice_sink[slice][chan] = $urandom_range(high, low);
+      end
+    end
+  endtask
+
+  task automatic configure();
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "smoke";
+    end
+    traffic_cycles = 3000;
+    port_req_rate  = 0;
+    port_rsp_rate  = 0;
+    port_dat_rate  = 0;
+    port_fwd_rate  = 0;
+    slice_snp_rate = 0;
+    slice_rsp_rate = 0;
+    slice_dat_rate = 0;
+    send_rate      = 100;
+    reject_rate    = 0;
+    reserve_rate   = 0;
+    set_sinks(100, 100);
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      snp_depth[port] = $urandom_range(4, 2);
+      rsp_depth[port] = $urandom_range(4, 2);
+      dat_depth[port] = $urandom_range(8, 4);
+    end
+
+    case (test)
+      "smoke": begin
+        traffic_cycles = 2000;
+        port_req_rate  = 4;
+        port_rsp_rate  = 2;
+        port_dat_rate  = 2;
+        port_fwd_rate  = 2;
+        slice_snp_rate = 4;
+        slice_rsp_rate = 6;
+        slice_dat_rate = 6;
+      end
+      "random_all", "random_long": begin
+        traffic_cycles = (test == "random_long") ? 20000 : 6000;
+        port_req_rate  = 25;
+        port_rsp_rate  = 10;
+        port_dat_rate  = 8;
+        port_fwd_rate  = 8;
+        slice_snp_rate = 15;
+        slice_rsp_rate = 30;
+        slice_dat_rate = 30;
+        send_rate      = 70;
+        reject_rate    = 25;
+        reserve_rate   = 30;
+        set_sinks(15, 100);
+      end
+      "retry_grant": begin
+        traffic_cycles = 8000;
+        port_req_rate  = 40;
+        port_rsp_rate  = 4;
+        slice_rsp_rate = 10;
+        reject_rate    = 60;
+        reserve_rate   = 8;
+        set_sinks(20, 100);
+      end
+      "snoop_multicast": begin
+        traffic_cycles = 5000;
+        slice_snp_rate = 60;
+        slice_rsp_rate = 10;
+        port_rsp_rate  = 5;
+        set_sinks(10, 70);
+      end
+      "forward": begin
+        traffic_cycles = 5000;
+        port_fwd_rate  = 40;
+        port_dat_rate  = 10;
+        slice_dat_rate = 40;
+        send_rate      = 80;
+        set_sinks(20, 100);
+      end
+      "hol_req", "hol_dat", "latency": begin
+        traffic_cycles = 0;
+        /* verilator unroll_disable */
+        for (int port = 0; port < NumPorts; port++) begin
+          dat_depth[port] = 8;
+        end
+        // The blocked destinations: slice 1 takes no REQ, core 3 takes no DAT
+        slice_sink[1][0] = (test == "hol_req") ? 0 : 100;
+        if (test == "hol_dat") begin
+          dat_depth[3]    = 4;
+          port_sink[3][2] = 0;
+        end
+      end
+      "dat_throughput": begin
+        traffic_cycles = 0;
+        /* verilator unroll_disable */
+        for (int port = 0; port < NumPorts; port++) begin
+          dat_depth[port] = 8;
+        end
+      end
+      default: begin
+        fail($sformatf("unknown test %s", test));
+      end
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Observation of the crossbar outputs
+  // ===========================================================================
+
+  task automatic progress();
+    last_progress = cyc;
+    delivered++;
+  endtask
+
+  task automatic check_port_dat(int port, dat_flit_t beat);
+    int src;
+    dat_flit_t expected;
+    src = int'(beat.src);
+    // Beats of one message arrive together at an output
+    if (port_open[port] >= 0 && (port_open[port] != src || port_open_txn[port] != beat.txn)) begin
+      fail($sformatf("DAT interleaved at port %0d: open %0d, beat from %0d", port,
+                     port_open[port], src));
+    end
+    port_open[port]     = beat.last ? -1 : src;
+    port_open_txn[port] = beat.txn;
+    if (src >= NodeSliceBase) begin
+      src = src - NodeSliceBase;
+      if (exp_datd[src][port].size() == 0) begin
+        fail($sformatf("unexpected DAT at port %0d from slice %0d", port, src));
+        return;
+      end
+      expected = exp_datd[src][port].pop_front();
+      left_sdat[src]++;
+    end else begin
+      if (src >= NumPorts || exp_datf[src][port].size() == 0) begin
+        fail($sformatf("unexpected DAT at port %0d from node %0d", port, src));
+        return;
+      end
+      expected = exp_datf[src][port].pop_front();
+      left_dat[src]++;
+    end
+    if (beat !== expected) begin
+      fail($sformatf("DAT mismatch at port %0d: got %h expected %h", port, beat, expected));
+    end
+  endtask
+
+  task automatic check_retry(int port, rsp_flit_t rsp);
+    int     slice;
+    int     pool;
+    retry_t expected;
+    slice = int'(rsp.src) - NodeSliceBase;
+    pool  = int'(rsp.pool);
+    if (port >= NumCores || slice < 0 || pool >= NumPools || int'(rsp.tgt) != port) begin
+      fail($sformatf("bad Retry or Grant at port %0d: %h", port, rsp));
+      return;
+    end
+    if (rsp.op == RspRetry) begin
+      if (exp_retry[slice][port].size() == 0) begin
+        fail($sformatf("unexpected Retry at core %0d from slice %0d", port, slice));
+        return;
+      end
+      expected = exp_retry[slice][port].pop_front();
+      if (expected.txn != rsp.txn || int'(expected.pool) != pool) begin
+        fail($sformatf("Retry mismatch at core %0d: txn %0d pool %0d, expected txn %0d pool %0d",
+                       port, rsp.txn, pool, expected.txn, expected.pool));
+      end
+      retries_seen++;
+      if (retry_wait[slice][port][pool] == 0) begin
+        window_start[slice][port][pool] = grant_seen[slice][pool];
+      end
+      retry_wait[slice][port][pool]++;
+    end else begin
+      grant_seen[slice][pool]++;
+      grant_total[slice][pool]++;
+      if (grant_total[slice][pool] > res_total[slice][pool]) begin
+        fail($sformatf("more Grants than reservations at slice %0d pool %0d", slice, pool));
+      end
+      if (retry_wait[slice][port][pool] == 0) begin
+        fail($sformatf("Grant to core %0d from slice %0d pool %0d without a Retry", port, slice,
+                       pool));
+        return;
+      end
+      if (grant_seen[slice][pool] - window_start[slice][port][pool] > GrantBound) begin
+        fail($sformatf("core %0d granted after %0d grants of slice %0d pool %0d", port,
+                       grant_seen[slice][pool] - window_start[slice][port][pool], slice, pool));
+      end
+      if (grant_seen[slice][pool] - window_start[slice][port][pool] > max_window) begin
+        max_window = grant_seen[slice][pool] - window_start[slice][port][pool];
+      end
+      retry_wait[slice][port][pool]--;
+      window_start[slice][port][pool] = grant_seen[slice][pool];
+    end
+  endtask
+
+  task automatic observe_ports();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      port_out_t out;
+      out = port_out[port];
+
+      // SNP
+      if (out.snp_valid) begin
+        int slice;
+        int id;
+        progress();
+        slice = int'(out.snp.src) - NodeSliceBase;
+        if (port >= NumCores || slice < 0 || exp_snp[slice][port].size() == 0) begin
+          fail($sformatf("unexpected SNP at port %0d: %h", port, out.snp));
+        end else begin
+          if (out.snp !== exp_snp[slice][port].pop_front()) begin
+            fail($sformatf("SNP mismatch at core %0d from slice %0d", port, slice));
+          end
+          id = exp_snp_id[slice][port].pop_front();
+          snp_left[id]--;
+          if (snp_left[id] == 0) begin
+            snp_done[slice]++;
+            snp_left.delete(id);
+          end
+        end
+        snp_occ[port]++;
+        if (snp_occ[port] > snp_depth[port]) begin
+          fail($sformatf("SNP credits exceeded at port %0d", port));
+        end
+      end
+
+      // RSP
+      if (out.rsp_valid) begin
+        int slice;
+        progress();
+        if (out.rsp.op == RspRetry || out.rsp.op == RspGrant) begin
+          check_retry(port, out.rsp);
+        end else begin
+          slice = int'(out.rsp.src) - NodeSliceBase;
+          if (slice < 0 || exp_rspd[slice][port].size() == 0) begin
+            fail($sformatf("unexpected RSP at port %0d: %h", port, out.rsp));
+          end else begin
+            if (out.rsp !== exp_rspd[slice][port].pop_front()) begin
+              fail($sformatf("RSP mismatch at port %0d from slice %0d", port, slice));
+            end
+            left_srsp[slice]++;
+          end
+        end
+        rsp_occ[port]++;
+        if (rsp_occ[port] > rsp_depth[port]) begin
+          fail($sformatf("RSP credits exceeded at port %0d", port));
+        end
+      end
+
+      // DAT
+      if (out.dat_valid) begin
+        progress();
+        check_port_dat(port, out.dat);
+        dat_occ[port]++;
+        if (dat_occ[port] > dat_depth[port]) begin
+          fail($sformatf("DAT credits exceeded at port %0d", port));
+        end
+        if (test == "dat_throughput" && out.dat.last && cyc >= phase_cycle + 500 &&
+            cyc < phase_cycle + 3500) begin
+          lines_seen++;
+        end
+        if (test == "hol_dat" && port == 5) begin
+          if (mark_count == 0) begin
+            mark_first = cyc;
+          end
+          mark_last = cyc;
+          mark_count++;
+        end
+        if (test == "latency" && phase == 5) begin
+          lat_result[5] = cyc - 1 - lat_sent;
+        end
+      end
+
+      // Credits from the crossbar
+      if (out.req_credit || out.rsp_credit || out.dat_credit) begin
+        if (!all_init) begin
+          fail($sformatf("port %0d got a credit before every slice finished its walk", port));
+        end
+      end
+      if (out.req_credit) begin
+        req_credit[port]++;
+        xret_req[port]++;
+      end
+      if (out.rsp_credit) begin
+        rsp_credit[port]++;
+        xret_rsp[port]++;
+      end
+      if (out.dat_credit) begin
+        dat_credit[port]++;
+        xret_dat[port]++;
+      end
+      if (test == "latency" && out.snp_valid && phase == 3) begin
+        lat_result[3] = cyc - 1 - lat_sent;
+      end
+      if (test == "latency" && out.rsp_valid && phase == 4) begin
+        lat_result[4] = cyc - 1 - lat_sent;
+      end
+    end
+  endtask
+
+  task automatic observe_slices();
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      slice_in_t in;
+      in = slice_in[slice];
+
+      // REQ
+      if (in.req_valid) begin
+        int src;
+        progress();
+        src = int'(in.req.src);
+        if (src >= NumPorts || exp_req[src][slice].size() == 0) begin
+          fail($sformatf("unexpected REQ at slice %0d: %h", slice, in.req));
+        end else begin
+          if (in.req !== exp_req[src][slice].pop_front()) begin
+            fail($sformatf("REQ mismatch at slice %0d from port %0d", slice, src));
+          end
+          left_req[src]++;
+        end
+        slice_req_buf[slice].push_back(in.req);
+        if (slice_req_buf[slice].size() > ReqDepth) begin
+          fail($sformatf("REQ credits exceeded at slice %0d", slice));
+        end
+        if (test == "hol_req" && slice == 2) begin
+          if (mark_count == 0) begin
+            mark_first = cyc;
+          end
+          mark_last = cyc;
+          mark_count++;
+        end
+        if (test == "latency" && phase == 0) begin
+          lat_result[0] = cyc - 1 - lat_sent;
+        end
+      end
+
+      // RSP
+      if (in.rsp_valid) begin
+        int src;
+        progress();
+        src = int'(in.rsp.src);
+        if (src >= NumPorts || exp_rspu[src][slice].size() == 0) begin
+          fail($sformatf("unexpected RSP at slice %0d: %h", slice, in.rsp));
+        end else begin
+          if (in.rsp !== exp_rspu[src][slice].pop_front()) begin
+            fail($sformatf("RSP mismatch at slice %0d from port %0d", slice, src));
+          end
+          left_rsp[src]++;
+        end
+        slice_rsp_occ[slice]++;
+        if (slice_rsp_occ[slice] > RspDepth) begin
+          fail($sformatf("RSP credits exceeded at slice %0d", slice));
+        end
+        if (test == "latency" && phase == 1) begin
+          lat_result[1] = cyc - 1 - lat_sent;
+        end
+      end
+
+      // DAT
+      if (in.dat_valid) begin
+        int src;
+        progress();
+        src = int'(in.dat.src);
+        if (slice_open[slice] >= 0 && slice_open[slice] != src) begin
+          fail($sformatf("DAT interleaved at slice %0d", slice));
+        end
+        slice_open[slice] = in.dat.last ? -1 : src;
+        if (src >= NumPorts || exp_datu[src][slice].size() == 0) begin
+          fail($sformatf("unexpected DAT at slice %0d: %h", slice, in.dat));
+        end else begin
+          if (in.dat !== exp_datu[src][slice].pop_front()) begin
+            fail($sformatf("DAT mismatch at slice %0d from port %0d", slice, src));
+          end
+          left_dat[src]++;
+        end
+        slice_dat_occ[slice]++;
+        if (slice_dat_occ[slice] > DatDepth) begin
+          fail($sformatf("DAT credits exceeded at slice %0d", slice));
+        end
+        if (test == "latency" && phase == 2) begin
+          lat_result[2] = cyc - 1 - lat_sent;
+        end
+      end
+
+      // Credits from the crossbar
+      if (in.snp_credit) begin
+        snp_credit[slice]++;
+        xret_snp[slice]++;
+      end
+      if (in.rsp_credit) begin
+        srsp_credit[slice]++;
+        xret_srsp[slice]++;
+      end
+      if (in.dat_credit) begin
+        sdat_credit[slice]++;
+        xret_sdat[slice]++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Receivers: consumption and credit return
+  // ===========================================================================
+
+  port_in_t   next_port [NumPorts];
+  slice_out_t next_slice[NumSlices];
+
+  task automatic sink_ports();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      if (snp_occ[port] > 0 && chance(port_sink[port][0])) begin
+        snp_occ[port]--;
+        snp_owed[port]++;
+      end
+      if (rsp_occ[port] > 0 && chance(port_sink[port][1])) begin
+        rsp_occ[port]--;
+        rsp_owed[port]++;
+      end
+      if (dat_occ[port] > 0 && chance(port_sink[port][2])) begin
+        dat_occ[port]--;
+        dat_owed[port]++;
+      end
+      if (snp_owed[port] > 0 && port < NumCores) begin
+        next_port[port].snp_credit = 1'b1;
+        snp_owed[port]--;
+      end
+      if (rsp_owed[port] > 0) begin
+        next_port[port].rsp_credit = 1'b1;
+        rsp_owed[port]--;
+      end
+      if (dat_owed[port] > 0) begin
+        next_port[port].dat_credit = 1'b1;
+        dat_owed[port]--;
+      end
+    end
+  endtask
+
+  task automatic sink_slices();
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (!slice_ready[slice]) begin
+        if (cyc >= init_cycle[slice]) begin
+          slice_ready[slice] = 1'b1;
+        end
+      end
+      next_slice[slice].init_done = slice_ready[slice];
+
+      // REQ consumed in order; a core request may be rejected as it is taken
+      if (slice_req_buf[slice].size() > 0 && chance(slice_sink[slice][0])) begin
+        req_flit_t req;
+        req = slice_req_buf[slice].pop_front();
+        slice_req_owed[slice]++;
+        if (int'(req.src) < NumCores && chance(reject_rate)) begin
+          retry_t entry;
+          entry.txn = req.txn;
+          entry.pool = 1'($urandom());
+          exp_retry[slice][req.src].push_back(entry);
+          rej_total[slice][entry.pool]++;
+          next_slice[slice].rej_valid = 1'b1;
+          next_slice[slice].rej.src   = req.src;
+          next_slice[slice].rej.txn   = req.txn;
+          next_slice[slice].rej.pool  = pool_e'(entry.pool);
+        end
+      end
+      if (slice_rsp_occ[slice] > 0 && chance(slice_sink[slice][1])) begin
+        slice_rsp_occ[slice]--;
+        slice_rsp_owed[slice]++;
+      end
+      if (slice_dat_occ[slice] > 0 && chance(slice_sink[slice][2])) begin
+        slice_dat_occ[slice]--;
+        slice_dat_owed[slice]++;
+      end
+
+      // Like the slice, credits leave only after the walk
+      if (slice_ready[slice]) begin
+        if (slice_req_owed[slice] > 0) begin
+          next_slice[slice].req_credit = 1'b1;
+          slice_req_owed[slice]--;
+        end
+        if (slice_rsp_owed[slice] > 0) begin
+          next_slice[slice].rsp_credit = 1'b1;
+          slice_rsp_owed[slice]--;
+        end
+        if (slice_dat_owed[slice] > 0) begin
+          next_slice[slice].dat_credit = 1'b1;
+          slice_dat_owed[slice]--;
+        end
+      end
+
+      // Tracker model: an entry frees and is reserved while grants are pending
+      /* verilator unroll_disable */
+      for (int pool = 0; pool < NumPools; pool++) begin
+        if (slice_in[slice].grant_pend[pool] && chance(reserve_rate)) begin
+          next_slice[slice].reserve[pool] = 1'b1;
+          res_total[slice][pool]++;
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Senders
+  // ===========================================================================
+
+  task automatic send_ports();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      if (send_req[port].size() > 0 && req_credit[port] > 0 && chance(send_rate)) begin
+        req_flit_t req;
+        req = send_req[port].pop_front();
+        req_credit[port]--;
+        next_port[port].req_valid = 1'b1;
+        next_port[port].req       = req;
+        exp_req[port][slice_of(req.addr)].push_back(req);
+      end
+      if (send_rsp[port].size() > 0 && rsp_credit[port] > 0 && chance(send_rate)) begin
+        rsp_flit_t rsp;
+        rsp = send_rsp[port].pop_front();
+        rsp_credit[port]--;
+        next_port[port].rsp_valid = 1'b1;
+        next_port[port].rsp       = rsp;
+        exp_rspu[port][int'(rsp.tgt)-NodeSliceBase].push_back(rsp);
+      end
+      if (send_dat[port].size() > 0 && dat_credit[port] > 0 && chance(send_rate)) begin
+        dat_flit_t beat;
+        beat = send_dat[port].pop_front();
+        dat_credit[port]--;
+        next_port[port].dat_valid = 1'b1;
+        next_port[port].dat       = beat;
+        if (int'(beat.tgt) >= NodeSliceBase) begin
+          exp_datu[port][int'(beat.tgt)-NodeSliceBase].push_back(beat);
+        end else begin
+          exp_datf[port][int'(beat.tgt)].push_back(beat);
+        end
+      end
+    end
+  endtask
+
+  task automatic send_slices();
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (!slice_ready[slice]) begin
+        continue;
+      end
+      if (send_snp[slice].size() > 0 && snp_credit[slice] > 0 && chance(send_rate)) begin
+        snp_link_t snp;
+        snp = send_snp[slice].pop_front();
+        snp_credit[slice]--;
+        next_slice[slice].snp_valid = 1'b1;
+        next_slice[slice].snp       = snp;
+        snp_left[snp_next_id] = $countones(snp.targets);
+        /* verilator unroll_disable */
+        for (int core = 0; core < NumCores; core++) begin
+          if (snp.targets[core]) begin
+            exp_snp[slice][core].push_back(snp.flit);
+            exp_snp_id[slice][core].push_back(snp_next_id);
+          end
+        end
+        snp_next_id++;
+      end
+      if (send_srsp[slice].size() > 0 && srsp_credit[slice] > 0 && chance(send_rate)) begin
+        rsp_flit_t rsp;
+        rsp = send_srsp[slice].pop_front();
+        srsp_credit[slice]--;
+        next_slice[slice].rsp_valid = 1'b1;
+        next_slice[slice].rsp       = rsp;
+        exp_rspd[slice][int'(rsp.tgt)].push_back(rsp);
+      end
+      if (send_sdat[slice].size() > 0 && sdat_credit[slice] > 0 && chance(send_rate)) begin
+        dat_flit_t beat;
+        beat = send_sdat[slice].pop_front();
+        sdat_credit[slice]--;
+        next_slice[slice].dat_valid = 1'b1;
+        next_slice[slice].dat       = beat;
+        exp_datd[slice][int'(beat.tgt)].push_back(beat);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  task automatic random_traffic();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      if (send_req[port].size() < SendLimit && chance(port_req_rate)) begin
+        send_req[port].push_back(new_req(port, $urandom_range(NumSlices - 1, 0)));
+      end
+      if (send_rsp[port].size() < SendLimit && chance(port_rsp_rate)) begin
+        send_rsp[port].push_back(new_rsp(port, NodeSliceBase + $urandom_range(NumSlices - 1, 0),
+                                         1'b0));
+      end
+      if (send_dat[port].size() < SendLimit) begin
+        if (chance(port_dat_rate)) begin
+          queue_dat(1'b0, port, NodeSliceBase + $urandom_range(NumSlices - 1, 0), 2, DatWriteData);
+        end else if (port < NumCores && chance(port_fwd_rate)) begin
+          queue_dat(1'b0, port, random_port_except(port), $urandom_range(2, 1), DatCompData);
+        end
+      end
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (send_snp[slice].size() < SendLimit && chance(slice_snp_rate)) begin
+        core_vec_t targets;
+        targets = chance(10) ? '1 : core_vec_t'($urandom());
+        if (targets == '0) begin
+          targets[$urandom_range(NumCores - 1, 0)] = 1'b1;
+        end
+        queue_snp(slice, targets);
+      end
+      if (send_srsp[slice].size() < SendLimit && chance(slice_rsp_rate)) begin
+        send_srsp[slice].push_back(new_rsp(NodeSliceBase + slice,
+                                           $urandom_range(NumPorts - 1, 0), 1'b1));
+      end
+      if (send_sdat[slice].size() < SendLimit && chance(slice_dat_rate)) begin
+        queue_dat(1'b1, slice, $urandom_range(NumPorts - 1, 0), $urandom_range(2, 1),
+                  DatCompData);
+      end
+    end
+  endtask
+
+  // One destination is starved of credits; the same source must keep full rate to another
+  task automatic hol_req_traffic();
+    case (phase)
+      0: begin
+        if (all_init && cyc > phase_cycle + 20) begin
+          /* verilator unroll_disable */
+          for (int count = 0; count <= ReqDepth; count++) begin
+            send_req[0].push_back(new_req(0, 1));
+          end
+          phase       = 1;
+          phase_cycle = cyc;
+        end
+      end
+      1: begin
+        if (cyc > phase_cycle + 60) begin
+          if (slice_req_buf[1].size() != ReqDepth || exp_req[0][1].size() != 1) begin
+            fail("blocked slice did not fill as expected");
+          end
+          /* verilator unroll_disable */
+          for (int count = 0; count < 40; count++) begin
+            send_req[0].push_back(new_req(0, 2));
+          end
+          phase       = 2;
+          phase_cycle = cyc;
+        end
+      end
+      2: begin
+        if (mark_count == 40) begin
+          $display("hol_req: 40 REQs to the free slice in %0d cycles, blocked REQ still held",
+                   mark_last - mark_first + 1);
+          if (mark_last - mark_first != 39) begin
+            fail("REQs to a free slice slowed by a blocked one");
+          end
+          if (exp_req[0][1].size() != 1) begin
+            fail("blocked REQ delivered without credit");
+          end
+          slice_sink[1][0] = 100;
+          phase = 3;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  task automatic hol_dat_traffic();
+    case (phase)
+      0: begin
+        if (all_init && cyc > phase_cycle + 20) begin
+          /* verilator unroll_disable */
+          for (int count = 0; count < 3; count++) begin
+            queue_dat(1'b1, 0, 3, 2, DatCompData);
+          end
+          phase       = 1;
+          phase_cycle = cyc;
+        end
+      end
+      1: begin
+        if (cyc > phase_cycle + 60) begin
+          if (dat_occ[3] != 4 || exp_datd[0][3].size() != 2) begin
+            fail("blocked core did not fill as expected");
+          end
+          /* verilator unroll_disable */
+          for (int count = 0; count < 30; count++) begin
+            queue_dat(1'b1, 0, 5, 2, DatCompData);
+          end
+          phase       = 2;
+          phase_cycle = cyc;
+        end
+      end
+      2: begin
+        if (mark_count == 60) begin
+          $display("hol_dat: 60 beats to the free core in %0d cycles, blocked line still held",
+                   mark_last - mark_first + 1);
+          if (mark_last - mark_first != 59) begin
+            fail("DAT to a free core slowed by a blocked one");
+          end
+          if (exp_datd[0][3].size() != 2) begin
+            fail("blocked DAT delivered without credit");
+          end
+          port_sink[3][2] = 100;
+          phase = 3;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // One message at a time on an idle crossbar
+  task automatic latency_traffic();
+    if (!all_init || !credits_home() || cyc < phase_cycle + 30 || phase >= 6) begin
+      return;
+    end
+    if (lat_result[phase] >= 0) begin
+      phase++;
+      phase_cycle = cyc;
+      return;
+    end
+    if (lat_sent >= 0) begin
+      return;
+    end
+    lat_sent = cyc;
+    case (phase)
+      0: next_port[3].req_valid = 1'b1;
+      1: next_port[3].rsp_valid = 1'b1;
+      2: next_port[3].dat_valid = 1'b1;
+      3: next_slice[5].snp_valid = 1'b1;
+      4: next_slice[5].rsp_valid = 1'b1;
+      default: next_slice[5].dat_valid = 1'b1;
+    endcase
+    case (phase)
+      0: begin
+        next_port[3].req = new_req(3, 6);
+        exp_req[3][6].push_back(next_port[3].req);
+        req_credit[3]--;
+      end
+      1: begin
+        next_port[3].rsp = new_rsp(3, NodeSliceBase + 6, 1'b0);
+        exp_rspu[3][6].push_back(next_port[3].rsp);
+        rsp_credit[3]--;
+      end
+      2: begin
+        queue_dat(1'b0, 3, NodeSliceBase + 6, 1, DatWriteData);
+        next_port[3].dat = send_dat[3].pop_front();
+        exp_datu[3][6].push_back(next_port[3].dat);
+        dat_credit[3]--;
+      end
+      3: begin
+        queue_snp(5, core_vec_t'(1) << 7);
+        next_slice[5].snp = send_snp[5].pop_front();
+        exp_snp[5][7].push_back(next_slice[5].snp.flit);
+        exp_snp_id[5][7].push_back(snp_next_id);
+        snp_left[snp_next_id] = 1;
+        snp_next_id++;
+        snp_credit[5]--;
+      end
+      4: begin
+        next_slice[5].rsp = new_rsp(NodeSliceBase + 5, 7, 1'b1);
+        exp_rspd[5][7].push_back(next_slice[5].rsp);
+        srsp_credit[5]--;
+      end
+      default: begin
+        queue_dat(1'b1, 5, 7, 1, DatCompData);
+        next_slice[5].dat = send_sdat[5].pop_front();
+        exp_datd[5][7].push_back(next_slice[5].dat);
+        sdat_credit[5]--;
+      end
+    endcase
+  endtask
+
+  task automatic latency_advance();
+    if (phase < 6 && lat_sent >= 0 && lat_result[phase] >= 0) begin
+      lat_sent = -1;
+    end
+  endtask
+
+  // Every slice streams two-beat lines to random cores that sink at full rate
+  task automatic throughput_traffic();
+    if (!all_init) begin
+      return;
+    end
+    if (phase == 0) begin
+      phase       = 1;
+      phase_cycle = cyc;
+    end
+    if (cyc < phase_cycle + 3500) begin
+      /* verilator unroll_disable */
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        while (send_sdat[slice].size() < 8) begin
+          queue_dat(1'b1, slice, $urandom_range(NumCores - 1, 0), 2, DatCompData);
+        end
+      end
+    end else if (phase == 1) begin
+      phase = 2;
+      $display("dat_throughput: %0.3f lines per cycle from 8 slices to 16 cores (target %0.1f)",
+               real'(lines_seen) / 3000.0, LineRate);
+      if (real'(lines_seen) / 3000.0 < LineRate) begin
+        fail("crossbar DAT throughput below the block target");
+      end
+    end
+  endtask
+
+  task automatic generate_traffic();
+    case (test)
+      "hol_req": hol_req_traffic();
+      "hol_dat": hol_dat_traffic();
+      "latency": latency_traffic();
+      "dat_throughput": throughput_traffic();
+      default: begin
+        if (traffic_on) begin
+          random_traffic();
+        end
+      end
+    endcase
+  endtask
+
+  function automatic bit directed_done();
+    case (test)
+      "hol_req", "hol_dat": return phase == 3;
+      "latency": return phase >= 6;
+      "dat_throughput": return phase == 2;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  task automatic check_invariants();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      if (xret_req[port] > ReqDepth + left_req[port] || xret_rsp[port] > RspDepth + left_rsp[port] ||
+          xret_dat[port] > DatDepth + left_dat[port]) begin
+        fail($sformatf("port %0d got back more credits than its messages freed", port));
+      end
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (xret_snp[slice] > SnpDepth + snp_done[slice]) begin
+        fail($sformatf("slice %0d SNP credit returned before every target took the snoop",
+                       slice));
+      end
+      if (xret_srsp[slice] > RspDepth + left_srsp[slice] ||
+          xret_sdat[slice] > DatDepth + left_sdat[slice]) begin
+        fail($sformatf("slice %0d got back more credits than its messages freed", slice));
+      end
+
+      // grant_pend follows the retries not yet covered by a reservation, after settling
+      /* verilator unroll_disable */
+      for (int pool = 0; pool < NumPools; pool++) begin
+        bit model;
+        model = (rej_total[slice][pool] - res_total[slice][pool]) > 0;
+        if (model != pend_model_q[slice][pool]) begin
+          pend_stable[slice][pool] = 0;
+        end else begin
+          pend_stable[slice][pool]++;
+        end
+        pend_model_q[slice][pool] = model;
+        if (pend_stable[slice][pool] >= 8 && slice_in[slice].grant_pend[pool] != model) begin
+          fail($sformatf("grant_pend of slice %0d pool %0d is %0d, expected %0d", slice, pool,
+                         slice_in[slice].grant_pend[pool], model));
+        end
+        /* verilator unroll_disable */
+        for (int core = 0; core < NumCores; core++) begin
+          if (retry_wait[slice][core][pool] > 0 &&
+              grant_seen[slice][pool] - window_start[slice][core][pool] >= GrantBound) begin
+            fail($sformatf("core %0d passed over by %0d grants of slice %0d pool %0d", core,
+                           GrantBound, slice, pool));
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic int outstanding();
+    int total;
+    total = snp_left.num();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      total += send_req[port].size() + send_rsp[port].size() + send_dat[port].size();
+      total += snp_occ[port] + rsp_occ[port] + dat_occ[port];
+      /* verilator unroll_disable */
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        total += exp_req[port][slice].size() + exp_rspu[port][slice].size();
+        total += exp_datu[port][slice].size() + exp_rspd[slice][port].size();
+        total += exp_datd[slice][port].size();
+      end
+      /* verilator unroll_disable */
+      for (int dest = 0; dest < NumPorts; dest++) begin
+        total += exp_datf[port][dest].size();
+      end
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      total += send_snp[slice].size() + send_srsp[slice].size() + send_sdat[slice].size();
+      total += slice_req_buf[slice].size() + slice_rsp_occ[slice] + slice_dat_occ[slice];
+      /* verilator unroll_disable */
+      for (int core = 0; core < NumCores; core++) begin
+        total += exp_snp[slice][core].size() + exp_retry[slice][core].size();
+        /* verilator unroll_disable */
+        for (int pool = 0; pool < NumPools; pool++) begin
+          total += retry_wait[slice][core][pool];
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic bit credits_home();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      if (req_credit[port] != ReqDepth || rsp_credit[port] != RspDepth ||
+          dat_credit[port] != DatDepth) begin
+        return 1'b0;
+      end
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (snp_credit[slice] != SnpDepth || srsp_credit[slice] != RspDepth ||
+          sdat_credit[slice] != DatDepth) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Cycle step
+  // ===========================================================================
+
+  task automatic step();
+    cyc++;
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      next_port[port] = '0;
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      next_slice[slice] = '0;
+    end
+
+    observe_ports();
+    observe_slices();
+    if (test == "latency") begin
+      latency_advance();
+    end
+    check_invariants();
+
+    sink_ports();
+    sink_slices();
+    all_init = 1'b1;
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      all_init &= slice_ready[slice];
+    end
+
+    generate_traffic();
+    send_ports();
+    send_slices();
+
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      port_in[port] <= next_port[port];
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      slice_out[slice] <= next_slice[slice];
+    end
+
+    if (outstanding() == 0) begin
+      last_progress = cyc;
+    end
+    if (cyc - last_progress > StallLimit) begin
+      fail($sformatf("no message moved for %0d cycles with %0d outstanding", StallLimit,
+                     outstanding()));
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    cyc           = 0;
+    errors        = 0;
+    traffic_on    = 1'b0;
+    draining      = 1'b0;
+    last_progress = 0;
+    delivered     = 0;
+    snp_next_id   = 0;
+    max_window    = 0;
+    retries_seen  = 0;
+    phase         = 0;
+    phase_cycle   = 0;
+    mark_first    = 0;
+    mark_last     = 0;
+    mark_count    = 0;
+    lat_sent      = -1;
+    lines_seen    = 0;
+    all_init      = 1'b0;
+    /* verilator unroll_disable */
+    for (int index = 0; index < 6; index++) begin
+      lat_result[index] = -1;
+    end
+    configure();
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      port_in[port]       = '0;
+      req_credit[port]    = 0;
+      rsp_credit[port]    = 0;
+      dat_credit[port]    = 0;
+      snp_occ[port]       = 0;
+      rsp_occ[port]       = 0;
+      dat_occ[port]       = 0;
+      snp_owed[port]      = (port < NumCores) ? snp_depth[port] : 0;
+      rsp_owed[port]      = rsp_depth[port];
+      dat_owed[port]      = dat_depth[port];
+      port_open[port]     = -1;
+      port_open_txn[port] = '0;
+      xret_req[port]      = 0;
+      xret_rsp[port]      = 0;
+      xret_dat[port]      = 0;
+      left_req[port]      = 0;
+      left_rsp[port]      = 0;
+      left_dat[port]      = 0;
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      slice_out[slice]      = '0;
+      slice_rsp_occ[slice]  = 0;
+      slice_dat_occ[slice]  = 0;
+      slice_req_owed[slice] = ReqDepth;
+      slice_rsp_owed[slice] = RspDepth;
+      slice_dat_owed[slice] = DatDepth;
+      slice_open[slice]     = -1;
+      init_cycle[slice]     = $urandom_range(80, 20);
+      slice_ready[slice]    = 1'b0;
+      snp_credit[slice]     = 0;
+      srsp_credit[slice]    = 0;
+      sdat_credit[slice]    = 0;
+      xret_snp[slice]       = 0;
+      xret_srsp[slice]      = 0;
+      xret_sdat[slice]      = 0;
+      snp_done[slice]       = 0;
+      left_srsp[slice]      = 0;
+      left_sdat[slice]      = 0;
+      /* verilator unroll_disable */
+      for (int pool = 0; pool < NumPools; pool++) begin
+        rej_total[slice][pool]    = 0;
+        res_total[slice][pool]    = 0;
+        grant_total[slice][pool]  = 0;
+        grant_seen[slice][pool]   = 0;
+        pend_model_q[slice][pool] = 1'b0;
+        pend_stable[slice][pool]  = 0;
+        /* verilator unroll_disable */
+        for (int core = 0; core < NumCores; core++) begin
+          retry_wait[slice][core][pool]   = 0;
+          window_start[slice][core][pool] = 0;
+        end
+      end
+    end
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Traffic, then drain with every receiver sinking at full rate
+    traffic_on = 1'b1;
+    while (cyc < traffic_cycles || !directed_done()) begin
+      @(posedge clk);
+      step();
+      if (cyc > traffic_cycles + DrainLimit) begin
+        fail("watchdog: test did not finish");
+      end
+    end
+    traffic_on  = 1'b0;
+    draining    = 1'b1;
+    reject_rate = 0;
+    reserve_rate = 100;
+    set_sinks(100, 100);
+    while (outstanding() != 0 || !credits_home()) begin
+      @(posedge clk);
+      step();
+      if (cyc > traffic_cycles + DrainLimit) begin
+        fail($sformatf("watchdog: drain did not finish, %0d outstanding", outstanding()));
+      end
+    end
+    repeat (20) begin
+      @(posedge clk);
+      step();
+    end
+
+    // Final accounting
+    if (outstanding() != 0 || !credits_home()) begin
+      fail("messages or credits left after the drain");
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      /* verilator unroll_disable */
+      for (int pool = 0; pool < NumPools; pool++) begin
+        if (grant_total[slice][pool] != rej_total[slice][pool]) begin
+          fail($sformatf("slice %0d pool %0d: %0d retries, %0d grants", slice, pool,
+                         rej_total[slice][pool], grant_total[slice][pool]));
+        end
+      end
+    end
+    if (test == "latency") begin
+      $display("latency REQ core port to slice link: %0d cycles", lat_result[0]);
+      $display("latency RSP core port to slice link: %0d cycles", lat_result[1]);
+      $display("latency DAT core port to slice link: %0d cycles", lat_result[2]);
+      $display("latency SNP slice link to core port: %0d cycles", lat_result[3]);
+      $display("latency RSP slice link to core port: %0d cycles", lat_result[4]);
+      $display("latency DAT slice link to core port: %0d cycles", lat_result[5]);
+      /* verilator unroll_disable */
+      for (int index = 0; index < 6; index++) begin
+        if (lat_result[index] > LatencyBudget || lat_result[index] < 1) begin
+          fail($sformatf("latency %0d is %0d cycles, budget %0d", index, lat_result[index],
+                         LatencyBudget));
+        end
+      end
+    end
+    $display("%s: %0d cycles, %0d messages delivered, %0d retries, worst grant wait %0d grants",
+             test, cyc, delivered, retries_seen, max_window);
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test);
+    end else begin
+      $display("TEST FAILED %s: %0d errors", test, errors);
+      $fatal(1, "failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,192 @@
+// =============================================================================
+// crw_xbar_out.sv : Crossbar output arbiter, credit and register
+// =============================================================================
+
+module crw_xbar_out #(
+    parameter  type         data_t      = logic,
+    parameter  int unsigned NumIn       = 8,
+    parameter  int unsigned CreditWidth = 5,
+    // Inputs may also make secondary offers
+    parameter  bit          HasSecond   = 1'b0,
+    localparam int unsigned IdxWidth    = (NumIn > 1) ? $clog2(NumIn) : 1
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    // primary offers, one bit per input, already masked by allow_o
+    input  logic [      NumIn-1:0] req_i,
+    input  data_t                  data_i        [NumIn],
+    input  logic [      NumIn-1:0] last_i,
+    output logic [      NumIn-1:0] gnt_o,
+    // secondary offers, served when no primary asks; void when the input's primary won
+    input  logic [      NumIn-1:0] req2_i,
+    input  data_t                  data2_i       [NumIn],
+    input  logic [      NumIn-1:0] last2_i,
+    input  logic [      NumIn-1:0] cancel_i,
+    input  logic [      NumIn-1:0] alt_i,
+    output logic [      NumIn-1:0] gnt2_o,
+    // output state for the inputs
+    output logic [      NumIn-1:0] allow_o,
+    output logic [      NumIn-1:0] busy_o,
+    // extra hold on the output besides its credit
+    input  logic                   enable_i,
+    // credit returned by the receiver
+    input  logic                   credit_i,
+    output logic [CreditWidth-1:0] credit_count_o,
+    // output register
+    output logic                   valid_o,
+    output data_t                  data_o
+);
+
+  // ===========================================================================
+  // Credit and message lock
+  // ===========================================================================
+
+  logic                fire;
+  logic                credit_avail;
+  logic                lock_q;
+  logic [IdxWidth-1:0] owner_q;
+  logic [   NumIn-1:0] owner_vec;
+
+  crw_credit #(
+      .Width(CreditWidth)
+  ) u_credit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .take_i (fire),
+      .give_i (credit_i),
+      .avail_o(credit_avail),
+      .count_o(credit_count_o)
+  );
+
+  always_comb begin
+    owner_vec          = '0;
+    owner_vec[owner_q] = 1'b1;
+  end
+
+  // A started two-beat message keeps the output until its last beat
+  assign allow_o = (credit_avail && enable_i) ? (lock_q ? owner_vec : '1) : '0;
+
+  // Inputs that start a message here this cycle, seen by every other input
+  logic [NumIn-1:0] starting;
+
+  assign starting = (req_i & ~last_i) | (HasSecond ? (req2_i & ~last2_i) : '0);
+
+  always_comb begin
+    for (int in = 0; in < NumIn; in++) begin
+      busy_o[in] = (starting & ~(NumIn'(1) << in)) != '0;
+    end
+  end
+
+  // ===========================================================================
+  // Arbitration and output register
+  // ===========================================================================
+
+  logic [   NumIn-1:0] prim_gnt;
+  logic [IdxWidth-1:0] prim_idx;
+  logic                prim_any;
+  logic [   NumIn-1:0] sec_gnt;
+  logic [IdxWidth-1:0] sec_idx;
+  logic                sec_any;
+  logic                sec_fire;
+  logic [IdxWidth-1:0] gnt_idx;
+  logic                gnt_last;
+
+  // A primary offer with no secondary behind it goes first, because its input has no other
+  // chance this cycle
+  logic [NumIn-1:0] solo_req;
+  logic [NumIn-1:0] prim_req;
+
+  assign solo_req = HasSecond ? (req_i & ~alt_i) : req_i;
+  assign prim_req = (solo_req != '0) ? solo_req : req_i;
+
+  crw_rr_arb #(
+      .N(NumIn)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (prim_req),
+      .advance_i  (prim_any),
+      .gnt_o      (prim_gnt),
+      .gnt_idx_o  (prim_idx),
+      .gnt_valid_o(prim_any)
+  );
+
+  if (HasSecond) begin : g_second
+    logic [NumIn-1:0] sec_req;
+
+    // Secondary offers only fill an output that no primary offer wants
+    assign sec_req = prim_any ? '0 : req2_i;
+
+    crw_rr_arb #(
+        .N(NumIn)
+    ) u_arb2 (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req_i      (sec_req),
+        .advance_i  (sec_fire),
+        .gnt_o      (sec_gnt),
+        .gnt_idx_o  (sec_idx),
+        .gnt_valid_o(sec_any)
+    );
+
+    assign sec_fire = sec_any && !cancel_i[sec_idx];
+  end else begin : g_no_second
+    assign sec_gnt  = '0;
+    assign sec_idx  = '0;
+    assign sec_any  = 1'b0;
+    assign sec_fire = 1'b0;
+
+    logic unused_second;
+    always_comb begin
+      unused_second = ^{req2_i, last2_i, cancel_i, alt_i};
+      for (int in = 0; in < NumIn; in++) begin
+        unused_second ^= ^data2_i[in];
+      end
+    end
+  end
+
+  assign fire     = prim_any || sec_fire;
+  assign gnt_o    = prim_gnt;
+  assign gnt2_o   = sec_fire ? sec_gnt : '0;
+  assign gnt_idx  = prim_any ? prim_idx : sec_idx;
+  assign gnt_last = prim_any ? last_i[prim_idx] : last2_i[sec_idx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_o <= 1'b0;
+      lock_q  <= 1'b0;
+      owner_q <= '0;
+    end else begin
+      valid_o <= fire;
+      if (fire) begin
+        lock_q  <= !gnt_last;
+        owner_q <= gnt_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prim_any) begin
+      data_o <= data_i[prim_idx];
+    end else if (sec_any) begin
+      data_o <= data2_i[sec_idx];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+  a_req_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((req_i | req2_i) & ~allow_o) == '0);
+  a_send_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> credit_avail && enable_i);
+  a_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && lock_q |-> gnt_idx == owner_q);
+  a_one_offer_per_input :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_i & req2_i) == '0);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,409 @@
+// =============================================================================
+// crw_xbar_port.sv : Crossbar stages of one core or I/O port
+// =============================================================================
+
+module crw_xbar_port
+  import crw_pkg::*;
+#(
+    parameter  cfg_t        Cfg         = CrwCfgFull,
+    parameter  type         port_in_t   = crw_pkg::port_in_t,
+    parameter  type         port_out_t  = crw_pkg::port_out_t,
+    parameter  bit          HasSnp      = 1'b1,
+    parameter  int unsigned CreditWidth = 5,
+    localparam int unsigned NumPorts    = Cfg.NumCores + Cfg.NumIo,
+    localparam int unsigned NumSlices   = Cfg.NumSlices,
+    localparam int unsigned NumDatDest  = NumSlices + NumPorts,
+    localparam int unsigned NumRspSrc   = 2 * NumSlices,
+    localparam int unsigned NumDatSrc   = NumSlices + NumPorts
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  port_in_t              port_i,
+    output port_out_t             port_o,
+    input  logic                  init_done_i,
+    // REQ toward the slices
+    output logic [ NumSlices-1:0] req_req_o,
+    output req_flit_t             req_data_o,
+    input  logic [ NumSlices-1:0] req_allow_i,
+    input  logic                  req_gnt_i,
+    // RSP toward the slices
+    output logic [ NumSlices-1:0] rsp_req_o,
+    output rsp_flit_t             rsp_data_o,
+    input  logic [ NumSlices-1:0] rsp_allow_i,
+    input  logic                  rsp_gnt_i,
+    // DAT toward the slices, then the ports
+    output logic [NumDatDest-1:0] dat_req_o,
+    output dat_flit_t             dat_data_o,
+    output logic                  dat_last_o,
+    input  logic [NumDatDest-1:0] dat_allow_i,
+    input  logic [NumDatDest-1:0] dat_busy_i,
+    input  logic                  dat_gnt_i,
+    // SNP output, one source per slice
+    input  logic [ NumSlices-1:0] snp_src_req_i,
+    input  snp_flit_t             snp_src_data_i [ NumSlices],
+    output logic [ NumSlices-1:0] snp_src_allow_o,
+    output logic [ NumSlices-1:0] snp_src_gnt_o,
+    // RSP output, slices then retry managers
+    input  logic [ NumRspSrc-1:0] rsp_src_req_i,
+    input  rsp_flit_t             rsp_src_data_i [ NumRspSrc],
+    output logic [ NumRspSrc-1:0] rsp_src_allow_o,
+    output logic [ NumRspSrc-1:0] rsp_src_gnt_o,
+    // DAT output, slices then ports; slices also make secondary offers
+    input  logic [ NumDatSrc-1:0] dat_src_req_i,
+    input  dat_flit_t             dat_src_data_i [ NumDatSrc],
+    input  logic [ NumDatSrc-1:0] dat_src_last_i,
+    output logic [ NumDatSrc-1:0] dat_src_gnt_o,
+    input  logic [ NumDatSrc-1:0] dat_src_req2_i,
+    input  dat_flit_t             dat_src_data2_i[ NumDatSrc],
+    input  logic [ NumDatSrc-1:0] dat_src_last2_i,
+    input  logic [ NumDatSrc-1:0] dat_src_cancel_i,
+    input  logic [ NumDatSrc-1:0] dat_src_alt_i,
+    output logic [ NumDatSrc-1:0] dat_src_gnt2_o,
+    output logic [ NumDatSrc-1:0] dat_src_allow_o,
+    output logic [ NumDatSrc-1:0] dat_src_busy_o
+);
+
+  // ===========================================================================
+  // Port register
+  // ===========================================================================
+
+  logic                  req_valid_q;
+  req_flit_t             req_q;
+  logic [ NumSlices-1:0] req_dest_q;
+  logic                  rsp_valid_q;
+  rsp_flit_t             rsp_q;
+  logic [ NumSlices-1:0] rsp_dest_q;
+  logic                  dat_valid_q;
+  dat_flit_t             dat_q;
+  logic [NumDatDest-1:0] dat_dest_q;
+  logic                  snp_credit_q;
+  logic                  rsp_credit_q;
+  logic                  dat_credit_q;
+
+  // Destinations are decoded ahead of the register, so the arbitration cycle starts from a
+  // one-hot destination
+  logic [ NumSlices-1:0] req_dest_d;
+  logic [ NumSlices-1:0] rsp_dest_d;
+  logic [NumDatDest-1:0] dat_dest_d;
+
+  always_comb begin
+    req_dest_d = '0;
+    req_dest_d[slice_hash(port_i.req.addr)] = 1'b1;
+    rsp_dest_d = '0;
+    rsp_dest_d[port_i.rsp.tgt[SliceIdWidth-1:0]] = 1'b1;
+    // DAT for a node that is neither a port nor a slice goes to the slice of its low bits,
+    // which flags it
+    dat_dest_d = '0;
+    if (int'(port_i.dat.tgt) < NumPorts) begin
+      dat_dest_d[NumSlices+int'(port_i.dat.tgt)] = 1'b1;
+    end else begin
+      dat_dest_d[int'(port_i.dat.tgt[SliceIdWidth-1:0])] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q  <= 1'b0;
+      req_dest_q   <= '0;
+      rsp_valid_q  <= 1'b0;
+      rsp_dest_q   <= '0;
+      dat_valid_q  <= 1'b0;
+      dat_dest_q   <= '0;
+      snp_credit_q <= 1'b0;
+      rsp_credit_q <= 1'b0;
+      dat_credit_q <= 1'b0;
+    end else begin
+      req_valid_q  <= port_i.req_valid;
+      req_dest_q   <= req_dest_d;
+      rsp_valid_q  <= port_i.rsp_valid;
+      rsp_dest_q   <= rsp_dest_d;
+      dat_valid_q  <= port_i.dat_valid;
+      dat_dest_q   <= dat_dest_d;
+      snp_credit_q <= port_i.snp_credit;
+      rsp_credit_q <= port_i.rsp_credit;
+      dat_credit_q <= port_i.dat_credit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    req_q <= port_i.req;
+    rsp_q <= port_i.rsp;
+    dat_q <= port_i.dat;
+  end
+
+  // ===========================================================================
+  // Ingress buffers and credit returns
+  // ===========================================================================
+
+  logic req_consumed;
+  logic rsp_consumed;
+  logic dat_consumed;
+  logic                  req_last_unused;
+  logic                  rsp_last_unused;
+  logic [ NumSlices-1:0] req_req2_unused;
+  req_flit_t             req_data2_unused;
+  logic                  req_last2_unused;
+  logic [ NumSlices-1:0] rsp_req2_unused;
+  rsp_flit_t             rsp_data2_unused;
+  logic                  rsp_last2_unused;
+  logic [NumDatDest-1:0] dat_req2_unused;
+  dat_flit_t             dat_data2_unused;
+  logic                  dat_last2_unused;
+  logic req_credit;
+  logic rsp_credit;
+  logic dat_credit;
+
+  crw_xbar_in #(
+      .data_t (req_flit_t),
+      .Depth  (Cfg.XbarReqDepth),
+      .NumDest(NumSlices)
+  ) u_req_in (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arrival_valid_i(req_valid_q),
+      .arrival_i      (req_q),
+      .arrival_dest_i (req_dest_q),
+      .arrival_last_i (1'b1),
+      .allow_i        (req_allow_i),
+      .busy_i         ('0),
+      .req_o          (req_req_o),
+      .req_data_o     (req_data_o),
+      .req_last_o     (req_last_unused),
+      .gnt_i          (req_gnt_i),
+      .req2_o         (req_req2_unused),
+      .req2_data_o    (req_data2_unused),
+      .req2_last_o    (req_last2_unused),
+      .gnt2_i         (1'b0),
+      .consumed_o     (req_consumed)
+  );
+
+  crw_xbar_in #(
+      .data_t (rsp_flit_t),
+      .Depth  (Cfg.XbarRspDepth),
+      .NumDest(NumSlices)
+  ) u_rsp_in (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arrival_valid_i(rsp_valid_q),
+      .arrival_i      (rsp_q),
+      .arrival_dest_i (rsp_dest_q),
+      .arrival_last_i (1'b1),
+      .allow_i        (rsp_allow_i),
+      .busy_i         ('0),
+      .req_o          (rsp_req_o),
+      .req_data_o     (rsp_data_o),
+      .req_last_o     (rsp_last_unused),
+      .gnt_i          (rsp_gnt_i),
+      .req2_o         (rsp_req2_unused),
+      .req2_data_o    (rsp_data2_unused),
+      .req2_last_o    (rsp_last2_unused),
+      .gnt2_i         (1'b0),
+      .consumed_o     (rsp_consumed)
+  );
+
+  crw_xbar_in #(
+      .data_t (dat_flit_t),
+      .Depth  (Cfg.XbarDatDepth),
+      .NumDest(NumDatDest)
+  ) u_dat_in (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .arrival_valid_i(dat_valid_q),
+      .arrival_i      (dat_q),
+      .arrival_dest_i (dat_dest_q),
+      .arrival_last_i (dat_q.last),
+      .allow_i        (dat_allow_i),
+      .busy_i         (dat_busy_i),
+      .req_o          (dat_req_o),
+      .req_data_o     (dat_data_o),
+      .req_last_o     (dat_last_o),
+      .gnt_i          (dat_gnt_i),
+      .req2_o         (dat_req2_unused),
+      .req2_data_o    (dat_data2_unused),
+      .req2_last_o    (dat_last2_unused),
+      .gnt2_i         (1'b0),
+      .consumed_o     (dat_consumed)
+  );
+
+  // No credit leaves before every slice has finished its reset walk
+  crw_credit_init #(
+      .Depth(Cfg.XbarReqDepth)
+  ) u_req_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (init_done_i),
+      .consumed_i(req_consumed),
+      .credit_o  (req_credit)
+  );
+
+  crw_credit_init #(
+      .Depth(Cfg.XbarRspDepth)
+  ) u_rsp_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (init_done_i),
+      .consumed_i(rsp_consumed),
+      .credit_o  (rsp_credit)
+  );
+
+  crw_credit_init #(
+      .Depth(Cfg.XbarDatDepth)
+  ) u_dat_credit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (init_done_i),
+      .consumed_i(dat_consumed),
+      .credit_o  (dat_credit)
+  );
+
+  // ===========================================================================
+  // Egress arbiters and port output register
+  // ===========================================================================
+
+  logic      snp_valid;
+  snp_flit_t snp_flit;
+
+  if (HasSnp) begin : g_snp
+    logic [NumSlices-1:0] snp_busy_unused;
+    logic [NumSlices-1:0] snp_gnt2_unused;
+    logic [CreditWidth-1:0] snp_count_unused;
+
+    crw_xbar_out #(
+        .data_t     (snp_flit_t),
+        .NumIn      (NumSlices),
+        .CreditWidth(CreditWidth)
+    ) u_snp_out (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .req_i         (snp_src_req_i),
+        .data_i        (snp_src_data_i),
+        .last_i        ('1),
+        .gnt_o         (snp_src_gnt_o),
+        .req2_i        ('0),
+        .data2_i       (snp_src_data_i),
+        .last2_i       ('1),
+        .cancel_i      ('0),
+        .alt_i         ('0),
+        .gnt2_o        (snp_gnt2_unused),
+        .allow_o       (snp_src_allow_o),
+        .busy_o        (snp_busy_unused),
+        .enable_i      (1'b1),
+        .credit_i      (snp_credit_q),
+        .credit_count_o(snp_count_unused),
+        .valid_o       (snp_valid),
+        .data_o        (snp_flit)
+    );
+  end else begin : g_no_snp
+    // I/O bridges are never snooped
+    assign snp_src_allow_o = '0;
+    assign snp_src_gnt_o   = '0;
+    assign snp_valid       = 1'b0;
+    assign snp_flit        = '0;
+
+    logic unused_snp;
+    always_comb begin
+      unused_snp = ^snp_src_req_i;
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        unused_snp ^= ^snp_src_data_i[slice];
+      end
+    end
+  end
+
+  logic                   rsp_valid;
+  rsp_flit_t              rsp_flit;
+  logic [  NumRspSrc-1:0] rsp_busy_unused;
+  logic [  NumRspSrc-1:0] rsp_gnt2_unused;
+  logic [CreditWidth-1:0] rsp_count_unused;
+
+  crw_xbar_out #(
+      .data_t     (rsp_flit_t),
+      .NumIn      (NumRspSrc),
+      .CreditWidth(CreditWidth)
+  ) u_rsp_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_i         (rsp_src_req_i),
+      .data_i        (rsp_src_data_i),
+      .last_i        ('1),
+      .gnt_o         (rsp_src_gnt_o),
+      .req2_i        ('0),
+      .data2_i       (rsp_src_data_i),
+      .last2_i       ('1),
+      .cancel_i      ('0),
+      .alt_i         ('0),
+      .gnt2_o        (rsp_gnt2_unused),
+      .allow_o       (rsp_src_allow_o),
+      .busy_o        (rsp_busy_unused),
+      .enable_i      (1'b1),
+      .credit_i      (rsp_credit_q),
+      .credit_count_o(rsp_count_unused),
+      .valid_o       (rsp_valid),
+      .data_o        (rsp_flit)
+  );
+
+  logic                   dat_valid;
+  dat_flit_t              dat_flit;
+  logic [CreditWidth-1:0] dat_count_unused;
+
+  crw_xbar_out #(
+      .data_t     (dat_flit_t),
+      .NumIn      (NumDatSrc),
+      .CreditWidth(CreditWidth),
+      .HasSecond  (1'b1)
+  ) u_dat_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_i         (dat_src_req_i),
+      .data_i        (dat_src_data_i),
+      .last_i        (dat_src_last_i),
+      .gnt_o         (dat_src_gnt_o),
+      .req2_i        (dat_src_req2_i),
+      .data2_i       (dat_src_data2_i),
+      .last2_i       (dat_src_last2_i),
+      .cancel_i      (dat_src_cancel_i),
+      .alt_i         (dat_src_alt_i),
+      .gnt2_o        (dat_src_gnt2_o),
+      .allow_o       (dat_src_allow_o),
+      .busy_o        (dat_src_busy_o),
+      .enable_i      (1'b1),
+      .credit_i      (dat_credit_q),
+      .credit_count_o(dat_count_unused),
+      .valid_o       (dat_valid),
+      .data_o        (dat_flit)
+  );
+
+  always_comb begin
+    port_o            = '0;
+    port_o.snp_valid  = snp_valid;
+    port_o.snp        = snp_flit;
+    port_o.rsp_valid  = rsp_valid;
+    port_o.rsp        = rsp_flit;
+    port_o.dat_valid  = dat_valid;
+    port_o.dat        = dat_flit;
+    port_o.req_credit = req_credit;
+    port_o.rsp_credit = rsp_credit;
+    port_o.dat_credit = dat_credit;
+  end
+
+  logic unused_port;
+  assign unused_port = ^{req_last_unused, rsp_last_unused, rsp_busy_unused, rsp_count_unused,
+                         dat_count_unused, snp_credit_q, req_req2_unused, req_data2_unused,
+                         req_last2_unused, rsp_req2_unused, rsp_data2_unused, rsp_last2_unused,
+                         dat_req2_unused, dat_data2_unused, dat_last2_unused, rsp_gnt2_unused};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+  a_rsp_to_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_i.rsp_valid |-> int'(port_i.rsp.tgt) >= NodeSliceBase);
+  a_dat_to_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_i.dat_valid |-> int'(port_i.dat.tgt) < NumPorts ||
+                                         int'(port_i.dat.tgt) >= NodeSliceBase);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,312 @@
+// =============================================================================
+// crw_xbar_retry.sv : Retry manager of one slice
+// =============================================================================
+
+module crw_xbar_retry
+  import crw_pkg::*;
+#(
+    parameter  cfg_t        Cfg          = CrwCfgFull,
+    parameter  type         rsp_t        = crw_pkg::rsp_flit_t,
+    parameter  int unsigned CreditWidth  = 5,
+    localparam int unsigned NumPorts     = Cfg.NumCores + Cfg.NumIo
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [ SliceIdWidth-1:0] slice_id_i,
+    // tracker events, from the slice link register
+    input  logic                     rej_valid_i,
+    input  retry_rej_t               rej_i,
+    input  logic [NumRetryPools-1:0] reserve_i,
+    output logic [NumRetryPools-1:0] grant_pend_o,
+    // REQ credits to this slice still in hand, and the REQ hold
+    input  logic [  CreditWidth-1:0] req_credit_i,
+    output logic                     req_room_o,
+    // Retry and Grant toward the core RSP outputs
+    output logic [     NumPorts-1:0] req_o,
+    output rsp_t                     req_data_o,
+    input  logic [     NumPorts-1:0] allow_i,
+    input  logic                     gnt_i
+);
+
+  localparam int unsigned NumCores     = Cfg.NumCores;
+  localparam int unsigned CoreWidth    = $clog2(NumCores);
+  localparam int unsigned PoolWidth    = (NumRetryPools > 1) ? $clog2(NumRetryPools) : 1;
+  localparam int unsigned NumKinds     = 1 + NumRetryPools;
+  localparam int unsigned ReqDepth     = Cfg.XbarReqDepth;
+  // Every REQ that the slice may still reject has a Retry slot; see req_room_o below
+  localparam int unsigned QueueDepth   = 4 * ReqDepth;
+  localparam int unsigned QueueWidth   = $clog2(QueueDepth + 1);
+  localparam int unsigned RoomSlack    = 4;
+  localparam int unsigned SentWidth    = TxnIdWidth + 1;
+  localparam int unsigned TotalWidth   = SentWidth + CoreWidth;
+  localparam int unsigned OwedWidth    = 8;
+  localparam int unsigned RoomWidth    = QueueWidth + CreditWidth + 2;
+
+  typedef struct packed {
+    logic [CoreWidth-1:0] core;
+    txn_id_t              txn;
+    logic [PoolWidth-1:0] pool;
+  } retry_entry_t;
+
+  // ===========================================================================
+  // Retry queue
+  // ===========================================================================
+
+  logic                  push;
+  retry_entry_t          push_entry;
+  logic                  queue_full;
+  logic                  queue_empty;
+  logic                  pop;
+  retry_entry_t          head;
+  logic [QueueWidth-1:0] queue_count;
+
+  // I/O requests are never rejected, so only core rejections are recorded
+  assign push            = rej_valid_i && (int'(rej_i.src) < NumCores);
+  assign push_entry.core = rej_i.src[CoreWidth-1:0];
+  assign push_entry.txn  = rej_i.txn;
+  assign push_entry.pool = rej_i.pool[PoolWidth-1:0];
+
+  crw_fifo #(
+      .data_t(retry_entry_t),
+      .Depth (QueueDepth)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (push),
+      .push_data_i(push_entry),
+      .full_o     (queue_full),
+      .pop_i      (pop),
+      .pop_data_o (head),
+      .empty_o    (queue_empty),
+      .count_o    (queue_count)
+  );
+
+  // REQs to the slice are held while the queue could not take a rejection of every REQ the
+  // slice may still hold. The term covers the registered hold (one send and one rejection
+  // before it acts), the send it lets through, and a rejection reported a cycle after its credit.
+  logic [RoomWidth-1:0] room_need;
+
+  assign room_need = RoomWidth'(queue_count) + RoomWidth'(ReqDepth) - RoomWidth'(req_credit_i) +
+                     RoomWidth'(RoomSlack);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_room_o <= 1'b0;
+    end else begin
+      req_room_o <= (room_need <= RoomWidth'(QueueDepth));
+    end
+  end
+
+  // ===========================================================================
+  // Pending grants
+  // ===========================================================================
+
+  // Per pool: retries recorded and not yet granted, and reservations not yet granted.
+  // Per core and pool: retries already sent to the offer register and not yet granted.
+  logic [TotalWidth-1:0] total_q   [NumRetryPools];
+  logic [ OwedWidth-1:0] owed_q    [NumRetryPools];
+  logic [ SentWidth-1:0] sent_q    [NumRetryPools][NumCores];
+  logic [  NumCores-1:0] sent_any  [NumRetryPools];
+  logic [  NumCores-1:0] core_ptr_q[NumRetryPools];
+  logic [  NumCores-1:0] core_pick [NumRetryPools];
+
+  // A reservation that finds no retried core is kept and granted to the next one
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      grant_pend_o[pool] = total_q[pool] > TotalWidth'(owed_q[pool]);
+      for (int core = 0; core < NumCores; core++) begin
+        sent_any[pool][core] = (sent_q[pool][core] != '0);
+      end
+    end
+  end
+
+  for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_pick
+    crw_xbar_pick #(
+        .N(NumCores)
+    ) u_core_pick (
+        .req_i (sent_any[pool]),
+        .last_i(core_ptr_q[pool]),
+        .gnt_o (core_pick[pool])
+    );
+  end
+
+  // ===========================================================================
+  // Offer register
+  // ===========================================================================
+
+  logic                 offer_valid_q;
+  rsp_t                 offer_q;
+  logic [ NumCores-1:0] offer_dest_q;
+  logic [ NumKinds-1:0] kind_avail;
+  logic [ NumKinds-1:0] kind_ptr_q;
+  logic [ NumKinds-1:0] kind_pick;
+  logic                 load;
+  logic                 take;
+
+  always_comb begin
+    kind_avail[0] = !queue_empty;
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      kind_avail[1+pool] = (owed_q[pool] != '0) && (sent_any[pool] != '0);
+    end
+  end
+
+  crw_xbar_pick #(
+      .N(NumKinds)
+  ) u_kind_pick (
+      .req_i (kind_avail),
+      .last_i(kind_ptr_q),
+      .gnt_o (kind_pick)
+  );
+
+  // The offer is refilled when it leaves, so one message can go every cycle
+  assign load = !offer_valid_q || gnt_i;
+  assign take = load && (kind_avail != '0);
+  assign pop  = take && kind_pick[0];
+
+  logic [CoreWidth-1:0] grant_core [NumRetryPools];
+
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      grant_core[pool] = '0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (core_pick[pool][core]) begin
+          grant_core[pool] |= CoreWidth'(core);
+        end
+      end
+    end
+  end
+
+  rsp_t                 offer_d;
+  logic [ NumCores-1:0] offer_dest_d;
+
+  always_comb begin
+    offer_d          = '0;
+    offer_d.src      = slice_node(slice_id_i);
+    offer_d.state    = StI;
+    offer_d.err      = RespOk;
+    offer_dest_d     = '0;
+    if (kind_pick[0]) begin
+      offer_d.op                = RspRetry;
+      offer_d.tgt               = node_id_t'(head.core);
+      offer_d.txn               = head.txn;
+      offer_d.pool              = pool_e'(head.pool);
+      offer_dest_d[head.core]   = 1'b1;
+    end else begin
+      offer_d.op = RspGrant;
+      for (int pool = 0; pool < NumRetryPools; pool++) begin
+        if (kind_pick[1+pool]) begin
+          offer_d.tgt  = node_id_t'(grant_core[pool]);
+          offer_d.pool = pool_e'(pool);
+          offer_dest_d = core_pick[pool];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_dest_q  <= '0;
+      kind_ptr_q    <= '0;
+    end else if (load) begin
+      offer_valid_q <= take;
+      offer_dest_q  <= offer_dest_d;
+      if (take) begin
+        kind_ptr_q <= kind_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      offer_q <= offer_d;
+    end
+  end
+
+  assign req_o      = offer_valid_q ? (NumPorts'(offer_dest_q) & allow_i) : '0;
+  assign req_data_o = offer_q;
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  logic [NumRetryPools-1:0] granted;
+  logic [NumRetryPools-1:0] recorded;
+
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      granted[pool]  = take && kind_pick[1+pool];
+      recorded[pool] = push && (int'(push_entry.pool) == pool);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int pool = 0; pool < NumRetryPools; pool++) begin
+        total_q[pool]    <= '0;
+        owed_q[pool]     <= '0;
+        core_ptr_q[pool] <= '0;
+        for (int core = 0; core < NumCores; core++) begin
+          sent_q[pool][core] <= '0;
+        end
+      end
+    end else begin
+      for (int pool = 0; pool < NumRetryPools; pool++) begin
+        total_q[pool] <= total_q[pool] + TotalWidth'(recorded[pool]) - TotalWidth'(granted[pool]);
+        owed_q[pool]  <= owed_q[pool] + OwedWidth'(reserve_i[pool]) - OwedWidth'(granted[pool]);
+        if (granted[pool]) begin
+          core_ptr_q[pool] <= core_pick[pool];
+        end
+        for (int core = 0; core < NumCores; core++) begin
+          if (granted[pool] && core_pick[pool][core]) begin
+            sent_q[pool][core] <= sent_q[pool][core] - 1'b1;
+          end else if (pop && (int'(head.pool) == pool) && (int'(head.core) == core)) begin
+            sent_q[pool][core] <= sent_q[pool][core] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The reset is sampled by disable iff only, never by logic
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_io_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) rej_valid_i |-> int'(rej_i.src) < NumCores);
+  a_retry_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rej_valid_i |-> int'(rej_i.pool) < NumRetryPools);
+  a_rejection_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !queue_full);
+  a_req_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(req_credit_i) <= ReqDepth);
+  a_gnt_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt_i |-> req_o != '0);
+  a_offer_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_valid_q |-> $onehot(offer_dest_q));
+
+  for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_check
+    a_total_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     granted[pool] |-> total_q[pool] != '0);
+    a_total_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) total_q[pool] != '1);
+    a_owed_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     granted[pool] |-> owed_q[pool] != '0);
+    a_owed_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_q[pool] != '1);
+    a_grant_has_retry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     granted[pool] |-> $onehot(core_pick[pool]));
+    for (genvar core = 0; core < NumCores; core++) begin : g_core_check
+      a_sent_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n) sent_q[pool][core] != '1);
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
