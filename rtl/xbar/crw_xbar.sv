@@ -13,20 +13,20 @@ module crw_xbar
 ) (
     input  logic       clk,
     input  logic       rst_n,
-    input  port_in_t   core_in_i  [Cfg.NumCores],
-    output port_out_t  core_out_o [Cfg.NumCores],
-    input  port_in_t   io_in_i    [   Cfg.NumIo],
-    output port_out_t  io_out_o   [   Cfg.NumIo],
+    input  port_in_t   core_in_i  [ Cfg.NumCores],
+    output port_out_t  core_out_o [ Cfg.NumCores],
+    input  port_in_t   io_in_i    [    Cfg.NumIo],
+    output port_out_t  io_out_o   [    Cfg.NumIo],
     output slice_in_t  slice_in_o [Cfg.NumSlices],
     input  slice_out_t slice_out_i[Cfg.NumSlices]
 );
 
-  localparam int unsigned NumCores    = Cfg.NumCores;
-  localparam int unsigned NumPorts    = Cfg.NumCores + Cfg.NumIo;
-  localparam int unsigned NumSlices   = Cfg.NumSlices;
-  localparam int unsigned NumDatDest  = NumSlices + NumPorts;
-  localparam int unsigned NumRspSrc   = 2 * NumSlices;
-  localparam int unsigned NumDatSrc   = NumSlices + NumPorts;
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned NumPorts = Cfg.NumCores + Cfg.NumIo;
+  localparam int unsigned NumSlices = Cfg.NumSlices;
+  localparam int unsigned NumDatDest = NumSlices + NumPorts;
+  localparam int unsigned NumRspSrc = 2 * NumSlices;
+  localparam int unsigned NumDatSrc = NumSlices + NumPorts;
   localparam int unsigned CreditWidth = 5;
 
   // ===========================================================================
@@ -64,73 +64,73 @@ module crw_xbar
   // ===========================================================================
 
   // Port ingress units
-  logic      [ NumSlices-1:0] up_req_req   [NumPorts];
-  req_flit_t                  up_req_data  [NumPorts];
-  logic      [ NumSlices-1:0] up_req_allow [NumPorts];
+  logic      [ NumSlices-1:0] up_req_req     [ NumPorts];
+  req_flit_t                  up_req_data    [ NumPorts];
+  logic      [ NumSlices-1:0] up_req_allow   [ NumPorts];
   logic      [  NumPorts-1:0] up_req_gnt;
-  logic      [ NumSlices-1:0] up_rsp_req   [NumPorts];
-  rsp_flit_t                  up_rsp_data  [NumPorts];
-  logic      [ NumSlices-1:0] up_rsp_allow [NumPorts];
+  logic      [ NumSlices-1:0] up_rsp_req     [ NumPorts];
+  rsp_flit_t                  up_rsp_data    [ NumPorts];
+  logic      [ NumSlices-1:0] up_rsp_allow   [ NumPorts];
   logic      [  NumPorts-1:0] up_rsp_gnt;
-  logic      [NumDatDest-1:0] up_dat_req   [NumPorts];
-  dat_flit_t                  up_dat_data  [NumPorts];
+  logic      [NumDatDest-1:0] up_dat_req     [ NumPorts];
+  dat_flit_t                  up_dat_data    [ NumPorts];
   logic      [  NumPorts-1:0] up_dat_last;
-  logic      [NumDatDest-1:0] up_dat_allow [NumPorts];
-  logic      [NumDatDest-1:0] up_dat_busy  [NumPorts];
+  logic      [NumDatDest-1:0] up_dat_allow   [ NumPorts];
+  logic      [NumDatDest-1:0] up_dat_busy    [ NumPorts];
   logic      [  NumPorts-1:0] up_dat_gnt;
 
   // Slice egress units
-  logic      [  NumCores-1:0] dn_snp_req   [NumSlices];
-  snp_flit_t                  dn_snp_data  [NumSlices];
-  logic      [  NumCores-1:0] dn_snp_allow [NumSlices];
-  logic      [  NumCores-1:0] dn_snp_gnt   [NumSlices];
-  logic      [  NumPorts-1:0] dn_rsp_req   [NumSlices];
-  logic      [  NumPorts-1:0] dn_rsp_allow [NumSlices];
+  logic      [  NumCores-1:0] dn_snp_req     [NumSlices];
+  snp_flit_t                  dn_snp_data    [NumSlices];
+  logic      [  NumCores-1:0] dn_snp_allow   [NumSlices];
+  logic      [  NumCores-1:0] dn_snp_gnt     [NumSlices];
+  logic      [  NumPorts-1:0] dn_rsp_req     [NumSlices];
+  logic      [  NumPorts-1:0] dn_rsp_allow   [NumSlices];
   logic      [ NumSlices-1:0] dn_rsp_gnt;
-  logic      [  NumPorts-1:0] dn_ret_req   [NumSlices];
-  logic      [  NumPorts-1:0] dn_ret_allow [NumSlices];
+  logic      [  NumPorts-1:0] dn_ret_req     [NumSlices];
+  logic      [  NumPorts-1:0] dn_ret_allow   [NumSlices];
   logic      [ NumSlices-1:0] dn_ret_gnt;
-  logic      [  NumPorts-1:0] dn_dat_req   [NumSlices];
-  logic      [  NumPorts-1:0] dn_dat_req2  [NumSlices];
+  logic      [  NumPorts-1:0] dn_dat_req     [NumSlices];
+  logic      [  NumPorts-1:0] dn_dat_req2    [NumSlices];
   logic      [ NumSlices-1:0] dn_dat_gnt2;
-  logic      [  NumPorts-1:0] dn_dat_allow [NumSlices];
-  logic      [  NumPorts-1:0] dn_dat_busy  [NumSlices];
+  logic      [  NumPorts-1:0] dn_dat_allow   [NumSlices];
+  logic      [  NumPorts-1:0] dn_dat_busy    [NumSlices];
   logic      [ NumSlices-1:0] dn_dat_gnt;
 
   // Sources of the port outputs, shared by every port
-  rsp_flit_t                  src_rsp_data [NumRspSrc];
-  dat_flit_t                  src_dat_data [NumDatSrc];
+  rsp_flit_t                  src_rsp_data   [NumRspSrc];
+  dat_flit_t                  src_dat_data   [NumDatSrc];
   logic      [ NumDatSrc-1:0] src_dat_last;
-  dat_flit_t                  src_dat_data2[NumDatSrc];
+  dat_flit_t                  src_dat_data2  [NumDatSrc];
   logic      [ NumDatSrc-1:0] src_dat_last2;
   logic      [ NumDatSrc-1:0] src_dat_cancel;
   logic      [ NumDatSrc-1:0] src_dat_alt;
 
   // Port output units
-  logic      [ NumSlices-1:0] po_snp_req   [NumPorts];
-  logic      [ NumSlices-1:0] po_snp_allow [NumPorts];
-  logic      [ NumSlices-1:0] po_snp_gnt   [NumPorts];
-  logic      [ NumRspSrc-1:0] po_rsp_req   [NumPorts];
-  logic      [ NumRspSrc-1:0] po_rsp_allow [NumPorts];
-  logic      [ NumRspSrc-1:0] po_rsp_gnt   [NumPorts];
-  logic      [ NumDatSrc-1:0] po_dat_req   [NumPorts];
-  logic      [ NumDatSrc-1:0] po_dat_allow [NumPorts];
-  logic      [ NumDatSrc-1:0] po_dat_busy  [NumPorts];
-  logic      [ NumDatSrc-1:0] po_dat_gnt   [NumPorts];
-  logic      [ NumDatSrc-1:0] po_dat_req2  [NumPorts];
-  logic      [ NumDatSrc-1:0] po_dat_gnt2  [NumPorts];
+  logic      [ NumSlices-1:0] po_snp_req     [ NumPorts];
+  logic      [ NumSlices-1:0] po_snp_allow   [ NumPorts];
+  logic      [ NumSlices-1:0] po_snp_gnt     [ NumPorts];
+  logic      [ NumRspSrc-1:0] po_rsp_req     [ NumPorts];
+  logic      [ NumRspSrc-1:0] po_rsp_allow   [ NumPorts];
+  logic      [ NumRspSrc-1:0] po_rsp_gnt     [ NumPorts];
+  logic      [ NumDatSrc-1:0] po_dat_req     [ NumPorts];
+  logic      [ NumDatSrc-1:0] po_dat_allow   [ NumPorts];
+  logic      [ NumDatSrc-1:0] po_dat_busy    [ NumPorts];
+  logic      [ NumDatSrc-1:0] po_dat_gnt     [ NumPorts];
+  logic      [ NumDatSrc-1:0] po_dat_req2    [ NumPorts];
+  logic      [ NumDatSrc-1:0] po_dat_gnt2    [ NumPorts];
 
   // Slice output units
-  logic      [  NumPorts-1:0] so_req_req   [NumSlices];
-  logic      [  NumPorts-1:0] so_req_allow [NumSlices];
-  logic      [  NumPorts-1:0] so_req_gnt   [NumSlices];
-  logic      [  NumPorts-1:0] so_rsp_req   [NumSlices];
-  logic      [  NumPorts-1:0] so_rsp_allow [NumSlices];
-  logic      [  NumPorts-1:0] so_rsp_gnt   [NumSlices];
-  logic      [  NumPorts-1:0] so_dat_req   [NumSlices];
-  logic      [  NumPorts-1:0] so_dat_allow [NumSlices];
-  logic      [  NumPorts-1:0] so_dat_busy  [NumSlices];
-  logic      [  NumPorts-1:0] so_dat_gnt   [NumSlices];
+  logic      [  NumPorts-1:0] so_req_req     [NumSlices];
+  logic      [  NumPorts-1:0] so_req_allow   [NumSlices];
+  logic      [  NumPorts-1:0] so_req_gnt     [NumSlices];
+  logic      [  NumPorts-1:0] so_rsp_req     [NumSlices];
+  logic      [  NumPorts-1:0] so_rsp_allow   [NumSlices];
+  logic      [  NumPorts-1:0] so_rsp_gnt     [NumSlices];
+  logic      [  NumPorts-1:0] so_dat_req     [NumSlices];
+  logic      [  NumPorts-1:0] so_dat_allow   [NumSlices];
+  logic      [  NumPorts-1:0] so_dat_busy    [NumSlices];
+  logic      [  NumPorts-1:0] so_dat_gnt     [NumSlices];
 
   // ===========================================================================
   // Ports
@@ -144,45 +144,45 @@ module crw_xbar
         .HasSnp     (port < NumCores),
         .CreditWidth(CreditWidth)
     ) u_port (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .port_i         (port_in[port]),
-        .port_o         (port_out[port]),
-        .init_done_i    (init_done_q),
-        .req_req_o      (up_req_req[port]),
-        .req_data_o     (up_req_data[port]),
-        .req_allow_i    (up_req_allow[port]),
-        .req_gnt_i      (up_req_gnt[port]),
-        .rsp_req_o      (up_rsp_req[port]),
-        .rsp_data_o     (up_rsp_data[port]),
-        .rsp_allow_i    (up_rsp_allow[port]),
-        .rsp_gnt_i      (up_rsp_gnt[port]),
-        .dat_req_o      (up_dat_req[port]),
-        .dat_data_o     (up_dat_data[port]),
-        .dat_last_o     (up_dat_last[port]),
-        .dat_allow_i    (up_dat_allow[port]),
-        .dat_busy_i     (up_dat_busy[port]),
-        .dat_gnt_i      (up_dat_gnt[port]),
-        .snp_src_req_i  (po_snp_req[port]),
-        .snp_src_data_i (dn_snp_data),
-        .snp_src_allow_o(po_snp_allow[port]),
-        .snp_src_gnt_o  (po_snp_gnt[port]),
-        .rsp_src_req_i  (po_rsp_req[port]),
-        .rsp_src_data_i (src_rsp_data),
-        .rsp_src_allow_o(po_rsp_allow[port]),
-        .rsp_src_gnt_o  (po_rsp_gnt[port]),
-        .dat_src_req_i  (po_dat_req[port]),
-        .dat_src_data_i (src_dat_data),
-        .dat_src_last_i (src_dat_last),
-        .dat_src_gnt_o  (po_dat_gnt[port]),
-        .dat_src_req2_i (po_dat_req2[port]),
-        .dat_src_data2_i(src_dat_data2),
-        .dat_src_last2_i(src_dat_last2),
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .port_i          (port_in[port]),
+        .port_o          (port_out[port]),
+        .init_done_i     (init_done_q),
+        .req_req_o       (up_req_req[port]),
+        .req_data_o      (up_req_data[port]),
+        .req_allow_i     (up_req_allow[port]),
+        .req_gnt_i       (up_req_gnt[port]),
+        .rsp_req_o       (up_rsp_req[port]),
+        .rsp_data_o      (up_rsp_data[port]),
+        .rsp_allow_i     (up_rsp_allow[port]),
+        .rsp_gnt_i       (up_rsp_gnt[port]),
+        .dat_req_o       (up_dat_req[port]),
+        .dat_data_o      (up_dat_data[port]),
+        .dat_last_o      (up_dat_last[port]),
+        .dat_allow_i     (up_dat_allow[port]),
+        .dat_busy_i      (up_dat_busy[port]),
+        .dat_gnt_i       (up_dat_gnt[port]),
+        .snp_src_req_i   (po_snp_req[port]),
+        .snp_src_data_i  (dn_snp_data),
+        .snp_src_allow_o (po_snp_allow[port]),
+        .snp_src_gnt_o   (po_snp_gnt[port]),
+        .rsp_src_req_i   (po_rsp_req[port]),
+        .rsp_src_data_i  (src_rsp_data),
+        .rsp_src_allow_o (po_rsp_allow[port]),
+        .rsp_src_gnt_o   (po_rsp_gnt[port]),
+        .dat_src_req_i   (po_dat_req[port]),
+        .dat_src_data_i  (src_dat_data),
+        .dat_src_last_i  (src_dat_last),
+        .dat_src_gnt_o   (po_dat_gnt[port]),
+        .dat_src_req2_i  (po_dat_req2[port]),
+        .dat_src_data2_i (src_dat_data2),
+        .dat_src_last2_i (src_dat_last2),
         .dat_src_cancel_i(src_dat_cancel),
-        .dat_src_alt_i  (src_dat_alt),
-        .dat_src_gnt2_o (po_dat_gnt2[port]),
-        .dat_src_allow_o(po_dat_allow[port]),
-        .dat_src_busy_o (po_dat_busy[port])
+        .dat_src_alt_i   (src_dat_alt),
+        .dat_src_gnt2_o  (po_dat_gnt2[port]),
+        .dat_src_allow_o (po_dat_allow[port]),
+        .dat_src_busy_o  (po_dat_busy[port])
     );
   end
 

@@ -12,67 +12,67 @@ module crw_xbar_in #(
     localparam int unsigned SkipWidth = 2,
     localparam int unsigned NumOpt    = 5
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // message held in the stage-one register
-    input  logic               arrival_valid_i,
-    input  data_t              arrival_i,
-    input  logic [NumDest-1:0] arrival_dest_i,
-    input  logic               arrival_last_i,
+    input  logic                arrival_valid_i,
+    input  data_t               arrival_i,
+    input  logic  [NumDest-1:0] arrival_dest_i,
+    input  logic                arrival_last_i,
     // state of the outputs, registered there
-    input  logic [NumDest-1:0] allow_i,
-    input  logic [NumDest-1:0] busy_i,
+    input  logic  [NumDest-1:0] allow_i,
+    input  logic  [NumDest-1:0] busy_i,
     // primary offer, at most one destination
-    output logic [NumDest-1:0] req_o,
-    output data_t              req_data_o,
-    output logic               req_last_o,
-    input  logic               gnt_i,
+    output logic  [NumDest-1:0] req_o,
+    output data_t               req_data_o,
+    output logic                req_last_o,
+    input  logic                gnt_i,
     // secondary offer, granted only where no primary asks and void when the primary wins
-    output logic [NumDest-1:0] req2_o,
-    output data_t              req2_data_o,
-    output logic               req2_last_o,
-    input  logic               gnt2_i,
-    output logic               consumed_o
+    output logic  [NumDest-1:0] req2_o,
+    output data_t               req2_data_o,
+    output logic                req2_last_o,
+    input  logic                gnt2_i,
+    output logic                consumed_o
 );
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  // Slot storage; slot_ahead_q[e] holds the older slots with the destination of e
-  logic   [    Depth-1:0] slot_valid_q;
-  data_t                  slot_data_q  [Depth];
-  logic   [  NumDest-1:0] slot_dest_q  [Depth];
-  logic   [    Depth-1:0] slot_last_q;
-  logic   [    Depth-1:0] slot_ahead_q [Depth];
+  // Slot storage. slot_ahead_q[e] holds the older slots with the destination of e.
+  logic  [    Depth-1:0] slot_valid_q;
+  data_t                 slot_data_q  [Depth];
+  logic  [  NumDest-1:0] slot_dest_q  [Depth];
+  logic  [    Depth-1:0] slot_last_q;
+  logic  [    Depth-1:0] slot_ahead_q [Depth];
 
   // Offers chosen one cycle ahead
-  logic                   prim_valid_q;
-  logic   [ IdxWidth-1:0] prim_idx_q;
-  logic   [  NumDest-1:0] prim_dest_q;
-  logic                   sec_valid_q;
-  logic   [ IdxWidth-1:0] sec_idx_q;
-  logic   [  NumDest-1:0] sec_dest_q;
+  logic                  prim_valid_q;
+  logic  [ IdxWidth-1:0] prim_idx_q;
+  logic  [  NumDest-1:0] prim_dest_q;
+  logic                  sec_valid_q;
+  logic  [ IdxWidth-1:0] sec_idx_q;
+  logic  [  NumDest-1:0] sec_dest_q;
 
   // Destinations with a message whose last beat has not left, and pick pointer
-  logic   [  NumDest-1:0] open_q;
-  logic   [  NumDest-1:0] pointer_q;
-  logic   [SkipWidth-1:0] skip_q;
+  logic  [  NumDest-1:0] open_q;
+  logic  [  NumDest-1:0] pointer_q;
+  logic  [SkipWidth-1:0] skip_q;
 
   // ===========================================================================
   // Offers of this cycle
   // ===========================================================================
 
-  logic [NumDest-1:0] buffered;
-  logic [  Depth-1:0] prim_vec;
-  logic [  Depth-1:0] sec_vec;
-  logic               from_pick;
-  logic               from_arrival;
-  logic               prim_valid;
-  logic [NumDest-1:0] prim_dest;
-  logic               prim_last;
-  logic [NumDest-1:0] sec_dest;
-  logic               sec_last;
+  logic  [  NumDest-1:0] buffered;
+  logic  [    Depth-1:0] prim_vec;
+  logic  [    Depth-1:0] sec_vec;
+  logic                  from_pick;
+  logic                  from_arrival;
+  logic                  prim_valid;
+  logic  [  NumDest-1:0] prim_dest;
+  logic                  prim_last;
+  logic  [  NumDest-1:0] sec_dest;
+  logic                  sec_last;
 
   always_comb begin
     buffered = '0;
@@ -114,7 +114,9 @@ module crw_xbar_in #(
 
   assign req_o       = prim_dest & allow_i;
   assign req_last_o  = prim_last;
-  assign req2_o      = sec_dest & allow_i;
+  // An offered second beat always wins its locked output, so a secondary offer then would
+  // only take an output that another input could use
+  assign req2_o      = (((prim_dest & open_q) != '0) && (req_o != '0)) ? '0 : (sec_dest & allow_i);
   assign req2_last_o = sec_last;
 
   logic               fire;
@@ -135,7 +137,7 @@ module crw_xbar_in #(
   logic                store_arrival;
   logic [   Depth-1:0] pop_vec;
 
-  // Lowest free slot; credits guarantee one whenever the arrival must be stored
+  // Lowest free slot. Credits guarantee one whenever the arrival must be stored.
   always_comb begin
     free_vec = '0;
     free_idx = '0;
@@ -186,7 +188,7 @@ module crw_xbar_in #(
   // Messages behind the offers
   // ===========================================================================
 
-  // Everything but the two offered messages; each offered message is the oldest for its
+  // Everything but the two offered messages. Each offered message is the oldest for its
   // destination, so the head left here for that destination is the one that follows it
   logic [  Depth-1:0] base_slots;
   logic               base_arrival;
@@ -211,11 +213,9 @@ module crw_xbar_in #(
   end
 
   // Oldest remaining message for one destination, the arrival when none is buffered
-  function automatic logic [Depth-1:0] head_for(logic [NumDest-1:0] dest,
-                                                logic [Depth-1:0] head,
-                                                logic [NumDest-1:0] slot_dest[Depth],
-                                                logic arrival, logic [NumDest-1:0] arrival_dest,
-                                                logic [Depth-1:0] arrival_slot);
+  function automatic logic [Depth-1:0] head_for(
+      logic [NumDest-1:0] dest, logic [Depth-1:0] head, logic [NumDest-1:0] slot_dest[Depth],
+      logic arrival, logic [NumDest-1:0] arrival_dest, logic [Depth-1:0] arrival_slot);
     logic [Depth-1:0] hit;
     for (int slot = 0; slot < Depth; slot++) begin
       hit[slot] = head[slot] && ((slot_dest[slot] & dest) != '0);
@@ -226,10 +226,12 @@ module crw_xbar_in #(
     return hit;
   endfunction
 
-  assign prim_next = head_for(prim_dest, base_head, slot_dest_q, base_arrival, arrival_dest_i,
-                              free_vec);
-  assign sec_next  = head_for(sec_dest, base_head, slot_dest_q, base_arrival, arrival_dest_i,
-                              free_vec);
+  assign prim_next = head_for(
+      prim_dest, base_head, slot_dest_q, base_arrival, arrival_dest_i, free_vec
+  );
+  assign sec_next = head_for(
+      sec_dest, base_head, slot_dest_q, base_arrival, arrival_dest_i, free_vec
+  );
 
   // ===========================================================================
   // Rotation over the other destinations
@@ -277,17 +279,17 @@ module crw_xbar_in #(
       .gnt_o (alt_raw)
   );
 
-  assign alt_gnt  = (alt_raw == rr_gnt) ? '0 : alt_raw;
-  assign rr_slot  = head_for(rr_gnt, base_head, slot_dest_q, base_arrival, arrival_dest_i,
-                             free_vec);
-  assign alt_slot = head_for(alt_gnt, base_head, slot_dest_q, base_arrival, arrival_dest_i,
-                             free_vec);
+  assign alt_gnt = (alt_raw == rr_gnt) ? '0 : alt_raw;
+  assign rr_slot = head_for(rr_gnt, base_head, slot_dest_q, base_arrival, arrival_dest_i, free_vec);
+  assign alt_slot = head_for(
+      alt_gnt, base_head, slot_dest_q, base_arrival, arrival_dest_i, free_vec
+  );
 
   // ===========================================================================
   // Next offers
   // ===========================================================================
 
-  // Each outcome of this cycle lists its options in order; the first two become the offers.
+  // Each outcome of this cycle lists its options in order, and the first two become the offers.
   // A started message continues at once, then the rotation, then the offer that did not
   // leave, then the second rotation, then the same destination again.
   typedef struct packed {
@@ -296,9 +298,9 @@ module crw_xbar_in #(
     logic [Depth-1:0]   slot;
   } option_t;
 
-  option_t opt_prim [NumOpt];
-  option_t opt_sec  [NumOpt];
-  option_t opt_none [NumOpt];
+  option_t opt_prim[NumOpt];
+  option_t opt_sec [NumOpt];
+  option_t opt_none[NumOpt];
   option_t opt_rr;
   option_t opt_alt;
 
@@ -360,13 +362,13 @@ module crw_xbar_in #(
     return result;
   endfunction
 
-  logic [2*NumOpt-1:0] sel_prim;
-  logic [2*NumOpt-1:0] sel_sec;
-  logic [2*NumOpt-1:0] sel_none;
-  option_t             next_prim;
-  option_t             next_sec;
-  logic                took_rr;
-  logic                took_alt;
+  logic    [2*NumOpt-1:0] sel_prim;
+  logic    [2*NumOpt-1:0] sel_sec;
+  logic    [2*NumOpt-1:0] sel_none;
+  option_t                next_prim;
+  option_t                next_sec;
+  logic                   took_rr;
+  logic                   took_alt;
 
   assign sel_prim = first_two(opt_prim);
   assign sel_sec  = first_two(opt_sec);
@@ -476,9 +478,15 @@ module crw_xbar_in #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    sec_valid_q |-> (slot_ahead_q[sec_idx_q] & slot_valid_q) == '0);
   a_next_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $onehot0(next_prim.slot) && $onehot0(next_prim.dest) &&
-                   $onehot0(next_sec.slot) && $onehot0(next_sec.dest));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      next_prim.slot
+  ) && $onehot0(
+      next_prim.dest
+  ) && $onehot0(
+      next_sec.slot
+  ) && $onehot0(
+      next_sec.dest
+  ));
   a_next_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
                    next_prim.valid == (next_prim.slot != '0) && next_sec.valid == (next_sec.slot != '0));

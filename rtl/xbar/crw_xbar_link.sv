@@ -12,55 +12,55 @@ module crw_xbar_link
     localparam int unsigned NumPorts    = Cfg.NumCores + Cfg.NumIo,
     localparam int unsigned NumCores    = Cfg.NumCores
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic [SliceIdWidth-1:0] slice_id_i,
-    output slice_in_t               link_o,
-    input  slice_out_t              link_i,
-    output logic                    init_done_o,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic       [SliceIdWidth-1:0] slice_id_i,
+    output slice_in_t                     link_o,
+    input  slice_out_t                    link_i,
+    output logic                          init_done_o,
     // SNP toward the cores
-    output logic [    NumCores-1:0] snp_req_o,
-    output snp_flit_t               snp_data_o,
-    input  logic [    NumCores-1:0] snp_allow_i,
-    input  logic [    NumCores-1:0] snp_gnt_i,
+    output logic       [    NumCores-1:0] snp_req_o,
+    output snp_flit_t                     snp_data_o,
+    input  logic       [    NumCores-1:0] snp_allow_i,
+    input  logic       [    NumCores-1:0] snp_gnt_i,
     // RSP toward the ports
-    output logic [    NumPorts-1:0] rsp_req_o,
-    output rsp_flit_t               rsp_data_o,
-    input  logic [    NumPorts-1:0] rsp_allow_i,
-    input  logic                    rsp_gnt_i,
+    output logic       [    NumPorts-1:0] rsp_req_o,
+    output rsp_flit_t                     rsp_data_o,
+    input  logic       [    NumPorts-1:0] rsp_allow_i,
+    input  logic                          rsp_gnt_i,
     // Retry and Grant toward the cores
-    output logic [    NumPorts-1:0] ret_req_o,
-    output rsp_flit_t               ret_data_o,
-    input  logic [    NumPorts-1:0] ret_allow_i,
-    input  logic                    ret_gnt_i,
+    output logic       [    NumPorts-1:0] ret_req_o,
+    output rsp_flit_t                     ret_data_o,
+    input  logic       [    NumPorts-1:0] ret_allow_i,
+    input  logic                          ret_gnt_i,
     // DAT toward the ports
-    output logic [    NumPorts-1:0] dat_req_o,
-    output dat_flit_t               dat_data_o,
-    output logic                    dat_last_o,
-    input  logic                    dat_gnt_i,
-    output logic [    NumPorts-1:0] dat_req2_o,
-    output dat_flit_t               dat_data2_o,
-    output logic                    dat_last2_o,
-    input  logic                    dat_gnt2_i,
-    input  logic [    NumPorts-1:0] dat_allow_i,
-    input  logic [    NumPorts-1:0] dat_busy_i,
+    output logic       [    NumPorts-1:0] dat_req_o,
+    output dat_flit_t                     dat_data_o,
+    output logic                          dat_last_o,
+    input  logic                          dat_gnt_i,
+    output logic       [    NumPorts-1:0] dat_req2_o,
+    output dat_flit_t                     dat_data2_o,
+    output logic                          dat_last2_o,
+    input  logic                          dat_gnt2_i,
+    input  logic       [    NumPorts-1:0] dat_allow_i,
+    input  logic       [    NumPorts-1:0] dat_busy_i,
     // REQ output, one source per port
-    input  logic [    NumPorts-1:0] req_src_req_i,
-    input  req_flit_t               req_src_data_i [NumPorts],
-    output logic [    NumPorts-1:0] req_src_allow_o,
-    output logic [    NumPorts-1:0] req_src_gnt_o,
+    input  logic       [    NumPorts-1:0] req_src_req_i,
+    input  req_flit_t                     req_src_data_i [NumPorts],
+    output logic       [    NumPorts-1:0] req_src_allow_o,
+    output logic       [    NumPorts-1:0] req_src_gnt_o,
     // RSP output, one source per port
-    input  logic [    NumPorts-1:0] rsp_src_req_i,
-    input  rsp_flit_t               rsp_src_data_i [NumPorts],
-    output logic [    NumPorts-1:0] rsp_src_allow_o,
-    output logic [    NumPorts-1:0] rsp_src_gnt_o,
+    input  logic       [    NumPorts-1:0] rsp_src_req_i,
+    input  rsp_flit_t                     rsp_src_data_i [NumPorts],
+    output logic       [    NumPorts-1:0] rsp_src_allow_o,
+    output logic       [    NumPorts-1:0] rsp_src_gnt_o,
     // DAT output, one source per port
-    input  logic [    NumPorts-1:0] dat_src_req_i,
-    input  dat_flit_t               dat_src_data_i [NumPorts],
-    input  logic [    NumPorts-1:0] dat_src_last_i,
-    output logic [    NumPorts-1:0] dat_src_allow_o,
-    output logic [    NumPorts-1:0] dat_src_busy_o,
-    output logic [    NumPorts-1:0] dat_src_gnt_o
+    input  logic       [    NumPorts-1:0] dat_src_req_i,
+    input  dat_flit_t                     dat_src_data_i [NumPorts],
+    input  logic       [    NumPorts-1:0] dat_src_last_i,
+    output logic       [    NumPorts-1:0] dat_src_allow_o,
+    output logic       [    NumPorts-1:0] dat_src_busy_o,
+    output logic       [    NumPorts-1:0] dat_src_gnt_o
 );
 
   localparam int unsigned CoreWidth = $clog2(NumCores);
@@ -69,21 +69,21 @@ module crw_xbar_link
   // Slice link register
   // ===========================================================================
 
-  logic                     snp_valid_q;
-  snp_link_t                snp_q;
-  logic                     rsp_valid_q;
-  rsp_flit_t                rsp_q;
-  logic [     NumPorts-1:0] rsp_dest_q;
-  logic                     dat_valid_q;
-  dat_flit_t                dat_q;
-  logic [     NumPorts-1:0] dat_dest_q;
-  logic                     req_credit_q;
-  logic                     rsp_credit_q;
-  logic                     dat_credit_q;
-  logic                     rej_valid_q;
-  retry_rej_t               rej_q;
-  logic [NumRetryPools-1:0] reserve_q;
-  logic                     init_done_q;
+  logic                           snp_valid_q;
+  snp_link_t                      snp_q;
+  logic                           rsp_valid_q;
+  rsp_flit_t                      rsp_q;
+  logic       [     NumPorts-1:0] rsp_dest_q;
+  logic                           dat_valid_q;
+  dat_flit_t                      dat_q;
+  logic       [     NumPorts-1:0] dat_dest_q;
+  logic                           req_credit_q;
+  logic                           rsp_credit_q;
+  logic                           dat_credit_q;
+  logic                           rej_valid_q;
+  retry_rej_t                     rej_q;
+  logic       [NumRetryPools-1:0] reserve_q;
+  logic                           init_done_q;
 
   // A target that is no port goes to the core of its low bits, which flags it
   function automatic logic [NumPorts-1:0] port_dest(node_id_t tgt);
@@ -139,16 +139,16 @@ module crw_xbar_link
   // Egress buffers and credit returns
   // ===========================================================================
 
-  logic snp_consumed;
-  logic rsp_consumed;
-  logic dat_consumed;
-  logic                rsp_last_unused;
-  logic [NumPorts-1:0] rsp_req2_unused;
-  rsp_flit_t           rsp_data2_unused;
-  logic                rsp_last2_unused;
-  logic snp_credit;
-  logic rsp_credit;
-  logic dat_credit;
+  logic                     snp_consumed;
+  logic                     rsp_consumed;
+  logic                     dat_consumed;
+  logic                     rsp_last_unused;
+  logic      [NumPorts-1:0] rsp_req2_unused;
+  rsp_flit_t                rsp_data2_unused;
+  logic                     rsp_last2_unused;
+  logic                     snp_credit;
+  logic                     rsp_credit;
+  logic                     dat_credit;
 
   crw_xbar_snp_in #(
       .data_t(snp_flit_t),
@@ -288,10 +288,10 @@ module crw_xbar_link
   // Ingress arbiters and slice link output register
   // ===========================================================================
 
-  logic      req_valid;
-  req_flit_t req_flit;
-  logic [NumPorts-1:0] req_busy_unused;
-  logic [NumPorts-1:0] req_gnt2_unused;
+  logic                     req_valid;
+  req_flit_t                req_flit;
+  logic      [NumPorts-1:0] req_busy_unused;
+  logic      [NumPorts-1:0] req_gnt2_unused;
 
   crw_xbar_out #(
       .data_t     (req_flit_t),
@@ -319,11 +319,11 @@ module crw_xbar_link
       .data_o        (req_flit)
   );
 
-  logic                   rsp_valid;
-  rsp_flit_t              rsp_flit;
-  logic [   NumPorts-1:0] rsp_busy_unused;
-  logic [   NumPorts-1:0] rsp_gnt2_unused;
-  logic [CreditWidth-1:0] rsp_count_unused;
+  logic                        rsp_valid;
+  rsp_flit_t                   rsp_flit;
+  logic      [   NumPorts-1:0] rsp_busy_unused;
+  logic      [   NumPorts-1:0] rsp_gnt2_unused;
+  logic      [CreditWidth-1:0] rsp_count_unused;
 
   crw_xbar_out #(
       .data_t     (rsp_flit_t),
@@ -351,10 +351,10 @@ module crw_xbar_link
       .data_o        (rsp_flit)
   );
 
-  logic                   dat_valid;
-  dat_flit_t              dat_flit;
-  logic [CreditWidth-1:0] dat_count_unused;
-  logic [   NumPorts-1:0] dat_gnt2_unused;
+  logic                        dat_valid;
+  dat_flit_t                   dat_flit;
+  logic      [CreditWidth-1:0] dat_count_unused;
+  logic      [   NumPorts-1:0] dat_gnt2_unused;
 
   crw_xbar_out #(
       .data_t     (dat_flit_t),

@@ -10,31 +10,31 @@ module crw_xbar_out #(
     parameter  bit          HasSecond   = 1'b0,
     localparam int unsigned IdxWidth    = (NumIn > 1) ? $clog2(NumIn) : 1
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     // primary offers, one bit per input, already masked by allow_o
-    input  logic [      NumIn-1:0] req_i,
-    input  data_t                  data_i        [NumIn],
-    input  logic [      NumIn-1:0] last_i,
-    output logic [      NumIn-1:0] gnt_o,
-    // secondary offers, served when no primary asks; void when the input's primary won
-    input  logic [      NumIn-1:0] req2_i,
-    input  data_t                  data2_i       [NumIn],
-    input  logic [      NumIn-1:0] last2_i,
-    input  logic [      NumIn-1:0] cancel_i,
-    input  logic [      NumIn-1:0] alt_i,
-    output logic [      NumIn-1:0] gnt2_o,
+    input  logic  [      NumIn-1:0] req_i,
+    input  data_t                   data_i        [NumIn],
+    input  logic  [      NumIn-1:0] last_i,
+    output logic  [      NumIn-1:0] gnt_o,
+    // secondary offers, served when no primary asks and void when the input's primary won
+    input  logic  [      NumIn-1:0] req2_i,
+    input  data_t                   data2_i       [NumIn],
+    input  logic  [      NumIn-1:0] last2_i,
+    input  logic  [      NumIn-1:0] cancel_i,
+    input  logic  [      NumIn-1:0] alt_i,
+    output logic  [      NumIn-1:0] gnt2_o,
     // output state for the inputs
-    output logic [      NumIn-1:0] allow_o,
-    output logic [      NumIn-1:0] busy_o,
+    output logic  [      NumIn-1:0] allow_o,
+    output logic  [      NumIn-1:0] busy_o,
     // extra hold on the output besides its credit
-    input  logic                   enable_i,
+    input  logic                    enable_i,
     // credit returned by the receiver
-    input  logic                   credit_i,
-    output logic [CreditWidth-1:0] credit_count_o,
+    input  logic                    credit_i,
+    output logic  [CreditWidth-1:0] credit_count_o,
     // output register
-    output logic                   valid_o,
-    output data_t                  data_o
+    output logic                    valid_o,
+    output data_t                   data_o
 );
 
   // ===========================================================================
@@ -93,8 +93,8 @@ module crw_xbar_out #(
 
   // A primary offer with no secondary behind it goes first, because its input has no other
   // chance this cycle
-  logic [NumIn-1:0] solo_req;
-  logic [NumIn-1:0] prim_req;
+  logic [   NumIn-1:0] solo_req;
+  logic [   NumIn-1:0] prim_req;
 
   assign solo_req = HasSecond ? (req_i & ~alt_i) : req_i;
   assign prim_req = (solo_req != '0) ? solo_req : req_i;

@@ -37,8 +37,8 @@ module crw_xbar_pick #(
 
   // The downward scan is the upward scan of the mirrored vectors, with the pointer moved
   // up one place so that the last pick itself comes first
-  assign scan_req  = Reverse ? reversed(req_i) : req_i;
-  assign scan_last = Reverse ? reversed(last_i << 1) : last_i;
+  assign scan_req   = Reverse ? reversed(req_i) : req_i;
+  assign scan_last  = Reverse ? reversed(last_i << 1) : last_i;
 
   // Requests strictly after the last pick win, then the lowest wraps around
   assign after_last = below_any(scan_last);

@@ -16,75 +16,75 @@ module crw_xbar_port
     localparam int unsigned NumRspSrc   = 2 * NumSlices,
     localparam int unsigned NumDatSrc   = NumSlices + NumPorts
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  port_in_t              port_i,
-    output port_out_t             port_o,
-    input  logic                  init_done_i,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  port_in_t                   port_i,
+    output port_out_t                  port_o,
+    input  logic                       init_done_i,
     // REQ toward the slices
-    output logic [ NumSlices-1:0] req_req_o,
-    output req_flit_t             req_data_o,
-    input  logic [ NumSlices-1:0] req_allow_i,
-    input  logic                  req_gnt_i,
+    output logic      [ NumSlices-1:0] req_req_o,
+    output req_flit_t                  req_data_o,
+    input  logic      [ NumSlices-1:0] req_allow_i,
+    input  logic                       req_gnt_i,
     // RSP toward the slices
-    output logic [ NumSlices-1:0] rsp_req_o,
-    output rsp_flit_t             rsp_data_o,
-    input  logic [ NumSlices-1:0] rsp_allow_i,
-    input  logic                  rsp_gnt_i,
+    output logic      [ NumSlices-1:0] rsp_req_o,
+    output rsp_flit_t                  rsp_data_o,
+    input  logic      [ NumSlices-1:0] rsp_allow_i,
+    input  logic                       rsp_gnt_i,
     // DAT toward the slices, then the ports
-    output logic [NumDatDest-1:0] dat_req_o,
-    output dat_flit_t             dat_data_o,
-    output logic                  dat_last_o,
-    input  logic [NumDatDest-1:0] dat_allow_i,
-    input  logic [NumDatDest-1:0] dat_busy_i,
-    input  logic                  dat_gnt_i,
+    output logic      [NumDatDest-1:0] dat_req_o,
+    output dat_flit_t                  dat_data_o,
+    output logic                       dat_last_o,
+    input  logic      [NumDatDest-1:0] dat_allow_i,
+    input  logic      [NumDatDest-1:0] dat_busy_i,
+    input  logic                       dat_gnt_i,
     // SNP output, one source per slice
-    input  logic [ NumSlices-1:0] snp_src_req_i,
-    input  snp_flit_t             snp_src_data_i [ NumSlices],
-    output logic [ NumSlices-1:0] snp_src_allow_o,
-    output logic [ NumSlices-1:0] snp_src_gnt_o,
+    input  logic      [ NumSlices-1:0] snp_src_req_i,
+    input  snp_flit_t                  snp_src_data_i  [NumSlices],
+    output logic      [ NumSlices-1:0] snp_src_allow_o,
+    output logic      [ NumSlices-1:0] snp_src_gnt_o,
     // RSP output, slices then retry managers
-    input  logic [ NumRspSrc-1:0] rsp_src_req_i,
-    input  rsp_flit_t             rsp_src_data_i [ NumRspSrc],
-    output logic [ NumRspSrc-1:0] rsp_src_allow_o,
-    output logic [ NumRspSrc-1:0] rsp_src_gnt_o,
-    // DAT output, slices then ports; slices also make secondary offers
-    input  logic [ NumDatSrc-1:0] dat_src_req_i,
-    input  dat_flit_t             dat_src_data_i [ NumDatSrc],
-    input  logic [ NumDatSrc-1:0] dat_src_last_i,
-    output logic [ NumDatSrc-1:0] dat_src_gnt_o,
-    input  logic [ NumDatSrc-1:0] dat_src_req2_i,
-    input  dat_flit_t             dat_src_data2_i[ NumDatSrc],
-    input  logic [ NumDatSrc-1:0] dat_src_last2_i,
-    input  logic [ NumDatSrc-1:0] dat_src_cancel_i,
-    input  logic [ NumDatSrc-1:0] dat_src_alt_i,
-    output logic [ NumDatSrc-1:0] dat_src_gnt2_o,
-    output logic [ NumDatSrc-1:0] dat_src_allow_o,
-    output logic [ NumDatSrc-1:0] dat_src_busy_o
+    input  logic      [ NumRspSrc-1:0] rsp_src_req_i,
+    input  rsp_flit_t                  rsp_src_data_i  [NumRspSrc],
+    output logic      [ NumRspSrc-1:0] rsp_src_allow_o,
+    output logic      [ NumRspSrc-1:0] rsp_src_gnt_o,
+    // DAT output, slices then ports, with secondary offers from the slices
+    input  logic      [ NumDatSrc-1:0] dat_src_req_i,
+    input  dat_flit_t                  dat_src_data_i  [NumDatSrc],
+    input  logic      [ NumDatSrc-1:0] dat_src_last_i,
+    output logic      [ NumDatSrc-1:0] dat_src_gnt_o,
+    input  logic      [ NumDatSrc-1:0] dat_src_req2_i,
+    input  dat_flit_t                  dat_src_data2_i [NumDatSrc],
+    input  logic      [ NumDatSrc-1:0] dat_src_last2_i,
+    input  logic      [ NumDatSrc-1:0] dat_src_cancel_i,
+    input  logic      [ NumDatSrc-1:0] dat_src_alt_i,
+    output logic      [ NumDatSrc-1:0] dat_src_gnt2_o,
+    output logic      [ NumDatSrc-1:0] dat_src_allow_o,
+    output logic      [ NumDatSrc-1:0] dat_src_busy_o
 );
 
   // ===========================================================================
   // Port register
   // ===========================================================================
 
-  logic                  req_valid_q;
-  req_flit_t             req_q;
-  logic [ NumSlices-1:0] req_dest_q;
-  logic                  rsp_valid_q;
-  rsp_flit_t             rsp_q;
-  logic [ NumSlices-1:0] rsp_dest_q;
-  logic                  dat_valid_q;
-  dat_flit_t             dat_q;
-  logic [NumDatDest-1:0] dat_dest_q;
-  logic                  snp_credit_q;
-  logic                  rsp_credit_q;
-  logic                  dat_credit_q;
+  logic                       req_valid_q;
+  req_flit_t                  req_q;
+  logic      [ NumSlices-1:0] req_dest_q;
+  logic                       rsp_valid_q;
+  rsp_flit_t                  rsp_q;
+  logic      [ NumSlices-1:0] rsp_dest_q;
+  logic                       dat_valid_q;
+  dat_flit_t                  dat_q;
+  logic      [NumDatDest-1:0] dat_dest_q;
+  logic                       snp_credit_q;
+  logic                       rsp_credit_q;
+  logic                       dat_credit_q;
 
   // Destinations are decoded ahead of the register, so the arbitration cycle starts from a
   // one-hot destination
-  logic [ NumSlices-1:0] req_dest_d;
-  logic [ NumSlices-1:0] rsp_dest_d;
-  logic [NumDatDest-1:0] dat_dest_d;
+  logic      [ NumSlices-1:0] req_dest_d;
+  logic      [ NumSlices-1:0] rsp_dest_d;
+  logic      [NumDatDest-1:0] dat_dest_d;
 
   always_comb begin
     req_dest_d = '0;
@@ -135,23 +135,23 @@ module crw_xbar_port
   // Ingress buffers and credit returns
   // ===========================================================================
 
-  logic req_consumed;
-  logic rsp_consumed;
-  logic dat_consumed;
-  logic                  req_last_unused;
-  logic                  rsp_last_unused;
-  logic [ NumSlices-1:0] req_req2_unused;
-  req_flit_t             req_data2_unused;
-  logic                  req_last2_unused;
-  logic [ NumSlices-1:0] rsp_req2_unused;
-  rsp_flit_t             rsp_data2_unused;
-  logic                  rsp_last2_unused;
-  logic [NumDatDest-1:0] dat_req2_unused;
-  dat_flit_t             dat_data2_unused;
-  logic                  dat_last2_unused;
-  logic req_credit;
-  logic rsp_credit;
-  logic dat_credit;
+  logic                       req_consumed;
+  logic                       rsp_consumed;
+  logic                       dat_consumed;
+  logic                       req_last_unused;
+  logic                       rsp_last_unused;
+  logic      [ NumSlices-1:0] req_req2_unused;
+  req_flit_t                  req_data2_unused;
+  logic                       req_last2_unused;
+  logic      [ NumSlices-1:0] rsp_req2_unused;
+  rsp_flit_t                  rsp_data2_unused;
+  logic                       rsp_last2_unused;
+  logic      [NumDatDest-1:0] dat_req2_unused;
+  dat_flit_t                  dat_data2_unused;
+  logic                       dat_last2_unused;
+  logic                       req_credit;
+  logic                       rsp_credit;
+  logic                       dat_credit;
 
   crw_xbar_in #(
       .data_t (req_flit_t),
@@ -264,8 +264,8 @@ module crw_xbar_port
   snp_flit_t snp_flit;
 
   if (HasSnp) begin : g_snp
-    logic [NumSlices-1:0] snp_busy_unused;
-    logic [NumSlices-1:0] snp_gnt2_unused;
+    logic [  NumSlices-1:0] snp_busy_unused;
+    logic [  NumSlices-1:0] snp_gnt2_unused;
     logic [CreditWidth-1:0] snp_count_unused;
 
     crw_xbar_out #(
@@ -309,11 +309,11 @@ module crw_xbar_port
     end
   end
 
-  logic                   rsp_valid;
-  rsp_flit_t              rsp_flit;
-  logic [  NumRspSrc-1:0] rsp_busy_unused;
-  logic [  NumRspSrc-1:0] rsp_gnt2_unused;
-  logic [CreditWidth-1:0] rsp_count_unused;
+  logic                        rsp_valid;
+  rsp_flit_t                   rsp_flit;
+  logic      [  NumRspSrc-1:0] rsp_busy_unused;
+  logic      [  NumRspSrc-1:0] rsp_gnt2_unused;
+  logic      [CreditWidth-1:0] rsp_count_unused;
 
   crw_xbar_out #(
       .data_t     (rsp_flit_t),
@@ -341,9 +341,9 @@ module crw_xbar_port
       .data_o        (rsp_flit)
   );
 
-  logic                   dat_valid;
-  dat_flit_t              dat_flit;
-  logic [CreditWidth-1:0] dat_count_unused;
+  logic                        dat_valid;
+  dat_flit_t                   dat_flit;
+  logic      [CreditWidth-1:0] dat_count_unused;
 
   crw_xbar_out #(
       .data_t     (dat_flit_t),

@@ -5,42 +5,41 @@
 module crw_xbar_retry
   import crw_pkg::*;
 #(
-    parameter  cfg_t        Cfg          = CrwCfgFull,
-    parameter  type         rsp_t        = crw_pkg::rsp_flit_t,
-    parameter  int unsigned CreditWidth  = 5,
-    localparam int unsigned NumPorts     = Cfg.NumCores + Cfg.NumIo
+    parameter  cfg_t        Cfg         = CrwCfgFull,
+    parameter  type         rsp_t       = crw_pkg::rsp_flit_t,
+    parameter  int unsigned CreditWidth = 5,
+    localparam int unsigned NumPorts    = Cfg.NumCores + Cfg.NumIo
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic [ SliceIdWidth-1:0] slice_id_i,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic       [ SliceIdWidth-1:0] slice_id_i,
     // tracker events, from the slice link register
-    input  logic                     rej_valid_i,
-    input  retry_rej_t               rej_i,
-    input  logic [NumRetryPools-1:0] reserve_i,
-    output logic [NumRetryPools-1:0] grant_pend_o,
+    input  logic                           rej_valid_i,
+    input  retry_rej_t                     rej_i,
+    input  logic       [NumRetryPools-1:0] reserve_i,
+    output logic       [NumRetryPools-1:0] grant_pend_o,
     // REQ credits to this slice still in hand, and the REQ hold
-    input  logic [  CreditWidth-1:0] req_credit_i,
-    output logic                     req_room_o,
+    input  logic       [  CreditWidth-1:0] req_credit_i,
+    output logic                           req_room_o,
     // Retry and Grant toward the core RSP outputs
-    output logic [     NumPorts-1:0] req_o,
-    output rsp_t                     req_data_o,
-    input  logic [     NumPorts-1:0] allow_i,
-    input  logic                     gnt_i
+    output logic       [     NumPorts-1:0] req_o,
+    output rsp_t                           req_data_o,
+    input  logic       [     NumPorts-1:0] allow_i,
+    input  logic                           gnt_i
 );
 
-  localparam int unsigned NumCores     = Cfg.NumCores;
-  localparam int unsigned CoreWidth    = $clog2(NumCores);
-  localparam int unsigned PoolWidth    = (NumRetryPools > 1) ? $clog2(NumRetryPools) : 1;
-  localparam int unsigned NumKinds     = 1 + NumRetryPools;
-  localparam int unsigned ReqDepth     = Cfg.XbarReqDepth;
-  // Every REQ that the slice may still reject has a Retry slot; see req_room_o below
-  localparam int unsigned QueueDepth   = 4 * ReqDepth;
-  localparam int unsigned QueueWidth   = $clog2(QueueDepth + 1);
-  localparam int unsigned RoomSlack    = 4;
-  localparam int unsigned SentWidth    = TxnIdWidth + 1;
-  localparam int unsigned TotalWidth   = SentWidth + CoreWidth;
-  localparam int unsigned OwedWidth    = 8;
-  localparam int unsigned RoomWidth    = QueueWidth + CreditWidth + 2;
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned CoreWidth = $clog2(NumCores);
+  localparam int unsigned PoolWidth = (NumRetryPools > 1) ? $clog2(NumRetryPools) : 1;
+  localparam int unsigned NumKinds = 1 + NumRetryPools;
+  localparam int unsigned ReqDepth = Cfg.XbarReqDepth;
+  localparam int unsigned QueueDepth = 4 * ReqDepth;
+  localparam int unsigned QueueWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned RoomSlack = 4;
+  localparam int unsigned SentWidth = TxnIdWidth + 1;
+  localparam int unsigned TotalWidth = SentWidth + CoreWidth;
+  localparam int unsigned OwedWidth = 8;
+  localparam int unsigned RoomWidth = QueueWidth + CreditWidth + 2;
 
   typedef struct packed {
     logic [CoreWidth-1:0] core;
@@ -52,13 +51,13 @@ module crw_xbar_retry
   // Retry queue
   // ===========================================================================
 
-  logic                  push;
-  retry_entry_t          push_entry;
-  logic                  queue_full;
-  logic                  queue_empty;
-  logic                  pop;
-  retry_entry_t          head;
-  logic [QueueWidth-1:0] queue_count;
+  logic                          push;
+  retry_entry_t                  push_entry;
+  logic                          queue_full;
+  logic                          queue_empty;
+  logic                          pop;
+  retry_entry_t                  head;
+  logic         [QueueWidth-1:0] queue_count;
 
   // I/O requests are never rejected, so only core rejections are recorded
   assign push            = rej_valid_i && (int'(rej_i.src) < NumCores);
@@ -82,7 +81,7 @@ module crw_xbar_retry
   );
 
   // REQs to the slice are held while the queue could not take a rejection of every REQ the
-  // slice may still hold. The term covers the registered hold (one send and one rejection
+  // slice may still hold. RoomSlack covers the registered hold (one send and one rejection
   // before it acts), the send it lets through, and a rejection reported a cycle after its credit.
   logic [RoomWidth-1:0] room_need;
 
@@ -101,11 +100,11 @@ module crw_xbar_retry
   // Pending grants
   // ===========================================================================
 
-  // Per pool: retries recorded and not yet granted, and reservations not yet granted.
-  // Per core and pool: retries already sent to the offer register and not yet granted.
+  // Per pool, the retries and the reservations not yet granted. Per core and pool, the
+  // retries already sent to the offer register and not yet granted.
   logic [TotalWidth-1:0] total_q   [NumRetryPools];
   logic [ OwedWidth-1:0] owed_q    [NumRetryPools];
-  logic [ SentWidth-1:0] sent_q    [NumRetryPools][NumCores];
+  logic [ SentWidth-1:0] sent_q    [NumRetryPools] [NumCores];
   logic [  NumCores-1:0] sent_any  [NumRetryPools];
   logic [  NumCores-1:0] core_ptr_q[NumRetryPools];
   logic [  NumCores-1:0] core_pick [NumRetryPools];
@@ -134,14 +133,14 @@ module crw_xbar_retry
   // Offer register
   // ===========================================================================
 
-  logic                 offer_valid_q;
-  rsp_t                 offer_q;
-  logic [ NumCores-1:0] offer_dest_q;
-  logic [ NumKinds-1:0] kind_avail;
-  logic [ NumKinds-1:0] kind_ptr_q;
-  logic [ NumKinds-1:0] kind_pick;
-  logic                 load;
-  logic                 take;
+  logic                offer_valid_q;
+  rsp_t                offer_q;
+  logic [NumCores-1:0] offer_dest_q;
+  logic [NumKinds-1:0] kind_avail;
+  logic [NumKinds-1:0] kind_ptr_q;
+  logic [NumKinds-1:0] kind_pick;
+  logic                load;
+  logic                take;
 
   always_comb begin
     kind_avail[0] = !queue_empty;
@@ -163,7 +162,7 @@ module crw_xbar_retry
   assign take = load && (kind_avail != '0);
   assign pop  = take && kind_pick[0];
 
-  logic [CoreWidth-1:0] grant_core [NumRetryPools];
+  logic [CoreWidth-1:0] grant_core[NumRetryPools];
 
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
@@ -176,21 +175,21 @@ module crw_xbar_retry
     end
   end
 
-  rsp_t                 offer_d;
-  logic [ NumCores-1:0] offer_dest_d;
+  rsp_t                offer_d;
+  logic [NumCores-1:0] offer_dest_d;
 
   always_comb begin
-    offer_d          = '0;
-    offer_d.src      = slice_node(slice_id_i);
-    offer_d.state    = StI;
-    offer_d.err      = RespOk;
-    offer_dest_d     = '0;
+    offer_d       = '0;
+    offer_d.src   = slice_node(slice_id_i);
+    offer_d.state = StI;
+    offer_d.err   = RespOk;
+    offer_dest_d  = '0;
     if (kind_pick[0]) begin
-      offer_d.op                = RspRetry;
-      offer_d.tgt               = node_id_t'(head.core);
-      offer_d.txn               = head.txn;
-      offer_d.pool              = pool_e'(head.pool);
-      offer_dest_d[head.core]   = 1'b1;
+      offer_d.op              = RspRetry;
+      offer_d.tgt             = node_id_t'(head.core);
+      offer_d.txn             = head.txn;
+      offer_d.pool            = pool_e'(head.pool);
+      offer_dest_d[head.core] = 1'b1;
     end else begin
       offer_d.op = RspGrant;
       for (int pool = 0; pool < NumRetryPools; pool++) begin
@@ -290,18 +289,17 @@ module crw_xbar_retry
 
   for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_check
     a_total_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     granted[pool] |-> total_q[pool] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> total_q[pool] != '0);
     a_total_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) total_q[pool] != '1);
     a_owed_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     granted[pool] |-> owed_q[pool] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> owed_q[pool] != '0);
     a_owed_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) owed_q[pool] != '1);
     a_grant_has_retry :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     granted[pool] |-> $onehot(core_pick[pool]));
+    assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> $onehot(
+        core_pick[pool]
+    ));
     for (genvar core = 0; core < NumCores; core++) begin : g_core_check
       a_sent_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n) sent_q[pool][core] != '1);

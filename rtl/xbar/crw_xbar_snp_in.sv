@@ -9,25 +9,25 @@ module crw_xbar_snp_in #(
     localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
+    input  logic               clk,
+    input  logic               rst_n,
     // snoop held in the stage-one register
-    input  logic              arrival_valid_i,
-    input  data_t             arrival_i,
-    input  logic [NumTgt-1:0] arrival_tgt_i,
+    input  logic               arrival_valid_i,
+    input  data_t              arrival_i,
+    input  logic  [NumTgt-1:0] arrival_tgt_i,
     // SNP outputs of the targets
-    input  logic [NumTgt-1:0] allow_i,
-    output logic [NumTgt-1:0] req_o,
-    output data_t             req_data_o,
-    input  logic [NumTgt-1:0] gnt_i,
+    input  logic  [NumTgt-1:0] allow_i,
+    output logic  [NumTgt-1:0] req_o,
+    output data_t              req_data_o,
+    input  logic  [NumTgt-1:0] gnt_i,
     // snoop taken by its last target
-    output logic              consumed_o
+    output logic               consumed_o
 );
 
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
 
-  data_t                  slot_data_q  [Depth];
-  logic  [    NumTgt-1:0] slot_left_q  [Depth];
+  data_t                  slot_data_q[Depth];
+  logic  [    NumTgt-1:0] slot_left_q[Depth];
   logic  [  PtrWidth-1:0] rd_ptr_q;
   logic  [  PtrWidth-1:0] wr_ptr_q;
   logic  [CountWidth-1:0] count_q;
@@ -36,13 +36,13 @@ module crw_xbar_snp_in #(
   // Head snoop
   // ===========================================================================
 
-  logic              queued;
-  logic              head_valid;
-  logic [NumTgt-1:0] head_left;
-  logic [NumTgt-1:0] left_after;
-  logic              head_done;
+  logic                   queued;
+  logic                   head_valid;
+  logic  [    NumTgt-1:0] head_left;
+  logic  [    NumTgt-1:0] left_after;
+  logic                   head_done;
 
-  // Snoops leave in order; an empty queue passes the arrival straight on
+  // Snoops leave in order, and an empty queue passes the arrival straight on
   assign queued     = (count_q != '0);
   assign head_valid = queued || arrival_valid_i;
   assign head_left  = queued ? slot_left_q[rd_ptr_q] : (arrival_valid_i ? arrival_tgt_i : '0);

@@ -5,24 +5,24 @@
 module tb_xbar;
   import crw_pkg::*;
 
-  localparam cfg_t Cfg           = CrwCfgFull;
-  localparam int   NumCores      = Cfg.NumCores;
-  localparam int   NumIo         = Cfg.NumIo;
-  localparam int   NumPorts      = NumCores + NumIo;
-  localparam int   NumSlices     = Cfg.NumSlices;
-  localparam int   NumPools      = NumRetryPools;
-  localparam int   ReqDepth      = Cfg.XbarReqDepth;
-  localparam int   RspDepth      = Cfg.XbarRspDepth;
-  localparam int   DatDepth      = Cfg.XbarDatDepth;
-  localparam int   SnpDepth      = Cfg.XbarSnpDepth;
-  localparam int   GrantBound    = 16;
+  localparam cfg_t Cfg = CrwCfgFull;
+  localparam int NumCores = Cfg.NumCores;
+  localparam int NumIo = Cfg.NumIo;
+  localparam int NumPorts = NumCores + NumIo;
+  localparam int NumSlices = Cfg.NumSlices;
+  localparam int NumPools = NumRetryPools;
+  localparam int ReqDepth = Cfg.XbarReqDepth;
+  localparam int RspDepth = Cfg.XbarRspDepth;
+  localparam int DatDepth = Cfg.XbarDatDepth;
+  localparam int SnpDepth = Cfg.XbarSnpDepth;
+  localparam int GrantBound = 16;
   // Crossbar cycles per direction in the unloaded hit budget
-  localparam int   LatencyBudget = 2;
+  localparam int LatencyBudget = 2;
   // Lines per cycle the block must carry with 16 requesters
-  localparam real  LineRate      = 3.6;
-  localparam int   StallLimit    = 3000;
-  localparam int   DrainLimit    = 40000;
-  localparam int   SendLimit     = 12;
+  localparam real LineRate = 3.6;
+  localparam int StallLimit = 3000;
+  localparam int DrainLimit = 40000;
+  localparam int SendLimit = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -33,12 +33,12 @@ module tb_xbar;
   // Device under test
   // ===========================================================================
 
-  port_in_t   port_in  [NumPorts];
-  port_out_t  port_out [NumPorts];
-  port_in_t   core_in  [NumCores];
-  port_out_t  core_out [NumCores];
-  port_in_t   io_in    [NumIo];
-  port_out_t  io_out   [NumIo];
+  port_in_t   port_in  [ NumPorts];
+  port_out_t  port_out [ NumPorts];
+  port_in_t   core_in  [ NumCores];
+  port_out_t  core_out [ NumCores];
+  port_in_t   io_in    [    NumIo];
+  port_out_t  io_out   [    NumIo];
   slice_in_t  slice_in [NumSlices];
   slice_out_t slice_out[NumSlices];
 
@@ -73,27 +73,51 @@ module tb_xbar;
       .slice_out_i(slice_out)
   );
 
+  // Sender credit counters inside the crossbar, audited against the receiver depths at the end
+  logic [4:0] dut_snp_count [ NumPorts];
+  logic [4:0] dut_rsp_count [ NumPorts];
+  logic [4:0] dut_dat_count [ NumPorts];
+  logic [4:0] dut_sreq_count[NumSlices];
+  logic [4:0] dut_srsp_count[NumSlices];
+  logic [4:0] dut_sdat_count[NumSlices];
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_probe
+    if (port < NumCores) begin : g_core
+      assign dut_snp_count[port] = u_dut.g_port[port].u_port.g_snp.snp_count_unused;
+    end else begin : g_io
+      assign dut_snp_count[port] = '0;
+    end
+    assign dut_rsp_count[port] = u_dut.g_port[port].u_port.rsp_count_unused;
+    assign dut_dat_count[port] = u_dut.g_port[port].u_port.dat_count_unused;
+  end
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice_probe
+    assign dut_sreq_count[slice] = u_dut.g_link[slice].u_link.req_credit_count;
+    assign dut_srsp_count[slice] = u_dut.g_link[slice].u_link.rsp_count_unused;
+    assign dut_sdat_count[slice] = u_dut.g_link[slice].u_link.dat_count_unused;
+  end
+
   // ===========================================================================
   // Test knobs
   // ===========================================================================
 
-  string test;
-  int    traffic_cycles;
-  int    port_req_rate;
-  int    port_rsp_rate;
-  int    port_dat_rate;
-  int    port_fwd_rate;
-  int    slice_snp_rate;
-  int    slice_rsp_rate;
-  int    slice_dat_rate;
-  int    send_rate;
-  int    reject_rate;
-  int    reserve_rate;
-  int    port_sink  [NumPorts][3];
-  int    slice_sink [NumSlices][3];
-  int    snp_depth  [NumPorts];
-  int    rsp_depth  [NumPorts];
-  int    dat_depth  [NumPorts];
+  string     test;
+  int        traffic_cycles;
+  int        port_req_rate;
+  int        port_rsp_rate;
+  int        port_dat_rate;
+  int        port_fwd_rate;
+  int        slice_snp_rate;
+  int        slice_rsp_rate;
+  int        slice_dat_rate;
+  int        send_rate;
+  int        reject_rate;
+  int        reserve_rate;
+  int        port_sink      [ NumPorts] [        3];
+  int        slice_sink     [NumSlices] [        3];
+  int        snp_depth      [ NumPorts];
+  int        rsp_depth      [ NumPorts];
+  int        dat_depth      [ NumPorts];
 
   // ===========================================================================
   // Model state
@@ -107,68 +131,68 @@ module tb_xbar;
   int        delivered;
 
   // Port senders, with credits granted by the crossbar
-  req_flit_t send_req   [NumPorts][$];
-  rsp_flit_t send_rsp   [NumPorts][$];
-  dat_flit_t send_dat   [NumPorts][$];
-  int        req_credit [NumPorts];
-  int        rsp_credit [NumPorts];
-  int        dat_credit [NumPorts];
+  req_flit_t send_req       [ NumPorts] [        $];
+  rsp_flit_t send_rsp       [ NumPorts] [        $];
+  dat_flit_t send_dat       [ NumPorts] [        $];
+  int        req_credit     [ NumPorts];
+  int        rsp_credit     [ NumPorts];
+  int        dat_credit     [ NumPorts];
 
   // Port receivers
-  int        snp_occ    [NumPorts];
-  int        rsp_occ    [NumPorts];
-  int        dat_occ    [NumPorts];
-  int        snp_owed   [NumPorts];
-  int        rsp_owed   [NumPorts];
-  int        dat_owed   [NumPorts];
-  int        port_open  [NumPorts];
-  txn_id_t   port_open_txn[NumPorts];
+  int        snp_occ        [ NumPorts];
+  int        rsp_occ        [ NumPorts];
+  int        dat_occ        [ NumPorts];
+  int        snp_owed       [ NumPorts];
+  int        rsp_owed       [ NumPorts];
+  int        dat_owed       [ NumPorts];
+  int        port_open      [ NumPorts];
+  txn_id_t   port_open_txn  [ NumPorts];
 
-  // Slice receivers; REQs are kept to decide rejections when consumed
-  req_flit_t slice_req_buf [NumSlices][$];
-  int        slice_rsp_occ [NumSlices];
-  int        slice_dat_occ [NumSlices];
-  int        slice_req_owed[NumSlices];
-  int        slice_rsp_owed[NumSlices];
-  int        slice_dat_owed[NumSlices];
-  int        slice_open    [NumSlices];
-  int        init_cycle    [NumSlices];
-  bit        slice_ready   [NumSlices];
+  // Slice receivers, which keep REQs to decide rejections when they are consumed
+  req_flit_t slice_req_buf  [NumSlices] [        $];
+  int        slice_rsp_occ  [NumSlices];
+  int        slice_dat_occ  [NumSlices];
+  int        slice_req_owed [NumSlices];
+  int        slice_rsp_owed [NumSlices];
+  int        slice_dat_owed [NumSlices];
+  int        slice_open     [NumSlices];
+  int        init_cycle     [NumSlices];
+  bit        slice_ready    [NumSlices];
   bit        all_init;
 
   // Slice senders
-  snp_link_t send_snp    [NumSlices][$];
-  rsp_flit_t send_srsp   [NumSlices][$];
-  dat_flit_t send_sdat   [NumSlices][$];
-  int        snp_credit  [NumSlices];
-  int        srsp_credit [NumSlices];
-  int        sdat_credit [NumSlices];
+  snp_link_t send_snp       [NumSlices] [        $];
+  rsp_flit_t send_srsp      [NumSlices] [        $];
+  dat_flit_t send_sdat      [NumSlices] [        $];
+  int        snp_credit     [NumSlices];
+  int        srsp_credit    [NumSlices];
+  int        sdat_credit    [NumSlices];
 
   // Expected messages per source, destination and channel, in order
-  req_flit_t exp_req  [NumPorts][NumSlices][$];
-  rsp_flit_t exp_rspu [NumPorts][NumSlices][$];
-  dat_flit_t exp_datu [NumPorts][NumSlices][$];
-  dat_flit_t exp_datf [NumPorts][NumPorts][$];
-  snp_flit_t exp_snp  [NumSlices][NumCores][$];
-  int        exp_snp_id[NumSlices][NumCores][$];
-  rsp_flit_t exp_rspd [NumSlices][NumPorts][$];
-  dat_flit_t exp_datd [NumSlices][NumPorts][$];
-  int        snp_left [int];
+  req_flit_t exp_req        [ NumPorts] [NumSlices] [$];
+  rsp_flit_t exp_rspu       [ NumPorts] [NumSlices] [$];
+  dat_flit_t exp_datu       [ NumPorts] [NumSlices] [$];
+  dat_flit_t exp_datf       [ NumPorts] [ NumPorts] [$];
+  snp_flit_t exp_snp        [NumSlices] [ NumCores] [$];
+  int        exp_snp_id     [NumSlices] [ NumCores] [$];
+  rsp_flit_t exp_rspd       [NumSlices] [ NumPorts] [$];
+  dat_flit_t exp_datd       [NumSlices] [ NumPorts] [$];
+  int        snp_left       [int];
   int        snp_next_id;
 
   // Credit bookkeeping of the crossbar buffers
-  int        xret_req  [NumPorts];
-  int        xret_rsp  [NumPorts];
-  int        xret_dat  [NumPorts];
-  int        left_req  [NumPorts];
-  int        left_rsp  [NumPorts];
-  int        left_dat  [NumPorts];
-  int        xret_snp  [NumSlices];
-  int        xret_srsp [NumSlices];
-  int        xret_sdat [NumSlices];
-  int        snp_done  [NumSlices];
-  int        left_srsp [NumSlices];
-  int        left_sdat [NumSlices];
+  int        xret_req       [ NumPorts];
+  int        xret_rsp       [ NumPorts];
+  int        xret_dat       [ NumPorts];
+  int        left_req       [ NumPorts];
+  int        left_rsp       [ NumPorts];
+  int        left_dat       [ NumPorts];
+  int        xret_snp       [NumSlices];
+  int        xret_srsp      [NumSlices];
+  int        xret_sdat      [NumSlices];
+  int        snp_done       [NumSlices];
+  int        left_srsp      [NumSlices];
+  int        left_sdat      [NumSlices];
 
   // Retry and Grant
   typedef struct packed {
@@ -176,27 +200,27 @@ module tb_xbar;
     logic    pool;
   } retry_t;
 
-  retry_t    exp_retry   [NumSlices][NumCores][$];
-  int        rej_total   [NumSlices][NumPools];
-  int        res_total   [NumSlices][NumPools];
-  int        grant_total [NumSlices][NumPools];
-  int        grant_seen  [NumSlices][NumPools];
-  int        retry_wait  [NumSlices][NumCores][NumPools];
-  int        window_start[NumSlices][NumCores][NumPools];
-  int        max_window;
-  int        retries_seen;
-  bit        pend_model_q[NumSlices][NumPools];
-  int        pend_stable [NumSlices][NumPools];
+  retry_t exp_retry    [NumSlices] [NumCores] [       $];
+  int     rej_total    [NumSlices] [NumPools];
+  int     res_total    [NumSlices] [NumPools];
+  int     grant_total  [NumSlices] [NumPools];
+  int     grant_seen   [NumSlices] [NumPools];
+  int     retry_wait   [NumSlices] [NumCores] [NumPools];
+  int     window_start [NumSlices] [NumCores] [NumPools];
+  int     max_window;
+  int     retries_seen;
+  bit     pend_model_q [NumSlices] [NumPools];
+  int     pend_stable  [NumSlices] [NumPools];
 
   // Directed tests
-  int        phase;
-  int        phase_cycle;
-  int        mark_first;
-  int        mark_last;
-  int        mark_count;
-  int        lat_sent;
-  int        lat_result [6];
-  int        lines_seen;
+  int     phase;
+  int     phase_cycle;
+  int     mark_first;
+  int     mark_last;
+  int     mark_count;
+  int     lat_sent;
+  int     lat_result   [        6];
+  int     lines_seen;
 
   // ===========================================================================
   // Helpers
@@ -224,8 +248,8 @@ module tb_xbar;
   function automatic addr_t addr_for_slice(int slice);
     /* verilator no_inline_task */
     addr_t addr;
-    addr       = {$urandom(), $urandom()};
-    addr[5:0]  = '0;
+    addr      = {$urandom(), $urandom()};
+    addr[5:0] = '0;
     addr[8:6] ^= 3'(slice_of(addr) ^ slice);
     return addr;
   endfunction
@@ -310,15 +334,15 @@ module tb_xbar;
 
   task automatic queue_snp(int slice, core_vec_t targets);
     snp_link_t snp;
-    snp.targets       = targets;
-    snp.flit.op       = snp_op_e'($urandom_range(5, 0));
-    snp.flit.src      = node_id_t'(NodeSliceBase + slice);
-    snp.flit.htid     = dbid_t'($urandom());
-    snp.flit.addr     = addr_for_slice(slice);
-    snp.flit.copy     = 1'($urandom());
-    snp.flit.fwd      = 1'($urandom());
-    snp.flit.fwd_tgt  = node_id_t'($urandom_range(NumPorts - 1, 0));
-    snp.flit.fwd_txn  = txn_id_t'($urandom());
+    snp.targets      = targets;
+    snp.flit.op      = snp_op_e'($urandom_range(5, 0));
+    snp.flit.src     = node_id_t'(NodeSliceBase + slice);
+    snp.flit.htid    = dbid_t'($urandom());
+    snp.flit.addr    = addr_for_slice(slice);
+    snp.flit.copy    = 1'($urandom());
+    snp.flit.fwd     = 1'($urandom());
+    snp.flit.fwd_tgt = node_id_t'($urandom_range(NumPorts - 1, 0));
+    snp.flit.fwd_txn = txn_id_t'($urandom());
     send_snp[slice].push_back(snp);
   endtask
 
@@ -463,8 +487,8 @@ module tb_xbar;
     src = int'(beat.src);
     // Beats of one message arrive together at an output
     if (port_open[port] >= 0 && (port_open[port] != src || port_open_txn[port] != beat.txn)) begin
-      fail($sformatf("DAT interleaved at port %0d: open %0d, beat from %0d", port,
-                     port_open[port], src));
+      fail($sformatf(
+           "DAT interleaved at port %0d: open %0d, beat from %0d", port, port_open[port], src));
     end
     port_open[port]     = beat.last ? -1 : src;
     port_open_txn[port] = beat.txn;
@@ -506,8 +530,14 @@ module tb_xbar;
       end
       expected = exp_retry[slice][port].pop_front();
       if (expected.txn != rsp.txn || int'(expected.pool) != pool) begin
-        fail($sformatf("Retry mismatch at core %0d: txn %0d pool %0d, expected txn %0d pool %0d",
-                       port, rsp.txn, pool, expected.txn, expected.pool));
+        fail($sformatf(
+             "Retry mismatch at core %0d: txn %0d pool %0d, expected txn %0d pool %0d",
+             port,
+             rsp.txn,
+             pool,
+             expected.txn,
+             expected.pool
+             ));
       end
       retries_seen++;
       if (retry_wait[slice][port][pool] == 0) begin
@@ -521,13 +551,18 @@ module tb_xbar;
         fail($sformatf("more Grants than reservations at slice %0d pool %0d", slice, pool));
       end
       if (retry_wait[slice][port][pool] == 0) begin
-        fail($sformatf("Grant to core %0d from slice %0d pool %0d without a Retry", port, slice,
-                       pool));
+        fail($sformatf(
+             "Grant to core %0d from slice %0d pool %0d without a Retry", port, slice, pool));
         return;
       end
       if (grant_seen[slice][pool] - window_start[slice][port][pool] > GrantBound) begin
-        fail($sformatf("core %0d granted after %0d grants of slice %0d pool %0d", port,
-                       grant_seen[slice][pool] - window_start[slice][port][pool], slice, pool));
+        fail($sformatf(
+             "core %0d granted after %0d grants of slice %0d pool %0d",
+             port,
+             grant_seen[slice][pool] - window_start[slice][port][pool],
+             slice,
+             pool
+             ));
       end
       if (grant_seen[slice][pool] - window_start[slice][port][pool] > max_window) begin
         max_window = grant_seen[slice][pool] - window_start[slice][port][pool];
@@ -745,7 +780,7 @@ module tb_xbar;
   // Receivers: consumption and credit return
   // ===========================================================================
 
-  port_in_t   next_port [NumPorts];
+  port_in_t   next_port [ NumPorts];
   slice_out_t next_slice[NumSlices];
 
   task automatic sink_ports();
@@ -788,14 +823,14 @@ module tb_xbar;
       end
       next_slice[slice].init_done = slice_ready[slice];
 
-      // REQ consumed in order; a core request may be rejected as it is taken
+      // REQs are consumed in order, and a core request may be rejected as it is taken
       if (slice_req_buf[slice].size() > 0 && chance(slice_sink[slice][0])) begin
         req_flit_t req;
         req = slice_req_buf[slice].pop_front();
         slice_req_owed[slice]++;
         if (int'(req.src) < NumCores && chance(reject_rate)) begin
           retry_t entry;
-          entry.txn = req.txn;
+          entry.txn  = req.txn;
           entry.pool = 1'($urandom());
           exp_retry[slice][req.src].push_back(entry);
           rej_total[slice][entry.pool]++;
@@ -891,7 +926,7 @@ module tb_xbar;
         snp_credit[slice]--;
         next_slice[slice].snp_valid = 1'b1;
         next_slice[slice].snp       = snp;
-        snp_left[snp_next_id] = $countones(snp.targets);
+        snp_left[snp_next_id]       = $countones(snp.targets);
         /* verilator unroll_disable */
         for (int core = 0; core < NumCores; core++) begin
           if (snp.targets[core]) begin
@@ -931,8 +966,8 @@ module tb_xbar;
         send_req[port].push_back(new_req(port, $urandom_range(NumSlices - 1, 0)));
       end
       if (send_rsp[port].size() < SendLimit && chance(port_rsp_rate)) begin
-        send_rsp[port].push_back(new_rsp(port, NodeSliceBase + $urandom_range(NumSlices - 1, 0),
-                                         1'b0));
+        send_rsp[port].push_back(new_rsp(
+                                 port, NodeSliceBase + $urandom_range(NumSlices - 1, 0), 1'b0));
       end
       if (send_dat[port].size() < SendLimit) begin
         if (chance(port_dat_rate)) begin
@@ -948,22 +983,21 @@ module tb_xbar;
         core_vec_t targets;
         targets = chance(10) ? '1 : core_vec_t'($urandom());
         if (targets == '0) begin
-          targets[$urandom_range(NumCores - 1, 0)] = 1'b1;
+          targets[$urandom_range(NumCores-1, 0)] = 1'b1;
         end
         queue_snp(slice, targets);
       end
       if (send_srsp[slice].size() < SendLimit && chance(slice_rsp_rate)) begin
-        send_srsp[slice].push_back(new_rsp(NodeSliceBase + slice,
-                                           $urandom_range(NumPorts - 1, 0), 1'b1));
+        send_srsp[slice].push_back(new_rsp(
+                                   NodeSliceBase + slice, $urandom_range(NumPorts - 1, 0), 1'b1));
       end
       if (send_sdat[slice].size() < SendLimit && chance(slice_dat_rate)) begin
-        queue_dat(1'b1, slice, $urandom_range(NumPorts - 1, 0), $urandom_range(2, 1),
-                  DatCompData);
+        queue_dat(1'b1, slice, $urandom_range(NumPorts - 1, 0), $urandom_range(2, 1), DatCompData);
       end
     end
   endtask
 
-  // One destination is starved of credits; the same source must keep full rate to another
+  // One destination is starved of credits while the same source keeps full rate to another
   task automatic hol_req_traffic();
     case (phase)
       0: begin
@@ -1184,8 +1218,7 @@ module tb_xbar;
     /* verilator unroll_disable */
     for (int slice = 0; slice < NumSlices; slice++) begin
       if (xret_snp[slice] > SnpDepth + snp_done[slice]) begin
-        fail($sformatf("slice %0d SNP credit returned before every target took the snoop",
-                       slice));
+        fail($sformatf("slice %0d SNP credit returned before every target took the snoop", slice));
       end
       if (xret_srsp[slice] > RspDepth + left_srsp[slice] ||
           xret_sdat[slice] > DatDepth + left_sdat[slice]) begin
@@ -1204,15 +1237,25 @@ module tb_xbar;
         end
         pend_model_q[slice][pool] = model;
         if (pend_stable[slice][pool] >= 8 && slice_in[slice].grant_pend[pool] != model) begin
-          fail($sformatf("grant_pend of slice %0d pool %0d is %0d, expected %0d", slice, pool,
-                         slice_in[slice].grant_pend[pool], model));
+          fail($sformatf(
+               "grant_pend of slice %0d pool %0d is %0d, expected %0d",
+               slice,
+               pool,
+               slice_in[slice].grant_pend[pool],
+               model
+               ));
         end
         /* verilator unroll_disable */
         for (int core = 0; core < NumCores; core++) begin
           if (retry_wait[slice][core][pool] > 0 &&
               grant_seen[slice][pool] - window_start[slice][core][pool] >= GrantBound) begin
-            fail($sformatf("core %0d passed over by %0d grants of slice %0d pool %0d", core,
-                           GrantBound, slice, pool));
+            fail($sformatf(
+                 "core %0d passed over by %0d grants of slice %0d pool %0d",
+                 core,
+                 GrantBound,
+                 slice,
+                 pool
+                 ));
           end
         end
       end
@@ -1318,8 +1361,8 @@ module tb_xbar;
       last_progress = cyc;
     end
     if (cyc - last_progress > StallLimit) begin
-      fail($sformatf("no message moved for %0d cycles with %0d outstanding", StallLimit,
-                     outstanding()));
+      fail($sformatf(
+           "no message moved for %0d cycles with %0d outstanding", StallLimit, outstanding()));
     end
   endtask
 
@@ -1442,13 +1485,46 @@ module tb_xbar;
     if (outstanding() != 0 || !credits_home()) begin
       fail("messages or credits left after the drain");
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (int'(dut_snp_count[port]) != ((port < NumCores) ? snp_depth[port] : 0) ||
+          int'(dut_rsp_count[port]) != rsp_depth[port] ||
+          int'(dut_dat_count[port]) != dat_depth[port]) begin
+        fail($sformatf(
+             "crossbar holds %0d/%0d/%0d SNP/RSP/DAT credits for port %0d, depth %0d/%0d/%0d",
+             dut_snp_count[port],
+             dut_rsp_count[port],
+             dut_dat_count[port],
+             port,
+             snp_depth[port],
+             rsp_depth[port],
+             dat_depth[port]
+             ));
+      end
+    end
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (int'(dut_sreq_count[slice]) != ReqDepth || int'(dut_srsp_count[slice]) != RspDepth ||
+          int'(dut_sdat_count[slice]) != DatDepth) begin
+        fail($sformatf(
+             "crossbar holds %0d/%0d/%0d REQ/RSP/DAT credits for slice %0d",
+             dut_sreq_count[slice],
+             dut_srsp_count[slice],
+             dut_sdat_count[slice],
+             slice
+             ));
+      end
+    end
     /* verilator unroll_disable */
     for (int slice = 0; slice < NumSlices; slice++) begin
       /* verilator unroll_disable */
       for (int pool = 0; pool < NumPools; pool++) begin
         if (grant_total[slice][pool] != rej_total[slice][pool]) begin
-          fail($sformatf("slice %0d pool %0d: %0d retries, %0d grants", slice, pool,
-                         rej_total[slice][pool], grant_total[slice][pool]));
+          fail($sformatf(
+               "slice %0d pool %0d: %0d retries, %0d grants",
+               slice,
+               pool,
+               rej_total[slice][pool],
+               grant_total[slice][pool]
+               ));
         end
       end
     end
@@ -1462,8 +1538,8 @@ module tb_xbar;
       /* verilator unroll_disable */
       for (int index = 0; index < 6; index++) begin
         if (lat_result[index] > LatencyBudget || lat_result[index] < 1) begin
-          fail($sformatf("latency %0d is %0d cycles, budget %0d", index, lat_result[index],
-                         LatencyBudget));
+          fail($sformatf(
+               "latency %0d is %0d cycles, budget %0d", index, lat_result[index], LatencyBudget));
         end
       end
     end
