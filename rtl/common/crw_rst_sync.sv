@@ -18,6 +18,8 @@ module crw_rst_sync (
     end
   end
 
-  assign rst_no = stages_q[1];
+  // Gated with the raw input so that the output is low from time zero, before
+  // the first clock edge has cleared the stages; release stays synchronous
+  assign rst_no = stages_q[1] && rst_ni;
 
 endmodule
