@@ -32,12 +32,9 @@ module crw_credit #(
   // Assertions
   // ===========================================================================
 
-  // The reset is sampled by disable iff only, never by logic
-  /* verilator lint_off SYNCASYNCNET */
   a_take_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) take_i |-> avail_o);
   a_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) give_i && !take_i |-> count_q != '1);
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -32,17 +32,14 @@ module crw_credit_init #(
   // Assertions
   // ===========================================================================
 
-  // The reset is sampled by disable iff only, never by logic
-  /* verilator lint_off SYNCASYNCNET */
-  // More consumed entries than credits handed out means a sender overran the buffer
+  // A sender that overran the buffer consumes while every credit is still owed
+  a_consume_handed_out :
+  assert property (@(posedge clk) disable iff (!rst_n) consumed_i |-> owed_q != OwedWidth'(Depth));
   if ((2 ** OwedWidth) - 1 > Depth) begin : gen_owed_check
     a_owed_range :
     assert property (@(posedge clk) disable iff (!rst_n) owed_q <= OwedWidth'(Depth));
   end
-  a_owed_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) consumed_i && !credit_o |-> owed_q != '1);
   a_consume_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) consumed_i |-> enable_i);
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -63,17 +63,17 @@ module crw_fifo #(
   // Assertions
   // ===========================================================================
 
-  // The reset is sampled by disable iff only, never by logic
-  /* verilator lint_off SYNCASYNCNET */
   // A push into a full FIFO is legal only together with a pop
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_i && full_o |-> pop_i);
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop_i |-> !empty_o);
+  a_ptr_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (count_q == '0) || full_o |-> wr_ptr_q == rd_ptr_q);
   if ((2 ** CountWidth) - 1 > Depth) begin : gen_count_check
     a_count_range :
     assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountWidth'(Depth));
   end
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -28,6 +28,9 @@ module crw_ram_1r1w #(
 
   localparam int unsigned FlopLimit = 4096;
   localparam int unsigned NumKinds = 3;
+  localparam int unsigned KindWidth = $clog2(NumKinds);
+
+  typedef logic [KindWidth-1:0] kind_t;
 
   typedef struct packed {
     int unsigned depth;
@@ -42,17 +45,17 @@ module crw_ram_1r1w #(
       '{depth: 32, width: 46, cost: 210}
   };
 
-  function automatic int unsigned tiles_of(int unsigned kind);
+  function automatic int unsigned tiles_of(kind_t kind);
     return ((Depth + Macros[kind].depth - 1) / Macros[kind].depth) *
         ((Width + Macros[kind].width - 1) / Macros[kind].width);
   endfunction
 
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    best = 0;
+  function automatic kind_t best_kind();
+    kind_t best;
+    best = '0;
     for (int unsigned kind = 1; kind < NumKinds; kind++) begin
-      if (tiles_of(kind) * Macros[kind].cost < tiles_of(best) * Macros[best].cost) begin
-        best = kind;
+      if (tiles_of(kind_t'(kind)) * Macros[kind].cost < tiles_of(best) * Macros[best].cost) begin
+        best = kind_t'(kind);
       end
     end
     return best;
@@ -74,7 +77,7 @@ module crw_ram_1r1w #(
     end
 
   end else begin : gen_macros
-    localparam int unsigned Kind = best_kind();
+    localparam int unsigned Kind = int'(best_kind());
     localparam int unsigned MacroDepth = Macros[Kind].depth;
     localparam int unsigned MacroWidth = Macros[Kind].width;
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);

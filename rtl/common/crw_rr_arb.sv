@@ -53,14 +53,11 @@ module crw_rr_arb #(
   // Assertions
   // ===========================================================================
 
-  // The reset is sampled by disable iff only, never by logic
-  /* verilator lint_off SYNCASYNCNET */
   a_gnt_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) gnt_valid_o |-> $onehot(gnt_o));
   a_gnt_is_req :
   assert property (@(posedge clk) disable iff (!rst_n) (gnt_o & ~req_i) == '0);
   a_advance_on_gnt :
   assert property (@(posedge clk) disable iff (!rst_n) advance_i |-> gnt_valid_o);
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -49,8 +49,6 @@ module crw_mnt
   // Assertions
   // ===========================================================================
 
-  // The reset is sampled by disable iff only, never by logic
-  /* verilator lint_off SYNCASYNCNET */
   a_walk_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_valid_o && !last_set |=> init_valid_o && init_set_o == $past(
@@ -60,6 +58,5 @@ module crw_mnt
   assert property (@(posedge clk) disable iff (!rst_n) init_done_o |=> init_done_o);
   a_walk_or_done :
   assert property (@(posedge clk) disable iff (!rst_n) init_valid_o != init_done_o);
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -55,10 +55,13 @@ module crw_tag
   localparam int unsigned EccData = TagWidth + 2;
   localparam int unsigned CheckWidth = secded_check_bits(EccData);
   localparam int unsigned CodeWidth = EccData + CheckWidth;
-  localparam int unsigned EntryWidth = CodeWidth + 6;
+  localparam int unsigned MetaWidth = 6;
+  localparam int unsigned EntryWidth = CodeWidth + MetaWidth;
   localparam int unsigned RowWidth = EntryWidth * Ways;
   localparam int unsigned ErrDepth = 4;
+  localparam int unsigned ErrKinds = 3;
 
+  localparam logic [1:0] RrpvHit = 2'd0;
   localparam logic [1:0] RrpvInsert = 2'd2;
   localparam logic [1:0] RrpvMax = 2'd3;
 
@@ -348,7 +351,7 @@ module crw_tag
         if (llc_way_t'(w) == p5_upd_q.way) begin
           unique case (p5_upd_q.op)
             TagTouch: begin
-              wr_fields[w].rrpv = 2'd0;
+              wr_fields[w].rrpv = RrpvHit;
               wr_fields[w].hint = p4_row_q[w].hint || p5_upd_q.hint;
             end
             TagInstall: begin
@@ -404,9 +407,9 @@ module crw_tag
   // Error events
   // ===========================================================================
 
-  logic [Ways-1:0][2:0] err_kind;
-  logic                 err_push;
-  logic                 err_full;
+  logic [Ways-1:0][ErrKinds-1:0] err_kind;
+  logic                          err_push;
+  logic                          err_full;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
@@ -414,6 +417,8 @@ module crw_tag
     end
   end
 
+  // A record that finds the queue full is dropped rather than pushed, which
+  // would corrupt the queue. The drop is an assertion failure below.
   assign err_push = p3_valid_q && (err_kind != '0);
 
   crw_tag_err #(
@@ -423,7 +428,7 @@ module crw_tag
   ) u_err (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (err_push),
+      .push_i     (err_push && !err_full),
       .set_i      (llc_set_t'(p3_set_q)),
       .kind_i     (err_kind),
       .ue_i       (p3_ue_q),
@@ -438,8 +443,6 @@ module crw_tag
   // Assertions
   // ===========================================================================
 
-  // The reset is sampled by disable iff only, never by logic
-  /* verilator lint_off SYNCASYNCNET */
   a_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {lkp_valid_i, wr_pass, init_valid_i}
@@ -465,6 +468,12 @@ module crw_tag
   a_install_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_valid_i && upd_i.op == TagInstall |-> p4_cand_q[upd_i.way[WayWidth-1:0]]);
+  a_victim_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p3_valid_q |-> (vic_valid == (|cand)) && (!vic_valid || cand[vic_way]));
+  a_victim_invalid_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p3_valid_q && vic_valid && vic_line_valid |-> (cand & ~p3_valid_vec) == '0);
   a_init_set :
   assert property (@(posedge clk) disable iff (!rst_n) init_valid_i |-> int'(init_set_i) < Sets);
   if (Ways < MaxLlcWays) begin : gen_lock_range
@@ -473,6 +482,5 @@ module crw_tag
   end
   a_err_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !err_full);
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

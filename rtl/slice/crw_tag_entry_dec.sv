@@ -8,7 +8,8 @@ module crw_tag_entry_dec
     parameter  int unsigned TagWidth   = 31,
     localparam int unsigned EccData    = TagWidth + 2,
     localparam int unsigned CheckWidth = secded_check_bits(EccData),
-    localparam int unsigned EntryWidth = EccData + CheckWidth + 6
+    localparam int unsigned MetaWidth  = 6,
+    localparam int unsigned EntryWidth = EccData + CheckWidth + MetaWidth
 ) (
     input  logic [EntryWidth-1:0] entry_i,
     // repaired fields

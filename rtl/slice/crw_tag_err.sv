@@ -131,8 +131,6 @@ module crw_tag_err
   // Assertions
   // ===========================================================================
 
-  // The reset is sampled by disable iff only, never by logic
-  /* verilator lint_off SYNCASYNCNET */
   // Every error of a pass is reported, none is dropped for lack of space
   a_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> !full_o);
@@ -140,6 +138,5 @@ module crw_tag_err
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> kind_i != '0);
   a_queued_empty :
   assert property (@(posedge clk) disable iff (!rst_n) empty == (queued == '0));
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -17,6 +17,7 @@ module crw_tag_victim #(
 );
 
   localparam int unsigned Levels = 4;
+  localparam logic [1:0] RrpvMax = 2'(Levels - 1);
 
   logic [  Ways-1:0]      invalid;
   logic [  Ways-1:0][1:0] effective;
@@ -64,6 +65,6 @@ module crw_tag_victim #(
   // Aging brings the victim to three. Filling an invalid way ages nothing.
   assign vic_valid_o      = |cand_i;
   assign vic_line_valid_o = (|cand_i) && !(|invalid);
-  assign age_o            = vic_line_valid_o ? 2'd3 - max_level : 2'd0;
+  assign age_o            = vic_line_valid_o ? RrpvMax - max_level : 2'd0;
 
 endmodule
