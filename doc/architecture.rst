@@ -45,7 +45,7 @@ until the planned units are added.
 ============  ==============================================  ===========
 Unit          Function                                        State
 ============  ==============================================  ===========
-crw_hn        Top level, reset synchronizer                   In the RTL
+crw_hn        Top level, reset, core credit staging           In the RTL
 crw_xbar      Port and slice links, routing, retry manager    In the RTL
 crw_slice     Slice top level, link ingress and egress        In the RTL
 crw_trk       Trackers, line CAM, pools, way locks            In the RTL
@@ -100,7 +100,9 @@ XbarSnpDepth      4       2      4       SNP buffer per slice link
 ================  ======  =====  ======  ==========================================
 
 The small build serves the formal proofs and the fast simulations. The layout
-build is one slice at reduced array sizes for the place-and-route run.
+build is one slice at reduced array sizes for the place-and-route run. The
+CompData egress depth is the package constant ``EgrLines`` (six lines) in
+every build.
 
 =================
 3 Address mapping
@@ -126,28 +128,78 @@ used.
 4 Crossbar
 ==========
 
+4.1 Routing and arbitration
+---------------------------
+
 The crossbar connects the 16 core ports and the two I/O bridges to the eight
 slice links. It registers every channel at the port and at the slice link, so
 each direction costs two cycles. REQ is routed by the slice hash and every
-other message by its ``tgt``, or by the target vector for SNP. A message for a
-busy destination never holds back a message from the same source to another
-destination, because the REQ ingress of each port selects by slice and the DAT
-input from each slice selects by destination port from a shared buffer. Every
-output arbiter and every input settles one match per cycle. One FIFO per slice
-would block on its head message and cap the block near 3.1 lines per cycle
-(HN-R8). Messages from one source to one destination on one channel stay in
-order, and a two-beat DAT message holds its output for both beats.
+other message by its ``tgt``, or by the target vector for SNP. Destinations
+are decoded ahead of the input register, so arbitration starts from a one-hot
+destination. A message for a busy destination never holds back a message from
+the same source to another destination, because every input keeps a shared
+buffer and selects from it by destination (HN-R8). Messages from one source to
+one destination on one channel stay in order, and a two-beat DAT message holds
+its output for both beats.
+
+Each input offers one message per cycle to its output arbiter, chosen a cycle
+ahead. A message whose first beat has left continues first, and the other
+destinations are then served in rotation. The DAT input of each slice carries
+most of the block's data, so it makes a second, lower-priority offer to
+another destination. An output takes a secondary offer only when no primary
+offer asks for it, and the crossbar cancels a slice's secondary grant in any
+cycle in which its primary offer wins, so every input still moves at most one
+message per cycle. Among primary offers, an output first serves inputs that
+have no secondary offer, because those inputs have no other chance in that
+cycle. Core-to-core DAT for direct forwarding uses the same output arbiters as
+slice DAT.
+
+4.2 Snoops
+----------
 
 A snoop leaves the slice with a 16-bit target vector. The crossbar delivers it
 to every target port as that port's SNP credit and arbitration allow, and
-releases it from the slice when every target has taken it. Core-to-core DAT
-for direct forwarding uses the same output arbiters as slice DAT.
+releases it from the slice queue when every target has taken it. Snoops leave
+a slice in order, and an empty queue passes an arrival straight on. I/O
+bridges are never snooped. The slices of the current build send no snoop.
 
-The crossbar also holds the retry manager of each slice. When the slice
-rejects a request, the manager sends Retry and counts a pending grant for that
-core and pool. When the slice frees an entry of that pool while grants are
-pending, the slice reserves it and the manager sends Grant to the next core
-with a pending count, in round-robin order over the 16 cores.
+4.3 Retry manager
+-----------------
+
+The crossbar holds the retry manager of each slice. A core request that the
+slice rejects is queued, and the manager sends Retry for it and counts it in
+its pool (general or writeback). I/O requests are never rejected. The queue
+holds 16 entries (four times ``Cfg.XbarReqDepth``). REQs to the slice are held
+at the crossbar while the queue could not take a rejection of every REQ that
+the slice may still hold, so no rejection is lost.
+
+``grant_pend`` is asserted for a pool while it has rejections not yet covered
+by a reservation. The tracker answers with ``reserve``, and the manager then
+sends Grant to the next core whose Retry has left, in round-robin order over
+the 16 cores. A reservation that finds no retried core yet (its Retry is still
+queued) is kept as a spare and granted to the next retried core. Retry and
+Grant messages share one offer register toward the core RSP outputs, which is
+refilled as it leaves, so one message can go every cycle.
+
+4.4 Reset and credit start
+--------------------------
+
+The top level passes ``rst_n`` through a two-flop synchronizer
+(``crw_rst_sync``), whose output is also gated with the raw input. The gate
+holds the internal reset low from time zero, before the first clock edge has
+cleared the flops, and the release stays synchronous. The SNP, RSP and DAT
+credit returns of every core pass through two flops that are reset by the raw
+``rst_n`` and match the synchronizer depth. A core may therefore return its
+first credits in the cycle after ``rst_n`` rises, while the synchronizer still
+holds the crossbar in reset, and none is lost. These flops take ``rst_n``
+directly, so its release must meet recovery and removal timing at ``clk``.
+
+No credit leaves a crossbar port before every slice has finished its
+reset-time walk. The crossbar then returns the port buffer depths one credit
+per cycle.
+
+4.5 Ports and link fields
+-------------------------
 
 The ports of ``crw_xbar`` are given in the following table.
 
@@ -222,8 +274,13 @@ CompAck-wait  8      none      Reads whose data has left, waiting for CompAck
 A request is accepted when its pool has an entry that is neither busy nor
 reserved, or when it carries ``granted`` and its pool has a reserved entry.
 Otherwise it is dropped and reported to the retry manager in the same cycle.
-When an entry of a retry pool frees while a grant is pending for that pool,
-the entry becomes reserved and the tracker pulses ``reserve_o``.
+Each retry pool counts its rejections not yet covered by a reservation. A free
+entry is reserved, and ``reserve_o`` pulsed, only while ``grant_pend_i`` is
+asserted and that count is not zero. The count is needed because
+``grant_pend_i`` reaches the tracker several cycles after each reservation,
+and without it one rejection would reserve several entries. A reservation
+takes the lowest free entry and a new request the highest, so the two collide
+only on the last entry, where the pending grant wins.
 
 A new request compares its line with every live tracker and CompAck-wait
 entry. On a match it is queued behind the last entry for that line and starts
@@ -240,9 +297,12 @@ frees its tracker. When no CompAck-wait entry is free the tracker waits for
 the CompAck itself. A WriteBack sends DBID when it becomes active and is
 offered for its pass after its WriteData has arrived.
 
-A new request with no older ready work is offered to P0 speculatively in the
-cycle it arrives. Its CAM result is registered, and on a match the pass is
-killed in P1 and becomes an aborted pass that applies only its error actions.
+The tracker offers one pass to P0 per cycle. Stored ready entries go first,
+then the request that arrived in the previous cycle once its CAM result is
+known to be clean, and then the request arriving in this cycle, which is
+offered speculatively. The CAM result of a speculative pass is registered, and
+on a match the pass is killed in P1 and becomes an aborted pass that applies
+only its error actions.
 Each pass reads the 16-bit way-lock mask of its set from the trackers. A
 locked way is not replaced, and a pass that would read or write a locked way
 aborts and is replayed.
@@ -277,19 +337,35 @@ operation per cycle, and its two-cycle read latency is the macro access plus
 an output register (HN-R9). Passes issue on even cycles and write on odd
 cycles, which gives one pass every two cycles. A free-running phase flop,
 reset to even, gives the parity. A pass is not issued while an earlier pass
-to the same LLC set or filter set is in P0 to P4, which means checking the two
-older passes, and there is no bypass.
+to the same LLC set is in P1 to P4, which means checking the two older passes,
+and there is no bypass. The filter set will be checked the same way once the
+filter is present.
 
 The data array is one-port as well. Slot A (odd) belongs to the pass in P5.
-Slot B (even) serves a pending correction write-back first, then deferred
-writes and second accesses (such as a victim read followed by a write) in
-round-robin order. P0 reserves slot B, egress FIFO space for any read data,
-and a line-buffer slot for any data that the pass moves. A pass that reads a
-data way locks it from P4 until its read and any correction write-back are
-done (HN-R3).
+Slot B (even) serves a pending correction write-back first, and then fills and
+buffered writes in alternation. Slot-B work is decided in the odd cycle three
+cycles before its slot. A pass that reads a data way locks it from P4 until
+its read and any correction write-back are done (HN-R3).
 
-A pass that lacks a resource found only in P4 (a victim tracker or a memory
-write-buffer entry) aborts, and the tracker replays it later. An aborted pass
+P0 issues a read only when a CompData egress line is free for it beyond the
+lines already reserved. The read holds that line from P0 until its last beat
+has left, about ten cycles, so one pass every two cycles needs five lines, and
+the egress holds six (``EgrLines``). The reservation is released in P3 unless
+the pass shows an unlocked hit, the one case that delivers in P8. A fill that
+waits for the egress keeps one line for itself, because a new read is then
+issued only when one more line is free. Fills therefore take priority over new
+reads, and hits cannot starve memory data. Hit lines are pushed into the
+egress in even cycles and fill lines in odd cycles.
+
+A pass that lacks a resource found only in P4 aborts, and the tracker replays
+it later. The resources checked in P4 are a memory read slot for a miss, a
+memory write-buffer entry for a dirty victim or a WriteBack that goes to
+memory, and, once the filter is present, a victim tracker. A read slot is
+counted from the P4 decision until the fill is released, and a miss aborts
+when all ``Cfg.MemRd`` slots are counted or the four-entry read queue toward
+``crw_mem`` is full. A hit on a locked way also aborts. An EvictClean that
+would install but finds no write-buffer entry for a dirty victim is answered
+with Comp instead of DBID, because its data is optional. An aborted pass
 writes its rows back unchanged except for its error actions, which every pass
 applies whether or not it aborts (HN-R5). Single-bit errors are corrected, a
 tag way with an uncorrectable error is written invalid, and a filter entry
@@ -378,18 +454,27 @@ Buffer                Size        Storage               Use
 ====================  ==========  ====================  ===========================================
 Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DAT from the crossbar,
                                                         old data for merges and atomics, merge
-                                                        results. Byte enables in flops.
+                                                        results. Byte enables and beat poison
+                                                        in flops.
 Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding memory read
 Memory write buffer   16 lines    1R1W, bit mask, CAM   Lines being written to memory, with an
                                                         address CAM for the read-after-write and
                                                         write-after-write holds
-Egress FIFO           4 lines     Flops                 CompData lines leaving at one beat per
+Egress FIFO           6 lines     Flops                 CompData lines leaving at one beat per
                                                         cycle, bypassed when empty (HN-R12)
 ====================  ==========  ====================  ===========================================
 
+The three line buffers store each beat as four SECDED(72,64) words, 576 bits
+per line. A beat is written whole, so byte enables do not mask the array, and
+bytes outside the enables are ignored by every reader. Every read of a buffer
+corrects single-bit errors and poisons the beat (or, for the ingress buffer,
+the line) on a double-bit error. Buffer errors are not reported as error
+events.
+
 ``crw_mem`` issues each line as a two-beat INCR burst with one AXI ID per
 outstanding transaction. The ID of a read is its read-buffer slot and the ID
-of a write is its write-buffer entry.
+of a write is its write-buffer entry. An error response on either beat of a
+read poisons the whole line and raises one contained error event.
 
 5.7 Atomics and merges (planned)
 --------------------------------
@@ -403,9 +488,9 @@ half of the 2,500 ps cycle at the slow corner.
 5.8 Maintenance
 ---------------
 
-After reset the slice walks every tag set (and, once the filter is present,
-every filter set) and writes it invalid before the crossbar sends any credit.
-This walk is in the RTL. The range, set/way and flush operations and the
+After reset the slice walks every tag set, one set per cycle, and writes it
+invalid before the crossbar sends any credit. This walk is in the RTL. Once
+the filter is present it will walk every filter set as well. The range, set/way and flush operations and the
 patrol scrubber are planned. A range operation steps one aligned group of
 eight lines per cycle and gives the one line of the group that maps to the
 slice a victim tracker and one pass. A flush walks every filter entry first
@@ -633,7 +718,8 @@ crw_secded_enc      DataWidth                             Hsiao SECDED encoder
 crw_secded_dec      DataWidth                             Decoder with syndrome, ce and ue
 crw_ecc_pkg         none                                  Check width and column functions
 crw_rst_sync        none                                  Reset synchronizer, two flops,
-                                                          asynchronous assertion
+                                                          asynchronous assertion, output
+                                                          gated with the raw input
 crw_ram_sp          Depth, Width                          One-port RAM, two-cycle read
 crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask, two-cycle read
 ==================  ====================================  ==========================================
@@ -642,29 +728,36 @@ crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask
 7 RAMs and macro tiling
 =======================
 
-The RAM wrappers map every array over 4,096 bits onto ASAP7 fakeram7 macros
-(one port, no write mask) or fakeregfile macros (1R1W, bit mask), and smaller
-arrays onto flops. Each wrapper picks, among the macros of its kind, the one
-with the smallest total footprint including a 2 um placement halo. The
-tiling that this rule gives for the full-size slice is in the following
-table. It is computed from the wrappers' macro table, not taken from a
-synthesis run.
+Every array sits behind one of two wrappers. ``crw_ram_sp`` is one-port and
+maps onto ASAP7 fakeram7 macros (no write mask), and ``crw_ram_1r1w`` maps
+onto fakeregfile macros (one read and one write port, bit mask). An array of
+4,096 bits or fewer is built from flops in either wrapper. Otherwise the
+wrapper tiles the array with the one macro of its kind that gives the smallest
+total footprint, counted with a 2 um placement halo, and pads the width to
+whole macros. The macro choice is made in the synthesis build only (the
+``SYNTHESIS`` define). Simulation uses a RAM model from ``dv/models`` with
+the same two-cycle read, into which the testbenches inject bit flips.
 
-=====================  =============  ============  ===================  ======
-Array                  Depth x width  Wrapper       Macro                Tiles
-=====================  =============  ============  ===================  ======
-LLC tags               2048 x 736     crw_ram_sp    fakeram7_256x256     24
-Snoop filter           4096 x 960     crw_ram_sp    fakeram7_2048x39     50
-Data, each of 4 banks  8192 x 579     crw_ram_sp    fakeram7_2048x39     60
-Ingress line buffer    48 x 512       crw_ram_1r1w  fakeregfile_64x64    8
-Memory read buffer     32 x 512       crw_ram_1r1w  fakeregfile_32x46    12
-Memory write buffer    16 x 512       crw_ram_1r1w  fakeregfile_32x46    12
-=====================  =============  ============  ===================  ======
+The tiling that this rule gives at the full and layout sizes is given in the
+following table. It was computed from the wrappers' macro tables for this
+document and not taken from a synthesis run. At layout size the tag field is
+three bits wider (256 sets), so a tag entry is 49 bits and a row 784 bits.
 
-A full slice therefore holds 314 SRAM macros and 32 register-file macros. The
-layout build (256 LLC and filter sets) maps the tags onto 3, the filter onto 4
-and each data bank onto 12 fakeram7_256x256 macros. The fakeram7 macros give
-about 220 ps access and a 157 ps minimum period in their timing models, so one
+=====================  ============  =============  ===================  =====  ==================  =====
+Array                  Wrapper       Full size      Full macro           Tiles  Layout macro        Tiles
+=====================  ============  =============  ===================  =====  ==================  =====
+LLC tags               crw_ram_sp    2048 x 736     fakeram7_256x256     24     fakeram7_256x256    4
+Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     fakeram7_256x256    12
+Ingress line buffer    crw_ram_1r1w  48 x 576       fakeregfile_64x64    9      fakeregfile_64x64   9
+Memory read buffer     crw_ram_1r1w  32 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
+Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
+Snoop filter, planned  crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
+=====================  ============  =============  ===================  =====  ==================  =====
+
+A full slice as built therefore holds 264 SRAM macros and 35 register-file
+macros, and the planned filter will add 50 SRAM macros. The layout slice holds
+52 SRAM macros and 35 register-file macros. The fakeram7 macros give about
+220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.
 
@@ -693,9 +786,11 @@ Total                          15
 =============================  ======
 
 A dirty forward reaches the requester 15 cycles plus the owner's delay after
-its request, against the target of 30. These are planned figures. They will
-be measured by the hit-latency and forward-latency tests of ``make test`` and
-are not yet measured.
+its request, against the target of 30. These are planned figures. The hit
+latency is measured by the top-level test ``perf_hit_latency`` and the forward
+latency by ``snoop_dirty_forward_latency`` of ``make test``, which is a known
+issue until the snoop filter and snoop engine exist. This document does not
+record their results.
 
 8.2 Throughput
 --------------
@@ -725,7 +820,7 @@ Array                   Size                    Bits
 LLC tags                46 x 16 x 2,048         1.51 Mbit
 Snoop filter            60 x 16 x 4,096         3.93 Mbit
 Data                    579 x 16 x 2,048        18.97 Mbit
-Line buffers            96 lines of 512 bits    49 kbit
+Line buffers            96 lines of 576 bits    55 kbit
 ======================  ======================  ===========
 
 At 400 MHz a 32-bit add takes under half a cycle (about 1,100 ps at the slow

@@ -394,6 +394,10 @@ block at once, and its release is synchronized inside through two flip-flops.
 While ``rst_n`` is low, and until the release has passed the synchronizer,
 every valid, every credit return, PREADY and ``irq_o`` are 0.
 
+A core may return its first SNP, RSP and DAT credits in the cycle after
+``rst_n`` rises. The home stages these credit bits for the depth of its
+synchronizer, so none is lost, and it ignores them while ``rst_n`` is low.
+
 After reset release every slice walks its tag and filter sets once, one set
 per cycle, and writes them invalid. The home returns no credit on any core
 channel until the walk of every slice is complete. The walk takes
@@ -499,7 +503,8 @@ most one per channel per cycle.
 
 After reset each receiver returns its whole buffer depth, one credit per
 cycle, and then one credit per message or beat that it consumes. The home
-does this only after its reset-time walk (section 2.7). The credits that each
+does this only after its reset-time walk (section 2.7). A core may begin in
+the cycle after ``rst_n`` rises (section 2.7). The credits that each
 side returns after reset are given in the following table.
 
 ===========  ============================  ====================================

@@ -555,8 +555,8 @@ package crw_pkg;
     logic        hint;
   } tag_upd_t;
 
-  // CompData egress lines per slice: a read holds its line from P0 to its
-  // last beat, about ten cycles, so five lines keep one pass every two cycles
+  // CompData egress lines per slice. A read holds its line from P0 to its last
+  // beat, about ten cycles, so hits alone need five; the sixth serves fills.
   localparam int unsigned EgrLines = 6;
 
   // Egress line: one CompData of one or two beats
