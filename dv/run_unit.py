@@ -76,8 +76,13 @@ def main():
                                  if (p / "tests.txt").exists())
     cores = os.cpu_count() or 2
     failures = 0
+
+    # Units build side by side, two compiler jobs each
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, cores // 2)) as pool:
+        builds = dict(zip(units, pool.map(lambda unit: build(unit, build_root, 2), units)))
+
     for unit in units:
-        ok, binary, log = build(unit, build_root, cores)
+        ok, binary, log = builds[unit]
         if not ok:
             print(f"FAIL  {unit:8s} build (see {log})")
             failures += 1
