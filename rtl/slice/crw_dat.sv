@@ -62,9 +62,10 @@ module crw_dat
   localparam int unsigned PoisonCopies = 3;
   localparam int unsigned RowWidth = WordsPerLine * CodeWidth + PoisonCopies;
 
-  // Four entries hold the worst case of three when every slot-B cycle serves
-  // a queued correction, which the pipe must guarantee.
+  // The pipe must grant a queued correction in the next slot-B cycle. Three
+  // entries then cover the reads already in flight, and one is spare.
   localparam int unsigned CorrDepth = 4;
+  localparam int unsigned CorrCountW = $clog2(CorrDepth + 1);
   localparam int unsigned EgrDepth = EgrLines;
   localparam int unsigned IbufLines = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
 
@@ -93,24 +94,25 @@ module crw_dat
   // Array port
   // ===========================================================================
 
-  corr_t     corr_head;
-  logic      corr_full;
-  logic      corr_empty;
-  logic      corr_push;
-  corr_t     corr_push_data;
+  corr_t                      corr_head;
+  logic                       corr_full;
+  logic                       corr_empty;
+  logic      [CorrCountW-1:0] corr_count;
+  logic                       corr_push;
+  corr_t                      corr_push_data;
 
-  logic      op_valid;
-  logic      op_write;
+  logic                       op_valid;
+  logic                       op_write;
   /* verilator lint_off UNUSEDSIGNAL */  // reduced builds use the low bits
-  llc_set_t  op_set;
-  llc_way_t  op_way;
+  llc_set_t                   op_set;
+  llc_way_t                   op_way;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      op_poison;
-  line_t     op_data;
-  bank_t     op_bank;
-  row_addr_t op_row;
-  row_t      op_code;
-  row_t      bank_rdata     [NumBanks];
+  logic                       op_poison;
+  line_t                      op_data;
+  bank_t                      op_bank;
+  row_addr_t                  op_row;
+  row_t                       op_code;
+  row_t                       bank_rdata     [NumBanks];
 
   // A granted correction owns the port, since the pipe leaves the slot empty
   always_comb begin
@@ -224,8 +226,6 @@ module crw_dat
           data: dec_data
       };
 
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
   crw_fifo #(
       .data_t(corr_t),
       .Depth (CorrDepth)
@@ -238,9 +238,8 @@ module crw_dat
       .pop_i      (corr_gnt_i),
       .pop_data_o (corr_head),
       .empty_o    (corr_empty),
-      .count_o    ()
+      .count_o    (corr_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign corr_req_o = !corr_empty;
 
@@ -300,7 +299,6 @@ module crw_dat
       .rd_be_o    (ibuf_rd_be_o),
       .rd_poison_o(ibuf_rd_poison_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // Egress FIFO
@@ -325,6 +323,66 @@ module crw_dat
   // Assertions
   // ===========================================================================
 
+  // A correction is written after the line was read, so a write to that way
+  // in between is lost under the stale corrected data. Set and way of every
+  // queued correction, in queue order, and of the last write are kept here.
+  typedef struct packed {
+    logic                valid;
+    logic [SetWidth-1:0] set;
+    logic [WayWidth-1:0] way;
+  } loc_t;
+
+  loc_t                  queued_q       [CorrDepth];
+  loc_t                  last_wr_q;
+  loc_t                  this_wr;
+  loc_t                  push_loc;
+  logic [CorrCountW-1:0] tail;
+  logic [ CorrDepth-1:0] wr_hits_queued;
+
+  assign this_wr = '{
+          valid: acc_valid_i && acc_i.write,
+          set: acc_i.set[SetWidth-1:0],
+          way: acc_i.way[WayWidth-1:0]
+      };
+  assign push_loc = '{
+          valid: corr_push,
+          set: rd_meta_q[1].set[SetWidth-1:0],
+          way: rd_meta_q[1].way[WayWidth-1:0]
+      };
+  assign tail = corr_count - CorrCountW'(corr_gnt_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q  <= '{default: '0};
+      last_wr_q <= '0;
+    end else begin
+      for (int slot = 0; slot < CorrDepth; slot++) begin
+        if (corr_push && (tail == CorrCountW'(slot))) begin
+          queued_q[slot] <= push_loc;
+        end else if (corr_gnt_i) begin
+          queued_q[slot] <= (slot + 1 < CorrDepth) ? queued_q[slot+1] : '0;
+        end
+      end
+      last_wr_q <= this_wr;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < CorrDepth; slot++) begin
+      wr_hits_queued[slot] = queued_q[slot].valid && this_wr.valid &&
+          (queued_q[slot].set == this_wr.set) && (queued_q[slot].way == this_wr.way);
+    end
+  end
+
+  a_no_write_under_correction :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_hits_queued == '0);
+  a_no_write_before_correction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_push |-> !((this_wr == push_loc) || (last_wr_q == push_loc)));
+  a_corr_queue_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_gnt_i |-> queued_q[0].valid &&
+      queued_q[0].set == corr_head.set[SetWidth-1:0] && queued_q[0].way == corr_head.way[WayWidth-1:0]);
   a_one_op_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(acc_valid_i && corr_gnt_i));
   a_gnt_needs_req :

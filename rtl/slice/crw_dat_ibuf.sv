@@ -26,18 +26,30 @@ module crw_dat_ibuf
     output logic     rd_poison_o
 );
 
-  logic     [IdxWidth-1:0] wr_row;
-  logic     [IdxWidth-1:0] rd_row;
-  line_t                   wr_line;
-  line_t                   wr_mask;
+  // Writes are byte-masked, so each byte carries its own SECDED(13,8) code
+  localparam int unsigned CodeData = 8;
+  localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(CodeData);
+  localparam int unsigned ByteCodeW = CodeData + CheckWidth;
+  localparam int unsigned BeatCodeW = BeatBytes * ByteCodeW;
+  localparam int unsigned RowWidth = BeatsPerLine * BeatCodeW;
+
+  logic     [ IdxWidth-1:0] wr_row;
+  logic     [ IdxWidth-1:0] rd_row;
+  logic     [BeatCodeW-1:0] wr_code;
+  logic     [BeatCodeW-1:0] beat_mask;
+  logic     [ RowWidth-1:0] wr_row_data;
+  logic     [ RowWidth-1:0] wr_mask;
+  logic     [ RowWidth-1:0] rd_row_data;
+  logic     [          1:0] rd_ce;
+  logic     [          1:0] rd_ue;
 
   // Byte enables and poison per beat
-  beat_be_t                be_q       [Lines] [BeatsPerLine];
-  logic                    poison_q   [Lines] [BeatsPerLine];
+  beat_be_t                 be_q        [Lines] [BeatsPerLine];
+  logic                     poison_q    [Lines] [BeatsPerLine];
 
-  logic     [         1:0] rd_valid_q;
-  line_be_t                rd_be_q    [    2];
-  logic                    rd_poison_q[    2];
+  logic     [          1:0] rd_valid_q;
+  line_be_t                 rd_be_q     [    2];
+  logic                     rd_poison_q [    2];
 
   assign wr_row = IdxWidth'(wr_idx_i);
   assign rd_row = IdxWidth'(rd_idx_i);
@@ -46,28 +58,49 @@ module crw_dat_ibuf
   // Data array
   // ===========================================================================
 
-  // Byte enables expanded to the bit mask of the written beat
+  crw_beat_enc #(
+      .CodeData(CodeData)
+  ) u_enc (
+      .data_i(wr_data_i),
+      .code_o(wr_code)
+  );
+
+  // Byte enables expanded to the code bits of the written beat
   always_comb begin
-    wr_line = {wr_data_i, wr_data_i};
-    wr_mask = '0;
     for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
-      wr_mask[(wr_beat_i?BeatWidth : 0)+8*byte_index+:8] = {8{wr_be_i[byte_index]}};
+      beat_mask[ByteCodeW*byte_index+:ByteCodeW] = {ByteCodeW{wr_be_i[byte_index]}};
     end
   end
 
+  assign wr_row_data = {wr_code, wr_code};
+  assign wr_mask = wr_beat_i ? {beat_mask, BeatCodeW'(0)} : {BeatCodeW'(0), beat_mask};
+
   crw_ram_1r1w #(
       .Depth(Lines),
-      .Width(LineWidth)
+      .Width(RowWidth)
   ) u_ram (
       .clk      (clk),
       .rd_req_i (rd_valid_i),
       .rd_addr_i(rd_row),
-      .rd_data_o(rd_data_o),
+      .rd_data_o(rd_row_data),
       .wr_req_i (wr_valid_i),
       .wr_addr_i(wr_row),
-      .wr_data_i(wr_line),
+      .wr_data_i(wr_row_data),
       .wr_mask_i(wr_mask)
   );
+
+  // Corrected on read, and poisoned on a double-bit error in an enabled byte
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_dec
+    crw_beat_dec #(
+        .CodeData(CodeData)
+    ) u_dec (
+        .code_i   (rd_row_data[beat*BeatCodeW+:BeatCodeW]),
+        .word_en_i(rd_be_q[1][beat*BeatBytes+:BeatBytes]),
+        .data_o   (rd_data_o[beat*BeatWidth+:BeatWidth]),
+        .ce_o     (rd_ce[beat]),
+        .ue_o     (rd_ue[beat])
+    );
+  end
 
   // ===========================================================================
   // Byte enables and poison
@@ -112,9 +145,12 @@ module crw_dat_ibuf
     rd_poison_q[1] <= rd_poison_q[0];
   end
 
+  logic unused_ce;
+  assign unused_ce   = ^rd_ce;
+
   assign rd_valid_o  = rd_valid_q[1];
   assign rd_be_o     = rd_be_q[1];
-  assign rd_poison_o = rd_poison_q[1];
+  assign rd_poison_o = rd_poison_q[1] || (rd_valid_q[1] && (|rd_ue));
 
   // ===========================================================================
   // Assertions

@@ -46,8 +46,7 @@ module crw_dat_row_dec
   assign ce_o = (|word_ce) || copies_differ;
   assign ue_o = |word_ue;
 
-  // Reported syndrome, lowest word of the worst class; the second loop
-  // overrides the first when any word is uncorrectable.
+  // Syndrome of the lowest uncorrectable word, else the lowest corrected one
   always_comb begin
     syndrome_o = '0;
     for (int word = WordsPerLine - 1; word >= 0; word--) begin

@@ -52,6 +52,12 @@ module crw_mem_rd
 
   localparam int unsigned CountWidth = $clog2(Slots + 1);
   localparam int unsigned ErrDepth = 2;
+  localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
+  localparam int unsigned BeatCodeW = (BeatWidth / WordWidth) * (WordWidth + CheckWidth);
+  localparam int unsigned RbufWidth = BeatsPerLine * BeatCodeW;
+
+  // Normal non-cacheable bufferable
+  localparam logic [3:0] AxCacheNormal = 4'b0011;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [WrIdxWidth-1:0] wr_idx_t;
@@ -122,6 +128,7 @@ module crw_mem_rd
   slot_t                  ar_gnt_idx;
   logic                   ar_gnt_valid;
   logic                   ar_load;
+  logic                   ar_direct;
   logic                   ar_fire;
   slot_t                  ar_slot_q;
   line_addr_t             ar_line_q;
@@ -138,8 +145,11 @@ module crw_mem_rd
       .gnt_valid_o(ar_gnt_valid)
   );
 
-  assign ar_fire = ar_valid_o && ar_ready_i;
-  assign ar_load = ar_gnt_valid && (!ar_valid_o || ar_ready_i);
+  assign ar_fire   = ar_valid_o && ar_ready_i;
+  assign ar_load   = ar_gnt_valid && (!ar_valid_o || ar_ready_i);
+
+  // A read accepted with no hold and no waiting slot loads AR in the same cycle
+  assign ar_direct = accept && !hold_i && !ar_gnt_valid && (!ar_valid_o || ar_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,6 +158,9 @@ module crw_mem_rd
     end else if (ar_load) begin
       ar_valid_o <= 1'b1;
       ar_slot_q  <= ar_gnt_idx;
+    end else if (ar_direct) begin
+      ar_valid_o <= 1'b1;
+      ar_slot_q  <= alloc_slot;
     end else if (ar_fire) begin
       ar_valid_o <= 1'b0;
     end
@@ -156,6 +169,8 @@ module crw_mem_rd
   always_ff @(posedge clk) begin
     if (ar_load) begin
       ar_line_q <= line_q[ar_gnt_idx];
+    end else if (ar_direct) begin
+      ar_line_q <= rd_line_i;
     end
   end
 
@@ -166,27 +181,31 @@ module crw_mem_rd
     ar_o.len   = 8'(BeatsPerLine - 1);
     ar_o.size  = 3'($clog2(BeatBytes));
     ar_o.burst = AxiBurstIncr;
-    ar_o.cache = 4'b0011;
+    ar_o.cache = AxCacheNormal;
   end
 
   // ===========================================================================
   // R beats into the read buffer
   // ===========================================================================
 
-  logic      r_q_valid;
-  axi_r_t    r_q;
-  slot_t     r_slot;
-  logic      r_second;
-  logic      r_beat_err;
-  axi_resp_e r_line_resp;
-  logic      r_line_err;
-  logic      r_done;
-  line_t     rbuf_wr_mask;
+  logic                      r_q_valid;
+  axi_r_t                    r_q;
+  slot_t                     r_slot;
+  logic                      r_second;
+  logic                      r_beat_err;
+  axi_resp_e                 r_line_resp;
+  logic                      r_line_err;
+  logic                      r_done;
+  logic      [RbufWidth-1:0] rbuf_wr_mask;
+  logic      [BeatCodeW-1:0] rbuf_wr_code;
+  logic      [RbufWidth-1:0] rbuf_rd_row;
+  logic      [          1:0] rbuf_rd_ce;
+  logic      [          1:0] rbuf_rd_ue;
 
-  logic      err_fifo_empty;
-  logic      err_push;
-  err_evt_t  err_push_data;
-  addr_t     r_addr;
+  logic                      err_fifo_empty;
+  logic                      err_push;
+  err_evt_t                  err_push_data;
+  addr_t                     r_addr;
 
   // Beats stop while an error event waits, so none is lost
   assign r_ready_o = err_fifo_empty;
@@ -212,22 +231,38 @@ module crw_mem_rd
   assign r_line_err = r_line_resp[1];
   assign r_done = r_q_valid && r_second;
 
-  assign rbuf_wr_mask = r_second ? {{BeatWidth{1'b1}}, {BeatWidth{1'b0}}} :
-      {{BeatWidth{1'b0}}, {BeatWidth{1'b1}}};
+  assign rbuf_wr_mask = r_second ? {{BeatCodeW{1'b1}}, {BeatCodeW{1'b0}}} :
+      {{BeatCodeW{1'b0}}, {BeatCodeW{1'b1}}};
+
+  // SECDED per word, corrected on read and poisoned per beat on a double-bit error
+  crw_beat_enc u_rbuf_enc (
+      .data_i(r_q.data),
+      .code_o(rbuf_wr_code)
+  );
 
   crw_ram_1r1w #(
       .Depth(Slots),
-      .Width(LineWidth)
+      .Width(RbufWidth)
   ) u_rbuf (
       .clk      (clk),
       .rd_req_i (rbuf_rd_valid_i),
       .rd_addr_i(slot_t'(rbuf_rd_slot_i)),
-      .rd_data_o(rbuf_rd_data_o),
+      .rd_data_o(rbuf_rd_row),
       .wr_req_i (r_q_valid),
       .wr_addr_i(r_slot),
-      .wr_data_i({r_q.data, r_q.data}),
+      .wr_data_i({rbuf_wr_code, rbuf_wr_code}),
       .wr_mask_i(rbuf_wr_mask)
   );
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_rbuf_dec
+    crw_beat_dec u_dec (
+        .code_i   (rbuf_rd_row[beat*BeatCodeW+:BeatCodeW]),
+        .word_en_i('1),
+        .data_o   (rbuf_rd_data_o[beat*BeatWidth+:BeatWidth]),
+        .ce_o     (rbuf_rd_ce[beat]),
+        .ue_o     (rbuf_rd_ue[beat])
+    );
+  end
 
   // Beat poison, and the whole line on an error response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,6 +334,7 @@ module crw_mem_rd
   slot_t             fill_gnt_idx;
   logic              fill_gnt_valid;
   logic              fill_load;
+  logic              fill_direct;
   logic              fill_fire;
   slot_t             fill_slot_q;
 
@@ -314,8 +350,12 @@ module crw_mem_rd
       .gnt_valid_o(fill_gnt_valid)
   );
 
-  assign fill_fire = fill_valid_o && fill_ready_i;
-  assign fill_load = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
+  assign fill_fire   = fill_valid_o && fill_ready_i;
+  assign fill_load   = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
+
+  // A line completing with no filled slot waiting is offered in the next cycle,
+  // with the poison that its last beat writes now
+  assign fill_direct = r_done && !fill_gnt_valid && (!fill_valid_o || fill_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,6 +368,11 @@ module crw_mem_rd
       fill_slot_q   <= fill_gnt_idx;
       fill_trk_o    <= trk_q[fill_gnt_idx];
       fill_poison_o <= poison_lo_q[fill_gnt_idx] || poison_hi_q[fill_gnt_idx];
+    end else if (fill_direct) begin
+      fill_valid_o  <= 1'b1;
+      fill_slot_q   <= r_slot;
+      fill_trk_o    <= trk_q[r_slot];
+      fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0];
     end else if (fill_fire) begin
       fill_valid_o <= 1'b0;
     end
@@ -358,7 +403,10 @@ module crw_mem_rd
   end
 
   assign rbuf_rd_valid_o  = rbuf_valid_q[1];
-  assign rbuf_rd_poison_o = rbuf_poison_q[1];
+  assign rbuf_rd_poison_o = rbuf_poison_q[1] | (rbuf_valid_q[1] ? rbuf_rd_ue : 2'b00);
+
+  logic unused_rbuf_ce;
+  assign unused_rbuf_ce = ^rbuf_rd_ce;
 
   // ===========================================================================
   // Slot state
@@ -375,7 +423,7 @@ module crw_mem_rd
         case (state_q[slot])
           SlotFree: begin
             if (accept && (alloc_slot == slot_t'(slot))) begin
-              state_q[slot]    <= hold_i ? SlotHold : SlotReady;
+              state_q[slot]    <= hold_i ? SlotHold : (ar_direct ? SlotArReg : SlotReady);
               hold_idx_q[slot] <= hold_idx_i;
             end
           end
@@ -396,7 +444,7 @@ module crw_mem_rd
           end
           SlotData: begin
             if (r_done && (r_slot == slot_t'(slot))) begin
-              state_q[slot] <= SlotFilled;
+              state_q[slot] <= fill_direct ? SlotFillReg : SlotFilled;
             end
           end
           SlotFilled: begin

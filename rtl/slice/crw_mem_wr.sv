@@ -43,7 +43,14 @@ module crw_mem_wr
   localparam int unsigned CountWidth = $clog2(Entries + 1);
   localparam int unsigned BeatDepth = 4;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
+  localparam int unsigned OwedWidth = $clog2(BeatDepth + 3);
   localparam int unsigned ErrDepth = 2;
+  localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
+  localparam int unsigned BeatCodeW = (BeatWidth / WordWidth) * (WordWidth + CheckWidth);
+  localparam int unsigned WbufWidth = BeatsPerLine * BeatCodeW;
+
+  // Normal non-cacheable bufferable
+  localparam logic [3:0] AxCacheNormal = 4'b0011;
 
   typedef logic [IdxWidth-1:0] idx_t;
 
@@ -139,21 +146,30 @@ module crw_mem_wr
   // Line storage
   // ===========================================================================
 
-  logic  wbuf_rd_req;
-  idx_t  wbuf_rd_idx;
-  line_t wbuf_rd_data;
+  logic                 wbuf_rd_req;
+  idx_t                 wbuf_rd_idx;
+  logic [WbufWidth-1:0] wbuf_wr_row;
+  logic [WbufWidth-1:0] wbuf_rd_row;
+
+  // SECDED per word; the beat leaving is corrected, or poisoned on a double-bit error
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_wbuf_enc
+    crw_beat_enc u_enc (
+        .data_i(wr_data_i[beat*BeatWidth+:BeatWidth]),
+        .code_o(wbuf_wr_row[beat*BeatCodeW+:BeatCodeW])
+    );
+  end
 
   crw_ram_1r1w #(
       .Depth(Entries),
-      .Width(LineWidth)
+      .Width(WbufWidth)
   ) u_wbuf (
       .clk      (clk),
       .rd_req_i (wbuf_rd_req),
       .rd_addr_i(wbuf_rd_idx),
-      .rd_data_o(wbuf_rd_data),
+      .rd_data_o(wbuf_rd_row),
       .wr_req_i (wr_valid_i),
       .wr_addr_i(alloc_idx),
-      .wr_data_i(wr_data_i),
+      .wr_data_i(wbuf_wr_row),
       .wr_mask_i('1)
   );
 
@@ -217,7 +233,7 @@ module crw_mem_wr
     aw_o.len   = 8'(BeatsPerLine - 1);
     aw_o.size  = 3'($clog2(BeatBytes));
     aw_o.burst = AxiBurstIncr;
-    aw_o.cache = 4'b0011;
+    aw_o.cache = AxCacheNormal;
   end
 
   // ===========================================================================
@@ -235,7 +251,7 @@ module crw_mem_wr
   logic   [BeatCountW-1:0] beat_fifo_count;
   logic                    beat_push;
   axi_w_t                  beat_push_data;
-  logic   [           2:0] beats_owed;
+  logic   [ OwedWidth-1:0] beats_owed;
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
   crw_fifo #(
@@ -255,8 +271,8 @@ module crw_mem_wr
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Beats in the FIFO or still in the buffer read
-  assign beats_owed  = 3'(beat_fifo_count) + 3'(beat_valid_q[0]) + 3'(beat_valid_q[1]);
-  assign wbuf_rd_req = !order_empty && (beats_owed < 3'(BeatDepth));
+  assign beats_owed  = OwedWidth'(beat_fifo_count) + OwedWidth'($countones(beat_valid_q));
+  assign wbuf_rd_req = !order_empty && (beats_owed < OwedWidth'(BeatDepth));
   assign wbuf_rd_idx = order_head;
   assign order_pop   = wbuf_rd_req && rd_beat_q;
 
@@ -279,12 +295,30 @@ module crw_mem_wr
 
   assign beat_push = beat_valid_q[1];
 
+  logic  [BeatCodeW-1:0] beat_code;
+  beat_t                 beat_data;
+  logic                  beat_ce;
+  logic                  beat_ue;
+
+  assign beat_code = beat_index_q[1] ? wbuf_rd_row[BeatCodeW+:BeatCodeW] : wbuf_rd_row[0+:BeatCodeW];
+
+  crw_beat_dec u_beat_dec (
+      .code_i   (beat_code),
+      .word_en_i('1),
+      .data_o   (beat_data),
+      .ce_o     (beat_ce),
+      .ue_o     (beat_ue)
+  );
+
+  logic unused_beat_ce;
+  assign unused_beat_ce = beat_ce;
+
   always_comb begin
     beat_push_data = '0;
-    beat_push_data.data = beat_index_q[1] ? wbuf_rd_data[BeatWidth+:BeatWidth] : wbuf_rd_data[0+:BeatWidth];
+    beat_push_data.data = beat_data;
     beat_push_data.strb = '1;
     beat_push_data.last = beat_index_q[1];
-    beat_push_data.user = AxiUserWidth'(beat_poison_q[1]);
+    beat_push_data.user = AxiUserWidth'(beat_poison_q[1] || beat_ue);
   end
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
@@ -462,6 +496,6 @@ module crw_mem_wr
   a_reserve_available :
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsv_i |-> avail_q != '0);
   a_beat_fifo_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) beats_owed <= 3'(BeatDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) beats_owed <= OwedWidth'(BeatDepth));
 
 endmodule

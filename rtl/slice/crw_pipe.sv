@@ -467,6 +467,7 @@ module crw_pipe
   mem_rd_t rdq_push_data;
   mem_rd_t rdq_head;
   logic    rdq_empty;
+  logic    rdq_bypass;
 
   assign rdq_push_data = '{
           addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
@@ -479,18 +480,20 @@ module crw_pipe
   ) u_rdq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (dec_mem_rd),
+      .push_i     (dec_mem_rd && !rdq_bypass),
       .push_data_i(rdq_push_data),
       .full_o     (rdq_full),
-      .pop_i      (mem_rd_valid_o && mem_rd_ready_i),
+      .pop_i      (mem_rd_ready_i && !rdq_empty),
       .pop_data_o (rdq_head),
       .empty_o    (rdq_empty),
       .count_o    (unused_rdq_count)
   );
 
-  assign mem_rd_valid_o = !rdq_empty;
-  assign mem_rd_addr_o  = rdq_head.addr;
-  assign mem_rd_trk_o   = rdq_head.trk;
+  // A read decided into an empty queue goes to the memory master in its P4 cycle
+  assign rdq_bypass     = rdq_empty && dec_mem_rd && mem_rd_ready_i;
+  assign mem_rd_valid_o = !rdq_empty || dec_mem_rd;
+  assign mem_rd_addr_o  = rdq_empty ? rdq_push_data.addr : rdq_head.addr;
+  assign mem_rd_trk_o   = rdq_empty ? rdq_push_data.trk : rdq_head.trk;
 
   // Read-buffer slots held from the P4 decision until the fill is released
   always_ff @(posedge clk or negedge rst_n) begin

@@ -322,13 +322,14 @@ module crw_trk
   // CompAck-wait entries
   // ===========================================================================
 
-  // Candidates use registered flags, so a tracker moves one cycle after its
-  // last other expectation cleared. A tracker that is the link target in this
-  // cycle stays, because its successor pointer is being written.
+  // A tracker moves in the cycle its last other expectation clears. One that
+  // is the link target in this cycle stays, because its successor pointer is
+  // being written.
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      move_cand[i] = (state_q[i] == TrkPost) && exp_ack_q[i] && !exp_dlv_q[i] &&
-                     !exp_wdata_q[i] && !lock_q[i] && !ack_trk_vec[i] && !link_target[i];
+      move_cand[i] = (state_q[i] == TrkPost) && exp_ack_q[i] && !ack_trk_vec[i] &&
+                     (!exp_dlv_q[i] || dlv_vec[i]) && (!exp_wdata_q[i] || wdata_vec[i]) &&
+                     (!lock_q[i] || unlock_vec[i]) && !link_target[i];
     end
   end
 

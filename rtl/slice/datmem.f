@@ -1,3 +1,5 @@
+rtl/slice/crw_beat_enc.sv
+rtl/slice/crw_beat_dec.sv
 rtl/slice/crw_dat_row_enc.sv
 rtl/slice/crw_dat_row_dec.sv
 rtl/slice/crw_dat_ibuf.sv

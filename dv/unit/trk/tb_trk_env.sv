@@ -632,7 +632,7 @@ module tb_trk_env
                  reqs[id].ackonly_at < 0) begin
       reqs[id].ackonly_at    = c;
       reqs[id].ackonly_clear = 1'b1;
-      reqs[id].free_min      = c + 2;
+      reqs[id].free_min      = c + 1;
     end
   endtask
 
@@ -708,7 +708,7 @@ module tb_trk_env
     if (eligible > NumAck) n_ackfull++;
     foreach (reqs[k]) begin
       if (reqs[k].ackonly_at >= 0 && reqs[k].ackonly_clear &&
-          c >= reqs[k].ackonly_at + 2 + MoveSlack &&
+          c >= reqs[k].ackonly_at + 1 + MoveSlack &&
           c < reqs[k].free_max && reqs[k].acc < c) begin
         must_free++;
       end
