@@ -1,0 +1,101 @@
+// =============================================================================
+// crw_apb_master.svh : APB4 requester model
+// =============================================================================
+
+class crw_apb_master;
+  typedef struct {
+    bit                      write;
+    logic [ApbAddrWidth-1:0] addr;
+    logic [ApbDataWidth-1:0] data;
+    logic                    slverr;
+    longint unsigned         started;
+    longint unsigned         finished;
+  } xfer_t;
+
+  crw_tb_cfg        cfg;
+  crw_scoreboard    sb;
+  virtual crw_tb_if vif;
+
+  xfer_t            queue [$];
+  xfer_t            done_q[$];
+  apb_req_t         req;
+  int unsigned      phase;
+
+  function new(crw_tb_cfg cfg, crw_scoreboard sb, virtual crw_tb_if vif);
+    this.cfg = cfg;
+    this.sb  = sb;
+    this.vif = vif;
+    reset();
+  endfunction
+
+  function void reset();
+    queue.delete();
+    req   = '0;
+    phase = 0;
+  endfunction
+
+  function void read(logic [ApbAddrWidth-1:0] addr);
+    xfer_t xfer;
+    xfer = '{default: '0};
+    xfer.addr = addr;
+    queue.push_back(xfer);
+  endfunction
+
+  function void write(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
+    xfer_t xfer;
+    xfer = '{default: '0};
+    xfer.write = 1;
+    xfer.addr = addr;
+    xfer.data = data;
+    queue.push_back(xfer);
+  endfunction
+
+  function bit idle();
+    return queue.size() == 0 && phase == 0;
+  endfunction
+
+  // Setup phase, then access phase until PREADY
+  function void drive(bit in_reset);
+    if (in_reset) begin
+      reset();
+      vif.apb_req = req;
+      return;
+    end
+    case (phase)
+      0: begin
+        req = '0;
+        if (queue.size() > 0) begin
+          req.psel = 1'b1;
+          req.pwrite = queue[0].write;
+          req.paddr = queue[0].addr;
+          req.pwdata = queue[0].write ? queue[0].data : '0;
+          req.pstrb = queue[0].write ? '1 : '0;
+          queue[0].started = sb.cycle;
+          phase = 1;
+        end
+      end
+      1: begin
+        req.penable = 1'b1;
+        phase = 2;
+      end
+      default: ;
+    endcase
+    vif.apb_req = req;
+  endfunction
+
+  function void sample (bit in_reset);
+    apb_rsp_t rsp;
+    rsp = vif.apb_rsp;
+    if (in_reset) return;
+    if (phase == 2 && rsp.pready) begin
+      xfer_t xfer;
+      xfer = queue.pop_front();
+      if (!xfer.write) xfer.data = rsp.prdata;
+      xfer.slverr   = rsp.pslverr;
+      xfer.finished = sb.cycle;
+      done_q.push_back(xfer);
+      phase = 0;
+      req   = '0;
+    end
+  endfunction
+endclass

@@ -1,0 +1,394 @@
+// =============================================================================
+// crw_ref_model.svh : Transaction-level reference model of line state
+// =============================================================================
+
+class crw_ref_model;
+  typedef struct {
+    line_t       value;
+    int unsigned version;
+    bit          maybe_poison;
+    bit          unknown;
+  } golden_t;
+
+  typedef struct {
+    moesi_e      state[MaxCores];
+    int unsigned epoch[MaxCores];
+  } holders_t;
+
+  // A sharer left when another core went unique. The home grants E or M only
+  // after every snooped core has answered, so the grace is 0 cycles unless a
+  // diagnosis run widens it.
+  typedef struct {
+    line_addr_t      line;
+    int unsigned     core;
+    int unsigned     epoch;
+    longint unsigned deadline;
+    int unsigned     owner;
+  } duty_t;
+
+  crw_tb_cfg       cfg;
+  golden_t         golden         [line_addr_t];
+  int unsigned     versions       [line_addr_t][longint unsigned];
+  holders_t        holders        [line_addr_t];
+  duty_t           duties         [          $];
+  longint unsigned stores;
+  longint unsigned checked_beats;
+  longint unsigned poisoned_beats;
+
+  function new(crw_tb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  // ===========================================================================
+  // Golden values
+  // ===========================================================================
+
+  function void touch(line_addr_t line);
+    golden_t  entry;
+    holders_t hold;
+    if (golden.exists(line)) return;
+    entry.value = crw_pattern(line, cfg.pattern_seed);
+    entry.version = 0;
+    entry.maybe_poison = 0;
+    entry.unknown = 0;
+    golden[line] = entry;
+    versions[line][crw_digest(entry.value)] = 0;
+    for (int core = 0; core < MaxCores; core++) begin
+      hold.state[core] = StI;
+      hold.epoch[core] = 0;
+    end
+    holders[line] = hold;
+  endfunction
+
+  function line_t value_of(line_addr_t line);
+    touch(line);
+    return golden[line].value;
+  endfunction
+
+  function int unsigned version_of(line_addr_t line);
+    touch(line);
+    return golden[line].version;
+  endfunction
+
+  // Version of a whole line, or -1 if the data is no version ever written
+  function int version_seen(line_addr_t line, line_t value);
+    longint unsigned digest;
+    touch(line);
+    digest = crw_digest(value);
+    if (versions[line].exists(digest)) return int'(versions[line][digest]);
+    return -1;
+  endfunction
+
+  // Store value of the next version, tagged with line, core and version
+  function line_t next_value(line_addr_t line, int unsigned core, crw_rng rng);
+    line_t value;
+    touch(line);
+    value = rng.line_value();
+    value[63:0] = {line[41:0], core[3:0], 18'(golden[line].version + 1)};
+    return value;
+  endfunction
+
+  function string store(int unsigned core, line_addr_t line, line_t value);
+    string problem;
+    touch(line);
+    problem = "";
+    if (!crw_is_unique(holders[line].state[core])) begin
+      problem = $sformatf(
+          "core %0d stores to line %h in state %s",
+          core,
+          line,
+          crw_state_name(
+              holders[line].state[core]
+          )
+      );
+    end
+    for (int other = 0; other < MaxCores; other++) begin
+      if (other != core && crw_is_owner(holders[line].state[other])) begin
+        problem = $sformatf(
+            "core %0d stores to line %h while core %0d holds it in %s",
+            core,
+            line,
+            other,
+            crw_state_name(
+                holders[line].state[other]
+            )
+        );
+      end
+    end
+    golden[line].version++;
+    golden[line].value = value;
+    golden[line].maybe_poison = 0;
+    golden[line].unknown = 0;
+    versions[line][crw_digest(value)] = golden[line].version;
+    stores++;
+    return problem;
+  endfunction
+
+  // I/O write, merged by the caller; a partial write keeps any poison
+  function string io_store(line_addr_t line, line_t value, bit full);
+    touch(line);
+    golden[line].version++;
+    golden[line].value = value;
+    if (full) golden[line].maybe_poison = 0;
+    golden[line].unknown = 0;
+    versions[line][crw_digest(value)] = golden[line].version;
+    stores++;
+    return "";
+  endfunction
+
+  // Far atomic performed by the home; returns the expected old value
+  function string atomic(addr_t addr, atom_op_e op, logic dw, logic [63:0] operand,
+                         logic [63:0] compare, logic reply_poison, output logic [63:0] old_value);
+    line_addr_t line;
+    int unsigned offset;
+    int unsigned bits;
+    logic [63:0] mask;
+    logic [63:0] result;
+    logic [63:0] old_bits;
+    logic [63:0] oper;
+    line_t value;
+    line = addr[AddrWidth-1:LineOffWidth];
+    touch(line);
+    offset = addr[5:0];
+    bits = dw ? 64 : 32;
+    mask = dw ? '1 : 64'hFFFF_FFFF;
+    value = golden[line].value;
+    old_bits = value[offset*8+:64] & mask;
+    old_value = old_bits;
+    oper = operand & mask;
+    case (op)
+      AtomAdd:  result = (old_bits + oper) & mask;
+      AtomAnd:  result = old_bits & oper;
+      AtomOr:   result = old_bits | oper;
+      AtomXor:  result = old_bits ^ oper;
+      AtomSwap: result = oper;
+      AtomCas:  result = (old_bits == (compare & mask)) ? oper : old_bits;
+      AtomSmin, AtomSmax: begin
+        bit less;
+        if (dw) less = $signed(old_bits) < $signed(oper);
+        else less = $signed(old_bits[31:0]) < $signed(oper[31:0]);
+        result = ((op == AtomSmin) == less) ? old_bits : oper;
+      end
+      AtomUmin: result = (old_bits < oper) ? old_bits : oper;
+      AtomUmax: result = (old_bits > oper) ? old_bits : oper;
+      default:  return $sformatf("atomic with unknown operation %0d", op);
+    endcase
+    for (int byte_index = 0; byte_index < bits / 8; byte_index++) begin
+      value[(offset+byte_index)*8+:8] = result[byte_index*8+:8];
+    end
+    if (reply_poison && !golden[line].maybe_poison && !golden[line].unknown) begin
+      return
+          $sformatf("atomic at %h answered poisoned, but no error was injected on its line", addr);
+    end
+    golden[line].version++;
+    golden[line].value = value;
+    golden[line].unknown = reply_poison;
+    golden[line].maybe_poison = reply_poison;
+    versions[line][crw_digest(value)] = golden[line].version;
+    stores++;
+    return "";
+  endfunction
+
+  function void mem_read_error(line_addr_t line);
+    touch(line);
+    golden[line].maybe_poison = 1;
+  endfunction
+
+  // The memory model drops the data of a write that it answers with an error
+  function void mem_write_error(line_addr_t line);
+    touch(line);
+    golden[line].unknown = 1;
+  endfunction
+
+  // ===========================================================================
+  // Data checks
+  // ===========================================================================
+
+  function string check_delivery(line_addr_t line, line_t value, logic [1:0] poison);
+    golden_t entry;
+    int seen;
+    touch(line);
+    entry = golden[line];
+    for (int beat = 0; beat < BeatsPerLine; beat++) begin
+      if (poison[beat]) begin
+        poisoned_beats++;
+        if (!entry.maybe_poison && !entry.unknown) begin
+          return
+              $sformatf("line %h beat %0d poisoned, but no error was injected on it", line, beat);
+        end
+      end
+    end
+    if (entry.unknown) begin
+      if (poison != 2'b00) return "";
+      seen = version_seen(line, value);
+      if (seen < 0)
+        return $sformatf(
+            "line %h (value lost by a memory write error) delivered data of no written version",
+            line
+        );
+      return "";
+    end
+    for (int beat = 0; beat < BeatsPerLine; beat++) begin
+      if (!poison[beat]) begin
+        checked_beats++;
+        if (value[beat*BeatWidth+:BeatWidth] !== entry.value[beat*BeatWidth+:BeatWidth]) begin
+          seen = (poison == 2'b00) ? version_seen(line, value) : -1;
+          return $sformatf(
+              "line %h beat %0d data mismatch: expected version %0d, seen %s (word0 expected %h seen %h)",
+              line,
+              beat,
+              entry.version,
+              (seen < 0) ? "no written version" : $sformatf(
+                  "version %0d", seen
+              ),
+              entry.value[beat*BeatWidth+:64],
+              value[beat*BeatWidth+:64]
+          );
+        end
+      end
+    end
+    return "";
+  endfunction
+
+  // Memory may legitimately receive a stale copy, but never data that was not
+  // written, and never garbage without poison.
+  function string check_mem_write(line_addr_t line, line_t value, logic [1:0] poison);
+    touch(line);
+    if (poison != 2'b00) begin
+      if (!golden[line].maybe_poison && !golden[line].unknown) begin
+        return $sformatf("memory write of line %h carries poison, but no error was injected on it",
+                         line);
+      end
+      return "";
+    end
+    if (version_seen(line, value) < 0) begin
+      return $sformatf("memory write of line %h carries data of no written version (word0 %h)",
+                       line, value[63:0]);
+    end
+    return "";
+  endfunction
+
+  // ===========================================================================
+  // Holders and single writer
+  // ===========================================================================
+
+  function moesi_e state_of(int unsigned core, line_addr_t line);
+    if (!holders.exists(line)) return StI;
+    return holders[line].state[core];
+  endfunction
+
+  function string change(int unsigned core, line_addr_t line, moesi_e to, longint unsigned now);
+    moesi_e from;
+    string  problem;
+    duty_t  duty;
+    touch(line);
+    problem = "";
+    from = holders[line].state[core];
+    if (to == from) return "";
+    if (to == StI) begin
+      holders[line].state[core] = StI;
+      holders[line].epoch[core]++;
+      return "";
+    end
+    for (int other = 0; other < MaxCores; other++) begin
+      moesi_e held;
+      if (other == core) continue;
+      held = holders[line].state[other];
+      if (held == StI) continue;
+      if (crw_is_unique(to) && !crw_is_unique(from)) begin
+        if (crw_is_owner(held)) begin
+          problem = $sformatf(
+              "core %0d gains line %h in %s while core %0d holds it in %s",
+              core,
+              line,
+              crw_state_name(
+                  to
+              ),
+              other,
+              crw_state_name(
+                  held
+              )
+          );
+        end else begin
+          duty.line = line;
+          duty.core = other;
+          duty.epoch = holders[line].epoch[other];
+          duty.deadline = now + cfg.swmr_grace;
+          duty.owner = core;
+          duties.push_back(duty);
+        end
+      end else if (!crw_is_unique(to) && crw_is_unique(held)) begin
+        problem = $sformatf(
+            "core %0d gains line %h in %s while core %0d holds it in %s",
+            core,
+            line,
+            crw_state_name(
+                to
+            ),
+            other,
+            crw_state_name(
+                held
+            )
+        );
+      end
+    end
+    holders[line].state[core] = to;
+    return problem;
+  endfunction
+
+  // A sharer left behind by a unique grant must be gone within the grace
+  function string tick(longint unsigned now);
+    while (duties.size() > 0) begin
+      duty_t duty;
+      duty = duties[0];
+      if (holders[duty.line].epoch[duty.core] != duty.epoch ||
+          holders[duty.line].state[duty.core] == StI) begin
+        void'(duties.pop_front());
+        continue;
+      end
+      if (duty.deadline > now) break;
+      void'(duties.pop_front());
+      return $sformatf(
+          "core %0d still holds line %h in %s %0d cycles after core %0d gained it unique",
+          duty.core,
+          duty.line,
+          crw_state_name(
+              holders[duty.line].state[duty.core]
+          ),
+          cfg.swmr_grace,
+          duty.owner
+      );
+    end
+    return "";
+  endfunction
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // Cached copies are lost in a reset, so memory decides every value after it
+  function void forget_caches();
+    foreach (holders[line]) begin
+      for (int core = 0; core < MaxCores; core++) begin
+        holders[line].state[core] = StI;
+        holders[line].epoch[core]++;
+      end
+    end
+    duties.delete();
+  endfunction
+
+  function void set_from_memory(line_addr_t line, line_t value, logic [1:0] poison, bit lost);
+    int seen;
+    touch(line);
+    seen = version_seen(line, value);
+    golden[line].value = value;
+    golden[line].maybe_poison = (poison != 2'b00);
+    golden[line].unknown = lost;
+    if (seen >= 0) begin
+      golden[line].version = seen;
+    end else begin
+      golden[line].version++;
+      versions[line][crw_digest(value)] = golden[line].version;
+    end
+  endfunction
+endclass

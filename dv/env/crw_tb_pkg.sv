@@ -1,0 +1,22 @@
+// =============================================================================
+// crw_tb_pkg.sv : Top-level testbench classes
+// =============================================================================
+
+package crw_tb_pkg;
+  import crw_pkg::*;
+
+  // bit flips injected by every RAM model, counted by the bound probes
+  int unsigned ram_flips = 0;
+  int unsigned ram_flips_by_array[string];
+
+  `include "crw_tb_util.svh"
+  `include "crw_ref_model.svh"
+  `include "crw_scoreboard.svh"
+  `include "crw_core_bfm.svh"
+  `include "crw_mem_model.svh"
+  `include "crw_axi_master.svh"
+  `include "crw_apb_master.svh"
+  `include "crw_env.svh"
+  `include "crw_tests.svh"
+
+endpackage

@@ -1,0 +1,7 @@
++define+CRW_TB_SELFTEST
+rtl/pkg/crw_pkg.sv
++incdir+dv/env
+dv/env/crw_tb_if.sv
+dv/env/crw_tb_pkg.sv
+dv/env/crw_tb_home.sv
+dv/tb/tb_crw_hn.sv

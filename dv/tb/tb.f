@@ -1,0 +1,8 @@
+rtl/pkg/crw_pkg.sv
+-f rtl/crw_hn.f
+-f dv/models/models.f
++incdir+dv/env
+dv/env/crw_tb_if.sv
+dv/env/crw_tb_pkg.sv
+dv/env/crw_tb_ram_probe.sv
+dv/tb/tb_crw_hn.sv

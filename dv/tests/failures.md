@@ -1,0 +1,49 @@
+# Top-level test failures
+
+Each case below was seen with the top-level testbench (dv/tb/tb.f, built as in
+dv/run_tests.py) against the RTL in the working tree at the time of the run.
+A case gives the test and seed, the stimulus at the ports, what the Crewel-HN
+Interface Specification expects, and what was seen. Tests of units that are
+not built yet are left out, because known_issues.txt already lists them.
+
+## 1 Miss streaming below one request every two cycles
+
+Test `perf_miss_stream` seed 203 (`+dat_depth=8`).
+
+Stimulus: cores 0 to 3 each keep 8 ReadShared requests outstanding to lines
+of slice 2 that were never read, so every request misses and 32 requests are
+always outstanding, the size of the general pool. A core sends a new request
+as soon as one completes, sends CompAck at once and drops the line silently.
+Memory answers every read after 48 cycles with no backpressure and no errors.
+The rate is measured over 3,000 cycles after a 400-cycle warm-up.
+
+Expected: one request every two cycles, 0.5 lines per cycle delivered from
+slice 2, with 24 or more reads in flight at its memory port (requirements,
+Clock and sizing, and section 1.3).
+
+Seen: 0.470 lines per cycle (2.13 cycles per request), with 23.1 reads in
+flight on average and at most 25, and no Retry. Offering more requests makes
+it worse: with 5 cores of 8 (40 outstanding) the slice sends 1,462 Retries
+for 1,494 completions and delivers 0.436 lines per cycle with 21.3 reads in
+flight on average. With 32 requests outstanding, 0.470 lines per cycle
+means about 68 cycles from request to completion at the requester, where the
+budget of Crewel-HN Microarchitecture, section 8.2, allows a tracker
+about 58 cycles per streaming miss.
+
+## 2 Hit throughput depends on the cores' DAT buffering
+
+Test `perf_hit_throughput` seed 202. The listed run gives each core model 8
+beats of DAT buffering (`+dat_depth=8`) and passes. This case records a
+margin found by rerunning it with other depths, not a failed listed test.
+
+Stimulus: 16 cores each keep 8 ReadShared hits outstanding to their own 64
+lines, which were filled into the LLC by a first read and released by
+EvictClean. A core returns each DAT credit in the cycle after the beat
+arrives.
+
+Expected: at least 3.6 lines per cycle (section 1.3). Section 4.2 lets a core
+offer as few as 4 DAT credits.
+
+Seen: 3.615 lines per cycle with 8-beat buffers, 3.624 with 16, and 3.501 with
+the 4-beat minimum, so the target holds only when every core buffers more
+than the minimum.
