@@ -100,6 +100,8 @@ var
   tlog   : array [Set] of boolean;
   sferr  : array [SfSet] of boolean;
   sflog  : array [SfSet] of boolean;
+  tinj   : array [Set] of boolean;
+  sfinj  : array [SfSet] of boolean;
   trk    : array [Trk] of TrkRec;
 
 -- =============================================================================
@@ -337,7 +339,7 @@ procedure Invalidate(s: Set; w: Way; t: Trk);
 begin
   for k: Stage do
     if pipe[k].valid & k >= 5 & (pipe[k].acc = AccRead | pipe[k].acc = AccVictimRead)
-       & pipe[k].set = s & pipe[k].way = w & pipe[k].trk != t then
+       & pipe[k].set = s & pipe[k].way = w then
       pipe[k].rdstale := true;
     end;
   end;
@@ -488,12 +490,14 @@ begin
     assert !tlog[s] "tag error logged twice";
     tlog[s] := true;
     terr[s] := false;
+    tinj[s] := false;
   end;
   if pipe[k].sferr then
     cover "filter parity error rewritten by an aborted pass" pipe[k].abort;
     assert !sflog[f] "filter error logged twice";
     sflog[f] := true;
     sferr[f] := false;
+    sfinj[f] := false;
     sf[f].held := true;
   end;
   if !terr[s] then
@@ -652,6 +656,7 @@ begin
     end;
     terr[s] := false;
     tlog[s] := false;
+    tinj[s] := false;
   end;
   for f: SfSet do
     sf[f].valid := false;
@@ -659,6 +664,7 @@ begin
     sf[f].held  := false;
     sferr[f] := false;
     sflog[f] := false;
+    sfinj[f] := false;
   end;
   for t: Trk do
     ClearTrk(t);
@@ -711,6 +717,7 @@ ruleset s: Set do
   ==>
   begin
     terr[s] := true;
+    tinj[s] := true;
   end;
 end;
 
@@ -720,6 +727,7 @@ ruleset f: SfSet do
   ==>
   begin
     sferr[f] := true;
+    sfinj[f] := true;
   end;
 end;
 
@@ -860,6 +868,9 @@ invariant "no pass for a line while its CompAck is awaited"
     !pipe[k].valid | k > 4 | pipe[k].trk = TrkScrub
     | !(HasLine(TrkAck, trk[pipe[k].trk].line))
   end;
+
+invariant "an array error stays in its row until it is logged"
+  (forall s: Set do !tinj[s] | terr[s] end) & (forall f: SfSet do !sfinj[f] | sferr[f] end);
 
 invariant "one lock owner per way"
   forall a: Trk do

@@ -11,7 +11,6 @@ const
   EnableIo         : true;
   EnableUpgrade    : true;
   FillerLine1      : false;
-  EnableNoCopy     : true;
   EnableAtomic     : true;
   EnableEvictClean : true;
   EnableParity     : true;
@@ -1502,7 +1501,7 @@ ruleset t: Trk do
 
   ruleset alloc: boolean do
     rule "home pass"
-      (alloc | EnableNoCopy) & CanPass(t) & !Blocked(t)
+      CanPass(t) & !Blocked(t)
     ==>
     begin
       Pass(t, alloc);
@@ -1579,7 +1578,8 @@ ruleset l: Line do
   end;
 end;
 
--- the presence and owner bits read back as garbage
+-- the presence and owner bits read back as garbage; with a filler line only its entry
+-- is hit, and the first line's entry is covered by the one-line run
 rule "filter parity error"
   EnableParity & sf.valid & !sf.perr & Full(sf.line) = !FillerLine1
 ==>
