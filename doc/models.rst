@@ -87,15 +87,16 @@ two_lines   2      2        line 0: ReadShared, ReadUnique, WriteBack,
                             line 1's entry, CompAck-wait entry
 ==========  =====  =======  =============================================
 
-The figures below were measured by model/run_models.sh, which ``make model``
-calls, with four verifier threads on this machine (8 cores, shared with
-other jobs). Build time is rumur plus the C compiler.
+The figures below were measured by ``make model`` with four verifier
+threads on this machine (8 cores, shared with other jobs). Build time is
+rumur plus the C compiler. The whole target took 5 min 19 s of wall time,
+of which 243 s were verifier runs.
 
 ==========  =========  ===========  ========  ==========
 Run         States     Rules fired  Run time  Build time
 ==========  =========  ===========  ========  ==========
-one_line    315,738    1,421,839    27.4 s    24.8 s
-two_lines   781,615    4,142,035    86.4 s    23.8 s
+one_line    315,738    1,421,839    29.3 s    25.5 s
+two_lines   781,615    4,142,035    100.1 s   25.6 s
 ==========  =========  ===========  ========  ==========
 
 2.4 Checks
@@ -204,8 +205,8 @@ as in section 2.3.
 =======  =========  ===========  ========  ==========
 Run      States     Rules fired  Run time  Build time
 =======  =========  ===========  ========  ==========
-errors   2,639,395  9,368,011    54.0 s    9.7 s
-drain    452,668    1,375,460    48.8 s    10.7 s
+errors   2,639,395  9,368,011    58.0 s    12.3 s
+drain    452,668    1,375,460    53.7 s    13.8 s
 =======  =========  ===========  ========  ==========
 
 3.3 Checks
@@ -358,6 +359,7 @@ rerun against the shipped models: every one fails the check named, except
 the one noted as unreachable. The shipped models contain the right rule.
 Removing only the read lock, or only the priority of corrections in slot B,
 fails no check; each then leaves one cover unhit (section 5, rule 4).
+DR numbers are rows of the Crewel-HN Design Review.
 
 ======================================  =========  ======================================
 Case file (model\_...)                  Run        Wrong rule, and the check that fails
@@ -368,7 +370,7 @@ wb_cross_snponce                        one_line   cancel after SnpOnce (DR-6): 
                                                    data is lost
 wb_cross_snpunique                      one_line   buffer kept after SnpUnique: filter
                                                    never under-reports
-compack_before_next_snoop               one_line   no wait for CompAck (rule 2): filter
+compack_before_next_snoop               one_line   no wait for the read's CompAck: filter
                                                    never under-reports
 invalidated_core_removed                one_line   invalidated cores stay present (DR-7):
                                                    unexpected Comp
@@ -384,10 +386,10 @@ grant_before_retry                      one_line   Grant dropped without a retri
                                                    request: progress
 parity_upgrade_as_readunique            one_line   upgrade on a parity entry (DR-4):
                                                    unexpected Comp
-upgrade_from_absent_core                one_line   every CleanUnique an upgrade (rule 8):
-                                                   unexpected Comp
+upgrade_from_absent_core                one_line   CleanUnique of an absent core as an
+                                                   upgrade: unexpected Comp
 evictclean_comp_in_flight               one_line   model: holder after its EvictClean
-                                                   pass (rule 13)
+                                                   pass (section 4, rule 13)
 snpshared_copy_clean_owner              one_line   model, first safe-form rule: clean data
                                                    returned, second data response to one
                                                    snoop set (unreachable under rule 3)
@@ -413,11 +415,12 @@ pipe_compack_wait_in_cam                drain      CompAck-wait entry not in the
 7. Running
 ==========
 
-``make model`` runs both models; ``model/run_models.sh protocol`` or
-``pipeline`` runs one. The script installs the Debian package rumur with
-apt-get when it is missing and it runs as root. It needs python3 to read
-the verifier's XML output. The environment variables below change its
-defaults.
+``make model`` runs both models and passes ``$(BUILD)/model`` as the
+build folder. ``model/run_models.sh [folder] [protocol|pipeline]`` runs one
+or both directly. The script installs the Debian package rumur with apt-get
+when it is missing and it runs as root. It needs python3 to read the
+verifier's XML output. The environment variables below change its defaults,
+and a folder argument overrides MODEL_BUILD.
 
 =============  ==============================  =====================================
 Variable       Default                         Meaning

@@ -7,6 +7,12 @@ set -euo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 build="${MODEL_BUILD:-${TMPDIR:-/tmp}/crw-model}"
+
+# an argument that names no model is the build folder, as make model passes it
+if [ $# -gt 0 ] && [ "$1" != protocol ] && [ "$1" != pipeline ]; then
+  build="$1"
+  shift
+fi
 threads="${MODEL_THREADS:-4}"
 limit="${MODEL_LIMIT:-300}"
 
