@@ -68,8 +68,8 @@ The following figures were measured on this tree by the make target named.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.68 lines per cycle | `make test` (xbar dat_throughput) |
 | Crossbar latency per direction, unloaded | | 2 cycles | `make test` (xbar latency) |
 | One slice at layout sizes, worst setup slack at WC after floorplan, no wire delay | 0 ps or more at 2,500 ps | +40 ps, 186,540 cells, 84 macros | `make floorplan` |
-| Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 27 s and 781,615 states in 86 s | `make model` |
-| Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 54 s and 452,668 states in 49 s | `make model` |
+| Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
+| Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
 The floorplan figure was taken on an earlier state of the RTL, before the
 line-buffer ECC and the miss-path changes, and with the flow's memory limit
