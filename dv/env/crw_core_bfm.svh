@@ -116,6 +116,10 @@ class crw_core_bfm;
   bit               auto_drop;
   bit               record;
   bit               snoop_mute;
+  int unsigned      snoop_extra;
+  int unsigned      ack_extra;
+  longint unsigned  last_ack_sent;
+  longint unsigned  last_fill_cycle;
   part_id_t         part;
   line_addr_t       pool                  [                      $];
   done_t            done_q                [                      $];
@@ -471,7 +475,7 @@ class crw_core_bfm;
     end
     entry.flit = flit;
     entry.arrived = sb.cycle;
-    entry.ready = sb.cycle + rng.between(cfg.snp_delay_min, cfg.snp_delay_max);
+    entry.ready = sb.cycle + rng.between(cfg.snp_delay_min, cfg.snp_delay_max) + snoop_extra;
     snp_q.push_back(entry);
   endfunction
 
@@ -949,6 +953,7 @@ class crw_core_bfm;
     if (!(granted inside {StS, StE, StM})) granted = StS;
     set_line(line, granted, txns[index].data, txns[index].poison);
     sb.lines_to_core[id]++;
+    last_fill_cycle = sb.cycle;
     if (txns[index].data_src >= NodeSliceBase)
       sb.lines_from_slice[txns[index].data_src-NodeSliceBase]++;
     finish_read(index);
@@ -959,7 +964,7 @@ class crw_core_bfm;
     done_t done;
     if (txns[index].store_after) void'(store(txns[index].line));
     txns[index].phase = TxAckWait;
-    txns[index].ack_cycle = sb.cycle +
+    txns[index].ack_cycle = sb.cycle + ack_extra +
         ((cfg.ack_delay_max == 0) ? 0 : rng.below(cfg.ack_delay_max + 1));
     if (ack_q.size() > 0 && txns[ack_q[$]].ack_cycle > txns[index].ack_cycle) begin
       txns[index].ack_cycle = txns[ack_q[$]].ack_cycle;
@@ -1145,6 +1150,7 @@ class crw_core_bfm;
       int finish;
       port.rsp_valid = 1'b1;
       port.rsp = rsp_q.pop_front();
+      if (port.rsp.op == RspCompAck) last_ack_sent = sb.cycle;
       finish = rsp_q_txn.pop_front();
       rsp_credits--;
       if (finish >= 0) begin

@@ -18,34 +18,40 @@ class crw_tests;
   task run();
     sb.info($sformatf("test %s seed %0d", cfg.test, cfg.seed));
     case (cfg.test)
-      "read_shared_miss_hit":        read_shared_miss_hit();
-      "read_unique_writeback":       read_unique_writeback();
-      "clean_unique_upgrade":        clean_unique_upgrade();
-      "evict_clean_hit":             evict_clean_hit();
-      "dirty_victim_to_memory":      dirty_victim_to_memory();
-      "victim_reread_before_b":      victim_reread_before_b();
-      "mem_read_error_poison":       mem_read_error_poison();
-      "retry_grant_general":         retry_grant_general();
-      "retry_grant_writeback":       retry_grant_writeback();
-      "reset_walk_credits":          reset_walk_credits();
-      "io_apb_idle":                 io_apb_idle();
-      "random_private":              random_private();
-      "perf_hit_latency":            perf_hit_latency();
-      "perf_hit_throughput":         perf_hit_throughput();
-      "perf_miss_stream":            perf_miss_stream();
-      "snoop_read_shared_owner":     snoop_read_shared_owner(1'b1);
-      "snoop_read_shared_nocopy":    snoop_read_shared_owner(1'b0);
-      "snoop_read_unique_forward":   snoop_read_unique_forward();
-      "snoop_dirty_forward_latency": snoop_dirty_forward_latency();
-      "snoop_upgrade_retried":       snoop_upgrade_retried();
-      "wb_cross_snpshared_nocopy":   wb_cross_snpshared_nocopy();
-      "backinv_cross_writeback":     backinv_cross_writeback();
-      "atomic_ops":                  atomic_ops();
-      "atomic_dirty_owner":          atomic_dirty_owner();
-      "io_read_write":               io_read_write();
-      "apb_registers":               apb_registers();
-      "random_shared":               random_shared();
-      "error_injection":             error_injection();
+      "read_shared_miss_hit":                read_shared_miss_hit();
+      "read_unique_writeback":               read_unique_writeback();
+      "clean_unique_upgrade":                clean_unique_upgrade();
+      "evict_clean_hit":                     evict_clean_hit();
+      "dirty_victim_to_memory":              dirty_victim_to_memory();
+      "victim_reread_before_b":              victim_reread_before_b();
+      "mem_read_error_poison":               mem_read_error_poison();
+      "retry_grant_general":                 retry_grant_general();
+      "retry_grant_writeback":               retry_grant_writeback();
+      "reset_walk_credits":                  reset_walk_credits();
+      "io_apb_idle":                         io_apb_idle();
+      "random_private":                      random_private();
+      "perf_hit_latency":                    perf_hit_latency();
+      "perf_hit_throughput":                 perf_hit_throughput();
+      "perf_miss_stream":                    perf_miss_stream();
+      "snoop_read_shared_owner":             snoop_read_shared_owner(1'b1);
+      "snoop_read_shared_nocopy":            snoop_read_shared_owner(1'b0);
+      "snoop_read_unique_forward":           snoop_read_unique_forward();
+      "snoop_dirty_forward_latency":         snoop_dirty_forward_latency();
+      "snoop_upgrade_retried":               snoop_upgrade_retried();
+      "wb_cross_snpshared_nocopy":           wb_cross_snpshared_nocopy();
+      "backinv_cross_writeback":             backinv_cross_writeback();
+      "atomic_ops":                          atomic_ops();
+      "atomic_dirty_owner":                  atomic_dirty_owner();
+      "io_read_write":                       io_read_write();
+      "apb_registers":                       apb_registers();
+      "random_shared":                       random_shared();
+      "error_injection":                     error_injection();
+      "model_grant_before_retry":            model_grant_before_retry();
+      "model_wb_cross_snpunique":            model_wb_cross_snpunique();
+      "model_wb_cross_snpshared_nocopy":     model_wb_cross_snpshared_nocopy();
+      "model_compack_before_next_snoop":     model_compack_before_next_snoop();
+      "model_readunique_owner_with_sharers": model_readunique_owner_with_sharers();
+      "model_pipe_compack_wait_in_cam":      model_pipe_compack_wait_in_cam();
       default: begin
         $display("TEST FAILED %s: no such test", cfg.test);
         $fatal(1, "unknown test");
@@ -596,10 +602,44 @@ class crw_tests;
                 "ERR_COUNT read at %h answered PSLVERR", env.apb.done_q[index].addr));
       logged += env.apb.done_q[index].data[15:0] + env.apb.done_q[index].data[31:16];
     end
-    sb.info($sformatf("MEASURE errors_logged=%0d flips_injected=%0d", logged, ram_flips));
-    if (logged != ram_flips)
-      sb.fail("target", $sformatf("%0d errors counted for %0d injected flips", logged, ram_flips));
+    sb.info($sformatf(
+            "MEASURE errors_logged=%0d flips_in_logged_arrays=%0d flips_injected=%0d",
+            logged,
+            logged_array_flips(),
+            ram_flips
+            ));
+    if (logged != logged_array_flips()) begin
+      sb.fail("target", $sformatf(
+              "%0d errors counted for %0d flips in the data, tag and filter arrays",
+              logged,
+              logged_array_flips()
+              ));
+    end
   endtask
+
+  // Line-buffer errors are corrected but not logged, so only flips in the
+  // data, tag and filter arrays must show in the counters
+  function int unsigned logged_array_flips();
+    string logged_kinds[$];
+    int unsigned total;
+    logged_kinds = '{"u_dat.g_bank", "u_tag.", "u_sf."};
+    total = 0;
+    foreach (ram_flips_by_array[kind]) begin
+      bit counted;
+      counted = 0;
+      foreach (logged_kinds[pick]) begin
+        for (int index = 0; index + logged_kinds[pick].len() <= kind.len(); index++) begin
+          if (!counted && kind.substr(
+                  index, index + logged_kinds[pick].len() - 1
+              ) == logged_kinds[pick]) begin
+            total += ram_flips_by_array[kind];
+            counted = 1;
+          end
+        end
+      end
+    end
+    return total;
+  endfunction
 
   // Lines are filled by a first read (allocation on memory fill), then
   // released by EvictClean so that no core is recorded as a holder
@@ -759,6 +799,149 @@ class crw_tests;
     env.wait_idle();
     foreach (env.cores[core]) env.cores[core].stream_fresh = 0;
     env.drain();
+  endtask
+
+  // ===========================================================================
+  // Protocol model cases (dv/tests/cases/model_*.txt)
+  // ===========================================================================
+
+  // Fill the general pool of one slice with slow misses from cores 2 to 7
+  task fill_general_pool(int unsigned slice, int unsigned count);
+    int unsigned fill;
+    fill = 0;
+    for (int core = 2; core < 8; core++) begin
+      for (int index = 0; index < 6 && fill < count; index++, fill++) begin
+        issue(env.cores[core].read_shared(env.line_in_slice(slice)) >= 0, "ReadShared");
+      end
+    end
+    env.wait_cycles(60);
+  endtask
+
+  task wait_ack_pending(int unsigned core);
+    int unsigned guard;
+    guard = 0;
+    while (env.cores[core].ack_q.size() == 0 && guard < 5000) begin
+      @(posedge env.vif.clk);
+      guard++;
+    end
+    if (env.cores[core].ack_q.size() == 0)
+      sb.fail("test", $sformatf("core%0d never got its CompData", core));
+  endtask
+
+  task model_grant_before_retry();
+    env.start();
+    fill_general_pool(6, CrwCfgFull.TrkGen);
+    issue(env.cores[0].read_shared(env.line_in_slice(6)) >= 0, "ReadShared");
+    env.wait_idle();
+    if (env.cores[0].retries == 0) sb.fail("test", "core 0's ReadShared was not retried");
+    env.drain();
+  endtask
+
+  task model_wb_cross_snpunique();
+    line_addr_t line;
+    env.start();
+    line = env.line_in_slice(3);
+    issue(env.cores[0].read_shared(line) >= 0, "ReadShared");
+    wait_core(0);
+    issue(env.cores[0].store(line), "store");
+    issue(env.cores[2].read_unique(line, 1'b1) >= 0, "ReadUnique");
+    env.wait_cycles(1);
+    issue(env.cores[0].write_back(line) >= 0, "WriteBack");
+    env.wait_idle();
+    if (env.cores[0].crossings == 0) sb.fail("test", "the SnpUnique did not cross the WriteBack");
+    if (env.cores[2].state_of(line) != StM) sb.fail("test", "core 2 does not hold the line in M");
+    issue(env.cores[1].read_shared(line) >= 0, "ReadShared");
+    env.wait_idle();
+    env.drain();
+    env.readback();
+  endtask
+
+  // Partition 2 allocates neither on fill nor on eviction
+  task model_wb_cross_snpshared_nocopy();
+    line_addr_t line;
+    env.start();
+    env.apb.write(16'h0108, 32'h0000_FFFF);
+    apb_wait();
+    env.wait_cycles(20);
+    env.cores[1].part = 3'd2;
+    line = env.line_in_slice(5);
+    issue(env.cores[0].read_shared(line) >= 0, "ReadShared");
+    wait_core(0);
+    issue(env.cores[0].store(line), "store");
+    issue(env.cores[1].read_shared(line) >= 0, "ReadShared");
+    env.wait_cycles(1);
+    issue(env.cores[0].write_back(line) >= 0, "WriteBack");
+    env.wait_idle();
+    if (env.cores[0].crossings == 0) sb.fail("test", "the SnpShared did not cross the WriteBack");
+    issue(env.cores[1].silent_drop(line), "silent drop");
+    issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
+    env.wait_idle();
+    env.drain();
+    env.readback();
+  endtask
+
+  task model_compack_before_next_snoop();
+    line_addr_t line;
+    env.start();
+    line = env.line_in_slice(1);
+    env.cores[1].ack_extra = 40;
+    issue(env.cores[1].read_shared(line) >= 0, "ReadShared");
+    wait_ack_pending(1);
+    issue(env.cores[0].read_unique(line, 1'b0) >= 0, "ReadUnique");
+    env.wait_idle();
+    env.cores[1].ack_extra = 0;
+    if (env.cores[1].snoops_seen == 0) sb.fail("test", "core 1 was never snooped");
+    env.drain();
+    env.readback();
+  endtask
+
+  // Core 0 and core 2 use partition 2, which allocates neither on fill nor
+  // on eviction, so the ReadShared forward goes without a copy
+  task model_readunique_owner_with_sharers();
+    line_addr_t line;
+    env.start();
+    env.apb.write(16'h0108, 32'h0000_FFFF);
+    apb_wait();
+    env.wait_cycles(20);
+    env.cores[0].part = 3'd2;
+    env.cores[2].part = 3'd2;
+    line = env.line_in_slice(7);
+    issue(env.cores[1].read_unique(line, 1'b1) >= 0, "ReadUnique");
+    wait_core(1);
+    issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
+    wait_core(2);
+    if (env.cores[1].state_of(line) != StO)
+      sb.fail("test", "core 1 is not in O after the forward without a copy");
+    env.cores[2].snoop_extra = 200;
+    env.cores[0].record = 1;
+    issue(env.cores[0].read_unique(line, 1'b0) >= 0, "ReadUnique");
+    env.wait_idle();
+    env.cores[2].snoop_extra = 0;
+    check_done(0, ReqReadUnique, StE, "ReadUnique with a dirty owner and a sharer");
+    if (env.cores[1].forwards > 1) sb.fail("test", "core 1 forwarded to the ReadUnique");
+    env.drain();
+    env.readback();
+  endtask
+
+  task model_pipe_compack_wait_in_cam();
+    line_addr_t line;
+    env.start();
+    line = env.line_in_slice(0);
+    env.cores[1].ack_extra = 100;
+    issue(env.cores[1].read_shared(line) >= 0, "ReadShared");
+    wait_ack_pending(1);
+    issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
+    env.wait_idle();
+    env.cores[1].ack_extra = 0;
+    if (env.cores[2].last_fill_cycle <= env.cores[1].last_ack_sent) begin
+      sb.fail("test", $sformatf(
+              "core 2 got the line in cycle %0d, before core 1's CompAck in cycle %0d",
+              env.cores[2].last_fill_cycle,
+              env.cores[1].last_ack_sent
+              ));
+    end
+    env.drain();
+    env.readback();
   endtask
 
   // ===========================================================================
