@@ -13,6 +13,8 @@ module crw_slice_layout
     output axi_req_t                mem_axi_req_o,
     input  axi_rsp_t                mem_axi_rsp_i,
     input  part_cfg_t               part_cfg_i   [NumPartsMax],
+    input  ras_ctl_t                ras_ctl_i,
+    output slice_sts_t              sts_o,
     output logic [NumErrSrc-1:0]    err_valid_o,
     output err_evt_t                err_evt_o    [NumErrSrc]
 );
@@ -28,6 +30,8 @@ module crw_slice_layout
       .mem_axi_req_o (mem_axi_req_o),
       .mem_axi_rsp_i (mem_axi_rsp_i),
       .part_cfg_i    (part_cfg_i),
+      .ras_ctl_i     (ras_ctl_i),
+      .sts_o         (sts_o),
       .err_valid_o   (err_valid_o),
       .err_evt_o     (err_evt_o)
   );

@@ -505,12 +505,15 @@ package crw_pkg;
     SevUncontained = 2'd2
   } err_sev_e;
 
+  // Wide enough for a filter set, and LLC sets use its low bits
+  typedef logic [MaxSfSetW-1:0] err_set_t;
+
   typedef struct packed {
     err_src_e   src;
     err_sev_e   sev;
     logic       addr_valid;
     addr_t      addr;
-    llc_set_t   set;
+    err_set_t   set;
     llc_way_t   way;
     logic [7:0] syndrome;
   } err_evt_t;
@@ -536,6 +539,45 @@ package crw_pkg;
   } part_cfg_t;
 
   localparam part_cfg_t PartCfgReset = '{way_mask: '1, alloc: AllocBoth};
+
+  // ===========================================================================
+  // Register block and slices
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    MntNone           = 4'd0,
+    MntCleanRange     = 4'd1,
+    MntInvRange       = 4'd2,
+    MntCleanInvRange  = 4'd3,
+    MntCleanSetWay    = 4'd4,
+    MntInvSetWay      = 4'd5,
+    MntCleanInvSetWay = 4'd6,
+    MntFlush          = 4'd7
+  } mnt_op_e;
+
+  localparam int unsigned ScrubIntervalWidth = 24;
+
+  // Register block to every slice
+  typedef struct packed {
+    core_vec_t                     snp_disabled;
+    logic                          scrub_enable;
+    logic [ScrubIntervalWidth-1:0] scrub_interval;
+    logic                          mnt_start;
+    mnt_op_e                       mnt_op;
+    line_addr_t                    mnt_first;
+    line_addr_t                    mnt_last;
+    logic [SliceIdWidth-1:0]       mnt_slice;
+    llc_set_t                      mnt_set;
+    llc_way_t                      mnt_way;
+  } ras_ctl_t;
+
+  // Slice to register block
+  typedef struct packed {
+    core_vec_t snp_disable_set;
+    logic      mnt_busy;
+    logic      mnt_done;
+    logic      init_done;
+  } slice_sts_t;
 
   // LLC tag update decided in P4 and applied by the P5 row write
   typedef enum logic [2:0] {

@@ -272,7 +272,7 @@ module crw_dat
     err_o.sev        <= dec_ue ? SevContained : SevCorrected;
     err_o.addr_valid <= 1'b0;
     err_o.addr       <= '0;
-    err_o.set        <= rd_meta_q[1].set;
+    err_o.set        <= err_set_t'(rd_meta_q[1].set);
     err_o.way        <= rd_meta_q[1].way;
     err_o.syndrome   <= 8'(dec_syndrome);
   end

@@ -303,7 +303,7 @@ module crw_mem_rd
     err_push_data.sev        = SevContained;
     err_push_data.addr_valid = 1'b1;
     err_push_data.addr       = r_addr;
-    err_push_data.set        = llc_set_of(r_addr);
+    err_push_data.set        = err_set_t'(llc_set_of(r_addr));
     err_push_data.syndrome   = 8'(r_line_resp);
   end
 

@@ -375,7 +375,7 @@ module crw_mem_wr
     err_push_data.sev        = SevUncontained;
     err_push_data.addr_valid = 1'b1;
     err_push_data.addr       = b_addr;
-    err_push_data.set        = llc_set_of(b_addr);
+    err_push_data.set        = err_set_t'(llc_set_of(b_addr));
     err_push_data.syndrome   = 8'(b_q.resp);
   end
 

@@ -19,6 +19,8 @@ module crw_slice
     output axi_req_t                      mem_axi_req_o,
     input  axi_rsp_t                      mem_axi_rsp_i,
     input  part_cfg_t                     part_cfg_i   [NumPartsMax],
+    input  ras_ctl_t                      ras_ctl_i,
+    output slice_sts_t                    sts_o,
     output logic       [   NumErrSrc-1:0] err_valid_o,
     output err_evt_t                      err_evt_o    [  NumErrSrc]
 );
@@ -493,6 +495,15 @@ module crw_slice
   end
 
   // ===========================================================================
+  // Status to the register block
+  // ===========================================================================
+
+  always_comb begin
+    sts_o           = '0;
+    sts_o.init_done = init_done;
+  end
+
+  // ===========================================================================
   // Error events
   // ===========================================================================
 
@@ -516,7 +527,7 @@ module crw_slice
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
   logic unused_signals;
-  assign unused_signals = ^{mem_rd_slot, live_count, link_i.snp_credit};
+  assign unused_signals = ^{mem_rd_slot, live_count, link_i.snp_credit, ras_ctl_i};
 
   a_no_snoop :
   assert property (@(posedge clk) disable iff (!rst_n) !link_o.snp_valid);

@@ -103,7 +103,7 @@ module crw_tag_err
   always_comb begin
     event_d            = '0;
     event_d.src        = ErrSrcTag;
-    event_d.set        = head.set;
+    event_d.set        = err_set_t'(head.set);
     event_d.way        = llc_way_t'(pick_way);
     event_d.addr_valid = 1'b0;
     event_d.sev        = SevCorrected;

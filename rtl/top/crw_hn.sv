@@ -119,13 +119,16 @@ module crw_hn
   // Slices
   // ===========================================================================
 
-  part_cfg_t part_cfg[NumPartsMax];
+  part_cfg_t  part_cfg [  NumPartsMax];
+  ras_ctl_t   ras_ctl;
+  slice_sts_t slice_sts[Cfg.NumSlices];
 
   // Partition registers held at reset until the register block exists
   always_comb begin
     for (int part = 0; part < NumPartsMax; part++) begin
       part_cfg[part] = PartCfgReset;
     end
+    ras_ctl = '0;
   end
 
   logic     [NumErrSrc-1:0] err_valid[Cfg.NumSlices];
@@ -147,6 +150,8 @@ module crw_hn
         .mem_axi_req_o(mem_axi_req_o[slice]),
         .mem_axi_rsp_i(mem_axi_rsp_i[slice]),
         .part_cfg_i   (part_cfg),
+        .ras_ctl_i    (ras_ctl),
+        .sts_o        (slice_sts[slice]),
         .err_valid_o  (err_valid[slice]),
         .err_evt_o    (err_evt[slice])
     );
@@ -173,7 +178,7 @@ module crw_hn
   always_comb begin
     unused_err = 1'b0;
     for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
-      unused_err |= |err_valid[slice];
+      unused_err |= |err_valid[slice] | ^slice_sts[slice];
       for (int src = 0; src < NumErrSrc; src++) begin
         unused_err |= ^err_evt[slice][src];
       end
