@@ -375,6 +375,7 @@ class crw_core_bfm;
     txns[index].atom_dw = dw;
     txns[index].atom_operand = operand;
     txns[index].atom_compare = compare;
+    ref_model.atomic_sent(addr, op, dw, operand, compare);
     return index;
   endfunction
 
@@ -992,6 +993,7 @@ class crw_core_bfm;
     string problem;
     mask = txns[index].atom_dw ? '1 : 64'hFFFF_FFFF;
     seen = txns[index].data[63:0] & mask;
+    ref_model.atomic_reply = seen;
     problem = ref_model.atomic(
         txns[index].addr,
         txns[index].atom_op,

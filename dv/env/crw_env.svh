@@ -309,6 +309,7 @@ class crw_env;
   function void finish();
     foreach (cores[core]) cores[core].final_check();
     foreach (mems[slice]) mems[slice].final_check();
+    foreach (ios[port]) ios[port].final_check();
     summary();
     if (sb.errors == 0) begin
       $display("TEST PASSED %s", cfg.test);

@@ -139,54 +139,7 @@ class crw_ref_model;
   // Far atomic performed by the home; returns the expected old value
   function string atomic(addr_t addr, atom_op_e op, logic dw, logic [63:0] operand,
                          logic [63:0] compare, logic reply_poison, output logic [63:0] old_value);
-    line_addr_t line;
-    int unsigned offset;
-    int unsigned bits;
-    logic [63:0] mask;
-    logic [63:0] result;
-    logic [63:0] old_bits;
-    logic [63:0] oper;
-    line_t value;
-    line = addr[AddrWidth-1:LineOffWidth];
-    touch(line);
-    offset = addr[5:0];
-    bits = dw ? 64 : 32;
-    mask = dw ? '1 : 64'hFFFF_FFFF;
-    value = golden[line].value;
-    old_bits = value[offset*8+:64] & mask;
-    old_value = old_bits;
-    oper = operand & mask;
-    case (op)
-      AtomAdd:  result = (old_bits + oper) & mask;
-      AtomAnd:  result = old_bits & oper;
-      AtomOr:   result = old_bits | oper;
-      AtomXor:  result = old_bits ^ oper;
-      AtomSwap: result = oper;
-      AtomCas:  result = (old_bits == (compare & mask)) ? oper : old_bits;
-      AtomSmin, AtomSmax: begin
-        bit less;
-        if (dw) less = $signed(old_bits) < $signed(oper);
-        else less = $signed(old_bits[31:0]) < $signed(oper[31:0]);
-        result = ((op == AtomSmin) == less) ? old_bits : oper;
-      end
-      AtomUmin: result = (old_bits < oper) ? old_bits : oper;
-      AtomUmax: result = (old_bits > oper) ? old_bits : oper;
-      default:  return $sformatf("atomic with unknown operation %0d", op);
-    endcase
-    for (int byte_index = 0; byte_index < bits / 8; byte_index++) begin
-      value[(offset+byte_index)*8+:8] = result[byte_index*8+:8];
-    end
-    if (reply_poison && !golden[line].maybe_poison && !golden[line].unknown) begin
-      return
-          $sformatf("atomic at %h answered poisoned, but no error was injected on its line", addr);
-    end
-    golden[line].version++;
-    golden[line].value = value;
-    golden[line].unknown = reply_poison;
-    golden[line].maybe_poison = reply_poison;
-    versions[line][crw_digest(value)] = golden[line].version;
-    stores++;
-    return "";
+    return atomic_finish(addr, op, dw, operand, compare, reply_poison, old_value);
   endfunction
 
   function void mem_read_error(line_addr_t line);
@@ -207,7 +160,10 @@ class crw_ref_model;
   function string check_delivery(line_addr_t line, line_t value, logic [1:0] poison);
     golden_t entry;
     int seen;
+    string io_problem;
     touch(line);
+    io_problem = io_resolve(line, value, poison, 1'b1);
+    if (io_problem != "") return io_problem;
     entry = golden[line];
     for (int beat = 0; beat < BeatsPerLine; beat++) begin
       if (poison[beat]) begin
@@ -254,6 +210,7 @@ class crw_ref_model;
   // written, and never garbage without poison.
   function string check_mem_write(line_addr_t line, line_t value, logic [1:0] poison);
     touch(line);
+    void'(io_resolve(line, value, poison, 1'b0));
     if (poison != 2'b00) begin
       if (!golden[line].maybe_poison && !golden[line].unknown) begin
         return $sformatf("memory write of line %h carries poison, but no error was injected on it",
@@ -375,6 +332,7 @@ class crw_ref_model;
       end
     end
     duties.delete();
+    io_forget();
   endfunction
 
   function void set_from_memory(line_addr_t line, line_t value, logic [1:0] poison, bit lost);
@@ -391,4 +349,6 @@ class crw_ref_model;
       versions[line][crw_digest(value)] = golden[line].version;
     end
   endfunction
+
+  `include "crw_ref_io.svh"
 endclass

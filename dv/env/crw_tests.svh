@@ -53,8 +53,11 @@ class crw_tests;
       "model_readunique_owner_with_sharers": model_readunique_owner_with_sharers();
       "model_pipe_compack_wait_in_cam":      model_pipe_compack_wait_in_cam();
       default: begin
-        $display("TEST FAILED %s: no such test", cfg.test);
-        $fatal(1, "unknown test");
+        if (io_has_test(cfg.test)) io_run_test(cfg.test);
+        else begin
+          $display("TEST FAILED %s: no such test", cfg.test);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     env.finish();
@@ -1253,4 +1256,6 @@ class crw_tests;
     apb_check(11, 32'h0, 1'b0, "IO_PART write");
     apb_check(12, 32'h0000_0707, 1'b0, "IO_PART read-back");
   endtask
+
+  `include "crw_tests_io.svh"
 endclass
