@@ -682,13 +682,15 @@ class crw_axi_loopback;
 
   crw_rng                rng;
   longint                pattern_seed;
-  line_t                 store        [line_addr_t];
-  logic            [1:0] poison       [line_addr_t];
+  static line_t         store        [line_addr_t];
+  static logic     [1:0] poison       [line_addr_t];
   burst_t                aw_open      [          $];
   burst_t                pending      [   axi_id_t] [$];
   axi_r_t                r_ready_q    [   axi_id_t] [$];
   axi_b_t                b_ready_q    [          $];
   axi_rsp_t              rsp;
+  bit                    r_held;
+  bit                    b_held;
   longint unsigned       now;
   int unsigned           latency_max;
 
@@ -705,6 +707,8 @@ class crw_axi_loopback;
     r_ready_q.delete();
     b_ready_q.delete();
     rsp = '0;
+    r_held = 0;
+    b_held = 0;
   endfunction
 
   function line_t line_of(line_addr_t line);
@@ -764,10 +768,6 @@ class crw_axi_loopback;
     now++;
     next = '0;
 
-    // handshakes of the last cycle's response
-    if (rsp.r_valid && req.r_ready) void'(r_ready_q[rsp.r.id].pop_front());
-    if (rsp.b_valid && req.b_ready) void'(b_ready_q.pop_front());
-
     // bursts due, in order within each ID
     foreach (pending[id]) begin
       while (pending[id].size() > 0 && pending[id][0].due <= now &&
@@ -810,7 +810,7 @@ class crw_axi_loopback;
     end
 
     // an R beat stays up until taken, else any ID with a beat ready
-    if (rsp.r_valid && !req.r_ready) begin
+    if (r_held) begin
       next.r_valid = 1'b1;
       next.r = rsp.r;
     end else begin
@@ -820,10 +820,16 @@ class crw_axi_loopback;
         next.r = r_ready_q[ids[rng.below(ids.size())]][0];
       end
     end
-    if (b_ready_q.size() > 0 && (rsp.b_valid || rng.percent(80))) begin
+    if (b_ready_q.size() > 0 && (b_held || rng.percent(80))) begin
       next.b_valid = 1'b1;
       next.b = b_ready_q[0];
     end
+
+    // handshakes of this cycle
+    if (next.r_valid && req.r_ready) void'(r_ready_q[next.r.id].pop_front());
+    if (next.b_valid && req.b_ready) void'(b_ready_q.pop_front());
+    r_held = next.r_valid && !req.r_ready;
+    b_held = next.b_valid && !req.b_ready;
     rsp = next;
     return next;
   endfunction

@@ -749,9 +749,32 @@
       env.ios[1-port].read(axi_id_t'(line % 64), crw_line_addr(lines[line]), 2, 1'b1);
       io_wait();
     end
+    io_same_id_trains();
     expect_at_least(env.ios[0].beats_checked + env.ios[1].beats_checked, 1000, "R beats checked");
     env.drain();
     if (env.ios[0].loopback == null) env.readback();
+  endtask
+
+  // Trains of writes and of reads on one ID. The writes alternate between
+  // two lines while the other port reads them, so a write seen out of order
+  // or a read returned out of order shows in the data.
+  task io_same_id_trains();
+    addr_t    region;
+    beat_t    data  [$];
+    beat_be_t strb  [$];
+    bit       user  [$];
+    region = io_region(32);
+    for (int index = 0; index < 16; index++) begin
+      addr_t addr;
+      addr = region + addr_t'((index % 2) * LineBytes);
+      io_beats(2, (index % 4 == 0) ? 100 : 50, data, strb);
+      env.ios[0].write_burst(6'd7, addr, 3'd5, AxiBurstIncr, 1'b0, data, strb, user);
+      env.ios[1].read(6'd9, addr, 2, 1'b1);
+    end
+    io_wait();
+    for (int index = 0; index < 16; index++)
+      env.ios[index%2].read(6'd3, region + addr_t'((index + 2) * LineBytes), 2, 1'b1);
+    io_wait();
   endtask
 
   // Random bursts of every kind on both ports, many IDs, with valid gaps,
