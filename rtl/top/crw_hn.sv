@@ -123,14 +123,6 @@ module crw_hn
   ras_ctl_t   ras_ctl;
   slice_sts_t slice_sts[Cfg.NumSlices];
 
-  // Partition registers held at reset until the register block exists
-  always_comb begin
-    for (int part = 0; part < NumPartsMax; part++) begin
-      part_cfg[part] = PartCfgReset;
-    end
-    ras_ctl = '0;
-  end
-
   logic     [NumErrSrc-1:0] err_valid[Cfg.NumSlices];
   err_evt_t                 err_evt  [Cfg.NumSlices] [NumErrSrc];
 
@@ -158,6 +150,30 @@ module crw_hn
   end
 
   // ===========================================================================
+  // Register block
+  // ===========================================================================
+
+  part_id_t io_part[Cfg.NumIo];
+
+  crw_ras #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_ras (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .apb_req_i  (apb_req_i),
+      .apb_rsp_o  (apb_rsp_o),
+      .irq_o      (irq_o),
+      .part_cfg_o (part_cfg),
+      .io_part_o  (io_part),
+      .ras_ctl_o  (ras_ctl),
+      .slice_sts_i(slice_sts),
+      .err_valid_i(err_valid),
+      .err_evt_i  (err_evt)
+  );
+
+  // ===========================================================================
   // Units not yet present
   // ===========================================================================
 
@@ -169,27 +185,11 @@ module crw_hn
     end
   end
 
-  // Register block absent: every APB access completes with PSLVERR
-  assign apb_rsp_o = '{pready: 1'b1, prdata: '0, pslverr: 1'b1};
-  assign irq_o     = 1'b0;
-
-  // Error events have no register block to log into yet
-  logic unused_err;
-  always_comb begin
-    unused_err = 1'b0;
-    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
-      unused_err |= |err_valid[slice] | ^slice_sts[slice];
-      for (int src = 0; src < NumErrSrc; src++) begin
-        unused_err |= ^err_evt[slice][src];
-      end
-    end
-  end
-
   logic unused_io;
   always_comb begin
-    unused_io = ^apb_req_i;
+    unused_io = 1'b0;
     for (int io = 0; io < Cfg.NumIo; io++) begin
-      unused_io |= ^io_axi_req_i[io] | ^io_out[io];
+      unused_io |= ^io_axi_req_i[io] | ^io_out[io] | ^io_part[io];
     end
   end
 
