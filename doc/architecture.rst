@@ -60,7 +60,7 @@ crw_sf        Snoop filter                                    Planned
 crw_snp       Snoop engine                                    Planned
 crw_atom      Atomic ALU and partial-write merge              Planned
 crw_io        AXI4 I/O bridge                                 Planned
-crw_ras       Registers, error records, interrupt             Planned
+crw_ras       Registers, error records, interrupt             In the RTL
 rtl/common    FIFO, credit, arbiter, SECDED, RAM and          In the RTL
               reset wrappers
 ============  ==============================================  ===========
@@ -468,8 +468,12 @@ The three line buffers store each beat as four SECDED(72,64) words, 576 bits
 per line. A beat is written whole, so byte enables do not mask the array, and
 bytes outside the enables are ignored by every reader. Every read of a buffer
 corrects single-bit errors and poisons the beat (or, for the ingress buffer,
-the line) on a double-bit error. Buffer errors are not reported as error
-events.
+the line) on a double-bit error. Every read that finds an error raises an
+error event. The ingress buffer's events share the data lane of the register
+block and wait in a four-entry queue for cycles that the data array leaves
+free. The read and write buffer events go out ahead of the memory response
+errors through queues of two and four entries, and write-buffer reads stop
+while an event waits.
 
 ``crw_mem`` issues each line as a two-beat INCR burst with one AXI ID per
 outstanding transaction. The ID of a read is its read-buffer slot and the ID
@@ -497,14 +501,46 @@ slice a victim tracker and one pass. A flush walks every filter entry first
 and then every LLC way (HN-R2). The scrubber issues one pass every
 SCRUB_INTERVAL cycles.
 
-5.9 Registers (planned)
------------------------
+5.9 Registers
+-------------
 
-``crw_ras`` collects the error events of the eight slices into per-slice
-records and counters, compares the corrected counts with their thresholds,
-drives the interrupt, and holds the partition, I/O, scrub, maintenance and
-snoop-disabled registers of the interface specification (section 7). Until
-it exists the top level holds every partition at its reset value.
+``crw_ras`` is one block beside the crossbar. It holds the registers of the
+interface specification (section 7), one error record and six counters per
+slice, and the interrupt. Its parts are given in the following table.
+
+==============  ==============================================================
+Module          Function
+==============  ==============================================================
+crw_ras         Address decode, configuration and maintenance registers,
+                IRQ_STATUS, SNP_DISABLE, read mux and outputs to the slices
+crw_ras_apb     APB4 handshake, request capture and registered response
+crw_ras_err     Error record, counters and threshold compare of one slice
+crw_ras_pkg     Offsets, field positions and register types
+==============  ==============================================================
+
+An APB access passes through four registered stages: capture in the first
+access cycle, decode, execute and response. The execute stage writes the
+register and reads the addressed value in the same cycle, and the response
+stage ORs the read data of the global registers and the eight records. PREADY
+is asserted in the fifth cycle counted from the setup phase, which leaves the
+limit of 16 cycles for later pipelining. Only one access is in flight, because
+APB4 has no overlap.
+
+Each slice presents six event lanes, one per source. ``crw_ras_err`` registers
+them at the slice edge, picks the record candidate in the next stage, and
+updates the record and counters in the third. Every lane has its own counter,
+so events of one cycle never compete for an adder. The CE compare adds one to
+the counter value after the register write of that cycle and compares it with
+the threshold, so a written value and a same-cycle error are judged together.
+The status pulses reach IRQ_STATUS one cycle later and ``irq_o`` one cycle
+after that, about six cycles from the slice output to the pin.
+
+The outputs to the slices (``ras_ctl_t``, ``part_cfg``, ``io_part``) are flop
+outputs, and ``slice_sts_t`` is registered on entry. The range and set/way
+fields of ``ras_ctl_t`` are loaded when a command starts and hold while it
+runs. ``mnt_start`` is a one-cycle pulse. Each slice answers a command with
+one ``mnt_done`` pulse, and MNT_STATUS.BUSY clears one cycle after the last
+one. ``scrub_interval`` is sent with the minimum of 16 already applied.
 
 =================
 6 Unit interfaces

@@ -87,10 +87,10 @@ Error injection          In a 200,000-cycle random run with one single-bit flip
 
 The RTL does not yet contain every unit. The snoop filter (``crw_sf``), the
 snoop engine (``crw_snp``), the atomic unit (``crw_atom``), the I/O bridges
-(``crw_io``), the maintenance operations beyond the reset-time walk
-(``crw_mnt``) and the register block (``crw_ras``) are not present. Until they
-are, the ports show the behaviour given in the following table, which is set
-by the top level (``crw_hn``).
+(``crw_io``) and the maintenance operations beyond the reset-time walk
+(``crw_mnt``) are not present. Until they are, the ports show the behaviour
+given in the following table, which is set by the top level (``crw_hn``) and
+the slices.
 
 ==========================  ===================================================
 Port or function            Behaviour in the current build
@@ -106,16 +106,19 @@ Core ports, other requests  Atomic must not be sent. WriteBack, EvictClean,
                             Retry and Grant follow section 4.
 ``io_axi_rsp_o``            Every field is 0. AWREADY, WREADY and ARREADY stay
                             low and no B or R response is given.
-``apb_rsp_o``               PREADY is 1, PSLVERR is 1 and PRDATA is 0 in every
-                            cycle, so every access ends in its first access
-                            cycle with an error and writes have no effect.
-``irq_o``                   Constant 0.
-Partition configuration     Every partition uses all 16 ways with policy
-                            AllocBoth (the reset value of PART_CFG).
-Error events                Not logged, counted or signalled.
+``apb_rsp_o``, ``irq_o``    The register block (``crw_ras``) is present and
+                            follows sections 2.7 and 7. Registers whose unit
+                            is absent still read and write as section 7
+                            gives them.
+Error events                Tag, data array, line buffer and memory errors are
+                            logged, counted and signalled (section 8). Filter,
+                            snoop and protocol errors are never raised, so
+                            SNP_DISABLE is never set by hardware.
 Maintenance                 Only the reset-time walk of the LLC tags runs.
                             Credits start after it, about 2,048 cycles after
-                            reset release.
+                            reset release. A command written to MNT_CMD is
+                            accepted but no slice runs it, so MNT_STATUS.BUSY
+                            stays set until reset. SCRUB_CTRL has no effect.
 ==========================  ===================================================
 
 =======
@@ -392,7 +395,10 @@ The block has one clock, ``clk``, and every port is synchronous to its rising
 edge. ``rst_n`` is asynchronous and active low. Its assertion resets the whole
 block at once, and its release is synchronized inside through two flip-flops.
 While ``rst_n`` is low, and until the release has passed the synchronizer,
-every valid, every credit return, PREADY and ``irq_o`` are 0.
+every valid, every credit return, PREADY and ``irq_o`` are 0. An APB
+transfer whose access phase is still held when the release has passed the
+synchronizer is then served as a new access, and the limit of section 7.1
+counts from that cycle.
 
 A core may return its first SNP, RSP and DAT credits in the cycle after
 ``rst_n`` rises. The home stages these credit bits for the depth of its
@@ -1137,7 +1143,9 @@ for wait states before that. Accesses with ``paddr[1:0]`` not zero, and
 accesses to addresses that hold no register, complete with PSLVERR, return 0
 and write nothing. Byte lanes whose PSTRB bit is clear are not written.
 Reserved bits read 0 and ignore writes. Writes to read-only registers and
-fields are ignored without an error. PPROT is ignored.
+fields are ignored without an error. PPROT is ignored. A register block
+answers one transfer at a time, and a write takes effect before PREADY is
+asserted, so a read that follows it returns the new value.
 
 The access types used below are RO (read only), RW (read and write) and W1C
 (read, and writing 1 clears the bit).
@@ -1295,7 +1303,10 @@ slice then runs it on its own lines (section 9). The range and set/way
 registers are sampled when the command starts, so they may be rewritten while
 it runs. A write of a nonzero OP while MNT_STATUS.BUSY is set, or of a
 reserved code, completes with PSLVERR and has no effect. Writing OP 0 has no
-effect. The fields are given in the following table.
+effect, and a write with PSTRB[0] clear does not write OP. A command is
+complete when every slice has reported the end of its own walk, including
+slices that a set/way command does not address. The fields are given in the
+following table.
 
 =================  ===========  ======  =====  ========================================
 Register, bits     Field        Access  Reset  Description
@@ -1312,7 +1323,7 @@ MNT_SETWAY 19:16   WAY          RW      0      LLC way
 MNT_SETWAY 10:0    SET          RW      0      LLC set
 MNT_CMD 3:0        OP           RW      0      Command code, reads back the last
                                                command started
-MNT_STATUS 15:8    SLICE_BUSY   RO      0      Slice n is running the command
+MNT_STATUS 15:8    SLICE_BUSY   RO      0      Slice n has not finished the command
 MNT_STATUS 2       INIT_DONE    RO      0      Every slice has finished its
                                                reset-time walk
 MNT_STATUS 1       DONE         RO      0      The last command has completed,
@@ -1345,6 +1356,11 @@ Writing 1 to VALID clears the whole record, OVERFLOW included. An error that
 arrives in the same cycle as the clearing write, or later, is logged as the
 new first error.
 
+Each source of a slice can report one error per cycle, so up to six can
+arrive in one cycle. Every one of them is counted. A free record takes the
+most severe of them, and of equally severe ones the one with the lowest source
+number, and OVERFLOW is set when more than one arrived.
+
 ======  ==========  ======  =====  ============================================
 Bits    Field       Access  Reset  Description
 ======  ==========  ======  =====  ============================================
@@ -1367,7 +1383,8 @@ Register, bits     Field       Access  Reset  Description
 ERR_ADDR_LO 31:0   ADDR        RO      0      Address bits 31:0
 ERR_ADDR_HI 15:0   ADDR        RO      0      Address bits 47:32
 ERR_LOC 19:16      WAY         RO      0      LLC or filter way
-ERR_LOC 11:0       SET         RO      0      LLC set (bits 10:0) or filter set
+ERR_LOC 11:0       SET         RO      0      LLC set (bits 10:0), filter set
+                                              or ingress buffer line
 ERR_SYND 7:0       SYND        RO      0      Syndrome or code (section 8.2)
 ERR_COUNT 31:16    UE          RW      0      Uncorrected errors of this source,
                                               contained or not
@@ -1379,7 +1396,9 @@ CE_THRESH 15:0     THRESHOLD   RW      0      Corrected-error threshold, 0 never
 The counters saturate at 0xFFFF. A write sets a counter to the written value,
 and an error counted in the same cycle is added to it. IRQ_STATUS.CE[n] is set
 when a CE count of slice n is incremented to a value equal to the nonzero
-threshold of its source, so each crossing raises it once. IRQ_STATUS.UNCORR[n]
+threshold of its source, so each crossing raises it once. This includes an
+increment of a value written in the same cycle, and excludes a count held at
+0xFFFF. IRQ_STATUS.UNCORR[n]
 and UNCONT[n] are set by every error of that severity in slice n, whether or
 not the record was free. An error reaches the record, the counters and
 IRQ_STATUS within 32 cycles of its detection.
@@ -1419,6 +1438,14 @@ Data double-bit                    2    1    address, set, way, synd   Line writ
 Memory read error                  3    1    address, synd             Line delivered poisoned and stored
                                                                        poisoned where allocated.
 Memory write error                 3    2    address, synd             Logged only.
+Ingress buffer single-bit          2    0    set (buffer line), synd   Corrected on the read.
+Ingress buffer double-bit          2    1    set (buffer line), synd   The line read is poisoned, and so is
+                                                                       every copy made from it.
+Memory read buffer single-bit      3    0    address, synd             Corrected on the read.
+Memory read buffer double-bit      3    1    address, synd             The beat read is poisoned, so the line
+                                                                       is delivered and stored poisoned.
+Memory write buffer single-bit     3    0    address, synd             Corrected before the W beat leaves.
+Memory write buffer double-bit     3    1    address, synd             The W beat carries WUSER poison.
 Snoop timeout                      4    1    address, synd             Section 8.3.
 Protocol error                     5    1    address where the         Error Comp where a requester waits, the
                                              message has one, synd     message dropped.
@@ -1428,7 +1455,9 @@ Every pass applies its error actions whether or not it completes, and writes
 the corrected or invalidated row back, so each error is logged once. An
 uncorrectable error never leaves the block without poison except where the
 table says the error is uncontained. A poisoned line written to memory carries
-WUSER poison on its beats.
+WUSER poison on its beats. The line buffers are not corrected in place, so
+every read of a failing buffer line logs its error again. Only the bytes that
+the ingress buffer line holds (its byte enables) are checked.
 
 8.2 Syndromes and codes
 -----------------------
@@ -1443,9 +1472,11 @@ Tag       The 7-bit SECDED syndrome of the way's tag word, or 0 for a
           replacement parity error
 Filter    The 7-bit SECDED syndrome of the entry's tag, or 0 for a parity
           error
-Data      The 8-bit SECDED(72,64) syndrome of the lowest failing 64-bit word
+Data      The 8-bit SECDED(72,64) syndrome of the lowest failing 64-bit word,
+          or 0 for an ingress buffer error
 Memory    Bit 7 set for a write, bits 1:0 the AXI response (2 SLVERR,
-          3 DECERR)
+          3 DECERR). A line buffer error has bit 6 set and bits 1:0 zero
+          (0x40 read buffer, 0xC0 write buffer).
 Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,

@@ -508,9 +508,22 @@ module crw_ras
 
   // The range and set/way fields are the values sampled at the start, so the
   // registers can be rewritten while the command runs.
+  localparam ras_ctl_t CtlReset = '{
+      snp_disabled: '0,
+      scrub_enable: 1'b0,
+      scrub_interval: ScrubIntervalReset,
+      mnt_start: 1'b0,
+      mnt_op: MntNone,
+      mnt_first: '0,
+      mnt_last: '0,
+      mnt_slice: '0,
+      mnt_set: '0,
+      mnt_way: '0
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ras_ctl_o <= '0;
+      ras_ctl_o <= CtlReset;
     end else begin
       ras_ctl_o.snp_disabled <= snp_disable_q;
       ras_ctl_o.scrub_enable <= scrub_enable_q;

@@ -509,10 +509,12 @@ module tb_ras;
   int rec_cycle[8];
 
   int snp_cycle;
+  int irq_cycle;
 
   always @(posedge clk) begin
     if (u_dut.exe_valid_q && u_dut.exe_write_q) exe_cycle <= cycles;
     if (u_dut.snp_set[0]) snp_cycle <= cycles;
+    if (u_dut.irq_set != '0) irq_cycle <= cycles;
   end
 
   for (genvar n = 0; n < 8; n++) begin : g_rec_probe
@@ -521,6 +523,9 @@ module tb_ras;
     end
   end
 
+  int events_before;
+
+  // A negative offset places the event ahead of the write
   task automatic sweep_event_against_write(string kind, int offset, output bit coincident);
     event_t evt;
     event_t one[NumErrSrc];
@@ -533,18 +538,25 @@ module tb_ras;
     if (kind == "irq") evt.sev = 1 + $urandom_range(1, 0);
     fork
       begin
+        repeat (offset < 0 ? -offset : 0) @(negedge clk);
         if (kind == "record") apb_xfer(1'b1, 16'(16'h1000 + 16'h100 * n), 32'h1, 4'hF, rdata, err);
         if (kind == "count") apb_xfer(1'b1, 16'(16'h1020 + 16'h100 * n), 32'h0000_0100, 4'hF, rdata, err);
         if (kind == "irq") apb_xfer(1'b1, 16'h0010, 32'h01FF_FFFF, 4'hF, rdata, err);
       end
       begin
-        repeat (offset) @(negedge clk);
+        repeat (offset > 0 ? offset : 0) @(negedge clk);
         one_event(n, 0, evt, 0);
       end
     join
     settle();
-    event_first = rec_cycle[n] < exe_cycle;
-    coincident  = rec_cycle[n] == exe_cycle;
+    if (kind == "irq") begin
+      event_first = irq_cycle < exe_cycle;
+      coincident  = irq_cycle == exe_cycle;
+    end else begin
+      event_first = rec_cycle[n] < exe_cycle;
+      coincident  = rec_cycle[n] == exe_cycle;
+    end
+    events_before += event_first;
     foreach (one[e]) one[e] = '{default: 0};
     one[0] = evt;
     // Apply the write and the event to the model in the order the rule gives
@@ -563,7 +575,8 @@ module tb_ras;
     check_outputs();
   endtask
 
-  // Each rule must have met its event in the write's own cycle at least once
+  // Each rule must have met its event in the write's own cycle at least once,
+  // and must have seen events on both sides of the write.
   task automatic test_same_cycle();
     string kinds[3] = '{"record", "count", "irq"};
     reg_write(16'h0014, 32'h01FF_FFFF);
@@ -571,8 +584,9 @@ module tb_ras;
     apb_gap_max = 0;
     foreach (kinds[k]) begin
       int hits;
-      hits = 0;
-      for (int offset = 0; offset < 12; offset++) begin
+      hits   = 0;
+      events_before = 0;
+      for (int offset = -10; offset < 6; offset++) begin
         bit coincident;
         // A full record shows whether the clear came first
         if (kinds[k] == "record") begin
@@ -584,6 +598,8 @@ module tb_ras;
       end
       checks++;
       if (hits == 0) fail($sformatf("%s: no event met the write in its cycle", kinds[k]));
+      checks++;
+      if (events_before == 0 || events_before == 16) fail($sformatf("%s: events on one side only", kinds[k]));
     end
     apb_gap_max = 2;
   endtask
