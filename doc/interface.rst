@@ -1398,10 +1398,9 @@ and an error counted in the same cycle is added to it. IRQ_STATUS.CE[n] is set
 when a CE count of slice n is incremented to a value equal to the nonzero
 threshold of its source, so each crossing raises it once. This includes an
 increment of a value written in the same cycle, and excludes a count held at
-0xFFFF. IRQ_STATUS.UNCORR[n]
-and UNCONT[n] are set by every error of that severity in slice n, whether or
-not the record was free. An error reaches the record, the counters and
-IRQ_STATUS within 32 cycles of its detection.
+0xFFFF. IRQ_STATUS.UNCORR[n] and UNCONT[n] are set by every error of that
+severity in slice n, whether or not the record was free. An error reaches the
+record, the counters and IRQ_STATUS within 32 cycles of its detection.
 
 ========
 8 Errors

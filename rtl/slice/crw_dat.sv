@@ -259,22 +259,25 @@ module crw_dat
   // Error events
   // ===========================================================================
 
+  logic     arr_err_valid;
+  err_evt_t arr_err;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid_o <= 1'b0;
+      arr_err_valid <= 1'b0;
     end else begin
-      err_valid_o <= rd_valid_q[1] && (dec_ce || dec_ue);
+      arr_err_valid <= rd_valid_q[1] && (dec_ce || dec_ue);
     end
   end
 
   always_ff @(posedge clk) begin
-    err_o.src        <= ErrSrcDat;
-    err_o.sev        <= dec_ue ? SevContained : SevCorrected;
-    err_o.addr_valid <= 1'b0;
-    err_o.addr       <= '0;
-    err_o.set        <= err_set_t'(rd_meta_q[1].set);
-    err_o.way        <= rd_meta_q[1].way;
-    err_o.syndrome   <= 8'(dec_syndrome);
+    arr_err.src        <= ErrSrcDat;
+    arr_err.sev        <= dec_ue ? SevContained : SevCorrected;
+    arr_err.addr_valid <= 1'b0;
+    arr_err.addr       <= '0;
+    arr_err.set        <= err_set_t'(rd_meta_q[1].set);
+    arr_err.way        <= rd_meta_q[1].way;
+    arr_err.syndrome   <= 8'(dec_syndrome);
   end
 
   // ===========================================================================
@@ -297,7 +300,11 @@ module crw_dat
       .rd_valid_o (ibuf_rd_valid_o),
       .rd_data_o  (ibuf_rd_data_o),
       .rd_be_o    (ibuf_rd_be_o),
-      .rd_poison_o(ibuf_rd_poison_o)
+      .rd_poison_o(ibuf_rd_poison_o),
+      .arr_valid_i(arr_err_valid),
+      .arr_err_i  (arr_err),
+      .err_valid_o(err_valid_o),
+      .err_o      (err_o)
   );
 
   // ===========================================================================

@@ -23,7 +23,12 @@ module crw_dat_ibuf
     output logic     rd_valid_o,
     output line_t    rd_data_o,
     output line_be_t rd_be_o,
-    output logic     rd_poison_o
+    output logic     rd_poison_o,
+    // error events of the data array, and the merged lane
+    input  logic     arr_valid_i,
+    input  err_evt_t arr_err_i,
+    output logic     err_valid_o,
+    output err_evt_t err_o
 );
 
   // Writes are byte-masked, so each byte carries its own SECDED(13,8) code
@@ -50,6 +55,7 @@ module crw_dat_ibuf
   logic     [          1:0] rd_valid_q;
   line_be_t                 rd_be_q     [    2];
   logic                     rd_poison_q [    2];
+  dbid_t                    rd_idx_q    [    2];
 
   assign wr_row = IdxWidth'(wr_idx_i);
   assign rd_row = IdxWidth'(rd_idx_i);
@@ -141,21 +147,69 @@ module crw_dat_ibuf
   always_ff @(posedge clk) begin
     rd_be_q[0]     <= {be_q[rd_row][1], be_q[rd_row][0]};
     rd_poison_q[0] <= poison_q[rd_row][0] || poison_q[rd_row][1];
+    rd_idx_q[0]    <= rd_idx_i;
     rd_be_q[1]     <= rd_be_q[0];
     rd_poison_q[1] <= rd_poison_q[0];
+    rd_idx_q[1]    <= rd_idx_q[0];
   end
-
-  logic unused_ce;
-  assign unused_ce   = ^rd_ce;
 
   assign rd_valid_o  = rd_valid_q[1];
   assign rd_be_o     = rd_be_q[1];
   assign rd_poison_o = rd_poison_q[1] || (rd_valid_q[1] && (|rd_ue));
 
   // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  // Buffer errors share the data lane and wait for cycles that the data array
+  // leaves free. In the slice the array reports at most every other cycle and
+  // the buffer is read for at most one line per pass, which this queue covers.
+  // The lane has no backpressure, so a faster error stream would overflow it.
+  localparam int unsigned ErrDepth = 4;
+
+  logic     buf_err_push;
+  err_evt_t buf_err_push_data;
+  logic     buf_err_full;
+  logic     buf_err_empty;
+  logic     buf_err_pop;
+  err_evt_t buf_err_head;
+
+  assign buf_err_push = rd_valid_q[1] && (|rd_ce || |rd_ue);
+
+  always_comb begin
+    buf_err_push_data     = '0;
+    buf_err_push_data.src = ErrSrcDat;
+    buf_err_push_data.sev = (|rd_ue) ? SevContained : SevCorrected;
+    buf_err_push_data.set = err_set_t'(rd_idx_q[1]);
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(err_evt_t),
+      .Depth (ErrDepth)
+  ) u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (buf_err_push),
+      .push_data_i(buf_err_push_data),
+      .full_o     (buf_err_full),
+      .pop_i      (buf_err_pop),
+      .pop_data_o (buf_err_head),
+      .empty_o    (buf_err_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign buf_err_pop = !buf_err_empty && !arr_valid_i;
+  assign err_valid_o = arr_valid_i || !buf_err_empty;
+  assign err_o       = arr_valid_i ? arr_err_i : buf_err_head;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  a_err_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
   a_wr_idx_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> int'(wr_idx_i) < Lines);
   a_rd_idx_range :

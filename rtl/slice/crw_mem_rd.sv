@@ -52,6 +52,9 @@ module crw_mem_rd
 
   localparam int unsigned CountWidth = $clog2(Slots + 1);
   localparam int unsigned ErrDepth = 2;
+
+  // ERR_SYND of a read buffer error: bit 6 marks a line buffer
+  localparam logic [7:0] SyndReadBuffer = 8'h40;
   localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
   localparam int unsigned BeatCodeW = (BeatWidth / WordWidth) * (WordWidth + CheckWidth);
   localparam int unsigned RbufWidth = BeatsPerLine * BeatCodeW;
@@ -203,6 +206,8 @@ module crw_mem_rd
   logic      [          1:0] rbuf_rd_ue;
 
   logic                      err_fifo_empty;
+  logic                      buf_err_empty;
+  err_evt_t                  rsp_err_head;
   logic                      err_push;
   err_evt_t                  err_push_data;
   addr_t                     r_addr;
@@ -317,14 +322,13 @@ module crw_mem_rd
       .push_i     (err_push),
       .push_data_i(err_push_data),
       .full_o     (),
-      .pop_i      (err_valid_o && err_ready_i),
-      .pop_data_o (err_o),
+      .pop_i      (err_ready_i && buf_err_empty && !err_fifo_empty),
+      .pop_data_o (rsp_err_head),
       .empty_o    (err_fifo_empty),
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign err_valid_o = !err_fifo_empty;
 
   // ===========================================================================
   // Fill notification
@@ -384,8 +388,9 @@ module crw_mem_rd
   // Read buffer port
   // ===========================================================================
 
-  logic [1:0] rbuf_valid_q;
-  logic [1:0] rbuf_poison_q[2];
+  logic  [1:0] rbuf_valid_q;
+  logic  [1:0] rbuf_poison_q[2];
+  slot_t       rbuf_slot_q  [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,13 +405,60 @@ module crw_mem_rd
       poison_hi_q[slot_t'(rbuf_rd_slot_i)], poison_lo_q[slot_t'(rbuf_rd_slot_i)]
     };
     rbuf_poison_q[1] <= rbuf_poison_q[0];
+    rbuf_slot_q[0] <= slot_t'(rbuf_rd_slot_i);
+    rbuf_slot_q[1] <= rbuf_slot_q[0];
   end
 
   assign rbuf_rd_valid_o  = rbuf_valid_q[1];
   assign rbuf_rd_poison_o = rbuf_poison_q[1] | (rbuf_valid_q[1] ? rbuf_rd_ue : 2'b00);
 
-  logic unused_rbuf_ce;
-  assign unused_rbuf_ce = ^rbuf_rd_ce;
+  // ===========================================================================
+  // Read buffer error events
+  // ===========================================================================
+
+  // These events go out ahead of the response errors. The pipe reads the
+  // buffer at most every other cycle, which this queue covers, and the reads
+  // cannot be stopped, so a faster error stream would overflow it.
+  logic     buf_err_push;
+  err_evt_t buf_err_push_data;
+  logic     buf_err_full;
+  logic     buf_err_pop;
+  err_evt_t buf_err_head;
+  addr_t    rbuf_addr;
+
+  assign rbuf_addr    = {line_q[rbuf_slot_q[1]], LineOffWidth'(0)};
+  assign buf_err_push = rbuf_valid_q[1] && (|rbuf_rd_ce || |rbuf_rd_ue);
+
+  always_comb begin
+    buf_err_push_data            = '0;
+    buf_err_push_data.src        = ErrSrcMem;
+    buf_err_push_data.sev        = (|rbuf_rd_ue) ? SevContained : SevCorrected;
+    buf_err_push_data.addr_valid = 1'b1;
+    buf_err_push_data.addr       = rbuf_addr;
+    buf_err_push_data.set        = err_set_t'(llc_set_of(rbuf_addr));
+    buf_err_push_data.syndrome   = SyndReadBuffer;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(err_evt_t),
+      .Depth (ErrDepth)
+  ) u_buf_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (buf_err_push),
+      .push_data_i(buf_err_push_data),
+      .full_o     (buf_err_full),
+      .pop_i      (buf_err_pop),
+      .pop_data_o (buf_err_head),
+      .empty_o    (buf_err_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign err_valid_o = !buf_err_empty || !err_fifo_empty;
+  assign err_o       = !buf_err_empty ? buf_err_head : rsp_err_head;
+  assign buf_err_pop = err_ready_i && !buf_err_empty;
 
   // ===========================================================================
   // Slot state
@@ -523,6 +575,8 @@ module crw_mem_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_free_i |-> int'(rbuf_free_slot_i) < Slots &&
       state_q[slot_t'(rbuf_free_slot_i)] == SlotDone);
+  a_buf_err_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
   a_rbuf_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_rd_valid_i |-> int'(rbuf_rd_slot_i) < Slots &&

@@ -45,6 +45,10 @@ module crw_mem_wr
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
   localparam int unsigned OwedWidth = $clog2(BeatDepth + 3);
   localparam int unsigned ErrDepth = 2;
+  localparam int unsigned BufErrDepth = 4;
+
+  // ERR_SYND of a write buffer error: bit 7 a write, bit 6 a line buffer
+  localparam logic [7:0] SyndWriteBuffer = 8'hC0;
   localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
   localparam int unsigned BeatCodeW = (BeatWidth / WordWidth) * (WordWidth + CheckWidth);
   localparam int unsigned WbufWidth = BeatsPerLine * BeatCodeW;
@@ -252,6 +256,8 @@ module crw_mem_wr
   logic                    beat_push;
   axi_w_t                  beat_push_data;
   logic   [ OwedWidth-1:0] beats_owed;
+  idx_t                    beat_entry_q    [2];
+  logic                    buf_err_empty;
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
   crw_fifo #(
@@ -272,7 +278,7 @@ module crw_mem_wr
 
   // Beats in the FIFO or still in the buffer read
   assign beats_owed  = OwedWidth'(beat_fifo_count) + OwedWidth'($countones(beat_valid_q));
-  assign wbuf_rd_req = !order_empty && (beats_owed < OwedWidth'(BeatDepth));
+  assign wbuf_rd_req = !order_empty && (beats_owed < OwedWidth'(BeatDepth)) && buf_err_empty;
   assign wbuf_rd_idx = order_head;
   assign order_pop   = wbuf_rd_req && rd_beat_q;
 
@@ -291,6 +297,7 @@ module crw_mem_wr
   always_ff @(posedge clk) begin
     beat_index_q  <= {beat_index_q[0], rd_beat_q};
     beat_poison_q <= {beat_poison_q[0], poison_q[order_head]};
+    beat_entry_q  <= '{order_head, beat_entry_q[0]};
   end
 
   assign beat_push = beat_valid_q[1];
@@ -309,9 +316,6 @@ module crw_mem_wr
       .ce_o     (beat_ce),
       .ue_o     (beat_ue)
   );
-
-  logic unused_beat_ce;
-  assign unused_beat_ce = beat_ce;
 
   always_comb begin
     beat_push_data = '0;
@@ -347,6 +351,7 @@ module crw_mem_wr
   logic     err_fifo_empty;
   logic     err_push;
   err_evt_t err_push_data;
+  err_evt_t rsp_err_head;
   addr_t    b_addr;
 
   // Responses stop while an error event waits, so none is lost
@@ -389,14 +394,59 @@ module crw_mem_wr
       .push_i     (err_push),
       .push_data_i(err_push_data),
       .full_o     (),
-      .pop_i      (err_valid_o && err_ready_i),
-      .pop_data_o (err_o),
+      .pop_i      (err_ready_i && buf_err_empty && !err_fifo_empty),
+      .pop_data_o (rsp_err_head),
       .empty_o    (err_fifo_empty),
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign err_valid_o = !err_fifo_empty;
+  // ===========================================================================
+  // Write buffer error events
+  // ===========================================================================
+
+  // Buffer reads stop while an event waits. The two reads already in flight
+  // can add two more, which the queue depth allows for.
+  logic     buf_err_push;
+  err_evt_t buf_err_push_data;
+  logic     buf_err_full;
+  logic     buf_err_pop;
+  err_evt_t buf_err_head;
+  addr_t    beat_addr;
+
+  assign beat_addr    = {entry_line[beat_entry_q[1]], LineOffWidth'(0)};
+  assign buf_err_push = beat_valid_q[1] && (beat_ce || beat_ue);
+
+  always_comb begin
+    buf_err_push_data            = '0;
+    buf_err_push_data.src        = ErrSrcMem;
+    buf_err_push_data.sev        = beat_ue ? SevContained : SevCorrected;
+    buf_err_push_data.addr_valid = 1'b1;
+    buf_err_push_data.addr       = beat_addr;
+    buf_err_push_data.set        = err_set_t'(llc_set_of(beat_addr));
+    buf_err_push_data.syndrome   = SyndWriteBuffer;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(err_evt_t),
+      .Depth (BufErrDepth)
+  ) u_buf_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (buf_err_push),
+      .push_data_i(buf_err_push_data),
+      .full_o     (buf_err_full),
+      .pop_i      (buf_err_pop),
+      .pop_data_o (buf_err_head),
+      .empty_o    (buf_err_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign err_valid_o = !buf_err_empty || !err_fifo_empty;
+  assign err_o       = !buf_err_empty ? buf_err_head : rsp_err_head;
+  assign buf_err_pop = err_ready_i && !buf_err_empty;
 
   // ===========================================================================
   // Entry state
@@ -497,5 +547,7 @@ module crw_mem_wr
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsv_i |-> avail_q != '0);
   a_beat_fifo_credit :
   assert property (@(posedge clk) disable iff (!rst_n) beats_owed <= OwedWidth'(BeatDepth));
+  a_buf_err_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
 
 endmodule

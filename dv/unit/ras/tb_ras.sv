@@ -119,6 +119,12 @@ module tb_ras;
       fail($sformatf("write 0x%04x = 0x%08x strb %b: PSLVERR %0d, expected %0d", addr, data,
                      strb, err, exp_err));
     end
+    // irq_o follows IRQ_STATUS and IRQ_ENABLE within 4 cycles
+    if (addr == 16'h0010 || addr == 16'h0014) begin
+      repeat (3) @(negedge clk);
+      checks++;
+      if (irq !== model.irq()) fail($sformatf("irq_o %0d 4 cycles after a write of 0x%04x", irq, addr));
+    end
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] rdata);
