@@ -285,11 +285,50 @@ only on the last entry, where the pending grant wins.
 A new request compares its line with every live tracker and CompAck-wait
 entry. On a match it is queued behind the last entry for that line and starts
 when that entry completes, so requests to one line start in arrival order and
-at most one tracker per line is active. A victim tracker is placed directly
-behind the line's tracker that has made its pass, or at the head of the queue
-when none has. It therefore waits only for a tracker that needs no further
-tracker, and no pass for the line reads the filter before the holders are
-invalidated (HN-R1).
+at most one tracker per line is active.
+
+A victim tracker is allocated by the pass that evicts a filter entry, in that
+pass's P5, and is not linked into the line queue. Its line is compared every
+cycle with every tracker and CompAck-wait entry. The victim waits while any
+tracker of its line has made its filter pass (a WriteBack counts from its
+DBID), and every tracker of the line that has not made it is held back from
+issuing and from sending DBID until the victim completes. The victim is
+therefore ordered directly behind the line's passed tracker and ahead of
+every unpassed one, it waits only for a tracker that needs no further tracker,
+and no pass for the line reads the filter before the holders are invalidated
+(HN-R1). A request that arrives for the line while the victim is live is not
+issued speculatively.
+
+A transaction makes up to three passes. The first, the filter pass, reads the
+filter and LLC state, decides, writes the filter entry and sends the snoop. A
+placement pass writes data that the tracker holds in its ingress line (a
+WriteBack's data in its filter pass, EvictClean data after it arrives, and
+data collected from snoops). A read pass serves a read whose data the home
+supplies after the snoop answers. The tracker states are given in the
+following table.
+
+=========  =====================================================================
+State      Meaning
+=========  =====================================================================
+Free       Entry holds nothing
+Link       Accepted, CAM result pending
+Wait       Queued behind another entry of its line
+Vic        Victim waiting for the passed tracker of its line
+Dbid       WriteBack waiting to send DBID
+Data       Waiting for WriteData (WriteBack, EvictClean after DBID)
+Ready      Pass offered to P0, with its phase (filter, placement, read)
+Pass       Pass in P0 to P4
+Snp        Waiting for the snoop engine to report every answer and data
+Comp       Upgrade waiting to send Comp with state E
+Post       Waiting for delivery, way locks and CompAck, or for the next pass
+=========  =====================================================================
+
+After the snoop answers a tracker with collected data makes a placement pass,
+and a read that no owner forwarded then makes a read pass. A CleanUnique that
+is an upgrade sends its Comp from the tracker, at once (CU1) or after its
+placement pass (CU2). A CompAck is taken in any state after the filter pass,
+because a forwarded line can reach the requester before the owner's SnpResp
+reaches the home.
 
 A read whose last data beat has left the slice moves its line into a
 CompAck-wait entry, which stays in the line CAM until the CompAck arrives, and
@@ -298,9 +337,9 @@ the CompAck itself. A WriteBack sends DBID when it becomes active and is
 offered for its pass after its WriteData has arrived.
 
 The tracker offers one pass to P0 per cycle. Stored ready entries go first,
-then the request that arrived in the previous cycle once its CAM result is
-known to be clean, and then the request arriving in this cycle, which is
-offered speculatively. The CAM result of a speculative pass is registered, and
+victim trackers ahead of the others, then the request that arrived in the
+previous cycle once its CAM result is known to be clean, and then the request
+arriving in this cycle, which is offered speculatively. The CAM result of a speculative pass is registered, and
 on a match the pass is killed in P1 and becomes an aborted pass that applies
 only its error actions.
 Each pass reads the 16-bit way-lock mask of its set from the trackers. A
@@ -337,9 +376,10 @@ operation per cycle, and its two-cycle read latency is the macro access plus
 an output register (HN-R9). Passes issue on even cycles and write on odd
 cycles, which gives one pass every two cycles. A free-running phase flop,
 reset to even, gives the parity. A pass is not issued while an earlier pass
-to the same LLC set is in P1 to P4, which means checking the two older passes,
-and there is no bypass. The filter set will be checked the same way once the
-filter is present.
+to the same LLC set or the same filter set is in P1 to P4, which means
+checking the two older passes, and there is no bypass. The filter set index
+holds every LLC set bit in every build, so the filter compare never blocks a
+pass that the LLC compare allows, and the tracker checks the LLC sets only.
 
 The data array is one-port as well. Slot A (odd) belongs to the pass in P5.
 Slot B (even) serves a pending correction write-back first, and then fills and
@@ -360,12 +400,18 @@ egress in even cycles and fill lines in odd cycles.
 A pass that lacks a resource found only in P4 aborts, and the tracker replays
 it later. The resources checked in P4 are a memory read slot for a miss, a
 memory write-buffer entry for a dirty victim or a WriteBack that goes to
-memory, and, once the filter is present, a victim tracker. A read slot is
+memory, a victim tracker for a filter eviction, and a slot in the four-entry
+snoop queue for a pass that snoops. A read that has kept its egress line in
+P3 and then aborts for a victim tracker or a snoop slot gives the line back
+in P4. A read slot is
 counted from the P4 decision until the fill is released, and a miss aborts
 when all ``Cfg.MemRd`` slots are counted or the four-entry read queue toward
 ``crw_mem`` is full. A hit on a locked way also aborts. An EvictClean that
 would install but finds no write-buffer entry for a dirty victim is answered
-with Comp instead of DBID, because its data is optional. An aborted pass
+with Comp instead of DBID, because its data is optional. Its filter pass
+installs nothing. The clean line is placed by a placement pass after the
+WriteData arrives, and it is dropped when that pass finds no way or no
+write-buffer entry for a dirty victim, or when the WriteData is cancelled. An aborted pass
 writes its rows back unchanged except for its error actions, which every pass
 applies whether or not it aborts (HN-R5). Single-bit errors are corrected, a
 tag way with an uncorrectable error is written invalid, and a filter entry
@@ -405,36 +451,85 @@ uncontained otherwise. The replacement bias toward lines held in a private
 cache follows *Inclusive, Exclusive, and Non-Inclusive Last-Level Caches*,
 section "Back-invalidation is the price".
 
-5.4 Snoop filter (planned)
---------------------------
+5.4 Snoop filter
+----------------
 
-A filter row holds 16 entries of 60 bits. An entry holds the tag
-``addr[47:18]`` (30 bits) under a 7-bit SECDED code, and the 16-bit presence
-vector and the owner field (2-bit state none, unique, owned or unknown, and a
-4-bit owner ID) under one parity bit. An entry is valid while its presence
-vector is not zero. A pass that needs a new entry in a full set evicts the
-entry with the fewest sharers, lowest way on a tie. The 16-way popcount and
-minimum take P3 and P4, and the victim goes to a victim tracker, which
-back-invalidates every holder.
+The filter array is one ``crw_ram_sp`` of ``Cfg.SfSets`` rows, each holding
+``Cfg.SfWays`` entries of 60 bits at full size. The entry format is given in
+the following table.
 
-An entry with a parity error is treated as present in every core. The pass
-that finds it rewrites it in its safe form (present in every core, owner
-unknown, good parity). When the entry is not the pass's own line, the pass
-hands it to a victim tracker for a broadcast invalidation. When no victim
-tracker is free the entry stays in its safe form, which is correct, and a
-later pass or the scrubber hands it over.
+=================  =====  ==============================================
+Field              Bits   Protection
+=================  =====  ==============================================
+presence           16     One parity bit over presence and owner
+owner state        2      none, unique, owned, unknown
+owner core         4
+parity             1
+tag[47:18]         30     Hsiao SECDED(37,30)
+check bits         7
+=================  =====  ==============================================
 
-5.5 Snoop engine (planned)
---------------------------
+An entry is valid while its presence vector is not zero. The row is read in
+P0 beside the LLC tags, decoded and compared in P2, and registered into P3,
+where the coherence decision (``crw_pipe_coh``) is made from the hit entry.
+P3 also counts the sharers of every way, and P4 takes the minimum over the 16
+counts, lowest way on a tie, as the victim of a full set. The P5 write
+applies the decision on top of the repaired row: the hit entry is rewritten
+or cleared, or a new entry goes to the lowest invalid way or to the victim.
+An evicted entry's line and presence go to a victim tracker in the same
+cycle.
 
-The snoop engine takes the snoop decided in P4 (type, target vector, forward
-target), sends it as one multicast snoop, and collects one SnpResp per target
-into the tracker. It records whether data went to the requester, whether a
-copy or dirty data is coming to the home, and the final owner state. A timer
-with a 512-cycle tick detects a snoop not answered within 4,096 to 4,608
-cycles. The slice then logs a timeout, completes the silent targets as
-answered invalid with no data, poisons the line when a silent target was the
-owner, and sets the snoop-disabled bit of each silent core.
+Every pass repairs the row. A single-bit tag error is corrected, an entry
+with a double-bit tag error is written invalid, and an entry with a presence
+or owner parity error is written in its safe form (present in every core,
+owner unknown, good parity), even when its presence read as empty. A parity
+error on another line's entry is left in the safe form, which the next pass
+for that line serves with broadcast snoops. Each error leaves as one event
+on the filter source, lowest way first.
+
+5.5 Snoop engine
+----------------
+
+``crw_snp`` takes the snoop of a completed pass in P5 into a four-entry queue
+and sends it as one multicast flit with the target vector when the slice link
+has an SNP credit. Targets that are snoop-disabled are removed before the
+flit leaves, and a set left with no target completes without a flit. The
+engine keeps the state given in the following table for each of the 48
+trackers.
+
+=================  ==============================================================
+State              Use
+=================  ==============================================================
+target, pending    Cores sent the snoop, and those whose SnpResp is missing
+announced          Cores whose SnpResp set ``copy``
+received           Cores whose SnpRespData has arrived
+forwarded          Some SnpResp set ``fwded``
+poison             A silent target was the owner or may have held dirty data
+owner, unknown     Owner recorded at the pass, or the safe-form entry
+age                Timeout ticks since the flit left
+=================  ==============================================================
+
+A SnpResp is taken only from a pending target of a live set, and a
+SnpRespData only from a target whose data has not arrived, which is then
+written into the tracker's ingress line. Anything else is dropped and logged
+as a protocol error (code 3). A set is complete when no answer is pending
+and every announced data message has arrived. The engine then reports the
+tracker with the forwarded, data and poison flags, one tracker per cycle.
+
+A free-running counter ticks every ``Cfg.SnpTimeout`` / 8 cycles. A set
+still missing answers on the ninth tick after its flit left has timed out,
+which happens between 4,096 and 4,608 cycles after it left at full size. The
+lowest timed-out set is handled each cycle: its silent targets count as
+having answered SnpResp I with no data, its line is poisoned when a silent
+target was the owner, the entry was unknown, or the set is a
+back-invalidation, a snoop error is logged with the lowest silent core as
+syndrome, and the silent cores are pulsed on ``sts_o.snp_disable_set``.
+Every other set stops waiting for a core as soon as it is disabled.
+
+A disabled core's messages are dropped at the slice ingress and logged
+(code 4). Its trackers stop waiting for CompAck, a WriteBack of it that is
+waiting for DBID or WriteData is placed poisoned, an EvictClean of it is
+treated as cancelled, and its CompAck-wait entries are released.
 
 5.6 Data path
 -------------

@@ -649,7 +649,10 @@ unknown         Safe form after a parity error. *P* is every core, and any
 Each transaction makes one pass, at which the home reads the filter and LLC
 state of its line, decides, and writes the filter entry that the line will
 have when the transaction completes. Later transactions to the line wait
-until it completes, so this early write is not visible. A core is added to
+until it completes, so this early write is not visible. Data that the home
+supplies after the snoop answers, and data that reaches it from snoops or
+WriteData, is placed and delivered by later steps of the same transaction,
+which never change the filter entry. A core is added to
 *P* only in that pass, before any data is granted to it. A core sent an
 invalidating snoop is removed in the pass. Where the outcome is not known at
 the pass, the entry takes the larger state. A core sent SnpShared stays
@@ -798,8 +801,12 @@ An EvictClean is answered in its pass. The home sends DBID when the
 requester's partition allocates on private eviction (AllocEvict or AllocBoth),
 the line misses the LLC, a victim way is available, R is in *P*, and no owner
 other than R is recorded. The core then sends the clean line as WriteData,
-which is installed clean. Otherwise the home sends Comp with state I. In both
-cases the filter after is *P* - R, with owner none if the owner was R.
+which is installed clean when it arrives if a way is available then, and
+dropped otherwise, because the LLC or memory already holds its value.
+Otherwise the home sends Comp with state I. In both cases the filter after is
+*P* - R, with owner none if the owner was R. A delayed EvictClean from a core
+that an invalidating snoop has removed from *P* is therefore answered with
+Comp, and cancelled WriteData after a DBID leaves the LLC unchanged.
 
 A WriteBack or EvictClean whose filter entry is unknown sends no snoop and
 leaves the entry unknown. The entry is then invalidated by broadcast as in
@@ -1014,9 +1021,15 @@ every core in its *P* (every core when the entry had a parity error). Each
 core answers and is left in I. Dirty data is written to the LLC when the line
 hits there and to memory otherwise. The back-invalidation is ordered after
 every transaction for the evicted line that has made its pass and before every
-one that has not (HN-R1). The trackers of maintenance commands are placed in
-the line order in the same way. When no victim tracker is free the evicting
-pass aborts and is replayed later, which is not visible at the ports.
+one that has not (HN-R1). A WriteBack counts as passed once its DBID has been
+sent. The trackers of maintenance commands are placed in the line order in the
+same way. When no victim tracker is free the evicting pass aborts and is
+replayed later, which is not visible at the ports. This cannot starve: a
+victim tracker waits only for transactions that have made their pass and need
+no further tracker, victim trackers issue ahead of every other pass, so each
+victim tracker completes and frees, and the replayed pass then finds one. A
+back-invalidation that a target leaves silent (section 8.3) writes the line
+poisoned, because the home does not know which target held dirty data.
 
 4.15 Retry and grant
 --------------------
@@ -1469,6 +1482,22 @@ way, poisoning the line when that core was the owner. Every later message from
 a disabled core, including a late answer, is dropped and logged as a protocol
 error, and its credit is returned. Software should reset the core before it
 clears the bit, because the filter may still record that core's lines.
+
+Every slice ends what waits on a disabled core within 16 cycles of the bit
+being set, as given in the following table, so that no tracker, Grant or line
+is held by it.
+
+===========================  ====================================================
+Wait                         Outcome
+===========================  ====================================================
+Snoop answer or data         Counted as SnpResp I with no data, as above
+CompAck of a read            No longer awaited, and the read completes
+WriteData of a WriteBack     No longer awaited. The line is placed poisoned.
+WriteData of an EvictClean   Treated as cancelled
+Grant reserved for it        Released to the pool, and its pending retry counts
+                             are cleared
+===========================  ====================================================
+
 
 ========================
 9 Maintenance operations

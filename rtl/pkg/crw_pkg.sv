@@ -581,13 +581,14 @@ package crw_pkg;
 
   // LLC tag update decided in P4 and applied by the P5 row write
   typedef enum logic [2:0] {
-    TagNone       = 3'd0,
-    TagTouch      = 3'd1,
-    TagInstall    = 3'd2,
-    TagSetDirty   = 3'd3,
-    TagClean      = 3'd4,
-    TagInvalidate = 3'd5,
-    TagClearHint  = 3'd6
+    TagNone           = 3'd0,
+    TagTouch          = 3'd1,
+    TagInstall        = 3'd2,
+    TagSetDirty       = 3'd3,
+    TagClean          = 3'd4,
+    TagInvalidate     = 3'd5,
+    TagClearHint      = 3'd6,
+    TagSetDirtyNoHint = 3'd7
   } tag_upd_op_e;
 
   typedef struct packed {
@@ -614,14 +615,78 @@ package crw_pkg;
   // Slice internal: tracker and home pipeline
   // ===========================================================================
 
+  // Snoop filter owner field
+  typedef enum logic [1:0] {
+    SfOwnNone    = 2'd0,
+    SfOwnUnique  = 2'd1,
+    SfOwnOwned   = 2'd2,
+    SfOwnUnknown = 2'd3
+  } sf_own_e;
+
+  localparam int unsigned CoreIdxWidth = 4;
+
+  typedef logic [CoreIdxWidth-1:0] core_idx_t;
+
+  typedef struct packed {
+    core_vec_t presence;
+    sf_own_e   own;
+    core_idx_t owner;
+  } sf_state_t;
+
+  // Filter update decided in P4 and applied by the P5 row write. SfSelNew
+  // takes the lowest invalid way, or the fewest-sharers victim of a full set.
+  typedef enum logic [1:0] {
+    SfNone  = 2'd0,
+    SfWrite = 2'd1,
+    SfClear = 2'd2
+  } sf_upd_op_e;
+
+  typedef enum logic [0:0] {
+    SfSelHit = 1'b0,
+    SfSelNew = 1'b1
+  } sf_sel_e;
+
+  typedef struct packed {
+    sf_upd_op_e op;
+    sf_sel_e    sel;
+    sf_state_t  state;
+  } sf_upd_t;
+
+  // Passes of one transaction: the filter pass, the placement of data held in
+  // the tracker's ingress line, and the read served after snoops
+  typedef enum logic [1:0] {
+    PhDecide = 2'd0,
+    PhPlace  = 2'd1,
+    PhRead   = 2'd2
+  } pass_phase_e;
+
+  // Snoop decided in P4, sent by the snoop engine
+  typedef struct packed {
+    snp_op_e   op;
+    core_vec_t targets;
+    logic      copy;
+    logic      fwd;
+    node_id_t  fwd_tgt;
+    txn_id_t   fwd_txn;
+    logic      owner_valid;
+    core_idx_t owner;
+    logic      unknown;
+  } snp_req_t;
+
   // Pass offered by the tracker to P0
   typedef struct packed {
-    dbid_t     trk;
-    req_flit_t req;
-    logic      spec;
-    logic      replay;
-    logic      wdata_valid;
-    logic      wdata_cancel;
+    dbid_t       trk;
+    req_flit_t   req;
+    logic        spec;
+    logic        replay;
+    logic        wdata_valid;
+    logic        wdata_cancel;
+    pass_phase_e phase;
+    logic        victim;
+    logic        as_read;
+    moesi_e      grant;
+    logic        poison;
+    core_vec_t   targets;
   } pass_req_t;
 
   typedef enum logic [1:0] {
@@ -641,6 +706,13 @@ package crw_pkg;
     logic         lock;
     llc_set_t     lock_set;
     llc_way_t     lock_way;
+    logic         exp_snp;
+    logic         place_wdata;
+    logic         comp;
+    logic         as_read;
+    moesi_e       grant;
+    logic         vic_alloc;
+    dbid_t        vic_trk;
   } pass_res_t;
 
   // Data array access, one per cycle

@@ -7,14 +7,16 @@ module crw_mnt
 #(
     parameter cfg_t Cfg = CrwCfgFull
 ) (
-    input  logic     clk,
-    input  logic     rst_n,
-    output logic     init_valid_o,
-    output llc_set_t init_set_o,
-    output logic     init_done_o
+    input  logic    clk,
+    input  logic    rst_n,
+    output logic    init_valid_o,
+    output logic    init_tag_valid_o,
+    output sf_set_t init_set_o,
+    output logic    init_done_o
 );
 
-  localparam int unsigned Sets = Cfg.LlcSets;
+  // The walk covers the LLC tag sets and the filter sets together
+  localparam int unsigned Sets = (Cfg.SfSets > Cfg.LlcSets) ? Cfg.SfSets : Cfg.LlcSets;
   localparam int unsigned SetWidth = $clog2(Sets);
 
   typedef enum logic [0:0] {
@@ -42,8 +44,9 @@ module crw_mnt
   end
 
   assign init_valid_o = (state_q == MntWalkTag);
-  assign init_set_o   = llc_set_t'(set_q);
-  assign init_done_o  = (state_q == MntIdle);
+  assign init_set_o = sf_set_t'(set_q);
+  assign init_tag_valid_o = init_valid_o && (int'(set_q) < Cfg.LlcSets);
+  assign init_done_o = (state_q == MntIdle);
 
   // ===========================================================================
   // Assertions

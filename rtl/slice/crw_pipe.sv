@@ -28,9 +28,6 @@ module crw_pipe
     output pass_res_t                    res_o,
     output logic      [             1:0] unlock_valid_o,
     output dbid_t                        unlock_trk_o           [          2],
-    input  logic                         wdata_valid_i,
-    input  dbid_t                        wdata_trk_i,
-    input  logic                         wdata_cancel_i,
     // tag unit
     output logic                         tag_lkp_valid_o,
     output addr_t                        tag_lkp_addr_o,
@@ -48,6 +45,22 @@ module crw_pipe
     input  addr_t                        tag_p4_vic_addr_i,
     output logic                         tag_upd_valid_o,
     output tag_upd_t                     tag_upd_o,
+    // snoop filter
+    input  logic                         sf_p3_hit_i,
+    input  sf_state_t                    sf_p3_state_i,
+    input  logic                         sf_p3_unknown_i,
+    input  logic                         sf_p3_ue_i,
+    input  logic                         sf_p3_full_i,
+    output logic                         sf_upd_valid_o,
+    output sf_upd_t                      sf_upd_o,
+    // victim trackers and snoop engine
+    input  logic                         vic_free_i,
+    input  dbid_t                        vic_trk_i,
+    input  logic                         snp_ok_i,
+    output logic                         snp_push_o,
+    output dbid_t                        snp_push_trk_o,
+    output addr_t                        snp_push_addr_o,
+    output snp_req_t                     snp_push_req_o,
     // data array
     output logic                         dat_acc_valid_o,
     output dat_acc_t                     dat_acc_o,
@@ -98,32 +111,68 @@ module crw_pipe
 );
 
   localparam int unsigned SetWidth = $clog2(Cfg.LlcSets);
+  localparam int unsigned SfSetWidth = $clog2(Cfg.SfSets);
+
+  if (Cfg.SfSets < Cfg.LlcSets) begin : g_sf_set_check
+    $error("crw_pipe: the filter set must hold every LLC set bit");
+  end
   localparam int unsigned NumStages = 5;
   localparam int unsigned RdCntWidth = $clog2(Cfg.MemRd + 1);
   localparam int unsigned EgrWidth = 5;
   localparam int unsigned RdqDepth = 4;
   localparam int unsigned VicqDepth = 4;
 
+  typedef enum logic [1:0] {
+    PlaceEvict   = 2'd0,
+    PlaceCopy    = 2'd1,
+    PlaceBackInv = 2'd2
+  } place_e;
+
   // Pass state carried from P1 to P4
   typedef struct packed {
-    logic     valid;
-    dbid_t    trk;
-    node_id_t src;
-    txn_id_t  txn;
-    addr_t    addr;
-    llc_set_t set;
-    part_id_t part;
-    logic     spec;
-    logic     killed;
-    logic     kind_read;
-    logic     kind_writeback;
-    logic     kind_evict;
-    logic     cancel;
-    logic     rsp_rsv;
-    logic     hit;
-    llc_way_t hit_way;
-    logic     hit_locked;
-    logic     ue_dirty;
+    logic        valid;
+    dbid_t       trk;
+    req_op_e     op;
+    node_id_t    src;
+    txn_id_t     txn;
+    addr_t       addr;
+    llc_set_t    set;
+    sf_set_t     sf_set;
+    part_id_t    part;
+    logic        spec;
+    logic        killed;
+    pass_phase_e phase;
+    logic        victim;
+    logic        as_read;
+    moesi_e      grant;
+    logic        poison;
+    core_vec_t   targets;
+    logic        kind_read;
+    logic        kind_place;
+    logic        kind_evict;
+    logic        kind_victim;
+    logic        kind_other;
+    place_e      place;
+    logic        cancel;
+    logic        rsp_rsv;
+    logic        hit;
+    llc_way_t    hit_way;
+    logic        hit_locked;
+    logic        ue_dirty;
+    logic        egr_kept;
+    // coherence decision, registered out of P3
+    logic        read_now;
+    logic        upgrade_now;
+    logic        as_read_dec;
+    moesi_e      grant_dec;
+    logic        snp_valid;
+    snp_req_t    snp;
+    logic        sf_upd_valid;
+    sf_upd_t     sf_upd;
+    logic        need_victim;
+    logic        keep_hint;
+    logic        evict_ok;
+    logic        sf_ue;
   } pass_t;
 
   // P5 work decided in P4
@@ -136,6 +185,7 @@ module crw_pipe
     dat_use_e  use_kind;
     logic      mem_wr;
     addr_t     addr;
+    logic      poison;
     logic      rsp;
     rsp_op_e   rsp_op;
     resp_err_e rsp_err;
@@ -167,12 +217,19 @@ module crw_pipe
   // P0 issue
   // ===========================================================================
 
-  pass_t                   stage_q       [1:NumStages-1];
+  pass_t                   stage_q        [1:NumStages-1];
   llc_set_t                iss_set;
+  sf_set_t                 iss_sf_set;
+  req_op_e                 iss_op;
+  logic                    iss_read_op;
+  logic                    iss_decide;
   logic                    iss_read;
-  logic                    iss_writeback;
+  logic                    iss_place;
   logic                    iss_evict;
+  logic                    iss_victim;
+  logic                    iss_other;
   logic                    iss_rsp;
+  place_e                  iss_place_kind;
   logic                    busy_hit;
   logic                    egr_ok_pass;
   logic                    egr_ok_fill;
@@ -180,17 +237,41 @@ module crw_pipe
   logic     [EgrWidth-1:0] egr_rsv_q;
 
   assign iss_set = llc_set_t'(iss_i.req.addr[LineOffWidth+:SetWidth]);
-  assign iss_read      = (iss_i.req.op == ReqReadShared) || (iss_i.req.op == ReqReadUnique) ||
-                         (iss_i.req.op == ReqCleanUnique);
-  assign iss_writeback = (iss_i.req.op == ReqWriteBack);
-  assign iss_evict = (iss_i.req.op == ReqEvictClean);
-  assign iss_rsp = !iss_read && !iss_writeback;
+  assign iss_sf_set = sf_set_t'(iss_i.req.addr[LineOffWidth+:SfSetWidth]);
+  assign iss_op = iss_i.req.op;
+  assign iss_read_op = (iss_op == ReqReadShared) || (iss_op == ReqReadUnique) ||
+                       (iss_op == ReqCleanUnique);
+  assign iss_decide = (iss_i.phase == PhDecide);
 
-  // Set interlock against the passes that have not yet written their row
+  // Pass kinds. A placement pass writes data held in the tracker's ingress
+  // line, the WriteBack's own pass included.
+  assign iss_read = !iss_i.victim && iss_read_op && (iss_decide || (iss_i.phase == PhRead));
+  assign iss_place = (iss_i.phase == PhPlace) ||
+                     (!iss_i.victim && iss_decide && (iss_op == ReqWriteBack));
+  assign iss_evict = !iss_i.victim && iss_decide && (iss_op == ReqEvictClean);
+  assign iss_victim = iss_i.victim && iss_decide;
+  assign iss_other = !iss_i.victim && iss_decide && !iss_read_op && (iss_op != ReqWriteBack) &&
+                     (iss_op != ReqEvictClean);
+  assign iss_rsp = iss_evict || iss_other;
+
+  always_comb begin
+    if (iss_i.victim) begin
+      iss_place_kind = PlaceBackInv;
+    end else if (iss_op == ReqReadShared) begin
+      iss_place_kind = PlaceCopy;
+    end else begin
+      iss_place_kind = PlaceEvict;
+    end
+  end
+
+  // Set interlocks against the passes that have not yet written their rows.
+  // The filter set holds every LLC set bit in every build, so its compare
+  // never blocks a pass that the LLC compare lets through.
   always_comb begin
     busy_hit = 1'b0;
     for (int stage = 1; stage < NumStages; stage++) begin
-      busy_hit |= stage_q[stage].valid && (stage_q[stage].set == iss_set);
+      busy_hit |= stage_q[stage].valid && ((stage_q[stage].set == iss_set) ||
+                                           (stage_q[stage].sf_set == iss_sf_set));
     end
   end
 
@@ -198,7 +279,7 @@ module crw_pipe
   assign egr_ok_pass     = EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(mem_fill_valid_i);
   assign egr_ok_fill     = EgrWidth'(egr_free_i) > egr_rsv_q;
 
-  assign res_ok          = iss_read ? egr_ok_pass : (iss_rsp ? rsp_rsv_ok_i : 1'b1);
+  assign res_ok          = (!iss_read || egr_ok_pass) && (!iss_rsp || rsp_rsv_ok_i);
   assign iss_ack_o       = init_done_i && !phase_odd_q && iss_valid_i && !busy_hit && res_ok;
 
   assign tag_lkp_valid_o = iss_ack_o;
@@ -210,7 +291,20 @@ module crw_pipe
   // P1 to P4 stages
   // ===========================================================================
 
-  logic kill_hit;
+  logic     kill_hit;
+  logic     egr_drop_pass;
+  logic     coh_read_now;
+  logic     coh_upgrade_now;
+  logic     coh_as_read;
+  moesi_e   coh_grant;
+  logic     coh_snp_valid;
+  snp_req_t coh_snp;
+  logic     coh_upd_valid;
+  sf_upd_t  coh_upd;
+  logic     coh_need_victim;
+  logic     coh_keep_hint;
+  logic     coh_evict_ok;
+  logic     p3_alloc_fill;
 
   assign kill_hit = kill_valid_i && stage_q[1].valid && stage_q[1].spec &&
                     (stage_q[1].trk == kill_trk_i);
@@ -224,22 +318,46 @@ module crw_pipe
       stage_q[1] <= '{
           valid: iss_ack_o,
           trk: iss_i.trk,
+          op: iss_op,
           src: iss_i.req.src,
           txn: iss_i.req.txn,
           addr: iss_i.req.addr,
           set: iss_set,
+          sf_set: iss_sf_set,
           part: iss_i.req.part,
           spec: iss_i.spec,
           killed: 1'b0,
+          phase: iss_i.phase,
+          victim: iss_i.victim,
+          as_read: iss_i.as_read,
+          grant: iss_i.grant,
+          poison: iss_i.poison,
+          targets: iss_i.targets,
           kind_read: iss_read,
-          kind_writeback: iss_writeback,
+          kind_place: iss_place,
           kind_evict: iss_evict,
+          kind_victim: iss_victim,
+          kind_other: iss_other,
+          place: iss_place_kind,
           cancel: iss_i.wdata_cancel,
           rsp_rsv: iss_rsp,
           hit: 1'b0,
           hit_way: '0,
           hit_locked: 1'b0,
-          ue_dirty: 1'b0
+          ue_dirty: 1'b0,
+          egr_kept: 1'b0,
+          read_now: 1'b0,
+          upgrade_now: 1'b0,
+          as_read_dec: 1'b0,
+          grant_dec: StI,
+          snp_valid: 1'b0,
+          snp: '0,
+          sf_upd_valid: 1'b0,
+          sf_upd: '0,
+          need_victim: 1'b0,
+          keep_hint: 1'b1,
+          evict_ok: 1'b0,
+          sf_ue: 1'b0
       };
 
       // P1: line CAM result of a speculative pass
@@ -248,12 +366,25 @@ module crw_pipe
 
       stage_q[3] <= stage_q[2];
 
-      // P3: tag compare
+      // P3: tag compare and coherence decision
       stage_q[4] <= stage_q[3];
       stage_q[4].hit <= tag_p3_hit_i;
       stage_q[4].hit_way <= tag_p3_hit_way_i;
       stage_q[4].hit_locked <= tag_p3_hit_locked_i;
       stage_q[4].ue_dirty <= tag_p3_ue_i && tag_p3_ue_dirty_i;
+      stage_q[4].egr_kept <= stage_q[3].kind_read && !egr_drop_pass;
+      stage_q[4].read_now <= coh_read_now;
+      stage_q[4].upgrade_now <= coh_upgrade_now;
+      stage_q[4].as_read_dec <= coh_as_read;
+      stage_q[4].grant_dec <= coh_grant;
+      stage_q[4].snp_valid <= coh_snp_valid;
+      stage_q[4].snp <= coh_snp;
+      stage_q[4].sf_upd_valid <= coh_upd_valid;
+      stage_q[4].sf_upd <= coh_upd;
+      stage_q[4].need_victim <= coh_need_victim;
+      stage_q[4].keep_hint <= coh_keep_hint;
+      stage_q[4].evict_ok <= coh_evict_ok;
+      stage_q[4].sf_ue <= sf_p3_ue_i;
     end
   end
 
@@ -271,11 +402,44 @@ module crw_pipe
   logic  dwq_ibuf_rd;
   dbid_t dwq_ibuf_idx;
 
-  assign pass_ibuf_rd = stage_q[3].valid && stage_q[3].kind_writeback && !stage_q[3].cancel &&
+  assign pass_ibuf_rd = stage_q[3].valid && stage_q[3].kind_place && !stage_q[3].cancel &&
                         !stage_q[3].killed;
 
+  // ===========================================================================
+  // P3 coherence decision
+  // ===========================================================================
+
+
+  assign p3_alloc_fill = (part_cfg_i[stage_q[3].part].alloc == AllocFill) ||
+                         (part_cfg_i[stage_q[3].part].alloc == AllocBoth);
+
+  crw_pipe_coh u_coh (
+      .decide_i     (stage_q[3].phase == PhDecide),
+      .op_i         (stage_q[3].op),
+      .src_i        (stage_q[3].src),
+      .txn_i        (stage_q[3].txn),
+      .alloc_fill_i (p3_alloc_fill),
+      .victim_i     (stage_q[3].victim),
+      .vic_targets_i(stage_q[3].targets),
+      .sf_hit_i     (sf_p3_hit_i),
+      .sf_state_i   (sf_p3_state_i),
+      .sf_unknown_i (sf_p3_unknown_i),
+      .sf_full_i    (sf_p3_full_i),
+      .read_now_o   (coh_read_now),
+      .upgrade_now_o(coh_upgrade_now),
+      .as_read_o    (coh_as_read),
+      .grant_o      (coh_grant),
+      .snp_valid_o  (coh_snp_valid),
+      .snp_o        (coh_snp),
+      .upd_valid_o  (coh_upd_valid),
+      .upd_o        (coh_upd),
+      .need_victim_o(coh_need_victim),
+      .keep_hint_o  (coh_keep_hint),
+      .evict_ok_o   (coh_evict_ok)
+  );
+
   assign ibuf_rd_valid_o = pass_ibuf_rd || dwq_ibuf_rd;
-  assign ibuf_rd_idx_o = pass_ibuf_rd ? stage_q[3].trk : dwq_ibuf_idx;
+  assign ibuf_rd_idx_o   = pass_ibuf_rd ? stage_q[3].trk : dwq_ibuf_idx;
 
   // ===========================================================================
   // P4 decision
@@ -283,6 +447,11 @@ module crw_pipe
 
   pass_t                         p4;
   logic                          owed;
+  logic                          p4_read_now;
+  logic                          p4_alloc_evict;
+  logic                          p4_place_alloc;
+  logic                          p4_coh_abort;
+  logic                          p4_done;
   logic         [RdCntWidth-1:0] rd_cnt_q;
   logic                          rdq_full;
   logic                          rd_slot_ok;
@@ -303,7 +472,6 @@ module crw_pipe
   logic                          dec_dw_fill;
   logic                          dec_dw_alloc;
   logic                          dec_dw_wait_vic;
-  logic                          dec_dw_wait_data;
   logic                          dec_rsp_valid;
   rsp_op_e                       dec_rsp_op;
   resp_err_e                     dec_rsp_err;
@@ -313,67 +481,95 @@ module crw_pipe
   logic                          dec_exp_dlv;
   logic                          dec_exp_fill;
   logic                          dec_exp_wdata;
-  logic                          dec_exp_ack;
   logic                          dec_lock;
   llc_way_t                      dec_lock_way;
 
-  assign p4         = stage_q[4];
+  assign p4 = stage_q[4];
   assign rd_slot_ok = (rd_cnt_q < RdCntWidth'(Cfg.MemRd)) && !rdq_full;
-  assign wr_ok      = (mem_wr_avail_i != '0);
+  assign wr_ok = (mem_wr_avail_i != '0);
+
+  // A read serves its data in this pass unless it waits for snoop answers
+  assign p4_read_now = p4.kind_read && ((p4.phase == PhRead) || p4.read_now);
+  assign p4_alloc_evict = (part_cfg_i[p4.part].alloc == AllocEvict) ||
+                          (part_cfg_i[p4.part].alloc == AllocBoth);
+
+  always_comb begin
+    unique case (p4.place)
+      PlaceCopy:
+      p4_place_alloc = (part_cfg_i[p4.part].alloc == AllocFill) ||
+                                     (part_cfg_i[p4.part].alloc == AllocBoth);
+      PlaceBackInv: p4_place_alloc = 1'b0;
+      default: p4_place_alloc = p4_alloc_evict;
+    endcase
+  end
+
+  // A new filter entry in a full set needs a victim tracker, and a snoop a queue slot
+  assign p4_coh_abort = (p4.need_victim && !vic_free_i) || (p4.snp_valid && !snp_ok_i);
 
   crw_pipe_dec u_dec (
-      .valid_i         (p4.valid),
-      .killed_i        (p4.killed),
-      .kind_read_i     (p4.kind_read),
-      .kind_writeback_i(p4.kind_writeback),
-      .kind_evict_i    (p4.kind_evict),
-      .cancel_i        (p4.cancel),
-      .alloc_i         (part_cfg_i[p4.part].alloc),
-      .poison_sticky_i (owed),
-      .hit_i           (p4.hit),
-      .hit_way_i       (p4.hit_way),
-      .hit_locked_i    (p4.hit_locked),
-      .ue_dirty_i      (p4.ue_dirty),
-      .vic_valid_i     (tag_p4_vic_valid_i),
-      .vic_way_i       (tag_p4_vic_way_i),
+      .valid_i(p4.valid),
+      .killed_i(p4.killed),
+      .kind_read_i(p4_read_now),
+      .kind_place_i(p4.kind_place),
+      .kind_evict_i(p4.kind_evict),
+      .kind_victim_i(p4.kind_victim),
+      .kind_other_i(p4.kind_other),
+      .cancel_i(p4.cancel),
+      .place_alloc_i(p4_place_alloc),
+      .place_dirty_i((p4.op != ReqEvictClean) || p4.victim),
+      .keep_hint_i     (p4.phase == PhDecide ? p4.keep_hint : (p4.place != PlaceBackInv) &&
+                        (p4.op != ReqEvictClean)),
+      .evict_ok_i(p4.evict_ok),
+      .coh_abort_i(p4_coh_abort),
+      .alloc_i(part_cfg_i[p4.part].alloc),
+      .poison_sticky_i(owed),
+      .hit_i(p4.hit),
+      .hit_way_i(p4.hit_way),
+      .hit_locked_i(p4.hit_locked),
+      .ue_dirty_i(p4.ue_dirty),
+      .vic_valid_i(tag_p4_vic_valid_i),
+      .vic_way_i(tag_p4_vic_way_i),
       .vic_line_valid_i(tag_p4_vic_line_valid_i),
-      .vic_dirty_i     (tag_p4_vic_dirty_i),
-      .rd_slot_ok_i    (rd_slot_ok),
-      .wr_ok_i         (wr_ok),
-      .status_o        (dec_status),
-      .upd_valid_o     (dec_upd_valid),
-      .upd_o           (dec_upd),
-      .slot_a_valid_o  (dec_slot_a_valid),
-      .slot_a_write_o  (dec_slot_a_write),
-      .slot_a_way_o    (dec_slot_a_way),
-      .slot_a_use_o    (dec_slot_a_use),
-      .mem_rd_o        (dec_mem_rd),
-      .mem_wr_rsv_o    (dec_mem_wr_rsv),
-      .mem_wr_now_o    (dec_mem_wr_now),
-      .vic_rd_o        (dec_vic_rd),
-      .dw_valid_o      (dec_dw_valid),
-      .dw_fill_o       (dec_dw_fill),
-      .dw_alloc_o      (dec_dw_alloc),
-      .dw_wait_vic_o   (dec_dw_wait_vic),
-      .dw_wait_data_o  (dec_dw_wait_data),
-      .rsp_valid_o     (dec_rsp_valid),
-      .rsp_op_o        (dec_rsp_op),
-      .rsp_err_o       (dec_rsp_err),
-      .egr_keep_o      (dec_egr_keep),
-      .hdr_write_o     (dec_hdr_write),
-      .poison_o        (dec_poison),
-      .exp_dlv_o       (dec_exp_dlv),
-      .exp_fill_o      (dec_exp_fill),
-      .exp_wdata_o     (dec_exp_wdata),
-      .exp_ack_o       (dec_exp_ack),
-      .lock_o          (dec_lock),
-      .lock_way_o      (dec_lock_way)
+      .vic_dirty_i(tag_p4_vic_dirty_i),
+      .rd_slot_ok_i(rd_slot_ok),
+      .wr_ok_i(wr_ok),
+      .status_o(dec_status),
+      .upd_valid_o(dec_upd_valid),
+      .upd_o(dec_upd),
+      .slot_a_valid_o(dec_slot_a_valid),
+      .slot_a_write_o(dec_slot_a_write),
+      .slot_a_way_o(dec_slot_a_way),
+      .slot_a_use_o(dec_slot_a_use),
+      .mem_rd_o(dec_mem_rd),
+      .mem_wr_rsv_o(dec_mem_wr_rsv),
+      .mem_wr_now_o(dec_mem_wr_now),
+      .vic_rd_o(dec_vic_rd),
+      .dw_valid_o(dec_dw_valid),
+      .dw_fill_o(dec_dw_fill),
+      .dw_alloc_o(dec_dw_alloc),
+      .dw_wait_vic_o(dec_dw_wait_vic),
+      .rsp_valid_o(dec_rsp_valid),
+      .rsp_op_o(dec_rsp_op),
+      .rsp_err_o(dec_rsp_err),
+      .egr_keep_o(dec_egr_keep),
+      .hdr_write_o(dec_hdr_write),
+      .poison_o(dec_poison),
+      .exp_dlv_o(dec_exp_dlv),
+      .exp_fill_o(dec_exp_fill),
+      .exp_wdata_o(dec_exp_wdata),
+      .lock_o(dec_lock),
+      .lock_way_o(dec_lock_way)
   );
 
   assign tag_upd_valid_o = dec_upd_valid;
   assign tag_upd_o       = dec_upd;
   assign mem_wr_rsv_o    = dec_mem_wr_rsv;
   assign rsp_cancel_o    = p4.valid && p4.rsp_rsv && !dec_rsp_valid;
+  assign p4_done         = p4.valid && (dec_status == PassDone);
+
+  // Filter row write and snoop of a completed coherence pass
+  assign sf_upd_valid_o  = p4_done && p4.sf_upd_valid;
+  assign sf_upd_o        = p4.sf_upd;
 
   // Outcome, registered out of P4
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,11 +584,18 @@ module crw_pipe
             status: dec_status,
             exp_dlv: dec_exp_dlv,
             exp_fill: dec_exp_fill,
-            exp_wdata: dec_exp_wdata,
-            exp_ack: dec_exp_ack,
+            exp_wdata: 1'b0,
+            exp_ack: p4_done && (p4.phase == PhDecide) && p4.kind_read,
             lock: dec_lock,
             lock_set: p4.set,
-            lock_way: dec_lock_way
+            lock_way: dec_lock_way,
+            exp_snp: p4_done && p4.snp_valid,
+            place_wdata: p4.kind_evict && dec_exp_wdata,
+            comp: p4_done && (p4.phase == PhDecide) && p4.upgrade_now,
+            as_read: p4.as_read_dec,
+            grant: p4.grant_dec,
+            vic_alloc: p4_done && p4.need_victim,
+            vic_trk: vic_trk_i
         };
       end
     end
@@ -417,6 +620,7 @@ module crw_pipe
           use_kind: dec_slot_a_use,
           mem_wr: dec_mem_wr_now,
           addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
+          poison: p4.poison,
           rsp: dec_rsp_valid,
           rsp_op: dec_rsp_op,
           rsp_err: dec_rsp_err,
@@ -440,7 +644,7 @@ module crw_pipe
           way: p5_q.way,
           trk: p5_q.trk,
           use_kind: p5_q.use_kind,
-          poison: ibuf_rd_poison_i,
+          poison: ibuf_rd_poison_i || p5_q.poison,
           data: ibuf_rd_data_i
       };
     end
@@ -457,6 +661,26 @@ module crw_pipe
     rsp_o.state = StI;
     rsp_o.pool  = PoolWb;
     rsp_o.err   = p5_q.rsp_err;
+  end
+
+  // ===========================================================================
+  // Snoop of the pass, to the snoop engine in P5
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_push_o <= 1'b0;
+    end else begin
+      snp_push_o <= p4_done && p4.snp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4.valid) begin
+      snp_push_trk_o  <= p4.trk;
+      snp_push_addr_o <= {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)};
+      snp_push_req_o  <= p4.snp;
+    end
   end
 
   // ===========================================================================
@@ -511,33 +735,39 @@ module crw_pipe
   node_id_t hit_tgt;
   txn_id_t  hit_txn;
   logic     hit_poison;
+  moesi_e   hit_state;
   dbid_t    fill_hdr_trk;
   node_id_t fill_tgt;
   txn_id_t  fill_txn;
   logic     fill_poison;
+  moesi_e   fill_state;
 
   crw_pipe_hdr #(
       .Cfg(Cfg)
   ) u_hdr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wr_valid_i   (dec_hdr_write),
-      .wr_trk_i     (p4.trk),
-      .wr_tgt_i     (p4.src),
-      .wr_txn_i     (p4.txn),
-      .wr_poison_i  (dec_poison),
-      .owed_trk_i   (p4.trk),
-      .owed_o       (owed),
-      .owed_set_i   (p4.valid && p4.kind_read && p4.ue_dirty && (dec_status != PassDone)),
-      .owed_clear_i (p4.valid && p4.kind_read && (dec_status == PassDone)),
-      .hit_trk_i    (dat_rd_i.trk),
-      .hit_tgt_o    (hit_tgt),
-      .hit_txn_o    (hit_txn),
-      .hit_poison_o (hit_poison),
-      .fill_trk_i   (fill_hdr_trk),
-      .fill_tgt_o   (fill_tgt),
-      .fill_txn_o   (fill_txn),
-      .fill_poison_o(fill_poison)
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid_i(dec_hdr_write),
+      .wr_trk_i(p4.trk),
+      .wr_tgt_i(p4.src),
+      .wr_txn_i(p4.txn),
+      .wr_poison_i(dec_poison || p4.poison || p4.sf_ue),
+      .wr_state_i((p4.phase == PhRead) ? p4.grant : p4.grant_dec),
+      .owed_trk_i(p4.trk),
+      .owed_o(owed),
+      .owed_set_i   (p4.valid && p4.kind_read && (p4.ue_dirty || p4.sf_ue) &&
+                     !(p4_done && p4_read_now)),
+      .owed_clear_i(p4.valid && p4.kind_read && p4_done && p4_read_now),
+      .hit_trk_i(dat_rd_i.trk),
+      .hit_tgt_o(hit_tgt),
+      .hit_txn_o(hit_txn),
+      .hit_poison_o(hit_poison),
+      .hit_state_o(hit_state),
+      .fill_trk_i(fill_hdr_trk),
+      .fill_tgt_o(fill_tgt),
+      .fill_txn_o(fill_txn),
+      .fill_poison_o(fill_poison),
+      .fill_state_o(fill_state)
   );
 
   // ===========================================================================
@@ -560,7 +790,7 @@ module crw_pipe
       .dw_fill_i       (dec_dw_fill),
       .dw_alloc_i      (dec_dw_alloc),
       .dw_wait_vic_i   (dec_dw_wait_vic),
-      .dw_wait_data_i  (dec_dw_wait_data),
+      .dw_poison_i     (p4.poison),
       .dw_set_i        (p4.set),
       .dw_way_i        (tag_p4_vic_way_i),
       .rd_valid_i      (dat_rd_valid_i),
@@ -569,9 +799,6 @@ module crw_pipe
       .corr_gnt_o      (dat_corr_gnt_o),
       .corr_done_i     (dat_corr_done_i),
       .corr_done_trk_i (dat_corr_done_trk_i),
-      .wdata_valid_i   (wdata_valid_i),
-      .wdata_trk_i     (wdata_trk_i),
-      .wdata_cancel_i  (wdata_cancel_i),
       .fill_valid_i    (mem_fill_valid_i),
       .fill_ready_o    (mem_fill_ready_o),
       .fill_slot_i     (mem_fill_slot_i),
@@ -590,6 +817,7 @@ module crw_pipe
       .hdr_tgt_i       (fill_tgt),
       .hdr_txn_i       (fill_txn),
       .hdr_poison_i    (fill_poison),
+      .hdr_state_i     (fill_state),
       .egr_push_o      (fill_push),
       .egr_line_o      (fill_line),
       .ibuf_rd_valid_o (dwq_ibuf_rd),
@@ -625,7 +853,7 @@ module crw_pipe
     hit_line.hdr.tgt   = hit_tgt;
     hit_line.hdr.txn   = hit_txn;
     hit_line.hdr.dbid  = dat_rd_i.trk;
-    hit_line.hdr.state = StE;
+    hit_line.hdr.state = hit_state;
     hit_line.hdr.err   = RespOk;
     hit_line.hdr.be    = '1;
     hit_line.one_beat  = 1'b0;
@@ -665,7 +893,8 @@ module crw_pipe
       mem_wr_data_o   = dat_rd_i.data;
       mem_wr_poison_o = dat_rd_i.poison;
     end else if (p5_q.mem_wr) begin
-      mem_wr_valid_o = 1'b1;
+      mem_wr_valid_o  = 1'b1;
+      mem_wr_poison_o = ibuf_rd_poison_i || p5_q.poison;
     end
   end
 
@@ -674,19 +903,24 @@ module crw_pipe
   // ===========================================================================
 
   logic egr_take_pass;
-  logic egr_drop_pass;
+  logic egr_drop_abort;
 
-  // A read keeps its line only when P3 shows an unlocked hit, the one case that delivers in P8
+  // A read keeps its line only when P3 shows an unlocked hit that it serves
+  // now, the one case that delivers in P8. A pass that then aborts in P4
+  // gives the line back.
   assign egr_take_pass = iss_ack_o && iss_read;
   assign egr_drop_pass = stage_q[3].valid && stage_q[3].kind_read &&
-                         !(tag_p3_hit_i && !tag_p3_hit_locked_i && !stage_q[3].killed);
+                         !(tag_p3_hit_i && !tag_p3_hit_locked_i && !stage_q[3].killed &&
+                           ((stage_q[3].phase == PhRead) || coh_read_now));
+  assign egr_drop_abort = p4.valid && p4.egr_kept && !dec_egr_keep;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_rsv_q <= '0;
     end else begin
       egr_rsv_q <= egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) -
-                   EgrWidth'(egr_drop_pass) - EgrWidth'(egr_push_o);
+                   EgrWidth'(egr_drop_pass) - EgrWidth'(egr_drop_abort) -
+                   EgrWidth'(egr_push_o);
     end
   end
 
@@ -697,7 +931,8 @@ module crw_pipe
   // Dirty state of a hit and the byte enables of full-line writes are not needed yet
   logic unused_inputs;
   assign unused_inputs = ^{tag_p3_hit_dirty_i, ibuf_rd_be_i, iss_i.replay, p4.spec,
-                           tag_p4_vic_addr_i[LineOffWidth-1:0]};
+                           tag_p4_vic_addr_i[LineOffWidth-1:0], p4.as_read, p4.targets,
+                           p4.sf_set};
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
@@ -740,7 +975,7 @@ module crw_pipe
   a_egr_rsv_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
                    egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) >=
-                   EgrWidth'(egr_drop_pass) + EgrWidth'(egr_push_o));
+                   EgrWidth'(egr_drop_pass) + EgrWidth'(egr_drop_abort) + EgrWidth'(egr_push_o));
   a_egr_fits :
   assert property (@(posedge clk) disable iff (!rst_n) egr_push_o |-> egr_free_i != '0);
   a_rd_cnt_floor :
@@ -749,11 +984,17 @@ module crw_pipe
   assert property (@(posedge clk) disable iff (!rst_n) rd_cnt_q <= RdCntWidth'(Cfg.MemRd));
   a_egr_kept_for_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   p4.valid && p4.kind_read |->
-                   dec_egr_keep == (p4.hit && !p4.hit_locked && !p4.killed));
-  a_wb_has_data :
+                   p4.valid && p4.kind_read && !p4_coh_abort |->
+                   dec_egr_keep == (p4.hit && !p4.hit_locked && !p4.killed && p4_read_now));
+  a_egr_kept_for_hit_only :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_egr_keep |-> p4.egr_kept);
+  a_place_has_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   iss_ack_o && iss_writeback |-> iss_i.wdata_valid);
+                   iss_ack_o && iss_place |-> iss_i.wdata_valid || iss_i.wdata_cancel);
+  a_victim_needs_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n) p4_done && p4.need_victim |-> vic_free_i);
+  a_snoop_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n) p4_done && p4.snp_valid |-> snp_ok_i);
   a_pass_ibuf_data :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (p5_q.mem_wr || (p5_q.slot_a && p5_q.write)) |-> ibuf_rd_valid_i);

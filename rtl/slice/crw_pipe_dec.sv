@@ -9,9 +9,16 @@ module crw_pipe_dec
     input  logic         valid_i,
     input  logic         killed_i,
     input  logic         kind_read_i,
-    input  logic         kind_writeback_i,
+    input  logic         kind_place_i,
     input  logic         kind_evict_i,
+    input  logic         kind_victim_i,
+    input  logic         kind_other_i,
     input  logic         cancel_i,
+    input  logic         place_alloc_i,
+    input  logic         place_dirty_i,
+    input  logic         keep_hint_i,
+    input  logic         evict_ok_i,
+    input  logic         coh_abort_i,
     input  alloc_pol_e   alloc_i,
     input  logic         poison_sticky_i,
     // tag lookup, P3 flags registered into P4
@@ -45,7 +52,6 @@ module crw_pipe_dec
     output logic         dw_fill_o,
     output logic         dw_alloc_o,
     output logic         dw_wait_vic_o,
-    output logic         dw_wait_data_o,
     // completion sent by the pipe
     output logic         rsp_valid_o,
     output rsp_op_e      rsp_op_o,
@@ -58,12 +64,10 @@ module crw_pipe_dec
     output logic         exp_dlv_o,
     output logic         exp_fill_o,
     output logic         exp_wdata_o,
-    output logic         exp_ack_o,
     output logic         lock_o,
     output llc_way_t     lock_way_o
 );
 
-  logic kind_other;
   logic alloc_fill;
   logic alloc_evict;
   logic vic_dirty;
@@ -74,12 +78,12 @@ module crw_pipe_dec
   logic read_install;
   logic read_abort;
 
-  // WriteBack side
-  logic wb_live;
-  logic wb_hit;
-  logic wb_install;
-  logic wb_to_mem;
-  logic wb_abort;
+  // Placement side: WriteBack data, and data collected by a later pass
+  logic place_live;
+  logic place_hit;
+  logic place_install;
+  logic place_to_mem;
+  logic place_abort;
 
   // EvictClean side
   logic evict_dbid;
@@ -87,7 +91,6 @@ module crw_pipe_dec
   logic abort;
   logic done;
 
-  assign kind_other = !kind_read_i && !kind_writeback_i && !kind_evict_i;
   assign alloc_fill = (alloc_i == AllocFill) || (alloc_i == AllocBoth);
   assign alloc_evict = (alloc_i == AllocEvict) || (alloc_i == AllocBoth);
   assign vic_dirty = vic_valid_i && vic_line_valid_i && vic_dirty_i;
@@ -104,26 +107,28 @@ module crw_pipe_dec
                         (read_install && vic_dirty && !wr_ok_i);
 
   // ===========================================================================
-  // WriteBack and EvictClean
+  // Placement
   // ===========================================================================
 
-  // A cancelled WriteBack carries no data and completes without touching the set
-  assign wb_live = kind_writeback_i && !cancel_i;
-  assign wb_hit = wb_live && hit_i;
-  assign wb_install = wb_live && !hit_i && alloc_evict && vic_valid_i;
-  assign wb_to_mem = wb_live && !hit_i && !wb_install;
-  assign wb_abort   = (wb_hit && hit_locked_i) ||
-                      ((wb_to_mem || (wb_install && vic_dirty)) && !wr_ok_i);
+  // Clean data that finds no room is dropped rather than waited for, because
+  // the LLC or memory already holds its value
+  assign place_live = kind_place_i && !cancel_i;
+  assign place_hit = place_live && hit_i;
+  assign place_install = place_live && !hit_i && place_alloc_i && vic_valid_i &&
+                         (place_dirty_i || !vic_dirty || wr_ok_i);
+  assign place_to_mem = place_live && !hit_i && !place_install && place_dirty_i;
+  assign place_abort   = (place_hit && hit_locked_i) ||
+                         ((place_to_mem || (place_install && vic_dirty)) && !wr_ok_i);
 
   // EvictClean data is optional, so a missing write-buffer entry turns DBID into Comp
-  assign evict_dbid = kind_evict_i && !hit_i && alloc_evict && vic_valid_i &&
+  assign evict_dbid = kind_evict_i && evict_ok_i && !hit_i && alloc_evict && vic_valid_i &&
                       (!vic_dirty || wr_ok_i);
 
   // ===========================================================================
   // Status
   // ===========================================================================
 
-  assign abort = !killed_i && (read_abort || wb_abort);
+  assign abort = !killed_i && (read_abort || place_abort || coh_abort_i);
   assign done = valid_i && !killed_i && !abort;
 
   always_comb begin
@@ -146,14 +151,17 @@ module crw_pipe_dec
       upd_o = '{op: TagTouch, way: hit_way_i, dirty: 1'b0, hint: 1'b1};
     end else if (read_install) begin
       upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b0, hint: 1'b1};
-    end else if (wb_hit) begin
-      upd_o = '{op: TagSetDirty, way: hit_way_i, dirty: 1'b1, hint: 1'b0};
-    end else if (wb_install) begin
-      upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b1, hint: 1'b0};
-    end else if (kind_evict_i && hit_i) begin
+    end else if (place_hit && place_dirty_i) begin
+      upd_o = '{
+          op: keep_hint_i ? TagSetDirty : TagSetDirtyNoHint,
+          way: hit_way_i,
+          dirty: 1'b1,
+          hint: keep_hint_i
+      };
+    end else if (place_install) begin
+      upd_o = '{op: TagInstall, way: vic_way_i, dirty: place_dirty_i, hint: keep_hint_i};
+    end else if ((kind_evict_i || kind_victim_i || kind_place_i) && hit_i && !keep_hint_i) begin
       upd_o = '{op: TagClearHint, way: hit_way_i, dirty: 1'b0, hint: 1'b0};
-    end else if (evict_dbid) begin
-      upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b0, hint: 1'b0};
     end
   end
 
@@ -163,7 +171,7 @@ module crw_pipe_dec
   // Data array and memory
   // ===========================================================================
 
-  assign vic_rd_o = done && vic_dirty && (read_install || wb_install || evict_dbid);
+  assign vic_rd_o = done && vic_dirty && (read_install || place_install);
 
   always_comb begin
     slot_a_valid_o = 1'b0;
@@ -173,7 +181,7 @@ module crw_pipe_dec
     if (done) begin
       if (read_hit) begin
         slot_a_valid_o = 1'b1;
-      end else if (wb_hit) begin
+      end else if (place_hit) begin
         slot_a_valid_o = 1'b1;
         slot_a_write_o = 1'b1;
         slot_a_use_o   = DatUseWrite;
@@ -181,7 +189,7 @@ module crw_pipe_dec
         slot_a_valid_o = 1'b1;
         slot_a_way_o   = vic_way_i;
         slot_a_use_o   = DatUseVictim;
-      end else if (wb_install) begin
+      end else if (place_install) begin
         slot_a_valid_o = 1'b1;
         slot_a_write_o = 1'b1;
         slot_a_way_o   = vic_way_i;
@@ -190,37 +198,35 @@ module crw_pipe_dec
     end
   end
 
-  assign mem_rd_o       = done && read_miss;
-  assign mem_wr_now_o   = done && wb_to_mem;
-  assign mem_wr_rsv_o   = vic_rd_o || mem_wr_now_o;
+  assign mem_rd_o      = done && read_miss;
+  assign mem_wr_now_o  = done && place_to_mem;
+  assign mem_wr_rsv_o  = vic_rd_o || mem_wr_now_o;
 
   // ===========================================================================
   // Deferred writes
   // ===========================================================================
 
   // Every miss gets an entry, so that its fill is delivered even when nothing is allocated
-  assign dw_valid_o     = done && (read_miss || (wb_install && vic_dirty) || evict_dbid);
-  assign dw_fill_o      = read_miss;
-  assign dw_alloc_o     = read_miss ? read_install : 1'b1;
-  assign dw_wait_vic_o  = vic_rd_o;
-  assign dw_wait_data_o = evict_dbid;
+  assign dw_valid_o    = done && (read_miss || (place_install && vic_dirty));
+  assign dw_fill_o     = read_miss;
+  assign dw_alloc_o    = read_miss ? read_install : 1'b1;
+  assign dw_wait_vic_o = vic_rd_o;
 
   // ===========================================================================
   // Completion and expectations
   // ===========================================================================
 
-  assign rsp_valid_o    = done && (kind_evict_i || kind_other);
-  assign rsp_op_o       = evict_dbid ? RspDbid : RspComp;
-  assign rsp_err_o      = kind_other ? RespErr : RespOk;
+  assign rsp_valid_o   = done && (kind_evict_i || kind_other_i);
+  assign rsp_op_o      = evict_dbid ? RspDbid : RspComp;
+  assign rsp_err_o     = kind_other_i ? RespErr : RespOk;
 
-  assign egr_keep_o     = done && read_hit;
-  assign hdr_write_o    = done && kind_read_i;
-  assign poison_o       = ue_dirty_i || poison_sticky_i;
+  assign egr_keep_o    = done && read_hit;
+  assign hdr_write_o   = done && kind_read_i;
+  assign poison_o      = ue_dirty_i || poison_sticky_i;
 
-  assign exp_dlv_o      = done && kind_read_i;
-  assign exp_fill_o     = done && read_miss;
-  assign exp_wdata_o    = done && evict_dbid;
-  assign exp_ack_o      = done && kind_read_i;
+  assign exp_dlv_o     = done && kind_read_i;
+  assign exp_fill_o    = done && read_miss;
+  assign exp_wdata_o   = done && evict_dbid;
 
   always_comb begin
     lock_o     = 1'b0;
@@ -229,7 +235,7 @@ module crw_pipe_dec
       if (read_hit) begin
         lock_o     = 1'b1;
         lock_way_o = hit_way_i;
-      end else if (read_install || evict_dbid || (wb_install && vic_dirty)) begin
+      end else if (read_install || (place_install && vic_dirty)) begin
         lock_o = 1'b1;
       end
     end

@@ -17,7 +17,7 @@ module crw_pipe_dwq
     input  logic                         dw_fill_i,
     input  logic                         dw_alloc_i,
     input  logic                         dw_wait_vic_i,
-    input  logic                         dw_wait_data_i,
+    input  logic                         dw_poison_i,
     input  llc_set_t                     dw_set_i,
     input  llc_way_t                     dw_way_i,
     // data-array read results and corrections
@@ -27,10 +27,6 @@ module crw_pipe_dwq
     output logic                         corr_gnt_o,
     input  logic                         corr_done_i,
     input  dbid_t                        corr_done_trk_i,
-    // WriteData complete in the ingress buffer
-    input  logic                         wdata_valid_i,
-    input  dbid_t                        wdata_trk_i,
-    input  logic                         wdata_cancel_i,
     // memory fills
     input  logic                         fill_valid_i,
     output logic                         fill_ready_o,
@@ -51,6 +47,7 @@ module crw_pipe_dwq
     input  node_id_t                     hdr_tgt_i,
     input  txn_id_t                      hdr_txn_i,
     input  logic                         hdr_poison_i,
+    input  moesi_e                       hdr_state_i,
     output logic                         egr_push_o,
     output egr_line_t                    egr_line_o,
     // ingress buffer read for buffered writes
@@ -96,7 +93,6 @@ module crw_pipe_dwq
   dw_kind_e              kind_q        [NumTrk];
   logic     [NumTrk-1:0] alloc_q;
   logic     [NumTrk-1:0] wait_vic_q;
-  logic     [NumTrk-1:0] wait_data_q;
   logic     [NumTrk-1:0] busy_q;
   logic     [NumTrk-1:0] poison_q;
   logic     [NumTrk-1:0] corr_vic_q;
@@ -106,7 +102,6 @@ module crw_pipe_dwq
   trk_idx_t              dw_idx;
   trk_idx_t              rd_idx;
   trk_idx_t              corr_idx;
-  trk_idx_t              wdata_idx;
   trk_idx_t              fill_idx;
   trk_idx_t              fill_done_idx;
   trk_idx_t              buf_done_idx;
@@ -115,7 +110,6 @@ module crw_pipe_dwq
   logic                  vic_clean;
   logic                  vic_corr;
   logic                  corr_done_vic;
-  logic                  wdata_hit;
 
   logic                  fill_go;
   logic                  fill_array;
@@ -130,19 +124,17 @@ module crw_pipe_dwq
   assign dw_idx        = trk_idx_t'(dw_trk_i);
   assign rd_idx        = trk_idx_t'(rd_i.trk);
   assign corr_idx      = trk_idx_t'(corr_done_trk_i);
-  assign wdata_idx     = trk_idx_t'(wdata_trk_i);
   assign fill_idx      = trk_idx_t'(fill_trk_i);
   assign fill_done_idx = trk_idx_t'(fill_q[2].trk);
   assign buf_done_idx  = trk_idx_t'(buf_q[2].trk);
 
   // Tracker numbers above the table exist only in the type, in reduced builds
   logic unused_index;
-  assign unused_index = ^{dw_trk_i, wdata_trk_i};
+  assign unused_index = ^dw_trk_i;
 
   assign vic_clean = rd_valid_i && (rd_i.use_kind == DatUseVictim) && !rd_i.ce && !rd_i.ue;
   assign vic_corr = rd_valid_i && (rd_i.use_kind == DatUseVictim) && (rd_i.ce || rd_i.ue);
   assign corr_done_vic = corr_done_i && corr_vic_q[corr_idx];
-  assign wdata_hit = wdata_valid_i && (kind_q[wdata_idx] == DwBuf) && wait_data_q[wdata_idx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,23 +143,21 @@ module crw_pipe_dwq
         set_q[trk]  <= '0;
         way_q[trk]  <= '0;
       end
-      alloc_q     <= '0;
-      wait_vic_q  <= '0;
-      wait_data_q <= '0;
-      busy_q      <= '0;
-      poison_q    <= '0;
-      corr_vic_q  <= '0;
+      alloc_q    <= '0;
+      wait_vic_q <= '0;
+      busy_q     <= '0;
+      poison_q   <= '0;
+      corr_vic_q <= '0;
     end else begin
       // New entry
       if (dw_valid_i) begin
-        kind_q[dw_idx]      <= dw_fill_i ? DwFill : DwBuf;
-        alloc_q[dw_idx]     <= dw_alloc_i;
-        wait_vic_q[dw_idx]  <= dw_wait_vic_i;
-        wait_data_q[dw_idx] <= dw_wait_data_i;
-        busy_q[dw_idx]      <= 1'b0;
-        poison_q[dw_idx]    <= 1'b0;
-        set_q[dw_idx]       <= dw_set_i;
-        way_q[dw_idx]       <= dw_way_i;
+        kind_q[dw_idx]     <= dw_fill_i ? DwFill : DwBuf;
+        alloc_q[dw_idx]    <= dw_alloc_i;
+        wait_vic_q[dw_idx] <= dw_wait_vic_i;
+        busy_q[dw_idx]     <= 1'b0;
+        poison_q[dw_idx]   <= dw_poison_i;
+        set_q[dw_idx]      <= dw_set_i;
+        way_q[dw_idx]      <= dw_way_i;
       end
 
       // Victim read resolved, directly or after its correction write-back
@@ -180,12 +170,6 @@ module crw_pipe_dwq
       if (corr_done_vic) begin
         wait_vic_q[corr_idx] <= 1'b0;
         corr_vic_q[corr_idx] <= 1'b0;
-      end
-
-      // A cancelled EvictClean still writes the way it installed, so it is written poisoned
-      if (wdata_hit) begin
-        wait_data_q[wdata_idx] <= 1'b0;
-        poison_q[wdata_idx]    <= wdata_cancel_i;
       end
 
       // Work taken for a slot
@@ -223,8 +207,7 @@ module crw_pipe_dwq
 
   always_comb begin
     for (int trk = 0; trk < NumTrk; trk++) begin
-      buf_req[trk] = (kind_q[trk] == DwBuf) && !wait_vic_q[trk] && !wait_data_q[trk] &&
-                     !busy_q[trk];
+      buf_req[trk] = (kind_q[trk] == DwBuf) && !wait_vic_q[trk] && !busy_q[trk];
     end
   end
 
@@ -336,7 +319,7 @@ module crw_pipe_dwq
     egr_line_o.hdr.tgt   = hdr_tgt_i;
     egr_line_o.hdr.txn   = hdr_txn_i;
     egr_line_o.hdr.dbid  = fill_q[1].trk;
-    egr_line_o.hdr.state = StE;
+    egr_line_o.hdr.state = hdr_state_i;
     egr_line_o.hdr.err   = RespOk;
     egr_line_o.hdr.be    = '1;
     egr_line_o.one_beat  = 1'b0;

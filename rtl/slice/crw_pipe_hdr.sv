@@ -15,6 +15,7 @@ module crw_pipe_hdr
     input  node_id_t wr_tgt_i,
     input  txn_id_t  wr_txn_i,
     input  logic     wr_poison_i,
+    input  moesi_e   wr_state_i,
     // poison owed to a request whose pass saw a possibly dirty tag error and did not complete
     input  dbid_t    owed_trk_i,
     output logic     owed_o,
@@ -25,11 +26,13 @@ module crw_pipe_hdr
     output node_id_t hit_tgt_o,
     output txn_id_t  hit_txn_o,
     output logic     hit_poison_o,
+    output moesi_e   hit_state_o,
     // fill delivery
     input  dbid_t    fill_trk_i,
     output node_id_t fill_tgt_o,
     output txn_id_t  fill_txn_o,
-    output logic     fill_poison_o
+    output logic     fill_poison_o,
+    output moesi_e   fill_state_o
 );
 
   localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
@@ -38,6 +41,7 @@ module crw_pipe_hdr
     node_id_t tgt;
     txn_id_t  txn;
     logic     poison;
+    moesi_e   state;
   } hdr_t;
 
   localparam int unsigned TrkWidth = $clog2(NumTrk);
@@ -67,16 +71,23 @@ module crw_pipe_hdr
   // Data only; an entry is always written by the pass before it is read
   always_ff @(posedge clk) begin
     if (wr_valid_i) begin
-      table_q[wr_idx] <= '{tgt: wr_tgt_i, txn: wr_txn_i, poison: wr_poison_i};
+      table_q[wr_idx] <= '{
+          tgt: wr_tgt_i,
+          txn: wr_txn_i,
+          poison: wr_poison_i,
+          state: wr_state_i
+      };
     end
   end
 
   assign hit_tgt_o     = table_q[hit_idx].tgt;
   assign hit_txn_o     = table_q[hit_idx].txn;
   assign hit_poison_o  = table_q[hit_idx].poison;
+  assign hit_state_o   = table_q[hit_idx].state;
   assign fill_tgt_o    = table_q[fill_idx].tgt;
   assign fill_txn_o    = table_q[fill_idx].txn;
   assign fill_poison_o = table_q[fill_idx].poison;
+  assign fill_state_o  = table_q[fill_idx].state;
 
   // ===========================================================================
   // Owed poison

@@ -29,41 +29,54 @@ module crw_slice
   // Reset-time walk
   // ===========================================================================
 
-  logic     init_valid;
-  llc_set_t init_set;
-  logic     init_done;
+  logic    init_valid;
+  logic    init_tag_valid;
+  sf_set_t init_set;
+  logic    init_done;
 
   crw_mnt #(
       .Cfg(Cfg)
   ) u_mnt (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_valid_o(init_valid),
-      .init_set_o  (init_set),
-      .init_done_o (init_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_valid_o    (init_valid),
+      .init_tag_valid_o(init_tag_valid),
+      .init_set_o      (init_set),
+      .init_done_o     (init_done)
   );
+
+  // Cores disabled by the register block, and by this slice in this cycle
+  core_vec_t disabled;
+  core_vec_t snp_disable_set;
+
+  assign disabled = ras_ctl_i.snp_disabled | snp_disable_set;
 
   // ===========================================================================
   // Link ingress
   // ===========================================================================
 
-  logic      req_valid;
-  req_flit_t req;
-  logic      ack_valid;
-  node_id_t  ack_src;
-  txn_id_t   ack_txn;
-  logic      ibuf_wr_valid;
-  dbid_t     ibuf_wr_idx;
-  logic      ibuf_wr_beat;
-  beat_t     ibuf_wr_data;
-  beat_be_t  ibuf_wr_be;
-  logic      ibuf_wr_poison;
-  logic      wdata_valid;
-  dbid_t     wdata_trk;
-  logic      wdata_cancel;
-  logic      req_credit;
-  logic      rsp_credit;
-  logic      dat_credit;
+  logic            req_valid;
+  req_flit_t       req;
+  logic            ack_valid;
+  node_id_t        ack_src;
+  txn_id_t         ack_txn;
+  logic            ibuf_wr_valid;
+  dbid_t           ibuf_wr_idx;
+  logic            ibuf_wr_beat;
+  beat_t           ibuf_wr_data;
+  beat_be_t        ibuf_wr_be;
+  logic            ibuf_wr_poison;
+  logic            wdata_valid;
+  dbid_t           wdata_trk;
+  logic            wdata_cancel;
+  logic            req_credit;
+  logic            rsp_credit;
+  logic            dat_credit;
+  logic            snp_rsp_valid;
+  logic            snp_dat_valid;
+  logic            snp_dat_accept;
+  logic      [2:0] prot_valid;
+  logic      [7:0] prot_code      [3];
 
   crw_slice_ingress #(
       .Cfg       (Cfg),
@@ -73,12 +86,18 @@ module crw_slice
       .clk             (clk),
       .rst_n           (rst_n),
       .init_done_i     (init_done),
+      .disabled_i      (disabled),
       .link_i          (link_i),
       .req_valid_o     (req_valid),
       .req_o           (req),
       .ack_valid_o     (ack_valid),
       .ack_src_o       (ack_src),
       .ack_txn_o       (ack_txn),
+      .snp_rsp_valid_o (snp_rsp_valid),
+      .snp_dat_valid_o (snp_dat_valid),
+      .snp_dat_accept_i(snp_dat_accept),
+      .prot_valid_o    (prot_valid),
+      .prot_code_o     (prot_code),
       .ibuf_wr_valid_o (ibuf_wr_valid),
       .ibuf_wr_idx_o   (ibuf_wr_idx),
       .ibuf_wr_beat_o  (ibuf_wr_beat),
@@ -104,17 +123,27 @@ module crw_slice
   pass_req_t                        iss;
   logic                             iss_ack;
   logic         [              1:0] busy_valid;
-  llc_set_t                         busy_set      [2];
+  llc_set_t                         busy_set          [2];
   logic                             kill_valid;
   dbid_t                            kill_trk;
   llc_set_t                         lk_set;
   llc_way_vec_t                     lk_mask;
   logic                             res_valid;
   pass_res_t                        res;
+  logic                             vic_free;
+  dbid_t                            vic_trk;
+  logic                             snp_done_valid;
+  dbid_t                            snp_done_trk;
+  logic                             snp_done_fwded;
+  logic                             snp_done_data;
+  logic                             snp_done_poison;
+  logic                             sf_p5_vic_valid;
+  addr_t                            sf_p5_vic_addr;
+  core_vec_t                        sf_p5_vic_targets;
   logic                             dlv_valid;
   dbid_t                            dlv_trk;
   logic         [              1:0] unlock_valid;
-  dbid_t                            unlock_trk    [2];
+  dbid_t                            unlock_trk        [2];
   logic                             trk_rsp_valid;
   rsp_flit_t                        trk_rsp;
   logic                             trk_rsp_ready;
@@ -127,40 +156,50 @@ module crw_slice
       .pass_req_t(pass_req_t),
       .pass_res_t(pass_res_t)
   ) u_trk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slice_id_i    (slice_id_i),
-      .req_valid_i   (req_valid),
-      .req_i         (req),
-      .rej_valid_o   (rej_valid),
-      .rej_o         (rej),
-      .grant_pend_i  (link_i.grant_pend),
-      .reserve_o     (reserve),
-      .ack_valid_i   (ack_valid),
-      .ack_src_i     (ack_src),
-      .ack_txn_i     (ack_txn),
-      .wdata_valid_i (wdata_valid),
-      .wdata_trk_i   (wdata_trk),
-      .wdata_cancel_i(wdata_cancel),
-      .iss_valid_o   (iss_valid),
-      .iss_o         (iss),
-      .iss_ack_i     (iss_ack),
-      .busy_valid_i  (busy_valid),
-      .busy_set_i    (busy_set),
-      .kill_valid_o  (kill_valid),
-      .kill_trk_o    (kill_trk),
-      .lk_set_i      (lk_set),
-      .lk_mask_o     (lk_mask),
-      .res_valid_i   (res_valid),
-      .res_i         (res),
-      .dlv_valid_i   (dlv_valid),
-      .dlv_trk_i     (dlv_trk),
-      .unlock_valid_i(unlock_valid),
-      .unlock_trk_i  (unlock_trk),
-      .rsp_valid_o   (trk_rsp_valid),
-      .rsp_o         (trk_rsp),
-      .rsp_ready_i   (trk_rsp_ready),
-      .live_count_o  (live_count)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slice_id_i       (slice_id_i),
+      .disabled_i       (disabled),
+      .req_valid_i      (req_valid),
+      .req_i            (req),
+      .rej_valid_o      (rej_valid),
+      .rej_o            (rej),
+      .grant_pend_i     (link_i.grant_pend),
+      .reserve_o        (reserve),
+      .ack_valid_i      (ack_valid),
+      .ack_src_i        (ack_src),
+      .ack_txn_i        (ack_txn),
+      .wdata_valid_i    (wdata_valid),
+      .wdata_trk_i      (wdata_trk),
+      .wdata_cancel_i   (wdata_cancel),
+      .iss_valid_o      (iss_valid),
+      .iss_o            (iss),
+      .iss_ack_i        (iss_ack),
+      .busy_valid_i     (busy_valid),
+      .busy_set_i       (busy_set),
+      .kill_valid_o     (kill_valid),
+      .kill_trk_o       (kill_trk),
+      .lk_set_i         (lk_set),
+      .lk_mask_o        (lk_mask),
+      .res_valid_i      (res_valid),
+      .res_i            (res),
+      .vic_addr_i       (sf_p5_vic_addr),
+      .vic_targets_i    (sf_p5_vic_targets),
+      .vic_free_o       (vic_free),
+      .vic_trk_o        (vic_trk),
+      .snp_done_valid_i (snp_done_valid),
+      .snp_done_trk_i   (snp_done_trk),
+      .snp_done_fwded_i (snp_done_fwded),
+      .snp_done_data_i  (snp_done_data),
+      .snp_done_poison_i(snp_done_poison),
+      .dlv_valid_i      (dlv_valid),
+      .dlv_trk_i        (dlv_trk),
+      .unlock_valid_i   (unlock_valid),
+      .unlock_trk_i     (unlock_trk),
+      .rsp_valid_o      (trk_rsp_valid),
+      .rsp_o            (trk_rsp),
+      .rsp_ready_i      (trk_rsp_ready),
+      .live_count_o     (live_count)
   );
 
   // ===========================================================================
@@ -191,8 +230,8 @@ module crw_slice
   ) u_tag (
       .clk                (clk),
       .rst_n              (rst_n),
-      .init_valid_i       (init_valid),
-      .init_set_i         (init_set),
+      .init_valid_i       (init_tag_valid),
+      .init_set_i         (llc_set_t'(init_set)),
       .lkp_valid_i        (tag_lkp_valid),
       .lkp_addr_i         (tag_lkp_addr),
       .lkp_part_i         (tag_lkp_part),
@@ -213,6 +252,126 @@ module crw_slice
       .upd_i              (tag_upd),
       .err_valid_o        (tag_err_valid),
       .err_o              (tag_err)
+  );
+
+  // ===========================================================================
+  // Snoop filter
+  // ===========================================================================
+
+  logic      sf_p3_hit;
+  sf_state_t sf_p3_state;
+  logic      sf_p3_unknown;
+  logic      sf_p3_ue;
+  logic      sf_p3_full;
+  logic      sf_upd_valid;
+  sf_upd_t   sf_upd;
+  logic      sf_err_valid;
+  err_evt_t  sf_err;
+
+  crw_sf #(
+      .Cfg(Cfg)
+  ) u_sf (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_valid_i    (init_valid),
+      .init_set_i      (init_set),
+      .lkp_valid_i     (tag_lkp_valid),
+      .lkp_addr_i      (tag_lkp_addr),
+      .p3_hit_o        (sf_p3_hit),
+      .p3_state_o      (sf_p3_state),
+      .p3_unknown_o    (sf_p3_unknown),
+      .p3_ue_o         (sf_p3_ue),
+      .p3_full_o       (sf_p3_full),
+      .upd_valid_i     (sf_upd_valid),
+      .upd_i           (sf_upd),
+      .p5_vic_valid_o  (sf_p5_vic_valid),
+      .p5_vic_addr_o   (sf_p5_vic_addr),
+      .p5_vic_targets_o(sf_p5_vic_targets),
+      .err_valid_o     (sf_err_valid),
+      .err_o           (sf_err)
+  );
+
+  // ===========================================================================
+  // Snoop engine
+  // ===========================================================================
+
+  logic      snp_ok;
+  logic      snp_push;
+  dbid_t     snp_push_trk;
+  addr_t     snp_push_addr;
+  snp_req_t  snp_push_req;
+  logic      snp_link_valid;
+  snp_link_t snp_link;
+  logic      snp_err_valid;
+  err_evt_t  snp_err;
+  logic      snp_prot_rsp;
+  logic      snp_prot_dat;
+
+  crw_snp #(
+      .Cfg(Cfg)
+  ) u_snp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_id_i   (slice_id_i),
+      .disabled_i   (disabled),
+      .push_i       (snp_push),
+      .push_trk_i   (snp_push_trk),
+      .push_addr_i  (snp_push_addr),
+      .push_req_i   (snp_push_req),
+      .ok_o         (snp_ok),
+      .snp_valid_o  (snp_link_valid),
+      .snp_o        (snp_link),
+      .snp_credit_i (link_i.snp_credit),
+      .rsp_valid_i  (snp_rsp_valid),
+      .rsp_i        (link_i.rsp),
+      .dat_valid_i  (snp_dat_valid),
+      .dat_i        (link_i.dat),
+      .dat_accept_o (snp_dat_accept),
+      .done_valid_o (snp_done_valid),
+      .done_trk_o   (snp_done_trk),
+      .done_fwded_o (snp_done_fwded),
+      .done_data_o  (snp_done_data),
+      .done_poison_o(snp_done_poison),
+      .disable_set_o(snp_disable_set),
+      .err_valid_o  (snp_err_valid),
+      .err_o        (snp_err),
+      .prot_rsp_o   (snp_prot_rsp),
+      .prot_dat_o   (snp_prot_dat)
+  );
+
+  // ===========================================================================
+  // Protocol errors
+  // ===========================================================================
+
+  localparam logic [7:0] CodeUnexpected = 8'd3;
+
+  logic     [2:0] prot_any;
+  logic     [2:0] prot_addr_valid;
+  addr_t          prot_addr       [3];
+  logic     [7:0] prot_event_code [3];
+  logic           prot_err_valid;
+  err_evt_t       prot_err;
+
+  always_comb begin
+    prot_any           = prot_valid | {snp_prot_dat, snp_prot_rsp, 1'b0};
+    prot_addr_valid    = 3'b001;
+    prot_addr[0]       = link_i.req.addr;
+    prot_addr[1]       = '0;
+    prot_addr[2]       = '0;
+    prot_event_code[0] = prot_code[0];
+    prot_event_code[1] = prot_valid[1] ? prot_code[1] : CodeUnexpected;
+    prot_event_code[2] = prot_valid[2] ? prot_code[2] : CodeUnexpected;
+  end
+
+  crw_snp_prot u_prot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid_i     (prot_any),
+      .addr_valid_i(prot_addr_valid),
+      .addr_i      (prot_addr),
+      .code_i      (prot_event_code),
+      .err_valid_o (prot_err_valid),
+      .err_o       (prot_err)
   );
 
   // ===========================================================================
@@ -378,9 +537,6 @@ module crw_slice
       .res_o                  (res),
       .unlock_valid_o         (unlock_valid),
       .unlock_trk_o           (unlock_trk),
-      .wdata_valid_i          (wdata_valid),
-      .wdata_trk_i            (wdata_trk),
-      .wdata_cancel_i         (wdata_cancel),
       .tag_lkp_valid_o        (tag_lkp_valid),
       .tag_lkp_addr_o         (tag_lkp_addr),
       .tag_lkp_part_o         (tag_lkp_part),
@@ -397,6 +553,20 @@ module crw_slice
       .tag_p4_vic_addr_i      (tag_p4_vic_addr),
       .tag_upd_valid_o        (tag_upd_valid),
       .tag_upd_o              (tag_upd),
+      .sf_p3_hit_i            (sf_p3_hit),
+      .sf_p3_state_i          (sf_p3_state),
+      .sf_p3_unknown_i        (sf_p3_unknown),
+      .sf_p3_ue_i             (sf_p3_ue),
+      .sf_p3_full_i           (sf_p3_full),
+      .sf_upd_valid_o         (sf_upd_valid),
+      .sf_upd_o               (sf_upd),
+      .vic_free_i             (vic_free),
+      .vic_trk_i              (vic_trk),
+      .snp_ok_i               (snp_ok),
+      .snp_push_o             (snp_push),
+      .snp_push_trk_o         (snp_push_trk),
+      .snp_push_addr_o        (snp_push_addr),
+      .snp_push_req_o         (snp_push_req),
       .dat_acc_valid_o        (dat_acc_valid),
       .dat_acc_o              (dat_acc),
       .dat_rd_valid_i         (dat_rd_valid),
@@ -477,10 +647,10 @@ module crw_slice
       .dat_o        (link_dat)
   );
 
-  // Snoops are never sent until the snoop filter exists
   always_comb begin
     link_o            = '0;
-    link_o.snp_valid  = 1'b0;
+    link_o.snp_valid  = snp_link_valid;
+    link_o.snp        = snp_link;
     link_o.rsp_valid  = link_rsp_valid;
     link_o.rsp        = link_rsp;
     link_o.dat_valid  = link_dat_valid;
@@ -499,8 +669,9 @@ module crw_slice
   // ===========================================================================
 
   always_comb begin
-    sts_o           = '0;
-    sts_o.init_done = init_done;
+    sts_o                 = '0;
+    sts_o.snp_disable_set = snp_disable_set;
+    sts_o.init_done       = init_done;
   end
 
   // ===========================================================================
@@ -512,12 +683,18 @@ module crw_slice
     for (int src = 0; src < NumErrSrc; src++) begin
       err_evt_o[src] = '0;
     end
-    err_valid_o[ErrSrcTag] = tag_err_valid;
-    err_evt_o[ErrSrcTag]   = tag_err;
-    err_valid_o[ErrSrcDat] = dat_err_valid;
-    err_evt_o[ErrSrcDat]   = dat_err;
-    err_valid_o[ErrSrcMem] = mem_err_valid;
-    err_evt_o[ErrSrcMem]   = mem_err;
+    err_valid_o[ErrSrcTag]  = tag_err_valid;
+    err_evt_o[ErrSrcTag]    = tag_err;
+    err_valid_o[ErrSrcDat]  = dat_err_valid;
+    err_evt_o[ErrSrcDat]    = dat_err;
+    err_valid_o[ErrSrcMem]  = mem_err_valid;
+    err_evt_o[ErrSrcMem]    = mem_err;
+    err_valid_o[ErrSrcSf]   = sf_err_valid;
+    err_evt_o[ErrSrcSf]     = sf_err;
+    err_valid_o[ErrSrcSnp]  = snp_err_valid;
+    err_evt_o[ErrSrcSnp]    = snp_err;
+    err_valid_o[ErrSrcProt] = prot_err_valid;
+    err_evt_o[ErrSrcProt]   = prot_err;
   end
 
   // ===========================================================================
@@ -527,10 +704,13 @@ module crw_slice
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
   logic unused_signals;
-  assign unused_signals = ^{mem_rd_slot, live_count, link_i.snp_credit, ras_ctl_i};
+  assign unused_signals = ^{mem_rd_slot, live_count, ras_ctl_i, sf_p5_vic_valid};
 
-  a_no_snoop :
-  assert property (@(posedge clk) disable iff (!rst_n) !link_o.snp_valid);
+  a_snoop_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) link_o.snp_valid |-> init_done);
+  a_victim_with_eviction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   res_valid && (res.status == PassDone) && res.vic_alloc |-> sf_p5_vic_valid);
   a_rsp_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) link_o.rsp_valid |-> init_done);
   a_credit_after_init :

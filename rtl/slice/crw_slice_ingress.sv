@@ -9,47 +9,86 @@ module crw_slice_ingress
     parameter type  slice_in_t = crw_pkg::slice_in_t,
     parameter type  req_t      = crw_pkg::req_flit_t
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      init_done_i,
-    input  slice_in_t link_i,
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            init_done_i,
+    input  core_vec_t       disabled_i,
+    input  slice_in_t       link_i,
     // requests to the tracker
-    output logic      req_valid_o,
-    output req_t      req_o,
+    output logic            req_valid_o,
+    output req_t            req_o,
     // CompAck
-    output logic      ack_valid_o,
-    output node_id_t  ack_src_o,
-    output txn_id_t   ack_txn_o,
+    output logic            ack_valid_o,
+    output node_id_t        ack_src_o,
+    output txn_id_t         ack_txn_o,
+    // snoop answers to the snoop engine
+    output logic            snp_rsp_valid_o,
+    output logic            snp_dat_valid_o,
+    input  logic            snp_dat_accept_i,
+    // messages that are dropped, per channel (REQ, RSP, DAT)
+    output logic      [2:0] prot_valid_o,
+    output logic      [7:0] prot_code_o     [3],
     // WriteData beats into the ingress buffer
-    output logic      ibuf_wr_valid_o,
-    output dbid_t     ibuf_wr_idx_o,
-    output logic      ibuf_wr_beat_o,
-    output beat_t     ibuf_wr_data_o,
-    output beat_be_t  ibuf_wr_be_o,
-    output logic      ibuf_wr_poison_o,
+    output logic            ibuf_wr_valid_o,
+    output dbid_t           ibuf_wr_idx_o,
+    output logic            ibuf_wr_beat_o,
+    output beat_t           ibuf_wr_data_o,
+    output beat_be_t        ibuf_wr_be_o,
+    output logic            ibuf_wr_poison_o,
     // WriteData line complete
-    output logic      wdata_valid_o,
-    output dbid_t     wdata_trk_o,
-    output logic      wdata_cancel_o,
+    output logic            wdata_valid_o,
+    output dbid_t           wdata_trk_o,
+    output logic            wdata_cancel_o,
     // credits returned to the crossbar
-    output logic      req_credit_o,
-    output logic      rsp_credit_o,
-    output logic      dat_credit_o
+    output logic            req_credit_o,
+    output logic            rsp_credit_o,
+    output logic            dat_credit_o
 );
 
   localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+
+  localparam logic [7:0] CodeOpcode = 8'd1;
+  localparam logic [7:0] CodeDisabled = 8'd4;
+
+  function automatic logic from_disabled(node_id_t src, core_vec_t off);
+    return (src < node_id_t'(MaxCores)) && off[src[CoreIdxWidth-1:0]];
+  endfunction
 
   // ===========================================================================
   // Requests and responses
   // ===========================================================================
 
-  assign req_valid_o = link_i.req_valid;
-  assign req_o       = link_i.req;
+  // Every message of a snoop-disabled core is dropped, and its credit is still returned
+  logic req_dis;
+  logic rsp_dis;
+  logic dat_dis;
+  logic rsp_known;
+  logic dat_known;
 
-  // Snoop responses have no consumer until the snoop engine exists, so only CompAck is taken
-  assign ack_valid_o = link_i.rsp_valid && (link_i.rsp.op == RspCompAck);
-  assign ack_src_o   = link_i.rsp.src;
-  assign ack_txn_o   = link_i.rsp.txn;
+  assign req_dis = link_i.req_valid && from_disabled(link_i.req.src, disabled_i);
+  assign rsp_dis = link_i.rsp_valid && from_disabled(link_i.rsp.src, disabled_i);
+  assign dat_dis = link_i.dat_valid && from_disabled(link_i.dat.src, disabled_i);
+
+  assign req_valid_o = link_i.req_valid && !req_dis;
+  assign req_o = link_i.req;
+
+  assign ack_valid_o = link_i.rsp_valid && !rsp_dis && (link_i.rsp.op == RspCompAck);
+  assign ack_src_o = link_i.rsp.src;
+  assign ack_txn_o = link_i.rsp.txn;
+
+  assign snp_rsp_valid_o = link_i.rsp_valid && !rsp_dis && (link_i.rsp.op == RspSnpResp);
+  assign snp_dat_valid_o = link_i.dat_valid && !dat_dis && (link_i.dat.op == DatSnpRespData);
+
+  assign rsp_known = (link_i.rsp.op == RspCompAck) || (link_i.rsp.op == RspSnpResp);
+  assign dat_known = (link_i.dat.op == DatWriteData) || (link_i.dat.op == DatSnpRespData);
+
+  assign prot_valid_o[0] = req_dis;
+  assign prot_code_o[0] = CodeDisabled;
+  assign prot_valid_o[1] = rsp_dis || (link_i.rsp_valid && !rsp_known);
+  assign prot_code_o[1] = rsp_dis ? CodeDisabled : CodeOpcode;
+  assign prot_valid_o[2] = (dat_dis && link_i.dat.last) || (link_i.dat_valid && !dat_known &&
+                                                            link_i.dat.last);
+  assign prot_code_o[2] = dat_dis ? CodeDisabled : CodeOpcode;
 
   // ===========================================================================
   // WriteData
@@ -62,11 +101,12 @@ module crw_slice_ingress
   logic [  NumTrk-1:0] first_seen_q;
   logic [  NumTrk-1:0] first_cancel_q;
 
-  assign wdata_beat       = link_i.dat_valid && (link_i.dat.op == DatWriteData);
+  assign wdata_beat       = link_i.dat_valid && !dat_dis && (link_i.dat.op == DatWriteData);
 
   assign beat_idx         = TrkWidth'(link_i.dat.dbid);
 
-  assign ibuf_wr_valid_o  = wdata_beat;
+  // SnpRespData lands in the line of the tracker that sent the snoop
+  assign ibuf_wr_valid_o  = wdata_beat || (snp_dat_valid_o && snp_dat_accept_i);
   assign ibuf_wr_idx_o    = link_i.dat.dbid;
   assign ibuf_wr_beat_o   = link_i.dat.beat;
   assign ibuf_wr_data_o   = link_i.dat.data;
@@ -148,10 +188,9 @@ module crw_slice_ingress
   a_wdata_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wdata_beat |-> link_i.dat.beat == link_i.dat.last);
-  a_rsp_known :
-  assert property (@(posedge clk) disable iff (!rst_n) link_i.rsp_valid |-> link_i.rsp.op == RspCompAck);
-  a_dat_known :
-  assert property (@(posedge clk) disable iff (!rst_n) link_i.dat_valid |-> link_i.dat.op == DatWriteData);
+  a_snp_data_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   snp_dat_valid_o |-> link_i.dat.beat == link_i.dat.last);
   a_no_traffic_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
                    link_i.req_valid || link_i.rsp_valid || link_i.dat_valid |-> init_done_i);

@@ -362,6 +362,10 @@ module crw_tag
               wr_fields[w].hint  = p5_upd_q.hint;
             end
             TagSetDirty: wr_fields[w].dirty = 1'b1;
+            TagSetDirtyNoHint: begin
+              wr_fields[w].dirty = 1'b1;
+              wr_fields[w].hint  = 1'b0;
+            end
             TagClean: wr_fields[w].dirty = 1'b0;
             TagInvalidate: begin
               wr_fields[w].valid = 1'b0;

@@ -14,6 +14,7 @@ module crw_trk
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic         [ SliceIdWidth-1:0] slice_id_i,
+    input  core_vec_t                        disabled_i,
     // REQ ingress, sunk in the cycle it is valid
     input  logic                             req_valid_i,
     input  req_t                             req_i,
@@ -36,21 +37,32 @@ module crw_trk
     input  logic                             iss_ack_i,
     // LLC sets of passes that have not written their row
     input  logic         [              1:0] busy_valid_i,
-    input  llc_set_t                         busy_set_i    [2],
+    input  llc_set_t                         busy_set_i       [2],
     // speculative pass killed by a line CAM match
     output logic                             kill_valid_o,
     output dbid_t                            kill_trk_o,
     // way-lock mask of one set
     input  llc_set_t                         lk_set_i,
     output llc_way_vec_t                     lk_mask_o,
-    // pass outcome
+    // pass outcome, and the filter entry evicted by it
     input  logic                             res_valid_i,
     input  pass_res_t                        res_i,
+    input  addr_t                            vic_addr_i,
+    input  core_vec_t                        vic_targets_i,
+    // victim tracker for a filter eviction decided in P4
+    output logic                             vic_free_o,
+    output dbid_t                            vic_trk_o,
+    // snoop answers complete
+    input  logic                             snp_done_valid_i,
+    input  dbid_t                            snp_done_trk_i,
+    input  logic                             snp_done_fwded_i,
+    input  logic                             snp_done_data_i,
+    input  logic                             snp_done_poison_i,
     // delivery and lock releases
     input  logic                             dlv_valid_i,
     input  dbid_t                            dlv_trk_i,
     input  logic         [              1:0] unlock_valid_i,
-    input  dbid_t                            unlock_trk_i  [2],
+    input  dbid_t                            unlock_trk_i     [2],
     // RSP egress
     output logic                             rsp_valid_o,
     output rsp_t                             rsp_o,
@@ -67,6 +79,9 @@ module crw_trk
   localparam int unsigned WbIdxW = (Cfg.TrkWb > 1) ? $clog2(Cfg.TrkWb) : 1;
   localparam int unsigned SetW = $clog2(Cfg.LlcSets);
   localparam int unsigned WbBase = Cfg.TrkGen;
+  localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
+  localparam int unsigned NumVic = Cfg.TrkVic;
+  localparam int unsigned VicIdxW = (NumVic > 1) ? $clog2(NumVic) : 1;
 
   if (NumTrk > (1 << DbidWidth)) begin : g_dbid_check
     $error("crw_trk: tracker count exceeds the DBID range");
@@ -79,16 +94,25 @@ module crw_trk
   typedef logic [SetW-1:0] set_idx_t;
   typedef logic [TrkIdxW-1:0] trk_idx_t;
 
-  typedef enum logic [2:0] {
-    TrkFree  = 3'd0,
-    TrkLink  = 3'd1,
-    TrkWait  = 3'd2,
-    TrkDbid  = 3'd3,
-    TrkData  = 3'd4,
-    TrkReady = 3'd5,
-    TrkPass  = 3'd6,
-    TrkPost  = 3'd7
+  typedef enum logic [3:0] {
+    TrkFree  = 4'd0,
+    TrkLink  = 4'd1,
+    TrkWait  = 4'd2,
+    TrkDbid  = 4'd3,
+    TrkData  = 4'd4,
+    TrkReady = 4'd5,
+    TrkPass  = 4'd6,
+    TrkPost  = 4'd7,
+    TrkSnp   = 4'd8,
+    TrkVic   = 4'd9,
+    TrkComp  = 4'd10
   } trk_state_e;
+
+  typedef struct packed {
+    pass_phase_e phase;
+    moesi_e      grant;
+    core_vec_t   targets;
+  } pick_fields_t;
 
   typedef enum logic [1:0] {
     IssStored = 2'd0,
@@ -127,109 +151,150 @@ module crw_trk
     return op == ReqWriteBack;
   endfunction
 
+  function automatic logic is_read(req_op_e op);
+    return (op == ReqReadShared) || (op == ReqReadUnique) || (op == ReqCleanUnique);
+  endfunction
+
+  function automatic trk_vec_t range_mask(int unsigned base, int unsigned size);
+    trk_vec_t mask;
+    for (int unsigned i = 0; i < NumTrk; i++) begin
+      mask[i] = (i >= base) && (i < base + size);
+    end
+    return mask;
+  endfunction
+
+  localparam trk_vec_t VicMask = range_mask(VicBase, NumVic);
+
   // ===========================================================================
   // Entries
   // ===========================================================================
 
-  trk_state_e                 state_q         [ NumTrk];
-  req_t                       req_q           [ NumTrk];
-  trk_vec_t                   replay_q;
-  trk_vec_t                   wdata_q;
-  trk_vec_t                   cancel_q;
-  trk_vec_t                   kill_pend_q;
-  trk_vec_t                   exp_dlv_q;
-  trk_vec_t                   exp_wdata_q;
-  trk_vec_t                   exp_ack_q;
-  trk_vec_t                   lock_q;
-  set_idx_t                   lock_set_q      [ NumTrk];
-  llc_way_t                   lock_way_q      [ NumTrk];
-  trk_vec_t                   has_succ_q;
-  dbid_t                      succ_q          [ NumTrk];
+  trk_state_e                  state_q         [ NumTrk];
+  // Packed, so that synthesis keeps the request array in flops
+  req_t        [   NumTrk-1:0] req_q;
+  trk_vec_t                    replay_q;
+  trk_vec_t                    wdata_q;
+  trk_vec_t                    cancel_q;
+  trk_vec_t                    kill_pend_q;
+  trk_vec_t                    exp_dlv_q;
+  trk_vec_t                    exp_wdata_q;
+  trk_vec_t                    exp_ack_q;
+  trk_vec_t                    lock_q;
+  set_idx_t                    lock_set_q      [ NumTrk];
+  llc_way_t                    lock_way_q      [ NumTrk];
+  trk_vec_t                    has_succ_q;
+  dbid_t                       succ_q          [ NumTrk];
 
-  trk_vec_t                   busy_vec;
-  line_addr_t                 trk_line        [ NumTrk];
+  // coherence
+  pass_phase_e                 phase_q         [ NumTrk];
+  trk_vec_t                    next_q;
+  pass_phase_e                 next_phase_q    [ NumTrk];
+  trk_vec_t                    passed_q;
+  trk_vec_t                    as_read_q;
+  moesi_e                      grant_q         [ NumTrk];
+  trk_vec_t                    poison_q;
+  trk_vec_t                    fwded_q;
+  core_vec_t                   vic_tgt_q       [ NumVic];
+  trk_vec_t                    src_dis;
+  trk_vec_t                    snp_done_vec;
+  trk_vec_t                    ack_gone;
+  trk_vec_t                    blocked;
+  trk_vec_t                    vic_alloc_vec;
+  logic        [   NumVic-1:0] vic_wait;
+  trk_vec_t                    vic_wait_vec;
+
+  trk_vec_t                    busy_vec;
+  line_addr_t                  trk_line        [ NumTrk];
 
   // allocation
-  logic                       acc_valid;
-  dbid_t                      acc_idx;
-  trk_vec_t                   alloc_vec;
+  logic                        acc_valid;
+  dbid_t                       acc_idx;
+  trk_vec_t                    alloc_vec;
 
   // line queue
-  logic                       link_valid;
-  dbid_t                      link_idx;
-  req_t                       link_req;
-  logic                       link_spec;
-  logic                       link_match;
-  logic                       link_wait;
-  logic       [  NumNode-1:0] link_tail;
-  logic       [  NumNode-1:0] link_target;
-  logic       [  NumNode-1:0] node_live;
-  line_addr_t                 node_line       [NumNode];
-  logic       [  NumNode-1:0] node_has_succ;
-  logic       [  NumNode-1:0] node_done;
-  trk_vec_t                   wake_vec;
+  logic                        link_valid;
+  dbid_t                       link_idx;
+  req_t                        link_req;
+  logic                        link_spec;
+  logic                        link_match;
+  logic                        link_wait;
+  logic        [  NumNode-1:0] link_tail;
+  logic        [  NumNode-1:0] link_target;
+  logic        [  NumNode-1:0] node_live;
+  line_addr_t                  node_line       [NumNode];
+  logic        [  NumNode-1:0] node_has_succ;
+  logic        [  NumNode-1:0] node_done;
+  trk_vec_t                    wake_vec;
 
   // CompAck-wait entries
-  logic                       move_valid;
-  line_addr_t                 move_line;
-  node_id_t                   move_node;
-  txn_id_t                    move_txn;
-  logic                       move_has_succ;
-  dbid_t                      move_succ;
-  trk_vec_t                   move_cand;
-  trk_vec_t                   move_first;
-  trk_vec_t                   move_vec;
-  logic                       ackw_free_valid;
-  logic       [  AckIdxW-1:0] ackw_free_idx;
-  logic       [   NumAck-1:0] ackw_hit;
-  logic       [   NumAck-1:0] ackw_live;
-  line_addr_t                 ackw_line       [ NumAck];
-  logic       [   NumAck-1:0] ackw_has_succ;
-  dbid_t                      ackw_succ       [ NumAck];
+  logic                        move_valid;
+  line_addr_t                  move_line;
+  node_id_t                    move_node;
+  txn_id_t                     move_txn;
+  logic                        move_has_succ;
+  dbid_t                       move_succ;
+  trk_vec_t                    move_cand;
+  trk_vec_t                    move_first;
+  trk_vec_t                    move_vec;
+  logic                        ackw_free_valid;
+  logic        [  AckIdxW-1:0] ackw_free_idx;
+  logic        [   NumAck-1:0] ackw_hit;
+  logic        [   NumAck-1:0] ackw_live;
+  line_addr_t                  ackw_line       [ NumAck];
+  logic        [   NumAck-1:0] ackw_has_succ;
+  dbid_t                       ackw_succ       [ NumAck];
 
   // events
-  trk_vec_t                   res_vec;
-  trk_vec_t                   dlv_vec;
-  trk_vec_t                   unlock_vec;
-  trk_vec_t                   wdata_vec;
-  trk_vec_t                   ack_trk_vec;
-  logic                       res_left;
-  trk_vec_t                   post_left;
-  trk_vec_t                   res_done;
-  trk_vec_t                   done_vec;
-  trk_vec_t                   free_vec;
+  trk_vec_t                    res_vec;
+  trk_vec_t                    dlv_vec;
+  trk_vec_t                    unlock_vec;
+  trk_vec_t                    wdata_vec;
+  trk_vec_t                    ack_trk_vec;
+  logic                        res_left;
+  trk_vec_t                    post_left;
+  trk_vec_t                    res_done;
+  trk_vec_t                    done_vec;
+  trk_vec_t                    free_vec;
 
   // issue
-  trk_vec_t                   set_busy;
-  trk_vec_t                   ready_vec;
-  trk_vec_t                   pick_vec;
-  logic       [  TrkIdxW-1:0] pick_idx;
-  logic                       pick_valid;
-  req_t                       pick_req;
-  set_idx_t                   busy_idx        [      2];
-  logic                       link_busy;
-  logic                       spec_busy;
-  logic                       link_offer;
-  logic                       spec_offer;
-  iss_src_e                   iss_src;
-  logic                       iss_fire;
-  trk_vec_t                   iss_vec;
+  trk_vec_t                    set_busy;
+  trk_vec_t                    ready_vec;
+  trk_vec_t                    pick_vec;
+  logic        [  TrkIdxW-1:0] pick_idx;
+  logic                        pick_valid;
+  req_t                        pick_req;
+  set_idx_t                    busy_idx        [      2];
+  logic                        link_busy;
+  logic                        spec_busy;
+  logic                        link_offer;
+  logic                        spec_offer;
+  iss_src_e                    iss_src;
+  logic                        iss_fire;
+  trk_vec_t                    iss_vec;
 
   // DBID responses
-  logic       [Cfg.TrkWb-1:0] dbid_req;
-  logic       [Cfg.TrkWb-1:0] dbid_gnt;
-  logic       [   WbIdxW-1:0] dbid_pick;
-  logic                       dbid_any;
-  logic                       dbid_load;
-  dbid_t                      dbid_trk;
-  trk_vec_t                   dbid_vec;
-  logic                       rsp_valid_q;
-  rsp_t                       rsp_q;
+  trk_vec_t                    comp_req;
+  trk_vec_t                    comp_gnt;
+  logic        [  TrkIdxW-1:0] comp_pick;
+  logic                        comp_any;
+  logic                        comp_load;
+  trk_vec_t                    comp_vec;
+  logic        [Cfg.TrkWb-1:0] dbid_req;
+  logic        [Cfg.TrkWb-1:0] dbid_gnt;
+  logic        [   WbIdxW-1:0] dbid_pick;
+  logic                        dbid_any;
+  logic                        dbid_load;
+  dbid_t                       dbid_trk;
+  trk_vec_t                    dbid_vec;
+  logic                        rsp_valid_q;
+  rsp_t                        rsp_q;
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
       busy_vec[i] = (state_q[i] != TrkFree);
       trk_line[i] = req_q[i].addr[AddrWidth-1:LineOffWidth];
+      src_dis[i]  = !VicMask[i] && (req_q[i].src < node_id_t'(MaxCores)) &&
+                    disabled_i[req_q[i].src[CoreIdxWidth-1:0]];
     end
   end
 
@@ -263,7 +328,7 @@ module crw_trk
   // ===========================================================================
 
   always_comb begin
-    node_live     = {ackw_live, busy_vec};
+    node_live     = {ackw_live, busy_vec & ~VicMask};
     node_has_succ = {ackw_has_succ, has_succ_q};
     node_done     = {ackw_hit, done_vec};
     for (int i = 0; i < NumTrk; i++) begin
@@ -327,7 +392,7 @@ module crw_trk
   // being written.
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      move_cand[i] = (state_q[i] == TrkPost) && exp_ack_q[i] && !ack_trk_vec[i] &&
+      move_cand[i] = (state_q[i] == TrkPost) && exp_ack_q[i] && !ack_gone[i] && !next_q[i] &&
                      (!exp_dlv_q[i] || dlv_vec[i]) && (!exp_wdata_q[i] || wdata_vec[i]) &&
                      (!lock_q[i] || unlock_vec[i]) && !link_target[i];
     end
@@ -369,6 +434,7 @@ module crw_trk
       .ack_valid_i    (ack_valid_i),
       .ack_src_i      (ack_src_i),
       .ack_txn_i      (ack_txn_i),
+      .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx),
@@ -388,9 +454,12 @@ module crw_trk
     wdata_vec = wdata_valid_i ? onehot(wdata_trk_i) : '0;
     unlock_vec = (unlock_valid_i[0] ? onehot(unlock_trk_i[0]) : '0) |
         (unlock_valid_i[1] ? onehot(unlock_trk_i[1]) : '0);
+    snp_done_vec = snp_done_valid_i ? onehot(snp_done_trk_i) : '0;
+    // A CompAck may overtake the snoop answers when the owner forwards
     for (int i = 0; i < NumTrk; i++) begin
-      ack_trk_vec[i] = ack_valid_i && (state_q[i] == TrkPost) && exp_ack_q[i] &&
-                       (req_q[i].src == ack_src_i) && (req_q[i].txn == ack_txn_i);
+      ack_trk_vec[i] = ack_valid_i && !(state_q[i] inside {TrkFree, TrkLink, TrkWait}) &&
+                       exp_ack_q[i] && (req_q[i].src == ack_src_i) && (req_q[i].txn == ack_txn_i);
+      ack_gone[i] = ack_trk_vec[i] || (exp_ack_q[i] && src_dis[i]);
     end
   end
 
@@ -398,19 +467,109 @@ module crw_trk
   logic unused_exp_fill;
   assign unused_exp_fill = res_i.exp_fill;
 
+  // A later pass follows once the data of this one is out, without waiting for the CompAck
+  logic [NumTrk-1:0] next_left;
+
   assign res_left = res_i.exp_dlv || res_i.exp_wdata || res_i.exp_ack || res_i.lock;
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      post_left[i] = (exp_dlv_q[i] && !dlv_vec[i]) || (exp_wdata_q[i] && !wdata_vec[i]) ||
-                     (exp_ack_q[i] && !ack_trk_vec[i]) || (lock_q[i] && !unlock_vec[i]);
-      res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left;
+      next_left[i] = (exp_dlv_q[i] && !dlv_vec[i]) || (exp_wdata_q[i] && !wdata_vec[i]) ||
+                     (lock_q[i] && !unlock_vec[i]);
+      post_left[i] = next_left[i] || next_q[i] || (exp_ack_q[i] && !ack_gone[i]);
+      res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left && !res_i.exp_snp &&
+                    !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i);
       done_vec[i] = ((state_q[i] == TrkPost) && !post_left[i]) ||
                      ((state_q[i] == TrkPass) && res_done[i]);
     end
   end
 
+  // An upgrade that snooped other holders is completed after its placement pass
+  function automatic logic place_comp(int i);
+    return (phase_q[i] == PhPlace) && !VicMask[i] && (req_q[i].op == ReqCleanUnique) &&
+           !as_read_q[i];
+  endfunction
+
+  // Pass that follows a completed placement: the read when no core forwarded
+  function automatic logic pass_next(int i);
+    return (phase_q[i] == PhPlace) && !VicMask[i] && is_read(req_q[i].op) &&
+        (as_read_q[i] || (req_q[i].op != ReqCleanUnique)) && !fwded_q[i];
+  endfunction
+
   assign free_vec = done_vec | move_vec;
+
+  // ===========================================================================
+  // Victim trackers
+  // ===========================================================================
+
+  // A victim waits for every passed transaction of its line, and blocks every
+  // one that has not passed. The trackers of the line are compared each cycle.
+  logic       [ NumVic-1:0]              vic_live;
+  line_addr_t                            vic_line     [NumVic];
+  logic       [ NumVic-1:0][NumNode-1:0] vic_match;
+  logic       [NumNode-1:0]              node_passed;
+  logic       [ NumVic-1:0]              vic_free_vec;
+  logic       [VicIdxW-1:0]              vic_free_idx;
+
+  always_comb begin
+    for (int k = 0; k < NumVic; k++) begin
+      vic_live[k] = busy_vec[VicBase+k];
+      vic_line[k] = trk_line[VicBase+k];
+    end
+    node_passed = {ackw_live, busy_vec & passed_q & ~VicMask};
+    for (int k = 0; k < NumVic; k++) begin
+      for (int n = 0; n < NumNode; n++) begin
+        vic_match[k][n] = vic_live[k] && node_live[n] && (node_line[n] == vic_line[k]);
+      end
+      vic_wait[k] = |(vic_match[k] & node_passed);
+    end
+    vic_wait_vec = '0;
+    for (int k = 0; k < NumVic; k++) begin
+      vic_wait_vec[VicBase+k] = vic_wait[k];
+    end
+    for (int i = 0; i < NumTrk; i++) begin
+      blocked[i] = 1'b0;
+      for (int k = 0; k < NumVic; k++) begin
+        blocked[i] = blocked[i] | vic_match[k][i];
+      end
+      blocked[i] = blocked[i] && !passed_q[i];
+    end
+  end
+
+  function automatic logic victim_line(line_addr_t line, logic [NumVic-1:0] live,
+                                       line_addr_t lines[NumVic]);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < NumVic; k++) begin
+      hit = hit | (live[k] && (lines[k] == line));
+    end
+    return hit;
+  endfunction
+
+  // Lowest free victim tracker, registered for the P4 decision
+  always_comb begin
+    for (int k = 0; k < NumVic; k++) begin
+      vic_free_vec[k] = (state_q[VicBase+k] == TrkFree) && !vic_alloc_vec[VicBase+k];
+    end
+    vic_free_idx = '0;
+    for (int k = NumVic - 1; k >= 0; k--) begin
+      if (vic_free_vec[k]) vic_free_idx = VicIdxW'(k);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_free_o <= 1'b0;
+      vic_trk_o  <= '0;
+    end else begin
+      vic_free_o <= |vic_free_vec;
+      vic_trk_o  <= dbid_t'(VicBase) + dbid_t'(vic_free_idx);
+    end
+  end
+
+  assign vic_alloc_vec = (res_valid_i && (res_i.status == PassDone) && res_i.vic_alloc) ? onehot(
+      res_i.vic_trk
+  ) : '0;
 
   // ===========================================================================
   // Entry state
@@ -427,22 +586,46 @@ module crw_trk
       exp_ack_q   <= '0;
       lock_q      <= '0;
       has_succ_q  <= '0;
+      next_q      <= '0;
+      passed_q    <= '0;
+      as_read_q   <= '0;
+      poison_q    <= '0;
+      fwded_q     <= '0;
       for (int i = 0; i < NumTrk; i++) begin
-        state_q[i]    <= TrkFree;
-        lock_set_q[i] <= '0;
-        lock_way_q[i] <= '0;
-        succ_q[i]     <= '0;
+        state_q[i]      <= TrkFree;
+        lock_set_q[i]   <= '0;
+        lock_way_q[i]   <= '0;
+        succ_q[i]       <= '0;
+        phase_q[i]      <= PhDecide;
+        next_phase_q[i] <= PhDecide;
+        grant_q[i]      <= StI;
+      end
+      for (int k = 0; k < NumVic; k++) begin
+        vic_tgt_q[k] <= '0;
       end
     end else begin
       for (int i = 0; i < NumTrk; i++) begin
+        if (unlock_vec[i]) begin
+          lock_q[i] <= 1'b0;
+        end
+
         unique case (state_q[i])
           TrkFree: begin
-            if (alloc_vec[i]) begin
-              state_q[i]     <= TrkLink;
+            if (alloc_vec[i] || vic_alloc_vec[i]) begin
+              state_q[i]     <= vic_alloc_vec[i] ? TrkVic : TrkLink;
               replay_q[i]    <= 1'b0;
               wdata_q[i]     <= 1'b0;
               cancel_q[i]    <= 1'b0;
               kill_pend_q[i] <= 1'b0;
+              exp_dlv_q[i]   <= 1'b0;
+              exp_wdata_q[i] <= 1'b0;
+              exp_ack_q[i]   <= 1'b0;
+              next_q[i]      <= 1'b0;
+              passed_q[i]    <= 1'b0;
+              as_read_q[i]   <= 1'b0;
+              poison_q[i]    <= 1'b0;
+              fwded_q[i]     <= 1'b0;
+              phase_q[i]     <= PhDecide;
             end
           end
           TrkLink: begin
@@ -468,16 +651,29 @@ module crw_trk
               state_q[i] <= is_wb(req_q[i].op) ? TrkDbid : TrkReady;
             end
           end
+          TrkVic: begin
+            if (!vic_wait_vec[i]) begin
+              state_q[i] <= TrkReady;
+            end
+          end
           TrkDbid: begin
-            if (dbid_vec[i]) begin
-              state_q[i] <= TrkData;
+            // The data of a disabled core is lost, so its WriteBack is placed poisoned
+            if (src_dis[i]) begin
+              state_q[i]  <= TrkReady;
+              passed_q[i] <= 1'b1;
+              wdata_q[i]  <= 1'b1;
+              poison_q[i] <= 1'b1;
+            end else if (dbid_vec[i]) begin
+              state_q[i]  <= TrkData;
+              passed_q[i] <= 1'b1;
             end
           end
           TrkData: begin
-            if (wdata_vec[i]) begin
+            if (wdata_vec[i] || src_dis[i]) begin
               state_q[i]  <= TrkReady;
               wdata_q[i]  <= 1'b1;
-              cancel_q[i] <= wdata_cancel_i;
+              cancel_q[i] <= wdata_vec[i] ? wdata_cancel_i : !is_wb(req_q[i].op);
+              poison_q[i] <= poison_q[i] || (!wdata_vec[i] && is_wb(req_q[i].op));
             end
           end
           TrkReady: begin
@@ -487,29 +683,81 @@ module crw_trk
           end
           TrkPass: begin
             if (res_vec[i] && (res_i.status == PassDone)) begin
-              state_q[i]     <= done_vec[i] ? TrkFree : TrkPost;
               exp_dlv_q[i]   <= res_i.exp_dlv;
               exp_wdata_q[i] <= res_i.exp_wdata;
-              exp_ack_q[i]   <= res_i.exp_ack;
-              lock_q[i]      <= res_i.lock;
+              lock_q[i]      <= (lock_q[i] && !unlock_vec[i]) || res_i.lock;
               lock_set_q[i]  <= set_idx_t'(res_i.lock_set);
               lock_way_q[i]  <= res_i.lock_way;
+              if (phase_q[i] == PhDecide) begin
+                passed_q[i]  <= 1'b1;
+                exp_ack_q[i] <= res_i.exp_ack;
+                as_read_q[i] <= res_i.as_read;
+                grant_q[i]   <= res_i.grant;
+              end
+              if (res_i.exp_snp) begin
+                state_q[i] <= TrkSnp;
+              end else if (res_i.comp || place_comp(i)) begin
+                state_q[i] <= TrkComp;
+              end else if (res_i.place_wdata) begin
+                // EvictClean data is placed by a pass of its own after it arrives
+                state_q[i] <= TrkData;
+                phase_q[i] <= PhPlace;
+              end else if (pass_next(i)) begin
+                state_q[i]      <= TrkPost;
+                next_q[i]       <= 1'b1;
+                next_phase_q[i] <= PhRead;
+              end else begin
+                state_q[i] <= done_vec[i] ? TrkFree : TrkPost;
+              end
             end else if (res_vec[i] && (res_i.status == PassAbort)) begin
               state_q[i]  <= TrkReady;
               replay_q[i] <= 1'b1;
             end
           end
+          TrkComp: begin
+            if (comp_vec[i]) begin
+              state_q[i] <= TrkPost;
+            end
+          end
+          TrkSnp: begin
+            if (snp_done_vec[i]) begin
+              fwded_q[i]  <= snp_done_fwded_i;
+              poison_q[i] <= poison_q[i] || snp_done_poison_i;
+              // A victim whose silent target may have held dirty data writes the line poisoned
+              wdata_q[i]  <= snp_done_data_i || (VicMask[i] && snp_done_poison_i);
+              cancel_q[i] <= !(snp_done_data_i || (VicMask[i] && snp_done_poison_i));
+              replay_q[i] <= 1'b0;
+              if (snp_done_data_i || (VicMask[i] && snp_done_poison_i) ||
+                  (!VicMask[i] && (req_q[i].op == ReqCleanUnique) && !as_read_q[i])) begin
+                state_q[i] <= TrkReady;
+                phase_q[i] <= PhPlace;
+              end else if (!VicMask[i] && !snp_done_fwded_i) begin
+                state_q[i] <= TrkReady;
+                phase_q[i] <= PhRead;
+              end else begin
+                state_q[i] <= TrkPost;
+              end
+            end
+          end
           TrkPost: begin
             exp_dlv_q[i]   <= exp_dlv_q[i] && !dlv_vec[i];
-            exp_wdata_q[i] <= exp_wdata_q[i] && !wdata_vec[i];
-            exp_ack_q[i]   <= exp_ack_q[i] && !ack_trk_vec[i] && !move_vec[i];
-            lock_q[i]      <= lock_q[i] && !unlock_vec[i];
-            if (free_vec[i]) begin
+            exp_wdata_q[i] <= exp_wdata_q[i] && !wdata_vec[i] && !src_dis[i];
+            if (next_q[i] && !next_left[i]) begin
+              state_q[i]  <= TrkReady;
+              phase_q[i]  <= next_phase_q[i];
+              next_q[i]   <= 1'b0;
+              replay_q[i] <= 1'b0;
+            end else if (free_vec[i]) begin
               state_q[i] <= TrkFree;
             end
           end
+          default: ;
         endcase
 
+        // CompAck and way-lock releases are taken in every state
+        if (ack_gone[i] || move_vec[i]) begin
+          exp_ack_q[i] <= 1'b0;
+        end
         if (res_vec[i] && (res_i.status == PassKilled)) begin
           kill_pend_q[i] <= 1'b0;
         end
@@ -521,13 +769,24 @@ module crw_trk
           succ_q[i]     <= link_idx;
         end
       end
+
+      for (int k = 0; k < NumVic; k++) begin
+        if (vic_alloc_vec[VicBase+k]) begin
+          vic_tgt_q[k] <= vic_targets_i;
+        end
+      end
     end
   end
 
+  // A victim tracker holds the evicted line as a request with no requester
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumTrk; i++) begin
       if (alloc_vec[i]) begin
         req_q[i] <= req_i;
+      end else if (vic_alloc_vec[i]) begin
+        req_q[i]      <= '0;
+        req_q[i].op   <= ReqReadUnique;
+        req_q[i].addr <= vic_addr_i;
       end
     end
   end
@@ -542,34 +801,56 @@ module crw_trk
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
       set_busy[i]  = hits_busy(set_of(req_q[i].addr), busy_valid_i, busy_idx[0], busy_idx[1]);
-      ready_vec[i] = (state_q[i] == TrkReady) && !kill_pend_q[i] && !set_busy[i];
+      ready_vec[i] = (state_q[i] == TrkReady) && !kill_pend_q[i] && !set_busy[i] && !blocked[i];
     end
   end
+
+  // Victim trackers issue ahead of the others, so that a pass that aborted
+  // for lack of a victim tracker cannot take the slot of the victim it waits for
+  trk_vec_t pick_in;
+
+  assign pick_in = (|(ready_vec & VicMask)) ? (ready_vec & VicMask) : ready_vec;
 
   crw_trk_pick #(
       .N(NumTrk)
   ) u_iss_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req_i      (ready_vec),
+      .req_i      (pick_in),
       .advance_i  (iss_fire && (iss_src == IssStored)),
       .gnt_o      (pick_vec),
       .gnt_idx_o  (pick_idx),
       .gnt_valid_o(pick_valid)
   );
 
-  assign link_busy  = hits_busy(set_of(link_req.addr), busy_valid_i, busy_idx[0], busy_idx[1]);
-  assign link_offer = link_valid && !link_spec && !link_match && !is_wb(link_req.op) && !link_busy;
+  assign link_busy = hits_busy(set_of(link_req.addr), busy_valid_i, busy_idx[0], busy_idx[1]);
+  assign link_offer = link_valid && !link_spec && !link_match && !is_wb(
+      link_req.op
+  ) && !link_busy && !victim_line(
+      link_req.addr[AddrWidth-1:LineOffWidth], vic_live, vic_line
+  );
 
-  assign spec_busy  = hits_busy(set_of(req_i.addr), busy_valid_i, busy_idx[0], busy_idx[1]);
-  assign spec_offer = acc_valid && !is_wb(req_i.op) && !spec_busy;
+  assign spec_busy = hits_busy(set_of(req_i.addr), busy_valid_i, busy_idx[0], busy_idx[1]);
+  assign spec_offer = acc_valid && !is_wb(
+      req_i.op
+  ) && !spec_busy && !victim_line(
+      req_i.addr[AddrWidth-1:LineOffWidth], vic_live, vic_line
+  );
 
   // One-hot AND-OR select of the picked request
+  pick_fields_t pick_fields;
+
   always_comb begin
     logic [$bits(req_t)-1:0] bits;
     bits = '0;
+    pick_fields = '0;
     for (int i = 0; i < NumTrk; i++) begin
       bits = bits | (pick_vec[i] ? req_q[i] : '0);
+      pick_fields.phase = pass_phase_e'(pick_fields.phase | (pick_vec[i] ? phase_q[i] : PhDecide));
+      pick_fields.grant = moesi_e'(pick_fields.grant | (pick_vec[i] ? grant_q[i] : StI));
+    end
+    for (int k = 0; k < NumVic; k++) begin
+      pick_fields.targets = pick_fields.targets | (pick_vec[VicBase+k] ? vic_tgt_q[k] : '0);
     end
     pick_req = req_t'(bits);
   end
@@ -585,6 +866,12 @@ module crw_trk
       iss_o.replay       = |(pick_vec & replay_q);
       iss_o.wdata_valid  = |(pick_vec & wdata_q);
       iss_o.wdata_cancel = |(pick_vec & cancel_q);
+      iss_o.phase        = pick_fields.phase;
+      iss_o.victim       = |(pick_vec & VicMask);
+      iss_o.as_read      = |(pick_vec & as_read_q);
+      iss_o.grant        = pick_fields.grant;
+      iss_o.poison       = |(pick_vec & poison_q);
+      iss_o.targets      = pick_fields.targets;
     end else if (link_offer) begin
       iss_src   = IssLink;
       iss_o.trk = link_idx;
@@ -602,12 +889,15 @@ module crw_trk
   assign iss_vec     = (iss_fire && (iss_src == IssStored)) ? pick_vec : '0;
 
   // ===========================================================================
-  // DBID responses
+  // DBID and upgrade Comp responses
   // ===========================================================================
 
   always_comb begin
     for (int w = 0; w < Cfg.TrkWb; w++) begin
-      dbid_req[w] = (state_q[WbBase+w] == TrkDbid);
+      dbid_req[w] = (state_q[WbBase+w] == TrkDbid) && !blocked[WbBase+w] && !src_dis[WbBase+w];
+    end
+    for (int i = 0; i < NumTrk; i++) begin
+      comp_req[i] = (state_q[i] == TrkComp);
     end
   end
 
@@ -623,14 +913,29 @@ module crw_trk
       .gnt_valid_o(dbid_any)
   );
 
-  assign dbid_load = dbid_any && (!rsp_valid_q || rsp_ready_i);
+  crw_trk_pick #(
+      .N(NumTrk)
+  ) u_comp_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (comp_req),
+      .advance_i  (comp_load),
+      .gnt_o      (comp_gnt),
+      .gnt_idx_o  (comp_pick),
+      .gnt_valid_o(comp_any)
+  );
+
+  // Upgrade completions go ahead of DBIDs
+  assign comp_load = comp_any && (!rsp_valid_q || rsp_ready_i);
+  assign dbid_load = dbid_any && !comp_any && (!rsp_valid_q || rsp_ready_i);
   assign dbid_trk  = dbid_t'(WbBase) + dbid_t'(dbid_pick);
   assign dbid_vec  = dbid_load ? (trk_vec_t'(dbid_gnt) << WbBase) : '0;
+  assign comp_vec  = comp_load ? comp_gnt : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
-    end else if (dbid_load) begin
+    end else if (dbid_load || comp_load) begin
       rsp_valid_q <= 1'b1;
     end else if (rsp_ready_i) begin
       rsp_valid_q <= 1'b0;
@@ -638,7 +943,16 @@ module crw_trk
   end
 
   always_ff @(posedge clk) begin
-    if (dbid_load) begin
+    if (comp_load) begin
+      rsp_q       <= '0;
+      rsp_q.op    <= RspComp;
+      rsp_q.src   <= slice_node(slice_id_i);
+      rsp_q.tgt   <= req_q[comp_pick].src;
+      rsp_q.txn   <= req_q[comp_pick].txn;
+      rsp_q.dbid  <= dbid_t'(comp_pick);
+      rsp_q.state <= StE;
+      rsp_q.pool  <= PoolGen;
+    end else if (dbid_load) begin
       rsp_q      <= '0;
       rsp_q.op   <= RspDbid;
       rsp_q.src  <= slice_node(slice_id_i);
@@ -715,13 +1029,14 @@ module crw_trk
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      node_active[i]    = !(state_q[i] inside {TrkFree, TrkLink, TrkWait});
-      wait_vec[i]       = (state_q[i] == TrkWait);
+      node_active[i] = !(state_q[i] inside {TrkFree, TrkLink, TrkWait}) && !VicMask[i];
+      wait_vec[i] = (state_q[i] == TrkWait);
       link_state_vec[i] = (state_q[i] == TrkLink);
-      pass_vec[i]       = (state_q[i] == TrkPass);
-      lock_ok_vec[i]    = (state_q[i] == TrkPost) && lock_q[i];
-      dlv_ok_vec[i]     = (state_q[i] == TrkPost) && exp_dlv_q[i];
-      wdata_ok_vec[i]   = (state_q[i] == TrkData) || ((state_q[i] == TrkPost) && exp_wdata_q[i]);
+      pass_vec[i] = (state_q[i] == TrkPass);
+      lock_ok_vec[i] = (state_q[i] == TrkPost) && lock_q[i];
+      dlv_ok_vec[i] = (state_q[i] == TrkPost) && exp_dlv_q[i];
+      wdata_ok_vec[i]   = (state_q[i] == TrkData) || ((state_q[i] == TrkPost) && exp_wdata_q[i]) ||
+                          src_dis[i];
     end
     for (int k = 0; k < NumAck; k++) begin
       node_active[NumTrk+k] = ackw_live[k];
@@ -771,7 +1086,16 @@ module crw_trk
   assert property (@(posedge clk) disable iff (!rst_n)
     wdata_valid_i |-> wdata_ok_vec[trk_idx_t'(wdata_trk_i)]);
   a_ack_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ackw_hit, ack_trk_vec}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_trk_vec));
+  a_victim_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (vic_alloc_vec & busy_vec) == '0);
+  a_victim_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) (vic_alloc_vec & ~VicMask) == '0);
+  a_snp_done_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_done_valid_i |-> (state_q[trk_idx_t'(snp_done_trk_i)] == TrkSnp));
+  a_victim_not_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) ((link_tail[NumTrk-1:0] & VicMask) == '0));
   a_wake_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) (wake_vec & ~wait_vec) == '0);
   a_free_no_kill :
@@ -779,7 +1103,8 @@ module crw_trk
   a_free_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) (free_vec & lock_q & ~unlock_vec) == '0);
   a_rsp_hold_data :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o && !rsp_ready_i |-> !dbid_load);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid_o && !rsp_ready_i |-> !dbid_load && !comp_load);
   a_rsp_hold_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o && !rsp_ready_i |=> rsp_valid_o);
   a_kill_pend_blocks :

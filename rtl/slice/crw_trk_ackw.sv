@@ -24,6 +24,7 @@ module crw_trk_ackw
     input  logic                     ack_valid_i,
     input  node_id_t                 ack_src_i,
     input  txn_id_t                  ack_txn_i,
+    input  core_vec_t                disabled_i,
     output logic       [ NumAck-1:0] hit_o,
     // line queue
     input  logic       [ NumAck-1:0] link_i,
@@ -41,6 +42,8 @@ module crw_trk_ackw
   logic       [NumAck-1:0] has_succ_q;
   dbid_t                   succ_q     [NumAck];
   logic       [NumAck-1:0] move_vec;
+  logic       [NumAck-1:0] ack_hit;
+  logic       [NumAck-1:0] src_dis;
 
   // ===========================================================================
   // Free entry and CompAck match
@@ -65,7 +68,11 @@ module crw_trk_ackw
 
   always_comb begin
     for (int k = 0; k < NumAck; k++) begin
-      hit_o[k]    = ack_valid_i && valid_q[k] && (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
+      ack_hit[k] = ack_valid_i && valid_q[k] && (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
+      // A snoop-disabled core never sends its CompAck, so its entries end at once
+      src_dis[k]  = valid_q[k] && (src_q[k] < node_id_t'(MaxCores)) &&
+                    disabled_i[src_q[k][CoreIdxWidth-1:0]];
+      hit_o[k] = ack_hit[k] || src_dis[k];
       move_vec[k] = move_valid_i && (free_idx_o == AckIdxW'(k));
     end
   end
@@ -121,7 +128,7 @@ module crw_trk_ackw
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) move_valid_i |-> free_valid_o);
   a_hit_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_o));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_hit));
   a_link_live_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     (link_i & ~(valid_q & ~has_succ_q & ~hit_o)) == '0);

@@ -1,3 +1,10 @@
+rtl/slice/crw_sf_entry_dec.sv
+rtl/slice/crw_sf_victim.sv
+rtl/slice/crw_sf_err.sv
+rtl/slice/crw_sf.sv
+rtl/slice/crw_snp_prot.sv
+rtl/slice/crw_snp.sv
+rtl/slice/crw_pipe_coh.sv
 rtl/slice/crw_pipe_dec.sv
 rtl/slice/crw_pipe_hdr.sv
 rtl/slice/crw_pipe_dwq.sv

@@ -149,6 +149,42 @@ module tb_pipe;
   logic               rsp_valid;
   rsp_flit_t          rsp;
 
+  // Filter stub: WriteBack and EvictClean find the requester alone present,
+  // and every read finds no entry in a set with room, so reads are served at
+  // once as RS1, RU1 and CleanUnique as ReadUnique
+  logic               sf_p3_hit;
+  sf_state_t          sf_p3_state;
+  logic               sf_upd_valid;
+  sf_upd_t            sf_upd;
+  logic               snp_push;
+  dbid_t              snp_push_trk;
+  addr_t              snp_push_addr;
+  snp_req_t           snp_push_req;
+  logic         [2:0] sf_stage_q;
+  sf_state_t          sf_state_q            [          3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_stage_q <= '0;
+      for (int stage = 0; stage < 3; stage++) begin
+        sf_state_q[stage] <= '0;
+      end
+    end else begin
+      sf_stage_q[0] <= iss_ack && ((iss.req.op == ReqWriteBack) || (iss.req.op == ReqEvictClean));
+      sf_state_q[0] <= '{
+          presence: core_vec_t'(1) << iss.req.src[CoreIdxWidth-1:0],
+          own: SfOwnNone,
+          owner: '0
+      };
+      sf_stage_q[2:1] <= sf_stage_q[1:0];
+      sf_state_q[1] <= sf_state_q[0];
+      sf_state_q[2] <= sf_state_q[1];
+    end
+  end
+
+  assign sf_p3_hit   = sf_stage_q[2];
+  assign sf_p3_state = sf_state_q[2];
+
   crw_pipe #(
       .Cfg(TbCfg)
   ) u_dut (
@@ -169,9 +205,6 @@ module tb_pipe;
       .res_o                  (res),
       .unlock_valid_o         (unlock_valid),
       .unlock_trk_o           (unlock_trk),
-      .wdata_valid_i          (wdata_valid),
-      .wdata_trk_i            (wdata_trk),
-      .wdata_cancel_i         (wdata_cancel),
       .tag_lkp_valid_o        (tag_lkp_valid),
       .tag_lkp_addr_o         (tag_lkp_addr),
       .tag_lkp_part_o         (tag_lkp_part),
@@ -188,6 +221,20 @@ module tb_pipe;
       .tag_p4_vic_addr_i      (tag_p4_vic_addr),
       .tag_upd_valid_o        (tag_upd_valid),
       .tag_upd_o              (tag_upd),
+      .sf_p3_hit_i            (sf_p3_hit),
+      .sf_p3_state_i          (sf_p3_state),
+      .sf_p3_unknown_i        (1'b0),
+      .sf_p3_ue_i             (1'b0),
+      .sf_p3_full_i           (1'b0),
+      .sf_upd_valid_o         (sf_upd_valid),
+      .sf_upd_o               (sf_upd),
+      .vic_free_i             (1'b1),
+      .vic_trk_i              (dbid_t'(NumTrk - 1)),
+      .snp_ok_i               (1'b1),
+      .snp_push_o             (snp_push),
+      .snp_push_trk_o         (snp_push_trk),
+      .snp_push_addr_o        (snp_push_addr),
+      .snp_push_req_o         (snp_push_req),
       .dat_acc_valid_o        (dat_acc_valid),
       .dat_acc_o              (dat_acc),
       .dat_rd_valid_i         (dat_rd_valid),
@@ -417,6 +464,7 @@ module tb_pipe;
     logic      vic_corr;
     logic      corr_done;
     logic      dw_done;
+    logic      place;
     logic      wdata_sent;
     longint    wdata_due;
     longint    issue_time;
@@ -583,7 +631,7 @@ module tb_pipe;
             x.status = PassAbort;
           end else begin
             x.upd_valid    = 1'b1;
-            x.upd          = '{op: TagSetDirty, way: p.hit_way, dirty: 1'b1, hint: 1'b0};
+            x.upd          = '{op: TagSetDirtyNoHint, way: p.hit_way, dirty: 1'b1, hint: 1'b0};
             x.slot_a       = 1'b1;
             x.slot_a_write = 1'b1;
             x.slot_a_way   = p.hit_way;
@@ -617,25 +665,44 @@ module tb_pipe;
         end
       end
 
+      // The EvictClean pass answers DBID or Comp, and the clean data is placed
+      // by a second pass after it arrives, dropped when it finds no room
       ReqEvictClean: begin
-        x.rsp = 1'b1;
-        if (p.hit) begin
-          x.upd_valid = 1'b1;
-          x.upd       = '{op: TagClearHint, way: p.hit_way, dirty: 1'b0, hint: 1'b0};
+        if (!e.place) begin
+          x.rsp = 1'b1;
+          if (p.hit) begin
+            x.upd_valid = 1'b1;
+            x.upd       = '{op: TagClearHint, way: p.hit_way, dirty: 1'b0, hint: 1'b0};
+          end else if (evict_alloc && tag_p4_vic_valid && (!vic_dirty || wr_ok)) begin
+            x.rsp_op    = RspDbid;
+            x.exp_wdata = 1'b1;
+          end
+        end else if (p.hit) begin
+          if (p.hit_locked) begin
+            x.status = PassAbort;
+          end else begin
+            x.upd_valid    = 1'b1;
+            x.upd          = '{op: TagClearHint, way: p.hit_way, dirty: 1'b0, hint: 1'b0};
+            x.slot_a       = 1'b1;
+            x.slot_a_write = 1'b1;
+            x.slot_a_way   = p.hit_way;
+            x.slot_a_use   = DatUseWrite;
+          end
         end else if (evict_alloc && tag_p4_vic_valid && (!vic_dirty || wr_ok)) begin
-          x.rsp_op    = RspDbid;
-          x.upd_valid = 1'b1;
-          x.upd       = '{op: TagInstall, way: tag_p4_vic_way, dirty: 1'b0, hint: 1'b0};
-          x.lock      = 1'b1;
-          x.lock_way  = tag_p4_vic_way;
-          x.dw        = 1'b1;
-          x.exp_wdata = 1'b1;
+          x.upd_valid  = 1'b1;
+          x.upd        = '{op: TagInstall, way: tag_p4_vic_way, dirty: 1'b0, hint: 1'b0};
+          x.slot_a     = 1'b1;
+          x.slot_a_way = tag_p4_vic_way;
           if (vic_dirty) begin
             x.vic_rd     = 1'b1;
             x.wr_rsv     = 1'b1;
-            x.slot_a     = 1'b1;
-            x.slot_a_way = tag_p4_vic_way;
             x.slot_a_use = DatUseVictim;
+            x.lock       = 1'b1;
+            x.lock_way   = tag_p4_vic_way;
+            x.dw         = 1'b1;
+          end else begin
+            x.slot_a_write = 1'b1;
+            x.slot_a_use   = DatUseWrite;
           end
         end
       end
@@ -683,7 +750,7 @@ module tb_pipe;
     set = set_of_line(iss.req.addr[AddrWidth-1:LineOffWidth]);
     if (is_read(iss.req.op)) begin
       resources = int'(egr_free) > tb_egr_rsv + int'(mem_fill_valid);
-    end else if (iss.req.op == ReqWriteBack) begin
+    end else if (iss.req.op == ReqWriteBack || e.place) begin
       resources = 1'b1;
     end else begin
       resources = rsp_rsv_ok;
@@ -704,7 +771,9 @@ module tb_pipe;
            resources
            ));
     end
-    if (rsp_rsv != (iss_ack && !is_read(iss.req.op) && iss.req.op != ReqWriteBack)) begin
+    if (rsp_rsv != (iss_ack && !is_read(
+            iss.req.op
+        ) && iss.req.op != ReqWriteBack && !e.place)) begin
       fail("completion reservation does not follow the issue");
     end
     if (tag_lkp_valid != iss_ack ||
@@ -890,7 +959,13 @@ module tb_pipe;
           int'(dat_acc.trk) != p.trk || dat_acc.use_kind != x.slot_a_use) begin
         fail($sformatf("trk %0d slot A access differs", p.trk));
       end
-      if (x.slot_a_write && (dat_acc.data != e.rq.wdata || dat_acc.poison != e.rq.wpoison)) begin
+      if (x.slot_a_write && e.rq.op == ReqEvictClean && (dat_acc.data != ref_of(
+              e.rq.line
+          ) || dat_acc.poison)) begin
+        fail($sformatf("trk %0d slot A EvictClean data differs", p.trk));
+      end
+      if (x.slot_a_write && e.rq.op != ReqEvictClean &&
+          (dat_acc.data != e.rq.wdata || dat_acc.poison != e.rq.wpoison)) begin
         fail($sformatf("trk %0d slot A write data differs", p.trk));
       end
     end
@@ -1164,6 +1239,19 @@ module tb_pipe;
           (!e.x.exp_wdata || e.wdata_sent)) begin
         longint best_seq;
         int     best;
+        if (e.x.exp_wdata) begin
+          tk[trk].state = TkReady;
+          tk[trk].place = 1'b1;
+          tk[trk].x = '{
+              status: PassDone,
+              upd: '0,
+              slot_a_use: DatUseHit,
+              rsp_op: RspComp,
+              rsp_err: RespOk,
+              default: '0
+          };
+          continue;
+        end
         tk[trk].state = TkFree;
         best_seq      = -1;
         best          = -1;
@@ -1275,7 +1363,8 @@ module tb_pipe;
       offer.req.part     = rq.part;
       offer.spec         = (tk[pick].first && rq.kill) || ($urandom_range(999) < spec_pm);
       offer.replay       = !tk[pick].first;
-      offer.wdata_valid  = (rq.op == ReqWriteBack);
+      offer.wdata_valid  = (rq.op == ReqWriteBack) || tk[pick].place;
+      offer.phase        = tk[pick].place ? PhPlace : PhDecide;
       offer.wdata_cancel = rq.cancel;
       iss_valid <= 1'b1;
       iss       <= offer;

@@ -77,6 +77,10 @@ module tb_trk_env
   logic                             rsp_ready;
   logic         [              7:0] live_count;
 
+  // No filter evictions or snoops reach the tracker here
+  logic                             vic_free;
+  dbid_t                            vic_trk;
+
   logic                             ack_en_q;
   logic                             even_q;
 
@@ -86,6 +90,7 @@ module tb_trk_env
       .clk           (clk),
       .rst_n         (rst_n),
       .slice_id_i    (SliceId),
+      .disabled_i    ('0),
       .req_valid_i   (req_valid),
       .req_i         (req),
       .rej_valid_o   (rej_valid),
@@ -109,6 +114,15 @@ module tb_trk_env
       .lk_mask_o     (lk_mask),
       .res_valid_i   (res_valid),
       .res_i         (res),
+      .vic_addr_i    ('0),
+      .vic_targets_i ('0),
+      .vic_free_o    (vic_free),
+      .vic_trk_o     (vic_trk),
+      .snp_done_valid_i (1'b0),
+      .snp_done_trk_i   ('0),
+      .snp_done_fwded_i (1'b0),
+      .snp_done_data_i  (1'b0),
+      .snp_done_poison_i(1'b0),
       .dlv_valid_i   (dlv_valid),
       .dlv_trk_i     (dlv_trk),
       .unlock_valid_i(unlock_valid),

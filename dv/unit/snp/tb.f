@@ -1,0 +1,5 @@
+rtl/pkg/crw_pkg.sv
+-f rtl/common/common.f
+-f dv/models/models.f
+rtl/slice/crw_snp.sv
+dv/unit/snp/tb_snp.sv

@@ -1,0 +1,474 @@
+// =============================================================================
+// tb_snp.sv : Snoop engine unit testbench
+// =============================================================================
+
+module tb_snp;
+  import crw_pkg::*;
+
+  localparam cfg_t Cfg = CrwCfgSmall;
+  localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+  localparam logic [SliceIdWidth-1:0] SliceId = 3'd2;
+  localparam int unsigned Credits = Cfg.XbarSnpDepth;
+
+  // The engine counts nine ticks of SnpTimeout / 8 cycles after the snoop
+  // leaves, and reports one cycle after the pick
+  localparam int TimeoutMin = Cfg.SnpTimeout;
+  localparam int TimeoutMax = Cfg.SnpTimeout + Cfg.SnpTimeout / 8 + 3;
+
+  // ===========================================================================
+  // Clock, reset and knobs
+  // ===========================================================================
+
+  logic  clk = 1'b0;
+  logic  rst_n = 1'b0;
+  string test = "answers";
+  int    copy_pct = 20;
+  int    dead_pct = 0;
+  int    disable_on = 0;
+  int    credit_delay = 2;
+  int    stray_pct = 0;
+  int    snoops = 400;
+  int    errors = 0;
+  longint now = 0;
+
+  always #5 clk = ~clk;
+
+  task automatic fail(string message);
+    errors++;
+    $display("TEST FAILED %s (cycle %0d): %s", test, now, message);
+  endtask
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  core_vec_t disabled;
+  logic      push;
+  dbid_t     push_trk;
+  addr_t     push_addr;
+  snp_req_t  push_req;
+  logic      ok;
+  logic      snp_valid;
+  snp_link_t snp;
+  logic      snp_credit;
+  logic      rsp_valid;
+  rsp_flit_t rsp;
+  logic      dat_valid;
+  dat_flit_t dat;
+  logic      dat_accept;
+  logic      done_valid;
+  dbid_t     done_trk;
+  logic      done_fwded;
+  logic      done_data;
+  logic      done_poison;
+  core_vec_t disable_set;
+  logic      err_valid;
+  err_evt_t  err;
+  logic      prot_rsp;
+  logic      prot_dat;
+
+  crw_snp #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_id_i   (SliceId),
+      .disabled_i   (disabled),
+      .push_i       (push),
+      .push_trk_i   (push_trk),
+      .push_addr_i  (push_addr),
+      .push_req_i   (push_req),
+      .ok_o         (ok),
+      .snp_valid_o  (snp_valid),
+      .snp_o        (snp),
+      .snp_credit_i (snp_credit),
+      .rsp_valid_i  (rsp_valid),
+      .rsp_i        (rsp),
+      .dat_valid_i  (dat_valid),
+      .dat_i        (dat),
+      .dat_accept_o (dat_accept),
+      .done_valid_o (done_valid),
+      .done_trk_o   (done_trk),
+      .done_fwded_o (done_fwded),
+      .done_data_o  (done_data),
+      .done_poison_o(done_poison),
+      .disable_set_o(disable_set),
+      .err_valid_o  (err_valid),
+      .err_o        (err),
+      .prot_rsp_o   (prot_rsp),
+      .prot_dat_o   (prot_dat)
+  );
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  // One snoop set per tracker, as the model expects it to end
+  typedef struct {
+    bit        live;
+    bit        sent;
+    longint    sent_at;
+    snp_req_t  req;
+    addr_t     addr;
+    core_vec_t targets;
+    core_vec_t waiting;
+    core_vec_t dead;
+    bit        fwded;
+    bit        data;
+    bit        poison;
+  } set_t;
+
+  // One message from a core, due at a cycle
+  typedef struct {
+    longint    due;
+    bit        is_dat;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
+    int        trk;
+    int        core;
+  } msg_t;
+
+  set_t      sets       [NumTrk];
+  msg_t      rsp_q      [     $];
+  msg_t      dat_q      [     $];
+  longint    credit_q   [     $];
+  core_vec_t dead_cores;
+  int        credits;
+  int        pushed;
+  int        finished;
+  int        timeouts;
+  int        strays;
+  int        sent_flits;
+
+  function automatic int pick(int lo, int hi);
+    return $urandom_range(hi, lo);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // Answers of one core to one snoop, in any order between the channels
+  task automatic schedule(int trk, int core);
+    msg_t  m;
+    bit    copy;
+    longint base;
+    base = now + pick(1, 40);
+    copy = chance(copy_pct) && !sets[trk].data;
+    m = '{due: base, is_dat: 0, rsp: '0, dat: '0, trk: trk, core: core};
+    m.rsp.op    = RspSnpResp;
+    m.rsp.src   = node_id_t'(core);
+    m.rsp.tgt   = slice_node(SliceId);
+    m.rsp.dbid  = dbid_t'(trk);
+    m.rsp.state = StI;
+    m.rsp.copy  = copy;
+    m.rsp.fwded = sets[trk].req.fwd && chance(30);
+    if (m.rsp.fwded) sets[trk].fwded = 1;
+    rsp_q.push_back(m);
+    if (copy) begin
+      longint first;
+      sets[trk].data = 1;
+      first = base + pick(0, 20) - 10;
+      for (int beat = 0; beat < 2; beat++) begin
+        msg_t d;
+        d = '{due: first + beat, is_dat: 1, rsp: '0, dat: '0, trk: trk, core: core};
+        d.dat.op = DatSnpRespData;
+        d.dat.src = node_id_t'(core);
+        d.dat.tgt = slice_node(SliceId);
+        d.dat.dbid = dbid_t'(trk);
+        d.dat.beat = beat[0];
+        d.dat.last = (beat == 1);
+        dat_q.push_back(d);
+      end
+    end
+  endtask
+
+  // Queues are kept in due order so that the beats of one message stay in order
+  function automatic void sort_queues();
+    rsp_q.sort() with (item.due);
+    dat_q.sort() with (item.due);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus and checks, one cycle at a time
+  // ===========================================================================
+
+  task automatic cycle();
+    // Flit leaving
+    if (snp_valid) begin
+      int trk;
+      trk = int'(snp.flit.htid);
+      sent_flits++;
+      if (credits == 0) fail("snoop sent without a link credit");
+      credits--;
+      credit_q.push_back(now + pick(1, credit_delay));
+      if (trk >= NumTrk || !sets[trk].live || sets[trk].sent) begin
+        fail($sformatf("snoop for tracker %0d that sent none", trk));
+      end else begin
+        set_t st;
+        st = sets[trk];
+        if (snp.targets != (st.targets & ~disabled) || snp.targets == '0 ||
+            snp.flit.op != st.req.op || snp.flit.addr != st.addr ||
+            snp.flit.src != slice_node(
+                SliceId
+            ) || snp.flit.fwd != st.req.fwd || snp.flit.copy != st.req.copy ||
+                (st.req.fwd &&
+                 (snp.flit.fwd_tgt != st.req.fwd_tgt || snp.flit.fwd_txn != st.req.fwd_txn))) begin
+          fail($sformatf("snoop of tracker %0d differs from its pass", trk));
+        end
+        sets[trk].sent    = 1;
+        sets[trk].sent_at = now;
+        sets[trk].waiting = snp.targets;
+        for (int c = 0; c < MaxCores; c++) begin
+          if (snp.targets[c]) begin
+            if (dead_cores[c]) sets[trk].dead[c] = 1;
+            else schedule(trk, c);
+          end
+        end
+        sort_queues();
+      end
+    end
+
+    // Completion
+    if (done_valid) begin
+      int trk;
+      trk = int'(done_trk);
+      if (trk >= NumTrk || !sets[trk].live || !sets[trk].sent) begin
+        fail($sformatf("completion of tracker %0d that has no snoop out", trk));
+      end else begin
+        set_t st;
+        st = sets[trk];
+        if ((st.waiting & ~st.dead) != '0) begin
+          fail($sformatf("tracker %0d completed with answers missing (%h)", trk, st.waiting));
+        end
+        if (done_fwded != st.fwded || done_data != st.data || done_poison != st.poison) begin
+          fail($sformatf(
+               "tracker %0d completed fwded %0d data %0d poison %0d, expected %0d %0d %0d",
+               trk,
+               done_fwded,
+               done_data,
+               done_poison,
+               st.fwded,
+               st.data,
+               st.poison
+               ));
+        end
+        sets[trk].live = 0;
+        finished++;
+      end
+    end
+
+    // Timeout of the dead targets
+    if (err_valid) begin
+      int        trk;
+      core_vec_t silent;
+      int        lowest;
+      trk = -1;
+      foreach (sets[t]) begin
+        if (sets[t].live && sets[t].sent && ((sets[t].waiting & sets[t].dead) != '0) &&
+            {sets[t].addr[AddrWidth-1:LineOffWidth], 6'd0} == err.addr && trk < 0) begin
+          trk = t;
+        end
+      end
+      timeouts++;
+      if (trk < 0) begin
+        fail($sformatf("timeout for line %h with no silent snoop", err.addr));
+      end else begin
+        silent = sets[trk].waiting & sets[trk].dead;
+        lowest = -1;
+        for (int c = MaxCores - 1; c >= 0; c--) if (silent[c]) lowest = c;
+        if (now - sets[trk].sent_at <= TimeoutMin || now - sets[trk].sent_at > TimeoutMax) begin
+          fail($sformatf("timeout %0d cycles after the snoop left", now - sets[trk].sent_at));
+        end
+        if (err.src != ErrSrcSnp || err.sev != SevContained || !err.addr_valid ||
+            err.syndrome != 8'(lowest)) begin
+          fail("timeout event fields differ");
+        end
+        if (disable_set != silent) begin
+          fail($sformatf("disabled %h, silent %h", disable_set, silent));
+        end
+        if ((sets[trk].req.owner_valid && silent[sets[trk].req.owner]) || sets[trk].req.unknown) begin
+          sets[trk].poison = 1;
+        end
+        sets[trk].waiting &= ~silent;
+        sets[trk].dead &= ~silent;
+        if (disable_on != 0) disabled <= disabled | silent;
+      end
+    end else if (disable_set != '0) begin
+      fail("cores disabled without a timeout event");
+    end
+
+    // Cores disabled now count as answered for every other waiting set
+    foreach (sets[t]) begin
+      if (sets[t].live && !sets[t].sent && ((sets[t].targets & ~disabled) == '0)) begin
+        sets[t].sent    = 1;
+        sets[t].sent_at = now;
+      end
+      if (sets[t].live && ((sets[t].waiting & disabled) != '0)) begin
+        if ((sets[t].req.owner_valid && disabled[sets[t].req.owner] &&
+             sets[t].waiting[sets[t].req.owner]) || sets[t].req.unknown) begin
+          sets[t].poison = 1;
+        end
+        sets[t].waiting &= ~disabled;
+        sets[t].dead &= ~disabled;
+      end
+    end
+
+    // Answers on the link, at most one RSP and one DAT beat per cycle
+    rsp_valid <= 1'b0;
+    dat_valid <= 1'b0;
+    if (rsp_q.size() != 0 && rsp_q[0].due <= now) begin
+      msg_t m;
+      m = rsp_q.pop_front();
+      rsp_valid <= 1'b1;
+      rsp       <= m.rsp;
+      sets[m.trk].waiting[m.core] = 0;
+    end else if (chance(stray_pct)) begin
+      rsp_flit_t stray;
+      int        trk;
+      trk = pick(0, NumTrk - 1);
+      stray = '0;
+      stray.op = RspSnpResp;
+      stray.src = node_id_t'(pick(0, MaxCores - 1));
+      stray.dbid = dbid_t'(trk);
+      if (!(sets[trk].live && sets[trk].waiting[stray.src])) begin
+        rsp_valid <= 1'b1;
+        rsp       <= stray;
+        strays++;
+      end
+    end
+    if (dat_q.size() != 0 && dat_q[0].due <= now) begin
+      msg_t m;
+      m = dat_q.pop_front();
+      dat_valid <= 1'b1;
+      dat       <= m.dat;
+    end
+
+    // Credits back from the crossbar
+    snp_credit <= 1'b0;
+    if (credit_q.size() != 0 && credit_q[0] <= now) begin
+      void'(credit_q.pop_front());
+      snp_credit <= 1'b1;
+      credits++;
+    end
+
+    // New snoop sets, one every other cycle at most as passes issue
+    push <= 1'b0;
+    if (pushed < snoops && ok && (now % 2 == 1) && chance(60)) begin
+      int free[$];
+      foreach (sets[t]) if (!sets[t].live) free.push_back(t);
+      if (free.size() != 0) begin
+        int       trk;
+        snp_req_t req;
+        addr_t    addr;
+        trk         = free[pick(0, free.size()-1)];
+        addr        = {42'($urandom()) << 0, 6'd0};
+        req         = '0;
+        req.op      = snp_op_e'(pick(0, 5));
+        req.fwd     = req.op inside {SnpShared, SnpUnique, SnpOnce};
+        req.copy    = (req.op == SnpShared) && chance(50);
+        req.fwd_tgt = node_id_t'(pick(0, 15));
+        req.fwd_txn = txn_id_t'($urandom());
+        req.targets = core_vec_t'($urandom()) & core_vec_t'($urandom());
+        if (req.targets == '0) req.targets = core_vec_t'(1) << pick(0, 15);
+        req.owner_valid = chance(50);
+        req.owner = core_idx_t'(pick(0, 15));
+        req.unknown = chance(10);
+        sets[trk] = '{
+            live: 1,
+            sent: 0,
+            sent_at: 0,
+            req: req,
+            addr: addr,
+            targets: req.targets & ~disabled,
+            waiting: '0,
+            dead: '0,
+            fwded: 0,
+            data: 0,
+            poison:
+            (
+            req.owner_valid && disabled[req.owner]
+            ) || (
+            req.unknown && ((req.targets & disabled) != '0)
+            )
+        };
+        // A set whose every target is disabled ends without a flit
+        if ((req.targets & ~disabled) == '0) begin
+          sets[trk].sent    = 1;
+          sets[trk].sent_at = now;
+        end
+        push      <= 1'b1;
+        push_trk  <= dbid_t'(trk);
+        push_addr <= addr;
+        push_req  <= req;
+        pushed++;
+      end
+    end
+  endtask
+
+  // Protocol errors, checked against the message in the same cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rsp_valid && rsp.op == RspSnpResp) begin
+        int unsigned trk;
+        trk = int'(rsp.dbid);
+        if (prot_rsp == (trk < NumTrk && u_dut.active_q[trk] && u_dut.pend_q[trk][rsp.src])) begin
+          fail("SnpResp accepted or refused against the model");
+        end
+      end
+      if (dat_valid && !dat_accept) fail("SnpRespData of a live snoop refused");
+      if (prot_dat) fail("SnpRespData flagged as unexpected");
+    end
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("copy_pct=%d", copy_pct));
+    void'($value$plusargs("dead_pct=%d", dead_pct));
+    void'($value$plusargs("disable=%d", disable_on));
+    void'($value$plusargs("credit_delay=%d", credit_delay));
+    void'($value$plusargs("stray_pct=%d", stray_pct));
+    dead_cores = '0;
+    for (int c = 0; c < MaxCores; c++) if (chance(dead_pct)) dead_cores[c] = 1;
+    disabled   = '0;
+    push       = 1'b0;
+    push_trk   = '0;
+    push_addr  = '0;
+    push_req   = '0;
+    snp_credit = 1'b0;
+    rsp_valid  = 1'b0;
+    rsp        = '0;
+    dat_valid  = 1'b0;
+    dat        = '0;
+    credits    = 0;
+    pushed     = 0;
+    finished   = 0;
+    timeouts   = 0;
+    strays     = 0;
+    sent_flits = 0;
+    foreach (sets[t]) sets[t] = '{live: 0, default: '0};
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    // The crossbar returns its buffer depth after reset
+    for (int k = 0; k < Credits; k++) credit_q.push_back(longint'(k + 2));
+    while ((pushed < snoops || finished < pushed) && now < 400000) begin
+      @(posedge clk);
+      cycle();
+      now++;
+    end
+    if (finished != pushed) fail($sformatf("%0d of %0d snoop sets completed", finished, pushed));
+    if (dead_pct > 0 && timeouts == 0) fail("no snoop timed out");
+    if (stray_pct > 0 && strays == 0) fail("no stray answer was sent");
+    if (copy_pct > 0 && test == "data_copy" && sent_flits == 0) fail("no snoop was sent");
+    if (errors == 0) begin
+      $display("TEST PASSED %s: %0d snoop sets, %0d flits, %0d timeouts, %0d stray answers", test,
+               finished, sent_flits, timeouts, strays);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,404 @@
+// =============================================================================
+// crw_sf.sv : Snoop filter array, lookup, victim choice and repair
+// =============================================================================
+
+module crw_sf
+  import crw_pkg::*;
+  import crw_ecc_pkg::*;
+#(
+    parameter cfg_t Cfg = CrwCfgFull
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    // reset-time walk
+    input  logic      init_valid_i,
+    input  sf_set_t   init_set_i,
+    // P0 lookup
+    input  logic      lkp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // line offset bits are not part of a lookup
+    input  addr_t     lkp_addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // P3 results
+    output logic      p3_hit_o,
+    output sf_state_t p3_state_o,
+    output logic      p3_unknown_o,
+    output logic      p3_ue_o,
+    output logic      p3_full_o,
+    // P4 decision
+    input  logic      upd_valid_i,
+    input  sf_upd_t   upd_i,
+    // P5 evicted entry
+    output logic      p5_vic_valid_o,
+    output addr_t     p5_vic_addr_o,
+    output core_vec_t p5_vic_targets_o,
+    // error events
+    output logic      err_valid_o,
+    output err_evt_t  err_o
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+
+  localparam int unsigned Sets = Cfg.SfSets;
+  localparam int unsigned Ways = Cfg.SfWays;
+  localparam int unsigned SetWidth = $clog2(Sets);
+  localparam int unsigned WayWidth = $clog2(Ways);
+  localparam int unsigned TagWidth = AddrWidth - LineOffWidth - SetWidth;
+  localparam int unsigned CheckWidth = secded_check_bits(TagWidth);
+  localparam int unsigned CodeWidth = TagWidth + CheckWidth;
+  localparam int unsigned StateWidth = $bits(sf_state_t);
+  localparam int unsigned EntryWidth = CodeWidth + StateWidth + 1;
+  localparam int unsigned RowWidth = EntryWidth * Ways;
+  localparam int unsigned CountWidth = $clog2(MaxCores + 1);
+  localparam int unsigned ErrDepth = 4;
+  localparam int unsigned ErrKinds = 2;
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [Ways-1:0] way_vec_t;
+
+  typedef struct packed {
+    tag_t      tag;
+    logic      valid;
+    sf_state_t state;
+  } entry_t;
+
+  typedef entry_t [Ways-1:0] row_t;
+
+  // Empty presence, owner none, good codes and parity
+  localparam logic [EntryWidth-1:0] InitEntry = '0;
+
+  // ===========================================================================
+  // P0 lookup and array port
+  // ===========================================================================
+
+  logic                                ram_req;
+  logic                                ram_we;
+  set_t                                ram_addr;
+  logic [RowWidth-1:0]                 ram_wdata;
+  logic [RowWidth-1:0]                 ram_rdata;
+  logic [RowWidth-1:0]                 wr_row;
+
+  logic                                p1_valid_q;
+  logic                                p2_valid_q;
+  logic                                p3_valid_q;
+  logic                                p4_valid_q;
+  logic                                p5_valid_q;
+  tag_t                                p1_tag_q;
+  set_t                                p1_set_q;
+
+  row_t                                p4_row_q;
+  tag_t                                p4_tag_q;
+  set_t                                p4_set_q;
+  way_t                                p4_hit_way_q;
+  way_t                                p4_free_way_q;
+  logic                                p4_full_q;
+  logic [    Ways-1:0][CountWidth-1:0] p4_count_q;
+
+  assign ram_req = lkp_valid_i || p5_valid_q || init_valid_i;
+  assign ram_we = p5_valid_q || init_valid_i;
+  assign ram_addr  = init_valid_i ? set_t'(init_set_i) :
+                     p5_valid_q   ? p4_set_q :
+                                    lkp_addr_i[LineOffWidth+:SetWidth];
+  assign ram_wdata = init_valid_i ? {Ways{InitEntry}} : wr_row;
+
+  crw_ram_sp #(
+      .Depth(Sets),
+      .Width(RowWidth)
+  ) u_ram (
+      .clk    (clk),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
+      p5_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= lkp_valid_i;
+      p2_valid_q <= p1_valid_q;
+      p3_valid_q <= p2_valid_q;
+      p4_valid_q <= p3_valid_q;
+      p5_valid_q <= p4_valid_q;
+    end
+  end
+
+  // Passes issue at most every other cycle, so each register holds its pass for two cycles
+  always_ff @(posedge clk) begin
+    if (lkp_valid_i) begin
+      p1_tag_q <= lkp_addr_i[AddrWidth-1-:TagWidth];
+      p1_set_q <= lkp_addr_i[LineOffWidth+:SetWidth];
+    end
+  end
+
+  // ===========================================================================
+  // P2 check, repair and compare
+  // ===========================================================================
+
+  row_t                                rd_row;
+  way_vec_t                            rd_ce;
+  way_vec_t                            rd_ue;
+  way_vec_t                            rd_par;
+  logic     [Ways-1:0][CheckWidth-1:0] rd_syndrome;
+  way_vec_t                            rd_hit;
+  way_vec_t                            rd_valid;
+
+  for (genvar w = 0; w < Ways; w++) begin : gen_way_dec
+    crw_sf_entry_dec #(
+        .TagWidth(TagWidth)
+    ) u_entry_dec (
+        .entry_i   (ram_rdata[w*EntryWidth+:EntryWidth]),
+        .tag_o     (rd_row[w].tag),
+        .valid_o   (rd_row[w].valid),
+        .state_o   (rd_row[w].state),
+        .ce_o      (rd_ce[w]),
+        .ue_o      (rd_ue[w]),
+        .par_err_o (rd_par[w]),
+        .syndrome_o(rd_syndrome[w])
+    );
+
+    assign rd_hit[w]   = rd_row[w].valid && (rd_row[w].tag == p1_tag_q);
+    assign rd_valid[w] = rd_row[w].valid;
+  end
+
+  // ===========================================================================
+  // P3 register, sharer counts and free way
+  // ===========================================================================
+
+  row_t                                 p3_row_q;
+  tag_t                                 p3_tag_q;
+  set_t                                 p3_set_q;
+  way_vec_t                             p3_valid_vec_q;
+  way_vec_t                             p3_ce_q;
+  way_vec_t                             p3_ue_q;
+  way_vec_t                             p3_par_q;
+  logic      [Ways-1:0][CheckWidth-1:0] p3_syndrome_q;
+  way_t                                 p3_hit_way_q;
+  way_t                                 hit_way;
+  sf_state_t                            hit_state;
+  logic                                 hit_par;
+
+  // One-hot AND-OR select of the hit entry
+  always_comb begin
+    hit_way   = '0;
+    hit_state = '0;
+    hit_par   = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      hit_way   = hit_way | (rd_hit[w] ? way_t'(w) : '0);
+      hit_state = hit_state | (rd_hit[w] ? rd_row[w].state : '0);
+      hit_par   = hit_par | (rd_hit[w] && rd_par[w]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid_q) begin
+      p3_row_q       <= rd_row;
+      p3_tag_q       <= p1_tag_q;
+      p3_set_q       <= p1_set_q;
+      p3_valid_vec_q <= rd_valid;
+      p3_ce_q        <= rd_ce;
+      p3_ue_q        <= rd_ue;
+      p3_par_q       <= rd_par;
+      p3_syndrome_q  <= rd_syndrome;
+      p3_hit_way_q   <= hit_way;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_hit_o     <= 1'b0;
+      p3_state_o   <= '0;
+      p3_unknown_o <= 1'b0;
+      p3_ue_o      <= 1'b0;
+      p3_full_o    <= 1'b0;
+    end else if (p2_valid_q) begin
+      p3_hit_o     <= |rd_hit;
+      p3_state_o   <= hit_state;
+      p3_unknown_o <= hit_par || ((|rd_hit) && (hit_state.own == SfOwnUnknown));
+      p3_ue_o      <= |rd_ue;
+      p3_full_o    <= &rd_valid;
+    end
+  end
+
+  logic [Ways-1:0][CountWidth-1:0] count;
+  way_t                            free_way;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      count[w] = CountWidth'($countones(p3_row_q[w].state.presence));
+    end
+    free_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!p3_valid_vec_q[w]) free_way = way_t'(w);
+    end
+  end
+
+  // ===========================================================================
+  // P4 register and victim choice
+  // ===========================================================================
+
+  way_t vic_way;
+
+  always_ff @(posedge clk) begin
+    if (p3_valid_q) begin
+      p4_row_q      <= p3_row_q;
+      p4_tag_q      <= p3_tag_q;
+      p4_set_q      <= p3_set_q;
+      p4_hit_way_q  <= p3_hit_way_q;
+      p4_free_way_q <= free_way;
+      p4_full_q     <= &p3_valid_vec_q;
+      p4_count_q    <= count;
+    end
+  end
+
+  crw_sf_victim #(
+      .Ways      (Ways),
+      .CountWidth(CountWidth)
+  ) u_victim (
+      .count_i  (p4_count_q),
+      .vic_way_o(vic_way)
+  );
+
+  // ===========================================================================
+  // P5 update and row write
+  // ===========================================================================
+
+  logic    p5_upd_valid_q;
+  sf_upd_t p5_upd_q;
+  way_t    p5_new_way_q;
+  logic    p5_evict_q;
+  way_t    p5_way;
+  row_t    wr_fields;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_upd_valid_q <= 1'b0;
+    end else begin
+      p5_upd_valid_q <= upd_valid_i && p4_valid_q && (upd_i.op != SfNone);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4_valid_q) begin
+      p5_upd_q     <= upd_i;
+      p5_new_way_q <= p4_full_q ? vic_way : p4_free_way_q;
+      p5_evict_q   <= p4_full_q;
+    end
+  end
+
+  assign p5_way = (p5_upd_q.sel == SfSelHit) ? p4_hit_way_q : p5_new_way_q;
+
+  // Every pass writes back the repairs made in P2, with the decision on top
+  always_comb begin
+    wr_fields = p4_row_q;
+    if (p5_upd_valid_q) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (way_t'(w) == p5_way) begin
+          if (p5_upd_q.op == SfWrite) begin
+            wr_fields[w].tag   = p4_tag_q;
+            wr_fields[w].valid = 1'b1;
+            wr_fields[w].state = p5_upd_q.state;
+          end else begin
+            wr_fields[w].valid = 1'b0;
+            wr_fields[w].state = '{presence: '0, own: SfOwnNone, owner: '0};
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < Ways; w++) begin : gen_way_enc
+    logic      [CodeWidth-1:0] code;
+    sf_state_t                 state;
+
+    // An invalid way is stored empty, so that its presence is never trusted
+    assign state = wr_fields[w].valid ? wr_fields[w].state : '0;
+
+    crw_secded_enc #(
+        .DataWidth(TagWidth)
+    ) u_enc (
+        .data_i(wr_fields[w].tag),
+        .code_o(code)
+    );
+
+    assign wr_row[w*EntryWidth+:EntryWidth] = {state, ^state, code};
+  end
+
+  // Entry evicted by a new entry in a full set
+  assign p5_vic_valid_o   = p5_upd_valid_q && (p5_upd_q.op == SfWrite) &&
+                            (p5_upd_q.sel == SfSelNew) && p5_evict_q;
+  assign p5_vic_addr_o = addr_t'({p4_row_q[p5_new_way_q].tag, p4_set_q, LineOffWidth'(0)});
+  assign p5_vic_targets_o = p4_row_q[p5_new_way_q].state.presence;
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  logic [Ways-1:0][ErrKinds-1:0] err_kind;
+  logic [Ways-1:0][TagWidth-1:0] err_tag;
+  logic                          err_push;
+  logic                          err_full;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      err_kind[w] = {p3_par_q[w], p3_ce_q[w] || p3_ue_q[w]};
+      err_tag[w]  = p3_row_q[w].tag;
+    end
+  end
+
+  assign err_push = p3_valid_q && (err_kind != '0);
+
+  crw_sf_err #(
+      .Ways      (Ways),
+      .SetWidth  (SetWidth),
+      .TagWidth  (TagWidth),
+      .CheckWidth(CheckWidth),
+      .Depth     (ErrDepth)
+  ) u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (err_push && !err_full),
+      .set_i      (p3_set_q),
+      .tag_i      (err_tag),
+      .kind_i     (err_kind),
+      .ue_i       (p3_ue_q),
+      .syndrome_i (p3_syndrome_q),
+      .full_o     (err_full),
+      .err_valid_o(err_valid_o),
+      .err_o      (err_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {lkp_valid_i, p5_valid_q, init_valid_i}
+  ));
+  a_pass_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) lkp_valid_i |=> !lkp_valid_i);
+  a_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_valid_q |-> $onehot0(rd_hit));
+  a_upd_in_p4 :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid_i |-> p4_valid_q);
+  a_init_set :
+  assert property (@(posedge clk) disable iff (!rst_n) init_valid_i |-> int'(init_set_i) < Sets);
+  a_init_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_valid_i |-> !(p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q));
+  a_err_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !err_full);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
