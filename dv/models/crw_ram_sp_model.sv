@@ -29,6 +29,12 @@ module crw_ram_sp_model #(
   int unsigned                 read_count;
   longint unsigned             flip_state;
   longint unsigned             fill_state;
+  bit                          flip_single;
+  string                       flip_kind;
+  int                          flip_slice;
+
+  // Flipped bits not yet overwritten, by row
+  logic            [Width-1:0] pending    [int unsigned];
 
   function automatic longint unsigned name_hash(string name);
     longint unsigned hash;
@@ -52,8 +58,15 @@ module crw_ram_sp_model #(
     flip_seed  = 1;
     flip_count = 0;
     read_count = 0;
-    void'($value$plusargs("ram_flip_every=%d", flip_every));
+    flip_kind  = crw_ram_fault_pkg::kind_of($sformatf("%m"));
+    flip_slice = crw_ram_fault_pkg::slice_of($sformatf("%m"));
+    flip_every = crw_ram_fault_pkg::rate_of(flip_kind);
+    flip_single = $test$plusargs("ram_flip_single");
     void'($value$plusargs("ram_flip_seed=%d", flip_seed));
+    if ($test$plusargs("ram_list")) begin
+      $display("RAM %m kind %s slice %0d depth %0d width %0d flip every %0d", flip_kind,
+               flip_slice, Depth, Width, flip_every);
+    end
     flip_state = name_hash($sformatf("%m")) ^ (longint'(flip_seed) * 64'h9e3779b97f4a7c15);
     if (flip_state == 0) begin
       flip_state = 64'h1;
@@ -67,8 +80,33 @@ module crw_ram_sp_model #(
 
   task automatic flip_bit(input logic [AddrWidth-1:0] addr, input logic [BitWidth-1:0] bit_index);
     mem[addr][bit_index] = ~mem[addr][bit_index];
+    if (!pending.exists(int'(addr))) pending[int'(addr)] = '0;
+    pending[int'(addr)][bit_index] ^= 1'b1;
+    if (pending[int'(addr)] == '0) pending.delete(int'(addr));
     flip_count++;
   endtask
+
+  // Directed flips posted by a testbench, taken at the next clock edge
+  function automatic void take_requests();
+    for (int index = crw_ram_fault_pkg::requests.size() - 1; index >= 0; index--) begin
+      crw_ram_fault_pkg::flip_req_t request;
+      request = crw_ram_fault_pkg::requests[index];
+      if (request.kind != flip_kind || request.slice != flip_slice ||
+          !crw_ram_fault_pkg::has($sformatf("%m"), request.part) || request.row >= Depth) begin
+        continue;
+      end
+      for (int flip = 0; flip < request.count && flip < 4; flip++) begin
+        if (request.bits[flip] < Width) begin
+          mem[request.row][request.bits[flip]] = ~mem[request.row][request.bits[flip]];
+          if (!pending.exists(int'(request.row))) pending[int'(request.row)] = '0;
+          pending[int'(request.row)][request.bits[flip]] ^= 1'b1;
+          flip_count++;
+        end
+      end
+      crw_ram_fault_pkg::requests.delete(index);
+      crw_ram_fault_pkg::applied++;
+    end
+  endfunction
 
   // ===========================================================================
   // Port
@@ -82,16 +120,28 @@ module crw_ram_sp_model #(
     logic [   Width-1:0] fill;
     logic [   Width-1:0] row;
     logic [BitWidth-1:0] flip_index;
+    if (crw_ram_fault_pkg::requests.size() != 0) take_requests();
     if (ce_i && !we_i) begin
       row = mem[addr_i];
       read_count++;
+      if (pending.exists(int'(addr_i))) begin
+        crw_ram_fault_pkg::count_reread(flip_kind, flip_slice);
+      end
       flip_state = xorshift(flip_state);
-      if ((flip_every != 0) && ((flip_state % longint'(flip_every)) == 0)) begin
+      if ((flip_every != 0) && ((flip_state % longint'(flip_every)) == 0) &&
+          !crw_ram_fault_pkg::hold) begin
         flip_state = xorshift(flip_state);
         flip_index = BitWidth'(flip_state % longint'(Width));
-        row[flip_index] ^= 1'b1;
-        mem[addr_i] = row;
-        flip_count++;
+        if (flip_single && pending.exists(int'(addr_i))) begin
+          crw_ram_fault_pkg::count_skip(flip_kind, flip_slice);
+        end else begin
+          row[flip_index] ^= 1'b1;
+          mem[addr_i] = row;
+          if (!pending.exists(int'(addr_i))) pending[int'(addr_i)] = '0;
+          pending[int'(addr_i)][flip_index] ^= 1'b1;
+          flip_count++;
+          crw_ram_fault_pkg::count_flip(flip_kind, flip_slice);
+        end
       end
       rdata_o <= row;
     end else begin
@@ -102,6 +152,7 @@ module crw_ram_sp_model #(
       rdata_o <= fill;
       if (ce_i) begin
         mem[addr_i] = wdata_i;
+        pending.delete(int'(addr_i));
       end
     end
   end
