@@ -7,6 +7,8 @@ class crw_apb_master;
     bit                      write;
     logic [ApbAddrWidth-1:0] addr;
     logic [ApbDataWidth-1:0] data;
+    logic [ApbDataWidth/8-1:0] strb;
+    logic [2:0]              prot;
     logic                    slverr;
     longint unsigned         started;
     longint unsigned         finished;
@@ -42,12 +44,23 @@ class crw_apb_master;
   endfunction
 
   function void write(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
+    write_strb(addr, data, '1);
+  endfunction
+
+  function void write_strb(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data,
+                           logic [ApbDataWidth/8-1:0] strb);
     xfer_t xfer;
     xfer = '{default: '0};
     xfer.write = 1;
     xfer.addr = addr;
     xfer.data = data;
+    xfer.strb = strb;
     queue.push_back(xfer);
+  endfunction
+
+  // PPROT is ignored by the completer, so any value may be driven
+  function void protect(logic [2:0] prot);
+    if (queue.size() > 0) queue[$].prot = prot;
   endfunction
 
   function bit idle();
@@ -69,7 +82,8 @@ class crw_apb_master;
           req.pwrite = queue[0].write;
           req.paddr = queue[0].addr;
           req.pwdata = queue[0].write ? queue[0].data : '0;
-          req.pstrb = queue[0].write ? '1 : '0;
+          req.pstrb = queue[0].write ? queue[0].strb : '0;
+          req.pprot = queue[0].prot;
           queue[0].started = sb.cycle;
           phase = 1;
         end

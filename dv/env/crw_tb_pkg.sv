@@ -17,6 +17,8 @@ package crw_tb_pkg;
   `include "crw_axi_master.svh"
   `include "crw_apb_master.svh"
   `include "crw_env.svh"
+  `include "crw_ref_regs.svh"
+  `include "crw_tests_ras.svh"
   `include "crw_tests.svh"
 
 endpackage

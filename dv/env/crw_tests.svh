@@ -53,8 +53,14 @@ class crw_tests;
       "model_readunique_owner_with_sharers": model_readunique_owner_with_sharers();
       "model_pipe_compack_wait_in_cam":      model_pipe_compack_wait_in_cam();
       default: begin
-        $display("TEST FAILED %s: no such test", cfg.test);
-        $fatal(1, "unknown test");
+        crw_tests_ras ras;
+        bit found;
+        ras = new(env, this);
+        ras.run(cfg.test, found);
+        if (!found) begin
+          $display("TEST FAILED %s: no such test", cfg.test);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     env.finish();
