@@ -65,7 +65,7 @@ class crw_tests_ras;
       "mnt_flush_atomic":       mnt_flush_atomic();
       "mnt_clean_vs_writeback": mnt_clean_vs_writeback();
       "mnt_reset_during":       mnt_reset_during();
-      "scrub_tag_errors":       scrub_tag_errors();
+      "scrub_errors":           scrub_errors();
       default:                  found = 0;
     endcase
   endtask
@@ -411,7 +411,7 @@ class crw_tests_ras;
     regs.all_addresses(list);
     foreach (list[index]) begin
       if (list[index] == crw_ref_regs::MntCmd || list[index] == crw_ref_regs::ScrubCtrl) continue;
-      write(list[index], rng.next64() [31:0], "write queued reset");
+      write(list[index], rng.next64() [31:0], "write before reset");
     end
     check_all("value written");
     env.pulse_reset(rng.between(2, 12));
@@ -641,7 +641,6 @@ class crw_tests_ras;
       reg_data_t addr_lo;
       reg_data_t count;
       bit record_trial;
-      longint unsigned beat;
       delay = trial / 2;
       record_trial = (trial % 2) == 0;
 
@@ -653,19 +652,19 @@ class crw_tests_ras;
       env.wait_cycles(40);
       apb_read(crw_ref_regs::err_reg(slice, crw_ref_regs::ErrStatusOff), xfer);
       if (!xfer.data[0]) sb.fail("test", "setup error was not logged");
-
+      issue(env.cores[0].silent_drop(old_line), "silent drop");
 
       // the error under test, and the write delay cycles after its last beat
       line = env.line_in_slice(slice);
       env.mems[slice].force_error[line] = 1;
       issue(env.cores[1].read_shared(line) >= 0, "ReadShared");
       while (!rd_err_cycle.exists(line)) @(posedge env.vif.clk);
-      beat = rd_err_cycle[line];
       env.wait_cycles(delay);
       if (record_trial)
         apb_write(crw_ref_regs::err_reg(slice, crw_ref_regs::ErrStatusOff), 32'h1, 4'hF, xfer);
       else apb_write(crw_ref_regs::err_count(slice, ErrSrcMem), 32'h0100_0000, 4'hF, xfer);
       wait_core(1);
+      issue(env.cores[1].silent_drop(line), "silent drop");
       env.wait_cycles(40);
 
       if (record_trial) begin
@@ -676,7 +675,7 @@ class crw_tests_ras;
         if (status[0] && (status[1] || addr_lo != crw_line_addr(line) [31:0])) begin
           sb.fail("test", $sformatf(
                   "clear %0d cycles after the error beat: record %h address %h, expected empty or line %h alone",
-                  xfer.finished - beat,
+                  delay,
                   status,
                   addr_lo,
                   crw_line_addr(
@@ -1340,33 +1339,74 @@ class crw_tests_ras;
     env.readback();
   endtask
 
-  // The scrubber finds a planted single-bit tag error before any read, and
-  // reports a planted double-bit error on a clean line, which is refetched
-  task scrub_tag_errors();
-    line_addr_t correctable[$];
-    line_addr_t uncorrectable[$];
+  // One or two flips in the data row of an LLC set and way: bank set[1:0],
+  // row set[10:2] * ways + way, and eight 72-bit SECDED words from bit 0
+  task plant_data(int unsigned slice, int unsigned set, int unsigned way, int unsigned first,
+                  int unsigned second = 0, int unsigned count = 1);
+    int unsigned applied;
+    applied = crw_ram_fault_pkg::applied;
+    crw_ram_fault_pkg::plant("dat", slice, $sformatf(".g_bank[%0d].", set % 4),
+                             (set / 4) * CrwCfgFull.LlcWays + way, first, second, count);
+    env.wait_cycles(3);
+    if (crw_ram_fault_pkg::applied != applied + 1 || crw_ram_fault_pkg::requests.size() != 0) begin
+      sb.fail("test", $sformatf(
+              "data flip in slice %0d set %0d way %0d was taken by %0d RAM models, expected 1",
+              slice,
+              set,
+              way,
+              crw_ram_fault_pkg::applied - applied
+              ));
+      crw_ram_fault_pkg::requests.delete();
+    end
+  endtask
+
+  // The scrubber finds planted errors before any read: single-bit errors
+  // are corrected in place, a double-bit tag error on a clean line
+  // invalidates the way, and a double-bit data error poisons the line
+  task scrub_errors();
+    line_addr_t tag_single[$];
+    line_addr_t dat_single[$];
+    line_addr_t dat_double[$];
+    line_addr_t tag_double[$];
+    crw_core_bfm::done_t done;
     int unsigned slice;
-    longint unsigned reads;
     start();
     slice = 2;
-    fill_set(0, slice, 40, 1, 1'b0, correctable);
-    fill_set(0, slice, 90, 1, 1'b0, uncorrectable);
+    fill_set(0, slice, 40, 1, 1'b0, tag_single);
+    fill_set(0, slice, 44, 1, 1'b0, dat_single);
+    fill_set(0, slice, 48, 1, 1'b0, dat_double);
+    fill_set(0, slice, 90, 1, 1'b0, tag_double);
     regs.expect_event(slice);
     plant_tag(slice, 40, 0, 5);
+    plant_data(slice, 44, 0, 200);
+    plant_data(slice, 48, 0, 3, 4, 2);
     plant_tag(slice, 90, 0, 3, 4, 2);
+    env.ref_model.mem_read_error(dat_double[0]);
     write(crw_ref_regs::ScrubInterval, 32'd4, "SCRUB_INTERVAL below 16");
     write(crw_ref_regs::ScrubCtrl, 32'd1, "scrubber on");
     env.wait_cycles(16 * 100 + 200);
     write(crw_ref_regs::ScrubCtrl, 32'd0, "scrubber off");
-    regs.log_error(slice, ErrSrcTag, SevCorrected, 1'b1, crw_line_addr(correctable[0]), 1'b1, 40, 0,
-                   1'b0, 8'h00);
+    regs.log_error(slice, ErrSrcTag, SevCorrected, 1'b1, crw_line_addr(tag_single[0]), 1'b1, 40,
+                   0, 1'b0, 8'h00);
+    regs.log_error(slice, ErrSrcDat, SevCorrected, 1'b1, crw_line_addr(dat_single[0]), 1'b1, 44,
+                   0, 1'b0, 8'h00);
+    regs.log_error(slice, ErrSrcDat, SevContained, 1'b1, crw_line_addr(dat_double[0]), 1'b1, 48,
+                   0, 1'b0, 8'h00);
     regs.log_error(slice, ErrSrcTag, SevContained, 1'b0, '0, 1'b1, 90, 0, 1'b0, 8'h00);
     settle_after_event(sb.cycle);
     env.wait_cycles(40);
-    check_errors(slice, "scrubbed tag errors");
-    reads = mem_reads();
-    part_read(1, correctable[0], 0, "line whose tag the scrubber corrected");
-    part_read(1, uncorrectable[0], 1, "line whose way the scrubber invalidated");
+    check_errors(slice, "scrubbed errors");
+
+    part_read(1, tag_single[0], 0, "line whose tag the scrubber corrected");
+    part_read(1, dat_single[0], 0, "line whose data the scrubber corrected");
+    part_read(1, tag_double[0], 1, "line whose way the scrubber invalidated");
+    env.cores[1].record = 1;
+    issue(env.cores[1].read_shared(dat_double[0]) >= 0, "ReadShared");
+    wait_core(1);
+    done = env.cores[1].done_q.pop_front();
+    if (done.poison == 2'b00)
+      sb.fail("test", "line with a scrubbed double-bit data error delivered unpoisoned");
+    env.cores[1].record = 0;
     env.wait_cycles(40);
     check_errors(slice, "after reads of the scrubbed lines");
     env.drain();
