@@ -55,8 +55,13 @@ class crw_tests;
       default: begin
         crw_tests_ras ras;
         bit found;
-        ras = new(env, this);
-        ras.run(cfg.test, found);
+        if (io_has_test(cfg.test)) begin
+          io_run_test(cfg.test);
+          found = 1'b1;
+        end else begin
+          ras = new(env, this);
+          ras.run(cfg.test, found);
+        end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
           $fatal(1, "unknown test");
@@ -1259,4 +1264,6 @@ class crw_tests;
     apb_check(11, 32'h0, 1'b0, "IO_PART write");
     apb_check(12, 32'h0000_0707, 1'b0, "IO_PART read-back");
   endtask
+
+  `include "crw_tests_io.svh"
 endclass
