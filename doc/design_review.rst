@@ -11,6 +11,12 @@ reviews also checked the 16-grant retry bound, the reset-time walk, the
 latency of a snooped dirty forward and the cost of recovery in the
 error-injection run, and found no fault in them.
 
+A second reading of the plan against the requirements, with nothing run,
+found five more cases (HN-R13 to HN-R17). The interface specification settles
+HN-R13 and HN-R14 in its read and eviction flows. It does not yet state the
+rules of HN-R15 and HN-R16, and the placement of maintenance trackers in its
+section 4.14 is the failing one of HN-R17.
+
 ==========
 1 Findings
 ==========
@@ -28,12 +34,12 @@ yet covered. The table is updated as the tests land.
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | ID     | Failing case                             | Severity | Fix                            | Covering test or run                 |
 +========+==========================================+==========+================================+======================================+
-| HN-R1  | Core A holds X in M. B's ReadUnique of X | high     | A victim tracker goes directly | Top-level sf_evict_unpassed          |
-|        | is queued and has not made its pass. A   |          | behind the line's tracker that | (planned). Pipeline model            |
-|        | pass for another line evicts X's filter  |          | has made its pass, or at the   | crw_pipeline of make model. Filter   |
-|        | entry, and the victim tracker queues     |          | head of the queue.             | superset proof of make formal        |
-|        | behind B. B's pass finds no entry and    |          |                                | (planned).                           |
-|        | grants E from memory, so A and B both    |          |                                |                                      |
+| HN-R1  | Core A holds X in M. B's ReadUnique of X | high     | A victim tracker goes directly | Top-level sf_evict_unpassed and      |
+|        | is queued and has not made its pass. A   |          | behind the line's tracker that | model_victim_behind_unpassed_request |
+|        | pass for another line evicts X's filter  |          | has made its pass, or at the   | (known issue: unit not built).       |
+|        | entry, and the victim tracker queues     |          | head of the queue.             | Pipeline model crw_pipeline of make  |
+|        | behind B. B's pass finds no entry and    |          |                                | model. Filter superset proof of make |
+|        | grants E from memory, so A and B both    |          |                                | formal (planned).                    |
 |        | hold X. With four such victims, each     |          |                                |                                      |
 |        | behind a tracker that needs a victim,    |          |                                |                                      |
 |        | every replay aborts.                     |          |                                |                                      |
@@ -52,12 +58,12 @@ yet covered. The table is updated as the tests land.
 |        |                                          |          | locked way aborts.             | dat_corr_vs_writeback (planned,      |
 |        |                                          |          |                                | scrubber not built).                 |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R4  | Line A's filter entry has a parity error | high     | On a parity error the request  | Top-level sf_parity_live_tracker     |
-|        | and core 3 holds A in M. A ReadShared    |          | uses only snoops that leave no | (planned). Top-level                 |
-|        | broadcast without a copy leaves core 3   |          | dirty owner but the requester, | snoop_upgrade_retried (known issue:  |
-|        | in O while the pass writes no owner, so  |          | and CleanUnique is served as   | unit not built), and its parity      |
-|        | the next reader gets stale data. A       |          | ReadUnique.                    | variant upgrade_retry_snoop_parity   |
-|        | retried CleanUnique on the all-present   |          |                                | (planned).                           |
+| HN-R4  | Line A's filter entry has a parity error | high     | On a parity error the request  | Top-level sf_parity_live_tracker,    |
+|        | and core 3 holds A in M. A ReadShared    |          | uses only snoops that leave no | upgrade_retry_snoop_parity,          |
+|        | broadcast without a copy leaves core 3   |          | dirty owner but the requester, | model_parity_readshared_dirty_owner, |
+|        | in O while the pass writes no owner, so  |          | and CleanUnique is served as   | model_parity_upgrade_as_readunique   |
+|        | the next reader gets stale data. A       |          | ReadUnique.                    | and snoop_upgrade_retried (known     |
+|        | retried CleanUnique on the all-present   |          |                                | issue: unit not built).              |
 |        | entry is served as an upgrade and gets   |          |                                |                                      |
 |        | no data.                                 |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
@@ -66,20 +72,27 @@ yet covered. The table is updated as the tests land.
 |        | a victim tracker. Its row write-back     |          | aborts. A parity entry is      | (tag error actions on passes that    |
 |        | either recomputes parity over the bad    |          | rewritten in safe form and a   | abort). Top-level                    |
 |        | vector, so the filter under-reports, or  |          | tag with an uncorrectable      | sf_parity_no_victim with every       |
-|        | logs the error again on every replay. A  |          | error is written invalid.      | victim tracker busy (planned, filter |
-|        | re-encoded double-bit tag can alias      |          |                                | not built).                          |
+|        | logs the error again on every replay. A  |          | error is written invalid.      | victim tracker busy (known issue:    |
+|        | re-encoded double-bit tag can alias      |          |                                | unit not built).                     |
 |        | another line.                            |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R6  | A holds X in M with a WriteBack waiting  | high     | A core cancels its WriteData   | Top-level wb_cross_snpshared_nocopy  |
-|        | for DBID. A SnpShared without a copy     |          | only when its snoop answer     | and backinv_cross_writeback (known   |
-|        | leaves A in O, A then sends cancelled    |          | gave the dirty data away.      | issue: unit not built). SnpOnce      |
-|        | WriteData, and the only dirty copy is    |          |                                | crossing test (planned). Protocol    |
-|        | lost.                                    |          |                                | model crw_protocol of make model.    |
+| HN-R6  | A holds X in M with a WriteBack waiting  | high     | A core cancels its WriteData   | Top-level wb_cross_snpshared_nocopy, |
+|        | for DBID. A SnpShared without a copy     |          | only when its snoop answer     | backinv_cross_writeback,             |
+|        | leaves A in O, A then sends cancelled    |          | gave the dirty data away.      | backinv_cross_wb_same_line and       |
+|        | WriteData, and the only dirty copy is    |          |                                | model_wb_cross_snpunique (known      |
+|        | lost.                                    |          |                                | issue: unit not built), and the      |
+|        |                                          |          |                                | SnpOnce crossing                     |
+|        |                                          |          |                                | model_wb_cross_snponce (known issue: |
+|        |                                          |          |                                | I/O bridge not built). Protocol      |
+|        |                                          |          |                                | model crw_protocol of make model.    |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R7  | Invalidated cores stayed in the filter.  | high     | The pass writes the state at   | Top-level snoop_upgrade_retried      |
-|        | A retried CleanUnique from an            |          | the tracker's completion and   | (known issue: unit not built).       |
-|        | invalidated core then found itself       |          | removes every core sent an     | Protocol model crw_protocol of make  |
-|        | present and was granted M without data.  |          | invalidating snoop.            | model.                               |
+| HN-R7  | Invalidated cores stayed in the filter.  | high     | The pass writes the state at   | Top-level snoop_upgrade_retried,     |
+|        | A retried CleanUnique from an            |          | the tracker's completion and   | snoop_upgrade_retried_readunique,    |
+|        | invalidated core then found itself       |          | removes every core sent an     | model_invalidated_core_removed and   |
+|        | present and was granted M without data.  |          | invalidating snoop.            | model_parity_safe_form_then_upgrade  |
+|        |                                          |          |                                | (known issue: unit not built).       |
+|        |                                          |          |                                | Protocol model crw_protocol of make  |
+|        |                                          |          |                                | model.                               |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R8  | One FIFO per slice at the crossbar's DAT | high     | The slice DAT input selects by | make test: unit xbar hol_dat and     |
 |        | input blocks on its head message. Eight  |          | destination from a shared      | dat_throughput, top-level            |
@@ -109,4 +122,40 @@ yet covered. The table is updated as the tests land.
 |        | cycles, not 14, leaving one cycle of     |          | arrival with the CAM compare   | perf_hit_latency, unit xbar latency, |
 |        | margin.                                  |          | overlapped, and hit data       | unit pipe hit_stream, unit datmem    |
 |        |                                          |          | bypasses an empty egress FIFO. | dat_egress (egress bypass).          |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R13 | Core A holds X in O and B in S. A        | high     | ReadUnique is forwarded only   | Top-level                            |
+|        | ReadUnique of D is forwarded by A at     |          | when the owner is the only     | ru_forward_sharer_no_credit (known   |
+|        | once while B's port has no SNP credit,   |          | other holder (RU2). Otherwise  | issue: unit not built, PART_CFG) and |
+|        | so D writes X while B still reads the    |          | every holder gets              | model_readunique_owner_with_sharers. |
+|        | old value.                               |          | SnpInvalidate and the home     |                                      |
+|        |                                          |          | sends the data after the last  |                                      |
+|        |                                          |          | answer (RU3).                  |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R14 | A's EvictClean of a clean X is retried.  | high     | EvictClean gets DBID only      | Top-level                            |
+|        | B reads X unique, writes it and writes   |          | while its requester is present | evictclean_retried_invalidated       |
+|        | it back to memory. A's resent EvictClean |          | in the filter, and a pass      | (known issue: unit not built,        |
+|        | gets DBID and its old data is installed  |          | removes every core it          | PART_CFG).                           |
+|        | in the LLC over the newer memory value.  |          | invalidates (HN-R7), so the    |                                      |
+|        |                                          |          | resent EvictClean gets Comp.   |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R15 | A pass reads dirty victim V for memory   | high     | A victim read whose way the    | Top-level llc_victim_correction      |
+|        | and writes the new line N into the same  |          | same pass rewrites corrects or | (known issue: unit not built).       |
+|        | way. A single-bit error in V is found in |          | poisons only the copy sent to  | Pipeline model case                  |
+|        | P8 and its correction is written back    |          | memory and writes nothing back | model_pipe_victim_read_correction.   |
+|        | over N, so a read of N returns V.        |          | to the way.                    |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R16 | A snoop to core A times out and A is     | high     | When a core is disabled every  | Top-level snoop_timeout_outstanding  |
+|        | disabled. A's later CompAck, WriteData   |          | slice ends its CompAck and     | (known issue: unit not built).       |
+|        | and granted request are dropped, so its  |          | WriteData waits, poisons the   |                                      |
+|        | CompAck-wait entry, its writeback        |          | data still expected from it,   |                                      |
+|        | tracker and the entry reserved by its    |          | and releases its Grant         |                                      |
+|        | Grant are held forever and the slice     |          | reservations and pending retry |                                      |
+|        | fills up.                                |          | counts.                        |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R17 | A clean by range reaches X after A's     | high     | A maintenance tracker goes     | Top-level mnt_clean_behind_writeback |
+|        | WriteBack of X has its DBID but before   |          | behind any WriteBack or        | (known issue: maintenance not        |
+|        | its data has arrived. The maintenance    |          | EvictClean of its line that    | built).                              |
+|        | tracker goes ahead of the WriteBack,     |          | has been sent DBID. Those need |                                      |
+|        | finds nothing to write and completes,    |          | no further tracker, so no      |                                      |
+|        | and memory keeps the old value.          |          | deadlock follows.              |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -57,6 +57,14 @@ class crw_core_bfm;
   } snp_entry_t;
 
   typedef struct {
+    longint unsigned cycle;
+    snp_op_e         op;
+    line_addr_t      line;
+    bit              fwd;
+    bit              copy;
+  } snoop_seen_t;
+
+  typedef struct {
     req_op_e         op;
     line_addr_t      line;
     moesi_e          state;
@@ -116,8 +124,19 @@ class crw_core_bfm;
   bit               auto_drop;
   bit               record;
   bit               snoop_mute;
+  bit               hold_snp_credits;
+  bit               stalled;
+  bit               disabled;
+  longint unsigned  disabled_cycle;
+  bit               log_snoops;
+  snoop_seen_t      snoop_log             [                      $];
   int unsigned      snoop_extra;
   int unsigned      ack_extra;
+  int unsigned      wdata_extra;
+  bit               hold_requests;
+  int unsigned      rsp_delay;
+  rsp_flit_t        rsp_in_q              [                      $];
+  longint unsigned  rsp_in_ready          [                      $];
   longint unsigned  last_ack_sent;
   longint unsigned  last_fill_cycle;
   part_id_t         part;
@@ -167,6 +186,8 @@ class crw_core_bfm;
     snp_q.delete();
     ack_q.delete();
     wdata_q.delete();
+    rsp_in_q.delete();
+    rsp_in_ready.delete();
     foreach (retry_q[index]) retry_q[index].delete();
     req_credits = 0;
     rsp_credits = 0;
@@ -179,6 +200,9 @@ class crw_core_bfm;
     dat_free = 0;
     first_credit = -1;
     partial.delete();
+    snoop_log.delete();
+    stalled = 0;
+    disabled = 0;
   endfunction
 
   // ===========================================================================
@@ -217,7 +241,7 @@ class crw_core_bfm;
 
   function bit idle();
     return busy == 0 && req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 &&
-        snp_q.size() == 0;
+        snp_q.size() == 0 && rsp_in_q.size() == 0;
   endfunction
 
   // Local store by the program. Stores write whole lines, so a store also
@@ -462,6 +486,10 @@ class crw_core_bfm;
     line_addr_t line;
     line = flit.addr[AddrWidth-1:LineOffWidth];
     snoops_seen++;
+    if (log_snoops) snoop_log.push_back('{sb.cycle, flit.op, line, flit.fwd, flit.copy});
+    if (disabled && sb.cycle > disabled_cycle + 64) begin
+      sb.fail(name(), $sformatf("%s for line %h sent to a snoop-disabled core", flit.op.name(), line));
+    end
     if (snp_free == 0) sb.fail(name(), $sformatf("SNP for line %h without a credit", line));
     else snp_free--;
     if (flit.src != home_of(line)) begin
@@ -757,7 +785,7 @@ class crw_core_bfm;
             record_evict(index, 1'b1);
             txns[index].phase = TxDataOut;
             txns[index].done_dbid = flit.dbid;
-            txns[index].ack_cycle = sb.cycle + cfg.wdata_delay;
+            txns[index].ack_cycle = sb.cycle + cfg.wdata_delay + wdata_extra;
             wdata_q.push_back(index);
           end
           ReqAtomic: begin
@@ -1122,18 +1150,23 @@ class crw_core_bfm;
   function void drive(bit in_reset);
     port_in_t port;
     port = '0;
-    if (in_reset) begin
+    if (in_reset || stalled) begin
       vif.core_in[id] = port;
       return;
     end
 
     if (traffic) make_traffic();
+    while (rsp_in_q.size() > 0 && rsp_in_ready[0] <= sb.cycle) begin
+      void'(rsp_in_ready.pop_front());
+      rsp_free++;
+      take_rsp(rsp_in_q.pop_front());
+    end
     run_snoops();
     run_acks();
     run_wdata();
 
     // REQ
-    if (req_q.size() > 0 && req_credits > 0) begin
+    if (req_q.size() > 0 && req_credits > 0 && !hold_requests) begin
       int unsigned index;
       index = req_q.pop_front();
       port.req_valid = 1'b1;
@@ -1175,7 +1208,7 @@ class crw_core_bfm;
     end
 
     // credit returns, withheld at random
-    if (snp_owed > 0 && !rng.percent(cfg.core_bp)) begin
+    if (snp_owed > 0 && !hold_snp_credits && !rng.percent(cfg.core_bp)) begin
       port.snp_credit = 1'b1;
       snp_owed--;
       snp_free++;
@@ -1215,8 +1248,45 @@ class crw_core_bfm;
         sb.fail(name(), $sformatf("holds %0d DAT credits", dat_credits));
     end
     if (port.snp_valid) take_snoop(port.snp);
-    if (port.rsp_valid) take_rsp(port.rsp);
+    if (port.rsp_valid) begin
+      // a delayed core holds the message and its credit until it consumes it
+      if (rsp_delay > 0 || rsp_in_q.size() > 0) begin
+        if (rsp_free == 0) sb.fail(name(), $sformatf("RSP %s without a credit", port.rsp.op.name()));
+        else rsp_free--;
+        rsp_in_q.push_back(port.rsp);
+        rsp_in_ready.push_back(sb.cycle + rsp_delay);
+      end else begin
+        take_rsp(port.rsp);
+      end
+    end
     if (port.dat_valid) take_dat(port.dat);
+  endfunction
+
+  // A core that the home has snoop-disabled is reset by software. What it
+  // still waits for is lost at the home, so its model starts again empty.
+  function void abandon();
+    foreach (txns[index]) begin
+      if (txns[index].phase != TxFree) begin
+        sb.note(name(), $sformatf(
+                "txn %0d %s of line %h abandoned", index, txns[index].op.name(), txns[index].line));
+      end
+    end
+    foreach (cache[line]) ref_model.forget(id, line);
+    cache.delete();
+    line_txn.delete();
+    foreach (txns[index]) txns[index].phase = TxFree;
+    busy = 0;
+    req_q.delete();
+    rsp_q.delete();
+    rsp_q_txn.delete();
+    dat_q.delete();
+    dat_q_txn.delete();
+    snp_q.delete();
+    ack_q.delete();
+    wdata_q.delete();
+    foreach (retry_q[index]) retry_q[index].delete();
+    partial.delete();
+    traffic = 0;
   endfunction
 
   // Messages left half done at the end of a test

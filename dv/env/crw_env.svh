@@ -215,6 +215,27 @@ class crw_env;
     do @(posedge vif.clk); while (!idle());
   endtask
 
+  // Wait until the core has no transaction open for the line
+  task wait_line(int unsigned core, line_addr_t line);
+    do @(posedge vif.clk); while (cores[core].line_busy(line));
+  endtask
+
+  // The test has seen the home disable a core. Software would reset that
+  // core, so its lines leave the single-writer check and the lines it may
+  // have owned must be delivered poisoned.
+  function void disable_core(int unsigned core);
+    sb.info($sformatf("core%0d counted as snoop-disabled", core));
+    cores[core].disabled = 1;
+    cores[core].disabled_cycle = sb.cycle;
+    foreach (cores[core].txns[index]) begin
+      crw_core_bfm::txn_t txn;
+      txn = cores[core].txns[index];
+      if (txn.phase == crw_core_bfm::TxFree || txn.op != ReqWriteBack || txn.buf_cancel) continue;
+      ref_model.lost_line(txn.line, 1'b0);
+    end
+    ref_model.disable_core(core);
+  endfunction
+
   function void traffic(bit enable);
     foreach (cores[core]) cores[core].traffic = enable;
   endfunction
@@ -240,6 +261,34 @@ class crw_env;
   endtask
 
   // Read every line the test touched and compare with the reference
+  // Every line once unique in one core: a holder that the home did not
+  // snoop is then caught by the single-writer check
+  task sweep_unique(line_addr_t lines[$]);
+    int unsigned next;
+    sb.info($sformatf("unique sweep of %0d lines", lines.size()));
+    next = 0;
+    while (next < lines.size()) begin
+      line_addr_t line;
+      bit issued;
+      @(posedge vif.clk);
+      line = lines[next];
+      issued = 0;
+      for (int step = 0; step < MaxCores && !issued; step++) begin
+        int unsigned core;
+        core = (next + step) % MaxCores;
+        if (cores[core].busy >= 8 || cores[core].line_busy(line)) continue;
+        case (cores[core].state_of(line))
+          StI: issued = cores[core].read_unique(line, 1'b0) >= 0;
+          StS: issued = cores[core].clean_unique(line, 1'b0) >= 0;
+          StE, StM: issued = 1;
+          default: ;
+        endcase
+      end
+      if (issued) next++;
+    end
+    wait_idle();
+  endtask
+
   task readback();
     line_addr_t  lines[$];
     int unsigned next;
@@ -279,6 +328,20 @@ class crw_env;
     line_addr_t line;
     do begin
       line = line_addr_t'(rng.next64() [29:0]);
+    end while (used_lines.exists(
+        line
+    ) || crw_slice_of(
+        line
+    ) != slice);
+    used_lines[line] = 1;
+    return line;
+  endfunction
+
+  // Lines of one slice that share one filter set
+  function line_addr_t line_in_sf_set(int unsigned slice, int unsigned set);
+    line_addr_t line;
+    do begin
+      line = {line_addr_t'(rng.next64() [17:0]), 12'(set)};
     end while (used_lines.exists(
         line
     ) || crw_slice_of(

@@ -54,6 +54,7 @@ class crw_mem_model;
   axi_req_t               last_req;
   axi_rsp_t               last_rsp;
   bit                     home_ready;
+  int unsigned            extra_latency;
 
   // counters
   longint unsigned        reads_accepted;
@@ -166,7 +167,7 @@ class crw_mem_model;
     read_ids[ax.id] = 1;
     entry.id = ax.id;
     entry.line = line;
-    entry.ready = sb.cycle + cfg.mem_latency;
+    entry.ready = sb.cycle + cfg.mem_latency + extra_latency;
     entry.sent = 0;
     entry.data = peek(line);
     entry.poison = peek_poison(line);

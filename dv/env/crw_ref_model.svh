@@ -7,6 +7,7 @@ class crw_ref_model;
     line_t       value;
     int unsigned version;
     bit          maybe_poison;
+    bit          must_poison;
     bit          unknown;
   } golden_t;
 
@@ -34,6 +35,7 @@ class crw_ref_model;
   longint unsigned stores;
   longint unsigned checked_beats;
   longint unsigned poisoned_beats;
+  bit              disabled       [   MaxCores];
 
   function new(crw_tb_cfg cfg);
     this.cfg = cfg;
@@ -50,6 +52,7 @@ class crw_ref_model;
     entry.value = crw_pattern(line, cfg.pattern_seed);
     entry.version = 0;
     entry.maybe_poison = 0;
+    entry.must_poison = 0;
     entry.unknown = 0;
     golden[line] = entry;
     versions[line][crw_digest(entry.value)] = 0;
@@ -118,6 +121,7 @@ class crw_ref_model;
     golden[line].version++;
     golden[line].value = value;
     golden[line].maybe_poison = 0;
+    golden[line].must_poison = 0;
     golden[line].unknown = 0;
     versions[line][crw_digest(value)] = golden[line].version;
     stores++;
@@ -129,7 +133,10 @@ class crw_ref_model;
     touch(line);
     golden[line].version++;
     golden[line].value = value;
-    if (full) golden[line].maybe_poison = 0;
+    if (full) begin
+      golden[line].maybe_poison = 0;
+      golden[line].must_poison  = 0;
+    end
     golden[line].unknown = 0;
     versions[line][crw_digest(value)] = golden[line].version;
     stores++;
@@ -182,6 +189,10 @@ class crw_ref_model;
     end
     golden[line].version++;
     golden[line].value = value;
+    if (golden[line].must_poison && !reply_poison) begin
+      return $sformatf("atomic at %h answered unpoisoned, but its line was lost with a disabled core",
+                       addr);
+    end
     golden[line].unknown = reply_poison;
     golden[line].maybe_poison = reply_poison;
     versions[line][crw_digest(value)] = golden[line].version;
@@ -209,6 +220,11 @@ class crw_ref_model;
     int seen;
     touch(line);
     entry = golden[line];
+    if (entry.must_poison && poison != 2'b11) begin
+      return $sformatf(
+          "line %h delivered with poison %b, but its owner was snoop-disabled holding it", line,
+          poison);
+    end
     for (int beat = 0; beat < BeatsPerLine; beat++) begin
       if (poison[beat]) begin
         poisoned_beats++;
@@ -283,6 +299,7 @@ class crw_ref_model;
     duty_t  duty;
     touch(line);
     problem = "";
+    if (disabled[core]) return "";
     from = holders[line].state[core];
     if (to == from) return "";
     if (to == StI) begin
@@ -292,7 +309,7 @@ class crw_ref_model;
     end
     for (int other = 0; other < MaxCores; other++) begin
       moesi_e held;
-      if (other == core) continue;
+      if (other == core || disabled[other]) continue;
       held = holders[line].state[other];
       if (held == StI) continue;
       if (crw_is_unique(to) && !crw_is_unique(from)) begin
@@ -362,6 +379,46 @@ class crw_ref_model;
     return "";
   endfunction
 
+  // Cores that hold the line in any state
+  function core_vec_t holders_of(line_addr_t line);
+    core_vec_t held;
+    held = '0;
+    if (!holders.exists(line)) return held;
+    for (int core = 0; core < MaxCores; core++) held[core] = holders[line].state[core] != StI;
+    return held;
+  endfunction
+
+  // ===========================================================================
+  // Snoop-disabled cores
+  // ===========================================================================
+
+  // The home poisons a line whose recorded owner is disabled, and may poison
+  // one that the core only shared
+  function void disable_core(int unsigned core);
+    foreach (holders[line]) begin
+      moesi_e held;
+      held = holders[line].state[core];
+      if (crw_is_owner(held)) golden[line].must_poison = 1;
+      else if (held == StS) golden[line].maybe_poison = 1;
+      holders[line].state[core] = StI;
+      holders[line].epoch[core]++;
+    end
+    disabled[core] = 1;
+  endfunction
+
+  // Dirty data that a disabled core never delivered
+  function void lost_line(line_addr_t line, bit certain);
+    touch(line);
+    if (certain) golden[line].must_poison = 1;
+    else golden[line].maybe_poison = 1;
+  endfunction
+
+  function void forget(int unsigned core, line_addr_t line);
+    if (!holders.exists(line)) return;
+    holders[line].state[core] = StI;
+    holders[line].epoch[core]++;
+  endfunction
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -374,6 +431,7 @@ class crw_ref_model;
         holders[line].epoch[core]++;
       end
     end
+    foreach (disabled[core]) disabled[core] = 0;
     duties.delete();
   endfunction
 
@@ -383,6 +441,7 @@ class crw_ref_model;
     seen = version_seen(line, value);
     golden[line].value = value;
     golden[line].maybe_poison = (poison != 2'b00);
+    golden[line].must_poison = 0;
     golden[line].unknown = lost;
     if (seen >= 0) begin
       golden[line].version = seen;

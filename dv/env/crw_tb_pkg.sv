@@ -18,5 +18,6 @@ package crw_tb_pkg;
   `include "crw_apb_master.svh"
   `include "crw_env.svh"
   `include "crw_tests.svh"
+  `include "crw_tests_coh.svh"
 
 endpackage

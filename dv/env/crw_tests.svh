@@ -2,6 +2,8 @@
 // crw_tests.svh : Top-level directed, random and target tests
 // =============================================================================
 
+typedef class crw_tests_coh;
+
 class crw_tests;
   crw_env        env;
   crw_tb_cfg     cfg;
@@ -53,8 +55,14 @@ class crw_tests;
       "model_readunique_owner_with_sharers": model_readunique_owner_with_sharers();
       "model_pipe_compack_wait_in_cam":      model_pipe_compack_wait_in_cam();
       default: begin
-        $display("TEST FAILED %s: no such test", cfg.test);
-        $fatal(1, "unknown test");
+        crw_tests_coh coh;
+        bit found;
+        coh = new(env);
+        coh.run_named(cfg.test, found);
+        if (!found) begin
+          $display("TEST FAILED %s: no such test", cfg.test);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     env.finish();
@@ -555,13 +563,99 @@ class crw_tests;
       sb.fail("test", "no bit flip was injected");
   endtask
 
+  // Shared lines, optionally squeezed into a few filter sets of one slice
+  // and started from a random spread of states
   task random_shared();
+    longint unsigned reset_at[$];
+    longint unsigned stop;
+    line_addr_t pool[$];
     env.start();
-    shared_pool(cfg.lines_per_core);
+    if (cfg.sf_spread == 0) begin
+      shared_pool(cfg.lines_per_core);
+    end else begin
+      int unsigned sets[$];
+      int unsigned slice;
+      slice = rng.below(MaxSlices);
+      for (int index = 0; index < cfg.sf_spread; index++) sets.push_back(rng.below(4096));
+      for (int index = 0; index < cfg.lines_per_core; index++)
+        pool.push_back(env.line_in_sf_set(slice, sets[index % sets.size()]));
+      foreach (env.cores[core]) env.cores[core].pool = pool;
+    end
+    pool = env.cores[0].pool;
+    if (cfg.init_random) random_start(pool);
+    for (int index = 0; index < cfg.resets; index++)
+      reset_at.push_back(env.sb.cycle + rng.between(2000, cfg.cycles));
+    reset_at.sort();
+    stop = sb.cycle + cfg.cycles;
     env.traffic(1);
-    env.wait_cycles(cfg.cycles);
+    while (sb.cycle < stop) begin
+      @(posedge env.vif.clk);
+      if (reset_at.size() > 0 && sb.cycle >= reset_at[0]) begin
+        void'(reset_at.pop_front());
+        sb.info("reset under traffic");
+        env.pulse_reset(rng.between(2, 12));
+        env.wait_ready();
+        if (cfg.init_random) random_start(pool);
+        env.traffic(1);
+      end
+    end
+    env.traffic(0);
+    env.wait_idle();
+    env.sweep_unique(pool);
     env.drain();
     env.readback();
+  endtask
+
+  // Random states before traffic: dirty and clean lines in one core, shared
+  // lines, dirty LLC lines, O owners and stale filter bits from silent drops
+  task random_start(line_addr_t lines[$]);
+    int unsigned plan[$];
+    int unsigned owner[$];
+    sb.info($sformatf("random start state of %0d lines", lines.size()));
+    foreach (lines[index]) begin
+      plan.push_back(rng.below(7));
+      owner.push_back(rng.below(MaxCores));
+    end
+    for (int step = 0; step < 3; step++) begin
+      foreach (lines[index]) begin
+        int unsigned core;
+        int unsigned other;
+        line_addr_t line;
+        line  = lines[index];
+        core  = owner[index];
+        other = (core + 1 + index % (MaxCores - 1)) % MaxCores;
+        while (env.cores[core].busy >= 8 || env.cores[other].busy >= 8) @(posedge env.vif.clk);
+        case (plan[index])
+          1: if (step == 0) void'(env.cores[core].read_unique(line, 1'b1));
+          2: begin
+            if (step == 0) void'(env.cores[core].read_unique(line, 1'b1));
+            if (step == 1) void'(env.cores[core].write_back(line));
+          end
+          3: begin
+            if (step == 0) void'(env.cores[core].read_shared(line));
+            if (step == 1) void'(env.cores[other].read_shared(line));
+            if (step == 2) void'(env.cores[(other+1)%MaxCores].read_shared(line));
+          end
+          4: begin
+            if (step == 0) void'(env.cores[core].read_shared(line));
+            if (step == 1) void'(env.cores[core].evict_clean(line));
+          end
+          5: begin
+            if (step == 0) void'(env.cores[core].read_unique(line, 1'b1));
+            if (step == 1) void'(env.cores[other].read_shared(line));
+          end
+          6: begin
+            if (step == 0) void'(env.cores[core].read_shared(line));
+            if (step == 1) begin
+              if (rng.percent(50)) void'(env.cores[core].downgrade(line));
+              else void'(env.cores[core].silent_drop(line));
+            end
+          end
+          default: ;
+        endcase
+      end
+      env.wait_idle();
+    end
   endtask
 
   // ===========================================================================

@@ -70,6 +70,50 @@ module crw_ram_sp_model #(
     flip_count++;
   endtask
 
+  // Directed flips and row diffs requested through crw_ram_hook_pkg
+  int unsigned      hook_index;
+  logic [Width-1:0] shadow     [];
+
+  initial hook_index = crw_ram_hook_pkg::register_ram($sformatf("%m"), Depth, Width);
+
+  always @(negedge clk) begin
+    if (crw_ram_hook_pkg::requests.size() != 0) serve_hooks();
+  end
+
+  task automatic serve_hooks();
+    crw_ram_hook_pkg::request_t pending[$];
+    foreach (crw_ram_hook_pkg::requests[index]) begin
+      crw_ram_hook_pkg::request_t entry;
+      entry = crw_ram_hook_pkg::requests[index];
+      if (entry.ram != hook_index) begin
+        pending.push_back(entry);
+        continue;
+      end
+      case (entry.op)
+        crw_ram_hook_pkg::HookFlip: begin
+          flip_bit(AddrWidth'(entry.row), BitWidth'(entry.bit_index));
+        end
+        crw_ram_hook_pkg::HookSnapshot: begin
+          shadow = new[Depth];
+          foreach (mem[row]) shadow[row] = mem[row];
+        end
+        default: begin
+          foreach (mem[row]) begin
+            if (shadow.size() == Depth && mem[row] !== shadow[row]) begin
+              for (int bit_index = 0; bit_index < Width; bit_index++) begin
+                if (mem[row][bit_index] !== shadow[row][bit_index]) begin
+                  crw_ram_hook_pkg::add_change(hook_index, row, bit_index);
+                end
+              end
+            end
+          end
+        end
+      endcase
+      crw_ram_hook_pkg::served++;
+    end
+    crw_ram_hook_pkg::requests = pending;
+  endtask
+
   // ===========================================================================
   // Port
   // ===========================================================================
