@@ -286,6 +286,10 @@
     if (!reply_poison && entry.old_must) begin
       problem = $sformatf("atomic at %h on a poisoned line answered without poison", addr);
     end
+    if (!reply_poison && golden[line].must_poison) begin
+      problem = $sformatf("atomic at %h answered unpoisoned, but its line was lost with a disabled core",
+                          addr);
+    end
     if (reply_poison) begin
       golden[line].unknown = 1;
       io_set_must(line, 2'b11);

@@ -20,5 +20,6 @@ package crw_tb_pkg;
   `include "crw_ref_regs.svh"
   `include "crw_tests_ras.svh"
   `include "crw_tests.svh"
+  `include "crw_tests_coh.svh"
 
 endpackage
