@@ -388,9 +388,9 @@ module crw_mem_rd
   // Read buffer port
   // ===========================================================================
 
-  logic  [1:0] rbuf_valid_q;
-  logic  [1:0] rbuf_poison_q[2];
-  slot_t       rbuf_slot_q  [2];
+  logic [1:0] rbuf_valid_q;
+  logic [1:0] rbuf_poison_q[2];
+  line_addr_t rbuf_line_q[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,8 +405,8 @@ module crw_mem_rd
       poison_hi_q[slot_t'(rbuf_rd_slot_i)], poison_lo_q[slot_t'(rbuf_rd_slot_i)]
     };
     rbuf_poison_q[1] <= rbuf_poison_q[0];
-    rbuf_slot_q[0] <= slot_t'(rbuf_rd_slot_i);
-    rbuf_slot_q[1] <= rbuf_slot_q[0];
+    rbuf_line_q[0] <= line_q[slot_t'(rbuf_rd_slot_i)];
+    rbuf_line_q[1] <= rbuf_line_q[0];
   end
 
   assign rbuf_rd_valid_o  = rbuf_valid_q[1];
@@ -426,7 +426,9 @@ module crw_mem_rd
   err_evt_t buf_err_head;
   addr_t    rbuf_addr;
 
-  assign rbuf_addr    = {line_q[rbuf_slot_q[1]], LineOffWidth'(0)};
+  // The slot can be freed and taken again before the read returns, so its
+  // line address travels with the read.
+  assign rbuf_addr    = {rbuf_line_q[1], LineOffWidth'(0)};
   assign buf_err_push = rbuf_valid_q[1] && (|rbuf_rd_ce || |rbuf_rd_ue);
 
   always_comb begin
