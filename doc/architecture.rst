@@ -157,11 +157,49 @@ slice DAT.
 4.2 Snoops
 ----------
 
-A snoop leaves the slice with a 16-bit target vector. The crossbar delivers it
-to every target port as that port's SNP credit and arbitration allow, and
-releases it from the slice queue when every target has taken it. Snoops leave
-a slice in order, and an empty queue passes an arrival straight on. I/O
-bridges are never snooped. The slices of the current build send no snoop.
+A slice sends at most one snoop per cycle, as one flit with a 16-bit target
+vector. The slice link keeps its snoops in a row of slots, one per tracker of
+the slice, because a tracker has at most one snoop outstanding. The slots are
+kept in age order. For each core the link considers only the oldest slot that
+still has that core as a target, so the snoops of one slice reach one core in
+the order sent. In every cycle the link offers the oldest slot that at least
+one of its cores can take now, to each such core whose SNP output has a credit
+and allows it. A snoop that arrives with no older slot for any of its targets
+is offered in the cycle it arrives. A core without SNP credit is left out of
+every offer, so its snoops wait in their slots and never hold back snoops to
+the other cores.
+
+A slot is freed, and its SNP credit returned to the slice, in the cycle its
+last target takes it. The slots above the lowest free slot move down by one
+place per cycle, and an arrival that is not taken at once is written into the
+top slot, which is free whenever any slot is. Each core SNP output takes one
+snoop per cycle from the eight slices in round-robin order. I/O bridges are
+never snooped. The slices of the current build send no snoop.
+
+The figures of the snoop path are given in the following table.
+
+=================================  ===========================================
+Figure                             Value
+=================================  ===========================================
+Slots per slice link               One per tracker (``TrkGen + TrkWb + TrkVic
+                                   + TrkIo``), 48 in the full build, 11 in the
+                                   small build
+SNP credits to a slice at reset    One per slot
+Offers per slice link per cycle    One snoop, to any number of its targets
+Snoops per core output per cycle   One
+Slice link to core port, unloaded  2 cycles
+=================================  ===========================================
+
+``Cfg.XbarSnpDepth`` is not used by the crossbar, and a slice must count
+SNP credits up to the number of slots.
+
+A core that stops returning SNP credits keeps its snoops in their slots. The
+trackers that can snoop (``TrkGen + TrkIo + TrkVic``, 40 in the full build)
+fill at most 40 slots of a slice with snoops for that core, and the other 8
+slots carry every snoop to the other cores at one per cycle (the unit test
+``snoop_stall`` of ``make test``). The snoop timeout then frees those trackers
+and the slice sends no further snoop to the disabled core, but its snoops stay
+in the crossbar until the core takes them, so the slots are held until then.
 
 4.3 Retry manager
 -----------------

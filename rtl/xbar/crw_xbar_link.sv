@@ -64,6 +64,8 @@ module crw_xbar_link
 );
 
   localparam int unsigned CoreWidth = $clog2(NumCores);
+  // One snoop slot per tracker of the slice, because a tracker has at most one snoop out
+  localparam int unsigned SnpSlots = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkVic + Cfg.TrkIo;
 
   // ===========================================================================
   // Slice link register
@@ -152,7 +154,7 @@ module crw_xbar_link
 
   crw_xbar_snp_in #(
       .data_t(snp_flit_t),
-      .Depth (Cfg.XbarSnpDepth),
+      .Depth (SnpSlots),
       .NumTgt(NumCores)
   ) u_snp_in (
       .clk            (clk),
@@ -218,7 +220,7 @@ module crw_xbar_link
   );
 
   crw_credit_init #(
-      .Depth(Cfg.XbarSnpDepth)
+      .Depth(SnpSlots)
   ) u_snp_credit (
       .clk       (clk),
       .rst_n     (rst_n),

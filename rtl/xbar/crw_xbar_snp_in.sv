@@ -1,13 +1,13 @@
 // =============================================================================
-// crw_xbar_snp_in.sv : Snoop input queue with multicast release
+// crw_xbar_snp_in.sv : Snoop slots of one slice link with multicast release
 // =============================================================================
 
 module crw_xbar_snp_in #(
-    parameter  type         data_t     = logic,
-    parameter  int unsigned Depth      = 4,
-    parameter  int unsigned NumTgt     = 16,
-    localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter  type         data_t       = logic,
+    parameter  int unsigned Depth        = 48,
+    parameter  int unsigned NumTgt       = 16,
+    localparam int unsigned NumPositions = Depth + 1,
+    localparam int unsigned DataWidth    = $bits(data_t)
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -24,74 +24,145 @@ module crw_xbar_snp_in #(
     output logic               consumed_o
 );
 
-  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
-
-  data_t                  slot_data_q[Depth];
-  logic  [    NumTgt-1:0] slot_left_q[Depth];
-  logic  [  PtrWidth-1:0] rd_ptr_q;
-  logic  [  PtrWidth-1:0] wr_ptr_q;
-  logic  [CountWidth-1:0] count_q;
+  // Targets still to take each position, and the positions as bit vectors
+  typedef logic [NumPositions-1:0][NumTgt-1:0] tgt_map_t;
+  typedef logic [NumPositions-1:0] pos_vec_t;
 
   // ===========================================================================
-  // Head snoop
+  // Slots
   // ===========================================================================
 
-  logic                   queued;
-  logic                   head_valid;
-  logic  [    NumTgt-1:0] head_left;
-  logic  [    NumTgt-1:0] left_after;
-  logic                   head_done;
+  // Slots are kept in age order, oldest at 0. A slot is live while any target is left, and the
+  // slots above the lowest free one move down one place per cycle.
+  logic     [Depth-1:0][   NumTgt-1:0] slot_left_q;
+  logic     [Depth-1:0][DataWidth-1:0] slot_data_q;
 
-  // Snoops leave in order, and an empty queue passes the arrival straight on
-  assign queued     = (count_q != '0);
-  assign head_valid = queued || arrival_valid_i;
-  assign head_left  = queued ? slot_left_q[rd_ptr_q] : (arrival_valid_i ? arrival_tgt_i : '0);
-  assign req_data_o = queued ? slot_data_q[rd_ptr_q] : arrival_i;
-  assign req_o      = head_left & allow_i;
-  assign left_after = head_left & ~gnt_i;
-  assign head_done  = head_valid && (left_after == '0);
-  assign consumed_o = head_done;
+  // Every slot plus the arrival, which sits above the youngest slot
+  tgt_map_t                            pos_left;
+  logic     [  Depth:0][DataWidth-1:0] pos_data;
+
+  assign pos_left = {(arrival_valid_i ? arrival_tgt_i : NumTgt'(0)), slot_left_q};
+  assign pos_data = {arrival_i, slot_data_q};
+
+  // Set bit i when any bit below i is set, in log2(N) OR levels
+  function automatic pos_vec_t below_any(pos_vec_t value);
+    pos_vec_t spread;
+    spread = value << 1;
+    for (int shift = 1; shift < NumPositions; shift = shift * 2) begin
+      spread = spread | (spread << shift);
+    end
+    return spread;
+  endfunction
+
+  // The same for every target at once: a target's bit is set at a position when an older
+  // position still waits for that target
+  function automatic tgt_map_t older_of(tgt_map_t value);
+    tgt_map_t spread;
+    spread = value << NumTgt;
+    for (int shift = 1; shift < NumPositions; shift = shift * 2) begin
+      spread = spread | (spread << (NumTgt * shift));
+    end
+    return spread;
+  endfunction
+
+  function automatic tgt_map_t spread_pos(pos_vec_t value);
+    tgt_map_t result;
+    for (int pos = 0; pos < NumPositions; pos++) begin
+      result[pos] = {NumTgt{value[pos]}};
+    end
+    return result;
+  endfunction
 
   // ===========================================================================
-  // Queue
+  // Oldest snoop per target
   // ===========================================================================
 
-  logic push;
-  logic pop;
+  // Only the oldest position that waits for a target is eligible for it, which keeps the snoops
+  // of this slice to one core in order
+  tgt_map_t elig;
+  tgt_map_t ready;
+  pos_vec_t offer;
+  pos_vec_t pick;
+  tgt_map_t pick_map;
 
-  assign pop  = queued && head_done;
-  assign push = arrival_valid_i && (queued || !head_done);
+  assign elig  = pos_left & ~older_of(pos_left);
+  assign ready = elig & {NumPositions{allow_i}};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
-      for (int slot = 0; slot < Depth; slot++) begin
-        slot_left_q[slot] <= '0;
-      end
-    end else begin
-      if (queued) begin
-        slot_left_q[rd_ptr_q] <= left_after;
-      end
-      if (push) begin
-        slot_left_q[wr_ptr_q] <= queued ? arrival_tgt_i : left_after;
-        wr_ptr_q              <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
+  always_comb begin
+    for (int pos = 0; pos < NumPositions; pos++) begin
+      offer[pos] = (ready[pos] != '0);
+    end
+  end
+
+  // The oldest position that some target can take now is offered, so a target without credit
+  // never holds back the others
+  assign pick     = offer & ~below_any(offer);
+  assign pick_map = spread_pos(pick);
+
+  always_comb begin
+    req_o      = '0;
+    req_data_o = '0;
+    for (int pos = 0; pos < NumPositions; pos++) begin
+      req_o |= ready[pos] & pick_map[pos];
+      if (pick[pos]) begin
+        req_data_o |= pos_data[pos];
       end
     end
   end
 
+  // ===========================================================================
+  // Delivery and release
+  // ===========================================================================
+
+  tgt_map_t taken;
+  tgt_map_t left_after;
+
+  assign taken      = pick_map & {NumPositions{gnt_i}};
+  assign left_after = pos_left & ~taken;
+  assign consumed_o = (pick != '0) && ((pos_left & pick_map & ~taken) == '0);
+
+  // ===========================================================================
+  // Compaction and arrival store
+  // ===========================================================================
+
+  // A slot moves down when it or any slot below it is free
+  function automatic logic [Depth-1:0] at_or_above(logic [Depth-1:0] value);
+    logic [Depth-1:0] spread;
+    spread = value;
+    for (int shift = 1; shift < Depth; shift = shift * 2) begin
+      spread = spread | (spread << shift);
+    end
+    return spread;
+  endfunction
+
+  logic [Depth-1:0]             free;
+  logic [Depth-1:0]             move;
+  logic [Depth-1:0][NumTgt-1:0] move_map;
+  logic [Depth-1:0][NumTgt-1:0] left_above;
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      free[slot]     = (slot_left_q[slot] == '0);
+      move_map[slot] = {NumTgt{move[slot]}};
+    end
+  end
+
+  assign move       = at_or_above(free);
+  assign left_above = left_after[NumPositions-1:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_left_q <= '0;
+    end else begin
+      slot_left_q <= move_map & left_above | ~move_map & left_after[Depth-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (push) begin
-      slot_data_q[wr_ptr_q] <= arrival_i;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (move[slot]) begin
+        slot_data_q[slot] <= pos_data[slot+1];
+      end
     end
   end
 
@@ -103,11 +174,16 @@ module crw_xbar_snp_in #(
   /* verilator lint_off SYNCASYNCNET */
   a_gnt_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (gnt_i & ~req_o) == '0);
-  // A push into a full queue means the slice overran its credits
+  a_req_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_o & ~allow_i) == '0);
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  a_arrival_has_target :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_valid_i |-> arrival_tgt_i != '0);
+  // An arrival that is not taken at once needs the top slot, which is free whenever any slot is,
+  // so a full set of slots here means the slice overran its credits
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_q != CountWidth'(Depth));
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountWidth'(Depth));
+  assert property (@(posedge clk) disable iff (!rst_n) left_after[Depth] != '0 |-> move[Depth-1]);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -14,7 +14,7 @@ module tb_xbar;
   localparam int ReqDepth = Cfg.XbarReqDepth;
   localparam int RspDepth = Cfg.XbarRspDepth;
   localparam int DatDepth = Cfg.XbarDatDepth;
-  localparam int SnpDepth = Cfg.XbarSnpDepth;
+  localparam int SnpDepth = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkVic + Cfg.TrkIo;
   localparam int GrantBound = 16;
   // Crossbar cycles per direction in the unloaded hit budget
   localparam int LatencyBudget = 2;
@@ -23,6 +23,17 @@ module tb_xbar;
   localparam int StallLimit = 3000;
   localparam int DrainLimit = 40000;
   localparam int SendLimit = 12;
+  // Snoop slots per slice link, one per tracker, and the trackers that can have a snoop out
+  localparam int SnpTrackers = Cfg.TrkGen + Cfg.TrkVic + Cfg.TrkIo;
+  // Core that withholds SNP credits in the stall tests
+  localparam int StallCore = 15;
+  localparam int StallDeadline = 2000;
+  localparam int StreamWarmup = 200;
+  localparam int StreamCycles = 2000;
+  // One snoop per cycle per slice link, the rate of the link itself
+  localparam real SnpLinkRate = 1.0;
+  // Requests a bridge keeps outstanding to one slice
+  localparam int IoPerSlice = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -222,6 +233,21 @@ module tb_xbar;
   int     lat_result   [        6];
   int     lines_seen;
 
+  // Snoop tests
+  int     snp_sent_cyc [int];
+  int     snp_wait_max;
+  int     snp_stream   [NumSlices];
+  int     snp_starved  [NumSlices];
+  int     snp_stream_next;
+  bit     snp_stalled;
+
+  // I/O port test
+  int     io_open      [    NumIo] [NumSlices];
+  int     io_req_sent  [    NumIo];
+  int     io_req_seen  [    NumIo];
+  int     io_rsp_seen  [    NumIo];
+  int     io_dat_seen  [    NumIo];
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
@@ -346,6 +372,14 @@ module tb_xbar;
     send_snp[slice].push_back(snp);
   endtask
 
+  // Port for slice RSP and DAT, half of them to the bridges in the I/O test
+  function automatic int random_dest();
+    if (test == "io_ports" && chance(50)) begin
+      return NumCores + $urandom_range(NumIo - 1, 0);
+    end
+    return $urandom_range(NumPorts - 1, 0);
+  endfunction
+
   function automatic int random_port_except(int port);
     /* verilator no_inline_task */
     int pick;
@@ -465,6 +499,40 @@ module tb_xbar;
         for (int port = 0; port < NumPorts; port++) begin
           dat_depth[port] = 8;
         end
+      end
+      "snoop_stall", "snoop_release": begin
+        traffic_cycles = 0;
+        /* verilator unroll_disable */
+        for (int port = 0; port < NumPorts; port++) begin
+          snp_depth[port] = (test == "snoop_stall") ? 8 : 4;
+        end
+      end
+      "snoop_order": begin
+        traffic_cycles = 8000;
+        slice_snp_rate = 70;
+        slice_rsp_rate = 10;
+        port_rsp_rate  = 5;
+        set_sinks(10, 100);
+      end
+      "snoop_throughput": begin
+        traffic_cycles = 0;
+        /* verilator unroll_disable */
+        for (int port = 0; port < NumPorts; port++) begin
+          snp_depth[port] = 4;
+        end
+      end
+      "io_ports": begin
+        traffic_cycles = 6000;
+        port_req_rate  = 30;
+        port_rsp_rate  = 5;
+        port_dat_rate  = 8;
+        port_fwd_rate  = 10;
+        slice_rsp_rate = 30;
+        slice_dat_rate = 30;
+        send_rate      = 80;
+        reject_rate    = 60;
+        reserve_rate   = 20;
+        set_sinks(20, 100);
       end
       default: begin
         fail($sformatf("unknown test %s", test));
@@ -591,10 +659,19 @@ module tb_xbar;
             fail($sformatf("SNP mismatch at core %0d from slice %0d", port, slice));
           end
           id = exp_snp_id[slice][port].pop_front();
+          if (port != StallCore || !snp_stalled) begin
+            if (cyc - snp_sent_cyc[id] > snp_wait_max) begin
+              snp_wait_max = cyc - snp_sent_cyc[id];
+            end
+          end
+          if (cyc >= phase_cycle + StreamWarmup && cyc < phase_cycle + StreamWarmup + StreamCycles) begin
+            snp_stream[slice]++;
+          end
           snp_left[id]--;
           if (snp_left[id] == 0) begin
             snp_done[slice]++;
             snp_left.delete(id);
+            snp_sent_cyc.delete(id);
           end
         end
         snp_occ[port]++;
@@ -618,6 +695,9 @@ module tb_xbar;
               fail($sformatf("RSP mismatch at port %0d from slice %0d", port, slice));
             end
             left_srsp[slice]++;
+            if (port >= NumCores) begin
+              io_rsp_seen[port-NumCores]++;
+            end
           end
         end
         rsp_occ[port]++;
@@ -630,6 +710,9 @@ module tb_xbar;
       if (out.dat_valid) begin
         progress();
         check_port_dat(port, out.dat);
+        if (port >= NumCores) begin
+          io_dat_seen[port-NumCores]++;
+        end
         dat_occ[port]++;
         if (dat_occ[port] > dat_depth[port]) begin
           fail($sformatf("DAT credits exceeded at port %0d", port));
@@ -695,6 +778,9 @@ module tb_xbar;
             fail($sformatf("REQ mismatch at slice %0d from port %0d", slice, src));
           end
           left_req[src]++;
+          if (src >= NumCores) begin
+            io_req_seen[src-NumCores]++;
+          end
         end
         slice_req_buf[slice].push_back(in.req);
         if (slice_req_buf[slice].size() > ReqDepth) begin
@@ -828,6 +914,9 @@ module tb_xbar;
         req_flit_t req;
         req = slice_req_buf[slice].pop_front();
         slice_req_owed[slice]++;
+        if (int'(req.src) >= NumCores && int'(req.src) < NumPorts) begin
+          io_open[int'(req.src)-NumCores][slice]--;
+        end
         if (int'(req.src) < NumCores && chance(reject_rate)) begin
           retry_t entry;
           entry.txn  = req.txn;
@@ -920,6 +1009,9 @@ module tb_xbar;
       if (!slice_ready[slice]) begin
         continue;
       end
+      if (send_snp[slice].size() > 0 && snp_credit[slice] == 0) begin
+        snp_starved[slice]++;
+      end
       if (send_snp[slice].size() > 0 && snp_credit[slice] > 0 && chance(send_rate)) begin
         snp_link_t snp;
         snp = send_snp[slice].pop_front();
@@ -927,6 +1019,7 @@ module tb_xbar;
         next_slice[slice].snp_valid = 1'b1;
         next_slice[slice].snp       = snp;
         snp_left[snp_next_id]       = $countones(snp.targets);
+        snp_sent_cyc[snp_next_id]   = cyc;
         /* verilator unroll_disable */
         for (int core = 0; core < NumCores; core++) begin
           if (snp.targets[core]) begin
@@ -962,7 +1055,15 @@ module tb_xbar;
   task automatic random_traffic();
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
-      if (send_req[port].size() < SendLimit && chance(port_req_rate)) begin
+      if (test == "io_ports" && port >= NumCores) begin
+        int slice;
+        slice = $urandom_range(NumSlices - 1, 0);
+        if (io_open[port-NumCores][slice] < IoPerSlice) begin
+          send_req[port].push_back(new_req(port, slice));
+          io_open[port-NumCores][slice]++;
+          io_req_sent[port-NumCores]++;
+        end
+      end else if (send_req[port].size() < SendLimit && chance(port_req_rate)) begin
         send_req[port].push_back(new_req(port, $urandom_range(NumSlices - 1, 0)));
       end
       if (send_rsp[port].size() < SendLimit && chance(port_rsp_rate)) begin
@@ -977,6 +1078,13 @@ module tb_xbar;
         end
       end
     end
+    // Cores stop and start taking snoops, one window at a time
+    if (test == "snoop_order" && cyc % 64 == 0) begin
+      /* verilator unroll_disable */
+      for (int core = 0; core < NumCores; core++) begin
+        port_sink[core][0] = chance(30) ? 0 : $urandom_range(100, 20);
+      end
+    end
     /* verilator unroll_disable */
     for (int slice = 0; slice < NumSlices; slice++) begin
       if (send_snp[slice].size() < SendLimit && chance(slice_snp_rate)) begin
@@ -988,11 +1096,10 @@ module tb_xbar;
         queue_snp(slice, targets);
       end
       if (send_srsp[slice].size() < SendLimit && chance(slice_rsp_rate)) begin
-        send_srsp[slice].push_back(new_rsp(
-                                   NodeSliceBase + slice, $urandom_range(NumPorts - 1, 0), 1'b1));
+        send_srsp[slice].push_back(new_rsp(NodeSliceBase + slice, random_dest(), 1'b1));
       end
       if (send_sdat[slice].size() < SendLimit && chance(slice_dat_rate)) begin
-        queue_dat(1'b1, slice, $urandom_range(NumPorts - 1, 0), $urandom_range(2, 1), DatCompData);
+        queue_dat(1'b1, slice, random_dest(), $urandom_range(2, 1), DatCompData);
       end
     end
   endtask
@@ -1180,12 +1287,224 @@ module tb_xbar;
     end
   endtask
 
+  // Unicast snoops from every slice at the link rate, alternating between two cores
+  task automatic snoop_stream(int window_start);
+    if (cyc >= window_start + StreamWarmup + StreamCycles) begin
+      return;
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      while (send_snp[slice].size() < 4) begin
+        int core;
+        core = ((snp_stream_next % 2) == 0) ? slice : slice + NumSlices;
+        if (snp_stalled && core == StallCore) begin
+          core = slice;
+        end
+        snp_stream_next++;
+        queue_snp(slice, core_vec_t'(1) << core);
+      end
+    end
+  endtask
+
+  task automatic snoop_stream_check(string what);
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      $display("MEASURE %s slice=%0d snoops_per_cycle=%0.3f target=%0.1f", what, slice,
+               real'(snp_stream[slice]) / real'(StreamCycles), SnpLinkRate);
+      if (real'(snp_stream[slice]) < SnpLinkRate * real'(StreamCycles)) begin
+        fail($sformatf("slice %0d snooped %0d times in %0d cycles, below the link rate", slice,
+                       snp_stream[slice], StreamCycles));
+      end
+    end
+  endtask
+
+  function automatic bit other_snoops_left();
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      /* verilator unroll_disable */
+      for (int core = 0; core < NumCores; core++) begin
+        if (core != StallCore && exp_snp[slice][core].size() != 0) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // One core takes no snoop while every slice keeps snoops for it in every tracker and snoops
+  // the other cores
+  task automatic snoop_stall_traffic();
+    case (phase)
+      0: begin
+        if (all_init && credits_home() && cyc > phase_cycle + 20) begin
+          port_sink[StallCore][0] = 0;
+          snp_stalled             = 1'b1;
+          phase                   = 1;
+          phase_cycle             = cyc;
+        end
+      end
+      1: begin
+        bit filled;
+        filled = 1'b1;
+        /* verilator unroll_disable */
+        for (int slice = 0; slice < NumSlices; slice++) begin
+          if (send_snp[slice].size() < 4) begin
+            core_vec_t targets;
+            int        held;
+            held = exp_snp[slice][StallCore].size();
+            /* verilator unroll_disable */
+            foreach (send_snp[slice][index]) begin
+              held += int'(send_snp[slice][index].targets[StallCore]);
+            end
+            targets = core_vec_t'($urandom());
+            targets[StallCore] = 1'b0;
+            if (targets == '0) begin
+              targets[$urandom_range(StallCore - 1, 0)] = 1'b1;
+            end
+            if (held < SnpTrackers && chance(50)) begin
+              targets[StallCore] = 1'b1;
+            end
+            queue_snp(slice, targets);
+          end
+          if (exp_snp[slice][StallCore].size() != SnpTrackers) begin
+            filled = 1'b0;
+          end
+        end
+        if (filled) begin
+          phase       = 2;
+          phase_cycle = cyc;
+        end else if (cyc > phase_cycle + StallDeadline) begin
+          /* verilator unroll_disable */
+          for (int slice = 0; slice < NumSlices; slice++) begin
+            $display("slice %0d: %0d snoops held for core %0d, %0d queued, %0d credits", slice,
+                     exp_snp[slice][StallCore].size(), StallCore, send_snp[slice].size(),
+                     snp_credit[slice]);
+          end
+          fail("slices could not fill their trackers with snoops for the stalled core");
+          phase = 4;
+        end
+      end
+      2: begin
+        // Snoops already queued drain, then the streams start
+        bit queued;
+        queued = 1'b0;
+        /* verilator unroll_disable */
+        for (int slice = 0; slice < NumSlices; slice++) begin
+          queued |= send_snp[slice].size() != 0;
+        end
+        if (!other_snoops_left() && !queued) begin
+          $display("snoop_stall: %0d snoops per slice held for core %0d, worst wait %0d cycles",
+                   SnpTrackers, StallCore, snp_wait_max);
+          /* verilator unroll_disable */
+          for (int slice = 0; slice < NumSlices; slice++) begin
+            snp_stream[slice]  = 0;
+            snp_starved[slice] = 0;
+          end
+          phase       = 3;
+          phase_cycle = cyc;
+        end else if (cyc > phase_cycle + StallDeadline) begin
+          fail("snoops to other cores held back by the stalled core");
+          phase = 4;
+        end
+      end
+      3: begin
+        snoop_stream(phase_cycle);
+        if (cyc >= phase_cycle + StreamWarmup + StreamCycles && !other_snoops_left()) begin
+          snoop_stream_check("snoop_stall");
+          /* verilator unroll_disable */
+          for (int slice = 0; slice < NumSlices; slice++) begin
+            if (exp_snp[slice][StallCore].size() != SnpTrackers) begin
+              fail($sformatf("slice %0d has %0d snoops for the stalled core, expected %0d", slice,
+                             exp_snp[slice][StallCore].size(), SnpTrackers));
+            end
+          end
+          port_sink[StallCore][0] = 100;
+          snp_stalled             = 1'b0;
+          phase                   = 4;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // A multicast snoop returns its slice credit only when its last target has taken it
+  task automatic snoop_release_traffic();
+    localparam int Source = 2;
+    localparam int Other = 3;
+    localparam int Count = 10;
+    case (phase)
+      0: begin
+        if (all_init && credits_home() && cyc > phase_cycle + 20) begin
+          port_sink[StallCore][0] = 0;
+          /* verilator unroll_disable */
+          for (int count = 0; count < Count; count++) begin
+            queue_snp(Source, (core_vec_t'(1) << Other) | (core_vec_t'(1) << StallCore));
+          end
+          phase       = 1;
+          phase_cycle = cyc;
+        end
+      end
+      1: begin
+        if (cyc > phase_cycle + 100) begin
+          int held;
+          held = Count - snp_depth[StallCore];
+          if (exp_snp[Source][Other].size() != 0) begin
+            fail("snoops to the free core held back by the stalled one");
+          end
+          if (exp_snp[Source][StallCore].size() != held) begin
+            fail($sformatf("stalled core got %0d snoops with %0d credits",
+                           Count - exp_snp[Source][StallCore].size(), snp_depth[StallCore]));
+          end
+          if (snp_done[Source] != Count - held || xret_snp[Source] != SnpDepth + Count - held ||
+              snp_credit[Source] != SnpDepth - held) begin
+            fail($sformatf("slice credits %0d back for %0d snoops fully taken", xret_snp[Source] -
+                           SnpDepth, snp_done[Source]));
+          end
+          port_sink[StallCore][0] = 100;
+          phase                   = 2;
+          phase_cycle             = cyc;
+        end
+      end
+      2: begin
+        if (cyc > phase_cycle + 100) begin
+          if (snp_done[Source] != Count || xret_snp[Source] != SnpDepth + Count) begin
+            fail("slice credits not back after the last target took its snoops");
+          end
+          phase = 3;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  task automatic snoop_throughput_traffic();
+    if (!all_init) begin
+      return;
+    end
+    if (phase == 0) begin
+      phase       = 1;
+      phase_cycle = cyc;
+    end
+    if (phase == 1) begin
+      snoop_stream(phase_cycle);
+      if (cyc >= phase_cycle + StreamWarmup + StreamCycles && !other_snoops_left()) begin
+        snoop_stream_check("snoop_throughput");
+        phase = 2;
+      end
+    end
+  endtask
+
   task automatic generate_traffic();
     case (test)
       "hol_req": hol_req_traffic();
       "hol_dat": hol_dat_traffic();
       "latency": latency_traffic();
       "dat_throughput": throughput_traffic();
+      "snoop_stall": snoop_stall_traffic();
+      "snoop_release": snoop_release_traffic();
+      "snoop_throughput": snoop_throughput_traffic();
       default: begin
         if (traffic_on) begin
           random_traffic();
@@ -1199,6 +1518,9 @@ module tb_xbar;
       "hol_req", "hol_dat": return phase == 3;
       "latency": return phase >= 6;
       "dat_throughput": return phase == 2;
+      "snoop_stall": return phase == 4;
+      "snoop_release": return phase == 3;
+      "snoop_throughput": return phase == 2;
       default: return 1'b1;
     endcase
   endfunction
@@ -1388,6 +1710,25 @@ module tb_xbar;
     lat_sent      = -1;
     lines_seen    = 0;
     all_init      = 1'b0;
+    snp_wait_max    = 0;
+    snp_stream_next = 0;
+    snp_stalled     = 1'b0;
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      snp_stream[slice]  = 0;
+      snp_starved[slice] = 0;
+    end
+    /* verilator unroll_disable */
+    for (int io = 0; io < NumIo; io++) begin
+      io_req_sent[io] = 0;
+      io_req_seen[io] = 0;
+      io_rsp_seen[io] = 0;
+      io_dat_seen[io] = 0;
+      /* verilator unroll_disable */
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        io_open[io][slice] = 0;
+      end
+    end
     /* verilator unroll_disable */
     for (int index = 0; index < 6; index++) begin
       lat_result[index] = -1;
@@ -1541,6 +1882,26 @@ module tb_xbar;
           fail($sformatf(
                "latency %0d is %0d cycles, budget %0d", index, lat_result[index], LatencyBudget));
         end
+      end
+    end
+    if (test == "io_ports") begin
+      /* verilator unroll_disable */
+      for (int io = 0; io < NumIo; io++) begin
+        $display("io_ports: bridge %0d sent %0d REQs, got %0d RSPs and %0d DAT beats", io,
+                 io_req_sent[io], io_rsp_seen[io], io_dat_seen[io]);
+        if (io_req_sent[io] == 0 || io_req_seen[io] != io_req_sent[io] || io_rsp_seen[io] == 0 ||
+            io_dat_seen[io] == 0) begin
+          fail($sformatf("bridge %0d traffic incomplete", io));
+        end
+      end
+      if (retries_seen == 0) begin
+        fail("no core request was retried beside the bridge traffic");
+      end
+    end
+    if (test == "snoop_stall" || test == "snoop_throughput" || test == "snoop_order") begin
+      /* verilator unroll_disable */
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        $display("%s: slice %0d waited %0d cycles for SNP credit", test, slice, snp_starved[slice]);
       end
     end
     $display("%s: %0d cycles, %0d messages delivered, %0d retries, worst grant wait %0d grants",
