@@ -6,6 +6,9 @@ BUILD   ?= build
 JOBS    ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# Independent steps run side by side, each with its output kept together
+MAKEFLAGS += -j$(JOBS) --output-sync=target
+
 RTL_F    := rtl/crw_hn.f
 MODELS_F := dv/models/models.f
 MACROS   := syn/asap7_macros_bb.v
@@ -14,7 +17,10 @@ VLT      := rtl/lint/waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
-.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab model synth floorplan clean
+.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab elab-full elab-small \
+        model synth floorplan clean
+.PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
+        lint-layout-verilator lint-layout-slang
 
 all: lint test elab
 
@@ -24,26 +30,40 @@ all: lint test elab
 
 lint: lint-sim lint-syn lint-layout
 
-lint-sim:
+lint-sim: lint-sim-verilator lint-sim-slang
+
+lint-syn: lint-syn-verilator lint-syn-slang
+
+lint-layout: lint-layout-verilator lint-layout-slang
+
+lint-sim-verilator:
 	$(VERILATOR_LINT) --top-module crw_hn -f $(RTL_F) -f $(MODELS_F)
+
+lint-sim-slang:
 	$(SLANG) --top crw_hn -f $(RTL_F) -f $(MODELS_F)
 
-lint-syn:
+lint-syn-verilator:
 	$(VERILATOR_LINT) -DSYNTHESIS --top-module crw_hn -f $(RTL_F) $(MACROS)
+
+lint-syn-slang:
 	$(SLANG) -DSYNTHESIS --top crw_hn -f $(RTL_F) $(MACROS)
 
-lint-layout:
+lint-layout-verilator:
 	$(VERILATOR_LINT) -DSYNTHESIS --top-module crw_slice_layout -f $(RTL_F) $(MACROS) syn/crw_slice_layout.sv
+
+lint-layout-slang:
 	$(SLANG) -DSYNTHESIS --top crw_slice_layout -f $(RTL_F) $(MACROS) syn/crw_slice_layout.sv
 
 # =============================================================================
 # Tests
 # =============================================================================
 
+# The top-level model is the longest build, so it shares the machine with the unit builds
+# rather than waiting for them
 test: test-unit test-top
 
 test-unit:
-	python3 dv/run_unit.py --build $(BUILD)
+	python3 dv/run_unit.py --build $(BUILD) --jobs $(JOBS) --build-jobs $(JOBS)
 
 test-top:
 	python3 dv/run_tests.py --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
@@ -52,10 +72,11 @@ test-top:
 # Elaboration in Yosys
 # =============================================================================
 
-elab:
+elab: elab-full elab-small
+
+elab-full elab-small: elab-%:
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/elab_full.log -s syn/elab_full.ys
-	yosys -q -l $(BUILD)/elab/elab_small.log -s syn/elab_small.ys
+	yosys -q -l $(BUILD)/elab/elab_$*.log -s syn/elab_$*.ys
 
 # =============================================================================
 # Protocol and pipeline models (outside CI)

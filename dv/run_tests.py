@@ -15,6 +15,22 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP = "tb_crw_hn"
 
+# Options of every Verilator model in dv, the unit testbenches included
+VERILATOR_FLAGS = [
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-lint", "-Wno-style", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+
+# Compiler options of the generated code. The evaluation code keeps the default -Os, because
+# -O1 built the crossbar testbench 18% faster but ran it 20% slower, and the longest tests
+# decide the run time. The settle and initial code runs once and gets -O0. -march=native is
+# never used, because gcc 12 miscompiles under it on some hosts.
+MAKE_OPTIONS = ["OPT_FAST=-Os", "OPT_SLOW=-O0"]
+
+
+class TimeOut(Exception):
+    pass
+
 
 def read_list(path):
     entries = []
@@ -39,22 +55,65 @@ def read_known(path):
     return known
 
 
-def build(file_list, mdir, jobs):
-    command = [
-        "verilator", "--binary", "--timing", "--assert", "-Wno-lint", "-Wno-style", "-Wno-fatal",
-        "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs), "--top-module", TOP,
-        "-f", file_list, "-Mdir", mdir,
-    ]
+def job_server():
+    """Make flags that hand the caller's make job server to a sub-make, or None."""
+    flags = os.environ.get("MAKEFLAGS", "").split(" -- ")[0].split()
+    auth = [flag for flag in flags if flag.startswith("--jobserver-auth=fifo:")]
+    if not auth:
+        return None
+    return " ".join([flag for flag in flags if flag.startswith("-j")] + auth)
+
+
+def verilate_and_compile(top, file_list, mdir, log, jobs, extra=()):
+    """Verilates one model and compiles it, on the make job server when there is one."""
     os.makedirs(mdir, exist_ok=True)
-    log = os.path.join(mdir, "build.log")
+    server = job_server()
+    command = ["verilator", *VERILATOR_FLAGS, *extra, "--top-module", top, "-f", file_list,
+               "-Mdir", mdir, "--output-groups", str(max(1, jobs)),
+               "--verilate-jobs", str(max(1, jobs))]
+    make = ["make", "-C", mdir, "-f", "V%s.mk" % top, *MAKE_OPTIONS, "V%s" % top]
+    env = dict(os.environ)
+    if server:
+        env["MAKEFLAGS"] = server
+    else:
+        env.pop("MAKEFLAGS", None)
+        env.pop("MFLAGS", None)
+        make[1:1] = ["-j", str(max(1, jobs))]
     with open(log, "w") as handle:
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode != 0:
+        for step in (command, make):
+            handle.write(" ".join(step) + "\n")
+            handle.flush()
+            result = subprocess.run(step, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    env=env)
+            if result.returncode != 0:
+                return False
+    return True
+
+
+def run_quiet(command, handle, timeout):
+    try:
+        return subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                              timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        raise TimeOut()
+
+
+def build(file_list, mdir, jobs):
+    log = os.path.join(mdir, "build.log")
+    if not verilate_and_compile(TOP, file_list, mdir, log, jobs):
         with open(log) as handle:
             sys.stdout.write(handle.read()[-4000:])
         print("BUILD FAILED, see %s" % log)
         return False
     return True
+
+
+def cycles_of(plusargs):
+    for arg in plusargs:
+        match = re.match(r"\+cycles=(\d+)$", arg)
+        if match:
+            return int(match.group(1))
+    return 0
 
 
 def run_one(binary, name, plusargs, log_dir, timeout):
@@ -108,8 +167,10 @@ def main():
     parser.add_argument("--file-list", default="dv/tb/tb.f")
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--extra", default="", help="plusargs added to every test, for diagnosis")
+    parser.add_argument("--only", nargs="+", default=[], metavar="TEST", help="run only these tests")
     parser.add_argument("tests", nargs="*", help="run only these tests")
     args = parser.parse_args()
+    args.tests = args.tests + args.only
 
     mdir = os.path.abspath(args.build_dir)
     if not args.no_build and not build(args.file_list, mdir, args.build_jobs):
@@ -127,10 +188,16 @@ def main():
             return 1
     known = read_known(args.known)
 
+    # The longest tests start first so that none of them is left running alone at the end.
+    # Results are still reported in list order.
+    order = sorted(range(len(entries)), key=lambda index: -cycles_of(entries[index][1]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, binary, name, plusargs + args.extra.split(), log_dir, args.timeout)
-                   for name, plusargs in entries]
-        results = [future.result() for future in futures]
+        futures = {}
+        for index in order:
+            name, plusargs = entries[index]
+            futures[index] = pool.submit(run_one, binary, name, plusargs + args.extra.split(),
+                                         log_dir, args.timeout)
+        results = [futures[index].result() for index in range(len(entries))]
 
     # A test with +ratio_of=<other> +ratio_min=<percent> also needs its
     # throughput to reach that share of the other test's

@@ -13,15 +13,13 @@ import concurrent.futures
 import os
 import pathlib
 import shlex
-import subprocess
 import sys
 import time
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import run_tests  # noqa: E402  (shared Verilator build)
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-lint", "-Wno-style", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2",
-]
 
 
 def read_list(path):
@@ -36,13 +34,11 @@ def read_list(path):
 
 def build(unit, build_root, jobs):
     mdir = build_root / unit
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs),
-           "--top-module", f"tb_{unit}", "-f", f"dv/unit/{unit}/tb.f",
-           "-Mdir", str(mdir)]
     log = build_root / f"{unit}.build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0, mdir / f"Vtb_{unit}", log
+    start = time.time()
+    ok = run_tests.verilate_and_compile(f"tb_{unit}", f"dv/unit/{unit}/tb.f", str(mdir),
+                                        str(log), jobs, extra=("-O2",))
+    return ok, mdir / f"Vtb_{unit}", log, time.time() - start
 
 
 def run_test(unit, binary, name, args, build_root, timeout):
@@ -51,56 +47,69 @@ def run_test(unit, binary, name, args, build_root, timeout):
     start = time.time()
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
+            result = run_tests.run_quiet(cmd, handle, timeout)
         text = log.read_text(errors="replace")
-        passed = result.returncode == 0 and any(
+        passed = result == 0 and any(
             line.startswith("TEST PASSED") for line in text.splitlines())
         failed = any(line.startswith("TEST FAILED") for line in text.splitlines())
         status = passed and not failed
-    except subprocess.TimeoutExpired:
+    except run_tests.TimeOut:
         status = False
     return status, time.time() - start, log
 
 
 def main():
+    cores = os.cpu_count() or 2
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.environ.get("CRW_BUILD", str(ROOT / "build")))
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=cores, help="tests run in parallel")
+    parser.add_argument("--build-jobs", type=int, default=cores,
+                        help="compiler jobs shared by the unit builds")
     args = parser.parse_args()
 
-    build_root = pathlib.Path(args.build) / "unit"
+    build_root = pathlib.Path(args.build).resolve() / "unit"
     build_root.mkdir(parents=True, exist_ok=True)
     units = args.units or sorted(p.name for p in (ROOT / "dv/unit").iterdir()
                                  if (p / "tests.txt").exists())
-    cores = os.cpu_count() or 2
     failures = 0
 
-    # Units build side by side, two compiler jobs each
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, cores // 2)) as pool:
-        builds = dict(zip(units, pool.map(lambda unit: build(unit, build_root, 2), units)))
+    # Every unit builds at once and the compiler jobs are split between them. Under make the
+    # builds draw on the make job server instead, so the split only matters standalone.
+    share = max(1, args.build_jobs // max(1, len(units)))
+    futures = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(units)) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as test_pool:
+        builds = {unit: build_pool.submit(build, unit, build_root, share) for unit in units}
 
-    for unit in units:
-        ok, binary, log = builds[unit]
-        if not ok:
-            print(f"FAIL  {unit:8s} build (see {log})")
-            failures += 1
-            continue
-        known = {row.split()[0] for row in read_list(ROOT / f"dv/unit/{unit}/known_issues.txt")}
-        tests = [shlex.split(row) for row in read_list(ROOT / f"dv/unit/{unit}/tests.txt")]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=cores) as pool:
-            futures = {pool.submit(run_test, unit, binary, t[0], t[1:], build_root,
-                                   args.timeout): t[0] for t in tests}
-            for future in futures:
-                name = futures[future]
+        # Each unit starts its tests as soon as its own build is done
+        for unit in units:
+            ok, binary, log, seconds = builds[unit].result()
+            print(f"{'BUILD' if ok else 'FAIL':5s} {unit:8s} {'build':32s} {seconds:6.1f} s",
+                  flush=True)
+            if not ok:
+                print(f"      see {log}")
+                failures += 1
+                continue
+            tests = [shlex.split(row) for row in read_list(ROOT / f"dv/unit/{unit}/tests.txt")]
+            for test in tests:
+                futures[(unit, test[0])] = test_pool.submit(run_test, unit, binary, test[0],
+                                                            test[1:], build_root, args.timeout)
+
+        for unit in units:
+            known = {row.split()[0] for row in
+                     read_list(ROOT / f"dv/unit/{unit}/known_issues.txt")}
+            for (owner, name), future in futures.items():
+                if owner != unit:
+                    continue
                 status, seconds, log = future.result()
                 if status:
                     tag = "XPASS" if name in known else "PASS"
                 else:
                     tag = "XFAIL" if name in known else "FAIL"
                     failures += name not in known
-                print(f"{tag:5s} {unit:8s} {name:32s} {seconds:6.1f} s")
+                print(f"{tag:5s} {unit:8s} {name:32s} {seconds:6.1f} s", flush=True)
     print(f"unit tests: {failures} unexpected failure(s)")
     return 1 if failures else 0
 

@@ -1,4 +1,3 @@
-rtl/pkg/crw_pkg.sv
 -f rtl/crw_hn.f
 -f dv/models/models.f
 +incdir+dv/env
