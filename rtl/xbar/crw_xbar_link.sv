@@ -141,16 +141,12 @@ module crw_xbar_link
   // Egress buffers and credit returns
   // ===========================================================================
 
-  logic                     snp_consumed;
-  logic                     rsp_consumed;
-  logic                     dat_consumed;
-  logic                     rsp_last_unused;
-  logic      [NumPorts-1:0] rsp_req2_unused;
-  rsp_flit_t                rsp_data2_unused;
-  logic                     rsp_last2_unused;
-  logic                     snp_credit;
-  logic                     rsp_credit;
-  logic                     dat_credit;
+  logic snp_consumed;
+  logic dat_consumed;
+  logic rsp_last_unused;
+  logic snp_credit;
+  logic rsp_credit;
+  logic dat_credit;
 
   crw_xbar_snp_in #(
       .data_t(snp_flit_t),
@@ -169,7 +165,7 @@ module crw_xbar_link
       .consumed_o     (snp_consumed)
   );
 
-  crw_xbar_in #(
+  crw_xbar_in_single #(
       .data_t (rsp_flit_t),
       .Depth  (Cfg.XbarRspDepth),
       .NumDest(NumPorts)
@@ -186,11 +182,8 @@ module crw_xbar_link
       .req_data_o     (rsp_data_o),
       .req_last_o     (rsp_last_unused),
       .gnt_i          (rsp_gnt_i),
-      .req2_o         (rsp_req2_unused),
-      .req2_data_o    (rsp_data2_unused),
-      .req2_last_o    (rsp_last2_unused),
-      .gnt2_i         (1'b0),
-      .consumed_o     (rsp_consumed)
+      .credit_enable_i(1'b1),
+      .credit_o       (rsp_credit)
   );
 
   // Lines to many cores leave here, so this input offers two destinations per cycle
@@ -227,16 +220,6 @@ module crw_xbar_link
       .enable_i  (1'b1),
       .consumed_i(snp_consumed),
       .credit_o  (snp_credit)
-  );
-
-  crw_credit_init #(
-      .Depth(Cfg.XbarRspDepth)
-  ) u_rsp_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable_i  (1'b1),
-      .consumed_i(rsp_consumed),
-      .credit_o  (rsp_credit)
   );
 
   crw_credit_init #(
@@ -293,9 +276,8 @@ module crw_xbar_link
   logic                     req_valid;
   req_flit_t                req_flit;
   logic      [NumPorts-1:0] req_busy_unused;
-  logic      [NumPorts-1:0] req_gnt2_unused;
 
-  crw_xbar_out #(
+  crw_xbar_out_single #(
       .data_t     (req_flit_t),
       .NumIn      (NumPorts),
       .CreditWidth(CreditWidth)
@@ -306,12 +288,6 @@ module crw_xbar_link
       .data_i        (req_src_data_i),
       .last_i        ('1),
       .gnt_o         (req_src_gnt_o),
-      .req2_i        ('0),
-      .data2_i       (req_src_data_i),
-      .last2_i       ('1),
-      .cancel_i      ('0),
-      .alt_i         ('0),
-      .gnt2_o        (req_gnt2_unused),
       .allow_o       (req_src_allow_o),
       .busy_o        (req_busy_unused),
       .enable_i      (req_room),
@@ -324,10 +300,9 @@ module crw_xbar_link
   logic                        rsp_valid;
   rsp_flit_t                   rsp_flit;
   logic      [   NumPorts-1:0] rsp_busy_unused;
-  logic      [   NumPorts-1:0] rsp_gnt2_unused;
   logic      [CreditWidth-1:0] rsp_count_unused;
 
-  crw_xbar_out #(
+  crw_xbar_out_single #(
       .data_t     (rsp_flit_t),
       .NumIn      (NumPorts),
       .CreditWidth(CreditWidth)
@@ -338,12 +313,6 @@ module crw_xbar_link
       .data_i        (rsp_src_data_i),
       .last_i        ('1),
       .gnt_o         (rsp_src_gnt_o),
-      .req2_i        ('0),
-      .data2_i       (rsp_src_data_i),
-      .last2_i       ('1),
-      .cancel_i      ('0),
-      .alt_i         ('0),
-      .gnt2_o        (rsp_gnt2_unused),
       .allow_o       (rsp_src_allow_o),
       .busy_o        (rsp_busy_unused),
       .enable_i      (1'b1),
@@ -356,9 +325,8 @@ module crw_xbar_link
   logic                        dat_valid;
   dat_flit_t                   dat_flit;
   logic      [CreditWidth-1:0] dat_count_unused;
-  logic      [   NumPorts-1:0] dat_gnt2_unused;
 
-  crw_xbar_out #(
+  crw_xbar_out_single #(
       .data_t     (dat_flit_t),
       .NumIn      (NumPorts),
       .CreditWidth(CreditWidth)
@@ -369,12 +337,6 @@ module crw_xbar_link
       .data_i        (dat_src_data_i),
       .last_i        (dat_src_last_i),
       .gnt_o         (dat_src_gnt_o),
-      .req2_i        ('0),
-      .data2_i       (dat_src_data_i),
-      .last2_i       ('1),
-      .cancel_i      ('0),
-      .alt_i         ('0),
-      .gnt2_o        (dat_gnt2_unused),
       .allow_o       (dat_src_allow_o),
       .busy_o        (dat_src_busy_o),
       .enable_i      (1'b1),
@@ -400,8 +362,7 @@ module crw_xbar_link
 
   logic unused_link;
   assign unused_link = ^{rsp_last_unused, req_busy_unused, rsp_busy_unused, rsp_count_unused,
-                         dat_count_unused, snp_q.targets, rsp_req2_unused, rsp_data2_unused,
-                         rsp_last2_unused, req_gnt2_unused, rsp_gnt2_unused, dat_gnt2_unused};
+                         dat_count_unused, snp_q.targets};
 
   // ===========================================================================
   // Assertions

@@ -135,25 +135,14 @@ module crw_xbar_port
   // Ingress buffers and credit returns
   // ===========================================================================
 
-  logic                       req_consumed;
-  logic                       rsp_consumed;
-  logic                       dat_consumed;
-  logic                       req_last_unused;
-  logic                       rsp_last_unused;
-  logic      [ NumSlices-1:0] req_req2_unused;
-  req_flit_t                  req_data2_unused;
-  logic                       req_last2_unused;
-  logic      [ NumSlices-1:0] rsp_req2_unused;
-  rsp_flit_t                  rsp_data2_unused;
-  logic                       rsp_last2_unused;
-  logic      [NumDatDest-1:0] dat_req2_unused;
-  dat_flit_t                  dat_data2_unused;
-  logic                       dat_last2_unused;
-  logic                       req_credit;
-  logic                       rsp_credit;
-  logic                       dat_credit;
+  logic req_last_unused;
+  logic rsp_last_unused;
+  logic req_credit;
+  logic rsp_credit;
+  logic dat_credit;
 
-  crw_xbar_in #(
+  // No credit leaves before every slice has finished its reset walk
+  crw_xbar_in_single #(
       .data_t (req_flit_t),
       .Depth  (Cfg.XbarReqDepth),
       .NumDest(NumSlices)
@@ -170,14 +159,11 @@ module crw_xbar_port
       .req_data_o     (req_data_o),
       .req_last_o     (req_last_unused),
       .gnt_i          (req_gnt_i),
-      .req2_o         (req_req2_unused),
-      .req2_data_o    (req_data2_unused),
-      .req2_last_o    (req_last2_unused),
-      .gnt2_i         (1'b0),
-      .consumed_o     (req_consumed)
+      .credit_enable_i(init_done_i),
+      .credit_o       (req_credit)
   );
 
-  crw_xbar_in #(
+  crw_xbar_in_single #(
       .data_t (rsp_flit_t),
       .Depth  (Cfg.XbarRspDepth),
       .NumDest(NumSlices)
@@ -194,14 +180,11 @@ module crw_xbar_port
       .req_data_o     (rsp_data_o),
       .req_last_o     (rsp_last_unused),
       .gnt_i          (rsp_gnt_i),
-      .req2_o         (rsp_req2_unused),
-      .req2_data_o    (rsp_data2_unused),
-      .req2_last_o    (rsp_last2_unused),
-      .gnt2_i         (1'b0),
-      .consumed_o     (rsp_consumed)
+      .credit_enable_i(init_done_i),
+      .credit_o       (rsp_credit)
   );
 
-  crw_xbar_in #(
+  crw_xbar_in_single #(
       .data_t (dat_flit_t),
       .Depth  (Cfg.XbarDatDepth),
       .NumDest(NumDatDest)
@@ -218,42 +201,8 @@ module crw_xbar_port
       .req_data_o     (dat_data_o),
       .req_last_o     (dat_last_o),
       .gnt_i          (dat_gnt_i),
-      .req2_o         (dat_req2_unused),
-      .req2_data_o    (dat_data2_unused),
-      .req2_last_o    (dat_last2_unused),
-      .gnt2_i         (1'b0),
-      .consumed_o     (dat_consumed)
-  );
-
-  // No credit leaves before every slice has finished its reset walk
-  crw_credit_init #(
-      .Depth(Cfg.XbarReqDepth)
-  ) u_req_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable_i  (init_done_i),
-      .consumed_i(req_consumed),
-      .credit_o  (req_credit)
-  );
-
-  crw_credit_init #(
-      .Depth(Cfg.XbarRspDepth)
-  ) u_rsp_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable_i  (init_done_i),
-      .consumed_i(rsp_consumed),
-      .credit_o  (rsp_credit)
-  );
-
-  crw_credit_init #(
-      .Depth(Cfg.XbarDatDepth)
-  ) u_dat_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable_i  (init_done_i),
-      .consumed_i(dat_consumed),
-      .credit_o  (dat_credit)
+      .credit_enable_i(init_done_i),
+      .credit_o       (dat_credit)
   );
 
   // ===========================================================================
@@ -265,10 +214,9 @@ module crw_xbar_port
 
   if (HasSnp) begin : g_snp
     logic [  NumSlices-1:0] snp_busy_unused;
-    logic [  NumSlices-1:0] snp_gnt2_unused;
     logic [CreditWidth-1:0] snp_count_unused;
 
-    crw_xbar_out #(
+    crw_xbar_out_single #(
         .data_t     (snp_flit_t),
         .NumIn      (NumSlices),
         .CreditWidth(CreditWidth)
@@ -279,12 +227,6 @@ module crw_xbar_port
         .data_i        (snp_src_data_i),
         .last_i        ('1),
         .gnt_o         (snp_src_gnt_o),
-        .req2_i        ('0),
-        .data2_i       (snp_src_data_i),
-        .last2_i       ('1),
-        .cancel_i      ('0),
-        .alt_i         ('0),
-        .gnt2_o        (snp_gnt2_unused),
         .allow_o       (snp_src_allow_o),
         .busy_o        (snp_busy_unused),
         .enable_i      (1'b1),
@@ -312,10 +254,9 @@ module crw_xbar_port
   logic                        rsp_valid;
   rsp_flit_t                   rsp_flit;
   logic      [  NumRspSrc-1:0] rsp_busy_unused;
-  logic      [  NumRspSrc-1:0] rsp_gnt2_unused;
   logic      [CreditWidth-1:0] rsp_count_unused;
 
-  crw_xbar_out #(
+  crw_xbar_out_single #(
       .data_t     (rsp_flit_t),
       .NumIn      (NumRspSrc),
       .CreditWidth(CreditWidth)
@@ -326,12 +267,6 @@ module crw_xbar_port
       .data_i        (rsp_src_data_i),
       .last_i        ('1),
       .gnt_o         (rsp_src_gnt_o),
-      .req2_i        ('0),
-      .data2_i       (rsp_src_data_i),
-      .last2_i       ('1),
-      .cancel_i      ('0),
-      .alt_i         ('0),
-      .gnt2_o        (rsp_gnt2_unused),
       .allow_o       (rsp_src_allow_o),
       .busy_o        (rsp_busy_unused),
       .enable_i      (1'b1),
@@ -387,9 +322,7 @@ module crw_xbar_port
 
   logic unused_port;
   assign unused_port = ^{req_last_unused, rsp_last_unused, rsp_busy_unused, rsp_count_unused,
-                         dat_count_unused, snp_credit_q, req_req2_unused, req_data2_unused,
-                         req_last2_unused, rsp_req2_unused, rsp_data2_unused, rsp_last2_unused,
-                         dat_req2_unused, dat_data2_unused, dat_last2_unused, rsp_gnt2_unused};
+                         dat_count_unused, snp_credit_q};
 
   // ===========================================================================
   // Assertions

@@ -1,6 +1,8 @@
 rtl/xbar/crw_xbar_pick.sv
 rtl/xbar/crw_xbar_in.sv
+rtl/xbar/crw_xbar_in_single.sv
 rtl/xbar/crw_xbar_out.sv
+rtl/xbar/crw_xbar_out_single.sv
 rtl/xbar/crw_xbar_snp_in.sv
 rtl/xbar/crw_xbar_retry.sv
 rtl/xbar/crw_xbar_port.sv
