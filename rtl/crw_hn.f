@@ -5,4 +5,5 @@ rtl/pkg/crw_pkg.sv
 -f rtl/slice/datmem.f
 -f rtl/slice/trk.f
 -f rtl/slice/pipe.f
+-f rtl/io/io.f
 rtl/top/crw_hn.sv

@@ -158,16 +158,40 @@ module crw_hn
   end
 
   // ===========================================================================
-  // Units not yet present
+  // I/O bridges
   // ===========================================================================
 
-  // I/O bridges absent: AXI slave ports never accept, crossbar side idle
+  part_id_t io_part[Cfg.NumIo];
+
+  // Partition of each bridge, held at the IO_PART reset value until the register block exists
   always_comb begin
     for (int io = 0; io < Cfg.NumIo; io++) begin
-      io_axi_rsp_o[io] = '0;
-      io_in[io]        = '0;
+      io_part[io] = '0;
     end
   end
+
+  for (genvar io = 0; io < Cfg.NumIo; io++) begin : g_io
+    crw_io #(
+        .Cfg       (Cfg),
+        .IoIndex   (io),
+        .axi_req_t (axi_req_t),
+        .axi_rsp_t (axi_rsp_t),
+        .port_in_t (port_in_t),
+        .port_out_t(port_out_t)
+    ) u_io (
+        .clk      (clk),
+        .rst_n    (rst_sync_n),
+        .part_i   (io_part[io]),
+        .axi_req_i(io_axi_req_i[io]),
+        .axi_rsp_o(io_axi_rsp_o[io]),
+        .port_o   (io_in[io]),
+        .port_i   (io_out[io])
+    );
+  end
+
+  // ===========================================================================
+  // Units not yet present
+  // ===========================================================================
 
   // Register block absent: every APB access completes with PSLVERR
   assign apb_rsp_o = '{pready: 1'b1, prdata: '0, pslverr: 1'b1};
@@ -185,12 +209,7 @@ module crw_hn
     end
   end
 
-  logic unused_io;
-  always_comb begin
-    unused_io = ^apb_req_i;
-    for (int io = 0; io < Cfg.NumIo; io++) begin
-      unused_io |= ^io_axi_req_i[io] | ^io_out[io];
-    end
-  end
+  logic unused_apb;
+  assign unused_apb = ^apb_req_i;
 
 endmodule

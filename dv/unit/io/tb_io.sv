@@ -1,0 +1,992 @@
+// =============================================================================
+// tb_io.sv : I/O bridge unit test against a home model
+// =============================================================================
+
+module tb_io;
+
+  import crw_pkg::*;
+
+  localparam cfg_t Cfg = CrwCfgFull;
+  localparam int unsigned IoIndex = 1;
+  localparam node_id_t BridgeNode = node_id_t'(NodeIoBase + IoIndex);
+  localparam int unsigned PerSlice = 2;
+  localparam int unsigned BridgeRspCredits = 4;
+  localparam int unsigned BridgeDatCredits = 8;
+  localparam longint unsigned Forever = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  logic                  clk = 1'b0;
+  logic                  rst_n;
+  longint unsigned       cycle;
+  int unsigned           errors;
+
+  always #5 clk = ~clk;
+
+  axi_req_t  axi_req;
+  axi_rsp_t  axi_rsp;
+  port_in_t  port_up;
+  port_out_t port_down;
+  part_id_t  part;
+
+  crw_io #(
+      .Cfg    (Cfg),
+      .IoIndex(IoIndex)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .part_i   (part),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp),
+      .port_o   (port_up),
+      .port_i   (port_down)
+  );
+
+  // ===========================================================================
+  // Knobs
+  // ===========================================================================
+
+  int unsigned num_bursts;
+  int unsigned wr_pct;
+  int unsigned valid_pct;
+  int unsigned r_ready_pct;
+  int unsigned b_ready_pct;
+  int unsigned poison_pct;
+  int unsigned err_pct;
+  int unsigned bad_pct;
+  int unsigned wlast_bad_pct;
+  int unsigned zero_pct;
+  int unsigned full_pct;
+  int unsigned long_pct;
+  int unsigned lat_max;
+  int unsigned credit_delay_max;
+  int unsigned lines_span;
+  int unsigned id_count;
+  int unsigned kind_mask;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, what);
+  endfunction
+
+  // ===========================================================================
+  // Reference AXI rules, written from the AXI4 burst equations
+  // ===========================================================================
+
+  typedef struct {
+    bit              write;
+    int unsigned     seq;
+    logic [5:0]      id;
+    logic [47:0]     addr;
+    int unsigned     len;
+    int unsigned     size;
+    int unsigned     burst;
+    bit              bad;
+    bit              wlast_bad;
+    logic [255:0]    wdata[$];
+    logic [31:0]     wstrb[$];
+    bit              wuser[$];
+    longint unsigned accepted;
+    bit              err;
+  } burst_t;
+
+  function automatic bit is_bad(burst_t b);
+    if (b.size > 5) return 1;
+    if (b.burst == 3) return 1;
+    if (b.burst == 0 && b.len > 15) return 1;
+    if (b.burst == 2) begin
+      if (!(b.len == 1 || b.len == 3 || b.len == 7 || b.len == 15)) return 1;
+      if ((b.addr % (1 << b.size)) != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [47:0] beat_addr(burst_t b, int unsigned i);
+    longint unsigned bytes;
+    longint unsigned aligned;
+    longint unsigned wrap_bytes;
+    longint unsigned lower;
+    bytes   = 1 << b.size;
+    aligned = (b.addr / bytes) * bytes;
+    case (b.burst)
+      0: return b.addr;
+      2: begin
+        wrap_bytes = bytes * (b.len + 1);
+        lower      = (b.addr / wrap_bytes) * wrap_bytes;
+        return 48'(lower + ((b.addr - lower + i * bytes) % wrap_bytes));
+      end
+      default: return (i == 0) ? b.addr : 48'(aligned + i * bytes);
+    endcase
+  endfunction
+
+  // Lanes of beat i: from its address to the end of its size-aligned chunk
+  function automatic logic [31:0] beat_lane_mask(burst_t b, int unsigned i);
+    longint unsigned bytes;
+    longint unsigned address;
+    longint unsigned chunk_end;
+    logic [31:0] mask;
+    bytes     = 1 << b.size;
+    address   = beat_addr(b, i);
+    chunk_end = (address / bytes) * bytes + bytes;
+    mask      = '0;
+    for (longint unsigned a = address; a < chunk_end; a++) mask[a%32] = 1'b1;
+    return mask;
+  endfunction
+
+  // ===========================================================================
+  // Home memory, with every version of each line and its start time
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned start;
+    logic [511:0]    data;
+    bit              poison;
+  } version_t;
+
+  version_t versions[longint unsigned][$];
+  longint unsigned error_times[longint unsigned][$];
+  int unsigned     nodata_errors[longint unsigned];
+
+  function automatic logic [511:0] initial_line(longint unsigned line);
+    logic [511:0] data;
+    longint unsigned state;
+    state = line * 64'h9E3779B97F4A7C15 + 64'h1234;
+    for (int word = 0; word < 8; word++) begin
+      state = state ^ (state << 13);
+      state = state ^ (state >> 7);
+      state = state ^ (state << 17);
+      data[64*word+:64] = state;
+    end
+    return data;
+  endfunction
+
+  function automatic void touch_line(longint unsigned line);
+    version_t first;
+    if (!versions.exists(line)) begin
+      first.start  = 0;
+      first.data   = initial_line(line);
+      first.poison = ((line * 2654435761) % 100) < poison_pct;
+      versions[line].push_back(first);
+    end
+  endfunction
+
+  function automatic version_t current_line(longint unsigned line);
+    touch_line(line);
+    return versions[line][versions[line].size()-1];
+  endfunction
+
+  // ===========================================================================
+  // Expected line writes
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned line;
+    logic [63:0]     be;
+    logic [511:0]    data;
+    logic [1:0]      poison;
+    int unsigned     seq;
+    bit              matched;
+    longint unsigned req_time;
+    longint unsigned comp_time;
+  } line_write_t;
+
+  line_write_t expect_writes[$];
+  int unsigned expect_reads[longint unsigned];
+  int unsigned seen_reads[longint unsigned];
+  burst_t      bursts[int unsigned];
+  int unsigned bursts_done;
+  int unsigned lines_checked;
+  int unsigned beats_checked;
+  int unsigned full_writes;
+  int unsigned partial_writes;
+  int unsigned slverr_beats;
+  int unsigned slverr_bs;
+  int unsigned nodata_taken;
+  int unsigned kinds_seen[3];
+
+  function automatic void expect_burst(burst_t b);
+    line_write_t acc;
+    bit          open;
+    longint unsigned first_line;
+    int unsigned first_index;
+    if (b.bad) return;
+    if (!b.write) begin
+      longint unsigned lines[$];
+      for (int unsigned i = 0; i <= b.len; i++) begin
+        longint unsigned line;
+        line = beat_addr(b, i) >> 6;
+        if (b.burst == 0) lines.push_back(line);
+        else begin
+          bit found;
+          found = 0;
+          foreach (lines[k]) if (lines[k] == line) found = 1;
+          if (!found) lines.push_back(line);
+        end
+      end
+      foreach (lines[k]) begin
+        if (!expect_reads.exists(lines[k])) expect_reads[lines[k]] = 0;
+        expect_reads[lines[k]]++;
+      end
+      return;
+    end
+    // One accumulation per line touched; FIXED beats each stand alone
+    begin
+      line_write_t per_line[longint unsigned];
+      longint unsigned order[$];
+      for (int unsigned i = 0; i <= b.len; i++) begin
+        longint unsigned address;
+        longint unsigned line;
+        logic [31:0] eff;
+        int unsigned half;
+        address = beat_addr(b, i);
+        line    = address >> 6;
+        half    = (address >> 5) & 1;
+        eff     = b.wstrb[i] & beat_lane_mask(b, i);
+        if (b.burst == 0) begin
+          acc = '{line: line, be: '0, data: '0, poison: '0, seq: b.seq, matched: 0,
+                  req_time: 0, comp_time: 0};
+          for (int lane = 0; lane < 32; lane++) begin
+            if (eff[lane]) begin
+              acc.be[32*half+lane] = 1'b1;
+              acc.data[256*half+8*lane+:8] = b.wdata[i][8*lane+:8];
+            end
+          end
+          if (b.wuser[i] && eff != 0) acc.poison[half] = 1'b1;
+          if (acc.be != 0) expect_writes.push_back(acc);
+        end else begin
+          if (!per_line.exists(line)) begin
+            per_line[line] = '{line: line, be: '0, data: '0, poison: '0, seq: b.seq,
+                               matched: 0, req_time: 0, comp_time: 0};
+            order.push_back(line);
+          end
+          for (int lane = 0; lane < 32; lane++) begin
+            if (eff[lane]) begin
+              per_line[line].be[32*half+lane] = 1'b1;
+              per_line[line].data[256*half+8*lane+:8] = b.wdata[i][8*lane+:8];
+            end
+          end
+          if (b.wuser[i] && eff != 0) per_line[line].poison[half] = 1'b1;
+        end
+      end
+      foreach (order[k]) begin
+        if (per_line[order[k]].be != 0) expect_writes.push_back(per_line[order[k]]);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Burst generation
+  // ===========================================================================
+
+  burst_t ar_queue[$];
+  burst_t aw_queue[$];
+  burst_t w_queue[$];
+  int unsigned next_seq;
+  logic [47:0] region_base;
+
+  function automatic burst_t make_burst(bit write);
+    burst_t b;
+    int unsigned pick;
+    b.write     = write;
+    b.seq       = next_seq++;
+    b.id        = 6'($urandom_range(0, id_count - 1));
+    b.err       = 0;
+    b.wlast_bad = 0;
+    do pick = $urandom_range(0, 2); while (!kind_mask[pick]);
+    b.burst = pick;
+    b.size  = $urandom_range(0, 5);
+    case (b.burst)
+      0: b.len = $urandom_range(0, 15);
+      2: begin
+        int unsigned options[4] = '{1, 3, 7, 15};
+        b.len = options[$urandom_range(0, 3)];
+      end
+      default: b.len = ($urandom_range(0, 99) < long_pct) ? $urandom_range(16, 255) :
+          $urandom_range(0, 7);
+    endcase
+    b.addr = region_base + 48'($urandom_range(0, lines_span * 64 - 1));
+    if (b.burst == 2) b.addr = (b.addr >> b.size) << b.size;
+    if ($urandom_range(0, 99) < bad_pct) begin
+      case ($urandom_range(0, 4))
+        0: b.burst = 3;
+        1: b.size = $urandom_range(6, 7);
+        2: begin
+          b.burst = 2;
+          b.len   = 2;
+        end
+        3: begin
+          b.burst = 2;
+          b.size  = $urandom_range(1, 5);
+          b.len   = 3;
+          b.addr  = ((b.addr >> b.size) << b.size) | 48'(1);
+        end
+        default: begin
+          b.burst = 0;
+          b.len   = $urandom_range(16, 40);
+        end
+      endcase
+    end
+    b.bad = is_bad(b);
+    if (write) begin
+      bit zero;
+      bit full;
+      zero = $urandom_range(0, 99) < zero_pct;
+      full = $urandom_range(0, 99) < full_pct;
+      for (int unsigned i = 0; i <= b.len; i++) begin
+        logic [31:0] strb;
+        strb = $urandom_range(0, 3) == 0 ? 32'hFFFF_FFFF : $urandom;
+        if (full) strb = '1;
+        if (zero) strb = '0;
+        b.wdata.push_back({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                           $urandom});
+        b.wstrb.push_back(strb);
+        b.wuser.push_back($urandom_range(0, 99) < poison_pct);
+      end
+      b.wlast_bad = !b.bad && ($urandom_range(0, 99) < wlast_bad_pct);
+      b.err = b.bad || b.wlast_bad;
+    end
+    return b;
+  endfunction
+
+  // ===========================================================================
+  // AXI manager
+  // ===========================================================================
+
+  burst_t ar_out;
+  bit     ar_have;
+  burst_t aw_out;
+  bit     aw_have;
+  int unsigned w_beat;
+  burst_t rd_wait[logic [5:0]][$];
+  int unsigned rd_beat[logic [5:0]];
+  burst_t b_wait[logic [5:0]][$];
+  int unsigned issued;
+
+  function automatic axi_ax_t ax_of(burst_t b);
+    axi_ax_t ax;
+    ax.id    = b.id;
+    ax.addr  = b.addr;
+    ax.len   = 8'(b.len);
+    ax.size  = 3'(b.size);
+    ax.burst = axi_burst_e'(b.burst);
+    ax.lock  = $urandom_range(0, 9) == 0;
+    ax.cache = 4'($urandom);
+    ax.prot  = 3'($urandom);
+    ax.qos   = 4'($urandom);
+    return ax;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_req <= '0;
+      ar_have = 0;
+      aw_have = 0;
+      w_beat  = 0;
+    end else begin
+      // AR
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        ar_out.accepted = cycle;
+        rd_wait[ar_out.id].push_back(ar_out);
+        ar_have = 0;
+        axi_req.ar_valid <= 1'b0;
+      end
+      if (!ar_have && ar_queue.size() != 0 && $urandom_range(0, 99) < valid_pct) begin
+        ar_out  = ar_queue.pop_front();
+        ar_have = 1;
+        axi_req.ar_valid <= 1'b1;
+        axi_req.ar       <= ax_of(ar_out);
+      end
+
+      // AW
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        if ($test$plusargs("trace")) $display("%0d AW seq %0d id %0d addr %h len %0d size %0d burst %0d", cycle, aw_out.seq, aw_out.id, aw_out.addr, aw_out.len, aw_out.size, aw_out.burst);
+        aw_out.accepted = cycle;
+        bursts[aw_out.seq] = aw_out;
+        b_wait[aw_out.id].push_back(aw_out);
+        aw_have = 0;
+        axi_req.aw_valid <= 1'b0;
+      end
+      if (!aw_have && aw_queue.size() != 0 && $urandom_range(0, 99) < valid_pct) begin
+        aw_out  = aw_queue.pop_front();
+        aw_have = 1;
+        axi_req.aw_valid <= 1'b1;
+        axi_req.aw       <= ax_of(aw_out);
+      end
+
+      // W, in AW order and possibly ahead of its AW
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        if ($test$plusargs("trace")) $display("%0d W seq %0d beat %0d count %0d bptr %0d asm %0d wr %0d", cycle, w_queue[0].seq, w_beat, u_dut.u_wr.count_q, u_dut.u_wr.b_ptr_q, u_dut.u_wr.asm_ptr_q, u_dut.u_wr.wr_ptr_q);
+        w_beat++;
+        if (w_beat > w_queue[0].len) begin
+          void'(w_queue.pop_front());
+          w_beat = 0;
+        end
+        axi_req.w_valid <= 1'b0;
+      end
+      if (w_queue.size() != 0 && (!axi_req.w_valid || axi_rsp.w_ready) &&
+          $urandom_range(0, 99) < valid_pct) begin
+        axi_w_t beat;
+        beat.data = w_queue[0].wdata[w_beat];
+        beat.strb = w_queue[0].wstrb[w_beat];
+        beat.user = w_queue[0].wuser[w_beat];
+        beat.last = (w_beat == w_queue[0].len);
+        if (w_queue[0].wlast_bad) beat.last = (w_beat == w_queue[0].len - 1);
+        axi_req.w_valid <= 1'b1;
+        axi_req.w       <= beat;
+      end
+
+      axi_req.r_ready <= $urandom_range(0, 99) < r_ready_pct;
+      axi_req.b_ready <= $urandom_range(0, 99) < b_ready_pct;
+    end
+  end
+
+  // ===========================================================================
+  // R and B checks
+  // ===========================================================================
+
+  function automatic bit version_matches(longint unsigned line, int unsigned half,
+                                         logic [31:0] lanes, logic [255:0] data, bit poison,
+                                         longint unsigned window_start, longint unsigned window_end);
+    touch_line(line);
+    foreach (versions[line][k]) begin
+      longint unsigned next_start;
+      bit same;
+      next_start = (k + 1 < versions[line].size()) ? versions[line][k+1].start : Forever;
+      if (versions[line][k].start <= window_end && next_start >= window_start) begin
+        same = (versions[line][k].poison == poison);
+        for (int lane = 0; lane < 32; lane++) begin
+          if (lanes[lane] && versions[line][k].data[256*half+8*lane+:8] != data[8*lane+:8])
+            same = 0;
+        end
+        if (same) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit error_in_window(longint unsigned line, longint unsigned window_start,
+                                         longint unsigned window_end);
+    if (!error_times.exists(line)) return 0;
+    foreach (error_times[line][k]) begin
+      if (error_times[line][k] >= window_start && error_times[line][k] <= window_end) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && axi_rsp.r_valid && axi_req.r_ready) begin
+      axi_r_t r;
+      r = axi_rsp.r;
+      if (!rd_wait.exists(r.id) || rd_wait[r.id].size() == 0) begin
+        fail($sformatf("R beat for ID %0d with no read outstanding", r.id));
+      end else begin
+        burst_t b;
+        int unsigned i;
+        longint unsigned address;
+        b = rd_wait[r.id][0];
+        if (!rd_beat.exists(r.id)) rd_beat[r.id] = 0;
+        i = rd_beat[r.id];
+        address = beat_addr(b, i);
+        beats_checked++;
+        if (r.last != (i == b.len)) fail($sformatf("RLAST wrong on beat %0d of seq %0d", i, b.seq));
+        if (b.bad) begin
+          if (r.resp != AxiRespSlvErr) fail($sformatf("malformed read seq %0d not SLVERR", b.seq));
+        end else if (r.resp == AxiRespSlvErr && !r.user[0]) begin
+          fail($sformatf("SLVERR without poison on seq %0d", b.seq));
+        end else if (r.resp == AxiRespSlvErr &&
+                     error_in_window(address >> 6, b.accepted, cycle)) begin
+          // error completion, data undefined
+        end else if (r.resp != AxiRespOkay && r.resp != AxiRespSlvErr) begin
+          fail($sformatf("RRESP %0d on seq %0d", r.resp, b.seq));
+        end else if ((r.resp == AxiRespSlvErr) != r.user[0]) begin
+          fail($sformatf("RUSER and RRESP disagree on seq %0d", b.seq));
+        end else if (!version_matches(address >> 6, (address >> 5) & 1, beat_lane_mask(b, i),
+                                      r.data, r.user[0], b.accepted, cycle)) begin
+          fail($sformatf("R data of seq %0d beat %0d addr %h matches no version of the line",
+                         b.seq, i, address));
+        end
+        if (r.resp == AxiRespSlvErr) slverr_beats++;
+        rd_beat[r.id] = i + 1;
+        if (i == b.len) begin
+          void'(rd_wait[r.id].pop_front());
+          rd_beat[r.id] = 0;
+          bursts_done++;
+        end
+      end
+    end
+
+    if (rst_n && axi_rsp.b_valid && axi_req.b_ready) begin
+      axi_b_t bresp;
+      bresp = axi_rsp.b;
+      if ($test$plusargs("trace")) $display("%0d B id %0d resp %0d", cycle, bresp.id, bresp.resp);
+      if (!b_wait.exists(bresp.id) || b_wait[bresp.id].size() == 0) begin
+        fail($sformatf("B for ID %0d with no write outstanding", bresp.id));
+      end else begin
+        burst_t b;
+        bit err;
+        b = b_wait[bresp.id].pop_front();
+        err = bursts[b.seq].err;
+        foreach (expect_writes[k]) begin
+          if (expect_writes[k].seq == b.seq && !expect_writes[k].matched &&
+              nodata_errors.exists(expect_writes[k].line) && nodata_errors[expect_writes[k].line] != 0) begin
+            nodata_errors[expect_writes[k].line]--;
+            expect_writes[k].matched   = 1;
+            expect_writes[k].req_time  = 0;
+            expect_writes[k].comp_time = 0;
+            err = 1;
+            nodata_taken++;
+          end
+        end
+        foreach (expect_writes[k]) begin
+          if (expect_writes[k].seq == b.seq) begin
+            if (!expect_writes[k].matched) fail($sformatf("B of seq %0d before its line write", b.seq));
+            else if (expect_writes[k].comp_time >= cycle)
+              fail($sformatf("B of seq %0d before the Comp of a line", b.seq));
+          end
+        end
+        if (bresp.resp != (err ? AxiRespSlvErr : AxiRespOkay))
+          fail($sformatf("BRESP %0d on seq %0d, expected error %0d", bresp.resp, b.seq, err));
+        if (bresp.resp == AxiRespSlvErr) slverr_bs++;
+        bursts_done++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Home model
+  // ===========================================================================
+
+  typedef struct {
+    req_flit_t       req;
+    longint unsigned arrived;
+    int unsigned     slice;
+    int unsigned     beats;
+    logic [511:0]    data;
+    logic [63:0]     be;
+    logic [1:0]      poison;
+    int              expect_index;
+  } home_txn_t;
+
+  typedef struct {
+    longint unsigned due;
+    bit              is_dat;
+    rsp_flit_t       rsp;
+    dat_flit_t       dat;
+  } action_t;
+
+  home_txn_t       home[int unsigned];
+  action_t         actions[$];
+  int unsigned     slice_count[8];
+  int unsigned     req_credits_owed;
+  longint unsigned req_credit_due[$];
+  longint unsigned dat_credit_due[$];
+  int unsigned     dat_credits_owed;
+  int unsigned     bridge_rsp_credits;
+  int unsigned     bridge_dat_credits;
+  int unsigned     home_outstanding;
+
+  function automatic int unsigned latency();
+    return $urandom_range(1, lat_max);
+  endfunction
+
+  function automatic void schedule_rsp(rsp_op_e op, home_txn_t t, resp_err_e err,
+                                       longint unsigned due);
+    action_t a;
+    a.due       = due;
+    a.is_dat    = 0;
+    a.rsp       = '0;
+    a.rsp.op    = op;
+    a.rsp.src   = slice_node(3'(t.slice));
+    a.rsp.tgt   = BridgeNode;
+    a.rsp.txn   = t.req.txn;
+    a.rsp.dbid  = dbid_t'(40 + 2 * IoIndex + (t.req.txn & 1));
+    a.rsp.state = StI;
+    a.rsp.err   = err;
+    actions.push_back(a);
+  endfunction
+
+  function automatic void home_request(req_flit_t req);
+    home_txn_t t;
+    longint unsigned line;
+    longint unsigned due;
+    t.req     = req;
+    t.arrived = cycle;
+    t.slice   = slice_hash(req.addr);
+    t.beats   = 0;
+    t.be      = '0;
+    t.poison  = '0;
+    t.expect_index = -1;
+    line      = req.addr >> 6;
+    if (req.src != BridgeNode) fail($sformatf("REQ src %0d", req.src));
+    if (req.part != part) fail("REQ part is not the bridge partition");
+    if (req.addr[5:0] != 0) fail("REQ address not line aligned");
+    if (req.granted) fail("REQ with granted set");
+    if (!(req.op inside {ReqReadOnce, ReqWriteUniqueFull, ReqWriteUniquePtl}))
+      fail($sformatf("REQ op %0d", req.op));
+    if (home.exists(req.txn)) fail($sformatf("txn %0d reused while outstanding", req.txn));
+    foreach (home[k]) if ((home[k].req.addr >> 6) == line) fail($sformatf("second request to line %h", line));
+    slice_count[t.slice]++;
+    if (slice_count[t.slice] > PerSlice) fail($sformatf("slice %0d has %0d I/O requests", t.slice, slice_count[t.slice]));
+    home[req.txn] = t;
+    home_outstanding++;
+    due = cycle + latency();
+    if (req.op == ReqReadOnce) begin
+      if (!seen_reads.exists(line)) seen_reads[line] = 0;
+      seen_reads[line]++;
+      kinds_seen[0]++;
+      if ($urandom_range(0, 99) < err_pct) begin
+        // the error time is taken when the Comp is sent
+        schedule_rsp(RspComp, t, RespErr, due);
+      end else begin
+        version_t v;
+        node_id_t sender;
+        v = current_line(line);
+        sender = ($urandom_range(0, 1) == 0) ? slice_node(3'(t.slice)) : node_id_t'($urandom_range(0, 15));
+        for (int beat = 0; beat < 2; beat++) begin
+          action_t a;
+          a.due        = due + beat * $urandom_range(0, 3);
+          a.is_dat     = 1;
+          a.dat        = '0;
+          a.dat.op     = DatCompData;
+          a.dat.src    = sender;
+          a.dat.tgt    = BridgeNode;
+          a.dat.txn    = req.txn;
+          a.dat.dbid   = dbid_t'($urandom);
+          a.dat.state  = StI;
+          a.dat.beat   = beat[0];
+          a.dat.last   = beat[0];
+          a.dat.poison = v.poison;
+          a.dat.be     = '1;
+          a.dat.data   = v.data[256*beat+:256];
+          actions.push_back(a);
+        end
+      end
+    end else begin
+      if ($urandom_range(0, 199) < err_pct) begin
+        // error completion with no DBID, so no data is sent
+        schedule_rsp(RspComp, t, RespErr, due);
+        if (!nodata_errors.exists(line)) nodata_errors[line] = 0;
+        nodata_errors[line]++;
+      end else begin
+        schedule_rsp(RspDbid, t, RespOk, due);
+      end
+      if (req.op == ReqWriteUniqueFull) begin
+        full_writes++;
+        kinds_seen[1]++;
+      end else begin
+        partial_writes++;
+        kinds_seen[2]++;
+      end
+    end
+  endfunction
+
+  function automatic void home_write_data(dat_flit_t dat);
+    int unsigned txn;
+    txn = dat.txn;
+    if (dat.op != DatWriteData) fail($sformatf("DAT op %0d from bridge", dat.op));
+    if (!home.exists(txn) || home[txn].req.op == ReqReadOnce) begin
+      fail($sformatf("WriteData for txn %0d with no write", txn));
+      return;
+    end
+    if (dat.tgt != slice_node(3'(home[txn].slice))) fail("WriteData to the wrong slice");
+    if (dat.src != BridgeNode) fail("WriteData src");
+    if (dat.beat != home[txn].beats[0]) fail("WriteData beats out of order");
+    if (dat.last != dat.beat) fail("WriteData last");
+    if (dat.cancel) fail("WriteData cancelled");
+    if (dat.dbid != dbid_t'(40 + 2 * IoIndex + (txn & 1))) fail("WriteData dbid");
+    home[txn].data[256*dat.beat+:256] = dat.data;
+    home[txn].be[32*dat.beat+:32]     = dat.be;
+    home[txn].poison[dat.beat]        = dat.poison;
+    home[txn].beats++;
+    if (home[txn].beats == 2) begin
+      home_txn_t t;
+      longint unsigned line;
+      int found;
+      version_t old;
+      version_t merged;
+      bit err;
+      t    = home[txn];
+      line = t.req.addr >> 6;
+      if ((t.req.op == ReqWriteUniqueFull) != (t.be == '1)) fail("Full/Ptl choice does not match the byte enables");
+      found = -1;
+      foreach (expect_writes[k]) begin
+        if (found < 0 && !expect_writes[k].matched && expect_writes[k].line == line &&
+            bursts.exists(expect_writes[k].seq)) begin
+          if (expect_writes[k].be == t.be && expect_writes[k].poison == t.poison) begin
+            bit same;
+            same = 1;
+            for (int byte_index = 0; byte_index < 64; byte_index++) begin
+              if (t.be[byte_index] && expect_writes[k].data[8*byte_index+:8] != t.data[8*byte_index+:8]) same = 0;
+            end
+            if (same) found = k;
+          end
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("line write to %h matches no expected write", line));
+      end else begin
+        foreach (expect_writes[k]) begin
+          // a beat whose request ended in an error Comp without data is never matched here
+          if (k < found && !expect_writes[k].matched && expect_writes[k].line == line &&
+              expect_writes[k].seq == expect_writes[found].seq && !nodata_errors.exists(line))
+            fail($sformatf("FIXED beats of seq %0d written out of order", expect_writes[k].seq));
+        end
+        expect_writes[found].matched  = 1;
+        expect_writes[found].req_time = t.arrived;
+        expect_writes[found].comp_time = Forever;
+        home[txn].expect_index = found;
+        lines_checked++;
+      end
+      err = $urandom_range(0, 99) < err_pct;
+      if (!err) begin
+        old           = current_line(line);
+        merged.start  = cycle;
+        merged.data   = old.data;
+        merged.poison = (t.req.op == ReqWriteUniquePtl && old.poison) || (t.poison != 0);
+        for (int byte_index = 0; byte_index < 64; byte_index++) begin
+          if (t.be[byte_index]) merged.data[8*byte_index+:8] = t.data[8*byte_index+:8];
+        end
+        versions[line].push_back(merged);
+      end else if (found >= 0) begin
+        bursts[expect_writes[found].seq].err = 1;
+      end
+      begin
+        schedule_rsp(RspComp, t, err ? RespErr : RespOk, cycle + latency());
+      end
+    end
+  endfunction
+
+  // Home ports: credits, REQ and WriteData in, RSP and DAT out
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_down        <= '0;
+      req_credits_owed = Cfg.XbarReqDepth;
+      dat_credits_owed = Cfg.XbarDatDepth;
+      bridge_rsp_credits = 0;
+      bridge_dat_credits = 0;
+    end else begin
+      port_out_t out;
+      out = '0;
+
+      if (port_up.rsp_credit) bridge_rsp_credits++;
+      if (port_up.dat_credit) bridge_dat_credits++;
+      if (port_up.snp_credit) fail("bridge returned an SNP credit");
+      if (port_up.rsp_valid) fail("bridge sent RSP");
+
+      if (port_up.req_valid) begin
+        home_request(port_up.req);
+        req_credit_due.push_back(cycle + $urandom_range(1, credit_delay_max));
+      end
+      if (port_up.dat_valid) begin
+        home_write_data(port_up.dat);
+        dat_credit_due.push_back(cycle + $urandom_range(1, credit_delay_max));
+      end
+
+      if (req_credit_due.size() != 0 && req_credit_due[0] <= cycle) begin
+        void'(req_credit_due.pop_front());
+        req_credits_owed++;
+      end
+      if (dat_credit_due.size() != 0 && dat_credit_due[0] <= cycle) begin
+        void'(dat_credit_due.pop_front());
+        dat_credits_owed++;
+      end
+      if (req_credits_owed != 0) begin
+        out.req_credit = 1'b1;
+        req_credits_owed--;
+      end
+      if (dat_credits_owed != 0) begin
+        out.dat_credit = 1'b1;
+        dat_credits_owed--;
+      end
+
+      // One RSP and one DAT beat per cycle, any due action, beats of a message in order
+      begin
+        bit rsp_sent;
+        bit dat_sent;
+        int pick_order[$];
+        rsp_sent = 0;
+        dat_sent = 0;
+        pick_order.delete();
+        for (int k = 0; k < actions.size(); k++) pick_order.push_back(k);
+        pick_order.shuffle();
+        foreach (pick_order[n]) begin
+          int k;
+          k = pick_order[n];
+          if (actions[k].due <= cycle) begin
+            if (!actions[k].is_dat && !rsp_sent && bridge_rsp_credits != 0) begin
+              bit ahead;
+              ahead = 0;
+              for (int j = 0; j < k; j++) if (!actions[j].is_dat && actions[j].rsp.txn == actions[k].rsp.txn) ahead = 1;
+              if (!ahead) begin
+                out.rsp_valid = 1'b1;
+                out.rsp       = actions[k].rsp;
+                rsp_sent      = 1;
+                actions[k].due = Forever;
+              end
+            end else if (actions[k].is_dat && !dat_sent && bridge_dat_credits != 0) begin
+              bit ahead;
+              ahead = 0;
+              for (int j = 0; j < k; j++) if (actions[j].is_dat && actions[j].dat.txn == actions[k].dat.txn) ahead = 1;
+              if (!ahead) begin
+                out.dat_valid = 1'b1;
+                out.dat       = actions[k].dat;
+                dat_sent      = 1;
+                actions[k].due = Forever;
+              end
+            end
+          end
+        end
+        if (rsp_sent) begin
+          bridge_rsp_credits--;
+          if (out.rsp.op == RspComp) begin
+            int unsigned txn;
+            txn = out.rsp.txn;
+            if (home[txn].req.op == ReqReadOnce) begin
+              longint unsigned line;
+              line = home[txn].req.addr >> 6;
+              error_times[line].push_back(cycle);
+            end else if (home[txn].expect_index >= 0) begin
+              expect_writes[home[txn].expect_index].comp_time = cycle;
+            end
+            slice_count[home[txn].slice]--;
+            home.delete(txn);
+            home_outstanding--;
+          end
+        end
+        if (dat_sent) begin
+          bridge_dat_credits--;
+          if (out.dat.last) begin
+            int unsigned txn;
+            txn = out.dat.txn;
+            slice_count[home[txn].slice]--;
+            home.delete(txn);
+            home_outstanding--;
+          end
+        end
+        for (int k = actions.size() - 1; k >= 0; k--) if (actions[k].due == Forever) actions.delete(k);
+      end
+
+      if (out.rsp_valid && $test$plusargs("trace")) $display("%0d RSP op %0d txn %0d err %0d", cycle, out.rsp.op, out.rsp.txn, out.rsp.err);
+      if (port_up.req_valid && $test$plusargs("trace")) $display("%0d REQ op %0d txn %0d addr %h", cycle, port_up.req.op, port_up.req.txn, port_up.req.addr);
+      if (out.dat_valid && $test$plusargs("trace")) $display("%0d DAT txn %0d beat %0d", cycle, out.dat.txn, out.dat.beat);
+      port_down <= out;
+    end
+  end
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) if ($test$plusargs("trace") && u_dut.fill_valid) $display("%0d dbg fill entry %0d beat %0d head %0d used %0d valid %b %b", cycle, u_dut.fill_entry, u_dut.port_i.dat.beat, u_dut.u_rd.head_ptr_q, u_dut.u_rd.used_q, u_dut.u_rd.beat_valid_q[0], u_dut.u_rd.beat_valid_q[1]);
+
+  initial begin
+    longint unsigned watchdog;
+    int unsigned total;
+    errors      = 0;
+    cycle       = 0;
+    next_seq    = 0;
+    bursts_done = 0;
+    lines_checked = 0;
+    beats_checked = 0;
+    full_writes = 0;
+    partial_writes = 0;
+    slverr_beats = 0;
+    slverr_bs = 0;
+    nodata_taken = 0;
+    kinds_seen = '{0, 0, 0};
+    home_outstanding = 0;
+    part        = 3'd5;
+    region_base = 48'h0000_1234_0000;
+    if (!$value$plusargs("bursts=%d", num_bursts)) num_bursts = 2000;
+    if (!$value$plusargs("wr_pct=%d", wr_pct)) wr_pct = 50;
+    if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 70;
+    if (!$value$plusargs("r_ready_pct=%d", r_ready_pct)) r_ready_pct = 70;
+    if (!$value$plusargs("b_ready_pct=%d", b_ready_pct)) b_ready_pct = 70;
+    if (!$value$plusargs("poison_pct=%d", poison_pct)) poison_pct = 0;
+    if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 0;
+    if (!$value$plusargs("bad_pct=%d", bad_pct)) bad_pct = 0;
+    if (!$value$plusargs("wlast_bad_pct=%d", wlast_bad_pct)) wlast_bad_pct = 0;
+    if (!$value$plusargs("zero_pct=%d", zero_pct)) zero_pct = 5;
+    if (!$value$plusargs("full_pct=%d", full_pct)) full_pct = 30;
+    if (!$value$plusargs("long_pct=%d", long_pct)) long_pct = 10;
+    if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 30;
+    if (!$value$plusargs("credit_delay_max=%d", credit_delay_max)) credit_delay_max = 4;
+    if (!$value$plusargs("lines=%d", lines_span)) lines_span = 128;
+    if (!$value$plusargs("ids=%d", id_count)) id_count = 8;
+    if (!$value$plusargs("kinds=%d", kind_mask)) kind_mask = 7;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
+
+    for (int unsigned n = 0; n < num_bursts; n++) begin
+      burst_t b;
+      b = make_burst($urandom_range(0, 99) < wr_pct);
+      expect_burst(b);
+      if (b.write) begin
+        aw_queue.push_back(b);
+        w_queue.push_back(b);
+      end else begin
+        ar_queue.push_back(b);
+      end
+    end
+    total = num_bursts;
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #2 rst_n = 1'b1;
+
+    while (bursts_done < total && cycle < watchdog) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    if (cycle >= watchdog) fail($sformatf("watchdog: %0d of %0d bursts done, %0d home requests open", bursts_done, total, home_outstanding));
+    foreach (expect_writes[k]) begin
+      if (!expect_writes[k].matched) fail($sformatf("line write to %h of seq %0d never arrived", expect_writes[k].line, expect_writes[k].seq));
+    end
+    foreach (expect_reads[line]) begin
+      int unsigned seen;
+      seen = seen_reads.exists(line) ? seen_reads[line] : 0;
+      if (seen != expect_reads[line]) fail($sformatf("line %h got %0d ReadOnce, expected %0d", line, seen, expect_reads[line]));
+    end
+    foreach (seen_reads[line]) begin
+      if (!expect_reads.exists(line)) fail($sformatf("ReadOnce to line %h that no burst reads", line));
+    end
+    // Writes with one ID: each burst's lines start after every Comp of the previous one
+    begin
+      longint unsigned last_comp[logic [5:0]];
+      int unsigned seqs[$];
+      foreach (bursts[seq]) seqs.push_back(seq);
+      seqs.sort();
+      foreach (seqs[n]) begin
+        longint unsigned first_req;
+        longint unsigned final_comp;
+        burst_t b;
+        b = bursts[seqs[n]];
+        first_req = Forever;
+        final_comp = 0;
+        foreach (expect_writes[k]) begin
+          if (expect_writes[k].seq == b.seq && expect_writes[k].matched && expect_writes[k].req_time != 0) begin
+            if (expect_writes[k].req_time < first_req) first_req = expect_writes[k].req_time;
+            if (expect_writes[k].comp_time > final_comp) final_comp = expect_writes[k].comp_time;
+          end
+        end
+        if (first_req != Forever) begin
+          if (last_comp.exists(b.id) && first_req <= last_comp[b.id])
+            fail($sformatf("write seq %0d on ID %0d started before the previous burst completed", b.seq, b.id));
+          last_comp[b.id] = final_comp;
+        end
+      end
+    end
+    foreach (nodata_errors[line]) begin
+      if (nodata_errors[line] != 0) fail($sformatf("error completion for line %h matched no burst", line));
+    end
+    if (home_outstanding != 0) fail($sformatf("%0d home requests still open", home_outstanding));
+    if (u_dut.u_wr.free_q != '1) fail("write slots not all free at the end");
+
+    $display("bursts %0d, R beats %0d, line writes %0d (full %0d, partial %0d), ReadOnce %0d, SLVERR beats %0d, SLVERR B %0d, errors without data %0d, cycles %0d",
+             bursts_done, beats_checked, lines_checked, full_writes, partial_writes, kinds_seen[0],
+             slverr_beats, slverr_bs, nodata_taken, cycle);
+    if (bursts_done != total) fail("not every burst completed");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

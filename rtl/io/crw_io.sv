@@ -1,0 +1,418 @@
+// =============================================================================
+// crw_io.sv : AXI4 I/O bridge to the coherent protocol
+// =============================================================================
+
+module crw_io
+  import crw_pkg::*;
+  import crw_io_pkg::*;
+#(
+    parameter cfg_t        Cfg        = CrwCfgFull,
+    parameter int unsigned IoIndex    = 0,
+    parameter type         axi_req_t  = crw_pkg::axi_req_t,
+    parameter type         axi_rsp_t  = crw_pkg::axi_rsp_t,
+    parameter type         port_in_t  = crw_pkg::port_in_t,
+    parameter type         port_out_t = crw_pkg::port_out_t
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  part_id_t  part_i,
+    input  axi_req_t  axi_req_i,
+    output axi_rsp_t  axi_rsp_o,
+    output port_in_t  port_o,
+    input  port_out_t port_i
+);
+
+  localparam int unsigned PerSlice = Cfg.TrkIo / Cfg.NumIo;
+  localparam int unsigned IssueSlots = Cfg.NumSlices * PerSlice;
+  localparam int unsigned IssueWidth = $clog2(IssueSlots);
+  localparam int unsigned EntryWidth = $clog2(IssueSlots);
+  localparam int unsigned SlotWidth = $clog2(IssueSlots);
+  localparam int unsigned AxDepth = 8;
+  localparam int unsigned BurstWidth = $clog2(AxDepth);
+  localparam int unsigned CtxWidth = (EntryWidth > SlotWidth) ? EntryWidth : SlotWidth;
+  localparam int unsigned CreditWidth = 5;
+  localparam int unsigned RspDepth = 4;
+  localparam int unsigned DatDepth = 8;
+
+  localparam node_id_t Node = node_id_t'(NodeIoBase + IoIndex);
+
+  typedef logic [IssueWidth-1:0] issue_t;
+  typedef logic [CtxWidth-1:0] ctx_t;
+
+  issue_t                      rsp_slot;
+  issue_t                      dat_slot;
+  logic                        rsp_comp;
+  logic                        rsp_dbid;
+  logic                        dat_fill;
+
+  // ===========================================================================
+  // Read and write halves
+  // ===========================================================================
+
+  logic                        rd_cand_valid;
+  line_addr_t                  rd_cand_line;
+  logic       [           2:0] rd_cand_slice;
+  logic       [EntryWidth-1:0] rd_cand_entry;
+  logic                        rd_take;
+  logic                        fill_valid;
+  logic                        fail_valid;
+  logic       [EntryWidth-1:0] fill_entry;
+  logic       [EntryWidth-1:0] fail_entry;
+
+  logic                        wr_cand_valid;
+  line_addr_t                  wr_cand_line;
+  logic       [           2:0] wr_cand_slice;
+  logic       [ SlotWidth-1:0] wr_cand_slot;
+  logic       [BurstWidth-1:0] wr_cand_burst;
+  logic                        wr_cand_full;
+  logic                        wr_take;
+  logic                        comp_valid;
+  logic       [BurstWidth-1:0] comp_burst;
+  logic                        comp_err;
+  logic                        drop_valid;
+  logic                        dbid_valid;
+  logic       [ SlotWidth-1:0] dbid_slot;
+  logic                        dat_credit_avail;
+  logic                        dat_take;
+  logic                        wdata_valid;
+  dat_flit_t                   wdata;
+
+  crw_io_rd #(
+      .Cfg     (Cfg),
+      .RobLines(IssueSlots),
+      .ArDepth (AxDepth)
+  ) u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ar_valid_i   (axi_req_i.ar_valid),
+      .ar_i         (axi_req_i.ar),
+      .ar_ready_o   (axi_rsp_o.ar_ready),
+      .r_valid_o    (axi_rsp_o.r_valid),
+      .r_o          (axi_rsp_o.r),
+      .r_ready_i    (axi_req_i.r_ready),
+      .cand_valid_o (rd_cand_valid),
+      .cand_line_o  (rd_cand_line),
+      .cand_slice_o (rd_cand_slice),
+      .cand_entry_o (rd_cand_entry),
+      .cand_take_i  (rd_take),
+      .fill_valid_i (fill_valid),
+      .fill_entry_i (fill_entry),
+      .fill_beat_i  (port_i.dat.beat),
+      .fill_data_i  (port_i.dat.data),
+      .fill_poison_i(port_i.dat.poison),
+      .fail_valid_i (fail_valid),
+      .fail_entry_i (fail_entry)
+  );
+
+  crw_io_wr #(
+      .Cfg    (Cfg),
+      .WrSlots(IssueSlots),
+      .AwDepth(AxDepth)
+  ) u_wr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .node_i      (Node),
+      .aw_valid_i  (axi_req_i.aw_valid),
+      .aw_i        (axi_req_i.aw),
+      .aw_ready_o  (axi_rsp_o.aw_ready),
+      .w_valid_i   (axi_req_i.w_valid),
+      .w_i         (axi_req_i.w),
+      .w_ready_o   (axi_rsp_o.w_ready),
+      .b_valid_o   (axi_rsp_o.b_valid),
+      .b_o         (axi_rsp_o.b),
+      .b_ready_i   (axi_req_i.b_ready),
+      .cand_valid_o(wr_cand_valid),
+      .cand_line_o (wr_cand_line),
+      .cand_slice_o(wr_cand_slice),
+      .cand_slot_o (wr_cand_slot),
+      .cand_burst_o(wr_cand_burst),
+      .cand_full_o (wr_cand_full),
+      .cand_take_i (wr_take),
+      .comp_valid_i(comp_valid),
+      .comp_burst_i(comp_burst),
+      .comp_err_i  (comp_err),
+      .drop_valid_i(drop_valid),
+      .drop_slot_i (dbid_slot),
+      .dbid_valid_i(dbid_valid),
+      .dbid_slot_i (dbid_slot),
+      .dbid_i      (port_i.rsp.dbid),
+      .dbid_src_i  (port_i.rsp.src),
+      .dbid_txn_i  (port_i.rsp.txn),
+      .dat_credit_i(dat_credit_avail),
+      .dat_take_o  (dat_take),
+      .dat_valid_o (wdata_valid),
+      .dat_o       (wdata)
+  );
+
+  // ===========================================================================
+  // Issue slots, two per slice
+  // ===========================================================================
+
+  // Each slice holds two I/O trackers for this bridge. A request takes one of its slice's
+  // slots, and a line already in a slot waits, so the bridge has one request per line.
+  logic       [IssueSlots-1:0] slot_valid_q;
+  line_addr_t                  slot_line_q      [IssueSlots];
+  logic       [IssueSlots-1:0] slot_write_q;
+  logic       [IssueSlots-1:0] slot_dbid_q;
+  ctx_t                        slot_ctx_q       [IssueSlots];
+  logic       [BurstWidth-1:0] slot_burst_q     [IssueSlots];
+  logic       [IssueSlots-1:0] slot_free_set;
+
+  logic                        rd_open;
+  logic                        wr_open;
+  issue_t                      rd_pick;
+  issue_t                      wr_pick;
+  logic                        req_credit_avail;
+  logic                        rd_first_q;
+  logic                        issue;
+  logic                        issue_read;
+  issue_t                      issue_slot;
+
+  always_comb begin
+    logic rd_free;
+    logic wr_free;
+    logic rd_clash;
+    logic wr_clash;
+    rd_free  = 1'b0;
+    wr_free  = 1'b0;
+    rd_clash = 1'b0;
+    wr_clash = 1'b0;
+    rd_pick  = '0;
+    wr_pick  = '0;
+    for (int index = PerSlice - 1; index >= 0; index--) begin
+      issue_t rd_slot;
+      issue_t wr_slot;
+      rd_slot = issue_t'(int'(rd_cand_slice) * PerSlice + index);
+      wr_slot = issue_t'(int'(wr_cand_slice) * PerSlice + index);
+      if (!slot_valid_q[rd_slot]) begin
+        rd_free = 1'b1;
+        rd_pick = rd_slot;
+      end else if (slot_line_q[rd_slot] == rd_cand_line) begin
+        rd_clash = 1'b1;
+      end
+      if (!slot_valid_q[wr_slot]) begin
+        wr_free = 1'b1;
+        wr_pick = wr_slot;
+      end else if (slot_line_q[wr_slot] == wr_cand_line) begin
+        wr_clash = 1'b1;
+      end
+    end
+    rd_open = rd_cand_valid && rd_free && !rd_clash;
+    wr_open = wr_cand_valid && wr_free && !wr_clash;
+  end
+
+  // Reads and writes alternate when both can go
+  assign issue_read = rd_open && (!wr_open || rd_first_q);
+  assign issue      = req_credit_avail && (rd_open || wr_open);
+  assign rd_take    = issue && issue_read;
+  assign wr_take    = issue && !issue_read;
+  assign issue_slot = issue_read ? rd_pick : wr_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      slot_dbid_q  <= '0;
+      rd_first_q   <= 1'b1;
+    end else begin
+      if (issue) begin
+        slot_dbid_q[issue_slot] <= 1'b0;
+      end
+      if (rsp_dbid) begin
+        slot_dbid_q[rsp_slot] <= 1'b1;
+      end
+      slot_valid_q <= (slot_valid_q & ~slot_free_set) |
+          (issue ? (IssueSlots'(1) << issue_slot) : '0);
+      if (issue) begin
+        rd_first_q <= !issue_read;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      slot_line_q[issue_slot]  <= issue_read ? rd_cand_line : wr_cand_line;
+      slot_write_q[issue_slot] <= !issue_read;
+      slot_ctx_q[issue_slot]   <= issue_read ? ctx_t'(rd_cand_entry) : ctx_t'(wr_cand_slot);
+      slot_burst_q[issue_slot] <= wr_cand_burst;
+    end
+  end
+
+  // ===========================================================================
+  // REQ output
+  // ===========================================================================
+
+  logic      req_valid_q;
+  req_flit_t req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      req_q.op      <= issue_read ? ReqReadOnce :
+          (wr_cand_full ? ReqWriteUniqueFull : ReqWriteUniquePtl);
+      req_q.src <= Node;
+      req_q.txn <= txn_id_t'(issue_slot);
+      req_q.addr <= {issue_read ? rd_cand_line : wr_cand_line, LineOffWidth'(0)};
+      req_q.granted <= 1'b0;
+      req_q.part <= part_i;
+      req_q.atom_op <= AtomAdd;
+      req_q.atom_dw <= 1'b0;
+    end
+  end
+
+  logic [CreditWidth-1:0] req_count_unused;
+  logic [CreditWidth-1:0] dat_count_unused;
+
+  crw_credit #(
+      .Width(CreditWidth)
+  ) u_req_credit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .take_i (issue),
+      .give_i (port_i.req_credit),
+      .avail_o(req_credit_avail),
+      .count_o(req_count_unused)
+  );
+
+  crw_credit #(
+      .Width(CreditWidth)
+  ) u_dat_credit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .take_i (dat_take),
+      .give_i (port_i.dat_credit),
+      .avail_o(dat_credit_avail),
+      .count_o(dat_count_unused)
+  );
+
+  // ===========================================================================
+  // RSP and DAT from the home
+  // ===========================================================================
+
+
+  assign rsp_slot   = issue_t'(port_i.rsp.txn);
+  assign dat_slot   = issue_t'(port_i.dat.txn);
+  assign rsp_comp   = port_i.rsp_valid && (port_i.rsp.op == RspComp);
+  assign rsp_dbid   = port_i.rsp_valid && (port_i.rsp.op == RspDbid);
+  assign dat_fill   = port_i.dat_valid && (port_i.dat.op == DatCompData);
+
+  assign comp_valid = rsp_comp && slot_write_q[rsp_slot];
+  assign comp_burst = slot_burst_q[rsp_slot];
+  assign comp_err   = (port_i.rsp.err != RespOk);
+  assign dbid_valid = rsp_dbid;
+
+  // An error completion may come without a DBID, and then no WriteData frees the data slot
+  assign drop_valid = comp_valid && !slot_dbid_q[rsp_slot];
+  assign dbid_slot  = SlotWidth'(slot_ctx_q[rsp_slot]);
+
+  // A Comp that ends a read is an error completion
+  assign fail_valid = rsp_comp && !slot_write_q[rsp_slot];
+  assign fail_entry = EntryWidth'(slot_ctx_q[rsp_slot]);
+  assign fill_valid = dat_fill;
+  assign fill_entry = EntryWidth'(slot_ctx_q[dat_slot]);
+
+  always_comb begin
+    slot_free_set = '0;
+    if (rsp_comp) begin
+      slot_free_set[rsp_slot] = 1'b1;
+    end
+    if (dat_fill && port_i.dat.last) begin
+      slot_free_set[dat_slot] = 1'b1;
+    end
+  end
+
+  logic rsp_credit;
+  logic dat_credit;
+
+  crw_credit_init #(
+      .Depth(RspDepth)
+  ) u_rsp_return (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (1'b1),
+      .consumed_i(port_i.rsp_valid),
+      .credit_o  (rsp_credit)
+  );
+
+  crw_credit_init #(
+      .Depth(DatDepth)
+  ) u_dat_return (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable_i  (1'b1),
+      .consumed_i(port_i.dat_valid),
+      .credit_o  (dat_credit)
+  );
+
+  always_comb begin
+    port_o            = '0;
+    port_o.req_valid  = req_valid_q;
+    port_o.req        = req_q;
+    port_o.dat_valid  = wdata_valid;
+    port_o.dat        = wdata;
+    port_o.rsp_credit = rsp_credit;
+    port_o.dat_credit = dat_credit;
+  end
+
+  logic unused_port;
+  assign unused_port = ^{req_count_unused, dat_count_unused, port_i.snp_valid, port_i.snp,
+                         port_i.rsp_credit, port_i.rsp, port_i.dat};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_i.rsp_valid |-> port_i.rsp.op inside {RspComp, RspDbid} &&
+      int'(rsp_slot) < IssueSlots && slot_valid_q[rsp_slot] &&
+      port_i.rsp.tgt == Node);
+  a_dbid_for_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_dbid |-> slot_write_q[rsp_slot] && !slot_dbid_q[rsp_slot]);
+  a_drop_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> comp_err);
+  a_dat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_i.dat_valid |-> dat_fill && int'(dat_slot) < IssueSlots && slot_valid_q[dat_slot] &&
+      !slot_write_q[dat_slot] && port_i.dat.tgt == Node);
+  a_never_snooped :
+  assert property (@(posedge clk) disable iff (!rst_n) !port_i.snp_valid);
+  a_issue_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !slot_valid_q[issue_slot]);
+  for (genvar slot = 0; slot < IssueSlots; slot++) begin : g_slot_check
+    for (genvar other = slot + 1; other < IssueSlots; other++) begin : g_pair
+      a_one_request_per_line :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          slot_valid_q[slot] && slot_valid_q[other] |-> slot_line_q[slot] != slot_line_q[other]);
+    end
+  end
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid &&
+      $stable(
+      axi_req_i.ar
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid &&
+      $stable(
+      axi_req_i.aw
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req_i.w_valid && !axi_rsp_o.w_ready |=> axi_req_i.w_valid && $stable(
+      axi_req_i.w
+  ));
+
+  if (PerSlice != 2 || IssueSlots != 2 ** IssueWidth || IssueSlots > 2 ** TxnIdWidth) begin : g_bad_cfg
+    $error("crw_io: expects two I/O trackers per bridge in every slice");
+  end
+
+endmodule

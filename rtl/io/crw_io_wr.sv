@@ -1,0 +1,616 @@
+// =============================================================================
+// crw_io_wr.sv : I/O bridge write bursts, line assembly and WriteData
+// =============================================================================
+
+module crw_io_wr
+  import crw_pkg::*;
+  import crw_io_pkg::*;
+#(
+    parameter  cfg_t        Cfg        = CrwCfgFull,
+    parameter  int unsigned WrSlots    = Cfg.NumSlices * Cfg.TrkIo / Cfg.NumIo,
+    parameter  int unsigned AwDepth    = 8,
+    localparam int unsigned SlotWidth  = $clog2(WrSlots),
+    localparam int unsigned BurstWidth = $clog2(AwDepth)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  node_id_t                    node_i,
+    // AXI write channels
+    input  logic                        aw_valid_i,
+    input  axi_ax_t                     aw_i,
+    output logic                        aw_ready_o,
+    input  logic                        w_valid_i,
+    input  axi_w_t                      w_i,
+    output logic                        w_ready_o,
+    output logic                        b_valid_o,
+    output axi_b_t                      b_o,
+    input  logic                        b_ready_i,
+    // line request candidate
+    output logic                        cand_valid_o,
+    output line_addr_t                  cand_line_o,
+    output logic       [           2:0] cand_slice_o,
+    output logic       [ SlotWidth-1:0] cand_slot_o,
+    output logic       [BurstWidth-1:0] cand_burst_o,
+    output logic                        cand_full_o,
+    input  logic                        cand_take_i,
+    // completions
+    input  logic                        comp_valid_i,
+    input  logic       [BurstWidth-1:0] comp_burst_i,
+    input  logic                        comp_err_i,
+    input  logic                        drop_valid_i,
+    input  logic       [ SlotWidth-1:0] drop_slot_i,
+    // DBID and WriteData
+    input  logic                        dbid_valid_i,
+    input  logic       [ SlotWidth-1:0] dbid_slot_i,
+    input  dbid_t                       dbid_i,
+    input  node_id_t                    dbid_src_i,
+    input  txn_id_t                     dbid_txn_i,
+    input  logic                        dat_credit_i,
+    output logic                        dat_take_o,
+    output logic                        dat_valid_o,
+    output dat_flit_t                   dat_o
+);
+
+  localparam int unsigned CountWidth = $clog2(AwDepth + 1);
+  localparam int unsigned SlotCountWidth = $clog2(WrSlots + 1);
+  localparam int unsigned Rows = 2 * WrSlots;
+  localparam int unsigned RowWidth = SlotWidth + 1;
+
+  typedef logic [BurstWidth-1:0] burst_idx_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [WrSlots-1:0] slot_vec_t;
+
+  typedef struct packed {
+    slot_t    slot;
+    dbid_t    dbid;
+    node_id_t tgt;
+    txn_id_t  txn;
+  } dbid_rec_t;
+
+  typedef struct packed {
+    dbid_rec_t rec;
+    logic      beat;
+    beat_be_t  be;
+    logic      poison;
+  } send_side_t;
+
+  function automatic beat_t bytes_to_bits(beat_be_t be);
+    beat_t bits;
+    for (int lane = 0; lane < BeatBytes; lane++) begin
+      bits[8*lane+:8] = {8{be[lane]}};
+    end
+    return bits;
+  endfunction
+
+  // ===========================================================================
+  // Burst table
+  // ===========================================================================
+
+  io_burst_t                    burst_q       [AwDepth];
+  line_count_t                  pending_q     [AwDepth];
+  logic        [   AwDepth-1:0] assembled_q;
+  logic        [   AwDepth-1:0] err_q;
+  burst_idx_t                   wr_ptr_q;
+  burst_idx_t                   asm_ptr_q;
+  burst_idx_t                   b_ptr_q;
+  logic        [CountWidth-1:0] count_q;
+  logic        [CountWidth-1:0] unassembled_q;
+  logic        [   AwDepth-1:0] live;
+  logic        [   AwDepth-1:0] complete;
+
+  logic                         aw_fire;
+  logic                         asm_start;
+  logic                         asm_end;
+  logic                         b_load;
+
+  assign aw_ready_o = (count_q != CountWidth'(AwDepth));
+  assign aw_fire    = aw_valid_i && aw_ready_o;
+
+  always_comb begin
+    for (int entry = 0; entry < AwDepth; entry++) begin
+      live[entry]     = CountWidth'(burst_idx_t'(burst_idx_t'(entry) - b_ptr_q)) < count_q;
+      complete[entry] = live[entry] && assembled_q[entry] && (pending_q[entry] == '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      burst_q[wr_ptr_q] <= burst_decode(aw_i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q      <= '0;
+      asm_ptr_q     <= '0;
+      b_ptr_q       <= '0;
+      count_q       <= '0;
+      unassembled_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (asm_end) begin
+        asm_ptr_q <= asm_ptr_q + 1'b1;
+      end
+      if (b_load) begin
+        b_ptr_q <= b_ptr_q + 1'b1;
+      end
+      count_q       <= count_q + CountWidth'(aw_fire) - CountWidth'(b_load);
+      unassembled_q <= unassembled_q + CountWidth'(aw_fire) - CountWidth'(asm_end);
+    end
+  end
+
+  // ===========================================================================
+  // Line assembly, beat stage
+  // ===========================================================================
+
+  logic                     asm_active_q;
+  addr_t                    asm_addr_q;
+  logic       [        7:0] asm_beat_q;
+  logic                     asm_open_q;
+  logic                     asm_left_first_q;
+  slot_t                    asm_slot_q;
+  slot_t                    asm_first_slot_q;
+  io_burst_t                asm_burst;
+  addr_t                    asm_next_addr;
+  logic                     asm_last;
+  logic                     in_first_line;
+  logic                     use_held;
+  logic                     need_slot;
+  logic                     line_end;
+  logic                     hold_line;
+  slot_t                    beat_slot;
+  beat_be_t                 beat_be;
+  logic                     w_fire;
+
+  slot_vec_t                free_q;
+  slot_vec_t                free_set;
+  slot_t                    alloc_slot;
+  logic                     alloc_any;
+
+  line_addr_t               slot_line_q      [WrSlots];
+  logic       [        2:0] slot_slice_q     [WrSlots];
+  burst_idx_t               slot_burst_q     [WrSlots];
+  logic       [WrSlots-1:0] slot_full_q;
+
+  assign asm_burst = burst_q[asm_ptr_q];
+  assign asm_start = !asm_active_q && (unassembled_q != '0);
+  assign asm_next_addr = beat_next(asm_addr_q, asm_burst);
+  assign asm_last = (asm_beat_q == asm_burst.len);
+
+  // A wrapping burst that starts inside a line comes back to that line last, so the first
+  // line stays open in its slot until then
+  assign in_first_line = ((asm_addr_q[LineOffWidth+:WrapLinesWidth] ^
+                           asm_burst.addr[LineOffWidth+:WrapLinesWidth]) &
+                          asm_burst.wrap_lines) == '0;
+  assign use_held = asm_burst.revisit && asm_left_first_q && in_first_line;
+  assign need_slot = !asm_burst.malformed && !asm_open_q && !use_held;
+  assign line_end      = asm_last || (asm_burst.burst == AxiBurstFixed) ||
+      (asm_next_addr[AddrWidth-1:LineOffWidth] != asm_addr_q[AddrWidth-1:LineOffWidth]);
+  assign hold_line = asm_burst.revisit && in_first_line && !asm_last;
+  assign beat_slot = asm_open_q ? asm_slot_q : use_held ? asm_first_slot_q : alloc_slot;
+  assign beat_be = beat_lanes(asm_addr_q, asm_burst.size) & w_i.strb;
+
+  assign w_ready_o = asm_active_q && (!need_slot || alloc_any);
+  assign w_fire = w_valid_i && w_ready_o;
+  assign asm_end = w_fire && asm_last;
+
+  always_comb begin
+    alloc_slot = '0;
+    alloc_any  = 1'b0;
+    for (int slot = WrSlots - 1; slot >= 0; slot--) begin
+      if (free_q[slot]) begin
+        alloc_slot = slot_t'(slot);
+        alloc_any  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asm_active_q     <= 1'b0;
+      asm_beat_q       <= '0;
+      asm_open_q       <= 1'b0;
+      asm_left_first_q <= 1'b0;
+      free_q           <= '1;
+    end else begin
+      if (asm_start) begin
+        asm_active_q     <= 1'b1;
+        asm_beat_q       <= '0;
+        asm_open_q       <= 1'b0;
+        asm_left_first_q <= 1'b0;
+      end else if (w_fire) begin
+        asm_beat_q       <= asm_beat_q + 1'b1;
+        asm_open_q       <= !line_end && !asm_burst.malformed;
+        asm_left_first_q <= asm_left_first_q || (line_end && in_first_line);
+        if (asm_last) begin
+          asm_active_q <= 1'b0;
+        end
+      end
+      free_q <= (free_q & ~((w_fire && need_slot) ? (slot_vec_t'(1) << alloc_slot) : '0)) |
+          free_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (asm_start) begin
+      asm_addr_q <= asm_burst.addr;
+    end else if (w_fire) begin
+      asm_addr_q <= asm_next_addr;
+      asm_slot_q <= beat_slot;
+      if (asm_beat_q == '0) begin
+        asm_first_slot_q <= beat_slot;
+      end
+    end
+    if (w_fire && need_slot) begin
+      slot_line_q[alloc_slot]  <= asm_addr_q[AddrWidth-1:LineOffWidth];
+      slot_slice_q[alloc_slot] <= slice_hash(asm_addr_q);
+      slot_burst_q[alloc_slot] <= asm_ptr_q;
+    end
+  end
+
+  // ===========================================================================
+  // Line assembly, merge stage
+  // ===========================================================================
+
+  logic             mrg_valid_q;
+  slot_t            mrg_slot_q;
+  logic             mrg_half_q;
+  beat_be_t         mrg_be_q;
+  beat_t            mrg_data_q;
+  logic             mrg_user_q;
+  logic             mrg_fresh_q;
+  logic             mrg_close_q;
+  logic             mrg_last_q;
+  logic             mrg_err_q;
+  logic             mrg_malformed_q;
+  burst_idx_t       mrg_burst_q;
+
+  line_be_t         slot_be_q       [WrSlots];
+  logic       [1:0] slot_pois_q     [WrSlots];
+  line_be_t         mrg_be_line;
+  line_be_t         mrg_be_total;
+  logic       [1:0] mrg_pois_line;
+  logic             mrg_write;
+  logic             mrg_push;
+  logic             mrg_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrg_valid_q <= 1'b0;
+    end else begin
+      mrg_valid_q <= w_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_fire) begin
+      mrg_slot_q      <= beat_slot;
+      mrg_half_q      <= asm_addr_q[LineOffWidth-1];
+      mrg_be_q        <= beat_be;
+      mrg_data_q      <= w_i.data;
+      mrg_user_q      <= w_i.user[0];
+      mrg_fresh_q     <= need_slot;
+      mrg_close_q     <= line_end && !hold_line && !asm_burst.malformed;
+      mrg_last_q      <= asm_last;
+      mrg_err_q       <= asm_burst.malformed || (w_i.last != asm_last);
+      mrg_malformed_q <= asm_burst.malformed;
+      mrg_burst_q     <= asm_ptr_q;
+    end
+  end
+
+  assign mrg_write = mrg_valid_q && !mrg_malformed_q;
+
+  always_comb begin
+    mrg_be_line   = mrg_half_q ? {mrg_be_q, beat_be_t'(0)} : {beat_be_t'(0), mrg_be_q};
+    mrg_pois_line = (mrg_user_q && (mrg_be_q != '0)) ? (mrg_half_q ? 2'b10 : 2'b01) : 2'b00;
+    mrg_be_total  = mrg_fresh_q ? mrg_be_line : (slot_be_q[mrg_slot_q] | mrg_be_line);
+  end
+
+  always_ff @(posedge clk) begin
+    if (mrg_write) begin
+      slot_be_q[mrg_slot_q] <= mrg_be_total;
+      slot_pois_q[mrg_slot_q] <= mrg_fresh_q ? mrg_pois_line :
+          (slot_pois_q[mrg_slot_q] | mrg_pois_line);
+      if (mrg_close_q) begin
+        slot_full_q[mrg_slot_q] <= &mrg_be_total;
+      end
+    end
+  end
+
+  // A line that the burst never strobes gets no request
+  assign mrg_push = mrg_write && mrg_close_q && (mrg_be_total != '0);
+  assign mrg_drop = mrg_write && mrg_close_q && (mrg_be_total == '0);
+
+  logic  [RowWidth-1:0] data_rd_row;
+  logic                 data_rd;
+  beat_t                data_rd_data;
+
+  crw_ram_1r1w #(
+      .Depth(Rows),
+      .Width(BeatWidth)
+  ) u_data (
+      .clk      (clk),
+      .rd_req_i (data_rd),
+      .rd_addr_i(data_rd_row),
+      .rd_data_o(data_rd_data),
+      .wr_req_i (mrg_write),
+      .wr_addr_i({mrg_slot_q, mrg_half_q}),
+      .wr_data_i(mrg_data_q),
+      .wr_mask_i(bytes_to_bits(mrg_be_q))
+  );
+
+  // ===========================================================================
+  // Burst status
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assembled_q <= '0;
+      err_q       <= '0;
+      for (int entry = 0; entry < AwDepth; entry++) begin
+        pending_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < AwDepth; entry++) begin
+        pending_q[entry] <= pending_q[entry] +
+            line_count_t'(mrg_push && (mrg_burst_q == burst_idx_t'(entry))) -
+            line_count_t'(comp_valid_i && (comp_burst_i == burst_idx_t'(entry)));
+      end
+      if (aw_fire) begin
+        assembled_q[wr_ptr_q] <= 1'b0;
+        err_q[wr_ptr_q]       <= 1'b0;
+      end
+      if (mrg_valid_q && mrg_last_q) begin
+        assembled_q[mrg_burst_q] <= 1'b1;
+      end
+      if (mrg_valid_q && mrg_err_q) begin
+        err_q[mrg_burst_q] <= 1'b1;
+      end
+      if (comp_valid_i && comp_err_i) begin
+        err_q[comp_burst_i] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Issue queue and candidate
+  // ===========================================================================
+
+  logic                            issue_empty;
+  logic                            issue_full;
+  slot_t                           issue_head;
+  logic       [SlotCountWidth-1:0] issue_count_unused;
+  logic                            cand_load;
+  logic                            cand_valid_q;
+  slot_t                           cand_slot_q;
+  line_addr_t                      cand_line_q;
+  logic       [               2:0] cand_slice_q;
+  burst_idx_t                      cand_burst_q;
+  logic                            cand_full_q;
+  logic                            cand_blocked;
+
+  crw_fifo #(
+      .data_t(slot_t),
+      .Depth (WrSlots)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (mrg_push),
+      .push_data_i(mrg_slot_q),
+      .full_o     (issue_full),
+      .pop_i      (cand_load),
+      .pop_data_o (issue_head),
+      .empty_o    (issue_empty),
+      .count_o    (issue_count_unused)
+  );
+
+  assign cand_load = !issue_empty && (!cand_valid_q || cand_take_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else if (cand_load) begin
+      cand_valid_q <= 1'b1;
+    end else if (cand_take_i) begin
+      cand_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_load) begin
+      cand_slot_q  <= issue_head;
+      cand_line_q  <= slot_line_q[issue_head];
+      cand_slice_q <= slot_slice_q[issue_head];
+      cand_burst_q <= slot_burst_q[issue_head];
+      cand_full_q  <= slot_full_q[issue_head];
+    end
+  end
+
+  // A burst starts only when every older burst with its ID has completed
+  always_comb begin
+    burst_idx_t cand_age;
+    cand_age     = cand_burst_q - b_ptr_q;
+    cand_blocked = 1'b0;
+    for (int entry = 0; entry < AwDepth; entry++) begin
+      if (live[entry] && !complete[entry] &&
+          (burst_idx_t'(burst_idx_t'(entry) - b_ptr_q) < cand_age) &&
+          (burst_q[entry].id == burst_q[cand_burst_q].id)) begin
+        cand_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign cand_valid_o = cand_valid_q && !cand_blocked;
+  assign cand_line_o  = cand_line_q;
+  assign cand_slice_o = cand_slice_q;
+  assign cand_slot_o  = cand_slot_q;
+  assign cand_burst_o = cand_burst_q;
+  assign cand_full_o  = cand_full_q;
+
+  // ===========================================================================
+  // B responses, in acceptance order
+  // ===========================================================================
+
+  logic   b_valid_q;
+  axi_b_t b_q;
+
+  assign b_load = complete[b_ptr_q] && (!b_valid_q || b_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else if (b_load) begin
+      b_valid_q <= 1'b1;
+    end else if (b_ready_i) begin
+      b_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_load) begin
+      b_q.id   <= burst_q[b_ptr_q].id;
+      b_q.resp <= err_q[b_ptr_q] ? AxiRespSlvErr : AxiRespOkay;
+    end
+  end
+
+  assign b_valid_o = b_valid_q;
+  assign b_o       = b_q;
+
+  // ===========================================================================
+  // WriteData sender
+  // ===========================================================================
+
+  logic                            dbid_empty;
+  logic                            dbid_full;
+  dbid_rec_t                       dbid_head;
+  logic       [SlotCountWidth-1:0] dbid_count_unused;
+  logic                            send_beat_q;
+  logic                            send;
+  logic                            send_valid_q      [2];
+  send_side_t                      send_q            [2];
+
+  crw_fifo #(
+      .data_t(dbid_rec_t),
+      .Depth (WrSlots)
+  ) u_dbid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (dbid_valid_i),
+      .push_data_i('{slot: dbid_slot_i, dbid: dbid_i, tgt: dbid_src_i, txn: dbid_txn_i}),
+      .full_o     (dbid_full),
+      .pop_i      (send && send_beat_q),
+      .pop_data_o (dbid_head),
+      .empty_o    (dbid_empty),
+      .count_o    (dbid_count_unused)
+  );
+
+  assign send        = !dbid_empty && dat_credit_i;
+  assign dat_take_o  = send;
+  assign data_rd     = send;
+  assign data_rd_row = {dbid_head.slot, send_beat_q};
+
+  // The slot is free once its second beat has been read, or at an error Comp that came
+  // without a DBID
+  always_comb begin
+    free_set = '0;
+    if (send && send_beat_q) begin
+      free_set[dbid_head.slot] = 1'b1;
+    end
+    if (mrg_drop) begin
+      free_set[mrg_slot_q] = 1'b1;
+    end
+    if (drop_valid_i) begin
+      free_set[drop_slot_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_beat_q     <= 1'b0;
+      send_valid_q[0] <= 1'b0;
+      send_valid_q[1] <= 1'b0;
+    end else begin
+      if (send) begin
+        send_beat_q <= !send_beat_q;
+      end
+      send_valid_q[0] <= send;
+      send_valid_q[1] <= send_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    send_q[0] <= '{
+        rec: dbid_head,
+        beat: send_beat_q,
+        be:
+        send_beat_q
+        ?
+        slot_be_q[dbid_head.slot][BeatBytes+:BeatBytes]
+        :
+        slot_be_q[dbid_head.slot][BeatBytes-1:0],
+        poison: slot_pois_q[dbid_head.slot][send_beat_q]
+    };
+    send_q[1] <= send_q[0];
+  end
+
+  always_comb begin
+    dat_o        = '0;
+    dat_o.op     = DatWriteData;
+    dat_o.src    = node_i;
+    dat_o.tgt    = send_q[1].rec.tgt;
+    dat_o.txn    = send_q[1].rec.txn;
+    dat_o.dbid   = send_q[1].rec.dbid;
+    dat_o.state  = StI;
+    dat_o.beat   = send_q[1].beat;
+    dat_o.last   = send_q[1].beat;
+    dat_o.poison = send_q[1].poison;
+    dat_o.cancel = 1'b0;
+    dat_o.err    = RespOk;
+    dat_o.be     = send_q[1].be;
+    dat_o.data   = data_rd_data;
+  end
+
+  assign dat_valid_o = send_valid_q[1];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_o && !b_ready_i |=> b_valid_o && $stable(
+      b_o
+  ));
+  a_cand_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid_q && !cand_take_i |=> cand_valid_q && $stable(
+      cand_slot_q
+  ));
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_take_i |-> cand_valid_o);
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mrg_push |-> !issue_full || cand_load);
+  a_dbid_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dbid_valid_i |-> !dbid_full);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && need_slot |-> free_q[alloc_slot]);
+  a_free_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_q & free_set) == '0);
+  a_comp_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      comp_valid_i |-> live[comp_burst_i] && pending_q[comp_burst_i] != '0);
+  a_pending_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) mrg_push |-> pending_q[mrg_burst_q] != '1);
+  a_table_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_q <= CountWidth'(AwDepth) && unassembled_q <= count_q);
+  a_w_burst_live :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> live[asm_ptr_q]);
+
+  if (WrSlots != 2 ** SlotWidth || AwDepth != 2 ** BurstWidth) begin : g_bad_depth
+    $error("crw_io_wr: slot and burst counts must be powers of two");
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/io/crw_io_pkg.sv
+rtl/io/crw_io_rd.sv
+rtl/io/crw_io_wr.sv
+rtl/io/crw_io.sv

@@ -1,0 +1,1 @@
+rtl/slice/crw_atom.sv
