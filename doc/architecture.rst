@@ -58,8 +58,10 @@ crw_mnt       Range, set/way and flush operations,            Planned
               patrol scrubber
 crw_sf        Snoop filter                                    Planned
 crw_snp       Snoop engine                                    Planned
-crw_atom      Atomic ALU and partial-write merge              Planned
-crw_io        AXI4 I/O bridge                                 Planned
+crw_atom      Atomic ALU and partial-write merge              In the RTL,
+                                                              not yet in
+                                                              the slice
+crw_io        AXI4 I/O bridge                                 In the RTL
 crw_ras       Registers, error records, interrupt             Planned
 rtl/common    FIFO, credit, arbiter, SECDED, RAM and          In the RTL
               reset wrappers
@@ -476,14 +478,65 @@ outstanding transaction. The ID of a read is its read-buffer slot and the ID
 of a write is its write-buffer entry. An error response on either beat of a
 read poisons the whole line and raises one contained error event.
 
-5.7 Atomics and merges (planned)
---------------------------------
+5.7 Atomics and merges
+----------------------
 
 Atomics and I/O partial writes first gain unique ownership, collect the old
 line in the tracker's ingress buffer, and then solicit the operand or write
-data with DBID. The merge uses the byte mask of the buffer write. The atomic
-ALU has two pipeline stages, because a 64-bit add and compare take more than
-half of the 2,500 ps cycle at the slow corner.
+data with DBID. ``crw_atom`` then takes the old line and the WriteData and
+returns the line to be written, its poison and, for an atomic, the one-beat
+CompData. The unit is built but not yet connected in ``crw_slice``.
+
+The unit is a two-stage pipeline with a valid and ready handshake at each
+end, and it accepts one request per cycle. The 64-bit add and compares are
+split at bit 32, because one 64-bit add or compare takes about half of the
+2,500 ps cycle at the slow corner and the operand select and line update
+would not fit around it. The stages are given in the following table.
+
+=======  ===================================================================
+Stage    Work
+=======  ===================================================================
+1        Old value and operands selected by the byte offset, low 32-bit sum
+         and compares, misalignment and opcode checks. A merge forms the
+         merged line and its poison here.
+2        High 32-bit sum and compares with the low results, the result of
+         the operation, and the result placed into the line. The old value
+         is formatted as the CompData beat.
+=======  ===================================================================
+
+A misaligned atomic or an undefined opcode passes the old line through with
+``out_write_o`` clear. A failed compare-swap writes the old line back
+unchanged. The ports are given in the following table.
+
+======================  ===  ===========  ===========================================
+Signal                  Dir  Type         Description
+======================  ===  ===========  ===========================================
+``in_valid_i``          in   logic        Request valid
+``in_ready_o``          out  logic        Request taken
+``in_merge_i``          in   logic        WriteUniquePtl merge, else atomic
+``in_trk_i``            in   dbid_t       Tracker, returned with the result
+``in_line_i``           in   line_t       Old line
+``in_poison_i``         in   logic        Old line poisoned
+``in_op_i``             in   atom_op_e    Atomic operation
+``in_dw_i``             in   logic        64-bit operand
+``in_offset_i``         in   logic [5:0]  Operand byte offset in the line
+``in_wdata_i``          in   line_t       WriteData (beat 0 for an atomic)
+``in_be_i``             in   line_be_t    Merge byte enables
+``in_wpoison_i``        in   logic [1:0]  Merge WriteData poison per beat
+``out_valid_o``         out  logic        Result valid
+``out_ready_i``         in   logic        Result taken
+``out_merge_o``         out  logic        Result of a merge
+``out_trk_o``           out  dbid_t       Tracker
+``out_line_o``          out  line_t       Line to write
+``out_poison_o``        out  logic        Its poison
+``out_write_o``         out  logic        Line must be written
+``out_old_o``           out  beat_t       CompData beat data, old value in the low
+                                          bits
+``out_old_be_o``        out  beat_be_t    CompData byte enables
+``out_old_poison_o``    out  logic        CompData poison
+``out_misaligned_o``    out  logic        Misaligned atomic, nothing written
+``out_bad_op_o``        out  logic        Undefined opcode, nothing written
+======================  ===  ===========  ===========================================
 
 5.8 Maintenance
 ---------------
@@ -826,3 +879,89 @@ Line buffers            96 lines of 576 bits    55 kbit
 At 400 MHz a 32-bit add takes under half a cycle (about 1,100 ps at the slow
 corner), so the 64-bit atomic ALU gets two stages and the filter's 16-way
 popcount and minimum gets P3 and P4.
+
+==============
+9 I/O bridges
+==============
+
+Each of the two ``crw_io`` instances turns one AXI4 slave port into line
+requests on one crossbar port, node 16 or 17. The read half and the write half
+are separate units (``crw_io_rd``, ``crw_io_wr``) that share the REQ output,
+the credit counters and a table of issue slots. Burst decoding and the beat
+address rules are functions in ``crw_io_pkg``.
+
+9.1 Issue slots
+---------------
+
+The bridge holds two issue slots for each slice, one for each I/O tracker that
+the slice keeps for it. A line request takes a free slot of its slice and
+carries the slot number as its ``txn``, so every RSP and DAT from the home
+finds its slot directly. A line that already holds a slot waits, which keeps
+one request per line. A read frees its slot at the last CompData beat and a
+write at its Comp. Each cycle one request goes out, the read candidate and the
+write candidate taking turns when both can go. REQ and WriteData are sent
+against credit counters for the crossbar port buffers, and RSP and DAT from
+the home are always sunk, with their credits returned as they arrive.
+
+9.2 Reads
+---------
+
+Accepted AR bursts wait in an eight-entry table. A line walker steps through
+the lines of the oldest burst not yet walked, one line per cycle, and gives
+each line the next entry of a 16-line reorder buffer before it becomes the
+read candidate. CompData beats are written into the buffer (a 32 x 257
+``crw_ram_1r1w``, data and poison) at the row of their line and beat. A
+response walker steps through the beats of the oldest burst, waits until both
+beats of the line it needs have arrived, reads the row and pushes the R beat
+into a four-entry output FIFO. Buffer reads are issued only while the FIFO
+and the two read cycles in flight leave room, so R backpressure stalls the
+walker and never drops a beat.
+
+R beats therefore leave in AR acceptance order over all IDs, which meets the
+per-ID order. Lines leave the buffer in order as the response walker passes
+them. A wrapping burst keeps all its lines (at most eight) until its last
+beat, because it can come back to its first line.
+
+9.3 Writes
+----------
+
+Accepted AW bursts wait in an eight-entry table that also holds, for each
+burst, the count of its lines not yet completed and its error flag. W beats
+are accepted for the oldest burst that has not been assembled. Each beat is
+masked to its byte lanes and merged into a line slot of a 32 x 256
+``crw_ram_1r1w`` by its strobes, while the byte enables and beat poison of the
+16 slots are held in flops. A slot is closed when the burst leaves its line,
+and a closed slot joins the issue queue, or is freed at once when no strobe
+was set. The first line of a wrapping burst that starts inside a line stays
+open until the burst returns to it. The full byte mask chooses
+WriteUniqueFull over WriteUniquePtl.
+
+The write candidate from the issue queue is held while an older burst with
+the same AWID has lines without Comp, so a burst starts only after the
+previous one with its ID has completed. A DBID is queued, and its two
+WriteData beats are read from the slot and sent against the DAT credit. The
+slot is then free. A B response is sent, in AW acceptance order, once a burst
+is assembled and every line has its Comp.
+
+The bridge RAMs tile into fakeregfile_32x46 macros, six for each RAM and 24
+for the two bridges. This count was worked out from the wrapper's tiling rule
+and not taken from a synthesis run.
+
+9.4 Limits
+----------
+
+The choices that limit throughput below what the specification allows are
+given in the following table.
+
+==================================  =============================================
+Choice                              Effect
+==================================  =============================================
+Reads return in acceptance order    A slow line holds back the R beats of later
+                                    bursts of every ID.
+One issue queue for writes          A burst that waits for its ID holds back the
+                                    lines of later bursts of other IDs.
+B in acceptance order               A slow burst holds back the B of later bursts
+                                    of every ID.
+Eight bursts per direction          At most eight reads and eight writes are
+                                    accepted and not yet answered.
+==================================  =============================================

@@ -86,11 +86,11 @@ Error injection          In a 200,000-cycle random run with one single-bit flip
 ----------------
 
 The RTL does not yet contain every unit. The snoop filter (``crw_sf``), the
-snoop engine (``crw_snp``), the atomic unit (``crw_atom``), the I/O bridges
-(``crw_io``), the maintenance operations beyond the reset-time walk
-(``crw_mnt``) and the register block (``crw_ras``) are not present. Until they
-are, the ports show the behaviour given in the following table, which is set
-by the top level (``crw_hn``).
+snoop engine (``crw_snp``), the maintenance operations beyond the reset-time
+walk (``crw_mnt``) and the register block (``crw_ras``) are not present. The
+atomic unit (``crw_atom``) exists but is not yet connected in the slices, and
+the slices do not yet serve the I/O requests. Until they do, the ports show
+the behaviour given in the following table.
 
 ==========================  ===================================================
 Port or function            Behaviour in the current build
@@ -104,8 +104,12 @@ Core ports, reads           Every ReadShared and ReadUnique is answered with
                             core.
 Core ports, other requests  Atomic must not be sent. WriteBack, EvictClean,
                             Retry and Grant follow section 4.
-``io_axi_rsp_o``            Every field is 0. AWREADY, WREADY and ARREADY stay
-                            low and no B or R response is given.
+``io_axi_rsp_o``            The bridges accept every AXI4 transaction and send
+                            its line requests, but a slice answers ReadOnce,
+                            WriteUniqueFull and WriteUniquePtl with an error
+                            Comp. Every R beat of a well-formed read is then
+                            SLVERR with RUSER set, and every write is answered
+                            SLVERR with memory unchanged.
 ``apb_rsp_o``               PREADY is 1, PSLVERR is 1 and PRDATA is 0 in every
                             cycle, so every access ends in its first access
                             cycle with an error and writes have no effect.
@@ -808,7 +812,8 @@ section 4.14.
 An Atomic carries the byte address of its operand, which must be aligned to 4
 bytes for a 32-bit operand and 8 bytes for a 64-bit one. A misaligned Atomic
 is answered with Comp, ``err`` = RespErr, and logged as a protocol error, and
-nothing else happens. Otherwise the home gains unique ownership first. Its
+nothing else happens. An Atomic whose ``atom_op`` is not listed in section 2.4
+is answered in the same way and logged with code 1. Otherwise the home gains unique ownership first. Its
 pass sends SnpInvalidate to every core in *P*, the requester included (every
 core when the entry is unknown), and leaves the line with no filter entry. The
 old line is taken from the owner's SnpRespData, the LLC or memory. The home
@@ -833,9 +838,10 @@ The operations are little-endian and act on the W bits at the operand
 address. Add wraps modulo 2\ :sup:`W`. Compare-swap writes the new value only
 when the old value equals the compare value. Min and max keep the smaller or
 larger of the old value and the operand, compared signed or unsigned. Swap
-writes the operand. Every operation returns the old value. When the old line
-is poisoned, the result line is stored poisoned and the CompData beat is
-poisoned.
+writes the operand. Every operation returns the old value. A compare-swap
+that fails still writes the line, unchanged, because it may hold dirty data
+collected from a core. When the old line is poisoned, the result line is
+stored poisoned and the CompData beat is poisoned.
 
 4.10 I/O flows
 --------------
@@ -869,7 +875,10 @@ WriteUniquePtl           SnpInvalidate to every core in *P*. The old line    No 
 Every core is snooped when the entry is unknown. The Comp of a WriteUnique
 is sent after every snooped core has answered and the data has been written,
 so a later request to the line sees the write. A merged line is poisoned when
-the old line was poisoned or a written beat carries poison. A ReadOnce that
+the old line was poisoned or a written beat carries poison, where a WriteData
+beat counts as written when at least one of its byte enables is set. A
+WriteUnique may also end with an error Comp and no DBID, and then no WriteData
+is sent. A ReadOnce that
 misses the LLC allocates on memory fill by the policy of the bridge's
 partition.
 
@@ -1069,19 +1078,46 @@ in which the burst writes all 64 bytes and WriteUniquePtl, with the union of
 the strobes as its byte enables, for any other line. A line with no strobe set
 gets no request. A FIXED burst issues one request per beat, in beat order. The
 bridge does not check the 4 KiB rule and splits a burst that crosses it like
-any other.
+any other. WSTRB bits outside a beat's byte lanes are ignored. A wrapping burst
+that starts inside a line comes back to that line with its last beats, and the
+line still gets one request that covers both visits.
+
+A bridge has at most one request outstanding for each line and at most two
+for each slice, so requests for a line that is already outstanding wait for
+its completion. A read line is outstanding until both beats of its CompData
+have arrived, and a write line until its Comp.
 
 AxLOCK is ignored, so an exclusive access is performed as a normal access and
 answered OKAY, never EXOKAY, and the manager sees its exclusive sequence fail.
 AxCACHE, AxPROT and AxQOS are ignored. The bridge may hold WREADY low until
 the AW of the burst has been accepted.
 
+A burst that breaks the rules above is malformed and issues no request. The
+malformed cases are given in the following table. A malformed read returns
+AxLEN + 1 beats with SLVERR, RUSER clear and zero data. A malformed write
+accepts AxLEN + 1 W beats, writes nothing and is answered SLVERR.
+
+=================  ==========================================================
+Burst              Malformed when
+=================  ==========================================================
+Any                AxBURST is 3 (reserved), or AxSIZE is above 5
+WRAP               AxLEN is not 1, 3, 7 or 15, or AxADDR is not aligned to
+                   the size
+FIXED              AxLEN is above 15
+=================  ==========================================================
+
+The bridge counts W beats by AWLEN and does not use WLAST to end a burst. A
+write burst whose WLAST is not on its last beat, or is set on an earlier one,
+is performed as AWLEN gives and answered SLVERR.
+
 5.2 Responses and ordering
 --------------------------
 
 R beats return the bytes of the addressed lanes. Bytes outside the transfer
 are undefined. RRESP is OKAY, or SLVERR for a beat whose data is poisoned, and
-RUSER[0] is the beat's poison. Reads with one ID return in the order they were
+RUSER[0] is the beat's poison. A line whose ReadOnce ends with an error Comp
+gives SLVERR with RUSER[0] set on every beat that reads it, and its data is
+undefined. Reads with one ID return in the order they were
 accepted. Reads with different IDs may return in any order, and their beats
 may interleave.
 
@@ -1091,7 +1127,10 @@ visible in any order among themselves. A write burst is issued only after
 every line of the previous burst with the same ID has its Comp, so writes with
 one ID become visible in order. The B response is sent after every line of the
 burst has its Comp, with BRESP OKAY, or SLVERR when a line got an error
-completion, and B responses with one ID are in order. Writes with different
+completion or the burst is malformed, and B responses with one ID are in
+order. A burst whose strobes are all clear issues no request and is answered
+OKAY once its W beats have been accepted. WUSER[0] on a beat whose strobes
+are all clear poisons nothing. Writes with different
 IDs, and reads against writes, have no order, as in AXI4. A read accepted
 after the B of a write returns that write's data or newer.
 
