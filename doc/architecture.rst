@@ -965,3 +965,11 @@ B in acceptance order               A slow burst holds back the B of later burst
 Eight bursts per direction          At most eight reads and eight writes are
                                     accepted and not yet answered.
 ==================================  =============================================
+
+A ReadOnce slot is freed when the last CompData beat arrives. When a core
+forwards that data, the beat can reach the bridge before the core's SnpResp
+reaches the home, so the bridge can send its next request to a slice whose
+I/O tracker for the forwarded read is still live. The slice must accept that
+request although both trackers of the bridge appear busy, or the protocol
+must end a forwarded ReadOnce with a message from the home. Neither is built
+yet.

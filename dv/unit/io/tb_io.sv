@@ -413,7 +413,7 @@ module tb_io;
 
       // W, in AW order and possibly ahead of its AW
       if (axi_req.w_valid && axi_rsp.w_ready) begin
-        if ($test$plusargs("trace")) $display("%0d W seq %0d beat %0d count %0d bptr %0d asm %0d wr %0d", cycle, w_queue[0].seq, w_beat, u_dut.u_wr.count_q, u_dut.u_wr.b_ptr_q, u_dut.u_wr.asm_ptr_q, u_dut.u_wr.wr_ptr_q);
+        if ($test$plusargs("trace")) $display("%0d W seq %0d beat %0d", cycle, w_queue[0].seq, w_beat);
         w_beat++;
         if (w_beat > w_queue[0].len) begin
           void'(w_queue.pop_front());
@@ -877,7 +877,6 @@ module tb_io;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  always @(posedge clk) if ($test$plusargs("trace") && u_dut.fill_valid) $display("%0d dbg fill entry %0d beat %0d head %0d used %0d valid %b %b", cycle, u_dut.fill_entry, u_dut.port_i.dat.beat, u_dut.u_rd.head_ptr_q, u_dut.u_rd.used_q, u_dut.u_rd.beat_valid_q[0], u_dut.u_rd.beat_valid_q[1]);
 
   initial begin
     longint unsigned watchdog;
