@@ -61,6 +61,7 @@ module tb_io;
   int unsigned lines_span;
   int unsigned id_count;
   int unsigned kind_mask;
+  longint unsigned reset_at;
 
   function automatic void fail(string what);
     errors++;
@@ -913,6 +914,7 @@ module tb_io;
     if (!$value$plusargs("lines=%d", lines_span)) lines_span = 128;
     if (!$value$plusargs("ids=%d", id_count)) id_count = 8;
     if (!$value$plusargs("kinds=%d", kind_mask)) kind_mask = 7;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
 
     for (int unsigned n = 0; n < num_bursts; n++) begin
@@ -931,6 +933,44 @@ module tb_io;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #2 rst_n = 1'b1;
+
+    // Reset under traffic: everything in flight is lost, then a fresh set of bursts runs
+    if (reset_at != 0) begin
+      while (cycle < reset_at && bursts_done < total) @(posedge clk);
+      #2 rst_n = 1'b0;
+      $display("reset at cycle %0d with %0d of %0d bursts done", cycle, bursts_done, total);
+      ar_queue.delete();
+      aw_queue.delete();
+      w_queue.delete();
+      rd_wait.delete();
+      rd_beat.delete();
+      b_wait.delete();
+      bursts.delete();
+      expect_writes.delete();
+      expect_reads.delete();
+      seen_reads.delete();
+      nodata_errors.delete();
+      home.delete();
+      actions.delete();
+      req_credit_due.delete();
+      dat_credit_due.delete();
+      foreach (slice_count[slice]) slice_count[slice] = 0;
+      home_outstanding = 0;
+      repeat (3) @(posedge clk);
+      for (int unsigned n = 0; n < num_bursts; n++) begin
+        burst_t b;
+        b = make_burst($urandom_range(0, 99) < wr_pct);
+        expect_burst(b);
+        if (b.write) begin
+          aw_queue.push_back(b);
+          w_queue.push_back(b);
+        end else begin
+          ar_queue.push_back(b);
+        end
+      end
+      bursts_done = 0;
+      #2 rst_n = 1'b1;
+    end
 
     while (bursts_done < total && cycle < watchdog) @(posedge clk);
     repeat (50) @(posedge clk);
