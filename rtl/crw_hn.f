@@ -6,4 +6,5 @@ rtl/pkg/crw_pkg.sv
 -f rtl/slice/trk.f
 -f rtl/slice/pipe.f
 -f rtl/ras/ras.f
+-f rtl/io/io.f
 rtl/top/crw_hn.sv

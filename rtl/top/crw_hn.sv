@@ -174,23 +174,26 @@ module crw_hn
   );
 
   // ===========================================================================
-  // Units not yet present
+  // I/O bridges
   // ===========================================================================
 
-  // I/O bridges absent: AXI slave ports never accept, crossbar side idle
-  always_comb begin
-    for (int io = 0; io < Cfg.NumIo; io++) begin
-      io_axi_rsp_o[io] = '0;
-      io_in[io]        = '0;
-    end
-  end
-
-  logic unused_io;
-  always_comb begin
-    unused_io = 1'b0;
-    for (int io = 0; io < Cfg.NumIo; io++) begin
-      unused_io |= ^io_axi_req_i[io] | ^io_out[io] | ^io_part[io];
-    end
+  for (genvar io = 0; io < Cfg.NumIo; io++) begin : g_io
+    crw_io #(
+        .Cfg       (Cfg),
+        .IoIndex   (io),
+        .axi_req_t (axi_req_t),
+        .axi_rsp_t (axi_rsp_t),
+        .port_in_t (port_in_t),
+        .port_out_t(port_out_t)
+    ) u_io (
+        .clk      (clk),
+        .rst_n    (rst_sync_n),
+        .part_i   (io_part[io]),
+        .axi_req_i(io_axi_req_i[io]),
+        .axi_rsp_o(io_axi_rsp_o[io]),
+        .port_o   (io_in[io]),
+        .port_i   (io_out[io])
+    );
   end
 
 endmodule
