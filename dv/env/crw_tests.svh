@@ -593,6 +593,7 @@ class crw_tests;
       if (reset_at.size() > 0 && sb.cycle >= reset_at[0]) begin
         void'(reset_at.pop_front());
         sb.info("reset under traffic");
+        env.traffic(0);
         env.pulse_reset(rng.between(2, 12));
         env.wait_ready();
         if (cfg.init_random) random_start(pool);
