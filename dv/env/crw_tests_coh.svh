@@ -1103,6 +1103,10 @@ class crw_tests_coh extends crw_tests;
     env.apb.write(16'h0104, 32'h0002_FFFF);
     env.apb.write(16'h0108, 32'h0000_FFFF);
     apb_wait();
+    foreach (env.apb.done_q[index]) begin
+      if (env.apb.done_q[index].slverr)
+        sb.fail("test", "PART_CFG write answered PSLVERR, so the LLC would hold the line");
+    end
     env.wait_cycles(20);
     env.cores[1].part = 3'd1;
     env.cores[2].part = 3'd2;
