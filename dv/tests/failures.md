@@ -1,7 +1,9 @@
 # Top-level test failures
 
-Each case below was seen with the top-level testbench (dv/tb/tb.f, built as in
-dv/run_tests.py) against the committed RTL of commit cdc5023.
+Cases 1 and 2 were seen with the top-level testbench (dv/tb/tb.f, built as in
+dv/run_tests.py) against the committed RTL of commit cdc5023, and case 1 again
+against commit 437c294. Case 3 was found by reasoning while a test was written
+and has not been run against a design.
 A case gives the test and seed, the stimulus at the ports, what the Crewel-HN
 Interface Specification expects, and what was seen. Tests of units that are
 not built yet are left out, because known_issues.txt already lists them.
@@ -47,3 +49,25 @@ offer as few as 4 DAT credits.
 Seen: 3.634 lines per cycle with 8-beat buffers, 3.633 with 16, and 3.495
 with the 4-beat minimum, so the target holds only when every core buffers
 more than the minimum.
+
+## 3 A ReadShared on a parity-error entry re-adds an invalidated core
+
+Test `model_parity_safe_form_then_upgrade` seed 414. Not yet run against a
+design, because the snoop filter is not built.
+
+Stimulus: cores 0 and 1 share X. Core 1's CleanUnique passes and invalidates
+core 0 (CU2), while core 0's own CleanUnique is retried and its resend held.
+X's filter entry then gets a parity error, and core 2's ReadShared of X passes
+first. Core 0 then resends its CleanUnique.
+
+Expected: core 0 receives CompData, because a CleanUnique retried and then
+invalidated is served as ReadUnique (Crewel-HN Interface Specification,
+section 10, row "Snoop and pending upgrade", and section 4.12, rule 8).
+
+Conflict: the RS5 row of section 4.8 writes every core present after the
+broadcast SnpShared, which adds core 0 back. Core 0's CleanUnique then finds
+itself present with another holder (CU2) and is answered with Comp, so it
+holds nothing. A design that follows RS5 as written fails the test, so the
+RS5 row and the rule of section 10 disagree for this sequence. The protocol
+model's case of the same name expects invalidating snoops and an entry of
+exactly {core 2} after the pass.
