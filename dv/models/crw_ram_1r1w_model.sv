@@ -121,12 +121,12 @@ module crw_ram_1r1w_model #(
   end
 
   task automatic serve_hooks();
-    crw_ram_hook_pkg::request_t pending[$];
+    crw_ram_hook_pkg::request_t kept[$];
     foreach (crw_ram_hook_pkg::requests[index]) begin
       crw_ram_hook_pkg::request_t entry;
       entry = crw_ram_hook_pkg::requests[index];
       if (entry.ram != hook_index) begin
-        pending.push_back(entry);
+        kept.push_back(entry);
         continue;
       end
       case (entry.op)
@@ -151,7 +151,7 @@ module crw_ram_1r1w_model #(
       endcase
       crw_ram_hook_pkg::served++;
     end
-    crw_ram_hook_pkg::requests = pending;
+    crw_ram_hook_pkg::requests = kept;
   endtask
 
   // ===========================================================================
