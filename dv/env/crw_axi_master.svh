@@ -29,6 +29,8 @@ class crw_axi_master;
     longint unsigned ready_at;
     int unsigned     handles[$];
     bit              w_done;
+    bit              malformed;
+    int              wlast_beat;
   } op_t;
 
   // Values a line may show to a read, from its AR to its last beat
@@ -64,6 +66,7 @@ class crw_axi_master;
   int unsigned      valid_gap_pct;
   int unsigned      valid_gap_max;
   bit               check_holders;
+  bit               slice_error;
 
   op_t              ar_q                 [          $];
   op_t              aw_q                 [          $];
@@ -106,6 +109,7 @@ class crw_axi_master;
     valid_gap_pct = 0;
     valid_gap_max = 0;
     check_holders = 1;
+    slice_error = 0;
     if ($value$plusargs("io_bp=%d", value)) ready_bp = value;
     if ($value$plusargs("io_gap_pct=%d", value)) valid_gap_pct = value;
     if ($value$plusargs("io_gap_max=%d", value)) valid_gap_max = value;
@@ -173,8 +177,22 @@ class crw_axi_master;
     if (bytes == BeatBytes) high = BeatBytes - 1;
   endfunction
 
+  // A burst outside the shapes the bridge accepts issues no request
+  static function bit malformed_shape(addr_t addr, int unsigned beats, logic [2:0] size,
+                                      logic [1:0] burst);
+    if (burst == 2'b11 || size > 3'd5) return 1;
+    if (burst == AxiBurstWrap) begin
+      if (!(beats inside {2, 4, 8, 16})) return 1;
+      if (addr % (longint'(1) << size) != 0) return 1;
+    end
+    if (burst == AxiBurstFixed && beats > 16) return 1;
+    return 0;
+  endfunction
+
   function void map_lanes(ref op_t op);
     op.lanes.delete();
+    op.malformed = malformed_shape(op.addr, op.beats, op.size, op.burst);
+    if (op.malformed) return;
     for (int beat = 0; beat < op.beats; beat++) begin
       addr_t addr;
       lane_t lane;
@@ -232,6 +250,7 @@ class crw_axi_master;
   function void read_burst(axi_id_t id, addr_t addr, int unsigned beats, logic [2:0] size,
                            axi_burst_e burst, bit lock);
     op_t op;
+    op.wlast_beat = -1;
     op.write = 0;
     op.id = id;
     op.addr = addr;
@@ -244,8 +263,10 @@ class crw_axi_master;
 
   // Strobes outside the lanes of a beat are cleared, as AXI4 requires
   function void write_burst(axi_id_t id, addr_t addr, logic [2:0] size, axi_burst_e burst, bit lock,
-                            beat_t data[$], beat_be_t strb[$], bit user[$]);
+                            beat_t data[$], beat_be_t strb[$], bit user[$],
+                            int wlast_beat = -1, bit stray = 0);
     op_t op;
+    op.wlast_beat = wlast_beat;
     op.write = 1;
     op.id = id;
     op.addr = addr;
@@ -260,7 +281,7 @@ class crw_axi_master;
     map_lanes(op);
     foreach (op.lanes[beat]) begin
       for (int lane = 0; lane < BeatBytes; lane++) begin
-        if (lane < op.lanes[beat].low || lane > op.lanes[beat].high) op.strb[beat][lane] = 1'b0;
+        if (lane < op.lanes[beat].low || lane > op.lanes[beat].high) op.strb[beat][lane] = stray;
       end
     end
     queue_op(op);
@@ -310,6 +331,7 @@ class crw_axi_master;
     longint           stream;
     stream = stream_of(op.id);
     op.handles.delete();
+    if (op.malformed) return;
     for (int beat = 0; beat < op.beats; beat++) begin
       line_addr_t  line;
       int unsigned base;
@@ -321,7 +343,7 @@ class crw_axi_master;
         data[line]   = '0;
         poison[line] = 2'b00;
       end
-      for (int lane = 0; lane < BeatBytes; lane++) begin
+      for (int lane = op.lanes[beat].low; lane <= op.lanes[beat].high; lane++) begin
         if (op.strb[beat][lane]) begin
           mask[line][base+lane] = 1'b1;
           data[line][(base+lane)*8+:8] = op.data[beat][lane*8+:8];
@@ -345,14 +367,32 @@ class crw_axi_master;
     end
   endfunction
 
+  // Malformed bursts, a misplaced WLAST and the slices' error Comps give
+  // SLVERR; only the misplaced WLAST still writes
   function void finish_write(op_t op, axi_resp_e resp);
-    if (resp != AxiRespOkay) begin
+    axi_resp_e expected;
+    bit        performed;
+    performed = !op.malformed && !slice_error;
+    expected = (op.malformed || slice_error || op.wlast_beat >= 0) ? AxiRespSlvErr : AxiRespOkay;
+    if (slice_error && !op.malformed && op.wlast_beat < 0 && op.handles.size() == 0)
+      expected = AxiRespOkay;
+    if (resp != expected) begin
       sb.fail(name(), $sformatf(
-              "write of %h ID %0d answered %s, expected OKAY", op.addr, op.id, resp.name()));
+              "write of %h ID %0d%s answered %s, expected %s",
+              op.addr,
+              op.id,
+              op.malformed ? " (malformed)" : "",
+              resp.name(),
+              expected.name()
+              ));
     end
     foreach (op.handles[index]) begin
       line_addr_t line;
       line = ref_model.io_ops[op.handles[index]].line;
+      if (!performed) begin
+        ref_model.io_write_drop(op.handles[index]);
+        continue;
+      end
       ref_model.io_write_end(op.handles[index]);
       if (!check_holders) continue;
       for (int core = 0; core < MaxCores; core++) begin
@@ -423,8 +463,28 @@ class crw_axi_master;
   function void check_beat(op_t op, int unsigned beat, beat_t data, axi_resp_e resp, logic user);
     lane_t lane;
     bit    fits;
-    lane = op.lanes[beat];
     beats_checked++;
+    if (op.malformed || slice_error) begin
+      bit user_expected;
+      user_expected = !op.malformed;
+      if (resp != AxiRespSlvErr || user !== user_expected || (op.malformed && data != '0)) begin
+        sb.fail(name(), $sformatf(
+                "%s read of %h ID %0d beat %0d: %s RUSER %0d data %h, expected SLVERR RUSER %0d%s",
+                op.malformed ? "malformed" : "error-completed",
+                op.addr,
+                op.id,
+                beat,
+                resp.name(),
+                user,
+                data[63:0],
+                user_expected,
+                op.malformed ? " and zero data" : ""
+                ));
+      end
+      if (resp == AxiRespSlvErr) slverr_beats++;
+      return;
+    end
+    lane = op.lanes[beat];
     if (!(resp inside {AxiRespOkay, AxiRespSlvErr})) begin
       sb.fail(name(), $sformatf(
               "read of %h ID %0d beat %0d answered %s", op.addr, op.id, beat, resp.name()));
@@ -517,7 +577,8 @@ class crw_axi_master;
         req.w_valid = 1'b1;
         req.w.data  = w_q[0].data[w_beat];
         req.w.strb  = w_q[0].strb[w_beat];
-        req.w.last  = (w_beat == w_q[0].beats - 1);
+        req.w.last  = (w_q[0].wlast_beat >= 0) ? (w_beat == w_q[0].wlast_beat) :
+            (w_beat == w_q[0].beats - 1);
         req.w.user  = w_q[0].user[w_beat];
       end
     end

@@ -311,6 +311,7 @@ class crw_core_bfm;
   endfunction
 
   function bit misaligned(int unsigned index);
+    if (!crw_ref_model::atom_op_known(txns[index].atom_op)) return 1;
     return txns[index].atom_dw ? (txns[index].addr[2:0] != 3'd0) : (txns[index].addr[1:0] != 2'd0);
   endfunction
 

@@ -220,6 +220,23 @@
     io_ops.delete(handle);
   endfunction
 
+  // A write that the home refused leaves the line as it was
+  function void io_write_drop(int unsigned handle);
+    line_addr_t line;
+    if (!io_ops.exists(handle)) return;
+    line = io_ops[handle].line;
+    if (io_pending.exists(line)) begin
+      foreach (io_pending[line][index]) begin
+        if (io_pending[line][index] == handle) begin
+          io_pending[line].delete(index);
+          break;
+        end
+      end
+      if (io_pending[line].size() == 0) io_pending.delete(line);
+    end
+    io_ops.delete(handle);
+  endfunction
+
   function void atomic_sent(addr_t addr, atom_op_e op, logic dw, logic [63:0] operand,
                             logic [63:0] compare);
     io_op_t entry;

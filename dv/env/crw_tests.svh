@@ -508,6 +508,7 @@ class crw_tests;
     data.push_back('0);
     strb.push_back('1);
     strb.push_back('1);
+    foreach (env.ios[port]) env.ios[port].slice_error = 1;
     env.ios[0].read(6'd1, 48'h1000, 2, 1'b0);
     env.ios[1].write(6'd2, 48'h2000, data, strb);
     env.apb.read(16'h0000);
@@ -515,16 +516,14 @@ class crw_tests;
     env.apb.read(16'h0100);
     for (int cycle = 0; cycle < 400; cycle++) begin
       @(posedge env.vif.clk);
-      foreach (env.ios[port]) begin
-        if (env.vif.io_rsp[port] != '0)
-          sb.fail("test", $sformatf("io%0d response is not all zero", port));
-      end
       if (env.vif.irq) sb.fail("test", "irq_o asserted");
     end
-    foreach (env.ios[port]) begin
-      expect_eq(env.ios[port].ar_accepted + env.ios[port].aw_accepted + env.ios[port].w_accepted, 0,
-                $sformatf("io%0d handshakes", port));
-    end
+    // the slices answer every I/O line request with an error Comp
+    io_wait();
+    expect_eq(env.ios[0].slverr_beats, 2, "io0 SLVERR beats of a two-beat read");
+    expect_eq(env.ios[1].b_seen, 1, "io1 B responses");
+    if (env.mems[crw_slice_of(line_addr_t'(48'h2000 >> 6))].store.exists(line_addr_t'(48'h2000 >> 6)))
+      sb.fail("test", "a write answered SLVERR reached memory");
     for (int index = 0; index < 3; index++) begin
       crw_apb_master::xfer_t xfer;
       apb_check(index, 32'h0, 1'b1, $sformatf("APB access %0d", index));
@@ -537,7 +536,7 @@ class crw_tests;
         end
       end
     end
-    foreach (env.ios[port]) env.ios[port].reset();
+    foreach (env.ios[port]) env.ios[port].slice_error = 0;
   endtask
 
   // ===========================================================================

@@ -41,7 +41,7 @@
   function bit io_has_test(string name);
     return name inside {"atomic_edges", "atomic_misaligned", "atomic_race", "atomic_poisoned",
                         "io_bursts", "io_many_ids", "io_partial_race", "io_full_over_dirty",
-                        "io_read_dirty_owner", "io_errors", "io_reset_traffic", "io_random_mixed"};
+                        "io_read_dirty_owner", "io_errors", "io_reset_traffic", "io_random_mixed", "io_malformed"};
   endfunction
 
   task io_run_test(string name);
@@ -66,6 +66,7 @@
       "io_errors":           io_errors();
       "io_reset_traffic":    io_reset_traffic();
       "io_random_mixed":     io_random_mixed();
+      "io_malformed":        io_malformed();
       default:               ;
     endcase
     io_summary();
@@ -524,6 +525,10 @@
       addr = crw_line_addr(lines[index]) | addr_t'(offsets64[index%4]);
       issue(env.cores[2].atomic(addr, AtomSwap, 1'b1, 64'hDEAD_BEEF, '0) >= 0, "Atomic");
       wait_core(2);
+      addr = crw_line_addr(lines[index]) | addr_t'(8 * index);
+      issue(env.cores[3].atomic(addr, atom_op_e'(10 + index % 6), index[0], 64'h1, '0) >= 0,
+            "Atomic");
+      wait_core(3);
     end
     env.wait_idle();
     expect_eq(env.cores[0].snoops_seen, snoops, "snoops to the owner for misaligned atomics");
@@ -740,7 +745,7 @@
       port   = index % 2;
       io_beats(bursts[index].beats, 70, data, strb);
       env.ios[port].write_burst(axi_id_t'(index), addr, bursts[index].size, bursts[index].burst,
-                                1'b0, data, strb, user);
+                                1'b0, data, strb, user, -1, index % 2);
       io_wait();
       env.ios[port].read_burst(axi_id_t'(index + 32), addr, bursts[index].beats, bursts[index].size,
                                bursts[index].burst, 1'b0);
@@ -996,6 +1001,18 @@
     env.ios[1].read_burst(6'd41, region + 48'hF80, 8, 3'd5, AxiBurstIncr, 1'b0);
     io_wait();
 
+    // WLAST early or missing: performed as AWLEN gives, answered SLVERR
+    region = io_region(8);
+    io_beats(4, 100, data, strb);
+    user.delete();
+    env.ios[0].write_burst(6'd42, region, 3'd5, AxiBurstIncr, 1'b0, data, strb, user, 1);
+    io_beats(4, 100, data, strb);
+    env.ios[1].write_burst(6'd43, region + 48'h80, 3'd5, AxiBurstIncr, 1'b0, data, strb, user,
+                           99);
+    io_wait();
+    env.ios[0].read(6'd44, region, 8, 1'b1);
+    io_wait();
+
     // every strobe clear: no request, so the owner is not snooped
     owned = env.line_in_slice(3);
     issue(env.cores[5].read_unique(owned, 1'b1) >= 0, "ReadUnique");
@@ -1019,6 +1036,39 @@
     expect_eq(mem_reads(), reads, "memory reads for writes with no strobe set");
     expect_eq(mem_writes(), writes, "memory writes for writes with no strobe set");
     env.drain();
+    env.readback();
+  endtask
+
+  // Bursts that section 5.1 calls malformed: no request, SLVERR, zero read
+  // data with RUSER clear, and nothing written
+  task io_malformed();
+    logic        [1:0] kinds [$];
+    logic        [2:0] sizes [$];
+    int unsigned       counts[$];
+    int unsigned       starts[$];
+    env.start();
+    kinds  = '{2'b11, 2'b01, 2'b01, 2'b10, 2'b10, 2'b10, 2'b10, 2'b00, 2'b00, 2'b11};
+    sizes  = '{3'd5, 3'd6, 3'd7, 3'd5, 3'd2, 3'd2, 3'd5, 3'd0, 3'd5, 3'd0};
+    counts = '{2, 1, 4, 3, 5, 4, 32, 17, 256, 1};
+    starts = '{0, 0, 0, 0, 0, 1, 0, 3, 0, 7};
+    foreach (kinds[index]) begin
+      addr_t    region;
+      beat_t    data  [$];
+      beat_be_t strb  [$];
+      bit       user  [$];
+      region = io_region(8);
+      for (int line = 0; line < 8; line++)
+        void'(env.ref_model.value_of(region[AddrWidth-1:LineOffWidth] + line_addr_t'(line)));
+      io_beats(counts[index], 100, data, strb);
+      env.ios[index%2].write_burst(axi_id_t'(index), region + addr_t'(starts[index]), sizes[index],
+                                   axi_burst_e'(kinds[index]), 1'b0, data, strb, user);
+      env.ios[1-index%2].read_burst(axi_id_t'(index), region + addr_t'(starts[index]),
+                                    counts[index], sizes[index], axi_burst_e'(kinds[index]), 1'b0);
+      io_wait();
+    end
+    expect_at_least(env.ios[0].slverr_beats + env.ios[1].slverr_beats, 300,
+                    "SLVERR beats of malformed reads");
+    expect_eq(env.ref_model.io_commits, 0, "lines written by malformed bursts");
     env.readback();
   endtask
 
