@@ -518,12 +518,17 @@ class crw_tests;
       @(posedge env.vif.clk);
       if (env.vif.irq) sb.fail("test", "irq_o asserted");
     end
-    // the slices answer every I/O line request with an error Comp
+    // the slices answer every I/O line request with an error Comp; the
+    // self-test home has no I/O path
+`ifndef CRW_TB_SELFTEST
     io_wait();
     expect_eq(env.ios[0].slverr_beats, 2, "io0 SLVERR beats of a two-beat read");
     expect_eq(env.ios[1].b_seen, 1, "io1 B responses");
     if (env.mems[crw_slice_of(line_addr_t'(48'h2000 >> 6))].store.exists(line_addr_t'(48'h2000 >> 6)))
       sb.fail("test", "a write answered SLVERR reached memory");
+`else
+    foreach (env.ios[port]) env.ios[port].reset();
+`endif
     for (int index = 0; index < 3; index++) begin
       crw_apb_master::xfer_t xfer;
       apb_check(index, 32'h0, 1'b1, $sformatf("APB access %0d", index));

@@ -39,7 +39,7 @@
   bit          io_ids_used     [axi_id_t];
 
   function bit io_has_test(string name);
-    return name inside {"atomic_edges", "atomic_misaligned", "atomic_race", "atomic_poisoned",
+    return name inside {"atomic_edges", "atomic_misaligned", "atomic_undefined_op", "atomic_race", "atomic_poisoned",
                         "io_bursts", "io_many_ids", "io_partial_race", "io_full_over_dirty",
                         "io_read_dirty_owner", "io_errors", "io_reset_traffic", "io_random_mixed", "io_malformed"};
   endfunction
@@ -55,7 +55,8 @@
     if ($value$plusargs("io_max_open=%d", value)) io_max_open = value;
     case (name)
       "atomic_edges":        atomic_edges();
-      "atomic_misaligned":   atomic_misaligned();
+      "atomic_misaligned":   atomic_misaligned(1'b0);
+      "atomic_undefined_op": atomic_misaligned(1'b1);
       "atomic_race":         atomic_race();
       "atomic_poisoned":     atomic_poisoned();
       "io_bursts":           io_bursts();
@@ -497,9 +498,10 @@
     env.readback();
   endtask
 
-  // A misaligned atomic ends with an error Comp and touches nothing: the
-  // dirty owner is not snooped and memory sees no access
-  task atomic_misaligned();
+  // A misaligned atomic, or one with an operation code that is not listed,
+  // ends with an error Comp and touches nothing: the dirty owner is not
+  // snooped and memory sees no access
+  task atomic_misaligned(bit undefined);
     line_addr_t      lines    [$];
     int unsigned     offsets32[$];
     int unsigned     offsets64[$];
@@ -519,16 +521,19 @@
     writes = mem_writes();
     foreach (lines[index]) begin
       addr_t addr;
+      if (undefined) begin
+        addr = crw_line_addr(lines[index]) | addr_t'(8 * index);
+        issue(env.cores[3].atomic(addr, atom_op_e'(10 + index % 6), index[0], 64'h1, '0) >= 0,
+              "Atomic");
+        wait_core(3);
+        continue;
+      end
       addr = crw_line_addr(lines[index]) | addr_t'(offsets32[index%4]);
       issue(env.cores[1].atomic(addr, AtomAdd, 1'b0, 64'h1, '0) >= 0, "Atomic");
       wait_core(1);
       addr = crw_line_addr(lines[index]) | addr_t'(offsets64[index%4]);
       issue(env.cores[2].atomic(addr, AtomSwap, 1'b1, 64'hDEAD_BEEF, '0) >= 0, "Atomic");
       wait_core(2);
-      addr = crw_line_addr(lines[index]) | addr_t'(8 * index);
-      issue(env.cores[3].atomic(addr, atom_op_e'(10 + index % 6), index[0], 64'h1, '0) >= 0,
-            "Atomic");
-      wait_core(3);
     end
     env.wait_idle();
     expect_eq(env.cores[0].snoops_seen, snoops, "snoops to the owner for misaligned atomics");
