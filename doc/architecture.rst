@@ -187,7 +187,12 @@ Slots per slice link               One per tracker (``TrkGen + TrkWb + TrkVic
 SNP credits to a slice at reset    One per slot
 Offers per slice link per cycle    One snoop, to any number of its targets
 Snoops per core output per cycle   One
-Slice link to core port, unloaded  2 cycles
+Slice link to core port, unloaded  2 cycles (unit test ``latency`` of
+                                   ``make test``)
+Unicast snoops per slice link      1.0 per cycle with no core stalled
+                                   (``snoop_throughput``) and with 40 snoops
+                                   per slice held for a stalled core
+                                   (``snoop_stall``), both of ``make test``
 =================================  ===========================================
 
 ``Cfg.XbarSnpDepth`` is not used by the crossbar, and a slice must count
@@ -196,10 +201,10 @@ SNP credits up to the number of slots.
 A core that stops returning SNP credits keeps its snoops in their slots. The
 trackers that can snoop (``TrkGen + TrkIo + TrkVic``, 40 in the full build)
 fill at most 40 slots of a slice with snoops for that core, and the other 8
-slots carry every snoop to the other cores at one per cycle (the unit test
-``snoop_stall`` of ``make test``). The snoop timeout then frees those trackers
-and the slice sends no further snoop to the disabled core, but its snoops stay
-in the crossbar until the core takes them, so the slots are held until then.
+slots carry the snoops to the other cores at the full link rate. The snoop
+timeout then frees those trackers and the slice sends no further snoop to the
+disabled core, but the snoops already sent stay in their slots until the core
+takes them.
 
 4.3 Retry manager
 -----------------
