@@ -7,6 +7,7 @@ class crw_ref_model;
     line_t       value;
     int unsigned version;
     bit          maybe_poison;
+    bit          must_poison;
     bit          unknown;
   } golden_t;
 
@@ -34,6 +35,7 @@ class crw_ref_model;
   longint unsigned stores;
   longint unsigned checked_beats;
   longint unsigned poisoned_beats;
+  bit              disabled       [   MaxCores];
 
   function new(crw_tb_cfg cfg);
     this.cfg = cfg;
@@ -50,6 +52,7 @@ class crw_ref_model;
     entry.value = crw_pattern(line, cfg.pattern_seed);
     entry.version = 0;
     entry.maybe_poison = 0;
+    entry.must_poison = 0;
     entry.unknown = 0;
     golden[line] = entry;
     versions[line][crw_digest(entry.value)] = 0;
@@ -118,6 +121,7 @@ class crw_ref_model;
     golden[line].version++;
     golden[line].value = value;
     golden[line].maybe_poison = 0;
+    golden[line].must_poison = 0;
     golden[line].unknown = 0;
     versions[line][crw_digest(value)] = golden[line].version;
     stores++;
@@ -129,7 +133,10 @@ class crw_ref_model;
     touch(line);
     golden[line].version++;
     golden[line].value = value;
-    if (full) golden[line].maybe_poison = 0;
+    if (full) begin
+      golden[line].maybe_poison = 0;
+      golden[line].must_poison  = 0;
+    end
     golden[line].unknown = 0;
     versions[line][crw_digest(value)] = golden[line].version;
     stores++;
@@ -139,54 +146,7 @@ class crw_ref_model;
   // Far atomic performed by the home; returns the expected old value
   function string atomic(addr_t addr, atom_op_e op, logic dw, logic [63:0] operand,
                          logic [63:0] compare, logic reply_poison, output logic [63:0] old_value);
-    line_addr_t line;
-    int unsigned offset;
-    int unsigned bits;
-    logic [63:0] mask;
-    logic [63:0] result;
-    logic [63:0] old_bits;
-    logic [63:0] oper;
-    line_t value;
-    line = addr[AddrWidth-1:LineOffWidth];
-    touch(line);
-    offset = addr[5:0];
-    bits = dw ? 64 : 32;
-    mask = dw ? '1 : 64'hFFFF_FFFF;
-    value = golden[line].value;
-    old_bits = value[offset*8+:64] & mask;
-    old_value = old_bits;
-    oper = operand & mask;
-    case (op)
-      AtomAdd:  result = (old_bits + oper) & mask;
-      AtomAnd:  result = old_bits & oper;
-      AtomOr:   result = old_bits | oper;
-      AtomXor:  result = old_bits ^ oper;
-      AtomSwap: result = oper;
-      AtomCas:  result = (old_bits == (compare & mask)) ? oper : old_bits;
-      AtomSmin, AtomSmax: begin
-        bit less;
-        if (dw) less = $signed(old_bits) < $signed(oper);
-        else less = $signed(old_bits[31:0]) < $signed(oper[31:0]);
-        result = ((op == AtomSmin) == less) ? old_bits : oper;
-      end
-      AtomUmin: result = (old_bits < oper) ? old_bits : oper;
-      AtomUmax: result = (old_bits > oper) ? old_bits : oper;
-      default:  return $sformatf("atomic with unknown operation %0d", op);
-    endcase
-    for (int byte_index = 0; byte_index < bits / 8; byte_index++) begin
-      value[(offset+byte_index)*8+:8] = result[byte_index*8+:8];
-    end
-    if (reply_poison && !golden[line].maybe_poison && !golden[line].unknown) begin
-      return
-          $sformatf("atomic at %h answered poisoned, but no error was injected on its line", addr);
-    end
-    golden[line].version++;
-    golden[line].value = value;
-    golden[line].unknown = reply_poison;
-    golden[line].maybe_poison = reply_poison;
-    versions[line][crw_digest(value)] = golden[line].version;
-    stores++;
-    return "";
+    return atomic_finish(addr, op, dw, operand, compare, reply_poison, old_value);
   endfunction
 
   function void mem_read_error(line_addr_t line);
@@ -207,8 +167,16 @@ class crw_ref_model;
   function string check_delivery(line_addr_t line, line_t value, logic [1:0] poison);
     golden_t entry;
     int seen;
+    string io_problem;
     touch(line);
+    io_problem = io_resolve(line, value, poison, 1'b1);
+    if (io_problem != "") return io_problem;
     entry = golden[line];
+    if (entry.must_poison && poison != 2'b11) begin
+      return $sformatf(
+          "line %h delivered with poison %b, but its owner was snoop-disabled holding it", line,
+          poison);
+    end
     for (int beat = 0; beat < BeatsPerLine; beat++) begin
       if (poison[beat]) begin
         poisoned_beats++;
@@ -254,6 +222,7 @@ class crw_ref_model;
   // written, and never garbage without poison.
   function string check_mem_write(line_addr_t line, line_t value, logic [1:0] poison);
     touch(line);
+    void'(io_resolve(line, value, poison, 1'b0));
     if (poison != 2'b00) begin
       if (!golden[line].maybe_poison && !golden[line].unknown) begin
         return $sformatf("memory write of line %h carries poison, but no error was injected on it",
@@ -283,6 +252,7 @@ class crw_ref_model;
     duty_t  duty;
     touch(line);
     problem = "";
+    if (disabled[core]) return "";
     from = holders[line].state[core];
     if (to == from) return "";
     if (to == StI) begin
@@ -292,7 +262,7 @@ class crw_ref_model;
     end
     for (int other = 0; other < MaxCores; other++) begin
       moesi_e held;
-      if (other == core) continue;
+      if (other == core || disabled[other]) continue;
       held = holders[line].state[other];
       if (held == StI) continue;
       if (crw_is_unique(to) && !crw_is_unique(from)) begin
@@ -362,6 +332,46 @@ class crw_ref_model;
     return "";
   endfunction
 
+  // Cores that hold the line in any state
+  function core_vec_t holders_of(line_addr_t line);
+    core_vec_t held;
+    held = '0;
+    if (!holders.exists(line)) return held;
+    for (int core = 0; core < MaxCores; core++) held[core] = holders[line].state[core] != StI;
+    return held;
+  endfunction
+
+  // ===========================================================================
+  // Snoop-disabled cores
+  // ===========================================================================
+
+  // The home poisons a line whose recorded owner is disabled, and may poison
+  // one that the core only shared
+  function void disable_core(int unsigned core);
+    foreach (holders[line]) begin
+      moesi_e held;
+      held = holders[line].state[core];
+      if (crw_is_owner(held)) golden[line].must_poison = 1;
+      else if (held == StS) golden[line].maybe_poison = 1;
+      holders[line].state[core] = StI;
+      holders[line].epoch[core]++;
+    end
+    disabled[core] = 1;
+  endfunction
+
+  // Dirty data that a disabled core never delivered
+  function void lost_line(line_addr_t line, bit certain);
+    touch(line);
+    if (certain) golden[line].must_poison = 1;
+    else golden[line].maybe_poison = 1;
+  endfunction
+
+  function void forget(int unsigned core, line_addr_t line);
+    if (!holders.exists(line)) return;
+    holders[line].state[core] = StI;
+    holders[line].epoch[core]++;
+  endfunction
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -374,7 +384,9 @@ class crw_ref_model;
         holders[line].epoch[core]++;
       end
     end
+    foreach (disabled[core]) disabled[core] = 0;
     duties.delete();
+    io_forget();
   endfunction
 
   function void set_from_memory(line_addr_t line, line_t value, logic [1:0] poison, bit lost);
@@ -383,6 +395,7 @@ class crw_ref_model;
     seen = version_seen(line, value);
     golden[line].value = value;
     golden[line].maybe_poison = (poison != 2'b00);
+    golden[line].must_poison = 0;
     golden[line].unknown = lost;
     if (seen >= 0) begin
       golden[line].version = seen;
@@ -391,4 +404,6 @@ class crw_ref_model;
       versions[line][crw_digest(value)] = golden[line].version;
     end
   endfunction
+
+  `include "crw_ref_io.svh"
 endclass
