@@ -180,6 +180,12 @@ def main():
     os.makedirs(log_dir, exist_ok=True)
 
     entries = read_list(args.list)
+    # Two entries of one name would write one log and one result line
+    names = [entry[0] for entry in entries]
+    repeated = sorted(set(name for name in names if names.count(name) > 1))
+    if repeated:
+        print("test listed more than once in %s: %s" % (args.list, " ".join(repeated)))
+        return 1
     if args.tests:
         entries = [entry for entry in entries if entry[0] in args.tests]
         missing = set(args.tests) - set(entry[0] for entry in entries)
