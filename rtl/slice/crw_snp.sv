@@ -46,7 +46,8 @@ module crw_snp
   localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned CreditWidth = 4;
+  // The crossbar holds one snoop slot per tracker and returns that many credits
+  localparam int unsigned CreditWidth = $clog2(NumTrk + 1);
 
   // A snoop times out on the ninth tick after it leaves, between eight and
   // nine tick periods later
