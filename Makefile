@@ -65,13 +65,19 @@ model:
 	bash model/run_models.sh $(BUILD)/model
 
 # =============================================================================
-# ASAP7 synthesis and floorplan of one slice at layout sizes (outside CI)
+# ASAP7 synthesis and floorplan (outside CI)
 # =============================================================================
 
-FLOW_BUILD ?= $(abspath $(BUILD))/../crw_flow
+# SYNTH_TOP selects the top: full (crw_hn at CrwCfgFull, the default), layout
+# (one slice at CrwCfgLayout, the layout partition), slice (one slice at
+# CrwCfgFull) or xbar (the crossbar at CrwCfgFull). Each top builds in its own
+# folder, and synth also times the netlist at WC before placement.
+SYNTH_TOP  ?= full
+FLOW_BUILD ?= $(abspath $(CURDIR)/..)/crw_flow/$(SYNTH_TOP)
+export SYNTH_TOP
 
 synth:
-	bash syn/run_flow.sh synth $(FLOW_BUILD)
+	bash syn/run_flow.sh sta $(FLOW_BUILD)
 
 floorplan:
 	bash syn/run_flow.sh floorplan $(FLOW_BUILD)

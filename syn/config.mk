@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : ASAP7 flow settings for one slice at layout sizes
+# config.mk : ASAP7 flow settings for Crewel-HN
 # =============================================================================
 
 # Source root, which run_flow.sh can point at a frozen copy of the tree
@@ -8,8 +8,28 @@ ifeq ($(CRW_ROOT),)
 endif
 export CRW_ROOT
 
-export PLATFORM    = asap7
-export DESIGN_NAME = crw_slice_layout
+export PLATFORM = asap7
+
+# =============================================================================
+# Top
+# =============================================================================
+
+# SYNTH_TOP selects the design:
+#   full    crw_hn at CrwCfgFull, eight slices sharing one slice module
+#   layout  one slice at CrwCfgLayout, the layout partition
+#   slice   one slice at CrwCfgFull
+#   xbar    the crossbar at CrwCfgFull
+SYNTH_TOP ?= full
+
+CRW_TOP_full   = crw_hn_full
+CRW_TOP_layout = crw_slice_layout
+CRW_TOP_slice  = crw_slice_full
+CRW_TOP_xbar   = crw_xbar_full
+
+export DESIGN_NAME = $(CRW_TOP_$(SYNTH_TOP))
+ifeq ($(DESIGN_NAME),)
+  $(error SYNTH_TOP must be full, layout, slice or xbar, not '$(SYNTH_TOP)')
+endif
 
 # =============================================================================
 # Sources
@@ -28,7 +48,7 @@ CRW_RTL_FILES := $(shell cd $(CRW_ROOT) && awk ' \
 
 export VERILOG_FILES = $(addprefix $(CRW_ROOT)/,$(CRW_RTL_FILES)) \
                        $(CRW_ROOT)/syn/asap7_macros_bb.v \
-                       $(CRW_ROOT)/syn/crw_slice_layout.sv
+                       $(CRW_ROOT)/syn/$(DESIGN_NAME).sv
 export SDC_FILE      = $(CRW_ROOT)/syn/constraints.sdc
 
 # The flow already reads with -D SYNTHESIS and --ignore-assertions
@@ -39,11 +59,23 @@ export SYNTH_ARGS         = -noabc
 # Full adders are left to abc, so no adder map
 export ADDER_MAP_FILE =
 
+# Every unit above 1,000 gates keeps its own module, so the report gives cells
+# by unit
+export SYNTH_HIERARCHICAL ?= 1
+
+# The reader builds one module per slice instance. The full top retypes the
+# eight slices to one module before synthesis, so the slice is mapped once.
+ifeq ($(SYNTH_TOP),full)
+  export SYNTH_CANONICALIZE_TCL = $(CRW_ROOT)/syn/share_slices.tcl
+endif
+
 # =============================================================================
 # Macros
 # =============================================================================
 
-CRW_MACROS = fakeram7_256x256 \
+# Every kind that the RAM wrappers choose at CrwCfgFull or CrwCfgLayout
+CRW_MACROS = fakeram7_2048x39 \
+             fakeram7_256x256 \
              fakeregfile_64x64 \
              fakeregfile_32x46
 

@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_flow.sh : run the ASAP7 flow on one slice
+# run_flow.sh : run the ASAP7 flow on a Crewel-HN top
 # =============================================================================
 
 set -euo pipefail
 
-usage="usage: run_flow.sh synth|floorplan|gpl|all BUILD_DIR"
+usage="usage: run_flow.sh synth|sta|floorplan|gpl|all BUILD_DIR"
 stage=${1:?$usage}
 build=${2:?$usage}
 
@@ -14,6 +14,7 @@ root=$(cd "$syn_dir/.." && pwd)
 
 case $stage in
   synth | floorplan) target=$stage ;;
+  sta) target=synth ;;
   gpl) target=3_3_place_gp ;;
   all) target=all ;;
   *)
@@ -34,10 +35,19 @@ esac
 export TMPDIR=/tmp
 export CRW_ROOT=${CRW_ROOT:-$root}
 
+flow() {
+  make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$syn_dir/config.mk" \
+    WORK_HOME="$build" \
+    NUM_CORES="${NUM_CORES:-$(nproc)}" \
+    "$@"
+}
+
 mkdir -p "$build"
 cd "$build"
-make -f "$FLOW_HOME/Makefile" \
-  DESIGN_CONFIG="$syn_dir/config.mk" \
-  WORK_HOME="$build" \
-  NUM_CORES="${NUM_CORES:-$(nproc)}" \
-  "$target"
+flow "$target"
+
+# Setup timing of the netlist before placement
+if [ "$stage" = sta ]; then
+  flow run RUN_SCRIPT="$syn_dir/sta_synth.tcl" RUN_LOG_NAME_STEM=1_3_sta
+fi
