@@ -2,31 +2,47 @@
 # sta_synth.tcl : setup timing of the synthesized netlist
 # =============================================================================
 
+set syn_dir [file dirname [file normalize [info script]]]
+
+# =============================================================================
+# Cells by unit
+# =============================================================================
+
+foreach depth {1 2} {
+  exec python3 $syn_dir/cell_units.py --depth $depth $::env(REPORTS_DIR)/synth_stat.txt \
+    > $::env(REPORTS_DIR)/synth_units_$depth.txt
+}
+
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
 
-set report $::env(REPORTS_DIR)/synth_timing.rpt
-set out [open $report w]
+# CRW_STA_MODULE times one module of the netlist as its own top, with the same
+# SDC, so that a unit of the full top can be timed without the other copies.
+if {[info exists ::env(CRW_STA_MODULE)]} {
+  set stem_tag _$::env(CRW_STA_TAG)
+  source $::env(SCRIPTS_DIR)/read_liberty.tcl
+  read_lef $::env(TECH_LEF)
+  read_lef $::env(SC_LEF)
+  foreach lef $::env(ADDITIONAL_LEFS) {
+    read_lef $lef
+  }
+  read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+  link_design $::env(CRW_STA_MODULE)
+  set ::env(DESIGN_NAME) $::env(CRW_STA_MODULE)
+  read_sdc $::env(SDC_FILE)
+  source $::env(PLATFORM_DIR)/setRC.tcl
+} else {
+  set stem_tag ""
+  load_design 1_synth.odb 1_synth.sdc
+}
+
+# Setup timing is reported twice. The first pass times the netlist as written,
+# where every net is still unbuffered. The second follows the floorplan stage
+# of the flow and resizes gates on failing paths without buffering and without
+# wire delay, so that long logic stands out from high-fanout nets that the
+# placement stages will buffer.
 
 # =============================================================================
-# Summary
-# =============================================================================
-
-set worst     [sta::time_sta_ui [sta::worst_slack_cmd max]]
-set tns       [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
-set failing   [sta::endpoint_violation_count max]
-set endpoints [llength [sta::endpoints]]
-
-puts $out "corner            $::env(CORNER)"
-puts $out "clock period      [get_property [get_clocks clk] period]"
-puts $out "worst slack       [format %.1f $worst]"
-puts $out "total neg slack   [format %.1f $tns]"
-puts $out "failing endpoints $failing"
-puts $out "endpoints         $endpoints"
-puts $out ""
-
-# =============================================================================
-# Worst paths
+# Path summary
 # =============================================================================
 
 # Logic levels count the cells between the launching and capturing pins, and
@@ -63,21 +79,52 @@ proc path_summary { path } {
   return [list [llength $cells] $units]
 }
 
-set paths [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack]
-foreach path $paths {
-  lassign [path_summary $path] levels units
-  puts $out "slack [format %.1f [get_property $path slack]]\
+proc report_setup { stem title } {
+  set out [open $::env(REPORTS_DIR)/$stem.rpt w]
+
+  puts $out "$title"
+  puts $out "corner            $::env(CORNER)"
+  puts $out "clock period      [get_property [get_clocks clk] period]"
+  puts $out "instances         [llength [get_cells -hierarchical *]]"
+  puts $out "worst slack       [format %.1f [sta::time_sta_ui [sta::worst_slack_cmd max]]]"
+  puts $out "total neg slack   [format %.1f [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]"
+  puts $out "failing endpoints [sta::endpoint_violation_count max]"
+  puts $out "endpoints         [llength [sta::endpoints]]"
+  puts $out ""
+
+  # Worst path to each of the twenty worst endpoints
+  set paths [find_timing_paths -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+    -sort_by_slack]
+  foreach path $paths {
+    lassign [path_summary $path] levels units
+    puts $out "slack [format %.1f [get_property $path slack]]\
 levels $levels\
 from [get_full_name [get_property $path startpoint]]\
 to [get_full_name [get_property $path endpoint]]"
-  puts $out "  units [join $units { -> }]"
+    puts $out "  units [join $units { -> }]"
+  }
+  close $out
+
+  report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 \
+    > $::env(REPORTS_DIR)/${stem}_paths.rpt
+  puts [exec cat $::env(REPORTS_DIR)/$stem.rpt]
 }
-puts $out ""
-close $out
 
-report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 \
-  > $::env(REPORTS_DIR)/synth_paths.rpt
+# =============================================================================
+# Netlist as written
+# =============================================================================
+
+report_setup synth_timing$stem_tag "netlist as written"
 report_checks -path_delay max -unconstrained -group_path_count 1 -digits 1 \
-  > $::env(REPORTS_DIR)/synth_unconstrained.rpt
+  > $::env(REPORTS_DIR)/synth_unconstrained$stem_tag.rpt
 
-puts [exec cat $report]
+# =============================================================================
+# After floorplan-stage sizing
+# =============================================================================
+
+if {[env_var_equals CRW_STA_RESIZE 0]} {
+  puts "sta_synth.tcl: resizing skipped, CRW_STA_RESIZE is 0"
+} else {
+  repair_timing_helper -setup -skip_last_gasp -sequence "unbuffer,sizeup,swap"
+  report_setup synth_timing_sized$stem_tag "after floorplan-stage sizing, no buffering, no wire delay"
+}
