@@ -810,18 +810,19 @@ leaves the entry unknown. The entry is then invalidated by broadcast as in
 section 4.14.
 
 An Atomic carries the byte address of its operand, which must be aligned to 4
-bytes for a 32-bit operand and 8 bytes for a 64-bit one. A misaligned Atomic
-is answered with Comp, ``err`` = RespErr, and logged as a protocol error, and
+bytes for a 32-bit operand and 8 bytes for a 64-bit one. A misaligned Atomic is
+answered with Comp, ``err`` = RespErr, and logged as a protocol error, and
 nothing else happens. An Atomic whose ``atom_op`` is not listed in section 2.4
-is answered in the same way and logged with code 1. Otherwise the home gains unique ownership first. Its
-pass sends SnpInvalidate to every core in *P*, the requester included (every
-core when the entry is unknown), and leaves the line with no filter entry. The
-old line is taken from the owner's SnpRespData, the LLC or memory. The home
-then sends DBID, and the requester sends a one-beat WriteData (``beat`` 0,
-``last`` 1). The operation is applied to the operand position in the line,
-the result is written to the LLC when it hits and to memory otherwise, and
-the old value is returned. Atomics need no CompAck. The operand placement is
-given in the following table, where W is the operand width in bits.
+is answered in the same way and logged with code 1. Otherwise the home gains
+unique ownership first. Its pass sends SnpInvalidate to every core in *P*, the
+requester included (every core when the entry is unknown), and leaves the line
+with no filter entry. The old line is taken from the owner's SnpRespData, the
+LLC or memory. The home then sends DBID, and the requester sends a one-beat
+WriteData (``beat`` 0, ``last`` 1). The operation is applied to the operand
+position in the line, the result is written to the LLC when it hits and to
+memory otherwise, and the old value is returned. Atomics need no CompAck. The
+operand placement is given in the following table, where W is the operand width
+in bits.
 
 ===================  ==============================================================
 Message              Contents
@@ -1107,7 +1108,7 @@ FIXED              AxLEN is above 15
 =================  ==========================================================
 
 The bridge counts W beats by AWLEN and does not use WLAST to end a burst. A
-write burst whose WLAST is not on its last beat, or is set on an earlier one,
+write burst whose WLAST is missing on its last beat or set on an earlier beat
 is performed as AWLEN gives and answered SLVERR.
 
 5.2 Responses and ordering
