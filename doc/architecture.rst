@@ -621,6 +621,7 @@ The tracker has the type parameters ``req_t``, ``rsp_t``, ``pass_req_t`` and
 Signal                  Dir  Type                   Description
 ======================  ===  =====================  =========================================
 ``slice_id_i``          in   logic [2:0]            Slice number
+``disabled_i``          in   core_vec_t             Snoop-disabled cores
 ``req_valid_i``         in   logic                  REQ ingress, sunk in the cycle it is valid
 ``req_i``               in   req_t                  Request flit
 ``rej_valid_o``         out  logic                  Request rejected this cycle
@@ -634,7 +635,7 @@ Signal                  Dir  Type                   Description
 ``wdata_trk_i``         in   dbid_t                 Tracker of the WriteData
 ``wdata_cancel_i``      in   logic                  WriteData was cancelled
 ``iss_valid_o``         out  logic                  Pass offered to P0, independent of ack
-``iss_o``               out  pass_req_t             Offered pass (84 bits)
+``iss_o``               out  pass_req_t             Offered pass
 ``iss_ack_i``           in   logic                  Pass taken into P0
 ``busy_valid_i``        in   logic [1:0]            Older passes in P0 to P4
 ``busy_set_i``          in   llc_set_t [2]          Their LLC sets
@@ -643,23 +644,35 @@ Signal                  Dir  Type                   Description
 ``lk_set_i``            in   llc_set_t              Set whose lock mask is wanted
 ``lk_mask_o``           out  llc_way_vec_t          Locked ways of that set, combinational
 ``res_valid_i``         in   logic                  Pass outcome, registered out of P4
-``res_i``               in   pass_res_t             Outcome (28 bits)
+``res_i``               in   pass_res_t             Outcome
+``vic_addr_i``          in   addr_t                 Line of the filter entry evicted in P5
+``vic_targets_i``       in   core_vec_t             Its presence
+``vic_free_o``          out  logic                  A victim tracker is free, for P4
+``vic_trk_o``           out  dbid_t                 The lowest free victim tracker
+``snp_done_valid_i``    in   logic                  Every snoop answer and data arrived
+``snp_done_trk_i``      in   dbid_t                 Its tracker
+``snp_done_fwded_i``    in   logic                  An owner forwarded to the requester
+``snp_done_data_i``     in   logic                  Snoop data is in the ingress line
+``snp_done_poison_i``   in   logic                  A silent target poisons the line
 ``dlv_valid_i``         in   logic                  Last CompData beat left the slice
 ``dlv_trk_i``           in   dbid_t                 Its tracker
 ``unlock_valid_i``      in   logic [1:0]            Way-lock releases
 ``unlock_trk_i``        in   dbid_t [2]             Trackers released
-``rsp_valid_o``         out  logic                  RSP egress (DBID of a WriteBack)
+``rsp_valid_o``         out  logic                  RSP egress (DBID of a WriteBack, upgrade Comp)
 ``rsp_o``               out  rsp_t                  Response flit
 ``rsp_ready_i``         in   logic                  RSP egress ready
 ``live_count_o``        out  logic [7:0]            Live trackers, for monitors
 ======================  ===  =====================  =========================================
 
 The pass request ``pass_req_t`` holds {trk, req, spec, replay, wdata_valid,
-wdata_cancel}. The outcome ``pass_res_t`` holds {trk, status, exp_dlv,
-exp_fill, exp_wdata, exp_ack, lock, lock_set, lock_way}, where status is
-PassDone, PassAbort or PassKilled. A done tracker waits for every expected
-event, moves into a CompAck-wait entry when only the CompAck remains, and
-completes when nothing remains.
+wdata_cancel, phase, victim, as_read, grant, poison, targets}. The outcome
+``pass_res_t`` holds {trk, status, exp_dlv, exp_fill, exp_wdata, exp_ack,
+lock, lock_set, lock_way, exp_snp, place_wdata, comp, as_read, grant,
+vic_alloc, vic_trk}, where status is PassDone, PassAbort or PassKilled. A done
+tracker waits for every expected event, moves into a CompAck-wait entry when
+only the CompAck remains, and completes when nothing remains. The request
+array is a packed vector of flops, so that synthesis never infers it as a
+memory.
 
 6.2 crw_tag
 -----------
@@ -783,16 +796,18 @@ Signal                  Dir  Type           Description
 6.5 crw_mnt
 -----------
 
-The present part of the maintenance unit is the reset-time walk. Its ports
-are given in the following table.
+The present part of the maintenance unit is the reset-time walk, which takes
+``max(Cfg.LlcSets, Cfg.SfSets)`` cycles. Its ports are given in the following
+table.
 
-==================  ===  ==========  =============================================
-Signal              Dir  Type        Description
-==================  ===  ==========  =============================================
-``init_valid_o``    out  logic       Walk writes one set this cycle
-``init_set_o``      out  llc_set_t   Set being written
-``init_done_o``     out  logic       Walk complete, held until reset
-==================  ===  ==========  =============================================
+======================  ===  ==========  =============================================
+Signal                  Dir  Type        Description
+======================  ===  ==========  =============================================
+``init_valid_o``        out  logic       Walk writes one filter set this cycle
+``init_tag_valid_o``    out  logic       The same set is an LLC set and is written
+``init_set_o``          out  sf_set_t    Set being written
+``init_done_o``         out  logic       Walk complete, held until reset
+======================  ===  ==========  =============================================
 
 6.6 Common library
 ------------------

@@ -51,6 +51,8 @@ module crw_pipe
     input  logic                         sf_p3_unknown_i,
     input  logic                         sf_p3_ue_i,
     input  logic                         sf_p3_full_i,
+    input  logic                         sf_p4_par_other_i,
+    output logic                         sf_handoff_o,
     output logic                         sf_upd_valid_o,
     output sf_upd_t                      sf_upd_o,
     // victim trackers and snoop engine
@@ -571,6 +573,10 @@ module crw_pipe
   assign sf_upd_valid_o  = p4_done && p4.sf_upd_valid;
   assign sf_upd_o        = p4.sf_upd;
 
+  // A pass that takes no victim for itself hands a safe-form entry of another
+  // line to a free victim tracker for its broadcast invalidation
+  assign sf_handoff_o    = p4_done && !p4.need_victim && sf_p4_par_other_i && vic_free_i;
+
   // Outcome, registered out of P4
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -594,7 +600,7 @@ module crw_pipe
             comp: p4_done && (p4.phase == PhDecide) && p4.upgrade_now,
             as_read: p4.as_read_dec,
             grant: p4.grant_dec,
-            vic_alloc: p4_done && p4.need_victim,
+            vic_alloc: (p4_done && p4.need_victim) || sf_handoff_o,
             vic_trk: vic_trk_i
         };
       end

@@ -24,6 +24,9 @@ module crw_sf
     output logic      p3_unknown_o,
     output logic      p3_ue_o,
     output logic      p3_full_o,
+    // P4: a safe-form entry of another line, and its hand-off to a victim tracker
+    output logic      p4_par_other_o,
+    input  logic      handoff_i,
     // P4 decision
     input  logic      upd_valid_i,
     input  sf_upd_t   upd_i,
@@ -95,6 +98,7 @@ module crw_sf
   way_t                                p4_hit_way_q;
   way_t                                p4_free_way_q;
   logic                                p4_full_q;
+  way_t                                p4_par_way_q;
   logic [    Ways-1:0][CountWidth-1:0] p4_count_q;
 
   assign ram_req = lkp_valid_i || p5_valid_q || init_valid_i;
@@ -183,6 +187,7 @@ module crw_sf
   way_vec_t                             p3_par_q;
   logic      [Ways-1:0][CheckWidth-1:0] p3_syndrome_q;
   way_t                                 p3_hit_way_q;
+  way_vec_t                             p3_hit_vec_q;
   way_t                                 hit_way;
   sf_state_t                            hit_state;
   logic                                 hit_par;
@@ -210,6 +215,7 @@ module crw_sf
       p3_par_q       <= rd_par;
       p3_syndrome_q  <= rd_syndrome;
       p3_hit_way_q   <= hit_way;
+      p3_hit_vec_q   <= rd_hit;
     end
   end
 
@@ -230,15 +236,22 @@ module crw_sf
   end
 
   logic [Ways-1:0][CountWidth-1:0] count;
-  way_t                            free_way;
+  way_t free_way;
+  way_vec_t par_other;
+  way_t par_way;
+
+  // Entries of other lines found with a parity error in this pass
+  assign par_other = p3_par_q & ~p3_hit_vec_q;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       count[w] = CountWidth'($countones(p3_row_q[w].state.presence));
     end
     free_way = '0;
+    par_way  = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
       if (!p3_valid_vec_q[w]) free_way = way_t'(w);
+      if (par_other[w]) par_way = way_t'(w);
     end
   end
 
@@ -257,6 +270,15 @@ module crw_sf
       p4_free_way_q <= free_way;
       p4_full_q     <= &p3_valid_vec_q;
       p4_count_q    <= count;
+      p4_par_way_q  <= par_way;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_par_other_o <= 1'b0;
+    end else if (p3_valid_q) begin
+      p4_par_other_o <= |par_other;
     end
   end
 
@@ -272,7 +294,8 @@ module crw_sf
   // P5 update and row write
   // ===========================================================================
 
-  logic    p5_upd_valid_q;
+  logic p5_upd_valid_q;
+  logic p5_handoff_q;
   sf_upd_t p5_upd_q;
   way_t    p5_new_way_q;
   logic    p5_evict_q;
@@ -282,8 +305,10 @@ module crw_sf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p5_upd_valid_q <= 1'b0;
+      p5_handoff_q   <= 1'b0;
     end else begin
       p5_upd_valid_q <= upd_valid_i && p4_valid_q && (upd_i.op != SfNone);
+      p5_handoff_q   <= handoff_i && p4_valid_q;
     end
   end
 
@@ -300,6 +325,11 @@ module crw_sf
   // Every pass writes back the repairs made in P2, with the decision on top
   always_comb begin
     wr_fields = p4_row_q;
+    // A safe-form entry handed to a victim tracker leaves the row
+    if (p5_handoff_q) begin
+      wr_fields[p4_par_way_q].valid = 1'b0;
+      wr_fields[p4_par_way_q].state = '{presence: '0, own: SfOwnNone, owner: '0};
+    end
     if (p5_upd_valid_q) begin
       for (int w = 0; w < Ways; w++) begin
         if (way_t'(w) == p5_way) begin
@@ -333,11 +363,16 @@ module crw_sf
     assign wr_row[w*EntryWidth+:EntryWidth] = {state, ^state, code};
   end
 
-  // Entry evicted by a new entry in a full set
-  assign p5_vic_valid_o   = p5_upd_valid_q && (p5_upd_q.op == SfWrite) &&
+  // Entry evicted by a new entry in a full set, or a safe-form entry handed over
+  way_t p5_vic_way;
+  logic p5_evicts;
+
+  assign p5_evicts        = p5_upd_valid_q && (p5_upd_q.op == SfWrite) &&
                             (p5_upd_q.sel == SfSelNew) && p5_evict_q;
-  assign p5_vic_addr_o = addr_t'({p4_row_q[p5_new_way_q].tag, p4_set_q, LineOffWidth'(0)});
-  assign p5_vic_targets_o = p4_row_q[p5_new_way_q].state.presence;
+  assign p5_vic_way = p5_evicts ? p5_new_way_q : p4_par_way_q;
+  assign p5_vic_valid_o = p5_evicts || p5_handoff_q;
+  assign p5_vic_addr_o = addr_t'({p4_row_q[p5_vic_way].tag, p4_set_q, LineOffWidth'(0)});
+  assign p5_vic_targets_o = p4_row_q[p5_vic_way].state.presence;
 
   // ===========================================================================
   // Error events
@@ -397,6 +432,10 @@ module crw_sf
   a_init_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_valid_i |-> !(p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q));
+  a_handoff_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(p5_evicts && p5_handoff_q));
+  a_handoff_other :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_i |-> p4_par_other_o);
   a_err_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !err_full);
   /* verilator lint_on SYNCASYNCNET */

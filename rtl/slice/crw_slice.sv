@@ -263,6 +263,8 @@ module crw_slice
   logic      sf_p3_unknown;
   logic      sf_p3_ue;
   logic      sf_p3_full;
+  logic      sf_p4_par_other;
+  logic      sf_handoff;
   logic      sf_upd_valid;
   sf_upd_t   sf_upd;
   logic      sf_err_valid;
@@ -282,6 +284,8 @@ module crw_slice
       .p3_unknown_o    (sf_p3_unknown),
       .p3_ue_o         (sf_p3_ue),
       .p3_full_o       (sf_p3_full),
+      .p4_par_other_o  (sf_p4_par_other),
+      .handoff_i       (sf_handoff),
       .upd_valid_i     (sf_upd_valid),
       .upd_i           (sf_upd),
       .p5_vic_valid_o  (sf_p5_vic_valid),
@@ -558,6 +562,8 @@ module crw_slice
       .sf_p3_unknown_i        (sf_p3_unknown),
       .sf_p3_ue_i             (sf_p3_ue),
       .sf_p3_full_i           (sf_p3_full),
+      .sf_p4_par_other_i      (sf_p4_par_other),
+      .sf_handoff_o           (sf_handoff),
       .sf_upd_valid_o         (sf_upd_valid),
       .sf_upd_o               (sf_upd),
       .vic_free_i             (vic_free),

@@ -226,6 +226,8 @@ module tb_pipe;
       .sf_p3_unknown_i        (1'b0),
       .sf_p3_ue_i             (1'b0),
       .sf_p3_full_i           (1'b0),
+      .sf_p4_par_other_i      (1'b0),
+      .sf_handoff_o           (),
       .sf_upd_valid_o         (sf_upd_valid),
       .sf_upd_o               (sf_upd),
       .vic_free_i             (1'b1),
