@@ -290,9 +290,11 @@ at most one tracker per line is active.
 A victim tracker is allocated by the pass that evicts a filter entry, in that
 pass's P5, and is not linked into the line queue. Its line is compared every
 cycle with every tracker and CompAck-wait entry. The victim waits while any
-tracker of its line has made its filter pass (a WriteBack counts from its
-DBID), and every tracker of the line that has not made it is held back from
-issuing and from sending DBID until the victim completes. The victim is
+tracker of its line has made its filter pass, and every tracker of the line
+that has not made it is held back from issuing and from sending DBID until
+the victim completes. A WriteBack that has sent DBID but not made its pass is
+among those held back, so the victim's snoop reaches the core after the DBID
+and is answered I, and the WriteBack's pass then places the data it holds. The victim is
 therefore ordered directly behind the line's passed tracker and ahead of
 every unpassed one, it waits only for a tracker that needs no further tracker,
 and no pass for the line reads the filter before the holders are invalidated

@@ -1021,9 +1021,11 @@ every core in its *P* (every core when the entry had a parity error). Each
 core answers and is left in I. Dirty data is written to the LLC when the line
 hits there and to memory otherwise. The back-invalidation is ordered after
 every transaction for the evicted line that has made its pass and before every
-one that has not (HN-R1). A WriteBack counts as passed once its DBID has been
-sent. The trackers of maintenance commands are placed in the line order in the
-same way. When no victim tracker is free the evicting pass aborts and is
+one that has not (HN-R1). A WriteBack that has been sent DBID has not made its
+pass until its WriteData is in, so the back-invalidation may reach the core
+after the DBID (section 4.13). The trackers of maintenance commands are placed
+in the line order in the same way, except that a WriteBack or EvictClean sent
+DBID counts as passed for them, so that a clean command includes its data. When no victim tracker is free the evicting pass aborts and is
 replayed later, which is not visible at the ports. This cannot starve: a
 victim tracker waits only for transactions that have made their pass and need
 no further tracker, victim trackers issue ahead of every other pass, so each

@@ -536,6 +536,27 @@ module crw_trk
     end
   end
 
+  // The hold is registered to keep the line compare off the issue path. A
+  // victim allocated in this cycle holds its line's trackers from the next
+  // cycle, which is before any pass for that filter set may issue.
+  trk_vec_t blocked_q;
+  trk_vec_t blocked_new;
+
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      blocked_new[i] = (|vic_alloc_vec) && busy_vec[i] && !VicMask[i] &&
+                       (trk_line[i] == vic_addr_i[AddrWidth-1:LineOffWidth]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= '0;
+    end else begin
+      blocked_q <= blocked | blocked_new;
+    end
+  end
+
   function automatic logic victim_line(line_addr_t line, logic [NumVic-1:0] live,
                                        line_addr_t lines[NumVic]);
     logic hit;
@@ -657,15 +678,16 @@ module crw_trk
             end
           end
           TrkDbid: begin
-            // The data of a disabled core is lost, so its WriteBack is placed poisoned
+            // The data of a disabled core is lost, so its WriteBack is placed
+            // poisoned. A WriteBack that has sent DBID has not passed yet: a
+            // back-invalidation may snoop ahead of its pass (answered I), and
+            // the pass then places the data it holds.
             if (src_dis[i]) begin
               state_q[i]  <= TrkReady;
-              passed_q[i] <= 1'b1;
               wdata_q[i]  <= 1'b1;
               poison_q[i] <= 1'b1;
             end else if (dbid_vec[i]) begin
-              state_q[i]  <= TrkData;
-              passed_q[i] <= 1'b1;
+              state_q[i] <= TrkData;
             end
           end
           TrkData: begin
@@ -800,8 +822,9 @@ module crw_trk
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      set_busy[i]  = hits_busy(set_of(req_q[i].addr), busy_valid_i, busy_idx[0], busy_idx[1]);
-      ready_vec[i] = (state_q[i] == TrkReady) && !kill_pend_q[i] && !set_busy[i] && !blocked[i];
+      set_busy[i] = hits_busy(set_of(req_q[i].addr), busy_valid_i, busy_idx[0], busy_idx[1]);
+      ready_vec[i] = (state_q[i] == TrkReady) && !kill_pend_q[i] && !set_busy[i] &&
+                     !(blocked_q[i] && !passed_q[i]);
     end
   end
 
@@ -894,7 +917,7 @@ module crw_trk
 
   always_comb begin
     for (int w = 0; w < Cfg.TrkWb; w++) begin
-      dbid_req[w] = (state_q[WbBase+w] == TrkDbid) && !blocked[WbBase+w] && !src_dis[WbBase+w];
+      dbid_req[w] = (state_q[WbBase+w] == TrkDbid) && !blocked_q[WbBase+w] && !src_dis[WbBase+w];
     end
     for (int i = 0; i < NumTrk; i++) begin
       comp_req[i] = (state_q[i] == TrkComp);
