@@ -8,35 +8,36 @@ module crw_sf
 #(
     parameter cfg_t Cfg = CrwCfgFull
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic      [SliceIdWidth-1:0] slice_id_i,
     // reset-time walk
-    input  logic      init_valid_i,
-    input  sf_set_t   init_set_i,
+    input  logic                         init_valid_i,
+    input  sf_set_t                      init_set_i,
     // P0 lookup
-    input  logic      lkp_valid_i,
+    input  logic                         lkp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // line offset bits are not part of a lookup
-    input  addr_t     lkp_addr_i,
+    input  addr_t                        lkp_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // P3 results
-    output logic      p3_hit_o,
-    output sf_state_t p3_state_o,
-    output logic      p3_unknown_o,
-    output logic      p3_ue_o,
-    output logic      p3_full_o,
+    output logic                         p3_hit_o,
+    output sf_state_t                    p3_state_o,
+    output logic                         p3_unknown_o,
+    output logic                         p3_ue_o,
+    output logic                         p3_full_o,
     // P4: a safe-form entry of another line, and its hand-off to a victim tracker
-    output logic      p4_par_other_o,
-    input  logic      handoff_i,
+    output logic                         p4_par_other_o,
+    input  logic                         handoff_i,
     // P4 decision
-    input  logic      upd_valid_i,
-    input  sf_upd_t   upd_i,
+    input  logic                         upd_valid_i,
+    input  sf_upd_t                      upd_i,
     // P5 evicted entry
-    output logic      p5_vic_valid_o,
-    output addr_t     p5_vic_addr_o,
-    output core_vec_t p5_vic_targets_o,
+    output logic                         p5_vic_valid_o,
+    output addr_t                        p5_vic_addr_o,
+    output core_vec_t                    p5_vic_targets_o,
     // error events
-    output logic      err_valid_o,
-    output err_evt_t  err_o
+    output logic                         err_valid_o,
+    output err_evt_t                     err_o
 );
 
   // ===========================================================================
@@ -240,8 +241,18 @@ module crw_sf
   way_vec_t par_other;
   way_t par_way;
 
-  // Entries of other lines found with a parity error in this pass
-  assign par_other = p3_par_q & ~p3_hit_vec_q;
+  // Entries of other lines found with a parity error in this pass. An entry
+  // whose line does not hash to this slice was empty before the error, so it
+  // is never handed over for a snoop.
+  way_vec_t home;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      home[w] = slice_hash(addr_t'({p3_row_q[w].tag, p3_set_q, LineOffWidth'(0)})) == slice_id_i;
+    end
+  end
+
+  assign par_other = p3_par_q & ~p3_hit_vec_q & home;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin

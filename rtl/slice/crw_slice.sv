@@ -275,6 +275,7 @@ module crw_slice
   ) u_sf (
       .clk             (clk),
       .rst_n           (rst_n),
+      .slice_id_i      (slice_id_i),
       .init_valid_i    (init_valid),
       .init_set_i      (init_set),
       .lkp_valid_i     (tag_lkp_valid),

@@ -948,7 +948,8 @@ module tb_pipe;
               e.rq.op
           ) || res.exp_ack != is_read(
               e.rq.op
-          ) || res.exp_fill != x.miss_dlv || res.exp_wdata != x.exp_wdata || res.lock != x.lock ||
+          ) || res.exp_fill != x.miss_dlv || res.exp_wdata || res.place_wdata != x.exp_wdata ||
+              res.lock != x.lock ||
               (x.lock && (res.lock_set != p.set || res.lock_way != x.lock_way))) begin
         fail($sformatf("trk %0d result expectations differ", p.trk));
       end

@@ -12,7 +12,7 @@ package tb_pipe_pkg;
       NumSlices    : 8,
       LlcSets      : 64,
       LlcWays      : 4,
-      SfSets       : 16,
+      SfSets       : 64,
       SfWays       : 4,
       TrkWb        : 8,
       TrkVic       : 4,
