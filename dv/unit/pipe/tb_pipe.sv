@@ -627,7 +627,11 @@ module tb_pipe;
 
       ReqWriteBack: begin
         if (e.rq.cancel) begin
-          // nothing to write
+          // Nothing to write, and the requester was the entry's last holder
+          if (p.hit) begin
+            x.upd_valid = 1'b1;
+            x.upd       = '{op: TagClearHint, way: p.hit_way, dirty: 1'b0, hint: 1'b0};
+          end
         end else if (p.hit) begin
           if (p.hit_locked) begin
             x.status = PassAbort;

@@ -222,7 +222,7 @@ module tb_pipe_tag
             dirty_q[p4.set[SetWidth-1:0]][upd_i.way] <= upd_i.dirty;
             line_q[p4.set[SetWidth-1:0]][upd_i.way]  <= p4.line;
           end
-          TagSetDirty: dirty_q[p4.set[SetWidth-1:0]][upd_i.way] <= 1'b1;
+          TagSetDirty, TagSetDirtyNoHint: dirty_q[p4.set[SetWidth-1:0]][upd_i.way] <= 1'b1;
           TagClean: dirty_q[p4.set[SetWidth-1:0]][upd_i.way] <= 1'b0;
           TagInvalidate: valid_q[p4.set[SetWidth-1:0]][upd_i.way] <= 1'b0;
           default: ;
