@@ -226,6 +226,8 @@ module tb_pipe;
       .sf_p3_unknown_i        (1'b0),
       .sf_p3_ue_i             (1'b0),
       .sf_p3_full_i           (1'b0),
+      .sf_p4_par_other_i      (1'b0),
+      .sf_handoff_o           (),
       .sf_upd_valid_o         (sf_upd_valid),
       .sf_upd_o               (sf_upd),
       .vic_free_i             (1'b1),
@@ -625,7 +627,11 @@ module tb_pipe;
 
       ReqWriteBack: begin
         if (e.rq.cancel) begin
-          // nothing to write
+          // Nothing to write, and the requester was the entry's last holder
+          if (p.hit) begin
+            x.upd_valid = 1'b1;
+            x.upd       = '{op: TagClearHint, way: p.hit_way, dirty: 1'b0, hint: 1'b0};
+          end
         end else if (p.hit) begin
           if (p.hit_locked) begin
             x.status = PassAbort;
@@ -946,7 +952,8 @@ module tb_pipe;
               e.rq.op
           ) || res.exp_ack != is_read(
               e.rq.op
-          ) || res.exp_fill != x.miss_dlv || res.exp_wdata != x.exp_wdata || res.lock != x.lock ||
+          ) || res.exp_fill != x.miss_dlv || res.exp_wdata || res.place_wdata != x.exp_wdata ||
+              res.lock != x.lock ||
               (x.lock && (res.lock_set != p.set || res.lock_way != x.lock_way))) begin
         fail($sformatf("trk %0d result expectations differ", p.trk));
       end
