@@ -138,11 +138,11 @@ yet covered. The table is updated as the tests land.
 |        | in the LLC over the newer memory value.  |          | invalidates (HN-R7), so the    |                                      |
 |        |                                          |          | resent EvictClean gets Comp.   |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R15 | A pass reads dirty victim V for memory   | high     | A victim read whose way the    | Top-level llc_victim_correction      |
-|        | and writes the new line N into the same  |          | same pass rewrites corrects or | (known issue: unit not built).       |
-|        | way. A single-bit error in V is found in |          | poisons only the copy sent to  | Pipeline model case                  |
-|        | P8 and its correction is written back    |          | memory and writes nothing back | model_pipe_victim_read_correction.   |
-|        | over N, so a read of N returns V.        |          | to the way.                    |                                      |
+| HN-R15 | A pass reads dirty victim V for memory   | high     | A victim read whose way the    | Top-level llc_victim_correction,     |
+|        | and writes the new line N into the same  |          | same pass rewrites corrects or | which plants one single-bit error in |
+|        | way. A single-bit error in V is found in |          | poisons only the copy sent to  | every way of the set. Pipeline model |
+|        | P8 and its correction is written back    |          | memory and writes nothing back | case                                 |
+|        | over N, so a read of N returns V.        |          | to the way.                    | model_pipe_victim_read_correction.   |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R16 | A snoop to core A times out and A is     | high     | When a core is disabled every  | Top-level snoop_timeout_outstanding  |
 |        | disabled. A's later CompAck, WriteData   |          | slice ends its CompAck and     | (known issue: unit not built).       |
