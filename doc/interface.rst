@@ -86,11 +86,11 @@ Error injection          In a 200,000-cycle random run with one single-bit flip
 ----------------
 
 The RTL does not yet contain every unit. The snoop filter (``crw_sf``), the
-snoop engine (``crw_snp``), the atomic unit (``crw_atom``), the I/O bridges
-(``crw_io``), the maintenance operations beyond the reset-time walk
-(``crw_mnt``) and the register block (``crw_ras``) are not present. Until they
-are, the ports show the behaviour given in the following table, which is set
-by the top level (``crw_hn``).
+snoop engine (``crw_snp``) and the maintenance operations beyond the
+reset-time walk (``crw_mnt``) are not present. The atomic unit (``crw_atom``)
+exists but is not yet connected in the slices, and the slices do not yet serve
+the I/O requests. Until they do, the ports show the behaviour given in the
+following table, which is set by the top level (``crw_hn``) and the slices.
 
 ==========================  ===================================================
 Port or function            Behaviour in the current build
@@ -104,18 +104,25 @@ Core ports, reads           Every ReadShared and ReadUnique is answered with
                             core.
 Core ports, other requests  Atomic must not be sent. WriteBack, EvictClean,
                             Retry and Grant follow section 4.
-``io_axi_rsp_o``            Every field is 0. AWREADY, WREADY and ARREADY stay
-                            low and no B or R response is given.
-``apb_rsp_o``               PREADY is 1, PSLVERR is 1 and PRDATA is 0 in every
-                            cycle, so every access ends in its first access
-                            cycle with an error and writes have no effect.
-``irq_o``                   Constant 0.
-Partition configuration     Every partition uses all 16 ways with policy
-                            AllocBoth (the reset value of PART_CFG).
-Error events                Not logged, counted or signalled.
+``io_axi_rsp_o``            The bridges accept every AXI4 transaction and send
+                            its line requests, but a slice answers ReadOnce,
+                            WriteUniqueFull and WriteUniquePtl with an error
+                            Comp. Every R beat of a well-formed read is then
+                            SLVERR with RUSER set, and every write is answered
+                            SLVERR with memory unchanged.
+``apb_rsp_o``, ``irq_o``    The register block (``crw_ras``) is present and
+                            follows sections 2.7 and 7. Registers whose unit
+                            is absent still read and write as section 7
+                            gives them.
+Error events                Tag, data array, line buffer and memory errors are
+                            logged, counted and signalled (section 8). Filter,
+                            snoop and protocol errors are never raised, so
+                            SNP_DISABLE is never set by hardware.
 Maintenance                 Only the reset-time walk of the LLC tags runs.
                             Credits start after it, about 2,048 cycles after
-                            reset release.
+                            reset release. A command written to MNT_CMD is
+                            accepted but no slice runs it, so MNT_STATUS.BUSY
+                            stays set until reset. SCRUB_CTRL has no effect.
 ==========================  ===================================================
 
 =======
@@ -392,7 +399,10 @@ The block has one clock, ``clk``, and every port is synchronous to its rising
 edge. ``rst_n`` is asynchronous and active low. Its assertion resets the whole
 block at once, and its release is synchronized inside through two flip-flops.
 While ``rst_n`` is low, and until the release has passed the synchronizer,
-every valid, every credit return, PREADY and ``irq_o`` are 0.
+every valid, every credit return, PREADY and ``irq_o`` are 0. An APB
+transfer whose access phase is still held when the release has passed the
+synchronizer is then served as a new access, and the limit of section 7.1
+counts from that cycle.
 
 A core may return its first SNP, RSP and DAT credits in the cycle after
 ``rst_n`` rises. The home stages these credit bits for the depth of its
@@ -649,7 +659,10 @@ unknown         Safe form after a parity error. *P* is every core, and any
 Each transaction makes one pass, at which the home reads the filter and LLC
 state of its line, decides, and writes the filter entry that the line will
 have when the transaction completes. Later transactions to the line wait
-until it completes, so this early write is not visible. A core is added to
+until it completes, so this early write is not visible. Data that the home
+supplies after the snoop answers, and data that reaches it from snoops or
+WriteData, is placed and delivered by later steps of the same transaction,
+which never change the filter entry. A core is added to
 *P* only in that pass, before any data is granted to it. A core sent an
 invalidating snoop is removed in the pass. Where the outcome is not known at
 the pass, the entry takes the larger state. A core sent SnpShared stays
@@ -798,8 +811,12 @@ An EvictClean is answered in its pass. The home sends DBID when the
 requester's partition allocates on private eviction (AllocEvict or AllocBoth),
 the line misses the LLC, a victim way is available, R is in *P*, and no owner
 other than R is recorded. The core then sends the clean line as WriteData,
-which is installed clean. Otherwise the home sends Comp with state I. In both
-cases the filter after is *P* - R, with owner none if the owner was R.
+which is installed clean when it arrives if a way is available then, and
+dropped otherwise, because the LLC or memory already holds its value.
+Otherwise the home sends Comp with state I. In both cases the filter after is
+*P* - R, with owner none if the owner was R. A delayed EvictClean from a core
+that an invalidating snoop has removed from *P* is therefore answered with
+Comp, and cancelled WriteData after a DBID leaves the LLC unchanged.
 
 A WriteBack or EvictClean whose filter entry is unknown sends no snoop and
 leaves the entry unknown. The entry is then invalidated by broadcast as in
@@ -808,7 +825,8 @@ section 4.14.
 An Atomic carries the byte address of its operand, which must be aligned to 4
 bytes for a 32-bit operand and 8 bytes for a 64-bit one. A misaligned Atomic
 is answered with Comp, ``err`` = RespErr, and logged as a protocol error, and
-nothing else happens. Otherwise the home gains unique ownership first. Its
+nothing else happens. An Atomic whose ``atom_op`` is not listed in section 2.4
+is answered in the same way and logged with code 1. Otherwise the home gains unique ownership first. Its
 pass sends SnpInvalidate to every core in *P*, the requester included (every
 core when the entry is unknown), and leaves the line with no filter entry. The
 old line is taken from the owner's SnpRespData, the LLC or memory. The home
@@ -833,9 +851,10 @@ The operations are little-endian and act on the W bits at the operand
 address. Add wraps modulo 2\ :sup:`W`. Compare-swap writes the new value only
 when the old value equals the compare value. Min and max keep the smaller or
 larger of the old value and the operand, compared signed or unsigned. Swap
-writes the operand. Every operation returns the old value. When the old line
-is poisoned, the result line is stored poisoned and the CompData beat is
-poisoned.
+writes the operand. Every operation returns the old value. A compare-swap
+that fails still writes the line, unchanged, because it may hold dirty data
+collected from a core. When the old line is poisoned, the result line is
+stored poisoned and the CompData beat is poisoned.
 
 4.10 I/O flows
 --------------
@@ -869,7 +888,10 @@ WriteUniquePtl           SnpInvalidate to every core in *P*. The old line    No 
 Every core is snooped when the entry is unknown. The Comp of a WriteUnique
 is sent after every snooped core has answered and the data has been written,
 so a later request to the line sees the write. A merged line is poisoned when
-the old line was poisoned or a written beat carries poison. A ReadOnce that
+the old line was poisoned or a written beat carries poison, where a WriteData
+beat counts as written when at least one of its byte enables is set. A
+WriteUnique may also end with an error Comp and no DBID, and then no WriteData
+is sent. A ReadOnce that
 misses the LLC allocates on memory fill by the policy of the bridge's
 partition.
 
@@ -1014,9 +1036,15 @@ every core in its *P* (every core when the entry had a parity error). Each
 core answers and is left in I. Dirty data is written to the LLC when the line
 hits there and to memory otherwise. The back-invalidation is ordered after
 every transaction for the evicted line that has made its pass and before every
-one that has not (HN-R1). The trackers of maintenance commands are placed in
-the line order in the same way. When no victim tracker is free the evicting
-pass aborts and is replayed later, which is not visible at the ports.
+one that has not (HN-R1). A WriteBack counts as passed once its DBID has been
+sent. The trackers of maintenance commands are placed in the line order in the
+same way. When no victim tracker is free the evicting pass aborts and is
+replayed later, which is not visible at the ports. This cannot starve: a
+victim tracker waits only for transactions that have made their pass and need
+no further tracker, victim trackers issue ahead of every other pass, so each
+victim tracker completes and frees, and the replayed pass then finds one. A
+back-invalidation that a target leaves silent (section 8.3) writes the line
+poisoned, because the home does not know which target held dirty data.
 
 4.15 Retry and grant
 --------------------
@@ -1069,19 +1097,46 @@ in which the burst writes all 64 bytes and WriteUniquePtl, with the union of
 the strobes as its byte enables, for any other line. A line with no strobe set
 gets no request. A FIXED burst issues one request per beat, in beat order. The
 bridge does not check the 4 KiB rule and splits a burst that crosses it like
-any other.
+any other. WSTRB bits outside a beat's byte lanes are ignored. A wrapping burst
+that starts inside a line comes back to that line with its last beats, and the
+line still gets one request that covers both visits.
+
+A bridge has at most one request outstanding for each line and at most two
+for each slice, so requests for a line that is already outstanding wait for
+its completion. A read line is outstanding until both beats of its CompData
+have arrived, and a write line until its Comp.
 
 AxLOCK is ignored, so an exclusive access is performed as a normal access and
 answered OKAY, never EXOKAY, and the manager sees its exclusive sequence fail.
 AxCACHE, AxPROT and AxQOS are ignored. The bridge may hold WREADY low until
 the AW of the burst has been accepted.
 
+A burst that breaks the rules above is malformed and issues no request. The
+malformed cases are given in the following table. A malformed read returns
+AxLEN + 1 beats with SLVERR, RUSER clear and zero data. A malformed write
+accepts AxLEN + 1 W beats, writes nothing and is answered SLVERR.
+
+=================  ==========================================================
+Burst              Malformed when
+=================  ==========================================================
+Any                AxBURST is 3 (reserved), or AxSIZE is above 5
+WRAP               AxLEN is not 1, 3, 7 or 15, or AxADDR is not aligned to
+                   the size
+FIXED              AxLEN is above 15
+=================  ==========================================================
+
+The bridge counts W beats by AWLEN and does not use WLAST to end a burst. A
+write burst whose WLAST is not on its last beat, or is set on an earlier one,
+is performed as AWLEN gives and answered SLVERR.
+
 5.2 Responses and ordering
 --------------------------
 
 R beats return the bytes of the addressed lanes. Bytes outside the transfer
 are undefined. RRESP is OKAY, or SLVERR for a beat whose data is poisoned, and
-RUSER[0] is the beat's poison. Reads with one ID return in the order they were
+RUSER[0] is the beat's poison. A line whose ReadOnce ends with an error Comp
+gives SLVERR with RUSER[0] set on every beat that reads it, and its data is
+undefined. Reads with one ID return in the order they were
 accepted. Reads with different IDs may return in any order, and their beats
 may interleave.
 
@@ -1091,7 +1146,10 @@ visible in any order among themselves. A write burst is issued only after
 every line of the previous burst with the same ID has its Comp, so writes with
 one ID become visible in order. The B response is sent after every line of the
 burst has its Comp, with BRESP OKAY, or SLVERR when a line got an error
-completion, and B responses with one ID are in order. Writes with different
+completion or the burst is malformed, and B responses with one ID are in
+order. A burst whose strobes are all clear issues no request and is answered
+OKAY once its W beats have been accepted. WUSER[0] on a beat whose strobes
+are all clear poisons nothing. Writes with different
 IDs, and reads against writes, have no order, as in AXI4. A read accepted
 after the B of a write returns that write's data or newer.
 
@@ -1137,7 +1195,9 @@ for wait states before that. Accesses with ``paddr[1:0]`` not zero, and
 accesses to addresses that hold no register, complete with PSLVERR, return 0
 and write nothing. Byte lanes whose PSTRB bit is clear are not written.
 Reserved bits read 0 and ignore writes. Writes to read-only registers and
-fields are ignored without an error. PPROT is ignored.
+fields are ignored without an error. PPROT is ignored. A register block
+answers one transfer at a time, and a write takes effect before PREADY is
+asserted, so a read that follows it returns the new value.
 
 The access types used below are RO (read only), RW (read and write) and W1C
 (read, and writing 1 clears the bit).
@@ -1295,7 +1355,10 @@ slice then runs it on its own lines (section 9). The range and set/way
 registers are sampled when the command starts, so they may be rewritten while
 it runs. A write of a nonzero OP while MNT_STATUS.BUSY is set, or of a
 reserved code, completes with PSLVERR and has no effect. Writing OP 0 has no
-effect. The fields are given in the following table.
+effect, and a write with PSTRB[0] clear does not write OP. A command is
+complete when every slice has reported the end of its own walk, including
+slices that a set/way command does not address. The fields are given in the
+following table.
 
 =================  ===========  ======  =====  ========================================
 Register, bits     Field        Access  Reset  Description
@@ -1312,7 +1375,7 @@ MNT_SETWAY 19:16   WAY          RW      0      LLC way
 MNT_SETWAY 10:0    SET          RW      0      LLC set
 MNT_CMD 3:0        OP           RW      0      Command code, reads back the last
                                                command started
-MNT_STATUS 15:8    SLICE_BUSY   RO      0      Slice n is running the command
+MNT_STATUS 15:8    SLICE_BUSY   RO      0      Slice n has not finished the command
 MNT_STATUS 2       INIT_DONE    RO      0      Every slice has finished its
                                                reset-time walk
 MNT_STATUS 1       DONE         RO      0      The last command has completed,
@@ -1345,6 +1408,11 @@ Writing 1 to VALID clears the whole record, OVERFLOW included. An error that
 arrives in the same cycle as the clearing write, or later, is logged as the
 new first error.
 
+Each source of a slice can report one error per cycle, so up to six can
+arrive in one cycle. Every one of them is counted. A free record takes the
+most severe of them, and of equally severe ones the one with the lowest source
+number, and OVERFLOW is set when more than one arrived.
+
 ======  ==========  ======  =====  ============================================
 Bits    Field       Access  Reset  Description
 ======  ==========  ======  =====  ============================================
@@ -1367,7 +1435,8 @@ Register, bits     Field       Access  Reset  Description
 ERR_ADDR_LO 31:0   ADDR        RO      0      Address bits 31:0
 ERR_ADDR_HI 15:0   ADDR        RO      0      Address bits 47:32
 ERR_LOC 19:16      WAY         RO      0      LLC or filter way
-ERR_LOC 11:0       SET         RO      0      LLC set (bits 10:0) or filter set
+ERR_LOC 11:0       SET         RO      0      LLC set (bits 10:0), filter set
+                                              or ingress buffer line
 ERR_SYND 7:0       SYND        RO      0      Syndrome or code (section 8.2)
 ERR_COUNT 31:16    UE          RW      0      Uncorrected errors of this source,
                                               contained or not
@@ -1379,10 +1448,11 @@ CE_THRESH 15:0     THRESHOLD   RW      0      Corrected-error threshold, 0 never
 The counters saturate at 0xFFFF. A write sets a counter to the written value,
 and an error counted in the same cycle is added to it. IRQ_STATUS.CE[n] is set
 when a CE count of slice n is incremented to a value equal to the nonzero
-threshold of its source, so each crossing raises it once. IRQ_STATUS.UNCORR[n]
-and UNCONT[n] are set by every error of that severity in slice n, whether or
-not the record was free. An error reaches the record, the counters and
-IRQ_STATUS within 32 cycles of its detection.
+threshold of its source, so each crossing raises it once. This includes an
+increment of a value written in the same cycle, and excludes a count held at
+0xFFFF. IRQ_STATUS.UNCORR[n] and UNCONT[n] are set by every error of that
+severity in slice n, whether or not the record was free. An error reaches the
+record, the counters and IRQ_STATUS within 32 cycles of its detection.
 
 ========
 8 Errors
@@ -1419,6 +1489,14 @@ Data double-bit                    2    1    address, set, way, synd   Line writ
 Memory read error                  3    1    address, synd             Line delivered poisoned and stored
                                                                        poisoned where allocated.
 Memory write error                 3    2    address, synd             Logged only.
+Ingress buffer single-bit          2    0    set (buffer line), synd   Corrected on the read.
+Ingress buffer double-bit          2    1    set (buffer line), synd   The line read is poisoned, and so is
+                                                                       every copy made from it.
+Memory read buffer single-bit      3    0    address, synd             Corrected on the read.
+Memory read buffer double-bit      3    1    address, synd             The beat read is poisoned, so the line
+                                                                       is delivered and stored poisoned.
+Memory write buffer single-bit     3    0    address, synd             Corrected before the W beat leaves.
+Memory write buffer double-bit     3    1    address, synd             The W beat carries WUSER poison.
 Snoop timeout                      4    1    address, synd             Section 8.3.
 Protocol error                     5    1    address where the         Error Comp where a requester waits, the
                                              message has one, synd     message dropped.
@@ -1428,7 +1506,9 @@ Every pass applies its error actions whether or not it completes, and writes
 the corrected or invalidated row back, so each error is logged once. An
 uncorrectable error never leaves the block without poison except where the
 table says the error is uncontained. A poisoned line written to memory carries
-WUSER poison on its beats.
+WUSER poison on its beats. The line buffers are not corrected in place, so
+every read of a failing buffer line logs its error again. Only the bytes that
+the ingress buffer line holds (its byte enables) are checked.
 
 8.2 Syndromes and codes
 -----------------------
@@ -1443,9 +1523,11 @@ Tag       The 7-bit SECDED syndrome of the way's tag word, or 0 for a
           replacement parity error
 Filter    The 7-bit SECDED syndrome of the entry's tag, or 0 for a parity
           error
-Data      The 8-bit SECDED(72,64) syndrome of the lowest failing 64-bit word
+Data      The 8-bit SECDED(72,64) syndrome of the lowest failing 64-bit word,
+          or 0 for an ingress buffer error
 Memory    Bit 7 set for a write, bits 1:0 the AXI response (2 SLVERR,
-          3 DECERR)
+          3 DECERR). A line buffer error has bit 6 set and bits 1:0 zero
+          (0x40 read buffer, 0xC0 write buffer).
 Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,
@@ -1469,6 +1551,22 @@ way, poisoning the line when that core was the owner. Every later message from
 a disabled core, including a late answer, is dropped and logged as a protocol
 error, and its credit is returned. Software should reset the core before it
 clears the bit, because the filter may still record that core's lines.
+
+Every slice ends what waits on a disabled core within 16 cycles of the bit
+being set, as given in the following table, so that no tracker, Grant or line
+is held by it.
+
+===========================  ====================================================
+Wait                         Outcome
+===========================  ====================================================
+Snoop answer or data         Counted as SnpResp I with no data, as above
+CompAck of a read            No longer awaited, and the read completes
+WriteData of a WriteBack     No longer awaited. The line is placed poisoned.
+WriteData of an EvictClean   Treated as cancelled
+Grant reserved for it        Released to the pool, and its pending retry counts
+                             are cleared
+===========================  ====================================================
+
 
 ========================
 9 Maintenance operations

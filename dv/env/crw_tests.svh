@@ -55,10 +55,19 @@ class crw_tests;
       "model_readunique_owner_with_sharers": model_readunique_owner_with_sharers();
       "model_pipe_compack_wait_in_cam":      model_pipe_compack_wait_in_cam();
       default: begin
+        crw_tests_ras ras;
         crw_tests_coh coh;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
+        if (!found && io_has_test(cfg.test)) begin
+          io_run_test(cfg.test);
+          found = 1'b1;
+        end
+        if (!found) begin
+          ras = new(env, this);
+          ras.run(cfg.test, found);
+        end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
           $fatal(1, "unknown test");
@@ -1348,4 +1357,6 @@ class crw_tests;
     apb_check(11, 32'h0, 1'b0, "IO_PART write");
     apb_check(12, 32'h0000_0707, 1'b0, "IO_PART read-back");
   endtask
+
+  `include "crw_tests_io.svh"
 endclass

@@ -123,14 +123,6 @@ module crw_hn
   ras_ctl_t   ras_ctl;
   slice_sts_t slice_sts[Cfg.NumSlices];
 
-  // Partition registers held at reset until the register block exists
-  always_comb begin
-    for (int part = 0; part < NumPartsMax; part++) begin
-      part_cfg[part] = PartCfgReset;
-    end
-    ras_ctl = '0;
-  end
-
   logic     [NumErrSrc-1:0] err_valid[Cfg.NumSlices];
   err_evt_t                 err_evt  [Cfg.NumSlices] [NumErrSrc];
 
@@ -158,39 +150,50 @@ module crw_hn
   end
 
   // ===========================================================================
-  // Units not yet present
+  // Register block
   // ===========================================================================
 
-  // I/O bridges absent: AXI slave ports never accept, crossbar side idle
-  always_comb begin
-    for (int io = 0; io < Cfg.NumIo; io++) begin
-      io_axi_rsp_o[io] = '0;
-      io_in[io]        = '0;
-    end
-  end
+  part_id_t io_part[Cfg.NumIo];
 
-  // Register block absent: every APB access completes with PSLVERR
-  assign apb_rsp_o = '{pready: 1'b1, prdata: '0, pslverr: 1'b1};
-  assign irq_o     = 1'b0;
+  crw_ras #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_ras (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .apb_req_i  (apb_req_i),
+      .apb_rsp_o  (apb_rsp_o),
+      .irq_o      (irq_o),
+      .part_cfg_o (part_cfg),
+      .io_part_o  (io_part),
+      .ras_ctl_o  (ras_ctl),
+      .slice_sts_i(slice_sts),
+      .err_valid_i(err_valid),
+      .err_evt_i  (err_evt)
+  );
 
-  // Error events have no register block to log into yet
-  logic unused_err;
-  always_comb begin
-    unused_err = 1'b0;
-    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
-      unused_err |= |err_valid[slice] | ^slice_sts[slice];
-      for (int src = 0; src < NumErrSrc; src++) begin
-        unused_err |= ^err_evt[slice][src];
-      end
-    end
-  end
+  // ===========================================================================
+  // I/O bridges
+  // ===========================================================================
 
-  logic unused_io;
-  always_comb begin
-    unused_io = ^apb_req_i;
-    for (int io = 0; io < Cfg.NumIo; io++) begin
-      unused_io |= ^io_axi_req_i[io] | ^io_out[io];
-    end
+  for (genvar io = 0; io < Cfg.NumIo; io++) begin : g_io
+    crw_io #(
+        .Cfg       (Cfg),
+        .IoIndex   (io),
+        .axi_req_t (axi_req_t),
+        .axi_rsp_t (axi_rsp_t),
+        .port_in_t (port_in_t),
+        .port_out_t(port_out_t)
+    ) u_io (
+        .clk      (clk),
+        .rst_n    (rst_sync_n),
+        .part_i   (io_part[io]),
+        .axi_req_i(io_axi_req_i[io]),
+        .axi_rsp_o(io_axi_rsp_o[io]),
+        .port_o   (io_in[io]),
+        .port_i   (io_out[io])
+    );
   end
 
 endmodule
