@@ -13,9 +13,10 @@ error-injection run, and found no fault in them.
 
 A second reading of the plan against the requirements, with nothing run,
 found five more cases (HN-R13 to HN-R17). The interface specification settles
-HN-R13 and HN-R14 in its read and eviction flows. It does not yet state the
-rules of HN-R15 and HN-R16, and the placement of maintenance trackers in its
-section 4.14 is the failing one of HN-R17.
+HN-R13 in its read flows (section 4.8), HN-R14 in its eviction flow (section
+4.9), HN-R16 in its rules for disabled cores (section 8.3) and HN-R17 by
+counting a WriteBack as passed once its DBID has been sent (section 4.14). The
+rule of HN-R15 is not written in it.
 
 ==========
 1 Findings
