@@ -13,9 +13,10 @@ error-injection run, and found no fault in them.
 
 A second reading of the plan against the requirements, with nothing run,
 found five more cases (HN-R13 to HN-R17). The interface specification settles
-HN-R13 and HN-R14 in its read and eviction flows. It does not yet state the
-rules of HN-R15 and HN-R16, and the placement of maintenance trackers in its
-section 4.14 is the failing one of HN-R17.
+HN-R13 in its read flows (section 4.8), HN-R14 in its eviction flow (section
+4.9), HN-R16 in its rules for disabled cores (section 8.3) and HN-R17 by
+counting a WriteBack as passed once its DBID has been sent (section 4.14). The
+rule of HN-R15 is not written in it.
 
 ==========
 1 Findings
@@ -138,11 +139,11 @@ yet covered. The table is updated as the tests land.
 |        | in the LLC over the newer memory value.  |          | invalidates (HN-R7), so the    |                                      |
 |        |                                          |          | resent EvictClean gets Comp.   |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R15 | A pass reads dirty victim V for memory   | high     | A victim read whose way the    | Top-level llc_victim_correction      |
-|        | and writes the new line N into the same  |          | same pass rewrites corrects or | (known issue: unit not built).       |
-|        | way. A single-bit error in V is found in |          | poisons only the copy sent to  | Pipeline model case                  |
-|        | P8 and its correction is written back    |          | memory and writes nothing back | model_pipe_victim_read_correction.   |
-|        | over N, so a read of N returns V.        |          | to the way.                    |                                      |
+| HN-R15 | A pass reads dirty victim V for memory   | high     | A victim read whose way the    | Top-level llc_victim_correction,     |
+|        | and writes the new line N into the same  |          | same pass rewrites corrects or | which plants one single-bit error in |
+|        | way. A single-bit error in V is found in |          | poisons only the copy sent to  | every way of the set. Pipeline model |
+|        | P8 and its correction is written back    |          | memory and writes nothing back | case                                 |
+|        | over N, so a read of N returns V.        |          | to the way.                    | model_pipe_victim_read_correction.   |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R16 | A snoop to core A times out and A is     | high     | When a core is disabled every  | Top-level snoop_timeout_outstanding  |
 |        | disabled. A's later CompAck, WriteData   |          | slice ends its CompAck and     | (known issue: unit not built).       |
