@@ -22,6 +22,8 @@ module tb_tag_bench
   // ===========================================================================
 
   localparam int Sets = Cfg.LlcSets;
+  // The reset walk also covers the filter sets
+  localparam int WalkSets = (Cfg.SfSets > Cfg.LlcSets) ? Cfg.SfSets : Cfg.LlcSets;
   localparam int Ways = Cfg.LlcWays;
   localparam int SetWidth = $clog2(Sets);
   localparam int TagWidth = AddrWidth - LineOffWidth - SetWidth;
@@ -84,7 +86,8 @@ module tb_tag_bench
 
   logic         rst_n;
   logic         init_valid;
-  llc_set_t     init_set;
+  logic         init_tag_valid;
+  sf_set_t      init_set;
   logic         init_done;
   logic         lkp_valid;
   addr_t        lkp_addr;
@@ -112,9 +115,10 @@ module tb_tag_bench
   ) u_mnt (
       .clk         (clk),
       .rst_n       (rst_n),
-      .init_valid_o(init_valid),
-      .init_set_o  (init_set),
-      .init_done_o (init_done)
+      .init_valid_o    (init_valid),
+      .init_tag_valid_o(init_tag_valid),
+      .init_set_o      (init_set),
+      .init_done_o     (init_done)
   );
 
   crw_tag #(
@@ -122,8 +126,8 @@ module tb_tag_bench
   ) u_tag (
       .clk                (clk),
       .rst_n              (rst_n),
-      .init_valid_i       (init_valid),
-      .init_set_i         (init_set),
+      .init_valid_i       (init_tag_valid),
+      .init_set_i         (llc_set_t'(init_set)),
       .lkp_valid_i        (lkp_valid),
       .lkp_addr_i         (lkp_addr),
       .lkp_part_i         (lkp_part),
@@ -536,15 +540,19 @@ module tb_tag_bench
     rst_n = 1'b1;
     model_reset();
     while (!init_done) begin
-      if (init_valid !== 1'b1 || int'(init_set) != walked) begin
-        fail($sformatf("init walk at %0d shows valid %b set %0d", walked, init_valid, init_set));
+      if (init_valid !== 1'b1 || int'(init_set) != walked ||
+          init_tag_valid !== (walked < Sets)) begin
+        fail($sformatf("init walk at %0d shows valid %b tag valid %b set %0d", walked, init_valid,
+                       init_tag_valid, init_set));
       end
       walked++;
       @(negedge clk);
       cycle++;
-      if (walked > Sets + 2) break;
+      if (walked > WalkSets + 2) break;
     end
-    if (walked != Sets) fail($sformatf("init walk took %0d cycles for %0d sets", walked, Sets));
+    if (walked != WalkSets) begin
+      fail($sformatf("init walk took %0d cycles for %0d sets", walked, WalkSets));
+    end
   endtask
 
   initial begin
