@@ -504,7 +504,7 @@ class crw_tests_ras;
         16'h1038,
         16'h1040,
         16'h10FC,
-        16'h1720,
+        16'h1738,
         16'h1800,
         16'h1820,
         16'h1900,
@@ -573,13 +573,17 @@ class crw_tests_ras;
     write(crw_ref_regs::IrqStatus, '1, "W1C of every bit");
     env.wait_cycles(8);
 
+    // UNCORR is set again by an error that finds the record full
+    mem_read_error(3, 2, line);
+    check_errors(2, "error while the record is full");
+
     // record clear, then a new first error
     check_write(crw_ref_regs::err_reg(2, crw_ref_regs::ErrStatusOff), '1, 4'hE,
                 "ERR_STATUS W1C with lane 0 clear");
     check_errors(2, "ERR_STATUS W1C with lane 0 clear");
     write(crw_ref_regs::err_reg(2, crw_ref_regs::ErrStatusOff), 32'h1, "ERR_STATUS clear");
     check_errors(2, "record cleared");
-    mem_read_error(3, 2, line);
+    mem_read_error(8, 2, line);
     check_errors(2, "new first error after the clear");
 
     // counter write and saturation
@@ -964,7 +968,7 @@ class crw_tests_ras;
   endtask
 
   // Poll MNT_STATUS until DONE, then check the status and the interrupt bit
-  task mnt_wait(string what, longint unsigned limit = 400000);
+  task mnt_wait(string what, longint unsigned limit = 100000);
     xfer_t xfer;
     longint unsigned begun;
     begun = sb.cycle;
