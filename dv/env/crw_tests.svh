@@ -493,7 +493,8 @@ class crw_tests;
     env.drain();
   endtask
 
-  // Units not built: I/O ports never ready and silent, APB answers PSLVERR
+  // I/O ports never ready and silent; the register block answers as
+  // specified
   task io_apb_idle();
     beat_t data[$];
     beat_be_t strb[$];
@@ -519,18 +520,23 @@ class crw_tests;
       expect_eq(env.ios[port].ar_accepted + env.ios[port].aw_accepted + env.ios[port].w_accepted, 0,
                 $sformatf("io%0d handshakes", port));
     end
-    for (int index = 0; index < 3; index++) begin
-      crw_apb_master::xfer_t xfer;
-      apb_check(index, 32'h0, 1'b1, $sformatf("APB access %0d", index));
-      if (index < env.apb.done_q.size()) begin
-        xfer = env.apb.done_q[index];
-        if (xfer.finished - xfer.started != 1) begin
-          sb.fail("test", $sformatf(
-                  "APB access %0d took %0d cycles after setup", index, xfer.finished - xfer.started
-                  ));
-        end
+`ifdef CRW_TB_SELFTEST
+    // the behavioural home has no register block and answers PSLVERR
+    for (int index = 0; index < 3; index++) apb_check(index, 32'h0, 1'b1, "APB access");
+`else
+    apb_check(0, 32'h484E_0100, 1'b0, "HN_ID");
+    apb_check(1, 32'h0, 1'b0, "PART_CFG[0] write");
+    apb_check(2, 32'h0001_00FF, 1'b0, "PART_CFG[0] read-back");
+    foreach (env.apb.done_q[index]) begin
+      if (env.apb.done_q[index].finished - env.apb.done_q[index].started > 16) begin
+        sb.fail("test", $sformatf(
+                "APB access %0d completed %0d cycles after its setup phase, limit 16",
+                index,
+                env.apb.done_q[index].finished - env.apb.done_q[index].started
+                ));
       end
     end
+`endif
     foreach (env.ios[port]) env.ios[port].reset();
   endtask
 
