@@ -53,11 +53,11 @@ crw_pipe      Home pipeline and decisions                     In the RTL
 crw_tag       LLC tags, replacement, way masks, SECDED        In the RTL
 crw_dat       Data array, ingress buffer, egress FIFO         In the RTL
 crw_mem       AXI4 memory master, read and write buffers      In the RTL
-crw_mnt       Reset-time walk                                 In the RTL
+crw_mnt       Reset-time walk of the tag and filter sets      In the RTL
 crw_mnt       Range, set/way and flush operations,            Planned
               patrol scrubber
-crw_sf        Snoop filter                                    Planned
-crw_snp       Snoop engine                                    Planned
+crw_sf        Snoop filter                                    In the RTL
+crw_snp       Snoop engine                                    In the RTL
 crw_atom      Atomic ALU and partial-write merge              In the RTL,
                                                               not yet in
                                                               the slice
@@ -98,7 +98,7 @@ SnpTimeout        4096    64     4096    Snoop timeout, cycles
 XbarReqDepth      4       2      4       REQ buffer per crossbar port
 XbarRspDepth      4       2      4       RSP buffer per crossbar port
 XbarDatDepth      8       4      8       DAT beats per crossbar port
-XbarSnpDepth      4       2      4       SNP buffer per slice link
+XbarSnpDepth      4       2      4       SNP credits of the crw_snp unit testbench
 ================  ======  =====  ======  ==========================================
 
 The small build serves the formal proofs and the fast simulations. The layout
@@ -197,8 +197,8 @@ Unicast snoops per slice link      1.0 per cycle with no core stalled
                                    (``snoop_stall``), both of ``make test``
 =================================  ===========================================
 
-``Cfg.XbarSnpDepth`` is not used by the crossbar, and a slice must count
-SNP credits up to the number of slots.
+``Cfg.XbarSnpDepth`` is not used by the crossbar. A slice counts SNP credits up
+to the number of slots.
 
 A core that stops returning SNP credits keeps its snoops in their slots. The
 trackers that can snoop (``TrkGen + TrkIo + TrkVic``, 40 in the full build)
@@ -689,10 +689,10 @@ Signal                  Dir  Type         Description
 5.8 Maintenance
 ---------------
 
-After reset the slice walks every tag set, one set per cycle, and writes it
-invalid before the crossbar sends any credit. This walk is in the RTL. Once
-the filter is present it will walk every filter set as well. The range, set/way and flush operations and the
-patrol scrubber are planned. A range operation steps one aligned group of
+After reset the slice walks every filter set, one set per cycle, and writes
+it empty before the crossbar sends any credit. The LLC tag sets are written
+invalid in the first 2,048 cycles of the same walk. The range, set/way and
+flush operations and the patrol scrubber are planned. A range operation steps one aligned group of
 eight lines per cycle and gives the one line of the group that maps to the
 slice a victim tracker and one pass. A flush walks every filter entry first
 and then every LLC way (HN-R2). The scrubber issues one pass every
@@ -999,12 +999,11 @@ Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     
 Ingress line buffer    crw_ram_1r1w  48 x 576       fakeregfile_64x64    9      fakeregfile_64x64   9
 Memory read buffer     crw_ram_1r1w  32 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
-Snoop filter, planned  crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
+Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice as built therefore holds 264 SRAM macros and 35 register-file
-macros, and the planned filter will add 50 SRAM macros. The layout slice holds
-52 SRAM macros and 35 register-file macros. The fakeram7 macros give about
+A full slice therefore holds 314 SRAM macros and 35 register-file macros, and
+the layout slice holds 56 SRAM macros and 35 register-file macros. The fakeram7 macros give about
 220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.
@@ -1036,9 +1035,8 @@ Total                          15
 A dirty forward reaches the requester 15 cycles plus the owner's delay after
 its request, against the target of 30. These are planned figures. The hit
 latency is measured by the top-level test ``perf_hit_latency`` and the forward
-latency by ``snoop_dirty_forward_latency`` of ``make test``, which is a known
-issue until the snoop filter and snoop engine exist. This document does not
-record their results.
+latency by ``snoop_dirty_forward_latency`` of ``make test``. This document
+does not record their results.
 
 8.2 Throughput
 --------------

@@ -26,21 +26,20 @@ The findings are given in the following table. The last column names the
 tests and runs that cover each finding, and records no results. Unit tests
 (unit *name* and test) and top-level tests run under ``make test``, the rumur
 models under ``make model``, a proof under ``make formal``, and the layout
-under ``make pnr``. A test marked "known issue: unit not built" exists and is
-listed among the known issues of the top-level tests, because it cannot pass
-until the snoop filter, snoop engine or register block is built. A test or
+under ``make pnr``. A test marked "known issue" exists and fails, and is
+listed with its reason among the known issues of the top-level tests. A test or
 run marked "planned" does not exist yet, so that part of the finding is not
 yet covered. The table is updated as the tests land.
 
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | ID     | Failing case                             | Severity | Fix                            | Covering test or run                 |
 +========+==========================================+==========+================================+======================================+
-| HN-R1  | Core A holds X in M. B's ReadUnique of X | high     | A victim tracker goes directly | Top-level sf_evict_unpassed and      |
+| HN-R1  | Core A holds X in M. B's ReadUnique of X | high     | A victim tracker goes directly | Top-level                            |
 |        | is queued and has not made its pass. A   |          | behind the line's tracker that | model_victim_behind_unpassed_request |
-|        | pass for another line evicts X's filter  |          | has made its pass, or at the   | (known issue: unit not built).       |
-|        | entry, and the victim tracker queues     |          | head of the queue.             | Pipeline model crw_pipeline of make  |
-|        | behind B. B's pass finds no entry and    |          |                                | model. Filter superset proof of make |
-|        | grants E from memory, so A and B both    |          |                                | formal (planned).                    |
+|        | pass for another line evicts X's filter  |          | has made its pass, or at the   | and sf_evict_unpassed. Pipeline      |
+|        | entry, and the victim tracker queues     |          | head of the queue.             | model crw_pipeline of make model.    |
+|        | behind B. B's pass finds no entry and    |          |                                | Filter superset proof of make formal |
+|        | grants E from memory, so A and B both    |          |                                | (planned).                           |
 |        | hold X. With four such victims, each     |          |                                |                                      |
 |        | behind a tracker that needs a victim,    |          |                                |                                      |
 |        | every replay aborts.                     |          |                                |                                      |
@@ -59,13 +58,13 @@ yet covered. The table is updated as the tests land.
 |        |                                          |          | locked way aborts.             | dat_corr_vs_writeback (planned,      |
 |        |                                          |          |                                | scrubber not built).                 |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R4  | Line A's filter entry has a parity error | high     | On a parity error the request  | Top-level sf_parity_live_tracker,    |
+| HN-R4  | Line A's filter entry has a parity error | high     | On a parity error the request  | Top-level                            |
 |        | and core 3 holds A in M. A ReadShared    |          | uses only snoops that leave no | upgrade_retry_snoop_parity,          |
 |        | broadcast without a copy leaves core 3   |          | dirty owner but the requester, | model_parity_readshared_dirty_owner, |
 |        | in O while the pass writes no owner, so  |          | and CleanUnique is served as   | model_parity_upgrade_as_readunique   |
-|        | the next reader gets stale data. A       |          | ReadUnique.                    | and snoop_upgrade_retried (known     |
-|        | retried CleanUnique on the all-present   |          |                                | issue: unit not built).              |
-|        | entry is served as an upgrade and gets   |          |                                |                                      |
+|        | the next reader gets stale data. A       |          | ReadUnique.                    | and snoop_upgrade_retried, and       |
+|        | retried CleanUnique on the all-present   |          |                                | sf_parity_live_tracker (known issue: |
+|        | entry is served as an upgrade and gets   |          |                                | fails).                              |
 |        | no data.                                 |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R5  | A pass that finds a parity error or a    | high     | Every pass applies its error   | make test: unit tag small_errors and |
@@ -73,27 +72,27 @@ yet covered. The table is updated as the tests land.
 |        | a victim tracker. Its row write-back     |          | aborts. A parity entry is      | (tag error actions on passes that    |
 |        | either recomputes parity over the bad    |          | rewritten in safe form and a   | abort). Top-level                    |
 |        | vector, so the filter under-reports, or  |          | tag with an uncorrectable      | sf_parity_no_victim with every       |
-|        | logs the error again on every replay. A  |          | error is written invalid.      | victim tracker busy (known issue:    |
-|        | re-encoded double-bit tag can alias      |          |                                | unit not built).                     |
+|        | logs the error again on every replay. A  |          | error is written invalid.      | victim tracker busy.                 |
+|        | re-encoded double-bit tag can alias      |          |                                |                                      |
 |        | another line.                            |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R6  | A holds X in M with a WriteBack waiting  | high     | A core cancels its WriteData   | Top-level wb_cross_snpshared_nocopy, |
-|        | for DBID. A SnpShared without a copy     |          | only when its snoop answer     | backinv_cross_writeback,             |
-|        | leaves A in O, A then sends cancelled    |          | gave the dirty data away.      | backinv_cross_wb_same_line and       |
-|        | WriteData, and the only dirty copy is    |          |                                | model_wb_cross_snpunique (known      |
-|        | lost.                                    |          |                                | issue: unit not built), and the      |
-|        |                                          |          |                                | SnpOnce crossing                     |
+|        | for DBID. A SnpShared without a copy     |          | only when its snoop answer     | backinv_cross_wb_same_line and       |
+|        | leaves A in O, A then sends cancelled    |          | gave the dirty data away.      | model_wb_cross_snpunique,            |
+|        | WriteData, and the only dirty copy is    |          |                                | backinv_cross_writeback (known       |
+|        | lost.                                    |          |                                | issue: crossing not reached), and    |
+|        |                                          |          |                                | the SnpOnce crossing                 |
 |        |                                          |          |                                | model_wb_cross_snponce (known issue: |
-|        |                                          |          |                                | I/O bridge not built). Protocol      |
-|        |                                          |          |                                | model crw_protocol of make model.    |
+|        |                                          |          |                                | ReadOnce not served). Protocol model |
+|        |                                          |          |                                | crw_protocol of make model.          |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R7  | Invalidated cores stayed in the filter.  | high     | The pass writes the state at   | Top-level snoop_upgrade_retried,     |
-|        | A retried CleanUnique from an            |          | the tracker's completion and   | snoop_upgrade_retried_readunique,    |
-|        | invalidated core then found itself       |          | removes every core sent an     | model_invalidated_core_removed and   |
+|        | A retried CleanUnique from an            |          | the tracker's completion and   | snoop_upgrade_retried_readunique and |
+|        | invalidated core then found itself       |          | removes every core sent an     | model_invalidated_core_removed, and  |
 |        | present and was granted M without data.  |          | invalidating snoop.            | model_parity_safe_form_then_upgrade  |
-|        |                                          |          |                                | (known issue: unit not built).       |
-|        |                                          |          |                                | Protocol model crw_protocol of make  |
-|        |                                          |          |                                | model.                               |
+|        |                                          |          |                                | (known issue: fails). Protocol model |
+|        |                                          |          |                                | crw_protocol of make model.          |
+|        |                                          |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R8  | One FIFO per slice at the crossbar's DAT | high     | The slice DAT input selects by | make test: unit xbar hol_dat and     |
 |        | input blocks on its head message. Eight  |          | destination from a shared      | dat_throughput, top-level            |
@@ -110,8 +109,8 @@ yet covered. The table is updated as the tests land.
 |        | about 2 in 46 tag flips would be missed  |          | and the hint.                  | full_errors, which check             |
 |        | by the log in the error-injection run.   |          |                                | replacement-bit flips against the    |
 |        |                                          |          |                                | error events. Top-level              |
-|        |                                          |          |                                | error_injection_target (known issue: |
-|        |                                          |          |                                | unit not built).                     |
+|        |                                          |          |                                | error_injection_target.              |
+|        |                                          |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R11 | A streaming miss holds its tracker about | high     | CompAck-wait entries free the  | make test: unit trk                  |
 |        | 64 cycles with its CompAck, so one       |          | tracker after the last beat,   | ackwait_pressure, unit pipe          |
@@ -125,17 +124,17 @@ yet covered. The table is updated as the tests land.
 |        |                                          |          | bypasses an empty egress FIFO. | dat_egress (egress bypass).          |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R13 | Core A holds X in O and B in S. A        | high     | ReadUnique is forwarded only   | Top-level                            |
-|        | ReadUnique of D is forwarded by A at     |          | when the owner is the only     | ru_forward_sharer_no_credit (known   |
-|        | once while B's port has no SNP credit,   |          | other holder (RU2). Otherwise  | issue: unit not built, PART_CFG) and |
-|        | so D writes X while B still reads the    |          | every holder gets              | model_readunique_owner_with_sharers. |
+|        | ReadUnique of D is forwarded by A at     |          | when the owner is the only     | ru_forward_sharer_no_credit and      |
+|        | once while B's port has no SNP credit,   |          | other holder (RU2). Otherwise  | model_readunique_owner_with_sharers. |
+|        | so D writes X while B still reads the    |          | every holder gets              |                                      |
 |        | old value.                               |          | SnpInvalidate and the home     |                                      |
 |        |                                          |          | sends the data after the last  |                                      |
 |        |                                          |          | answer (RU3).                  |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R14 | A's EvictClean of a clean X is retried.  | high     | EvictClean gets DBID only      | Top-level                            |
-|        | B reads X unique, writes it and writes   |          | while its requester is present | evictclean_retried_invalidated       |
-|        | it back to memory. A's resent EvictClean |          | in the filter, and a pass      | (known issue: unit not built,        |
-|        | gets DBID and its old data is installed  |          | removes every core it          | PART_CFG).                           |
+|        | B reads X unique, writes it and writes   |          | while its requester is present | evictclean_retried_invalidated.      |
+|        | it back to memory. A's resent EvictClean |          | in the filter, and a pass      |                                      |
+|        | gets DBID and its old data is installed  |          | removes every core it          |                                      |
 |        | in the LLC over the newer memory value.  |          | invalidates (HN-R7), so the    |                                      |
 |        |                                          |          | resent EvictClean gets Comp.   |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
@@ -146,9 +145,9 @@ yet covered. The table is updated as the tests land.
 |        | over N, so a read of N returns V.        |          | to the way.                    | model_pipe_victim_read_correction.   |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R16 | A snoop to core A times out and A is     | high     | When a core is disabled every  | Top-level snoop_timeout_outstanding  |
-|        | disabled. A's later CompAck, WriteData   |          | slice ends its CompAck and     | (known issue: unit not built).       |
-|        | and granted request are dropped, so its  |          | WriteData waits, poisons the   |                                      |
-|        | CompAck-wait entry, its writeback        |          | data still expected from it,   |                                      |
+|        | disabled. A's later CompAck, WriteData   |          | slice ends its CompAck and     | (known issue: Grants and retry       |
+|        | and granted request are dropped, so its  |          | WriteData waits, poisons the   | counts of the disabled core are not  |
+|        | CompAck-wait entry, its writeback        |          | data still expected from it,   | released).                           |
 |        | tracker and the entry reserved by its    |          | and releases its Grant         |                                      |
 |        | Grant are held forever and the slice     |          | reservations and pending retry |                                      |
 |        | fills up.                                |          | counts.                        |                                      |

@@ -85,44 +85,27 @@ Error injection          In a 200,000-cycle random run with one single-bit flip
 1.4 Build status
 ----------------
 
-The RTL does not yet contain every unit. The snoop filter (``crw_sf``), the
-snoop engine (``crw_snp``) and the maintenance operations beyond the
-reset-time walk (``crw_mnt``) are not present. The atomic unit (``crw_atom``)
-exists but is not yet connected in the slices, and the slices do not yet serve
-the I/O requests. Until they do, the ports show the behaviour given in the
-following table, which is set by the top level (``crw_hn``) and the slices.
+The RTL does not yet contain every function. The maintenance commands and the
+patrol scrubber of ``crw_mnt`` are not present, and the slices do not yet
+serve Atomic, ReadOnce, WriteUniqueFull or WriteUniquePtl (the atomic unit
+``crw_atom`` exists but is not connected in the slices). Until they are, the
+ports show the behaviour given in the following table. Every other port and
+function follows the rest of this document.
 
 ==========================  ===================================================
 Port or function            Behaviour in the current build
 ==========================  ===================================================
-Core ports, SNP             ``snp_valid`` is never asserted.
-Core ports, reads           Every ReadShared and ReadUnique is answered with
-                            CompData in state E from the LLC or memory whatever
-                            other cores hold, so coherence between cores is not
-                            kept. CleanUnique is answered as ReadUnique. A
-                            testbench of this build keeps each line in one
-                            core.
-Core ports, other requests  Atomic must not be sent. WriteBack, EvictClean,
-                            Retry and Grant follow section 4.
+Core ports, Atomic          Answered with Comp, ``err`` = RespErr. The line
+                            is not changed and no snoop is sent.
 ``io_axi_rsp_o``            The bridges accept every AXI4 transaction and send
                             its line requests, but a slice answers ReadOnce,
                             WriteUniqueFull and WriteUniquePtl with an error
                             Comp. Every R beat of a well-formed read is then
                             SLVERR with RUSER set, and every write is answered
                             SLVERR with memory unchanged.
-``apb_rsp_o``, ``irq_o``    The register block (``crw_ras``) is present and
-                            follows sections 2.7 and 7. Registers whose unit
-                            is absent still read and write as section 7
-                            gives them.
-Error events                Tag, data array, line buffer and memory errors are
-                            logged, counted and signalled (section 8). Filter,
-                            snoop and protocol errors are never raised, so
-                            SNP_DISABLE is never set by hardware.
-Maintenance                 Only the reset-time walk of the LLC tags runs.
-                            Credits start after it, about 2,048 cycles after
-                            reset release. A command written to MNT_CMD is
-                            accepted but no slice runs it, so MNT_STATUS.BUSY
-                            stays set until reset. SCRUB_CTRL has no effect.
+Maintenance                 A command written to MNT_CMD is accepted but no
+                            slice runs it, so MNT_STATUS.BUSY stays set until
+                            reset. SCRUB_CTRL has no effect.
 ==========================  ===================================================
 
 =======
@@ -1509,9 +1492,12 @@ Every pass applies its error actions whether or not it completes, and writes
 the corrected or invalidated row back, so each error is logged once. An
 uncorrectable error never leaves the block without poison except where the
 table says the error is uncontained. A poisoned line written to memory carries
-WUSER poison on its beats. The line buffers are not corrected in place, so
-every read of a failing buffer line logs its error again. Only the bytes that
-the ingress buffer line holds (its byte enables) are checked.
+WUSER poison on its beats. When the data read with an error is a dirty victim
+that its own pass replaces, the corrected or poisoned victim is written to
+memory, and later reads of the way return the line that the pass installed.
+The line buffers are not corrected in place, so every read of a failing
+buffer line logs its error again. Only the bytes that the ingress buffer line
+holds (its byte enables) are checked.
 
 8.2 Syndromes and codes
 -----------------------
