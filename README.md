@@ -106,7 +106,7 @@ with their reasons in dv/tests/known_issues.txt.
 - sf_parity_live_tracker (a required corner case) sees no broadcast SnpInvalidate of a safe-form filter entry whose line a live tracker holds. The cause has not been found.
 - tag_ue_dirty (a required corner case) sees the read in the pass that found a possibly dirty tag double-bit error served unpoisoned, against the error table.
 - A snoop timeout does not release the Grants reserved for the disabled core or its pending retry counts in the crossbar's retry manager, so snoop_timeout_outstanding hangs. CompAck and WriteData waits for the core do end.
-- ras_ce_threshold sees a tag single-bit error logged without its address, ras_snp_disable sees a second core gain S on a line that another core holds in M, ras_mem_errors misses an expected memory write, and snoop_read_shared_nocopy sees twice the forwards it expects. None has been diagnosed.
+- ras_ce_threshold sees a tag single-bit error logged without its address, because crw_tag_err writes every tag event with addr_valid 0 and its queue carries no tag. ras_snp_disable sees a second core gain S on a line that another core holds in M, ras_mem_errors misses an expected memory write, and snoop_read_shared_nocopy sees twice the forwards it expects. None has been diagnosed.
 - The RS5 row of the specification writes every core present after a parity-error broadcast, which re-adds a core that was invalidated while its CleanUnique was retried (model_parity_safe_form_then_upgrade, which also hangs). The specification has to settle the row.
 - backinv_cross_writeback does not reach the crossing it is written for, because the victim's WriteBack gets its DBID before the filter eviction. backinv_cross_wb_same_line covers the crossing and passes.
 - A forwarded ReadOnce can free its bridge slot before the home has seen the owner's answer, so the bridge may send a third request into a slice's two I/O trackers. It cannot occur until the slices serve ReadOnce, and the specification has to settle it.
@@ -114,6 +114,7 @@ with their reasons in dv/tests/known_issues.txt.
 - pipe unit test hit_stream_egr4 runs with a four-line egress model and falls short of one pass every two cycles; it records why the design uses six lines.
 - A CompAck is matched by requester and transaction ID, so a CompAck delayed behind a reuse of the same ID could match the newer request. The requester rules forbid the reuse before CompAck is sent, and no test exercises a violation.
 - A core that never returns SNP credits keeps its snoops in the crossbar's slots after its snoop timeout, so those slots stay taken.
+- crw_sf_err and crw_tag_err repeat the same error-record queue and lowest-way pick, crw_sf repeats the row read and write-back shape of crw_tag, and the RAM models carry two directed-flip mechanisms (one per test family). Each pair should become one piece of code.
 - The protocol-error merger of a slice drops a second error on one channel while the first is waiting to leave, and a silent target of a back-invalidation poisons the line whichever core held the dirty data.
 - The line-buffer error queues cover the slice's read pattern only, and a faster error stream would overflow them (caught by a simulation assertion). No test injects line-buffer errors.
 - The full-size synthesis of crw_hn has not completed. The crossbar alone at full size has 1,481,125 cells and misses 2,500 ps by 852 ps through the DAT secondary-offer arbitration, so it must be restructured. Both synthesis figures were taken before the snoop filter and engine were added.
