@@ -106,7 +106,7 @@ with their reasons in dv/tests/known_issues.txt.
 - sf_parity_live_tracker (a required corner case) sees no broadcast SnpInvalidate of a safe-form filter entry whose line a live tracker holds. The cause has not been found.
 - tag_ue_dirty (a required corner case) sees the read in the pass that found a possibly dirty tag double-bit error served unpoisoned, against the error table.
 - A snoop timeout does not release the Grants reserved for the disabled core or its pending retry counts in the crossbar's retry manager, so snoop_timeout_outstanding hangs. CompAck and WriteData waits for the core do end.
-- ras_ce_threshold sees a tag single-bit error logged without its address, because crw_tag_err writes every tag event with addr_valid 0 and its queue carries no tag. ras_snp_disable sees a second core gain S on a line that another core holds in M, ras_mem_errors misses an expected memory write, and snoop_read_shared_nocopy sees twice the forwards it expects. None has been diagnosed.
+- ras_ce_threshold sees a tag single-bit error logged without its address, because crw_tag_err writes every tag event with addr_valid 0 and its queue carries no tag. ras_snp_disable sees a second core gain S on a line that another core holds in M, ras_mem_errors misses an expected memory write, and snoop_read_shared_nocopy sees twice the forwards it expects. None of these three has been diagnosed.
 - The RS5 row of the specification writes every core present after a parity-error broadcast, which re-adds a core that was invalidated while its CleanUnique was retried (model_parity_safe_form_then_upgrade, which also hangs). The specification has to settle the row.
 - backinv_cross_writeback does not reach the crossing it is written for, because the victim's WriteBack gets its DBID before the filter eviction. backinv_cross_wb_same_line covers the crossing and passes.
 - A forwarded ReadOnce can free its bridge slot before the home has seen the owner's answer, so the bridge may send a third request into a slice's two I/O trackers. It cannot occur until the slices serve ReadOnce, and the specification has to settle it.
