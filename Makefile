@@ -18,7 +18,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
 .PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab elab-full elab-small \
-        model synth floorplan clean
+        model formal mutants synth floorplan clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang
 
@@ -77,6 +77,16 @@ elab: elab-full elab-small
 elab-full elab-small: elab-%:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab_$*.log -s syn/elab_$*.ys
+
+# =============================================================================
+# Proofs and mutants
+# =============================================================================
+
+formal:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
+
+mutants:
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 # =============================================================================
 # Protocol and pipeline models (outside CI)
