@@ -44,8 +44,8 @@ fv_fifo          Every item leaves in push order with its data. The    Depth 2, 
                  count, empty and full flags agree with the number of
                  items held.
 fv_rr_arb        The grant is one-hot, requested and indexed by its    N = 3, 4, 16
-                 index. A request held until granted is granted before
-                 N - 1 other grants.
+                 index. A request held until granted waits for at
+                 most N - 1 other grants.
 fv_credit        A sender and a receiver joined by one-cycle links     Depth 2, 4, 7
                  never overrun the buffer and never hold more credits
                  than its depth. On an idle link every credit is back
