@@ -380,8 +380,11 @@ reaches the home.
 A read whose last data beat has left the slice moves its line into a
 CompAck-wait entry, which stays in the line CAM until the CompAck arrives, and
 frees its tracker. When no CompAck-wait entry is free the tracker waits for
-the CompAck itself. A WriteBack sends DBID when it becomes active and is
-offered for its pass after its WriteData has arrived.
+the CompAck itself. A read that ends with a placement pass (a forward whose
+copy came to the home) also waits for its CompAck after that pass, because
+the line must stay in the CAM until the CompAck arrives. A WriteBack sends
+DBID when it becomes active and is offered for its pass after its WriteData
+has arrived.
 
 The tracker offers one pass to P0 per cycle. Stored ready entries go first,
 victim trackers ahead of the others, then the request that arrived in the

@@ -477,8 +477,12 @@ module crw_trk
       next_left[i] = (exp_dlv_q[i] && !dlv_vec[i]) || (exp_wdata_q[i] && !wdata_vec[i]) ||
                      (lock_q[i] && !unlock_vec[i]);
       post_left[i] = next_left[i] || next_q[i] || (exp_ack_q[i] && !ack_gone[i]);
+      // A later pass reports no CompAck, so the one that the decide pass
+      // expected is checked here. Without it a forwarded read whose copy is
+      // placed would leave the line CAM before its CompAck.
       res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left && !res_i.exp_snp &&
-                    !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i);
+                    !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i) &&
+                    !(exp_ack_q[i] && !ack_gone[i]);
       done_vec[i] = ((state_q[i] == TrkPost) && !post_left[i]) ||
                      ((state_q[i] == TrkPass) && res_done[i]);
     end
