@@ -724,11 +724,15 @@ RS3    owner *c* (unique or  SnpShared copy=1 to *c*.    S        *P* + R, none
 RS4    owner *c* (unique or  SnpShared copy=0 to *c*.    S        *P* + R, owned *c*
        owned), copy=0        *c* forwards, or the home
                              supplies the data.
-RS5    unknown               SnpShared copy=1 to every   S        every core, none
-                             core but R. Any M, O or E
-                             core forwards, or the home
-                             supplies the data.
+RS5    unknown               SnpInvalidate to every      E        {R}, unique R
+                             core but R, then as RU3.
 =====  ====================  ==========================  =======  =====================
+
+RS5 invalidates rather than sending SnpShared, because the cores that keep S
+after a SnpShared are not known at the pass. An entry written as present in
+every core would record a core that an earlier pass invalidated, and a
+CleanUnique that such a core sent before the parity error, and then resent
+after a Retry, would be answered as an upgrade without data (HN-R18).
 
 The ReadUnique flow is given in the following table. CleanUnique served as
 ReadUnique follows the same table.
@@ -753,7 +757,7 @@ RU4    unknown               SnpInvalidate to every      E        {R}, unique R
                              core but R, then as RU3.
 =====  ====================  ==========================  =======  =====================
 
-In RU3 and RU4 the dirty data that the home collects is also placed like
+In RS5, RU3 and RU4 the dirty data that the home collects is also placed like
 WriteBack data of the requester's partition (section 4.11), because the
 requester receives it clean.
 
@@ -896,10 +900,11 @@ Memory fill for a read            Allocated clean when the partition allocates
 SnpShared copy                    Allocated, keeping its dirty state. A hit
                                   updates the way.
 Private eviction data             WriteBack and EvictClean data, and dirty
-                                  data collected by RU3, RU4, CU2 and ReadOnce
-                                  with an unknown entry. A hit updates the
-                                  way, and a miss is allocated when the
-                                  partition allocates on private eviction.
+                                  data collected by RS5, RU3, RU4, CU2 and
+                                  ReadOnce with an unknown entry. A hit
+                                  updates the way, and a miss is allocated
+                                  when the partition allocates on private
+                                  eviction.
 Back-invalidation dirty data      A hit updates the way, a miss goes to
                                   memory.
 Atomic result, WriteUnique data   A hit updates the way, a miss goes to
@@ -965,8 +970,8 @@ Rule  Statement
 8     CleanUnique from a core that the filter does not record as present, or
       whose entry has a parity error, is served as ReadUnique. On a parity
       error the request snoops every core with snoops that leave no dirty
-      owner but the requester (SnpShared with a copy, SnpInvalidate, SnpClean
-      in place of SnpOnce), so its pass writes the exact owner (HN-R4).
+      owner but the requester (SnpInvalidate for a core read, SnpClean in
+      place of SnpOnce), so its pass writes the exact owner (HN-R4).
 9     Snoops, responses and data are always sunk. A core answers every snoop
       without waiting for its own requests, and the home holds a buffer for
       every DAT message that it solicits or may receive.

@@ -761,7 +761,8 @@ class crw_tests_coh extends crw_tests;
 
   // Core 1 holds X in M with an entry of its own, whose presence bits were
   // located by an earlier read of core 0. Core 2's ReadShared finds the
-  // parity error (RS5): SnpShared with a copy to every core but core 2.
+  // parity error (RS5): SnpInvalidate to every core but core 2, core 1's
+  // dirty data collected by the home, and E granted to core 2.
   task model_parity_readshared_dirty_owner();
     line_addr_t line;
     int ram;
@@ -782,8 +783,9 @@ class crw_tests_coh extends crw_tests;
     sf_flip(ram, row, bits);
     env.cores[2].record = 1;
     issue_wait(2, env.cores[2].read_shared(line), line, "ReadShared");
-    check_done(2, ReqReadShared, StS, "ReadShared on a parity-error entry");
-    expect_vec(snooped(line, SnpShared, mark) | core_vec_t'(1 << 2), '1, "SnpShared broadcast");
+    check_done(2, ReqReadShared, StE, "ReadShared on a parity-error entry");
+    expect_vec(snooped(line, SnpInvalidate, mark) | core_vec_t'(1 << 2), '1,
+               "SnpInvalidate broadcast");
     foreach (env.cores[core]) begin
       foreach (env.cores[core].snoop_log[index]) begin
         if (env.cores[core].snoop_log[index].line == line &&
@@ -792,7 +794,7 @@ class crw_tests_coh extends crw_tests;
           sb.fail("test", $sformatf("core%0d got SnpShared without a copy", core));
       end
     end
-    if (env.cores[1].state_of(line) != StS) sb.fail("test", "core 1 is not in S after the broadcast");
+    if (env.cores[1].state_of(line) != StI) sb.fail("test", "core 1 still holds the line after the broadcast");
     issue_wait(0, env.cores[0].read_shared(line), line, "ReadShared");
     env.drain();
     env.readback();

@@ -259,7 +259,8 @@ module crw_pipe
   always_comb begin
     if (iss_i.victim) begin
       iss_place_kind = PlaceBackInv;
-    end else if (iss_op == ReqReadShared) begin
+    end else if ((iss_op == ReqReadShared) && (iss_i.grant != StE)) begin
+      // A ReadShared granted E took its data by invalidation, so it is placed as an eviction
       iss_place_kind = PlaceCopy;
     end else begin
       iss_place_kind = PlaceEvict;

@@ -97,13 +97,11 @@ module crw_pipe_coh
       snp_o.owner_valid = 1'b0;
       snp_o.unknown     = 1'b1;
     end else if (kind_rs) begin
+      // A safe-form entry is made exact by invalidating every other core,
+      // because the copies that SnpShared leaves are unknown to the pass
       if (sf_unknown_i) begin
         snp_valid_o   = 1'b1;
-        snp_o.op      = SnpShared;
         snp_o.targets = ~req_bit;
-        snp_o.copy    = 1'b1;
-        snp_o.fwd     = 1'b1;
-        grant_o       = StS;
       end else if (owner_other) begin
         snp_valid_o   = 1'b1;
         snp_o.op      = SnpShared;
@@ -156,7 +154,7 @@ module crw_pipe_coh
     if (kind_rs) begin
       upd_valid_o = 1'b1;
       if (sf_unknown_i) begin
-        upd_o.state = '{presence: '1, own: SfOwnNone, owner: '0};
+        upd_o.state = '{presence: req_bit, own: SfOwnUnique, owner: req_core};
       end else if (owner_other) begin
         upd_o.state = '{
             presence: present | req_bit,
