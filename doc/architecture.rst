@@ -526,8 +526,9 @@ P3 also counts the sharers of every way, and P4 takes the minimum over the 16
 counts, lowest way on a tie, as the victim of a full set. The P5 write
 applies the decision on top of the repaired row: the hit entry is rewritten
 or cleared, or a new entry goes to the lowest invalid way or to the victim.
-An evicted entry's line and presence go to a victim tracker in the same
-cycle.
+An evicted entry's line, presence and owner go to a victim tracker in the
+same cycle, and the owner decides which silent target of the
+back-invalidation poisons the line.
 
 Every pass repairs the row. A single-bit tag error is corrected, an entry
 with a double-bit tag error is written invalid, and an entry with a presence
@@ -575,8 +576,8 @@ still missing answers on the ninth tick after its flit left has timed out,
 which happens between 4,096 and 4,608 cycles after it left at full size. The
 lowest timed-out set is handled each cycle: its silent targets count as
 having answered SnpResp I with no data, its line is poisoned when a silent
-target was the owner, the entry was unknown, or the set is a
-back-invalidation, a snoop error is logged with the lowest silent core as
+target was the owner (for a back-invalidation, the owner of the evicted
+entry) or the entry was unknown, a snoop error is logged with the lowest silent core as
 syndrome, and the silent cores are pulsed on ``sts_o.snp_disable_set``.
 Every other set stops waiting for a core as soon as it is disabled.
 

@@ -1035,7 +1035,9 @@ victim tracker waits only for transactions that have made their pass and need
 no further tracker, victim trackers issue ahead of every other pass, so each
 victim tracker completes and frees, and the replayed pass then finds one. A
 back-invalidation that a target leaves silent (section 8.3) writes the line
-poisoned, because the home does not know which target held dirty data.
+poisoned when that target was the owner of the evicted entry or the entry was
+unknown. Another silent target can hold only a clean copy, because an entry
+with owner none leaves the current data in the LLC or memory (HN-R19).
 
 4.15 Retry and grant
 --------------------

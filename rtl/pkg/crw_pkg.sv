@@ -687,6 +687,8 @@ package crw_pkg;
     moesi_e      grant;
     logic        poison;
     core_vec_t   targets;
+    sf_own_e     vic_own;
+    core_idx_t   vic_owner;
   } pass_req_t;
 
   typedef enum logic [1:0] {

@@ -149,6 +149,8 @@ module crw_pipe
     moesi_e      grant;
     logic        poison;
     core_vec_t   targets;
+    sf_own_e     vic_own;
+    core_idx_t   vic_owner;
     logic        kind_read;
     logic        kind_place;
     logic        kind_evict;
@@ -336,6 +338,8 @@ module crw_pipe
           grant: iss_i.grant,
           poison: iss_i.poison,
           targets: iss_i.targets,
+          vic_own: iss_i.vic_own,
+          vic_owner: iss_i.vic_owner,
           kind_read: iss_read,
           kind_place: iss_place,
           kind_evict: iss_evict,
@@ -424,6 +428,8 @@ module crw_pipe
       .alloc_fill_i (p3_alloc_fill),
       .victim_i     (stage_q[3].victim),
       .vic_targets_i(stage_q[3].targets),
+      .vic_own_i    (stage_q[3].vic_own),
+      .vic_owner_i  (stage_q[3].vic_owner),
       .sf_hit_i     (sf_p3_hit_i),
       .sf_state_i   (sf_p3_state_i),
       .sf_unknown_i (sf_p3_unknown_i),
@@ -939,7 +945,7 @@ module crw_pipe
   logic unused_inputs;
   assign unused_inputs = ^{tag_p3_hit_dirty_i, ibuf_rd_be_i, iss_i.replay, p4.spec,
                            tag_p4_vic_addr_i[LineOffWidth-1:0], p4.as_read, p4.targets,
-                           p4.sf_set};
+                           p4.vic_own, p4.vic_owner, p4.sf_set};
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */

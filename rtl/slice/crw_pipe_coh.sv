@@ -13,6 +13,8 @@ module crw_pipe_coh
     input  logic      alloc_fill_i,
     input  logic      victim_i,
     input  core_vec_t vic_targets_i,
+    input  sf_own_e   vic_own_i,
+    input  core_idx_t vic_owner_i,
     // filter entry of the line
     input  logic      sf_hit_i,
     input  sf_state_t sf_state_i,
@@ -89,13 +91,15 @@ module crw_pipe_coh
         unknown: sf_unknown_i
     };
     grant_o = StE;
-    // A back-invalidation does not know which target owned the line, so any
-    // silent target poisons it
+    // Back-invalidation. Only the owner of the evicted entry can hold dirty
+    // data, so only a silent owner, or any silent core of a safe-form entry,
+    // poisons the line.
     if (victim_i && decide_i) begin
       snp_valid_o       = 1'b1;
       snp_o.targets     = vic_targets_i;
-      snp_o.owner_valid = 1'b0;
-      snp_o.unknown     = 1'b1;
+      snp_o.owner_valid = (vic_own_i == SfOwnUnique) || (vic_own_i == SfOwnOwned);
+      snp_o.owner       = vic_owner_i;
+      snp_o.unknown     = (vic_own_i == SfOwnUnknown);
     end else if (kind_rs) begin
       // A safe-form entry is made exact by invalidating every other core,
       // because the copies that SnpShared leaves are unknown to the pass

@@ -35,6 +35,8 @@ module crw_sf
     output logic                         p5_vic_valid_o,
     output addr_t                        p5_vic_addr_o,
     output core_vec_t                    p5_vic_targets_o,
+    output sf_own_e                      p5_vic_own_o,
+    output core_idx_t                    p5_vic_owner_o,
     // error events
     output logic                         err_valid_o,
     output err_evt_t                     err_o
@@ -384,6 +386,8 @@ module crw_sf
   assign p5_vic_valid_o = p5_evicts || p5_handoff_q;
   assign p5_vic_addr_o = addr_t'({p4_row_q[p5_vic_way].tag, p4_set_q, LineOffWidth'(0)});
   assign p5_vic_targets_o = p4_row_q[p5_vic_way].state.presence;
+  assign p5_vic_own_o = p4_row_q[p5_vic_way].state.own;
+  assign p5_vic_owner_o = p4_row_q[p5_vic_way].state.owner;
 
   // ===========================================================================
   // Error events

@@ -140,6 +140,8 @@ module crw_slice
   logic                             sf_p5_vic_valid;
   addr_t                            sf_p5_vic_addr;
   core_vec_t                        sf_p5_vic_targets;
+  sf_own_e                          sf_p5_vic_own;
+  core_idx_t                        sf_p5_vic_owner;
   logic                             dlv_valid;
   dbid_t                            dlv_trk;
   logic         [              1:0] unlock_valid;
@@ -185,6 +187,8 @@ module crw_slice
       .res_i            (res),
       .vic_addr_i       (sf_p5_vic_addr),
       .vic_targets_i    (sf_p5_vic_targets),
+      .vic_own_i        (sf_p5_vic_own),
+      .vic_owner_i      (sf_p5_vic_owner),
       .vic_free_o       (vic_free),
       .vic_trk_o        (vic_trk),
       .snp_done_valid_i (snp_done_valid),
@@ -292,6 +296,8 @@ module crw_slice
       .p5_vic_valid_o  (sf_p5_vic_valid),
       .p5_vic_addr_o   (sf_p5_vic_addr),
       .p5_vic_targets_o(sf_p5_vic_targets),
+      .p5_vic_own_o    (sf_p5_vic_own),
+      .p5_vic_owner_o  (sf_p5_vic_owner),
       .err_valid_o     (sf_err_valid),
       .err_o           (sf_err)
   );

@@ -49,6 +49,8 @@ module crw_trk
     input  pass_res_t                        res_i,
     input  addr_t                            vic_addr_i,
     input  core_vec_t                        vic_targets_i,
+    input  sf_own_e                          vic_own_i,
+    input  core_idx_t                        vic_owner_i,
     // victim tracker for a filter eviction decided in P4
     output logic                             vic_free_o,
     output dbid_t                            vic_trk_o,
@@ -112,6 +114,8 @@ module crw_trk
     pass_phase_e phase;
     moesi_e      grant;
     core_vec_t   targets;
+    sf_own_e     vic_own;
+    core_idx_t   vic_owner;
   } pick_fields_t;
 
   typedef enum logic [1:0] {
@@ -195,6 +199,8 @@ module crw_trk
   trk_vec_t                    poison_q;
   trk_vec_t                    fwded_q;
   core_vec_t                   vic_tgt_q       [ NumVic];
+  sf_own_e                     vic_own_q       [ NumVic];
+  core_idx_t                   vic_owner_q     [ NumVic];
   trk_vec_t                    src_dis;
   trk_vec_t                    snp_done_vec;
   trk_vec_t                    ack_gone;
@@ -626,7 +632,9 @@ module crw_trk
         grant_q[i]      <= StI;
       end
       for (int k = 0; k < NumVic; k++) begin
-        vic_tgt_q[k] <= '0;
+        vic_tgt_q[k]   <= '0;
+        vic_own_q[k]   <= SfOwnNone;
+        vic_owner_q[k] <= '0;
       end
     end else begin
       for (int i = 0; i < NumTrk; i++) begin
@@ -798,7 +806,9 @@ module crw_trk
 
       for (int k = 0; k < NumVic; k++) begin
         if (vic_alloc_vec[VicBase+k]) begin
-          vic_tgt_q[k] <= vic_targets_i;
+          vic_tgt_q[k]   <= vic_targets_i;
+          vic_own_q[k]   <= vic_own_i;
+          vic_owner_q[k] <= vic_owner_i;
         end
       end
     end
@@ -878,6 +888,9 @@ module crw_trk
     end
     for (int k = 0; k < NumVic; k++) begin
       pick_fields.targets = pick_fields.targets | (pick_vec[VicBase+k] ? vic_tgt_q[k] : '0);
+      pick_fields.vic_own = sf_own_e'(pick_fields.vic_own |
+                                      (pick_vec[VicBase+k] ? vic_own_q[k] : SfOwnNone));
+      pick_fields.vic_owner = pick_fields.vic_owner | (pick_vec[VicBase+k] ? vic_owner_q[k] : '0);
     end
     pick_req = req_t'(bits);
   end
@@ -899,6 +912,8 @@ module crw_trk
       iss_o.grant        = pick_fields.grant;
       iss_o.poison       = |(pick_vec & poison_q);
       iss_o.targets      = pick_fields.targets;
+      iss_o.vic_own      = pick_fields.vic_own;
+      iss_o.vic_owner    = pick_fields.vic_owner;
     end else if (link_offer) begin
       iss_src   = IssLink;
       iss_o.trk = link_idx;

@@ -116,6 +116,8 @@ module tb_trk_env
       .res_i         (res),
       .vic_addr_i    ('0),
       .vic_targets_i ('0),
+      .vic_own_i     (SfOwnNone),
+      .vic_owner_i   ('0),
       .vic_free_o    (vic_free),
       .vic_trk_o     (vic_trk),
       .snp_done_valid_i (1'b0),
