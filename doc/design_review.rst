@@ -16,7 +16,9 @@ found five more cases (HN-R13 to HN-R17). The interface specification settles
 HN-R13 in its read flows (section 4.8), HN-R14 in its eviction flow (section
 4.9), HN-R16 in its rules for disabled cores (section 8.3) and HN-R17 by
 counting a WriteBack as passed once its DBID has been sent (section 4.14). The
-rule of HN-R15 is not written in it.
+rule of HN-R15 is not written in it. Two further cases (HN-R18 and HN-R19)
+came from failing top-level tests and from the victim flow of the snoop
+engine, and are settled in sections 4.8 and 4.14.
 
 ==========
 1 Findings
@@ -158,4 +160,19 @@ yet covered. The table is updated as the tests land.
 |        | tracker goes ahead of the WriteBack,     |          | has been sent DBID. Those need |                                      |
 |        | finds nothing to write and completes,    |          | no further tracker, so no      |                                      |
 |        | and memory keeps the old value.          |          | deadlock follows.              |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R18 | Cores 0 and 1 share X. Core 1's          | high     | A ReadShared that finds the    | Top-level                            |
+|        | CleanUnique invalidates core 0, whose    |          | safe form sends SnpInvalidate  | model_parity_safe_form_then_upgrade  |
+|        | own CleanUnique is retried. X's entry    |          | to every other core and writes | and                                  |
+|        | then gets a parity error, and core 2's   |          | the requester alone, granted E | model_parity_readshared_dirty_owner. |
+|        | ReadShared broadcasts SnpShared and      |          | (RS5).                         | Protocol model crw_protocol of make  |
+|        | writes every core present, so core 0's   |          |                                | model.                               |
+|        | resent CleanUnique is answered as an     |          |                                |                                      |
+|        | upgrade without data.                    |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R19 | A filter eviction back-invalidates an    | low      | A silent target poisons a      | None (planned). No top-level test    |
+|        | entry with owner none, and one of its    |          | back-invalidated line only     | disables a sharer of a               |
+|        | sharers is snoop-disabled. The line is   |          | when it was the evicted        | back-invalidated line.               |
+|        | written poisoned although the LLC or     |          | entry's owner or the entry was |                                      |
+|        | memory holds its current data.           |          | unknown.                       |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
