@@ -1066,7 +1066,9 @@ class crw_tests;
     env.wait_cycles(20);
   endtask
 
-  // RS3 or RS4: core 0 holds M, core 1 reads
+  // RS3 or RS4: core 0 holds M, core 1 reads, then core 2 reads. Without a
+  // copy core 1's read leaves core 0 recorded as the owner of its O line, so
+  // core 2's read is forwarded by core 0 as well.
   task snoop_read_shared_owner(bit copy);
     line_addr_t line;
     env.start();
@@ -1094,8 +1096,9 @@ class crw_tests;
       issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
       wait_core(2);
     end
-    if (env.cores[0].forwards != 8)
-      sb.fail("test", $sformatf("owner forwarded %0d times, expected 8", env.cores[0].forwards));
+    if (env.cores[0].forwards != (copy ? 8 : 16))
+      sb.fail("test", $sformatf(
+              "owner forwarded %0d times, expected %0d", env.cores[0].forwards, copy ? 8 : 16));
     env.drain();
     env.readback();
   endtask
