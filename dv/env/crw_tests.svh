@@ -1206,8 +1206,10 @@ class crw_tests;
   endtask
 
   // Corner case: back-invalidation crossing a WriteBack. Sixteen M lines of
-  // core 0 fill one filter set, core 0 writes them all back while core 1's
-  // read of a seventeenth line evicts one entry.
+  // core 0 fill one filter set, one at a time so that the first line takes
+  // way 0, which is the victim of the tie. Core 1's read of a seventeenth line
+  // then evicts it while core 0 writes all sixteen back, the first line last,
+  // so its WriteBack still waits for DBID when the back-invalidation arrives.
   task backinv_cross_writeback();
     line_addr_t  lines  [$];
     int unsigned sf_set;
@@ -1225,12 +1227,14 @@ class crw_tests;
       env.used_lines[line] = 1;
       lines.push_back(line);
     end
-    for (int index = 0; index < 16; index++)
+    for (int index = 0; index < 16; index++) begin
       issue(env.cores[0].read_unique(lines[index], 1'b1) >= 0, "ReadUnique");
+      wait_core(0);
+    end
     env.wait_idle();
-    for (int index = 0; index < 16; index++)
-      issue(env.cores[0].write_back(lines[index]) >= 0, "WriteBack");
     issue(env.cores[1].read_shared(lines[16]) >= 0, "ReadShared");
+    for (int index = 15; index >= 0; index--)
+      issue(env.cores[0].write_back(lines[index]) >= 0, "WriteBack");
     env.wait_idle();
     if (env.cores[0].snoops_seen == 0) sb.fail("test", "no back-invalidation reached core 0");
     if (env.cores[0].crossings == 0) sb.fail("test", "the back-invalidation crossed no WriteBack");
