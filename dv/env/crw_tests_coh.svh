@@ -656,6 +656,11 @@ class crw_tests_coh extends crw_tests;
     env.wait_idle();
     env.cores[1].snoop_extra = 0;
     if (env.cores[2].done_reqs == 0) sb.fail("test", "core 2's read did not complete");
+    // The broadcast may not reach core 2 before its CompAck reaches the home,
+    // so it arrives after the cores are idle
+    for (int cycle = 0; cycle < 1000 && snooped(line, SnpInvalidate, mark) != '1; cycle++)
+      @(posedge env.vif.clk);
+    env.wait_idle();
     expect_vec(snooped(line, SnpInvalidate, mark), '1, "broadcast SnpInvalidate of the safe-form entry");
     foreach (env.cores[core]) begin
       if (env.cores[core].state_of(line) != StI)
