@@ -488,7 +488,7 @@ module crw_trk
       // placed would leave the line CAM before its CompAck.
       res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left && !res_i.exp_snp &&
                     !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i) &&
-                    !(exp_ack_q[i] && !ack_gone[i]);
+          !(exp_ack_q[i] && !ack_gone[i]);
       done_vec[i] = ((state_q[i] == TrkPost) && !post_left[i]) ||
                      ((state_q[i] == TrkPass) && res_done[i]);
     end
