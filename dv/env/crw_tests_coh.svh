@@ -19,6 +19,7 @@ class crw_tests_coh extends crw_tests;
       "sf_parity_no_victim":                  sf_parity_no_victim();
       "sf_evict_fewest_sharers":              sf_evict_fewest_sharers();
       "sf_evict_unpassed":                    sf_evict_unpassed();
+      "backinv_silent_sharer_clean":          backinv_silent_sharer_clean();
       "snoop_timeout_outstanding":            snoop_timeout_outstanding();
       "model_victim_behind_unpassed_request": model_victim_behind_unpassed_request();
       "model_pipe_victim_starved_by_replay":  model_pipe_victim_starved_by_replay();
@@ -515,6 +516,54 @@ class crw_tests_coh extends crw_tests;
     if (!snooped(line, SnpInvalidate, 0)[1]) sb.fail("test", "core 1 was not back-invalidated");
     env.drain();
     env.readback();
+  endtask
+
+  // HN-R19: cores 5 and 6 share X with no owner recorded, and X's entry has
+  // the fewest sharers of its full set. Core 6 stops before a read of a new
+  // line evicts X, so the back-invalidation times out on it. A sharer holds
+  // only a clean copy, so the line must not be poisoned.
+  task backinv_silent_sharer_clean();
+    line_addr_t lines[$];
+    core_vec_t present[$];
+    int unsigned counts[$];
+    int unsigned cores[$];
+    line_addr_t line;
+    line_addr_t evictor;
+    int unsigned set;
+    int unsigned silent;
+    crw_core_bfm::done_t done;
+    env.start();
+    log_all();
+    silent = 6;
+    set = rng.below(CrwCfgFull.SfSets);
+    line = env.line_in_sf_set(2, set);
+    issue_wait(5, env.cores[5].read_shared(line), line, "ReadShared");
+    issue_wait(silent, env.cores[silent].read_shared(line), line, "ReadShared");
+    for (int index = 0; index < 15; index++) counts.push_back(3);
+    cores = '{10, 11, 12};
+    fill_sf_set(2, set, counts, cores, lines, present);
+
+    // core 6 stops, and the eviction's snoop to it times out
+    env.cores[silent].stalled = 1;
+    evictor = env.line_in_sf_set(2, set);
+    issue_wait(13, env.cores[13].read_shared(evictor), evictor, "ReadShared");
+    env.wait_cycles(CrwCfgFull.SnpTimeout + CrwCfgFull.SnpTimeout / 8 + 200);
+    if (!snooped(line, SnpInvalidate, 0)[5]) sb.fail("test", "core 5 was not back-invalidated");
+    env.disable_core(silent);
+    env.cores[silent].abandon();
+
+    env.cores[2].record = 1;
+    issue_wait(2, env.cores[2].read_shared(line), line, "ReadShared");
+    if (env.cores[2].done_q.size() == 0) begin
+      sb.fail("test", "core 2 recorded no completion");
+    end else begin
+      done = env.cores[2].done_q.pop_front();
+      if (done.poison != 2'b00)
+        sb.fail("test", "a line back-invalidated with only a sharer silent was delivered poisoned");
+    end
+
+    // core 6 stays stopped, so the read-back, which reads through every core, is left out
+    env.drain();
   endtask
 
   // Four single-holder lines of core 1 with their CompAcks held, each with a
