@@ -170,9 +170,9 @@ yet covered. The table is updated as the tests land.
 |        | resent CleanUnique is answered as an     |          |                                |                                      |
 |        | upgrade without data.                    |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R19 | A filter eviction back-invalidates an    | low      | A silent target poisons a      | None (planned). No top-level test    |
-|        | entry with owner none, and one of its    |          | back-invalidated line only     | disables a sharer of a               |
-|        | sharers is snoop-disabled. The line is   |          | when it was the evicted        | back-invalidated line.               |
+| HN-R19 | A filter eviction back-invalidates an    | low      | A silent target poisons a      | Top-level                            |
+|        | entry with owner none, and one of its    |          | back-invalidated line only     | backinv_silent_sharer_clean.         |
+|        | sharers is snoop-disabled. The line is   |          | when it was the evicted        |                                      |
 |        | written poisoned although the LLC or     |          | entry's owner or the entry was |                                      |
 |        | memory holds its current data.           |          | unknown.                       |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
