@@ -1066,7 +1066,9 @@ class crw_tests;
     env.wait_cycles(20);
   endtask
 
-  // RS3 or RS4: core 0 holds M, core 1 reads
+  // RS3 or RS4: core 0 holds M, core 1 reads, then core 2 reads. Without a
+  // copy core 1's read leaves core 0 recorded as the owner of its O line, so
+  // core 2's read is forwarded by core 0 as well.
   task snoop_read_shared_owner(bit copy);
     line_addr_t line;
     env.start();
@@ -1094,8 +1096,9 @@ class crw_tests;
       issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
       wait_core(2);
     end
-    if (env.cores[0].forwards != 8)
-      sb.fail("test", $sformatf("owner forwarded %0d times, expected 8", env.cores[0].forwards));
+    if (env.cores[0].forwards != (copy ? 8 : 16))
+      sb.fail("test", $sformatf(
+              "owner forwarded %0d times, expected %0d", env.cores[0].forwards, copy ? 8 : 16));
     env.drain();
     env.readback();
   endtask
@@ -1203,8 +1206,10 @@ class crw_tests;
   endtask
 
   // Corner case: back-invalidation crossing a WriteBack. Sixteen M lines of
-  // core 0 fill one filter set, core 0 writes them all back while core 1's
-  // read of a seventeenth line evicts one entry.
+  // core 0 fill one filter set, one at a time so that the first line takes
+  // way 0, which is the victim of the tie. Core 1's read of a seventeenth line
+  // then evicts it while core 0 writes all sixteen back, the first line last,
+  // so its WriteBack still waits for DBID when the back-invalidation arrives.
   task backinv_cross_writeback();
     line_addr_t  lines  [$];
     int unsigned sf_set;
@@ -1222,12 +1227,14 @@ class crw_tests;
       env.used_lines[line] = 1;
       lines.push_back(line);
     end
-    for (int index = 0; index < 16; index++)
+    for (int index = 0; index < 16; index++) begin
       issue(env.cores[0].read_unique(lines[index], 1'b1) >= 0, "ReadUnique");
+      wait_core(0);
+    end
     env.wait_idle();
-    for (int index = 0; index < 16; index++)
-      issue(env.cores[0].write_back(lines[index]) >= 0, "WriteBack");
     issue(env.cores[1].read_shared(lines[16]) >= 0, "ReadShared");
+    for (int index = 15; index >= 0; index--)
+      issue(env.cores[0].write_back(lines[index]) >= 0, "WriteBack");
     env.wait_idle();
     if (env.cores[0].snoops_seen == 0) sb.fail("test", "no back-invalidation reached core 0");
     if (env.cores[0].crossings == 0) sb.fail("test", "the back-invalidation crossed no WriteBack");

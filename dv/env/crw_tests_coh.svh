@@ -19,6 +19,7 @@ class crw_tests_coh extends crw_tests;
       "sf_parity_no_victim":                  sf_parity_no_victim();
       "sf_evict_fewest_sharers":              sf_evict_fewest_sharers();
       "sf_evict_unpassed":                    sf_evict_unpassed();
+      "backinv_silent_sharer_clean":          backinv_silent_sharer_clean();
       "snoop_timeout_outstanding":            snoop_timeout_outstanding();
       "model_victim_behind_unpassed_request": model_victim_behind_unpassed_request();
       "model_pipe_victim_starved_by_replay":  model_pipe_victim_starved_by_replay();
@@ -517,6 +518,54 @@ class crw_tests_coh extends crw_tests;
     env.readback();
   endtask
 
+  // HN-R19: cores 5 and 6 share X with no owner recorded, and X's entry has
+  // the fewest sharers of its full set. Core 6 stops before a read of a new
+  // line evicts X, so the back-invalidation times out on it. A sharer holds
+  // only a clean copy, so the line must not be poisoned.
+  task backinv_silent_sharer_clean();
+    line_addr_t lines[$];
+    core_vec_t present[$];
+    int unsigned counts[$];
+    int unsigned cores[$];
+    line_addr_t line;
+    line_addr_t evictor;
+    int unsigned set;
+    int unsigned silent;
+    crw_core_bfm::done_t done;
+    env.start();
+    log_all();
+    silent = 6;
+    set = rng.below(CrwCfgFull.SfSets);
+    line = env.line_in_sf_set(2, set);
+    issue_wait(5, env.cores[5].read_shared(line), line, "ReadShared");
+    issue_wait(silent, env.cores[silent].read_shared(line), line, "ReadShared");
+    for (int index = 0; index < 15; index++) counts.push_back(3);
+    cores = '{10, 11, 12};
+    fill_sf_set(2, set, counts, cores, lines, present);
+
+    // core 6 stops, and the eviction's snoop to it times out
+    env.cores[silent].stalled = 1;
+    evictor = env.line_in_sf_set(2, set);
+    issue_wait(13, env.cores[13].read_shared(evictor), evictor, "ReadShared");
+    env.wait_cycles(CrwCfgFull.SnpTimeout + CrwCfgFull.SnpTimeout / 8 + 200);
+    if (!snooped(line, SnpInvalidate, 0)[5]) sb.fail("test", "core 5 was not back-invalidated");
+    env.disable_core(silent);
+    env.cores[silent].abandon();
+
+    env.cores[2].record = 1;
+    issue_wait(2, env.cores[2].read_shared(line), line, "ReadShared");
+    if (env.cores[2].done_q.size() == 0) begin
+      sb.fail("test", "core 2 recorded no completion");
+    end else begin
+      done = env.cores[2].done_q.pop_front();
+      if (done.poison != 2'b00)
+        sb.fail("test", "a line back-invalidated with only a sharer silent was delivered poisoned");
+    end
+
+    // core 6 stays stopped, so the read-back, which reads through every core, is left out
+    env.drain();
+  endtask
+
   // Four single-holder lines of core 1 with their CompAcks held, each with a
   // queued read of core 2, and four reads of new lines that evict them. A
   // victim tracker queued behind core 2's read would wait for a pass that
@@ -656,6 +705,11 @@ class crw_tests_coh extends crw_tests;
     env.wait_idle();
     env.cores[1].snoop_extra = 0;
     if (env.cores[2].done_reqs == 0) sb.fail("test", "core 2's read did not complete");
+    // The broadcast may not reach core 2 before its CompAck reaches the home,
+    // so it arrives after the cores are idle
+    for (int cycle = 0; cycle < 1000 && snooped(line, SnpInvalidate, mark) != '1; cycle++)
+      @(posedge env.vif.clk);
+    env.wait_idle();
     expect_vec(snooped(line, SnpInvalidate, mark), '1, "broadcast SnpInvalidate of the safe-form entry");
     foreach (env.cores[core]) begin
       if (env.cores[core].state_of(line) != StI)
@@ -761,7 +815,8 @@ class crw_tests_coh extends crw_tests;
 
   // Core 1 holds X in M with an entry of its own, whose presence bits were
   // located by an earlier read of core 0. Core 2's ReadShared finds the
-  // parity error (RS5): SnpShared with a copy to every core but core 2.
+  // parity error (RS5): SnpInvalidate to every core but core 2, core 1's
+  // dirty data collected by the home, and E granted to core 2.
   task model_parity_readshared_dirty_owner();
     line_addr_t line;
     int ram;
@@ -782,8 +837,9 @@ class crw_tests_coh extends crw_tests;
     sf_flip(ram, row, bits);
     env.cores[2].record = 1;
     issue_wait(2, env.cores[2].read_shared(line), line, "ReadShared");
-    check_done(2, ReqReadShared, StS, "ReadShared on a parity-error entry");
-    expect_vec(snooped(line, SnpShared, mark) | core_vec_t'(1 << 2), '1, "SnpShared broadcast");
+    check_done(2, ReqReadShared, StE, "ReadShared on a parity-error entry");
+    expect_vec(snooped(line, SnpInvalidate, mark) | core_vec_t'(1 << 2), '1,
+               "SnpInvalidate broadcast");
     foreach (env.cores[core]) begin
       foreach (env.cores[core].snoop_log[index]) begin
         if (env.cores[core].snoop_log[index].line == line &&
@@ -792,7 +848,7 @@ class crw_tests_coh extends crw_tests;
           sb.fail("test", $sformatf("core%0d got SnpShared without a copy", core));
       end
     end
-    if (env.cores[1].state_of(line) != StS) sb.fail("test", "core 1 is not in S after the broadcast");
+    if (env.cores[1].state_of(line) != StI) sb.fail("test", "core 1 still holds the line after the broadcast");
     issue_wait(0, env.cores[0].read_shared(line), line, "ReadShared");
     env.drain();
     env.readback();
