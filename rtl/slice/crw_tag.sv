@@ -412,12 +412,14 @@ module crw_tag
   // ===========================================================================
 
   logic [Ways-1:0][ErrKinds-1:0] err_kind;
+  logic [Ways-1:0][TagWidth-1:0] err_tag;
   logic                          err_push;
   logic                          err_full;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       err_kind[w] = {p3_shadow_err_q[w], p3_repl_err_q[w], p3_ce_q[w] || p3_ue_q[w]};
+      err_tag[w]  = p3_row_q[w].tag;
     end
   end
 
@@ -427,6 +429,7 @@ module crw_tag
 
   crw_tag_err #(
       .Ways      (Ways),
+      .TagWidth  (TagWidth),
       .CheckWidth(CheckWidth),
       .Depth     (ErrDepth)
   ) u_err (
@@ -434,6 +437,7 @@ module crw_tag
       .rst_n      (rst_n),
       .push_i     (err_push && !err_full),
       .set_i      (llc_set_t'(p3_set_q)),
+      .tag_i      (err_tag),
       .kind_i     (err_kind),
       .ue_i       (p3_ue_q),
       .ue_dirty_i (p3_ue_dirty_q),

@@ -59,6 +59,9 @@ module tb_tag_bench
     int       set;
     int       way;
     bit       tag_kind;
+    bit       addr_valid;
+    bit       addr_known;
+    addr_t    addr;
   } event_t;
 
   typedef struct {
@@ -212,24 +215,30 @@ module tb_tag_bench
       ue = (flips.code.size() == 2);
       shadow_read = model[set][w].dirty ^ (flips.shadow == OffShadow);
       parity_read = model[set][w].dirty ^ (flips.shadow == OffShadowPar);
+      // The tag of a way invalidated by a double-bit error is not modelled,
+      // so a later single-bit error there is checked for ADDR_VALID only
       if (flips.code.size() == 1) begin
-        expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 1});
+        expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 1, addr_valid: 1,
+                           addr_known: model[set][w].valid,
+                           addr: {model[set][w].tag, SetWidth'(set), LineOffWidth'(0)}});
       end else if (ue) begin
         bit dirty_possible = !(shadow_read == parity_read && !shadow_read);
         expected.push_back('{sev: dirty_possible ? SevUncontained : SevContained, set: set,
-                           way: w, tag_kind: 1});
+                           way: w, tag_kind: 1, addr_valid: 0, addr_known: 0, addr: '0});
         ue_any = 1;
         ue_dirty_any |= dirty_possible;
         model[set][w].valid = 0;
         model[set][w].dirty = 0;
       end
       if (flips.repl >= 0) begin
-        expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 0});
+        expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 0, addr_valid: 0,
+                           addr_known: 0, addr: '0});
         model[set][w].rrpv = 2'd2;
         model[set][w].hint = 0;
       end
       if (flips.shadow >= 0 && !ue) begin
-        expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 0});
+        expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 0, addr_valid: 0,
+                           addr_known: 0, addr: '0});
       end
     end
     pending.delete(set);
@@ -511,17 +520,23 @@ module tb_tag_bench
         exp_event = expected.pop_front();
         if (err.src !== ErrSrcTag || err.sev !== exp_event.sev ||
             int'(err.set) != exp_event.set || int'(err.way) != exp_event.way ||
-            (exp_event.tag_kind && err.syndrome == 0) || (!exp_event.tag_kind && err.syndrome != 0))
+            (exp_event.tag_kind && err.syndrome == 0) || (!exp_event.tag_kind && err.syndrome != 0) ||
+            err.addr_valid !== exp_event.addr_valid ||
+            (exp_event.addr_known && err.addr !== exp_event.addr))
           fail($sformatf(
-               "event set %0d way %0d sev %s syndrome %h, model set %0d way %0d sev %s %s",
+               "event set %0d way %0d sev %s syndrome %h address %b %h, model set %0d way %0d sev %s %s address %b %h",
                err.set,
                err.way,
                err.sev.name(),
                err.syndrome,
+               err.addr_valid,
+               err.addr,
                exp_event.set,
                exp_event.way,
                exp_event.sev.name(),
-               exp_event.tag_kind ? "tag" : "state"
+               exp_event.tag_kind ? "tag" : "state",
+               exp_event.addr_valid,
+               exp_event.addr
                ));
       end
     end
