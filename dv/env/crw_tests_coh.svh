@@ -164,38 +164,38 @@ class crw_tests_coh extends crw_tests;
 
   function void rams_of_depth(int unsigned depth, output int unsigned list[$]);
     list.delete();
-    foreach (crw_ram_hook_pkg::rams[index]) begin
-      if (crw_ram_hook_pkg::rams[index].depth == depth) list.push_back(index);
+    foreach (crw_ram_fault_pkg::rams[index]) begin
+      if (crw_ram_fault_pkg::rams[index].depth == depth) list.push_back(index);
     end
   endfunction
 
   task hook_settle();
     int unsigned guard;
     guard = 0;
-    while (crw_ram_hook_pkg::requests.size() != 0 && guard < 8) begin
+    while (crw_ram_fault_pkg::requests.size() != 0 && guard < 8) begin
       @(posedge env.vif.clk);
       guard++;
     end
-    if (crw_ram_hook_pkg::requests.size() != 0)
+    if (crw_ram_fault_pkg::requests.size() != 0)
       sb.fail("test", "RAM hook requests were not served by any RAM model");
   endtask
 
   task snapshot_rams(int unsigned list[$]);
-    foreach (list[index]) crw_ram_hook_pkg::request(list[index], crw_ram_hook_pkg::HookSnapshot, 0, 0);
+    foreach (list[index]) crw_ram_fault_pkg::request(list[index], crw_ram_fault_pkg::RamSnapshot, 0, 0);
     hook_settle();
   endtask
 
-  task diff_rams(int unsigned list[$], output crw_ram_hook_pkg::change_t found[$]);
-    crw_ram_hook_pkg::changes.delete();
-    foreach (list[index]) crw_ram_hook_pkg::request(list[index], crw_ram_hook_pkg::HookDiff, 0, 0);
+  task diff_rams(int unsigned list[$], output crw_ram_fault_pkg::change_t found[$]);
+    crw_ram_fault_pkg::changes.delete();
+    foreach (list[index]) crw_ram_fault_pkg::request(list[index], crw_ram_fault_pkg::RamDiff, 0, 0);
     hook_settle();
-    found = crw_ram_hook_pkg::changes;
+    found = crw_ram_fault_pkg::changes;
   endtask
 
   task flip_ram(int unsigned ram, int unsigned row, int unsigned bit_index);
     sb.info($sformatf("flip bit %0d of row %0d of %s", bit_index, row,
-                      crw_ram_hook_pkg::rams[ram].path));
-    crw_ram_hook_pkg::request(ram, crw_ram_hook_pkg::HookFlip, row, bit_index);
+                      crw_ram_fault_pkg::rams[ram].path));
+    crw_ram_fault_pkg::request(ram, crw_ram_fault_pkg::RamFlip, row, bit_index);
     hook_settle();
   endtask
 
@@ -212,7 +212,7 @@ class crw_tests_coh extends crw_tests;
   task sf_changed(line_addr_t line, output int ram, output int unsigned row,
                   output int unsigned bits[$]);
     int unsigned list[$];
-    crw_ram_hook_pkg::change_t found[$];
+    crw_ram_fault_pkg::change_t found[$];
     rams_of_depth(CrwCfgFull.SfSets, list);
     diff_rams(list, found);
     ram = -1;
@@ -1137,7 +1137,7 @@ class crw_tests_coh extends crw_tests;
     line_addr_t lines[$];
     line_addr_t fill;
     int unsigned list[$];
-    crw_ram_hook_pkg::change_t found[$];
+    crw_ram_fault_pkg::change_t found[$];
     int unsigned flipped;
     int unsigned set;
     env.start();
@@ -1146,10 +1146,10 @@ class crw_tests_coh extends crw_tests;
     foreach (lines[index]) issue_wait(0, env.cores[0].read_unique(lines[index], 1'b1), lines[index], "ReadUnique");
     foreach (lines[index]) issue_wait(0, env.cores[0].write_back(lines[index]), lines[index], "WriteBack");
     env.wait_idle();
-    foreach (crw_ram_hook_pkg::rams[index]) begin
-      if (crw_ram_hook_pkg::rams[index].width >= LineWidth &&
-          crw_ram_hook_pkg::rams[index].depth != CrwCfgFull.SfSets &&
-          crw_ram_hook_pkg::rams[index].depth != CrwCfgFull.LlcSets)
+    foreach (crw_ram_fault_pkg::rams[index]) begin
+      if (crw_ram_fault_pkg::rams[index].width >= LineWidth &&
+          crw_ram_fault_pkg::rams[index].depth != CrwCfgFull.SfSets &&
+          crw_ram_fault_pkg::rams[index].depth != CrwCfgFull.LlcSets)
         list.push_back(index);
     end
     snapshot_rams(list);
@@ -1300,7 +1300,7 @@ class crw_tests_coh extends crw_tests;
     int unsigned cores[$];
     line_addr_t c;
     int unsigned list[$];
-    crw_ram_hook_pkg::change_t found[$];
+    crw_ram_fault_pkg::change_t found[$];
     logic [31:0] count;
     int unsigned set;
     env.start();

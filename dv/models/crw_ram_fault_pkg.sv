@@ -1,5 +1,5 @@
 // =============================================================================
-// crw_ram_fault_pkg.sv : Flip rates and census of the RAM models
+// crw_ram_fault_pkg.sv : Fault requests, flip rates and census of RAM models
 // =============================================================================
 
 package crw_ram_fault_pkg;
@@ -8,52 +8,36 @@ package crw_ram_fault_pkg;
   // Control
   // ===========================================================================
 
-  // A testbench sets hold to stop new flips, for example before it reads
-  // the error counters
-  bit          hold = 0;
+  // A testbench sets hold to stop new random flips, for example before it
+  // reads the error counters
+  bit hold = 0;
 
   // ===========================================================================
-  // Directed flips
+  // Registry
   // ===========================================================================
 
-  // A request flips the listed bits of one row in every model whose kind and
-  // slice match and whose instance path contains part
+  // Kind is tag, sf, dat or buf, and slice -1 holds arrays outside the slices
   typedef struct {
+    string       path;
     string       kind;
     int          slice;
-    string       part;
-    int unsigned row;
-    int unsigned bits[4];
-    int unsigned count;
-  } flip_req_t;
+    int unsigned depth;
+    int unsigned width;
+  } ram_info_t;
 
-  flip_req_t   requests[$];
-  int unsigned applied = 0;
+  ram_info_t rams[$];
 
-  function automatic void plant(string kind, int slice, string part, int unsigned row,
-                                int unsigned first, int unsigned second = 0,
-                                int unsigned count = 1);
-    flip_req_t request;
-    request.kind = kind;
-    request.slice = slice;
-    request.part = part;
-    request.row = row;
-    request.bits[0] = first;
-    request.bits[1] = second;
-    request.count = count;
-    requests.push_back(request);
+  function automatic int unsigned register_ram(string path, int unsigned depth, int unsigned width);
+    ram_info_t info;
+    info.path  = path;
+    info.kind  = kind_of(path);
+    info.slice = slice_of(path);
+    info.depth = depth;
+    info.width = width;
+    rams.push_back(info);
+    return rams.size() - 1;
   endfunction
 
-  // ===========================================================================
-  // Census by array kind and slice
-  // ===========================================================================
-
-  // Slice -1 holds arrays outside the slices
-  int unsigned flips  [string][int];
-  int unsigned rereads[string][int];
-  int unsigned skipped[string][int];
-
-  // Kind of an array from its instance path: tag, sf, dat or buf
   function automatic string kind_of(string path);
     if (has(path, ".u_tag.")) return "tag";
     if (has(path, ".u_sf.")) return "sf";
@@ -82,6 +66,85 @@ package crw_ram_fault_pkg;
     return 0;
   endfunction
 
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  typedef enum int {
+    RamFlip,
+    RamSnapshot,
+    RamDiff
+  } ram_op_e;
+
+  localparam int unsigned MaxBits = 4;
+
+  // A flip request inverts count of the listed bits of one row
+  typedef struct {
+    int          ram;
+    ram_op_e     op;
+    int unsigned row;
+    int unsigned bits[MaxBits];
+    int unsigned count;
+  } request_t;
+
+  typedef struct {
+    int unsigned ram;
+    int unsigned row;
+    int unsigned bit_index;
+  } change_t;
+
+  // A request is served by its RAM model at the next falling clock edge, so
+  // that it never meets a port access of the same row. One that names no
+  // model stays queued, which the caller sees.
+  request_t requests[$];
+  change_t changes[$];
+  int unsigned applied = 0;
+
+  function automatic void request(int ram, ram_op_e op, int unsigned row, int unsigned bit_index);
+    request_t entry;
+    entry.ram     = ram;
+    entry.op      = op;
+    entry.row     = row;
+    entry.bits[0] = bit_index;
+    entry.count   = 1;
+    requests.push_back(entry);
+  endfunction
+
+  // Flips of one row in every model whose kind and slice match and whose
+  // instance path contains part
+  function automatic void plant(string kind, int slice, string part, int unsigned row,
+                                int unsigned first, int unsigned second = 0,
+                                int unsigned count = 1);
+    request_t entry;
+    entry.ram     = -1;
+    entry.op      = RamFlip;
+    entry.row     = row;
+    entry.bits[0] = first;
+    entry.bits[1] = second;
+    entry.count   = count;
+    foreach (rams[index]) begin
+      if (rams[index].kind == kind && rams[index].slice == slice && has(
+              rams[index].path, part
+          ) && row < rams[index].depth) begin
+        entry.ram = index;
+        requests.push_back(entry);
+      end
+    end
+    if (entry.ram < 0) requests.push_back(entry);
+  endfunction
+
+  function automatic void add_change(int unsigned ram, int unsigned row, int unsigned bit_index);
+    change_t entry;
+    entry.ram       = ram;
+    entry.row       = row;
+    entry.bit_index = bit_index;
+    changes.push_back(entry);
+  endfunction
+
+  // ===========================================================================
+  // Random flip rates
+  // ===========================================================================
+
   // Reads between flips: +ram_flip_every_<kind>=N, else +ram_flip_every=N
   function automatic int unsigned rate_of(string kind);
     int unsigned every;
@@ -90,6 +153,14 @@ package crw_ram_fault_pkg;
     void'($value$plusargs("ram_flip_every=%d", every));
     return every;
   endfunction
+
+  // ===========================================================================
+  // Census of random flips by array kind and slice
+  // ===========================================================================
+
+  int unsigned flips[string][int];
+  int unsigned rereads[string][int];
+  int unsigned skipped[string][int];
 
   function automatic void count_flip(string kind, int slice);
     if (flips.exists(kind) && flips[kind].exists(slice)) flips[kind][slice]++;

@@ -32,6 +32,8 @@ module crw_ram_sp_model #(
   bit                          flip_single;
   string                       flip_kind;
   int                          flip_slice;
+  int unsigned                 ram_index;
+  logic            [Width-1:0] snapshot   [];
 
   // Flipped bits not yet overwritten, by row
   logic            [Width-1:0] pending    [int unsigned];
@@ -58,8 +60,9 @@ module crw_ram_sp_model #(
     flip_seed  = 1;
     flip_count = 0;
     read_count = 0;
-    flip_kind  = crw_ram_fault_pkg::kind_of($sformatf("%m"));
-    flip_slice = crw_ram_fault_pkg::slice_of($sformatf("%m"));
+    ram_index  = crw_ram_fault_pkg::register_ram($sformatf("%m"), Depth, Width);
+    flip_kind  = crw_ram_fault_pkg::rams[ram_index].kind;
+    flip_slice = crw_ram_fault_pkg::rams[ram_index].slice;
     flip_every = crw_ram_fault_pkg::rate_of(flip_kind);
     flip_single = $test$plusargs("ram_flip_single");
     void'($value$plusargs("ram_flip_seed=%d", flip_seed));
@@ -86,70 +89,47 @@ module crw_ram_sp_model #(
     flip_count++;
   endtask
 
-  // Directed flips posted by a testbench, taken at the next clock edge
-  function automatic void take_requests();
-    for (int index = crw_ram_fault_pkg::requests.size() - 1; index >= 0; index--) begin
-      crw_ram_fault_pkg::flip_req_t request;
-      request = crw_ram_fault_pkg::requests[index];
-      if (request.kind != flip_kind || request.slice != flip_slice ||
-          !crw_ram_fault_pkg::has($sformatf("%m"), request.part) || request.row >= Depth) begin
-        continue;
-      end
-      for (int flip = 0; flip < request.count && flip < 4; flip++) begin
-        if (request.bits[flip] < Width) begin
-          mem[request.row][request.bits[flip]] = ~mem[request.row][request.bits[flip]];
-          if (!pending.exists(int'(request.row))) pending[int'(request.row)] = '0;
-          pending[int'(request.row)][request.bits[flip]] ^= 1'b1;
-          flip_count++;
-        end
-      end
-      crw_ram_fault_pkg::requests.delete(index);
-      crw_ram_fault_pkg::applied++;
-    end
-  endfunction
-
-  // Directed flips and row diffs requested through crw_ram_hook_pkg
-  int unsigned      hook_index;
-  logic [Width-1:0] shadow     [];
-
-  initial hook_index = crw_ram_hook_pkg::register_ram($sformatf("%m"), Depth, Width);
-
+  // Flips, snapshots and diffs posted through crw_ram_fault_pkg
   always @(negedge clk) begin
-    if (crw_ram_hook_pkg::requests.size() != 0) serve_hooks();
+    if (crw_ram_fault_pkg::requests.size() != 0) serve_requests();
   end
 
-  task automatic serve_hooks();
-    crw_ram_hook_pkg::request_t kept[$];
-    foreach (crw_ram_hook_pkg::requests[index]) begin
-      crw_ram_hook_pkg::request_t entry;
-      entry = crw_ram_hook_pkg::requests[index];
-      if (entry.ram != hook_index) begin
+  task automatic serve_requests();
+    crw_ram_fault_pkg::request_t kept[$];
+    foreach (crw_ram_fault_pkg::requests[index]) begin
+      crw_ram_fault_pkg::request_t entry;
+      entry = crw_ram_fault_pkg::requests[index];
+      if (entry.ram != int'(ram_index)) begin
         kept.push_back(entry);
         continue;
       end
       case (entry.op)
-        crw_ram_hook_pkg::HookFlip: begin
-          flip_bit(AddrWidth'(entry.row), BitWidth'(entry.bit_index));
+        crw_ram_fault_pkg::RamFlip: begin
+          for (int flip = 0; flip < entry.count && flip < crw_ram_fault_pkg::MaxBits; flip++) begin
+            if (entry.row < Depth && entry.bits[flip] < Width) begin
+              flip_bit(AddrWidth'(entry.row), BitWidth'(entry.bits[flip]));
+            end
+          end
         end
-        crw_ram_hook_pkg::HookSnapshot: begin
-          shadow = new[Depth];
-          foreach (mem[row]) shadow[row] = mem[row];
+        crw_ram_fault_pkg::RamSnapshot: begin
+          snapshot = new[Depth];
+          foreach (mem[row]) snapshot[row] = mem[row];
         end
         default: begin
           foreach (mem[row]) begin
-            if (shadow.size() == Depth && mem[row] !== shadow[row]) begin
+            if (snapshot.size() == Depth && mem[row] !== snapshot[row]) begin
               for (int bit_index = 0; bit_index < Width; bit_index++) begin
-                if (mem[row][bit_index] !== shadow[row][bit_index]) begin
-                  crw_ram_hook_pkg::add_change(hook_index, row, bit_index);
+                if (mem[row][bit_index] !== snapshot[row][bit_index]) begin
+                  crw_ram_fault_pkg::add_change(ram_index, row, bit_index);
                 end
               end
             end
           end
         end
       endcase
-      crw_ram_hook_pkg::served++;
+      crw_ram_fault_pkg::applied++;
     end
-    crw_ram_hook_pkg::requests = kept;
+    crw_ram_fault_pkg::requests = kept;
   endtask
 
   // ===========================================================================
@@ -164,7 +144,6 @@ module crw_ram_sp_model #(
     logic [   Width-1:0] fill;
     logic [   Width-1:0] row;
     logic [BitWidth-1:0] flip_index;
-    if (crw_ram_fault_pkg::requests.size() != 0) take_requests();
     if (ce_i && !we_i) begin
       row = mem[addr_i];
       read_count++;

@@ -1,7 +1,6 @@
 +define+CRW_TB_SELFTEST
 rtl/pkg/crw_pkg.sv
 dv/models/crw_ram_fault_pkg.sv
-dv/models/crw_ram_hook_pkg.sv
 +incdir+dv/env
 dv/env/crw_tb_if.sv
 dv/env/crw_tb_pkg.sv
