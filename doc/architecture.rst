@@ -494,9 +494,20 @@ Victim selection, insertion, aging and the hint follow the interface
 specification (section 4.11). The 16-way minimum of the effective RRPV is
 computed in P3 and the choice is registered into P4. A tag double-bit error
 is contained when the dirty shadow reads clean with good parity and
-uncontained otherwise. The replacement bias toward lines held in a private
-cache follows *Inclusive, Exclusive, and Non-Inclusive Last-Level Caches*,
-section "Back-invalidation is the price".
+uncontained otherwise.
+
+The errors that a pass finds are pushed in P3 as one record into a queue of
+four records, which sends one event per cycle, lowest way first and, within a
+way, the tag word ahead of the replacement and shadow bits. The record holds
+the corrected tag of every way, so the event of a single-bit tag error carries
+the line address. A double-bit error and a replacement or shadow error log
+their set and way only. The filter uses the same queue (``crw_err_queue``)
+with its own record. In both, a push that meets a full queue fails an
+assertion.
+
+The replacement bias toward lines held in a private cache follows
+*Inclusive, Exclusive, and Non-Inclusive Last-Level Caches*, section
+"Back-invalidation is the price".
 
 5.4 Snoop filter
 ----------------
@@ -985,6 +996,15 @@ total footprint, counted with a 2 um placement halo, and pads the width to
 whole macros. The macro choice is made in the synthesis build only (the
 ``SYNTHESIS`` define). Simulation uses a RAM model from ``dv/models`` with
 the same two-cycle read, into which the testbenches inject bit flips.
+
+Both models take their faults through one package (``crw_ram_fault_pkg``).
+Every model registers its instance path, array kind, slice, depth and width
+at time zero. Random single-bit flips are made in the row being read, at the
+rate that the plusargs give for the array kind. A test posts directed flips,
+row snapshots and row diffs as requests to one registered model, or to every
+model whose kind, slice and path match, and the model serves them at the next
+falling clock edge, away from its port accesses. A request that names no
+model stays queued, so the test that posted it sees the miss.
 
 The tiling that this rule gives at the full and layout sizes is given in the
 following table. It was computed from the wrappers' macro tables for this
