@@ -199,9 +199,15 @@ module crw_mem_rd
   axi_resp_e                 r_line_resp;
   logic                      r_line_err;
   logic                      r_done;
+  logic                      r_done_late;
+  logic                      r_last_in;
+  slot_t                     r_in_slot;
+  logic                      r_in_beat0_q;
+  logic                      r_in_poison;
   logic      [RbufWidth-1:0] rbuf_wr_mask;
   logic      [BeatCodeW-1:0] rbuf_wr_code;
   logic      [RbufWidth-1:0] rbuf_rd_row;
+  logic      [RbufWidth-1:0] rbuf_rd_code;
   logic      [          1:0] rbuf_rd_ce;
   logic      [          1:0] rbuf_rd_ue;
 
@@ -235,6 +241,15 @@ module crw_mem_rd
   assign r_line_resp = r_beat_err ? r_q.resp : resp_q[r_slot];
   assign r_line_err = r_line_resp[1];
   assign r_done = r_q_valid && r_second;
+  assign r_done_late = r_done && (state_q[r_slot] == SlotData);
+
+  // Last beat at the port, with the line poison known from the beat in flight
+  assign r_last_in = r_valid_i && r_ready_o && r_i.last;
+  assign r_in_slot = r_i.id[SlotWidth-1:0];
+  assign r_in_beat0_q = r_q_valid && !r_second && (r_slot == r_in_slot);
+  assign r_in_poison = (r_in_beat0_q ? (r_q.user[0] || r_q.resp[1]) :
+                        (poison_lo_q[r_in_slot] || resp_q[r_in_slot][1])) ||
+                       r_i.user[0] || r_i.resp[1];
 
   assign rbuf_wr_mask = r_second ? {{BeatCodeW{1'b1}}, {BeatCodeW{1'b0}}} :
       {{BeatCodeW{1'b0}}, {BeatCodeW{1'b1}}};
@@ -261,7 +276,7 @@ module crw_mem_rd
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_rbuf_dec
     crw_beat_dec u_dec (
-        .code_i   (rbuf_rd_row[beat*BeatCodeW+:BeatCodeW]),
+        .code_i   (rbuf_rd_code[beat*BeatCodeW+:BeatCodeW]),
         .word_en_i('1),
         .data_o   (rbuf_rd_data_o[beat*BeatWidth+:BeatWidth]),
         .ce_o     (rbuf_rd_ce[beat]),
@@ -339,6 +354,7 @@ module crw_mem_rd
   logic              fill_gnt_valid;
   logic              fill_load;
   logic              fill_direct;
+  logic              fill_early;
   logic              fill_fire;
   slot_t             fill_slot_q;
 
@@ -354,12 +370,15 @@ module crw_mem_rd
       .gnt_valid_o(fill_gnt_valid)
   );
 
-  assign fill_fire   = fill_valid_o && fill_ready_i;
-  assign fill_load   = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
+  assign fill_fire = fill_valid_o && fill_ready_i;
+  assign fill_load = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
 
-  // A line completing with no filled slot waiting is offered in the next cycle,
-  // with the poison that its last beat writes now
-  assign fill_direct = r_done && !fill_gnt_valid && (!fill_valid_o || fill_ready_i);
+  // A line whose last beat is taken at the port with nothing else waiting is
+  // offered in the next cycle, while that beat is still being written. A line
+  // that could not go early is offered after its last beat is written.
+  assign fill_direct = r_done_late && !fill_gnt_valid && (!fill_valid_o || fill_ready_i);
+  assign fill_early  = r_last_in && !fill_gnt_valid && !fill_direct &&
+                       (!fill_valid_o || fill_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,6 +396,11 @@ module crw_mem_rd
       fill_slot_q   <= r_slot;
       fill_trk_o    <= trk_q[r_slot];
       fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0];
+    end else if (fill_early) begin
+      fill_valid_o  <= 1'b1;
+      fill_slot_q   <= r_in_slot;
+      fill_trk_o    <= trk_q[r_in_slot];
+      fill_poison_o <= r_in_poison;
     end else if (fill_fire) begin
       fill_valid_o <= 1'b0;
     end
@@ -388,28 +412,51 @@ module crw_mem_rd
   // Read buffer port
   // ===========================================================================
 
-  logic [1:0] rbuf_valid_q;
-  logic [1:0] rbuf_poison_q[2];
-  line_addr_t rbuf_line_q[2];
+  logic       [          1:0] rbuf_valid_q;
+  logic       [          1:0] rbuf_poison_q[2];
+  line_addr_t                 rbuf_line_q  [2];
+  logic                       fwd_hit;
+  logic       [          1:0] fwd_valid_q;
+  logic       [BeatCodeW-1:0] fwd_code_q;
+  logic       [          1:0] rd_poison;
+
+  // An early fill reads its slot while the last beat is written, and the
+  // RAM returns the old half. That beat and its poison are forwarded.
+  assign fwd_hit = rbuf_rd_valid_i && r_q_valid && r_second && (r_slot == slot_t'(rbuf_rd_slot_i));
+
+  always_comb begin
+    rd_poison = {poison_hi_q[slot_t'(rbuf_rd_slot_i)], poison_lo_q[slot_t'(rbuf_rd_slot_i)]};
+    if (fwd_hit) begin
+      rd_poison = {r_q.user[0] || r_line_err, poison_lo_q[r_slot] || r_line_err};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rbuf_valid_q <= '0;
+      fwd_valid_q  <= '0;
     end else begin
       rbuf_valid_q <= {rbuf_valid_q[0], rbuf_rd_valid_i};
+      fwd_valid_q  <= {fwd_valid_q[0], fwd_hit};
     end
   end
 
   always_ff @(posedge clk) begin
-    rbuf_poison_q[0] <= {
-      poison_hi_q[slot_t'(rbuf_rd_slot_i)], poison_lo_q[slot_t'(rbuf_rd_slot_i)]
-    };
-    rbuf_poison_q[1] <= rbuf_poison_q[0];
-    rbuf_line_q[0] <= line_q[slot_t'(rbuf_rd_slot_i)];
-    rbuf_line_q[1] <= rbuf_line_q[0];
+    if (fwd_hit) begin
+      fwd_code_q <= rbuf_wr_code;
+    end
   end
 
-  assign rbuf_rd_valid_o  = rbuf_valid_q[1];
+  always_ff @(posedge clk) begin
+    rbuf_poison_q[0] <= rd_poison;
+    rbuf_poison_q[1] <= rbuf_poison_q[0];
+    rbuf_line_q[0]   <= line_q[slot_t'(rbuf_rd_slot_i)];
+    rbuf_line_q[1]   <= rbuf_line_q[0];
+  end
+
+  assign rbuf_rd_code = fwd_valid_q[1] ? {fwd_code_q, rbuf_rd_row[BeatCodeW-1:0]} : rbuf_rd_row;
+
+  assign rbuf_rd_valid_o = rbuf_valid_q[1];
   assign rbuf_rd_poison_o = rbuf_poison_q[1] | (rbuf_valid_q[1] ? rbuf_rd_ue : 2'b00);
 
   // ===========================================================================
@@ -497,7 +544,9 @@ module crw_mem_rd
             end
           end
           SlotData: begin
-            if (r_done && (r_slot == slot_t'(slot))) begin
+            if (fill_early && (r_in_slot == slot_t'(slot))) begin
+              state_q[slot] <= SlotFillReg;
+            end else if (r_done && (r_slot == slot_t'(slot))) begin
               state_q[slot] <= fill_direct ? SlotFillReg : SlotFilled;
             end
           end
@@ -570,7 +619,14 @@ module crw_mem_rd
   a_r_last_on_second :
   assert property (@(posedge clk) disable iff (!rst_n) r_q_valid |-> r_q.last == r_second);
   a_r_slot_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) r_q_valid |-> state_q[r_slot] == SlotData);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_q_valid |-> state_q[r_slot] == SlotData || (r_second && state_q[r_slot] == SlotFillReg));
+  a_fwd_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbuf_rd_valid_i && r_q_valid && (r_slot == slot_t'(rbuf_rd_slot_i)) |-> r_second);
+  a_early_slot_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_last_in |-> state_q[r_in_slot] == SlotData);
   a_ar_outstanding_limit :
   assert property (@(posedge clk) disable iff (!rst_n) ar_out_count_q <= CountWidth'(Cfg.MemRd));
   a_free_done_slot :
