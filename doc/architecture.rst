@@ -444,6 +444,14 @@ issued only when one more line is free. Fills therefore take priority over new
 reads, and hits cannot starve memory data. Hit lines are pushed into the
 egress in even cycles and fill lines in odd cycles.
 
+A fill is taken in an odd cycle, which also starts its read-buffer read for
+the LLC copy. When ``crw_mem`` offers the line with the fill, it is pushed
+into the egress in the cycle it is taken. Otherwise it is pushed two cycles
+later with the read-buffer data. A fill that arrives with its line while the
+push slot belongs to a fill taken two cycles earlier waits for the later push.
+A fill pushed at once keeps its header poison for the LLC copy, because the
+header table is then looked up for the next fill.
+
 A pass that lacks a resource found only in P4 aborts, and the tracker replays
 it later. The resources checked in P4 are a memory read slot for a miss, a
 memory write-buffer entry for a dirty victim or a WriteBack that goes to
@@ -625,6 +633,16 @@ while an event waits.
 outstanding transaction. The ID of a read is its read-buffer slot and the ID
 of a write is its write-buffer entry. An error response on either beat of a
 read poisons the whole line and raises one contained error event.
+
+A fill is offered in the cycle after its last R beat is taken, while that
+beat is still being written into the read buffer. A read-buffer read of the
+slot in that cycle takes the beat and its poison from the write side, because
+the RAM returns the old half. When the two beats of the line arrived in
+consecutive cycles, the fill is also offered with its line, formed from the R
+register and a copy of the first beat. That line is valid only while the R
+register still holds the last beat, which is the first cycle of the offer
+unless R stalls. A fill that cannot be offered at once is offered from the
+read buffer after its last beat is written, as before.
 
 5.7 Atomics and merges
 ----------------------
@@ -907,11 +925,13 @@ Signal                  Dir  Type           Description
 ``rd_addr_i``           in   addr_t         Line address
 ``rd_trk_i``            in   dbid_t         Requesting tracker
 ``rd_slot_o``           out  logic [4:0]    Read-buffer slot taken
-``fill_valid_o``        out  logic          Both beats of a read are in its slot
+``fill_valid_o``        out  logic          Both beats of a read have been taken
 ``fill_ready_i``        in   logic          Fill taken
 ``fill_slot_o``         out  logic [4:0]    Slot
 ``fill_trk_o``          out  dbid_t         Tracker
 ``fill_poison_o``       out  logic          Line poisoned (RUSER or error response)
+``fill_direct_o``       out  logic          The line is offered with the fill
+``fill_line_o``         out  line_t         Line of a fill offered with its line
 ``rbuf_rd_valid_i``     in   logic          Read-buffer line read
 ``rbuf_rd_slot_i``      in   logic [4:0]    Slot
 ``rbuf_rd_valid_o``     out  logic          Line read result, two cycles later

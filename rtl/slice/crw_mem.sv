@@ -25,6 +25,8 @@ module crw_mem
     output logic     [4:0] fill_slot_o,
     output dbid_t          fill_trk_o,
     output logic           fill_poison_o,
+    output logic           fill_direct_o,
+    output line_t          fill_line_o,
     // read buffer port and release
     input  logic           rbuf_rd_valid_i,
     input  logic     [4:0] rbuf_rd_slot_i,
@@ -87,6 +89,8 @@ module crw_mem
       .fill_slot_o     (fill_slot_o),
       .fill_trk_o      (fill_trk_o),
       .fill_poison_o   (fill_poison_o),
+      .fill_direct_o   (fill_direct_o),
+      .fill_line_o     (fill_line_o),
       .rbuf_rd_valid_i (rbuf_rd_valid_i),
       .rbuf_rd_slot_i  (rbuf_rd_slot_i),
       .rbuf_rd_valid_o (rbuf_rd_valid_o),

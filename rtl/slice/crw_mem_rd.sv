@@ -29,6 +29,8 @@ module crw_mem_rd
     output logic       [           4:0] fill_slot_o,
     output dbid_t                       fill_trk_o,
     output logic                        fill_poison_o,
+    output logic                        fill_direct_o,
+    output line_t                       fill_line_o,
     // read buffer port and release
     input  logic                        rbuf_rd_valid_i,
     input  logic       [           4:0] rbuf_rd_slot_i,
@@ -408,6 +410,31 @@ module crw_mem_rd
 
   assign fill_slot_o = 5'(fill_slot_q);
 
+  // Line of an early fill from the beat registers
+  logic  direct_q;
+  beat_t direct_lo_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_q <= 1'b0;
+    end else if (fill_early) begin
+      direct_q <= r_in_beat0_q;
+    end else if (fill_fire || (r_valid_i && r_ready_o)) begin
+      direct_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_early && r_in_beat0_q) begin
+      direct_lo_q <= r_q.data;
+    end
+  end
+
+  // The line is offered only while the register still holds its last beat,
+  // which is the cycle after that beat is taken unless R stalls.
+  assign fill_direct_o = fill_valid_o && direct_q;
+  assign fill_line_o   = {r_q.data, direct_lo_q};
+
   // ===========================================================================
   // Read buffer port
   // ===========================================================================
@@ -417,7 +444,7 @@ module crw_mem_rd
   line_addr_t                 rbuf_line_q  [2];
   logic                       fwd_hit;
   logic       [          1:0] fwd_valid_q;
-  logic       [BeatCodeW-1:0] fwd_code_q;
+  logic       [BeatCodeW-1:0] fwd_code_q   [2];
   logic       [          1:0] rd_poison;
 
   // An early fill reads its slot while the last beat is written, and the
@@ -443,7 +470,10 @@ module crw_mem_rd
 
   always_ff @(posedge clk) begin
     if (fwd_hit) begin
-      fwd_code_q <= rbuf_wr_code;
+      fwd_code_q[0] <= rbuf_wr_code;
+    end
+    if (fwd_valid_q[0]) begin
+      fwd_code_q[1] <= fwd_code_q[0];
     end
   end
 
@@ -454,7 +484,7 @@ module crw_mem_rd
     rbuf_line_q[1]   <= rbuf_line_q[0];
   end
 
-  assign rbuf_rd_code = fwd_valid_q[1] ? {fwd_code_q, rbuf_rd_row[BeatCodeW-1:0]} : rbuf_rd_row;
+  assign rbuf_rd_code = fwd_valid_q[1] ? {fwd_code_q[1], rbuf_rd_row[BeatCodeW-1:0]} : rbuf_rd_row;
 
   assign rbuf_rd_valid_o = rbuf_valid_q[1];
   assign rbuf_rd_poison_o = rbuf_poison_q[1] | (rbuf_valid_q[1] ? rbuf_rd_ue : 2'b00);
@@ -624,6 +654,9 @@ module crw_mem_rd
   a_fwd_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_rd_valid_i && r_q_valid && (r_slot == slot_t'(rbuf_rd_slot_i)) |-> r_second);
+  a_direct_line_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_direct_o |-> r_q.last && (r_slot == fill_slot_q));
   a_early_slot_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_last_in |-> state_q[r_in_slot] == SlotData);

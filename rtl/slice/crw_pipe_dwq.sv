@@ -33,6 +33,8 @@ module crw_pipe_dwq
     input  logic      [             4:0] fill_slot_i,
     input  dbid_t                        fill_trk_i,
     input  logic                         fill_poison_i,
+    input  logic                         fill_direct_i,
+    input  line_t                        fill_line_i,
     output logic                         rbuf_rd_valid_o,
     output logic      [             4:0] rbuf_rd_slot_o,
     input  logic                         rbuf_rd_valid_i,
@@ -81,6 +83,7 @@ module crw_pipe_dwq
     logic       array;
     dbid_t      trk;
     logic [4:0] slot;
+    logic       pushed;
     llc_set_t   set;
     llc_way_t   way;
     logic       poison;
@@ -112,6 +115,8 @@ module crw_pipe_dwq
   logic                  corr_done_vic;
 
   logic                  fill_go;
+  logic                  fill_now;
+  logic                  fill_late;
   logic                  fill_array;
   logic                  buf_go;
   dbid_t                 buf_trk;
@@ -234,6 +239,11 @@ module crw_pipe_dwq
                       (!fill_array || (slot_free && (prefer_fill_q || !buf_any)));
   assign buf_go = phase_odd_i && buf_any && slot_free && !(fill_go && fill_array);
 
+  // A fill whose line is offered with it goes into the egress at once, unless
+  // the slot is taken by a fill that read the buffer two cycles earlier
+  assign fill_late = fill_q[1].valid && !fill_q[1].pushed;
+  assign fill_now = fill_go && fill_direct_i && !fill_late;
+
   assign fill_ready_o = fill_go;
   assign egr_rsv_o = fill_go;
   assign rbuf_rd_valid_o = fill_go;
@@ -268,15 +278,17 @@ module crw_pipe_dwq
           array: fill_array,
           trk: fill_trk_i,
           slot: fill_slot_i,
+          pushed: fill_now,
           set: set_q[fill_idx],
           way: way_q[fill_idx],
-          poison: fill_poison_i
+          poison: fill_poison_i || (fill_now && hdr_poison_i)
       };
       buf_q[0] <= '{
           valid: buf_go,
           array: 1'b1,
           trk: buf_trk,
           slot: '0,
+          pushed: 1'b0,
           set: set_q[buf_gnt_idx],
           way: way_q[buf_gnt_idx],
           poison: poison_q[buf_gnt_idx]
@@ -301,16 +313,21 @@ module crw_pipe_dwq
   // Fill delivery (odd cycles)
   // ===========================================================================
 
+  logic  fill_hdr_poison;
   logic  fill_line_poison_lo;
   logic  fill_line_poison_hi;
   line_t fill_data_q;
   logic  fill_poison_q;
 
-  assign hdr_trk_o           = fill_q[1].trk;
-  assign fill_line_poison_lo = rbuf_rd_poison_i[0] || fill_q[1].poison || hdr_poison_i;
-  assign fill_line_poison_hi = rbuf_rd_poison_i[1] || fill_q[1].poison || hdr_poison_i;
+  // The header is looked up from registers only, so that the push decision
+  // stays off the table read. A fill pushed at once keeps the header poison
+  // in its job for the LLC copy, because the table then serves the next fill.
+  assign hdr_trk_o           = fill_late ? fill_q[1].trk : fill_trk_i;
+  assign fill_hdr_poison     = fill_late && hdr_poison_i;
+  assign fill_line_poison_lo = rbuf_rd_poison_i[0] || fill_q[1].poison || fill_hdr_poison;
+  assign fill_line_poison_hi = rbuf_rd_poison_i[1] || fill_q[1].poison || fill_hdr_poison;
 
-  assign egr_push_o          = fill_q[1].valid;
+  assign egr_push_o          = fill_late || fill_now;
 
   always_comb begin
     egr_line_o           = '0;
@@ -318,14 +335,14 @@ module crw_pipe_dwq
     egr_line_o.hdr.src   = slice_node(slice_id_i);
     egr_line_o.hdr.tgt   = hdr_tgt_i;
     egr_line_o.hdr.txn   = hdr_txn_i;
-    egr_line_o.hdr.dbid  = fill_q[1].trk;
+    egr_line_o.hdr.dbid  = fill_late ? fill_q[1].trk : fill_trk_i;
     egr_line_o.hdr.state = hdr_state_i;
     egr_line_o.hdr.err   = RespOk;
     egr_line_o.hdr.be    = '1;
     egr_line_o.one_beat  = 1'b0;
-    egr_line_o.poison_lo = fill_line_poison_lo;
-    egr_line_o.poison_hi = fill_line_poison_hi;
-    egr_line_o.data      = rbuf_rd_data_i;
+    egr_line_o.poison_lo = fill_late ? fill_line_poison_lo : (fill_poison_i || hdr_poison_i);
+    egr_line_o.poison_hi = fill_late ? fill_line_poison_hi : (fill_poison_i || hdr_poison_i);
+    egr_line_o.data      = fill_late ? rbuf_rd_data_i : fill_line_i;
   end
 
   assign rbuf_free_o      = fill_q[1].valid;
@@ -425,6 +442,10 @@ module crw_pipe_dwq
   a_vic_read_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (vic_clean || vic_corr) |-> wait_vic_q[rd_idx]);
+  a_fill_now_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_now |-> fill_valid_i && phase_odd_i);
+  a_fill_late_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_late |-> phase_odd_i);
   a_fill_odd :
   assert property (@(posedge clk) disable iff (!rst_n) fill_ready_o |-> phase_odd_i);
   /* verilator lint_on SYNCASYNCNET */

@@ -457,6 +457,8 @@ module crw_slice
   logic     [4:0] mem_fill_slot;
   dbid_t          mem_fill_trk;
   logic           mem_fill_poison;
+  logic           mem_fill_direct;
+  line_t          mem_fill_line;
   logic           rbuf_rd_valid;
   logic     [4:0] rbuf_rd_slot;
   logic           rbuf_rd_data_valid;
@@ -490,6 +492,8 @@ module crw_slice
       .fill_slot_o     (mem_fill_slot),
       .fill_trk_o      (mem_fill_trk),
       .fill_poison_o   (mem_fill_poison),
+      .fill_direct_o   (mem_fill_direct),
+      .fill_line_o     (mem_fill_line),
       .rbuf_rd_valid_i (rbuf_rd_valid),
       .rbuf_rd_slot_i  (rbuf_rd_slot),
       .rbuf_rd_valid_o (rbuf_rd_data_valid),
@@ -600,6 +604,8 @@ module crw_slice
       .mem_fill_slot_i        (mem_fill_slot),
       .mem_fill_trk_i         (mem_fill_trk),
       .mem_fill_poison_i      (mem_fill_poison),
+      .mem_fill_direct_i      (mem_fill_direct),
+      .mem_fill_line_i        (mem_fill_line),
       .rbuf_rd_valid_o        (rbuf_rd_valid),
       .rbuf_rd_slot_o         (rbuf_rd_slot),
       .rbuf_rd_valid_i        (rbuf_rd_data_valid),

@@ -37,6 +37,9 @@ module tb_datmem_mem
   int unsigned           min_rd_err = 0;
   int unsigned           min_wr_err = 0;
   int unsigned           min_reorders = 10;
+  int unsigned           rbuf_now_pct = 0;
+  int unsigned           min_rbuf_now = 0;
+  int unsigned           min_direct = 0;
   bit                    expect_full = 0;
 
   // ===========================================================================
@@ -53,8 +56,14 @@ module tb_datmem_mem
   logic            [4:0] fill_slot;
   dbid_t                 fill_trk;
   logic                  fill_poison;
+  logic                  fill_direct;
+  line_t                 fill_line;
   logic                  rbuf_rd_valid;
   logic            [4:0] rbuf_rd_slot;
+  logic                  rbuf_now_roll;
+  logic                  rbuf_now;
+  logic                  rbuf_rd_valid_in;
+  logic            [4:0] rbuf_rd_slot_in;
   logic                  rbuf_rd_valid_out;
   line_t                 rbuf_rd_data;
   logic            [1:0] rbuf_rd_poison;
@@ -86,8 +95,10 @@ module tb_datmem_mem
       .fill_slot_o     (fill_slot),
       .fill_trk_o      (fill_trk),
       .fill_poison_o   (fill_poison),
-      .rbuf_rd_valid_i (rbuf_rd_valid),
-      .rbuf_rd_slot_i  (rbuf_rd_slot),
+      .fill_direct_o   (fill_direct),
+      .fill_line_o     (fill_line),
+      .rbuf_rd_valid_i (rbuf_rd_valid_in),
+      .rbuf_rd_slot_i  (rbuf_rd_slot_in),
       .rbuf_rd_valid_o (rbuf_rd_valid_out),
       .rbuf_rd_data_o  (rbuf_rd_data),
       .rbuf_rd_poison_o(rbuf_rd_poison),
@@ -157,6 +168,8 @@ module tb_datmem_mem
   int unsigned     raw_hazards;
   int unsigned     waw_hazards;
   int unsigned     events_seen;
+  int unsigned     now_reads;
+  int unsigned     line_fills;
   int unsigned     errors = 0;
 
   task automatic fail(string message);
@@ -199,6 +212,9 @@ module tb_datmem_mem
     if ($value$plusargs("min_rd_err=%d", value)) min_rd_err = value;
     if ($value$plusargs("min_wr_err=%d", value)) min_wr_err = value;
     if ($value$plusargs("min_reorders=%d", value)) min_reorders = value;
+    if ($value$plusargs("rbuf_now_pct=%d", value)) rbuf_now_pct = value;
+    if ($value$plusargs("min_rbuf_now=%d", value)) min_rbuf_now = value;
+    if ($value$plusargs("min_direct=%d", value)) min_direct = value;
     if ($test$plusargs("expect_full")) expect_full = 1;
     if ($value$plusargs("mem_latency=%d", value)) u_axi.latency = value;
     if ($value$plusargs("mem_jitter=%d", value)) u_axi.jitter = value;
@@ -232,6 +248,12 @@ module tb_datmem_mem
   // Requester and scoreboard
   // ===========================================================================
 
+  // A fill may read its line in the cycle it is taken, as the slice pipe does,
+  // when no queued read holds the port
+  assign rbuf_now         = rbuf_now_roll && fill_valid && fill_ready && !rbuf_rd_valid;
+  assign rbuf_rd_valid_in = rbuf_rd_valid || rbuf_now;
+  assign rbuf_rd_slot_in  = rbuf_now ? fill_slot : rbuf_rd_slot;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid       <= 1'b0;
@@ -240,6 +262,7 @@ module tb_datmem_mem
       fill_ready     <= 1'b0;
       rbuf_rd_valid  <= 1'b0;
       rbuf_rd_slot   <= '0;
+      rbuf_now_roll  <= 1'b0;
       rbuf_free      <= 1'b0;
       rbuf_free_slot <= '0;
       wr_rsv         <= 1'b0;
@@ -258,6 +281,8 @@ module tb_datmem_mem
       raw_hazards = 0;
       waw_hazards = 0;
       events_seen = 0;
+      now_reads   = 0;
+      line_fills  = 0;
       for (int slot = 0; slot < Slots; slot++) begin
         slot_busy[slot]   = 0;
         slot_filled[slot] = 0;
@@ -320,8 +345,18 @@ module tb_datmem_mem
                  slot_poison[fill_slot] || slot_error[fill_slot]
                  ));
           end
+          if (fill_direct && !slot_error[fill_slot] && fill_line != slot_data[fill_slot]) begin
+            fail($sformatf(
+                 "slot %0d line %h offered with wrong data", fill_slot, slot_line[fill_slot]));
+          end
+          if (fill_direct) line_fills++;
           rd_pending[slot_line[fill_slot]]--;
-          rbuf_reads.push_back('{slot: fill_slot, due: now + $urandom_range(3)});
+          if (rbuf_now) begin
+            rbuf_checks.push_back('{slot: fill_slot, due: now + 2});
+            now_reads++;
+          end else begin
+            rbuf_reads.push_back('{slot: fill_slot, due: now + $urandom_range(3)});
+          end
         end
       end
 
@@ -429,6 +464,7 @@ module tb_datmem_mem
       end
 
       fill_ready <= chance(fill_ready_pct);
+      rbuf_now_roll <= chance(rbuf_now_pct);
 
       rbuf_rd_valid <= 1'b0;
       if (rbuf_reads.size() != 0 && rbuf_reads[0].due <= now) begin
@@ -466,6 +502,9 @@ module tb_datmem_mem
         if (u_axi.rd_errors_sent < min_rd_err) fail("too few read errors injected");
         if (u_axi.wr_errors_sent < min_wr_err) fail("too few write errors injected");
         if (u_axi.reorders < min_reorders) fail("too few reordered responses");
+        if (now_reads < min_rbuf_now) fail($sformatf("only %0d same-cycle fill reads", now_reads));
+        if (line_fills < min_direct)
+          fail($sformatf("only %0d fills offered with their line", line_fills));
         if (expect_full && (u_axi.rd_out_max != Slots || !saw_full)) begin
           fail($sformatf("at most %0d reads in flight", u_axi.rd_out_max));
         end

@@ -33,6 +33,8 @@ module tb_pipe;
   int mem_jitter = 0;
   int mem_rd_ready_pm = 1000;
   int mem_err_pm = 0;
+  int mem_line_pm = 0;
+  longint late_fill_time = -10;
   int mem_wr_entries = TbCfg.MemWr;
   int mem_wr_latency = 20;
   int init_cycles = 20;
@@ -126,6 +128,8 @@ module tb_pipe;
   logic         [4:0] mem_fill_slot;
   dbid_t              mem_fill_trk;
   logic               mem_fill_poison;
+  logic               mem_fill_direct;
+  line_t              mem_fill_line;
   logic               rbuf_rd_valid;
   logic         [4:0] rbuf_rd_slot;
   logic               rbuf_rd_data_valid;
@@ -263,6 +267,8 @@ module tb_pipe;
       .mem_fill_slot_i        (mem_fill_slot),
       .mem_fill_trk_i         (mem_fill_trk),
       .mem_fill_poison_i      (mem_fill_poison),
+      .mem_fill_direct_i      (mem_fill_direct),
+      .mem_fill_line_i        (mem_fill_line),
       .rbuf_rd_valid_o        (rbuf_rd_valid),
       .rbuf_rd_slot_o         (rbuf_rd_slot),
       .rbuf_rd_valid_i        (rbuf_rd_data_valid),
@@ -350,6 +356,7 @@ module tb_pipe;
       .err_pm_i        (mem_err_pm),
       .wr_entries_i    (mem_wr_entries),
       .wr_latency_i    (mem_wr_latency),
+      .line_pm_i       (mem_line_pm),
       .rd_valid_i      (mem_rd_valid),
       .rd_ready_o      (mem_rd_ready),
       .rd_addr_i       (mem_rd_addr),
@@ -360,6 +367,8 @@ module tb_pipe;
       .fill_slot_o     (mem_fill_slot),
       .fill_trk_o      (mem_fill_trk),
       .fill_poison_o   (mem_fill_poison),
+      .fill_direct_o   (mem_fill_direct),
+      .fill_line_o     (mem_fill_line),
       .rbuf_rd_valid_i (rbuf_rd_valid),
       .rbuf_rd_slot_i  (rbuf_rd_slot),
       .rbuf_rd_valid_o (rbuf_rd_data_valid),
@@ -458,6 +467,7 @@ module tb_pipe;
     logic      unlocked;
     logic      fill_taken;
     logic      fill_err;
+    logic      fill_line;
     longint    fill_time;
     logic      fill_poison;
     logic      hit_read;
@@ -1053,7 +1063,9 @@ module tb_pipe;
       end
       tk[trk].fill_taken = 1'b1;
       tk[trk].fill_err   = mem_fill_poison;
-      tk[trk].fill_time  = now;
+      tk[trk].fill_line  = mem_fill_direct && (late_fill_time != now - 2);
+      if (!tk[trk].fill_line) late_fill_time = now;
+      tk[trk].fill_time = now;
       tb_egr_rsv++;
       n_fills++;
     end
@@ -1145,9 +1157,18 @@ module tb_pipe;
           lo = dat_rd.poison || e.x.forced;
           hi = lo;
         end else begin
-          if (now != e.fill_time + 2) fail($sformatf("fill of trk %0d delivered late", trk));
-          lo = rbuf_rd_poison[0] || e.fill_err || e.x.forced;
-          hi = rbuf_rd_poison[1] || e.fill_err || e.x.forced;
+          // A fill offered with its line goes into the egress in the cycle it is taken,
+          // unless the push slot belongs to a fill taken two cycles earlier
+          if (e.fill_line) begin
+            if (now != e.fill_time)
+              fail($sformatf("fill of trk %0d offered with its line delivered late", trk));
+            lo = e.fill_err || e.x.forced;
+            hi = lo;
+          end else begin
+            if (now != e.fill_time + 2) fail($sformatf("fill of trk %0d delivered late", trk));
+            lo = rbuf_rd_poison[0] || e.fill_err || e.x.forced;
+            hi = rbuf_rd_poison[1] || e.fill_err || e.x.forced;
+          end
           tk[trk].fill_poison = lo || hi;
         end
         if (egr_line.hdr.op != DatCompData || egr_line.hdr.tgt != e.rq.src ||
@@ -1640,6 +1661,7 @@ module tb_pipe;
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("egr_lines=%d", egr_lines));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("mem_line_pm=%d", mem_line_pm));
     case (test)
       "hit_stream_egr4", "miss_stream_egr4": egr_lines = 4;
       "interlock": begin

@@ -14,6 +14,7 @@ module tb_pipe_mem
     input  int          err_pm_i,
     input  int          wr_entries_i,
     input  int          wr_latency_i,
+    input  int          line_pm_i,
     // reads
     input  logic        rd_valid_i,
     output logic        rd_ready_o,
@@ -25,6 +26,8 @@ module tb_pipe_mem
     output logic  [4:0] fill_slot_o,
     output dbid_t       fill_trk_o,
     output logic        fill_poison_o,
+    output logic        fill_direct_o,
+    output line_t       fill_line_o,
     input  logic        rbuf_rd_valid_i,
     input  logic  [4:0] rbuf_rd_slot_i,
     output logic        rbuf_rd_valid_o,
@@ -72,6 +75,8 @@ module tb_pipe_mem
   int           avail;
   int           reserved;
   logic         ready_roll_q;
+  logic         line_roll_q;
+  logic         offer_poison;
   logic   [1:0] rbuf_valid_q;
   int           rbuf_slot_q  [          2];
   int           free_slot;
@@ -110,6 +115,7 @@ module tb_pipe_mem
       avail            = wr_entries_i;
       reserved         = 0;
       ready_roll_q     = 1'b0;
+      line_roll_q      = 1'b0;
       rbuf_valid_q     = '0;
       rbuf_slot_q[0]   = 0;
       rbuf_slot_q[1]   = 0;
@@ -184,6 +190,7 @@ module tb_pipe_mem
         end
       end
       ready_roll_q = ($urandom_range(999) < rd_ready_pm_i);
+      line_roll_q  = ($urandom_range(999) < line_pm_i);
 
       // Writes hold an entry from the reservation until the write response
       if (wr_rsv_i) begin
@@ -210,14 +217,19 @@ module tb_pipe_mem
       end
     end
 
-    // Outputs change only through nonblocking updates, so the design samples settled values
+    // Outputs change only through nonblocking updates, so the design samples settled values.
+    // A line offered with its fill carries its RUSER poison in the fill poison, as crw_mem_rd does.
     free_slot = lowest_free();
+    offer_poison = (fill_queue.size() != 0) && (slots[fill_queue[0]].err ||
+                                                 (line_pm_i != 0 && slots[fill_queue[0]].poison));
     rd_ready_o       <= rst_n && (free_slot >= 0) && ready_roll_q;
     rd_slot_o        <= 5'(free_slot);
     fill_valid_o     <= (fill_queue.size() != 0);
     fill_slot_o      <= (fill_queue.size() != 0) ? 5'(fill_queue[0]) : '0;
     fill_trk_o       <= (fill_queue.size() != 0) ? slots[fill_queue[0]].trk : '0;
-    fill_poison_o    <= (fill_queue.size() != 0) ? slots[fill_queue[0]].err : 1'b0;
+    fill_poison_o    <= offer_poison;
+    fill_direct_o    <= (fill_queue.size() != 0) && line_roll_q;
+    fill_line_o      <= (fill_queue.size() != 0) ? slots[fill_queue[0]].data : '0;
     rbuf_rd_valid_o  <= rbuf_valid_q[1];
     rbuf_rd_data_o   <= slots[rbuf_slot_q[1]].data;
     rbuf_rd_poison_o <= {2{slots[rbuf_slot_q[1]].poison || slots[rbuf_slot_q[1]].err}};
