@@ -1075,6 +1075,34 @@ request, 48 cycles of memory, delivery), so it needs 29 of the 32 general
 trackers. The CompAck-wait entries keep the CompAck round trip off the
 tracker (HN-R11).
 
+When the requesters hold 32 reads outstanding to one slice and send the next
+one as each completes, the rate is 32 divided by the round trip at the core
+port. One request every two cycles therefore needs a round trip of at most 64
+cycles, the requester's own turnaround included, and the general trackers are
+not the limit. The planned path of a streaming miss is given in the following
+table, from REQ valid at the core port to the last CompData beat there.
+
+==================================  ======
+Step                                Cycles
+==================================  ======
+Crossbar, port to slice             2
+Wait for an even cycle              0 or 1
+P0 to the P4 decision               4
+AR register                         1
+Memory, AR to the first R beat      48
+Second R beat                       1
+Fill taken and pushed, first beat   1
+Second beat leaves the slice        1
+Crossbar, slice to port             2
+Port output register                1
+Total                               61 or 62
+==================================  ======
+
+The fill is taken in the cycle after its last R beat only when that cycle is
+odd, which holds for a pass issued in an even cycle and memory at its nominal
+latency. The streaming rate is measured by the top-level test
+``perf_miss_stream``.
+
 8.3 Storage
 -----------
 
