@@ -15,37 +15,41 @@ module crw_rr_arb #(
     output logic                gnt_valid_o
 );
 
+  // Set bit i when any bit below i is set, in log2(N) OR levels
+  function automatic logic [N-1:0] below_any(logic [N-1:0] value);
+    logic [N-1:0] spread;
+    spread = value << 1;
+    for (int shift = 1; shift < N; shift = shift * 2) begin
+      spread = spread | (spread << shift);
+    end
+    return spread;
+  endfunction
+
   // Thermometer of indices at or above the pointer
   logic [N-1:0] allowed_q;
   logic [N-1:0] req_high;
   logic [N-1:0] pick_from;
 
-  assign req_high  = req_i & allowed_q;
-  assign pick_from = (|req_high) ? req_high : req_i;
+  assign req_high    = req_i & allowed_q;
+  assign pick_from   = (|req_high) ? req_high : req_i;
 
-  // Lowest request in the chosen group
+  // Lowest request in the chosen group, and its index as an OR tree
+  assign gnt_o       = pick_from & ~below_any(pick_from);
+  assign gnt_valid_o = |req_i;
+
   always_comb begin
-    gnt_o     = '0;
     gnt_idx_o = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (pick_from[i]) begin
-        gnt_o     = '0;
-        gnt_o[i]  = 1'b1;
-        gnt_idx_o = IdxWidth'(i);
-      end
+    for (int i = 0; i < N; i++) begin
+      gnt_idx_o |= gnt_o[i] ? IdxWidth'(i) : '0;
     end
   end
-
-  assign gnt_valid_o = |req_i;
 
   // Pointer moves past the granted index
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allowed_q <= '1;
     end else if (advance_i && gnt_valid_o) begin
-      for (int i = 0; i < N; i++) begin
-        allowed_q[i] <= (i > int'(gnt_idx_o));
-      end
+      allowed_q <= below_any(gnt_o);
     end
   end
 

@@ -103,7 +103,6 @@ module crw_xbar
   logic      [ NumDatSrc-1:0] src_dat_last;
   dat_flit_t                  src_dat_data2  [NumDatSrc];
   logic      [ NumDatSrc-1:0] src_dat_last2;
-  logic      [ NumDatSrc-1:0] src_dat_cancel;
   logic      [ NumDatSrc-1:0] src_dat_alt;
 
   // Port output units
@@ -178,7 +177,6 @@ module crw_xbar
         .dat_src_req2_i  (po_dat_req2[port]),
         .dat_src_data2_i (src_dat_data2),
         .dat_src_last2_i (src_dat_last2),
-        .dat_src_cancel_i(src_dat_cancel),
         .dat_src_alt_i   (src_dat_alt),
         .dat_src_gnt2_o  (po_dat_gnt2[port]),
         .dat_src_allow_o (po_dat_allow[port]),
@@ -289,14 +287,6 @@ module crw_xbar
     end
   end
 
-  // A slice whose primary DAT offer won anywhere drops its secondary grant
-  always_comb begin
-    src_dat_cancel = '0;
-    for (int slice = 0; slice < NumSlices; slice++) begin
-      src_dat_cancel[slice] = dn_dat_gnt[slice];
-    end
-  end
-
   // ===========================================================================
   // Output state back to the inputs
   // ===========================================================================
@@ -383,7 +373,7 @@ module crw_xbar
     end
   end
 
-  // Secondary grants come after the cancel, so they are collected apart
+  // Secondary grants, which may come in the same cycle as the primary grant
   always_comb begin
     for (int slice = 0; slice < NumSlices; slice++) begin
       dn_dat_gnt2[slice] = 1'b0;

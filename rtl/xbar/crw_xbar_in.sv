@@ -27,12 +27,13 @@ module crw_xbar_in #(
     output data_t               req_data_o,
     output logic                req_last_o,
     input  logic                gnt_i,
-    // secondary offer, granted only where no primary asks and void when the primary wins
+    // secondary offer, granted only where no primary asks
     output logic  [NumDest-1:0] req2_o,
     output data_t               req2_data_o,
     output logic                req2_last_o,
     input  logic                gnt2_i,
-    output logic                consumed_o
+    // messages that left this cycle, two when both offers won
+    output logic  [        1:0] consumed_o
 );
 
   // ===========================================================================
@@ -114,19 +115,17 @@ module crw_xbar_in #(
 
   assign req_o       = prim_dest & allow_i;
   assign req_last_o  = prim_last;
-  // An offered second beat always wins its locked output, so a secondary offer then would
-  // only take an output that another input could use
-  assign req2_o      = (((prim_dest & open_q) != '0) && (req_o != '0)) ? '0 : (sec_dest & allow_i);
+  assign req2_o      = sec_dest & allow_i;
   assign req2_last_o = sec_last;
 
-  logic               fire;
+  // Both offers can win in one cycle, at two different outputs
   logic [NumDest-1:0] fired_dest;
-  logic               fired_last;
+  logic [NumDest-1:0] opened_dest;
 
-  assign fire       = gnt_i || gnt2_i;
-  assign fired_dest = gnt2_i ? sec_dest : prim_dest;
-  assign fired_last = gnt2_i ? sec_last : prim_last;
-  assign consumed_o = fire;
+  assign fired_dest = (gnt_i ? prim_dest : '0) | (gnt2_i ? sec_dest : '0);
+  assign opened_dest = (gnt_i && !prim_last ? prim_dest : '0) |
+                       (gnt2_i && !sec_last ? sec_dest : '0);
+  assign consumed_o = 2'(gnt_i) + 2'(gnt2_i);
 
   // ===========================================================================
   // Slot writes
@@ -151,7 +150,7 @@ module crw_xbar_in #(
   end
 
   assign store_arrival = arrival_valid_i && !(from_arrival && gnt_i);
-  assign pop_vec       = gnt2_i ? sec_vec : ((from_pick && gnt_i) ? prim_vec : '0);
+  assign pop_vec       = (gnt2_i ? sec_vec : '0) | ((from_pick && gnt_i) ? prim_vec : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,6 +299,7 @@ module crw_xbar_in #(
 
   option_t opt_prim[NumOpt];
   option_t opt_sec [NumOpt];
+  option_t opt_both[NumOpt];
   option_t opt_none[NumOpt];
   option_t opt_rr;
   option_t opt_alt;
@@ -319,6 +319,12 @@ module crw_xbar_in #(
     opt_sec[2]  = '{valid: prim_valid, dest: prim_dest, slot: prim_pos};
     opt_sec[3]  = opt_alt;
     opt_sec[4]  = '{valid: sec_last && sec_next != '0, dest: sec_dest, slot: sec_next};
+
+    opt_both[0] = opt_prim[0];
+    opt_both[1] = opt_sec[0];
+    opt_both[2] = opt_rr;
+    opt_both[3] = opt_alt;
+    opt_both[4] = opt_prim[4];
 
     opt_none[0] = opt_rr;
     opt_none[1] = '{valid: prim_valid, dest: prim_dest, slot: prim_pos};
@@ -364,6 +370,7 @@ module crw_xbar_in #(
 
   logic    [2*NumOpt-1:0] sel_prim;
   logic    [2*NumOpt-1:0] sel_sec;
+  logic    [2*NumOpt-1:0] sel_both;
   logic    [2*NumOpt-1:0] sel_none;
   option_t                next_prim;
   option_t                next_sec;
@@ -372,10 +379,16 @@ module crw_xbar_in #(
 
   assign sel_prim = first_two(opt_prim);
   assign sel_sec  = first_two(opt_sec);
+  assign sel_both = first_two(opt_both);
   assign sel_none = first_two(opt_none);
 
   always_comb begin
-    if (gnt_i) begin
+    if (gnt_i && gnt2_i) begin
+      next_prim = take(opt_both, sel_both[NumOpt-1:0]);
+      next_sec  = take(opt_both, sel_both[2*NumOpt-1:NumOpt]);
+      took_rr   = sel_both[2] || sel_both[NumOpt+2];
+      took_alt  = sel_both[NumOpt+3];
+    end else if (gnt_i) begin
       next_prim = take(opt_prim, sel_prim[NumOpt-1:0]);
       next_sec  = take(opt_prim, sel_prim[2*NumOpt-1:NumOpt]);
       took_rr   = sel_prim[1] || (DualOffer && sel_prim[NumOpt+1]);
@@ -430,9 +443,7 @@ module crw_xbar_in #(
       end else if (took_rr) begin
         pointer_q <= rr_gnt;
       end
-      if (fire) begin
-        open_q <= (open_q & ~fired_dest) | (fired_last ? '0 : fired_dest);
-      end
+      open_q <= (open_q & ~fired_dest) | opened_dest;
       if (cand != '0) begin
         if (use_free && ((cand & busy_i) != '0)) begin
           skip_q <= skip_q + 1'b1;
@@ -455,8 +466,8 @@ module crw_xbar_in #(
   assert property (@(posedge clk) disable iff (!rst_n) gnt_i |-> req_o != '0);
   a_gnt2_requested :
   assert property (@(posedge clk) disable iff (!rst_n) gnt2_i |-> req2_o != '0);
-  a_one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) !(gnt_i && gnt2_i));
+  a_second_needs_dual :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt2_i |-> DualOffer);
   a_sec_behind_prim :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sec_valid_q |-> prim_valid_q && DualOffer && (sec_dest_q & prim_dest_q) == '0);

@@ -24,7 +24,7 @@ module crw_xbar_in_single #(
     output logic                credit_o
 );
 
-  logic                consumed;
+  logic  [        1:0] consumed;
   logic  [NumDest-1:0] req2_unused;
   data_t               data2_unused;
   logic                last2_unused;
@@ -60,11 +60,11 @@ module crw_xbar_in_single #(
       .clk       (clk),
       .rst_n     (rst_n),
       .enable_i  (credit_enable_i),
-      .consumed_i(consumed),
+      .consumed_i(consumed[0]),
       .credit_o  (credit_o)
   );
 
   logic unused_second;
-  assign unused_second = ^{req2_unused, data2_unused, last2_unused};
+  assign unused_second = ^{req2_unused, data2_unused, last2_unused, consumed[1]};
 
 endmodule

@@ -142,7 +142,7 @@ module crw_xbar_link
   // ===========================================================================
 
   logic snp_consumed;
-  logic dat_consumed;
+  logic [1:0] dat_consumed;
   logic rsp_last_unused;
   logic snp_credit;
   logic rsp_credit;
@@ -222,8 +222,10 @@ module crw_xbar_link
       .credit_o  (snp_credit)
   );
 
+  // Both DAT offers can leave in one cycle, so two entries may be freed at once
   crw_credit_init #(
-      .Depth(Cfg.XbarDatDepth)
+      .Depth     (Cfg.XbarDatDepth),
+      .MaxConsume(2)
   ) u_dat_credit (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -6,9 +6,11 @@ module crw_xbar_out #(
     parameter  type         data_t      = logic,
     parameter  int unsigned NumIn       = 8,
     parameter  int unsigned CreditWidth = 5,
-    // Inputs may also make secondary offers
-    parameter  bit          HasSecond   = 1'b0,
-    localparam int unsigned IdxWidth    = (NumIn > 1) ? $clog2(NumIn) : 1
+    // Inputs below NumSecond may also make secondary offers
+    parameter  int unsigned NumSecond   = 0,
+    localparam int unsigned IdxWidth    = (NumIn > 1) ? $clog2(NumIn) : 1,
+    localparam int unsigned NumSrc      = NumIn + NumSecond,
+    localparam int unsigned SrcWidth    = (NumSrc > 1) ? $clog2(NumSrc) : 1
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -17,11 +19,10 @@ module crw_xbar_out #(
     input  data_t                   data_i        [NumIn],
     input  logic  [      NumIn-1:0] last_i,
     output logic  [      NumIn-1:0] gnt_o,
-    // secondary offers, served when no primary asks and void when the input's primary won
+    // secondary offers, served when no primary asks
     input  logic  [      NumIn-1:0] req2_i,
     input  data_t                   data2_i       [NumIn],
     input  logic  [      NumIn-1:0] last2_i,
-    input  logic  [      NumIn-1:0] cancel_i,
     input  logic  [      NumIn-1:0] alt_i,
     output logic  [      NumIn-1:0] gnt2_o,
     // output state for the inputs
@@ -69,7 +70,7 @@ module crw_xbar_out #(
   // Inputs that start a message here this cycle, seen by every other input
   logic [NumIn-1:0] starting;
 
-  assign starting = (req_i & ~last_i) | (HasSecond ? (req2_i & ~last2_i) : '0);
+  assign starting = (req_i & ~last_i) | ((NumSecond > 0) ? (req2_i & ~last2_i) : '0);
 
   always_comb begin
     for (int in = 0; in < NumIn; in++) begin
@@ -81,22 +82,25 @@ module crw_xbar_out #(
   // Arbitration and output register
   // ===========================================================================
 
-  logic [   NumIn-1:0] prim_gnt;
-  logic [IdxWidth-1:0] prim_idx;
-  logic                prim_any;
-  logic [   NumIn-1:0] sec_gnt;
-  logic [IdxWidth-1:0] sec_idx;
-  logic                sec_any;
-  logic                sec_fire;
-  logic [IdxWidth-1:0] gnt_idx;
-  logic                gnt_last;
+  logic  [   NumIn-1:0] prim_gnt;
+  logic  [IdxWidth-1:0] prim_idx;
+  logic                 prim_any;
+  logic  [   NumIn-1:0] sec_gnt;
+  logic  [IdxWidth-1:0] sec_idx;
+  logic                 sec_any;
+  logic                 sec_fire;
+  logic                 sec_last;
+  logic  [IdxWidth-1:0] gnt_idx;
+  logic                 gnt_last;
+  logic  [SrcWidth-1:0] src_idx;
+  data_t                sources  [NumSrc];
 
   // A primary offer with no secondary behind it goes first, because its input has no other
   // chance this cycle
-  logic [   NumIn-1:0] solo_req;
-  logic [   NumIn-1:0] prim_req;
+  logic  [   NumIn-1:0] solo_req;
+  logic  [   NumIn-1:0] prim_req;
 
-  assign solo_req = HasSecond ? (req_i & ~alt_i) : req_i;
+  assign solo_req = (NumSecond > 0) ? (req_i & ~alt_i) : req_i;
   assign prim_req = (solo_req != '0) ? solo_req : req_i;
 
   crw_rr_arb #(
@@ -111,45 +115,73 @@ module crw_xbar_out #(
       .gnt_valid_o(prim_any)
   );
 
-  if (HasSecond) begin : g_second
-    logic [NumIn-1:0] sec_req;
+  if (NumSecond > 0) begin : g_second
+    localparam int unsigned SecWidth = (NumSecond > 1) ? $clog2(NumSecond) : 1;
 
-    // Secondary offers only fill an output that no primary offer wants
-    assign sec_req = prim_any ? '0 : req2_i;
+    logic [NumSecond-1:0] sec_req;
+    logic [NumSecond-1:0] sec_pick;
+    logic [ SecWidth-1:0] sec_pick_idx;
+
+    // Secondary offers only fill an output that no primary offer wants. The primary and
+    // secondary offers of one input may both win, at two different outputs.
+    assign sec_req = prim_any ? '0 : req2_i[NumSecond-1:0];
 
     crw_rr_arb #(
-        .N(NumIn)
+        .N(NumSecond)
     ) u_arb2 (
         .clk        (clk),
         .rst_n      (rst_n),
         .req_i      (sec_req),
-        .advance_i  (sec_fire),
-        .gnt_o      (sec_gnt),
-        .gnt_idx_o  (sec_idx),
+        .advance_i  (sec_any),
+        .gnt_o      (sec_pick),
+        .gnt_idx_o  (sec_pick_idx),
         .gnt_valid_o(sec_any)
     );
 
-    assign sec_fire = sec_any && !cancel_i[sec_idx];
+    assign sec_gnt  = NumIn'(sec_pick);
+    assign sec_idx  = IdxWidth'(sec_pick_idx);
+    assign sec_last = last2_i[sec_idx];
+
+    logic unused_second;
+    always_comb begin
+      unused_second = ^{req2_i >> NumSecond, last2_i >> NumSecond};
+      for (int in = NumSecond; in < NumIn; in++) begin
+        unused_second ^= ^data2_i[in];
+      end
+    end
   end else begin : g_no_second
     assign sec_gnt  = '0;
     assign sec_idx  = '0;
     assign sec_any  = 1'b0;
-    assign sec_fire = 1'b0;
+    assign sec_last = 1'b1;
 
     logic unused_second;
     always_comb begin
-      unused_second = ^{req2_i, last2_i, cancel_i, alt_i};
+      unused_second = ^{req2_i, last2_i, alt_i};
       for (int in = 0; in < NumIn; in++) begin
         unused_second ^= ^data2_i[in];
       end
     end
   end
 
+  assign sec_fire = sec_any;
   assign fire     = prim_any || sec_fire;
   assign gnt_o    = prim_gnt;
-  assign gnt2_o   = sec_fire ? sec_gnt : '0;
+  assign gnt2_o   = sec_gnt;
   assign gnt_idx  = prim_any ? prim_idx : sec_idx;
-  assign gnt_last = prim_any ? last_i[prim_idx] : last2_i[sec_idx];
+  assign gnt_last = prim_any ? last_i[prim_idx] : sec_last;
+
+  // One line-wide mux per output, over the primary sources and then the secondary ones
+  always_comb begin
+    for (int in = 0; in < NumIn; in++) begin
+      sources[in] = data_i[in];
+    end
+    for (int in = NumIn; in < NumSrc; in++) begin
+      sources[in] = data2_i[in-NumIn];
+    end
+  end
+
+  assign src_idx = prim_any ? SrcWidth'(prim_idx) : SrcWidth'(NumIn + int'(sec_idx));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,10 +198,8 @@ module crw_xbar_out #(
   end
 
   always_ff @(posedge clk) begin
-    if (prim_any) begin
-      data_o <= data_i[prim_idx];
-    end else if (sec_any) begin
-      data_o <= data2_i[sec_idx];
+    if (fire) begin
+      data_o <= sources[src_idx];
     end
   end
 
@@ -185,6 +215,8 @@ module crw_xbar_out #(
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> credit_avail && enable_i);
   a_no_interleave :
   assert property (@(posedge clk) disable iff (!rst_n) fire && lock_q |-> gnt_idx == owner_q);
+  a_second_from_low_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n) (req2_i >> NumSecond) == '0);
   a_one_offer_per_input :
   assert property (@(posedge clk) disable iff (!rst_n) (req_i & req2_i) == '0);
   /* verilator lint_on SYNCASYNCNET */

@@ -28,7 +28,7 @@ module crw_xbar_out_single #(
       .data_t     (data_t),
       .NumIn      (NumIn),
       .CreditWidth(CreditWidth),
-      .HasSecond  (1'b0)
+      .NumSecond  (0)
   ) u_out (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -39,7 +39,6 @@ module crw_xbar_out_single #(
       .req2_i        ('0),
       .data2_i       (data_i),
       .last2_i       ('1),
-      .cancel_i      ('0),
       .alt_i         ('0),
       .gnt2_o        (gnt2_unused),
       .allow_o       (allow_o),

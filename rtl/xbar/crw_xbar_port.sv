@@ -40,23 +40,22 @@ module crw_xbar_port
     input  logic                       dat_gnt_i,
     // SNP output, one source per slice
     input  logic      [ NumSlices-1:0] snp_src_req_i,
-    input  snp_flit_t                  snp_src_data_i  [NumSlices],
+    input  snp_flit_t                  snp_src_data_i [NumSlices],
     output logic      [ NumSlices-1:0] snp_src_allow_o,
     output logic      [ NumSlices-1:0] snp_src_gnt_o,
     // RSP output, slices then retry managers
     input  logic      [ NumRspSrc-1:0] rsp_src_req_i,
-    input  rsp_flit_t                  rsp_src_data_i  [NumRspSrc],
+    input  rsp_flit_t                  rsp_src_data_i [NumRspSrc],
     output logic      [ NumRspSrc-1:0] rsp_src_allow_o,
     output logic      [ NumRspSrc-1:0] rsp_src_gnt_o,
     // DAT output, slices then ports, with secondary offers from the slices
     input  logic      [ NumDatSrc-1:0] dat_src_req_i,
-    input  dat_flit_t                  dat_src_data_i  [NumDatSrc],
+    input  dat_flit_t                  dat_src_data_i [NumDatSrc],
     input  logic      [ NumDatSrc-1:0] dat_src_last_i,
     output logic      [ NumDatSrc-1:0] dat_src_gnt_o,
     input  logic      [ NumDatSrc-1:0] dat_src_req2_i,
-    input  dat_flit_t                  dat_src_data2_i [NumDatSrc],
+    input  dat_flit_t                  dat_src_data2_i[NumDatSrc],
     input  logic      [ NumDatSrc-1:0] dat_src_last2_i,
-    input  logic      [ NumDatSrc-1:0] dat_src_cancel_i,
     input  logic      [ NumDatSrc-1:0] dat_src_alt_i,
     output logic      [ NumDatSrc-1:0] dat_src_gnt2_o,
     output logic      [ NumDatSrc-1:0] dat_src_allow_o,
@@ -284,7 +283,7 @@ module crw_xbar_port
       .data_t     (dat_flit_t),
       .NumIn      (NumDatSrc),
       .CreditWidth(CreditWidth),
-      .HasSecond  (1'b1)
+      .NumSecond  (NumSlices)
   ) u_dat_out (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -295,7 +294,6 @@ module crw_xbar_port
       .req2_i        (dat_src_req2_i),
       .data2_i       (dat_src_data2_i),
       .last2_i       (dat_src_last2_i),
-      .cancel_i      (dat_src_cancel_i),
       .alt_i         (dat_src_alt_i),
       .gnt2_o        (dat_src_gnt2_o),
       .allow_o       (dat_src_allow_o),
