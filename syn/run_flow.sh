@@ -35,6 +35,10 @@ esac
 export TMPDIR=/tmp
 export CRW_ROOT=${CRW_ROOT:-$root}
 
+# The flow runs serially and threads its tools by NUM_CORES. Under the job server of the
+# top Makefile, two flow targets start the same Yosys run, which then races on its outputs.
+unset MAKEFLAGS MFLAGS
+
 flow() {
   make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$syn_dir/config.mk" \
