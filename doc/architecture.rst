@@ -149,12 +149,17 @@ ahead. A message whose first beat has left continues first, and the other
 destinations are then served in rotation. The DAT input of each slice carries
 most of the block's data, so it makes a second, lower-priority offer to
 another destination. An output takes a secondary offer only when no primary
-offer asks for it, and the crossbar cancels a slice's secondary grant in any
-cycle in which its primary offer wins, so every input still moves at most one
-message per cycle. Among primary offers, an output first serves inputs that
-have no secondary offer, because those inputs have no other chance in that
-cycle. Core-to-core DAT for direct forwarding uses the same output arbiters as
-slice DAT.
+offer asks for it. Both offers of a slice may win in one cycle, at two
+different outputs, and the link then frees two buffer entries and owes the
+slice two DAT credits, which it returns one per cycle. No grant depends on a
+grant at another output, so each output decides from the offers alone. Among
+primary offers, an output first serves inputs that have no secondary offer,
+because those inputs have no other chance in that cycle. Core-to-core DAT for
+direct forwarding uses the same output arbiters as slice DAT.
+
+Each output arbiter finds its round-robin winner with a prefix OR of
+log2(inputs) levels, and each output has one data mux over its primary
+sources and the eight slice secondary sources.
 
 4.2 Snoops
 ----------
@@ -606,7 +611,7 @@ Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding
 Memory write buffer   16 lines    1R1W, bit mask, CAM   Lines being written to memory, with an
                                                         address CAM for the read-after-write and
                                                         write-after-write holds
-Egress FIFO           6 lines     Flops                 CompData lines leaving at one beat per
+Egress FIFO           6 lines     Flop RAM wrapper      CompData lines leaving at one beat per
                                                         cycle, bypassed when empty (HN-R12)
 ====================  ==========  ====================  ===========================================
 
@@ -958,10 +963,12 @@ Module              Parameters                            Function
 ==================  ====================================  ==========================================
 crw_fifo            data_t, Depth                         FIFO, head on ``pop_data_o``
 crw_credit          Width                                 Sender credit counter, resets to 0
-crw_credit_init     Depth                                 Receiver credit return, Depth credits
-                                                          after enable, then one per consumed entry
+crw_credit_init     Depth, MaxConsume                     Receiver credit return, Depth credits
+                                                          after enable, then one per consumed
+                                                          entry, at most one per cycle
 crw_rr_arb          N                                     Round-robin arbiter, pointer moves past
-                                                          the grant on ``advance_i``
+                                                          the grant on ``advance_i``, log2(N)
+                                                          levels
 crw_secded_enc      DataWidth                             Hsiao SECDED encoder
 crw_secded_dec      DataWidth                             Decoder with syndrome, ce and ue
 crw_ecc_pkg         none                                  Check width and column functions
@@ -970,16 +977,22 @@ crw_rst_sync        none                                  Reset synchronizer, tw
                                                           gated with the raw input
 crw_ram_sp          Depth, Width                          One-port RAM, two-cycle read
 crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask, two-cycle read
+crw_ram_flop        data_t, Depth                         Flop RAM, one write port, combinational
+                                                          read
 ==================  ====================================  ==========================================
 
 =======================
 7 RAMs and macro tiling
 =======================
 
-Every array sits behind one of two wrappers. ``crw_ram_sp`` is one-port and
+Every array sits behind one of three wrappers. ``crw_ram_sp`` is one-port and
 maps onto ASAP7 fakeram7 macros (no write mask), and ``crw_ram_1r1w`` maps
 onto fakeregfile macros (one read and one write port, bit mask). An array of
-4,096 bits or fewer is built from flops in either wrapper. Otherwise the
+4,096 bits or fewer is built from flops in either wrapper. ``crw_ram_flop``
+holds a shallow array that must be read in the cycle it is addressed, such as
+the six-line egress FIFO (6 x 838 bits). It keeps its entries in a packed
+array of flops with one write enable per entry, so the reader builds no
+memory and the flow's memory limit does not apply to it. Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
 total footprint, counted with a 2 um placement halo, and pads the width to
 whole macros. The macro choice is made in the synthesis build only (the

@@ -8,6 +8,8 @@ module crw_ram_flop #(
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                  clk,
+    // reset of the checks only, the entries are never reset
+    input  logic                  rst_n,
     input  logic                  wr_en_i,
     input  logic  [AddrWidth-1:0] wr_addr_i,
     input  data_t                 wr_data_i,
@@ -43,6 +45,6 @@ module crw_ram_flop #(
   // ===========================================================================
 
   a_wr_addr_range :
-  assert property (@(posedge clk) wr_en_i |-> int'(wr_addr_i) < Depth);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en_i |-> int'(wr_addr_i) < Depth);
 
 endmodule

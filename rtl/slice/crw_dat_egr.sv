@@ -52,6 +52,7 @@ module crw_dat_egr
       .Depth (Depth)
   ) u_lines (
       .clk      (clk),
+      .rst_n    (rst_n),
       .wr_en_i  (fifo_push),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(line_i),

@@ -67,16 +67,25 @@ module crw_xbar_out #(
   // A started two-beat message keeps the output until its last beat
   assign allow_o = (credit_avail && enable_i) ? (lock_q ? owner_vec : '1) : '0;
 
-  // Inputs that start a message here this cycle, seen by every other input
+  // Inputs that offered to start a message here, seen by every other input a cycle later.
+  // The inputs use busy_o only to order their next offers, and a same-cycle busy_o made the
+  // offer choice of every input wait on the offers of every other.
   logic [NumIn-1:0] starting;
+  logic [NumIn-1:0] busy_q;
 
   assign starting = (req_i & ~last_i) | ((NumSecond > 0) ? (req2_i & ~last2_i) : '0);
 
-  always_comb begin
-    for (int in = 0; in < NumIn; in++) begin
-      busy_o[in] = (starting & ~(NumIn'(1) << in)) != '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int in = 0; in < NumIn; in++) begin
+        busy_q[in] <= (starting & ~(NumIn'(1) << in)) != '0;
+      end
     end
   end
+
+  assign busy_o = busy_q;
 
   // ===========================================================================
   // Arbitration and output register
