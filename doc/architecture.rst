@@ -1086,6 +1086,44 @@ At 400 MHz a 32-bit add takes under half a cycle (about 1,100 ps at the slow
 corner), so the 64-bit atomic ALU gets two stages and the filter's 16-way
 popcount and minimum gets P3 and P4.
 
+8.4 Layout partition
+--------------------
+
+One slice at layout sizes synthesizes to 346,956 cells and 95 macros
+(``make synth SYNTH_TOP=layout``, netlist of the egress FIFO change, before the
+crossbar changes, which do not touch the slice). The flow takes a whole block
+only up to 40,000 cells, and about 30,000 cells route in an hour on the
+project machine while 60,000 need 18 GB. The slice's cells by unit are given
+in the following table.
+
+=====================  =======  ==========================================
+Unit                   Cells    Macros
+=====================  =======  ==========================================
+crw_dat                91,424   48 fakeram7_256x256, 13 fakeregfile_64x64
+  egress FIFO          26,142
+  ingress buffer       23,107   13 fakeregfile_64x64
+  correction queue     11,017
+  four banks           20,184   48 fakeram7_256x256
+crw_trk                74,986
+crw_sf                 41,808   4 fakeram7_256x256
+crw_snp                40,287
+crw_pipe               25,278
+crw_tag                24,482   4 fakeram7_256x256
+crw_mem read engine    24,320   13 fakeregfile_32x46
+crw_mem write engine   22,177   13 fakeregfile_32x46
+slice top              2,194
+=====================  =======  ==========================================
+
+``make pnr`` therefore takes the layout slice unit by unit from the one config
+and SDC. crw_pipe, crw_tag, the two memory engines, the egress FIFO and the
+ingress buffer are each under 30,000 cells and route in about an hour each.
+crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
+(40,287 cells) and crw_trk (74,986 cells, of which 66,296 in the tracker module
+itself) are past the limit as single modules, so they must be split in the RTL
+or built with fewer trackers at layout size before they can be routed. The egress FIFO holds 5,028 bits in flops
+because it must present its head in the cycle it is addressed. A fakeregfile
+behind it would need a prefetch register and would remove most of its cells.
+
 ==============
 9 I/O bridges
 ==============
