@@ -466,8 +466,10 @@ module crw_xbar_in #(
   assert property (@(posedge clk) disable iff (!rst_n) gnt_i |-> req_o != '0);
   a_gnt2_requested :
   assert property (@(posedge clk) disable iff (!rst_n) gnt2_i |-> req2_o != '0);
-  a_second_needs_dual :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt2_i |-> DualOffer);
+  if (!DualOffer) begin : g_single_check
+    a_no_second_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) !gnt2_i);
+  end
   a_sec_behind_prim :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sec_valid_q |-> prim_valid_q && DualOffer && (sec_dest_q & prim_dest_q) == '0);
