@@ -1089,12 +1089,14 @@ popcount and minimum gets P3 and P4.
 8.4 Layout partition
 --------------------
 
-One slice at layout sizes synthesizes to 346,956 cells and 95 macros
-(``make synth SYNTH_TOP=layout``, netlist of the egress FIFO change, before the
-crossbar changes, which do not touch the slice). The flow takes a whole block
-only up to 40,000 cells, and about 30,000 cells route in an hour on the
-project machine while 60,000 need 18 GB. The slice's cells by unit are given
-in the following table.
+One slice at layout sizes synthesizes to 346,956 cells and 95 macros with the
+flow's stock memory limit (``make synth SYNTH_TOP=layout``). The run was made
+on the tree of the egress FIFO change, before the arbiter and credit-return
+changes of the crossbar work, which also reach the slice. After floorplan-stage
+gate sizing the slice meets 2,500 ps at WC with 269 ps to spare. The flow takes
+a whole block only up to 40,000 cells, and about 30,000 cells route in an hour
+on the project machine while 60,000 need 18 GB. The slice's cells by unit are
+given in the following table.
 
 =====================  =======  ==========================================
 Unit                   Cells    Macros
@@ -1120,9 +1122,11 @@ ingress buffer are each under 30,000 cells and route in about an hour each.
 crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
 (40,287 cells) and crw_trk (74,986 cells, of which 66,296 in the tracker module
 itself) are past the limit as single modules, so they must be split in the RTL
-or built with fewer trackers at layout size before they can be routed. The egress FIFO holds 5,028 bits in flops
-because it must present its head in the cycle it is addressed. A fakeregfile
-behind it would need a prefetch register and would remove most of its cells.
+or built with fewer trackers at layout size before they can be routed.
+
+The egress FIFO holds 5,028 bits in flops because it must present its head in
+the cycle it is addressed. A fakeregfile behind it would need a prefetch
+register and would remove most of its cells.
 
 ==============
 9 I/O bridges
