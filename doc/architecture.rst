@@ -149,12 +149,17 @@ ahead. A message whose first beat has left continues first, and the other
 destinations are then served in rotation. The DAT input of each slice carries
 most of the block's data, so it makes a second, lower-priority offer to
 another destination. An output takes a secondary offer only when no primary
-offer asks for it, and the crossbar cancels a slice's secondary grant in any
-cycle in which its primary offer wins, so every input still moves at most one
-message per cycle. Among primary offers, an output first serves inputs that
-have no secondary offer, because those inputs have no other chance in that
-cycle. Core-to-core DAT for direct forwarding uses the same output arbiters as
-slice DAT.
+offer asks for it. Both offers of a slice may win in one cycle, at two
+different outputs, and the link then frees two buffer entries and owes the
+slice two DAT credits, which it returns one per cycle. No grant depends on a
+grant at another output, so each output decides from the offers alone. Among
+primary offers, an output first serves inputs that have no secondary offer,
+because those inputs have no other chance in that cycle. Core-to-core DAT for
+direct forwarding uses the same output arbiters as slice DAT.
+
+Each output arbiter finds its round-robin winner with a prefix OR of
+log2(inputs) levels, and each output has one data mux over its primary
+sources and the eight slice secondary sources.
 
 4.2 Snoops
 ----------
@@ -629,7 +634,7 @@ Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding
 Memory write buffer   16 lines    1R1W, bit mask, CAM   Lines being written to memory, with an
                                                         address CAM for the read-after-write and
                                                         write-after-write holds
-Egress FIFO           6 lines     Flops                 CompData lines leaving at one beat per
+Egress FIFO           6 lines     Flop RAM wrapper      CompData lines leaving at one beat per
                                                         cycle, bypassed when empty (HN-R12)
 ====================  ==========  ====================  ===========================================
 
@@ -993,10 +998,12 @@ Module              Parameters                            Function
 ==================  ====================================  ==========================================
 crw_fifo            data_t, Depth                         FIFO, head on ``pop_data_o``
 crw_credit          Width                                 Sender credit counter, resets to 0
-crw_credit_init     Depth                                 Receiver credit return, Depth credits
-                                                          after enable, then one per consumed entry
+crw_credit_init     Depth, MaxConsume                     Receiver credit return, Depth credits
+                                                          after enable, then one per consumed
+                                                          entry, at most one per cycle
 crw_rr_arb          N                                     Round-robin arbiter, pointer moves past
-                                                          the grant on ``advance_i``
+                                                          the grant on ``advance_i``, log2(N)
+                                                          levels
 crw_secded_enc      DataWidth                             Hsiao SECDED encoder
 crw_secded_dec      DataWidth                             Decoder with syndrome, ce and ue
 crw_ecc_pkg         none                                  Check width and column functions
@@ -1005,16 +1012,22 @@ crw_rst_sync        none                                  Reset synchronizer, tw
                                                           gated with the raw input
 crw_ram_sp          Depth, Width                          One-port RAM, two-cycle read
 crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask, two-cycle read
+crw_ram_flop        data_t, Depth                         Flop RAM, one write port, combinational
+                                                          read
 ==================  ====================================  ==========================================
 
 =======================
 7 RAMs and macro tiling
 =======================
 
-Every array sits behind one of two wrappers. ``crw_ram_sp`` is one-port and
+Every array sits behind one of three wrappers. ``crw_ram_sp`` is one-port and
 maps onto ASAP7 fakeram7 macros (no write mask), and ``crw_ram_1r1w`` maps
 onto fakeregfile macros (one read and one write port, bit mask). An array of
-4,096 bits or fewer is built from flops in either wrapper. Otherwise the
+4,096 bits or fewer is built from flops in either wrapper. ``crw_ram_flop``
+holds a shallow array that must be read in the cycle it is addressed, such as
+the six-line egress FIFO (6 x 838 bits). It keeps its entries in a packed
+array of flops with one write enable per entry, so the reader builds no
+memory and the flow's memory limit does not apply to it. Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
 total footprint, counted with a 2 um placement halo, and pads the width to
 whole macros. The macro choice is made in the synthesis build only (the
@@ -1144,6 +1157,48 @@ Line buffers            96 lines of 576 bits    55 kbit
 At 400 MHz a 32-bit add takes under half a cycle (about 1,100 ps at the slow
 corner), so the 64-bit atomic ALU gets two stages and the filter's 16-way
 popcount and minimum gets P3 and P4.
+
+8.4 Layout partition
+--------------------
+
+One slice at layout sizes synthesizes to 346,956 cells and 95 macros with the
+flow's stock memory limit (``make synth SYNTH_TOP=layout``). The run was made
+on the tree of the egress FIFO change, before the arbiter and credit-return
+changes of the crossbar work, which also reach the slice. After floorplan-stage
+gate sizing the slice meets 2,500 ps at WC with 269 ps to spare. The flow takes
+a whole block only up to 40,000 cells, and about 30,000 cells route in an hour
+on the project machine while 60,000 need 18 GB. The slice's cells by unit are
+given in the following table.
+
+=====================  =======  ==========================================
+Unit                   Cells    Macros
+=====================  =======  ==========================================
+crw_dat                91,424   48 fakeram7_256x256, 13 fakeregfile_64x64
+  egress FIFO          26,142
+  ingress buffer       23,107   13 fakeregfile_64x64
+  correction queue     11,017
+  four banks           20,184   48 fakeram7_256x256
+crw_trk                74,986
+crw_sf                 41,808   4 fakeram7_256x256
+crw_snp                40,287
+crw_pipe               25,278
+crw_tag                24,482   4 fakeram7_256x256
+crw_mem read engine    24,320   13 fakeregfile_32x46
+crw_mem write engine   22,177   13 fakeregfile_32x46
+slice top              2,194
+=====================  =======  ==========================================
+
+``make pnr`` therefore takes the layout slice unit by unit from the one config
+and SDC. crw_pipe, crw_tag, the two memory engines, the egress FIFO and the
+ingress buffer are each under 30,000 cells and route in about an hour each.
+crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
+(40,287 cells) and crw_trk (74,986 cells, of which 66,296 in the tracker module
+itself) are past the limit as single modules, so they must be split in the RTL
+or built with fewer trackers at layout size before they can be routed.
+
+The egress FIFO holds 5,028 bits in flops because it must present its head in
+the cycle it is addressed. A fakeregfile behind it would need a prefetch
+register and would remove most of its cells.
 
 ==============
 9 I/O bridges
