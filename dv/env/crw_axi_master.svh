@@ -31,16 +31,8 @@ class crw_axi_master;
     bit              w_done;
     bit              malformed;
     int              wlast_beat;
+    int unsigned     watch;
   } op_t;
-
-  // Values a line may show to a read, from its AR to its last beat
-  typedef struct {
-    line_t       value;
-    bit          maybe;
-    bit          unknown;
-    logic [1:0]  must;
-    int unsigned version;
-  } view_t;
 
   typedef struct {
     bit              write;
@@ -74,7 +66,6 @@ class crw_axi_master;
   int unsigned      w_beat;
   op_t              rd_open              [   axi_id_t]          [          $];
   op_t              wr_open              [   axi_id_t]          [          $];
-  view_t            views[int unsigned]                         [line_addr_t] [$];
   done_t            rd_part              [   axi_id_t];
   done_t            done_q               [          $];
   bit               w_sent[int unsigned];
@@ -127,9 +118,11 @@ class crw_axi_master;
     aw_q.delete();
     w_q.delete();
     w_beat = 0;
+    foreach (rd_open[id]) begin
+      foreach (rd_open[id][index]) ref_model.io_watch_end(rd_open[id][index].watch);
+    end
     rd_open.delete();
     wr_open.delete();
-    views.delete();
     rd_part.delete();
     w_sent.delete();
     writers.delete();
@@ -414,40 +407,13 @@ class crw_axi_master;
   // Reads against the line views
   // ===========================================================================
 
-  function view_t view_now(line_addr_t line);
-    view_t view;
-    view.value = ref_model.value_of(line);
-    view.version = ref_model.version_of(line);
-    view.maybe = ref_model.golden[line].maybe_poison;
-    view.unknown = ref_model.golden[line].unknown;
-    view.must = ref_model.io_must_of(line);
-    return view;
+  // The reference records every value a line takes while a read is open
+  function void open_views(ref op_t op);
+    op.watch = ref_model.io_watch_begin();
+    foreach (op.lanes[beat]) ref_model.io_watch_line(op.watch, op.lanes[beat].line);
   endfunction
 
-  function void open_views(op_t op);
-    foreach (op.lanes[beat]) begin
-      line_addr_t line;
-      line = op.lanes[beat].line;
-      if (!views[op.uid].exists(line)) views[op.uid][line].push_back(view_now(line));
-    end
-  endfunction
-
-  // Every line of an open read collects each new version it takes
-  function void track_views();
-    foreach (views[uid]) begin
-      foreach (views[uid][line]) begin
-        int unsigned version;
-        version = ref_model.version_of(line);
-        if (views[uid][line][$].version != version ||
-            views[uid][line][$].must != ref_model.io_must_of(
-                line
-            ))
-          views[uid][line].push_back(view_now(line));
-      end
-    end
-  endfunction
-
-  function bit view_fits(view_t view, lane_t lane, beat_t data, axi_resp_e resp);
+  function bit view_fits(crw_ref_model::io_view_t view, lane_t lane, beat_t data, axi_resp_e resp);
     bit poisoned;
     poisoned = resp == AxiRespSlvErr;
     if (poisoned) return view.maybe || view.unknown;
@@ -505,8 +471,8 @@ class crw_axi_master;
       slverr_beats++;
     end
     fits = 0;
-    foreach (views[op.uid][lane.line][index]) begin
-      if (view_fits(views[op.uid][lane.line][index], lane, data, resp)) begin
+    foreach (ref_model.io_views[op.watch][lane.line][index]) begin
+      if (view_fits(ref_model.io_views[op.watch][lane.line][index], lane, data, resp)) begin
         fits = 1;
         break;
       end
@@ -521,13 +487,12 @@ class crw_axi_master;
         mask[lane.line_beat*BeatBytes+byte_index] = 1'b1;
       end
       if (ref_model.io_resolve_masked(lane.line, value, mask)) begin
-        views[op.uid][lane.line].push_back(view_now(lane.line));
-        fits = view_fits(views[op.uid][lane.line][$], lane, data, resp);
+        fits = view_fits(ref_model.io_view_now(lane.line), lane, data, resp);
       end
     end
     if (!fits) begin
-      view_t view;
-      view = views[op.uid][lane.line][$];
+      crw_ref_model::io_view_t view;
+      view = ref_model.io_view_now(lane.line);
       sb.fail(name(), $sformatf(
               "read of %h ID %0d beat %0d (line %h bytes %0d..%0d): %s %h, expected %s %h (version %0d, poison must %b may %0d)",
               op.addr,
@@ -605,7 +570,6 @@ class crw_axi_master;
       return;
     end
     check_stable(rsp);
-    track_views();
 
     if (req.ar_valid && rsp.ar_ready) begin
       op_t op;
@@ -689,7 +653,7 @@ class crw_axi_master;
     if (beat + 1 == op.beats) begin
       done_t done;
       void'(rd_open[id].pop_front());
-      views.delete(op.uid);
+      ref_model.io_watch_end(op.watch);
       done = rd_part[id];
       done.finished = sb.cycle;
       rd_part.delete(id);

@@ -400,7 +400,7 @@ class crw_core_bfm;
     txns[index].atom_dw = dw;
     txns[index].atom_operand = operand;
     txns[index].atom_compare = compare;
-    ref_model.atomic_sent(addr, op, dw, operand, compare);
+    ref_model.atomic_sent(crw_ref_model::atom_key(id, index), addr, op, dw, operand, compare);
     return index;
   endfunction
 
@@ -771,6 +771,7 @@ class crw_core_bfm;
             end else if (flit.err != RespErr) begin
               sb.fail(name(), "misaligned Atomic answered Comp without an error");
             end
+            ref_model.atomic_drop(crw_ref_model::atom_key(id, index));
             free_txn(index);
           end
           default: begin
@@ -1024,6 +1025,7 @@ class crw_core_bfm;
     seen = txns[index].data[63:0] & mask;
     ref_model.atomic_reply = seen;
     problem = ref_model.atomic(
+        crw_ref_model::atom_key(id, index),
         txns[index].addr,
         txns[index].atom_op,
         txns[index].atom_dw,

@@ -9,6 +9,7 @@
 
   typedef struct {
     bit          atomic;
+    longint      requester;
     line_addr_t  line;
     longint      stream;
     line_be_t    mask;
@@ -30,13 +31,26 @@
     logic [1:0]  beats;
   } io_must_t;
 
+  // Values a line may show to an I/O read, from its AR to its last beat
+  typedef struct {
+    line_t       value;
+    bit          maybe;
+    bit          unknown;
+    logic [1:0]  must;
+    int unsigned version;
+  } io_view_t;
+
   localparam int unsigned IoOrderDepth = 20;
   localparam int unsigned IoSearchBudget = 2000;
 
   io_op_t                 io_ops[int unsigned];
   int unsigned            io_pending           [line_addr_t] [$];
   io_must_t               io_must              [line_addr_t];
+  int unsigned            io_atomic_of         [    longint];
   int unsigned            io_next_op;
+  io_view_t               io_views[int unsigned]              [line_addr_t] [$];
+  bit                     io_watchers[line_addr_t]            [int unsigned];
+  int unsigned            io_next_watch;
   logic            [63:0] atomic_reply;
   longint unsigned        io_commits;
   longint unsigned        io_commits_early;
@@ -125,6 +139,51 @@
     io_must[line].version = golden[line].version;
     io_must[line].beats   = beats;
     if (beats != 2'b00) golden[line].maybe_poison = 1;
+    io_note(line);
+  endfunction
+
+  // ===========================================================================
+  // Views of racing reads
+  // ===========================================================================
+
+  function io_view_t io_view_now(line_addr_t line);
+    io_view_t view;
+    touch(line);
+    view.value   = golden[line].value;
+    view.version = golden[line].version;
+    view.maybe   = golden[line].maybe_poison;
+    view.unknown = golden[line].unknown;
+    view.must    = io_must_of(line);
+    return view;
+  endfunction
+
+  function int unsigned io_watch_begin();
+    return io_next_watch++;
+  endfunction
+
+  function void io_watch_line(int unsigned watch, line_addr_t line);
+    if (io_views.exists(watch) && io_views[watch].exists(line)) return;
+    io_views[watch][line].push_back(io_view_now(line));
+    io_watchers[line][watch] = 1;
+  endfunction
+
+  function void io_watch_end(int unsigned watch);
+    if (!io_views.exists(watch)) return;
+    foreach (io_views[watch][line]) begin
+      if (!io_watchers.exists(line)) continue;
+      io_watchers[line].delete(watch);
+      if (io_watchers[line].num() == 0) io_watchers.delete(line);
+    end
+    io_views.delete(watch);
+  endfunction
+
+  // Called by every change of a line, so that a read open across several
+  // changes in one cycle sees each of them
+  function void io_note(line_addr_t line);
+    io_view_t view;
+    if (!io_watchers.exists(line)) return;
+    view = io_view_now(line);
+    foreach (io_watchers[line][watch]) io_views[watch][line].push_back(view);
   endfunction
 
   // Applies one pending operation to the golden line in coherence order
@@ -237,12 +296,17 @@
     io_ops.delete(handle);
   endfunction
 
-  function void atomic_sent(addr_t addr, atom_op_e op, logic dw, logic [63:0] operand,
-                            logic [63:0] compare);
+  static function longint atom_key(int unsigned node, int unsigned txn);
+    return longint'(node) * 256 + longint'(txn);
+  endfunction
+
+  function void atomic_sent(longint requester, addr_t addr, atom_op_e op, logic dw,
+                            logic [63:0] operand, logic [63:0] compare);
     io_op_t entry;
     if (atom_misaligned(addr, dw) || !atom_op_known(op)) return;
     entry = '{op: AtomAdd, default: '0};
     entry.atomic = 1;
+    entry.requester = requester;
     entry.line = addr[AddrWidth-1:LineOffWidth];
     entry.stream = -1;
     entry.addr = addr;
@@ -250,13 +314,52 @@
     entry.dw = dw;
     entry.operand = operand;
     entry.compare = compare;
-    void'(io_add(entry));
+    io_atomic_of[requester] = io_add(entry);
+  endfunction
+
+  // An atomic ended with an error Comp leaves its line as it was
+  function void atomic_drop(longint requester);
+    if (!io_atomic_of.exists(requester)) return;
+    io_write_drop(io_atomic_of[requester]);
+    io_atomic_of.delete(requester);
+  endfunction
+
+  // A delivery cannot tell two identical atomics apart, so it may have
+  // placed them in the other order. Their line values are the same in both
+  // orders, so a twin that was placed where this CompData says this atomic
+  // went trades records with it.
+  function int io_twin_of(int unsigned handle, logic [63:0] reply);
+    logic [63:0] width_mask;
+    io_op_t      mine;
+    width_mask = io_ops[handle].dw ? '1 : 64'hFFFF_FFFF;
+    mine = io_ops[handle];
+    foreach (io_ops[other]) begin
+      io_op_t twin;
+      twin = io_ops[other];
+      if (other == handle || !twin.atomic || !twin.committed) continue;
+      if (twin.addr != mine.addr || twin.op != mine.op || twin.dw != mine.dw ||
+          twin.operand != mine.operand || twin.compare != mine.compare)
+        continue;
+      if ((twin.old_value & width_mask) === (reply & width_mask)) return int'(other);
+    end
+    return -1;
+  endfunction
+
+  function int unsigned io_trade(int unsigned handle, int unsigned twin);
+    longint other;
+    other = io_ops[twin].requester;
+    io_ops[twin].requester = io_ops[handle].requester;
+    io_ops[handle].requester = other;
+    io_atomic_of[other] = handle;
+    return twin;
   endfunction
 
   // The old value and the poison rules of an atomic at its CompData. An
-  // atomic that no delivery has placed yet is applied now.
-  function string atomic_finish(addr_t addr, atom_op_e op, logic dw, logic [63:0] operand,
-                                logic [63:0] compare, logic reply_poison,
+  // atomic that no delivery has placed yet is applied now. The record is
+  // found by requester and transaction ID, so identical atomics in flight
+  // together keep their own order.
+  function string atomic_finish(longint requester, addr_t addr, atom_op_e op, logic dw,
+                                logic [63:0] operand, logic [63:0] compare, logic reply_poison,
                                 output logic [63:0] old_value);
     line_addr_t line;
     int         found;
@@ -267,20 +370,22 @@
     old_value = '0;
     if (!atom_op_known(op)) return $sformatf("atomic with unknown operation %0d", op);
     found = -1;
-    foreach (io_ops[handle]) begin
-      entry = io_ops[handle];
-      if (entry.atomic && entry.addr == addr && entry.op == op && entry.dw == dw &&
-          entry.operand == operand && entry.compare == compare) begin
-        if (entry.committed) begin
-          found = handle;
-          break;
-        end
-        if (found < 0) found = handle;
-      end
+    if (io_atomic_of.exists(requester)) begin
+      found = io_atomic_of[requester];
+      io_atomic_of.delete(requester);
+      if (!io_ops.exists(found)) found = -1;
     end
-    if (found < 0) begin
+    if (found >= 0) begin
+      entry = io_ops[found];
+      if (entry.addr != addr || entry.op != op || entry.dw != dw || entry.operand != operand ||
+          entry.compare != compare) begin
+        return $sformatf("atomic at %h from requester %0d finished with the record of another",
+                         addr, requester);
+      end
+    end else begin
       entry = '{op: AtomAdd, default: '0};
       entry.atomic = 1;
+      entry.requester = requester;
       entry.line = line;
       entry.stream = -1;
       entry.addr = addr;
@@ -290,7 +395,19 @@
       entry.compare = compare;
       found = io_add(entry);
     end
-    if (!io_ops[found].committed && !reply_poison) void'(io_place_atomic(found, atomic_reply));
+    if (!reply_poison) begin
+      logic [63:0] width_mask;
+      int          twin;
+      width_mask = dw ? '1 : 64'hFFFF_FFFF;
+      twin = -1;
+      if (io_ops[found].committed) begin
+        if ((io_ops[found].old_value & width_mask) !== (atomic_reply & width_mask))
+          twin = io_twin_of(found, atomic_reply);
+      end else if (!io_place_atomic(found, atomic_reply)) begin
+        twin = io_twin_of(found, atomic_reply);
+      end
+      if (twin >= 0) found = io_trade(found, twin);
+    end
     if (!io_ops[found].committed) io_commit(found);
     entry = io_ops[found];
     io_ops.delete(found);
@@ -431,4 +548,7 @@
     io_ops.delete();
     io_pending.delete();
     io_must.delete();
+    io_atomic_of.delete();
+    io_views.delete();
+    io_watchers.delete();
   endfunction

@@ -125,6 +125,7 @@ class crw_ref_model;
     golden[line].unknown = 0;
     versions[line][crw_digest(value)] = golden[line].version;
     stores++;
+    io_note(line);
     return problem;
   endfunction
 
@@ -140,24 +141,28 @@ class crw_ref_model;
     golden[line].unknown = 0;
     versions[line][crw_digest(value)] = golden[line].version;
     stores++;
+    io_note(line);
     return "";
   endfunction
 
   // Far atomic performed by the home; returns the expected old value
-  function string atomic(addr_t addr, atom_op_e op, logic dw, logic [63:0] operand,
-                         logic [63:0] compare, logic reply_poison, output logic [63:0] old_value);
-    return atomic_finish(addr, op, dw, operand, compare, reply_poison, old_value);
+  function string atomic(longint requester, addr_t addr, atom_op_e op, logic dw,
+                         logic [63:0] operand, logic [63:0] compare, logic reply_poison,
+                         output logic [63:0] old_value);
+    return atomic_finish(requester, addr, op, dw, operand, compare, reply_poison, old_value);
   endfunction
 
   function void mem_read_error(line_addr_t line);
     touch(line);
     golden[line].maybe_poison = 1;
+    io_note(line);
   endfunction
 
   // The memory model drops the data of a write that it answers with an error
   function void mem_write_error(line_addr_t line);
     touch(line);
     golden[line].unknown = 1;
+    io_note(line);
   endfunction
 
   // ===========================================================================
@@ -355,6 +360,7 @@ class crw_ref_model;
       else if (held == StS) golden[line].maybe_poison = 1;
       holders[line].state[core] = StI;
       holders[line].epoch[core]++;
+      io_note(line);
     end
     disabled[core] = 1;
   endfunction
@@ -364,6 +370,7 @@ class crw_ref_model;
     touch(line);
     if (certain) golden[line].must_poison = 1;
     else golden[line].maybe_poison = 1;
+    io_note(line);
   endfunction
 
   function void forget(int unsigned core, line_addr_t line);
@@ -403,6 +410,7 @@ class crw_ref_model;
       golden[line].version++;
       versions[line][crw_digest(value)] = golden[line].version;
     end
+    io_note(line);
   endfunction
 
   `include "crw_ref_io.svh"
