@@ -40,6 +40,7 @@
 
   function bit io_has_test(string name);
     return name inside {"atomic_edges", "atomic_misaligned", "atomic_undefined_op", "atomic_race", "atomic_poisoned",
+                        "atomic_twins", "atomic_memory_result", "io_read_atomic_race",
                         "io_bursts", "io_many_ids", "io_partial_race", "io_full_over_dirty",
                         "io_read_dirty_owner", "io_errors", "io_reset_traffic", "io_random_mixed", "io_malformed"};
   endfunction
@@ -59,6 +60,9 @@
       "atomic_undefined_op": atomic_misaligned(1'b1);
       "atomic_race":         atomic_race();
       "atomic_poisoned":     atomic_poisoned();
+      "atomic_twins":        atomic_twins();
+      "atomic_memory_result": atomic_memory_result();
+      "io_read_atomic_race": io_read_atomic_race();
       "io_bursts":           io_bursts();
       "io_many_ids":         io_many_ids();
       "io_partial_race":     io_partial_race();
@@ -643,6 +647,153 @@
     expect_at_least(env.ios[0].slverr_beats + env.ios[1].slverr_beats, 16,
                     "SLVERR beats from poisoned lines");
     env.drain();
+    env.readback();
+  endtask
+
+  // Eight cores send the same atomic to one operand in the same cycle. Each
+  // add returns its own old value and only the first swap and compare-swap
+  // see the line as it was, so a CompData paired with the wrong request
+  // shows as a wrong old value.
+  task atomic_twins();
+    line_addr_t lines[$];
+    atom_op_e   ops  [$];
+    env.start();
+    ops = '{AtomAdd, AtomSwap, AtomCas, AtomUmax, AtomXor};
+    for (int index = 0; index < 4; index++) lines.push_back(env.line_in_slice(index * 2 + 1));
+    for (int round = 0; round < 40; round++) begin
+      line_addr_t  line;
+      addr_t       addr;
+      logic        dw;
+      atom_op_e    op;
+      logic [63:0] operand;
+      logic [63:0] compare;
+      line = lines[round%lines.size()];
+      dw   = round[0];
+      op   = ops[round%ops.size()];
+      addr = crw_line_addr(line) | addr_t'(dw ? 8 * (round % 8) : 4 * (round % 16));
+      operand = (op == AtomAdd) ? 64'h1 : rng.next64();
+      compare = env.ref_model.value_of(line) >> (addr[5:0] * 8);
+      for (int core = 0; core < 8; core++) begin
+        issue(env.cores[core+(round%2)*8].atomic(addr, op, dw, operand, compare) >= 0, "Atomic");
+      end
+      env.wait_idle();
+    end
+    expect_at_least(env.ref_model.io_atomics, 40 * 8, "atomics completed");
+    env.drain();
+    env.readback();
+  endtask
+
+  // An atomic that misses the LLC writes its result to memory, and one that
+  // hits reads and writes only the LLC. Every core that holds the line is
+  // invalidated, the requester included.
+  task atomic_memory_result();
+    env.start();
+    for (int index = 0; index < 8; index++) begin
+      line_addr_t      line;
+      addr_t           addr;
+      longint unsigned reads;
+      longint unsigned writes;
+
+      // miss on a line never read
+      line = env.line_in_slice(index);
+      addr = crw_line_addr(line) | addr_t'(8 * index);
+      issue(env.cores[2].atomic(addr, AtomAdd, 1'b1, 64'h0101 + index, '0) >= 0, "Atomic");
+      env.wait_idle();
+      if (env.mems[index].peek(line) !== env.ref_model.value_of(line)) begin
+        sb.fail("test", $sformatf(
+                "atomic miss on line %h: memory holds version %0d, expected version %0d",
+                line,
+                env.ref_model.version_seen(
+                    line, env.mems[index].peek(line)
+                ),
+                env.ref_model.version_of(
+                    line
+                )
+                ));
+      end
+
+      // hit on a line filled by a read and dropped silently
+      line = env.line_in_slice(index);
+      issue(env.cores[3].read_shared(line) >= 0, "ReadShared");
+      wait_core(3);
+      issue(env.cores[3].silent_drop(line), "silent drop");
+      env.wait_idle();
+      reads  = mem_reads();
+      writes = mem_writes();
+      addr   = crw_line_addr(line) | addr_t'(4 * index + 32);
+      issue(env.cores[4].atomic(addr, AtomXor, 1'b0, 64'h5A5A_0F0F, '0) >= 0, "Atomic");
+      env.wait_idle();
+      expect_eq(mem_reads(), reads, "memory reads of an atomic that hits the LLC");
+      expect_eq(mem_writes(), writes, "memory writes of an atomic that hits the LLC");
+
+      // requester and two other cores share the line
+      line = env.line_in_slice(index);
+      for (int core = 5; core < 8; core++) begin
+        issue(env.cores[core].read_shared(line) >= 0, "ReadShared");
+        wait_core(core);
+      end
+      issue(env.cores[6].atomic(crw_line_addr(line) | 48'h18, AtomSmax, 1'b1, rng.next64(), '0
+            ) >= 0, "Atomic");
+      env.wait_idle();
+      for (int core = 5; core < 8; core++) expect_state(core, line, StI, "sharer after an atomic");
+
+      // dirty in another core
+      line = env.line_in_slice(index);
+      issue(env.cores[8].read_unique(line, 1'b1) >= 0, "ReadUnique");
+      wait_core(8);
+      issue(env.cores[9].atomic(crw_line_addr(line) | 48'h3C, AtomUmin, 1'b0, rng.next64(), '0
+            ) >= 0, "Atomic");
+      env.wait_idle();
+      expect_state(8, line, StI, "dirty owner after an atomic");
+    end
+    expect_eq(env.ref_model.io_atomics, 32, "atomics completed");
+    env.drain();
+    env.readback();
+  endtask
+
+  // I/O reads of every size race core stores, WriteBacks, I/O writes and
+  // atomics on the same 8 lines, so a line can change more than once while
+  // a read is open
+  task io_read_atomic_race();
+    line_addr_t      lines[$];
+    longint unsigned stop;
+    atom_op_e        ops  [$];
+    env.start();
+    ops = '{AtomAdd, AtomSwap, AtomOr, AtomSmin};
+    io_region_lines = 4;
+    for (int index = 0; index < 2; index++) io_regions.push_back(io_region(io_region_lines));
+    foreach (io_regions[index]) begin
+      for (int line = 0; line < io_region_lines; line++)
+      lines.push_back(io_regions[index][AddrWidth-1:LineOffWidth] + line_addr_t'(line));
+    end
+    foreach (env.ios[port]) env.ios[port].check_holders = 0;
+    io_write_pct = 20;
+    for (int core = 0; core < 4; core++) env.cores[core].pool = lines;
+    for (int core = 0; core < 4; core++) env.cores[core].traffic = 1;
+    stop = sb.cycle + cfg.cycles;
+    while (sb.cycle < stop) begin
+      @(posedge env.vif.clk);
+      io_traffic_step();
+      for (int core = 4; core < 12; core++) begin
+        line_addr_t line;
+        logic       dw;
+        addr_t      addr;
+        if (!rng.percent(8) || env.cores[core].busy >= 2) continue;
+        line = lines[rng.below(lines.size())];
+        if (env.cores[core].line_busy(line)) continue;
+        dw   = rng.percent(50);
+        addr = crw_line_addr(line) | addr_t'(rng.below(64) & (dw ? 56 : 60));
+        void'(env.cores[core].atomic(addr, ops[rng.below(ops.size())], dw, rng.next64(), '0));
+      end
+    end
+    env.traffic(0);
+    io_wait();
+    env.wait_idle();
+    foreach (env.ios[port]) env.ios[port].check_holders = 1;
+    expect_at_least(env.ref_model.io_atomics, 100, "atomics completed");
+    expect_at_least(env.ios[0].beats_checked + env.ios[1].beats_checked, 500, "R beats checked");
+    env.drain();
+    io_read_regions();
     env.readback();
   endtask
 

@@ -3,6 +3,7 @@
 // =============================================================================
 
 typedef class crw_tests;
+typedef class crw_tests_coh;
 
 class crw_tests_ras;
   typedef crw_ref_regs::reg_addr_t reg_addr_t;
@@ -66,6 +67,8 @@ class crw_tests_ras;
       "mnt_clean_vs_writeback": mnt_clean_vs_writeback();
       "mnt_reset_during":       mnt_reset_during();
       "scrub_errors":           scrub_errors();
+      "scrub_filter_parity":    scrub_filter_parity();
+      "ras_atomic_errors":      ras_atomic_errors();
       default:                  found = 0;
     endcase
   endtask
@@ -952,6 +955,43 @@ class crw_tests_ras;
     env.readback();
   endtask
 
+  // A misaligned atomic is logged as a protocol error with code 2, and one
+  // with an operation that is not listed with code 1, in the record of the
+  // slice that owns the line. The specification does not say whether
+  // ERR_ADDR holds the operand address or its line, so bits 5:0 are not
+  // compared.
+  task ras_atomic_errors();
+    start();
+    for (int index = 0; index < 16; index++) begin
+      line_addr_t  line;
+      int unsigned slice;
+      addr_t       addr;
+      bit          undefined;
+      slice = index % MaxSlices;
+      undefined = index >= MaxSlices;
+      line = env.line_in_slice(slice);
+      if (undefined) begin
+        addr = crw_line_addr(line) | 48'h8;
+        issue(env.cores[index].atomic(addr, atom_op_e'(10 + index % 6), 1'b1, 64'h1, '0) >= 0,
+              "Atomic");
+      end else begin
+        addr = crw_line_addr(line) | addr_t'(index[0] ? 6'h06 : 6'h3D);
+        issue(env.cores[index].atomic(addr, AtomAdd, index[0], 64'h1, '0) >= 0, "Atomic");
+      end
+      regs.expect_event(slice);
+      wait_core(index);
+      regs.log_error(slice, ErrSrcProt, SevContained, 1'b1, addr, 1'b0, 0, 0, 1'b1,
+                     undefined ? 8'd1 : 8'd2);
+      regs.forget(crw_ref_regs::err_reg(slice, crw_ref_regs::ErrAddrLoOff), 32'h3F);
+      settle_after_event(sb.cycle);
+      env.wait_cycles(40);
+      check_errors(slice, undefined ? "atomic with an undefined operation" : "misaligned atomic");
+      write(crw_ref_regs::err_reg(slice, crw_ref_regs::ErrStatusOff), 32'h1, "record cleared");
+      write(crw_ref_regs::IrqStatus, 32'hFFFF_FFFF, "IRQ_STATUS cleared");
+    end
+    check_all("end of test");
+  endtask
+
   // ===========================================================================
   // Maintenance commands
   // ===========================================================================
@@ -991,6 +1031,9 @@ class crw_tests_ras;
   task ras_mnt_cmd_rules();
     start();
     write(crw_ref_regs::IrqEnable, 32'h01FF_FF00, "MNT_DONE enabled");
+    check_write(crw_ref_regs::MntCmd, 32'h0000_0007, 4'b1110, "MNT_CMD with PSTRB[0] clear");
+    check(crw_ref_regs::MntStatus, "MNT_STATUS after a write with PSTRB[0] clear");
+    check(crw_ref_regs::MntCmd, "MNT_CMD after a write with PSTRB[0] clear");
     mnt_start(MntFlush);
     check(crw_ref_regs::MntCmd, "MNT_CMD during a flush");
     check(crw_ref_regs::MntStatus, "MNT_STATUS during a flush");
@@ -1079,30 +1122,64 @@ class crw_tests_ras;
     end
   endfunction
 
-  // Every command of a range under traffic on lines outside it
+  // After INV_RANGE or INV_SETWAY a line takes the value in memory, which
+  // must still be a version that was written
+  function void adopt_memory(line_addr_t line, string what);
+    int unsigned slice;
+    slice = crw_slice_of(line);
+    if (env.mems[slice].peek_poison(line) == 2'b00 &&
+        env.ref_model.version_seen(line, env.mems[slice].peek(line)) < 0)
+      sb.fail("test", $sformatf("%s: memory holds data of no written version for line %h", what,
+                                line));
+    env.ref_model.set_from_memory(line, env.mems[slice].peek(line),
+                                  env.mems[slice].peek_poison(line), 1'b0);
+  endfunction
+
+  // Every command of a range under traffic on lines outside it. A core
+  // that holds a range line dirty gets the snoop of its command, and the
+  // dirty data that INV_RANGE discards never reaches memory.
   task mnt_range_traffic();
     mnt_op_e ops[3];
+    snp_op_e snoops[3];
     start();
     ops = '{MntCleanRange, MntInvRange, MntCleanInvRange};
+    snoops = '{SnpClean, SnpMakeInvalid, SnpInvalidate};
     tests.private_pools(24, 0);
     for (int core = 12; core < 16; core++) env.cores[core].pool.delete();
+    for (int core = 12; core < 16; core++) env.cores[core].log_snoops = 1;
     env.traffic(1);
     foreach (ops[pick]) begin
       line_addr_t first;
       line_addr_t lines[$];
       int unsigned holder[$];
+      longint unsigned mark;
       first = line_addr_t'(42'h3_0000_0000) + line_addr_t'(pick) * 42'h10_0000;
       make_targets(first, 4096, 32, lines, holder);
+      mark = sb.cycle;
       mnt_setup_range(first, first + 4095);
       mnt_start(ops[pick]);
       mnt_wait($sformatf("%s under traffic", ops[pick].name()));
-      if (ops[pick] == MntInvRange) begin
-        foreach (lines[index]) begin
-          int unsigned slice;
-          slice = crw_slice_of(lines[index]);
-          env.ref_model.set_from_memory(lines[index], env.mems[slice].peek(lines[index]),
-                                        env.mems[slice].peek_poison(lines[index]), 1'b0);
+      foreach (lines[index]) begin
+        bit seen;
+        if (holder[index] >= MaxCores) continue;
+        seen = 0;
+        foreach (env.cores[holder[index]].snoop_log[entry]) begin
+          if (env.cores[holder[index]].snoop_log[entry].line == lines[index] &&
+              env.cores[holder[index]].snoop_log[entry].op == snoops[pick] &&
+              env.cores[holder[index]].snoop_log[entry].cycle > mark)
+            seen = 1;
         end
+        if (!seen)
+          sb.fail("test", $sformatf("%s: core %0d was sent no %s for line %h", ops[pick].name(),
+                                    holder[index], snoops[pick].name(), lines[index]));
+        if (ops[pick] == MntInvRange &&
+            env.mems[crw_slice_of(lines[index])].peek(lines[index]) ===
+            env.ref_model.value_of(lines[index]))
+          sb.fail("test", $sformatf("INV_RANGE: the dirty data of line %h reached memory",
+                                    lines[index]));
+      end
+      if (ops[pick] == MntInvRange) begin
+        foreach (lines[index]) adopt_memory(lines[index], ops[pick].name());
       end else begin
         check_memory(lines, ops[pick].name());
       end
@@ -1171,8 +1248,7 @@ class crw_tests_ras;
       mnt_start(ops[pick]);
       mnt_wait(ops[pick].name());
       if (ops[pick] == MntInvSetWay) begin
-        env.ref_model.set_from_memory(line, env.mems[slice].peek(line),
-                                      env.mems[slice].peek_poison(line), 1'b0);
+        adopt_memory(line, ops[pick].name());
       end else begin
         line_addr_t one[$];
         one.push_back(line);
@@ -1413,6 +1489,60 @@ class crw_tests_ras;
     env.cores[1].record = 0;
     env.wait_cycles(40);
     check_errors(slice, "after reads of the scrubbed lines");
+    env.drain();
+    env.readback();
+  endtask
+
+  // The scrubber finds a parity error in the filter entry of a line that
+  // two cores share. It logs the error, and the broadcast invalidation of
+  // the safe-form entry removes both copies with no request in flight.
+  task scrub_filter_parity();
+    crw_tests_coh    coh;
+    line_addr_t      line;
+    int              ram;
+    int unsigned     row;
+    int unsigned     bits[$];
+    int unsigned     slice;
+    int unsigned     set;
+    longint unsigned mark;
+    xfer_t           xfer;
+    start();
+    coh = new(env);
+    coh.log_all();
+    slice = 3;
+    set = 60;
+    line = env.line_in_sf_set(slice, set);
+    issue(env.cores[1].read_shared(line) >= 0, "ReadShared");
+    wait_core(1);
+    coh.sf_mark();
+    issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
+    wait_core(2);
+    env.wait_idle();
+    coh.sf_changed(line, ram, row, bits);
+    regs.expect_event(slice);
+    mark = sb.cycle;
+    coh.sf_flip(ram, row, bits);
+
+    // pass k reads filter set k, one pass every 16 cycles
+    write(crw_ref_regs::ScrubInterval, 32'd16, "SCRUB_INTERVAL");
+    write(crw_ref_regs::ScrubCtrl, 32'd1, "scrubber on");
+    env.wait_cycles(16 * (set + 8) + 200);
+    write(crw_ref_regs::ScrubCtrl, 32'd0, "scrubber off");
+    env.wait_idle();
+    regs.log_error(slice, ErrSrcSf, SevCorrected, 1'b1, crw_line_addr(line), 1'b0, 0, 0, 1'b1,
+                   8'h00);
+    settle_after_event(sb.cycle);
+    env.wait_cycles(40);
+    check_errors(slice, "filter parity error found by the scrubber");
+    apb_read(crw_ref_regs::err_reg(slice, crw_ref_regs::ErrLocOff), xfer);
+    if (xfer.data[11:0] != 12'(set))
+      sb.fail("test", $sformatf("ERR_LOC set %0d, expected filter set %0d", xfer.data[11:0], set));
+    coh.expect_vec(coh.snooped(line, SnpInvalidate, mark), '1,
+                   "broadcast SnpInvalidate after the scrubbed parity error");
+    for (int core = 1; core < 3; core++) begin
+      if (env.cores[core].state_of(line) != StI)
+        sb.fail("test", $sformatf("core%0d still holds the line after the broadcast", core));
+    end
     env.drain();
     env.readback();
   endtask
