@@ -18,7 +18,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
 .PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab elab-full elab-small \
-        model synth floorplan clean
+        coverage model synth floorplan clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang
 
@@ -67,6 +67,11 @@ test-unit:
 
 test-top:
 	python3 dv/run_tests.py --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
+
+# Functional cover points of the top-level tests, merged over the passing
+# tests (outside CI)
+coverage:
+	python3 dv/run_coverage.py --build-dir $(BUILD)/coverage --jobs $(JOBS) --build-jobs $(JOBS)
 
 # =============================================================================
 # Elaboration in Yosys

@@ -15,6 +15,8 @@ No  Document                                      Contents
                                                   RAM tiling, budgets
 3   `Protocol models <models.rst>`_               Rumur models and the decisions they settled
 4   `Design review <design_review.rst>`_          Plan review findings and their coverage
+5   `Verification <verification.rst>`_           Top-level testbench, reference model and
+                                                  functional cover points
 ==  ============================================  ==============================================
 
 The register header for software is ``include/crw_regs.h``. It matches the

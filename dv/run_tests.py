@@ -98,9 +98,13 @@ def run_quiet(command, handle, timeout):
         raise TimeOut()
 
 
-def build(file_list, mdir, jobs):
+# The functional cover points of the testbench, built only for make coverage
+COVERAGE_FLAGS = ["--coverage-user", "+define+CRW_COVERAGE"]
+
+
+def build(file_list, mdir, jobs, extra=()):
     log = os.path.join(mdir, "build.log")
-    if not verilate_and_compile(TOP, file_list, mdir, log, jobs):
+    if not verilate_and_compile(TOP, file_list, mdir, log, jobs, extra):
         with open(log) as handle:
             sys.stdout.write(handle.read()[-4000:])
         print("BUILD FAILED, see %s" % log)
@@ -116,7 +120,7 @@ def cycles_of(plusargs):
     return 0
 
 
-def run_one(binary, name, plusargs, log_dir, timeout):
+def run_one(binary, name, plusargs, log_dir, timeout, coverage=False):
     seed = "1"
     for arg in plusargs:
         match = re.match(r"\+seed=(\d+)$", arg)
@@ -125,6 +129,8 @@ def run_one(binary, name, plusargs, log_dir, timeout):
     if not any(arg.startswith("+test=") for arg in plusargs):
         plusargs = ["+test=" + name] + plusargs
     command = [binary, "+verilator+rand+reset+2", "+verilator+seed+" + seed] + plusargs
+    if coverage:
+        command.append("+verilator+coverage+file+" + os.path.join(log_dir, name + ".dat"))
     log = os.path.join(log_dir, name + ".log")
     start = time.time()
     try:
@@ -167,13 +173,16 @@ def main():
     parser.add_argument("--file-list", default="dv/tb/tb.f")
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--extra", default="", help="plusargs added to every test, for diagnosis")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with the cover points and write <test>.dat beside each log")
     parser.add_argument("--only", nargs="+", default=[], metavar="TEST", help="run only these tests")
     parser.add_argument("tests", nargs="*", help="run only these tests")
     args = parser.parse_args()
     args.tests = args.tests + args.only
 
     mdir = os.path.abspath(args.build_dir)
-    if not args.no_build and not build(args.file_list, mdir, args.build_jobs):
+    extra = COVERAGE_FLAGS if args.coverage else []
+    if not args.no_build and not build(args.file_list, mdir, args.build_jobs, extra):
         return 1
     binary = os.path.join(mdir, "V" + TOP)
     log_dir = os.path.join(mdir, "logs")
@@ -202,7 +211,7 @@ def main():
         for index in order:
             name, plusargs = entries[index]
             futures[index] = pool.submit(run_one, binary, name, plusargs + args.extra.split(),
-                                         log_dir, args.timeout)
+                                         log_dir, args.timeout, args.coverage)
         results = [futures[index].result() for index in range(len(entries))]
 
     # A test with +ratio_of=<other> +ratio_min=<percent> also needs its

@@ -22,6 +22,7 @@ class crw_apb_master;
   xfer_t            done_q[$];
   apb_req_t         req;
   int unsigned      phase;
+  mnt_op_e          mnt_running;
 
   function new(crw_tb_cfg cfg, crw_scoreboard sb, virtual crw_tb_if vif);
     this.cfg = cfg;
@@ -34,6 +35,7 @@ class crw_apb_master;
     queue.delete();
     req   = '0;
     phase = 0;
+    mnt_running = MntNone;
   endfunction
 
   function void read(logic [ApbAddrWidth-1:0] addr);
@@ -65,6 +67,22 @@ class crw_apb_master;
 
   function bit idle();
     return queue.size() == 0 && phase == 0;
+  endfunction
+
+  // Error records and maintenance commands as software sees them
+  function void cover_xfer(xfer_t xfer);
+    if (!xfer.write && xfer.addr[15:12] == 4'h1 && xfer.addr[11:8] < 4'(MaxSlices) &&
+        xfer.addr[7:0] == 8'h00 && !xfer.slverr)
+      sb.cov.error_record(xfer.data);
+    if (xfer.write && xfer.addr == 16'h0214 && xfer.strb[0] && xfer.data[3:0] inside {[1 : 7]}) begin
+      sb.cov.maintenance(mnt_op_e'(xfer.data[3:0]),
+                         xfer.slverr ? crw_coverage::MntRefused : crw_coverage::MntStarted);
+      if (!xfer.slverr) mnt_running = mnt_op_e'(xfer.data[3:0]);
+    end
+    if (!xfer.write && xfer.addr == 16'h0218 && xfer.data[1] && mnt_running != MntNone) begin
+      sb.cov.maintenance(mnt_running, crw_coverage::MntDone);
+      mnt_running = MntNone;
+    end
   endfunction
 
   // Setup phase, then access phase until PREADY
@@ -107,6 +125,7 @@ class crw_apb_master;
       if (!xfer.write) xfer.data = rsp.prdata;
       xfer.slverr   = rsp.pslverr;
       xfer.finished = sb.cycle;
+      cover_xfer(xfer);
       done_q.push_back(xfer);
       phase = 0;
       req   = '0;

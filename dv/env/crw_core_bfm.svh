@@ -42,6 +42,9 @@ class crw_core_bfm;
     logic            atom_dw;
     logic [63:0]     atom_operand;
     logic [63:0]     atom_compare;
+    int unsigned     cov_own;
+    int unsigned     cov_others;
+    longint unsigned cov_reads;
   } txn_t;
 
   typedef struct {
@@ -289,6 +292,10 @@ class crw_core_bfm;
         txns[index].gstate = StI;
         txns[index].buf_state = StI;
         txns[index].had_copy = cache.exists(line);
+        txns[index].cov_own = int'(state_of(line));
+        txns[index].cov_others = int'(crw_coverage::others_of(
+            ref_model.holders_of(line), id, ref_model, line));
+        txns[index].cov_reads = sb.cov.mem_reads_of(line);
         line_txn[line] = index;
         busy++;
         req_q.push_back(index);
@@ -313,6 +320,29 @@ class crw_core_bfm;
   function bit misaligned(int unsigned index);
     if (!crw_ref_model::atom_op_known(txns[index].atom_op)) return 1;
     return txns[index].atom_dw ? (txns[index].addr[2:0] != 3'd0) : (txns[index].addr[1:0] != 2'd0);
+  endfunction
+
+  function void cover_done(int unsigned index, bit with_data);
+    crw_coverage::source_e source;
+    source = crw_coverage::DataNone;
+    if (with_data) begin
+      if (txns[index].data_src < MaxCores) source = crw_coverage::DataForward;
+      else if (sb.cov.mem_reads_of(txns[index].line) != txns[index].cov_reads)
+        source = crw_coverage::DataMiss;
+      else source = crw_coverage::DataHit;
+    end
+    sb.cov.request(txns[index].op, moesi_e'(txns[index].cov_own),
+                   crw_coverage::others_e'(txns[index].cov_others), source,
+                   with_data && txns[index].poison != 2'b00);
+    if (txns[index].op == ReqAtomic && with_data) begin
+      logic [63:0] mask;
+      mask = txns[index].atom_dw ? '1 : 64'hFFFF_FFFF;
+      sb.cov.atomic(txns[index].atom_op, txns[index].atom_dw, txns[index].poison[0],
+                    crw_ref_model::atom_alu(txns[index].atom_op, txns[index].atom_dw,
+                                            txns[index].data[63:0], txns[index].atom_operand,
+                                            txns[index].atom_compare)
+                    != (txns[index].data[63:0] & mask), source);
+    end
   endfunction
 
   function void free_txn(int unsigned index);
@@ -609,6 +639,10 @@ class crw_core_bfm;
     if (to_home) begin
       push_dat(DatSnpRespData, flit.src, '0, flit.htid, after, data, poison, 1'b0, -1, 1'b0, '1);
     end
+    sb.cov.snoop(flit.op, held, after, forward, flit.copy, to_home,
+                 from_buffer ? crw_coverage::CrossBeforeDbid :
+                 (line_busy(line) && txns[line_txn[line]].op == ReqWriteBack) ?
+                 crw_coverage::CrossAfterDbid : crw_coverage::CrossNone);
     rsp = '0;
     rsp.op = RspSnpResp;
     rsp.src = node;
@@ -732,6 +766,7 @@ class crw_core_bfm;
           sb.fail(name(), $sformatf("Comp of %s with err %s", txns[index].op.name(), flit.err.name()
                   ));
         end
+        if (txns[index].op != ReqWriteBack) cover_done(index, 1'b0);
         case (txns[index].op)
           ReqEvictClean: begin
             record_evict(index, 1'b0);
@@ -785,6 +820,7 @@ class crw_core_bfm;
         if (!txn_ok(flit, "DBID")) return;
         case (txns[index].op)
           ReqWriteBack, ReqEvictClean: begin
+            cover_done(index, 1'b0);
             record_evict(index, 1'b1);
             txns[index].phase = TxDataOut;
             txns[index].done_dbid = flit.dbid;
@@ -811,6 +847,7 @@ class crw_core_bfm;
                   "Retry of %s names pool %s", txns[index].op.name(), flit.pool.name()));
         end
         retry_list = txns[index].slice * NumRetryPools + int'(txns[index].pool);
+        sb.cov.flow(RspRetry, flit.pool, txns[index].op, 0);
         txns[index].phase = TxRetried;
         txns[index].grants_at_retry = sb.grants_seen[txns[index].slice][txns[index].pool];
         txns[index].retry_rank = retry_q[retry_list].size() + 1;
@@ -839,6 +876,7 @@ class crw_core_bfm;
         end
         index  = retry_q[retry_list].pop_front();
         waited = sb.grants_seen[slice][flit.pool] - txns[index].grants_at_retry;
+        sb.cov.flow(RspGrant, flit.pool, txns[index].op, waited);
         if (waited > sb.worst_grant_wait) sb.worst_grant_wait = waited;
         // Grants are counted as they arrive, not as the home sent them, so a
         // few may have left before this Retry. Withheld RSP credits delay them
@@ -982,6 +1020,7 @@ class crw_core_bfm;
       sb.fail(name(), $sformatf("line %h granted M with data from the home", line));
     end
     if (!(granted inside {StS, StE, StM})) granted = StS;
+    cover_done(index, 1'b1);
     set_line(line, granted, txns[index].data, txns[index].poison);
     sb.lines_to_core[id]++;
     last_fill_cycle = sb.cycle;
@@ -1023,6 +1062,7 @@ class crw_core_bfm;
     string problem;
     mask = txns[index].atom_dw ? '1 : 64'hFFFF_FFFF;
     seen = txns[index].data[63:0] & mask;
+    cover_done(index, 1'b1);
     ref_model.atomic_reply = seen;
     problem = ref_model.atomic(
         crw_ref_model::atom_key(id, index),

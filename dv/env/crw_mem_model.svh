@@ -159,6 +159,7 @@ class crw_mem_model;
     logic [1:0] bad;
     void'(check_ax(ax, "AR"));
     line = ax.addr[AddrWidth-1:LineOffWidth];
+    sb.cov.note_mem_read(line);
     if (read_ids.exists(ax.id))
       sb.fail(name(), $sformatf("AR ID %0d reused while outstanding", ax.id));
     if (ax.id >= CrwCfgFull.MemRd) sb.fail(name(), $sformatf("AR ID %0d out of range", ax.id));

@@ -5,6 +5,7 @@
 class crw_scoreboard;
   crw_tb_cfg       cfg;
   crw_ref_model    ref_model;
+  crw_coverage     cov;
   longint unsigned cycle;
   int unsigned     errors;
   int unsigned     max_errors                                    = 10;
@@ -26,6 +27,7 @@ class crw_scoreboard;
   function new(crw_tb_cfg cfg, crw_ref_model ref_model);
     this.cfg = cfg;
     this.ref_model = ref_model;
+    cov = new();
   endfunction
 
   function void fail(string who, string message);

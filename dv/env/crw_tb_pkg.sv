@@ -11,6 +11,7 @@ package crw_tb_pkg;
 
   `include "crw_tb_util.svh"
   `include "crw_ref_model.svh"
+  `include "crw_coverage.svh"
   `include "crw_scoreboard.svh"
   `include "crw_core_bfm.svh"
   `include "crw_mem_model.svh"
