@@ -16,6 +16,38 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+(\S+)")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
+# Cross bins that the Interface Specification rules out. Verilator ignores
+# binsof, so they are taken out here, each with its reason.
+EXCLUDED = [
+    (r"cg_crossing\.x_shared_copy\.(unique_|once|invalidate|make_invalid|clean)_x_auto_1",
+     "copy is set only on SnpShared (section 2.3)"),
+    (r"cg_crossing\.x_op_cross\.(shared|unique_|once)_x_after_dbid",
+     "a snoop after the DBID comes only from a victim tracker (section 4.13)"),
+    (r"cg_snoop\.x_op_held_data\..*_x_(i|s)_x_auto_1",
+     "a core holding the line in I or S has no data to send"),
+    (r"cg_request\.x_op_own\.(read_shared|read_unique)_x_(s|e|o|m)",
+     "ReadShared and ReadUnique are sent from I (section 4.3)"),
+    (r"cg_request\.x_op_own\.clean_unique_x_(i|e|o|m)", "CleanUnique is sent from S (section 4.3)"),
+    (r"cg_request\.x_op_own\.write_back_x_(i|s|e)", "WriteBack is sent from M or O (section 4.3)"),
+    (r"cg_request\.x_op_own\.evict_clean_x_(i|o|m)", "EvictClean is sent from E or S (section 4.3)"),
+    (r"cg_request\.x_op_others_source\.(write_back|evict_clean)_x_\w+_x_(hit|miss|forward)",
+     "WriteBack and EvictClean return no data (section 4.5)"),
+    (r"cg_request\.x_op_others_source\.(read_shared|read_unique)_x_\w+_x_none",
+     "ReadShared and ReadUnique complete with CompData (section 4.5)"),
+    (r"cg_request\.x_op_others_source\.atomic_x_\w+_x_forward",
+     "the home returns the old value of an atomic (section 4.9)"),
+    (r"cg_error\.x_src_sev\.(filter_x_contained|data_x_uncontained|snoop_x_corrected|"
+     r"snoop_x_uncontained|protocol_x_corrected|protocol_x_uncontained)",
+     "the error table gives this source no such severity (section 8.1)"),
+]
+
+
+def excluded(name):
+    for pattern, reason in EXCLUDED:
+        if re.fullmatch(pattern, name):
+            return reason
+    return None
+
 
 def fields_of(key):
     fields = {}
@@ -103,24 +135,38 @@ def main():
     report = os.path.join(mdir, "coverage.txt")
     total = 0
     hit = 0
+    waived = []
     with open(report, "w") as handle:
-        handle.write("Cover points of %d passing tests\n\n" % len(passed))
-        handle.write("%-14s %-22s %6s %6s\n" % ("Group", "Point", "Bins", "Hit"))
+        handle.write("Cover points of %d passing tests: %s\n\n" % (len(passed), " ".join(passed)))
+        handle.write("%-14s %-22s %6s %6s %9s\n" % ("Group", "Point", "Bins", "Hit", "Excluded"))
         for (group, point), bins in sorted(table.items()):
-            reached = sum(1 for name, count in bins if count > 0)
-            total += len(bins)
+            counted = []
+            for name, count in bins:
+                reason = excluded("%s.%s.%s" % (group, point, name))
+                if reason is None:
+                    counted.append((name, count))
+                else:
+                    waived.append(("%s.%s.%s" % (group, point, name), count, reason))
+            reached = sum(1 for name, count in counted if count > 0)
+            total += len(counted)
             hit += reached
-            handle.write("%-14s %-22s %6d %6d\n" % (group, point, len(bins), reached))
-        handle.write("\n%d of %d bins hit (%.1f%%)\n\nBins never hit\n" %
-                     (hit, total, 100.0 * hit / total))
+            handle.write("%-14s %-22s %6d %6d %9d\n" %
+                         (group, point, len(counted), reached, len(bins) - len(counted)))
+        handle.write("\n%d of %d bins hit (%.1f%%), %d bins excluded\n\nBins never hit\n" %
+                     (hit, total, 100.0 * hit / total, len(waived)))
         for (group, point), bins in sorted(table.items()):
             for name, count in bins:
-                if count == 0:
-                    handle.write("  %s.%s.%s\n" % (group, point, name))
+                full = "%s.%s.%s" % (group, point, name)
+                if count == 0 and excluded(full) is None:
+                    handle.write("  %s\n" % full)
+        handle.write("\nExcluded bins\n")
+        for full, count, reason in waived:
+            handle.write("  %s%s: %s\n" % (full, " (HIT %d)" % count if count else "", reason))
     with open(report) as handle:
         sys.stdout.write(handle.read())
     print("coverage report: %s" % report)
-    return 0 if hit == total and run.returncode == 0 else 1
+    # An excluded bin that is hit means the exclusion or the design is wrong
+    return 0 if hit == total and run.returncode == 0 and not any(c for _, c, _ in waived) else 1
 
 
 if __name__ == "__main__":
