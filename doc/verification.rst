@@ -72,8 +72,12 @@ keeps each of its values.
 and Verilator's ``--coverage-user``) in ``BUILD/coverage``, runs the tests,
 merges the coverage files of the passing tests with ``verilator_coverage``,
 and writes the bins of each cover point to ``BUILD/coverage/coverage.txt``.
-It fails when a bin is never hit or a test outside the known issues fails.
-It is not part of CI. The RTL line and branch coverage is not measured yet.
+It fails when a bin is never hit, when a bin that the specification rules
+out is hit, or when a test outside the known issues fails. The bins ruled
+out are listed in ``dv/run_coverage.py`` with their reasons, because
+Verilator ignores ``binsof``. The target is not part of CI, and it has not
+yet been run over the test list, so no coverage figure is given. The RTL
+line and branch coverage is not measured yet.
 
 The cover points are given in the following table. The holders of a line are
 those of the reference model when the request is made. A read is counted as
