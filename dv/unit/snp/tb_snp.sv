@@ -422,6 +422,125 @@ module tb_snp;
   end
 
   // ===========================================================================
+  // Protocol error merger
+  // ===========================================================================
+
+  localparam int ProtChannels = 3;
+
+  logic     [ProtChannels-1:0] prot_valid;
+  logic     [ProtChannels-1:0] prot_addr_valid;
+  addr_t                       prot_addr      [ProtChannels];
+  logic     [             7:0] prot_code      [ProtChannels];
+  logic                        prot_err_valid;
+  err_evt_t                    prot_err;
+
+  crw_snp_prot u_prot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid_i     (prot_valid),
+      .addr_valid_i(prot_addr_valid),
+      .addr_i      (prot_addr),
+      .code_i      (prot_code),
+      .err_valid_o (prot_err_valid),
+      .err_o       (prot_err)
+  );
+
+  // The model keeps, per channel, the events not yet logged and the details that the next
+  // one of them must carry: those of the oldest event that found the channel empty. The
+  // channel that an event leaves from is read from the merger's pick.
+  int       prot_pct = 0;
+  int       prot_sent = 0;
+  int       prot_logged = 0;
+  int       prot_burst = 0;
+  int       prot_wait  [ProtChannels];
+  err_evt_t prot_head  [ProtChannels];
+  err_evt_t prot_out_q [$];
+  bit       prot_on = 0;
+
+  function automatic err_evt_t prot_expect(logic addr_valid, addr_t addr, logic [7:0] code);
+    err_evt_t evt;
+    evt            = '0;
+    evt.src        = ErrSrcProt;
+    evt.sev        = SevContained;
+    evt.addr_valid = addr_valid;
+    evt.addr       = addr_valid ? addr : '0;
+    evt.syndrome   = code;
+    return evt;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prot_valid <= '0;
+      foreach (prot_wait[ch]) prot_wait[ch] = 0;
+    end else begin
+      // Logged event, chosen at the previous edge
+      if (prot_err_valid) begin
+        prot_logged++;
+        if (prot_out_q.size() == 0) begin
+          fail("protocol event logged with none waiting");
+        end else if (prot_err != prot_out_q[0]) begin
+          fail($sformatf("protocol event %p, expected %p", prot_err, prot_out_q[0]));
+        end
+        if (prot_out_q.size() != 0) void'(prot_out_q.pop_front());
+      end
+
+      // Event leaving now
+      for (int ch = 0; ch < ProtChannels; ch++) begin
+        if (u_prot.pick[ch]) begin
+          if (prot_wait[ch] == 0) begin
+            fail($sformatf("protocol channel %0d picked with no event waiting", ch));
+          end else begin
+            prot_wait[ch]--;
+            prot_out_q.push_back(prot_head[ch]);
+          end
+        end
+      end
+
+      // Events driven last cycle reach the merger now
+      for (int ch = 0; ch < ProtChannels; ch++) begin
+        if (prot_valid[ch]) begin
+          if (prot_wait[ch] == 0) begin
+            prot_head[ch] = prot_expect(prot_addr_valid[ch], prot_addr[ch], prot_code[ch]);
+          end
+          prot_wait[ch]++;
+          prot_sent++;
+        end
+      end
+
+      // Random events, with bursts on every channel at once
+      prot_valid <= '0;
+      if (prot_on) begin
+        if (prot_burst == 0 && chance(2)) prot_burst = pick(2, 12);
+        for (int ch = 0; ch < ProtChannels; ch++) begin
+          if (prot_burst > 0 || chance(prot_pct)) begin
+            prot_valid[ch]      <= 1'b1;
+            prot_addr_valid[ch] <= chance(50);
+            prot_addr[ch]       <= {42'($urandom()), 6'($urandom())};
+            prot_code[ch]       <= 8'(pick(1, 5));
+          end
+        end
+        if (prot_burst > 0) prot_burst--;
+      end
+    end
+  end
+
+  task automatic prot_finish();
+    int idle;
+    prot_on = 0;
+    idle = 0;
+    while (prot_logged < prot_sent && idle < 4 * prot_sent + 16) begin
+      @(posedge clk);
+      idle++;
+    end
+    @(posedge clk);
+    if (prot_logged != prot_sent) begin
+      fail($sformatf("%0d of %0d protocol errors logged", prot_logged, prot_sent));
+    end
+    if (prot_sent == 0) fail("no protocol error was driven");
+    if (prot_err_valid || prot_out_q.size() != 0) fail("protocol event left after the last one expected");
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -432,6 +551,12 @@ module tb_snp;
     void'($value$plusargs("disable=%d", disable_on));
     void'($value$plusargs("credit_delay=%d", credit_delay));
     void'($value$plusargs("stray_pct=%d", stray_pct));
+    void'($value$plusargs("prot_pct=%d", prot_pct));
+    prot_on = (prot_pct > 0);
+    prot_valid      = '0;
+    prot_addr_valid = '0;
+    foreach (prot_addr[ch]) prot_addr[ch] = '0;
+    foreach (prot_code[ch]) prot_code[ch] = '0;
     dead_cores = '0;
     for (int c = 0; c < MaxCores; c++) if (chance(dead_pct)) dead_cores[c] = 1;
     disabled   = '0;
@@ -461,12 +586,13 @@ module tb_snp;
       now++;
     end
     if (finished != pushed) fail($sformatf("%0d of %0d snoop sets completed", finished, pushed));
+    if (prot_pct > 0) prot_finish();
     if (dead_pct > 0 && timeouts == 0) fail("no snoop timed out");
     if (stray_pct > 0 && strays == 0) fail("no stray answer was sent");
     if (copy_pct > 0 && test == "data_copy" && sent_flits == 0) fail("no snoop was sent");
     if (errors == 0) begin
-      $display("TEST PASSED %s: %0d snoop sets, %0d flits, %0d timeouts, %0d stray answers", test,
-               finished, sent_flits, timeouts, strays);
+      $display("TEST PASSED %s: %0d snoop sets, %0d flits, %0d timeouts, %0d stray answers, %0d protocol errors",
+               test, finished, sent_flits, timeouts, strays, prot_logged);
     end
     $finish;
   end
