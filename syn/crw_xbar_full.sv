@@ -12,7 +12,8 @@ module crw_xbar_full
     input  port_in_t   io_in_i    [CrwCfgFull.NumIo],
     output port_out_t  io_out_o   [CrwCfgFull.NumIo],
     output slice_in_t  slice_in_o [CrwCfgFull.NumSlices],
-    input  slice_out_t slice_out_i[CrwCfgFull.NumSlices]
+    input  slice_out_t slice_out_i[CrwCfgFull.NumSlices],
+    input  core_vec_t  disabled_i [CrwCfgFull.NumSlices]
 );
 
   crw_xbar #(
@@ -25,7 +26,8 @@ module crw_xbar_full
       .io_in_i     (io_in_i),
       .io_out_o    (io_out_o),
       .slice_in_o  (slice_in_o),
-      .slice_out_i (slice_out_i)
+      .slice_out_i (slice_out_i),
+      .disabled_i  (disabled_i)
   );
 
 endmodule

@@ -369,6 +369,7 @@ package crw_pkg;
     logic                     rsp_credit;
     logic                     dat_credit;
     logic [NumRetryPools-1:0] grant_pend;
+    logic [NumRetryPools-1:0] unreserve;
   } slice_in_t;
 
   // Slice to crossbar

@@ -45,11 +45,36 @@ module crw_slice
       .init_done_o     (init_done)
   );
 
-  // Cores disabled by the register block, and by this slice in this cycle
+  // Cores disabled by the register block, and by this slice since its own timeout. The
+  // register block shows a new bit three cycles after the set, so the set is held until then.
+  localparam int unsigned DisableHold = 2;
+
   core_vec_t disabled;
   core_vec_t snp_disable_set;
+  core_vec_t disable_held;
+  core_vec_t disable_hold_q[DisableHold];
 
-  assign disabled = ras_ctl_i.snp_disabled | snp_disable_set;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < DisableHold; stage++) begin
+        disable_hold_q[stage] <= '0;
+      end
+    end else begin
+      disable_hold_q[0] <= snp_disable_set;
+      for (int stage = 1; stage < DisableHold; stage++) begin
+        disable_hold_q[stage] <= disable_hold_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    disable_held = snp_disable_set;
+    for (int stage = 0; stage < DisableHold; stage++) begin
+      disable_held |= disable_hold_q[stage];
+    end
+  end
+
+  assign disabled = ras_ctl_i.snp_disabled | disable_held;
 
   // ===========================================================================
   // Link ingress
@@ -166,6 +191,7 @@ module crw_slice
       .rej_o            (rej),
       .grant_pend_i     (link_i.grant_pend),
       .reserve_o        (reserve),
+      .unreserve_i      (link_i.unreserve),
       .ack_valid_i      (ack_valid),
       .ack_src_i        (ack_src),
       .ack_txn_i        (ack_txn),
@@ -677,7 +703,7 @@ module crw_slice
 
   always_comb begin
     sts_o                 = '0;
-    sts_o.snp_disable_set = snp_disable_set;
+    sts_o.snp_disable_set = disable_held;
     sts_o.init_done       = init_done;
   end
 

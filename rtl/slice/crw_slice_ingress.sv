@@ -176,7 +176,8 @@ module crw_slice_ingress
 
   // Credit returns and pending grants are taken by the slice egress and the tracker
   logic unused_link;
-  assign unused_link = ^{link_i.snp_credit, link_i.rsp_credit, link_i.dat_credit, link_i.grant_pend};
+  assign unused_link = ^{link_i.snp_credit, link_i.rsp_credit, link_i.dat_credit, link_i.grant_pend,
+                         link_i.unreserve};
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */

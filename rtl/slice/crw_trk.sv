@@ -23,6 +23,7 @@ module crw_trk
     output retry_rej_t                       rej_o,
     input  logic         [NumRetryPools-1:0] grant_pend_i,
     output logic         [NumRetryPools-1:0] reserve_o,
+    input  logic         [NumRetryPools-1:0] unreserve_i,
     // CompAck from the RSP ingress
     input  logic                             ack_valid_i,
     input  node_id_t                         ack_src_i,
@@ -318,7 +319,8 @@ module crw_trk
       .rej_valid_o  (rej_valid_o),
       .rej_o        (rej_o),
       .grant_pend_i (grant_pend_i),
-      .reserve_o    (reserve_o)
+      .reserve_o    (reserve_o),
+      .unreserve_i  (unreserve_i)
   );
 
   assign alloc_vec = acc_valid ? onehot(acc_idx) : '0;

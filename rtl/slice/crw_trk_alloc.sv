@@ -25,7 +25,8 @@ module crw_trk_alloc
     output logic                           rej_valid_o,
     output retry_rej_t                     rej_o,
     input  logic       [NumRetryPools-1:0] grant_pend_i,
-    output logic       [NumRetryPools-1:0] reserve_o
+    output logic       [NumRetryPools-1:0] reserve_o,
+    input  logic       [NumRetryPools-1:0] unreserve_i
 );
 
   localparam int unsigned GenBase = 0;
@@ -113,6 +114,7 @@ module crw_trk_alloc
   logic     [NumRetryPools-1:0] new_ok;
   trk_idx_t                     held_idx    [NumRetryPools];
   logic     [NumRetryPools-1:0] held_ok;
+  trk_idx_t                     drop_idx    [NumRetryPools];
   trk_vec_t                     io_cand;
 
   logic                         accept;
@@ -157,6 +159,7 @@ module crw_trk_alloc
       new_ok[p]   = (|cand[p]) && !(rsv_fire[p] && (rsv_idx[p] == new_idx[p]));
       held_idx[p] = first_index(held[p]);
       held_ok[p]  = |held[p];
+      drop_idx[p] = last_index(held[p]);
     end
     io_cand = ~busy_i & IoMask[req_io_port];
   end
@@ -218,6 +221,8 @@ module crw_trk_alloc
     rej_o.pool = req_pool;
   end
 
+  // A reservation given back by the retry manager frees the highest reserved entry, and a
+  // granted request takes the lowest, so the two differ whenever both are owed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsvd_q <= '0;
@@ -225,6 +230,9 @@ module crw_trk_alloc
       for (int p = 0; p < NumRetryPools; p++) begin
         if (rsv_fire[p]) begin
           rsvd_q[rsv_idx[p]] <= 1'b1;
+        end
+        if (unreserve_i[p] && held_ok[p]) begin
+          rsvd_q[drop_idx[p]] <= 1'b0;
         end
       end
       if (req_valid_i && take_rsv) begin
@@ -264,6 +272,15 @@ module crw_trk_alloc
     req_valid_i && req_granted_i && (req_pool != PoolIo) |-> held_ok[req_wb_pool]);
   a_reserve_on_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (reserve_o & ~grant_pend_i) == '0);
+  a_unreserve_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unreserve_i[0] |-> held_ok[0]);
+  a_unreserve_held_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unreserve_i[1] |-> held_ok[1]);
+  a_unreserve_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_i && take_rsv && unreserve_i[req_wb_pool] |-> (drop_idx[req_wb_pool] != pick_idx));
   a_owed_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(&owed_q[0] && rej_pool[0]) && !(&owed_q[1] && rej_pool[1]));

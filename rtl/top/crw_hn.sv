@@ -97,6 +97,7 @@ module crw_hn
   port_out_t io_out[Cfg.NumIo];
   slice_in_t slice_in[Cfg.NumSlices];
   slice_out_t slice_out[Cfg.NumSlices];
+  core_vec_t slice_disabled[Cfg.NumSlices];
 
   crw_xbar #(
       .Cfg        (Cfg),
@@ -112,7 +113,8 @@ module crw_hn
       .io_in_i    (io_in),
       .io_out_o   (io_out),
       .slice_in_o (slice_in),
-      .slice_out_i(slice_out)
+      .slice_out_i(slice_out),
+      .disabled_i (slice_disabled)
   );
 
   // ===========================================================================
@@ -172,6 +174,14 @@ module crw_hn
       .err_valid_i(err_valid),
       .err_evt_i  (err_evt)
   );
+
+  // Each slice also disables a core in the cycle its own snoop times out, before the register
+  // block has the bit, and the crossbar must use the same view as that slice
+  always_comb begin
+    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
+      slice_disabled[slice] = ras_ctl.snp_disabled | slice_sts[slice].snp_disable_set;
+    end
+  end
 
   // ===========================================================================
   // I/O bridges

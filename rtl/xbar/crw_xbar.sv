@@ -18,7 +18,9 @@ module crw_xbar
     input  port_in_t   io_in_i    [    Cfg.NumIo],
     output port_out_t  io_out_o   [    Cfg.NumIo],
     output slice_in_t  slice_in_o [Cfg.NumSlices],
-    input  slice_out_t slice_out_i[Cfg.NumSlices]
+    input  slice_out_t slice_out_i[Cfg.NumSlices],
+    // cores that each slice treats as snoop-disabled
+    input  core_vec_t  disabled_i [Cfg.NumSlices]
 );
 
   localparam int unsigned NumCores = Cfg.NumCores;
@@ -56,6 +58,25 @@ module crw_xbar
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= &slice_init_done;
+    end
+  end
+
+  // Cores that every slice treats as snoop-disabled
+  core_vec_t disabled_all;
+  core_vec_t disabled_all_q;
+
+  always_comb begin
+    disabled_all = '1;
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      disabled_all &= disabled_i[slice];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_all_q <= '0;
+    end else begin
+      disabled_all_q <= disabled_all;
     end
   end
 
@@ -149,6 +170,7 @@ module crw_xbar
         .port_i          (port_in[port]),
         .port_o          (port_out[port]),
         .init_done_i     (init_done_q),
+        .disabled_i      ((port < NumCores) && disabled_all_q[port%NumCores]),
         .req_req_o       (up_req_req[port]),
         .req_data_o      (up_req_data[port]),
         .req_allow_i     (up_req_allow[port]),
@@ -203,6 +225,7 @@ module crw_xbar
         .link_o         (slice_in_o[slice]),
         .link_i         (slice_out_i[slice]),
         .init_done_o    (slice_init_done[slice]),
+        .disabled_i     (disabled_i[slice][NumCores-1:0]),
         .snp_req_o      (dn_snp_req[slice]),
         .snp_data_o     (dn_snp_data[slice]),
         .snp_allow_i    (dn_snp_allow[slice]),

@@ -18,6 +18,8 @@ module crw_xbar_link
     output slice_in_t                     link_o,
     input  slice_out_t                    link_i,
     output logic                          init_done_o,
+    // cores that the slice treats as snoop-disabled
+    input  logic       [    NumCores-1:0] disabled_i,
     // SNP toward the cores
     output logic       [    NumCores-1:0] snp_req_o,
     output snp_flit_t                     snp_data_o,
@@ -141,12 +143,20 @@ module crw_xbar_link
   // Egress buffers and credit returns
   // ===========================================================================
 
-  logic snp_consumed;
+  logic [NumCores-1:0] snp_drop_q;
   logic dat_consumed;
   logic rsp_last_unused;
   logic snp_credit;
   logic rsp_credit;
   logic dat_credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_drop_q <= '0;
+    end else begin
+      snp_drop_q <= disabled_i;
+    end
+  end
 
   crw_xbar_snp_in #(
       .data_t(snp_flit_t),
@@ -162,7 +172,8 @@ module crw_xbar_link
       .req_o          (snp_req_o),
       .req_data_o     (snp_data_o),
       .gnt_i          (snp_gnt_i),
-      .consumed_o     (snp_consumed)
+      .drop_i         (snp_drop_q),
+      .credit_o       (snp_credit)
   );
 
   crw_xbar_in_single #(
@@ -213,16 +224,6 @@ module crw_xbar_link
   );
 
   crw_credit_init #(
-      .Depth(SnpSlots)
-  ) u_snp_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable_i  (1'b1),
-      .consumed_i(snp_consumed),
-      .credit_o  (snp_credit)
-  );
-
-  crw_credit_init #(
       .Depth(Cfg.XbarDatDepth)
   ) u_dat_credit (
       .clk       (clk),
@@ -238,6 +239,10 @@ module crw_xbar_link
 
   logic [NumRetryPools-1:0] grant_pend;
   logic [NumRetryPools-1:0] grant_pend_q;
+  logic [NumRetryPools-1:0] unreserve;
+  logic [NumRetryPools-1:0] unreserve_q;
+  logic                     req_valid;
+  req_flit_t                req_flit;
   logic [  CreditWidth-1:0] req_credit_count;
   logic                     req_room;
 
@@ -253,6 +258,10 @@ module crw_xbar_link
       .rej_i       (rej_q),
       .reserve_i   (reserve_q),
       .grant_pend_o(grant_pend),
+      .unreserve_o (unreserve),
+      .disabled_i  (disabled_i),
+      .req_valid_i (req_valid),
+      .req_i       (req_flit),
       .req_credit_i(req_credit_count),
       .req_room_o  (req_room),
       .req_o       (ret_req_o),
@@ -264,8 +273,10 @@ module crw_xbar_link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_pend_q <= '0;
+      unreserve_q  <= '0;
     end else begin
       grant_pend_q <= grant_pend;
+      unreserve_q  <= unreserve;
     end
   end
 
@@ -273,8 +284,6 @@ module crw_xbar_link
   // Ingress arbiters and slice link output register
   // ===========================================================================
 
-  logic                     req_valid;
-  req_flit_t                req_flit;
   logic      [NumPorts-1:0] req_busy_unused;
 
   crw_xbar_out_single #(
@@ -358,6 +367,7 @@ module crw_xbar_link
     link_o.rsp_credit = rsp_credit;
     link_o.dat_credit = dat_credit;
     link_o.grant_pend = grant_pend_q;
+    link_o.unreserve  = unreserve_q;
   end
 
   logic unused_link;

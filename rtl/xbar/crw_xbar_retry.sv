@@ -18,6 +18,11 @@ module crw_xbar_retry
     input  retry_rej_t                     rej_i,
     input  logic       [NumRetryPools-1:0] reserve_i,
     output logic       [NumRetryPools-1:0] grant_pend_o,
+    output logic       [NumRetryPools-1:0] unreserve_o,
+    // cores the slice treats as snoop-disabled, and the REQ it receives, in the same cycle
+    input  logic       [ Cfg.NumCores-1:0] disabled_i,
+    input  logic                           req_valid_i,
+    input  req_flit_t                      req_i,
     // REQ credits to this slice still in hand, and the REQ hold
     input  logic       [  CreditWidth-1:0] req_credit_i,
     output logic                           req_room_o,
@@ -48,6 +53,36 @@ module crw_xbar_retry
   } retry_entry_t;
 
   // ===========================================================================
+  // Disabled cores
+  // ===========================================================================
+
+  // The slice drops every REQ of a disabled core in the cycle it arrives. Both are registered
+  // together, so a resend after a Grant is matched against the same view of the disable bits.
+  logic [NumCores-1:0] disabled_q;
+  logic                resend_q;
+  logic [NumCores-1:0] resend_core_q;
+  logic [PoolWidth-1:0] resend_pool_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_q    <= '0;
+      resend_q      <= 1'b0;
+      resend_core_q <= '0;
+      resend_pool_q <= '0;
+    end else begin
+      disabled_q    <= disabled_i;
+      resend_q      <= req_valid_i && req_i.granted && (int'(req_i.src) < NumCores) &&
+                       !disabled_i[req_i.src[CoreWidth-1:0]];
+      resend_core_q <= NumCores'(1) << req_i.src[CoreWidth-1:0];
+      resend_pool_q <= ((req_i.op == ReqWriteBack) || (req_i.op == ReqEvictClean)) ?
+                       PoolWidth'(PoolWb) : PoolWidth'(PoolGen);
+    end
+  end
+
+  logic unused_req;
+  assign unused_req = ^{req_i};
+
+  // ===========================================================================
   // Retry queue
   // ===========================================================================
 
@@ -58,6 +93,7 @@ module crw_xbar_retry
   logic                          pop;
   retry_entry_t                  head;
   logic         [QueueWidth-1:0] queue_count;
+  logic                          discard;
 
   // I/O requests are never rejected, so only core rejections are recorded
   assign push            = rej_valid_i && (int'(rej_i.src) < NumCores);
@@ -101,10 +137,12 @@ module crw_xbar_retry
   // ===========================================================================
 
   // Per pool, the retries and the reservations not yet granted. Per core and pool, the
-  // retries already sent to the offer register and not yet granted.
+  // retries already sent to the offer register and not yet granted, and the Grants sent and
+  // not yet used by a resend.
   logic [TotalWidth-1:0] total_q   [NumRetryPools];
   logic [ OwedWidth-1:0] owed_q    [NumRetryPools];
   logic [ SentWidth-1:0] sent_q    [NumRetryPools] [NumCores];
+  logic [ SentWidth-1:0] out_q     [NumRetryPools] [NumCores];
   logic [  NumCores-1:0] sent_any  [NumRetryPools];
   logic [  NumCores-1:0] core_ptr_q[NumRetryPools];
   logic [  NumCores-1:0] core_pick [NumRetryPools];
@@ -114,7 +152,7 @@ module crw_xbar_retry
     for (int pool = 0; pool < NumRetryPools; pool++) begin
       grant_pend_o[pool] = total_q[pool] > TotalWidth'(owed_q[pool]);
       for (int core = 0; core < NumCores; core++) begin
-        sent_any[pool][core] = (sent_q[pool][core] != '0);
+        sent_any[pool][core] = (sent_q[pool][core] != '0) && !disabled_q[core];
       end
     end
   end
@@ -141,9 +179,13 @@ module crw_xbar_retry
   logic [NumKinds-1:0] kind_pick;
   logic                load;
   logic                take;
+  logic                cancel;
+
+  // A queued rejection of a disabled core is discarded at the head without a Retry
+  assign discard = !queue_empty && disabled_q[head.core];
 
   always_comb begin
-    kind_avail[0] = !queue_empty;
+    kind_avail[0] = !queue_empty && !disabled_q[head.core];
     for (int pool = 0; pool < NumRetryPools; pool++) begin
       kind_avail[1+pool] = (owed_q[pool] != '0) && (sent_any[pool] != '0);
     end
@@ -157,10 +199,13 @@ module crw_xbar_retry
       .gnt_o (kind_pick)
   );
 
-  // The offer is refilled when it leaves, so one message can go every cycle
-  assign load = !offer_valid_q || gnt_i;
+  // The offer is refilled when it leaves, so one message can go every cycle. An offer to a
+  // disabled core is never sent and is replaced at once, because that core may never return
+  // the RSP credit it needs and would hold every later Retry and Grant of this slice.
+  assign cancel = offer_valid_q && ((offer_dest_q & disabled_q) != '0);
+  assign load   = !offer_valid_q || gnt_i || cancel;
   assign take = load && (kind_avail != '0);
-  assign pop  = take && kind_pick[0];
+  assign pop  = (take && kind_pick[0]) || discard;
 
   logic [CoreWidth-1:0] grant_core[NumRetryPools];
 
@@ -222,7 +267,7 @@ module crw_xbar_retry
     end
   end
 
-  assign req_o      = offer_valid_q ? (NumPorts'(offer_dest_q) & allow_i) : '0;
+  assign req_o      = (offer_valid_q && !cancel) ? (NumPorts'(offer_dest_q) & allow_i) : '0;
   assign req_data_o = offer_q;
 
   // ===========================================================================
@@ -231,36 +276,92 @@ module crw_xbar_retry
 
   logic [NumRetryPools-1:0] granted;
   logic [NumRetryPools-1:0] recorded;
+  logic [NumRetryPools-1:0] dropped;
+  logic [NumRetryPools-1:0] grant_left;
+  logic [NumRetryPools-1:0] resent;
+  logic [NumRetryPools-1:0] spare;
+  logic [NumRetryPools-1:0] withdrawn;
+  logic [   TotalWidth-1:0] sent_cleared [NumRetryPools];
+  logic [   TotalWidth-1:0] out_reclaimed[NumRetryPools];
+  logic [   TotalWidth-1:0] release_q    [NumRetryPools];
 
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      granted[pool]  = take && kind_pick[1+pool];
-      recorded[pool] = push && (int'(push_entry.pool) == pool);
+      granted[pool]    = take && kind_pick[1+pool];
+      recorded[pool]   = push && (int'(push_entry.pool) == pool);
+      dropped[pool]    = discard && (int'(head.pool) == pool);
+      grant_left[pool] = gnt_i && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
+      resent[pool]     = resend_q && (int'(resend_pool_q) == pool);
+      spare[pool]      = (TotalWidth'(owed_q[pool]) > total_q[pool]) && (release_q[pool] != '0);
+      withdrawn[pool]  = cancel && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
     end
   end
+
+  // Retries and Grants of a disabled core. Its counts are zero one cycle after the bit is
+  // seen and stay zero while it is set, so these sums are nonzero once per disable.
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      sent_cleared[pool]  = '0;
+      out_reclaimed[pool] = '0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (disabled_q[core]) begin
+          sent_cleared[pool]  += TotalWidth'(sent_q[pool][core]);
+          out_reclaimed[pool] += TotalWidth'(out_q[pool][core]);
+        end
+      end
+    end
+  end
+
+  // Reservations beyond the retries still waiting are handed back to the slice's pool, one per
+  // cycle, up to the number of retries and Grants that disabled cores left behind. The slice
+  // may still reserve for those retries later, because its own count of them is not lowered.
+  // A spare that no disable explains is kept for the next retried core.
+  assign unreserve_o = spare;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int pool = 0; pool < NumRetryPools; pool++) begin
         total_q[pool]    <= '0;
         owed_q[pool]     <= '0;
+        release_q[pool]  <= '0;
         core_ptr_q[pool] <= '0;
         for (int core = 0; core < NumCores; core++) begin
           sent_q[pool][core] <= '0;
+          out_q[pool][core]  <= '0;
         end
       end
     end else begin
       for (int pool = 0; pool < NumRetryPools; pool++) begin
-        total_q[pool] <= total_q[pool] + TotalWidth'(recorded[pool]) - TotalWidth'(granted[pool]);
-        owed_q[pool]  <= owed_q[pool] + OwedWidth'(reserve_i[pool]) - OwedWidth'(granted[pool]);
+        total_q[pool] <= total_q[pool] + TotalWidth'(recorded[pool]) - TotalWidth'(granted[pool]) -
+                         TotalWidth'(dropped[pool]) - sent_cleared[pool];
+        owed_q[pool]  <= owed_q[pool] + OwedWidth'(reserve_i[pool]) - OwedWidth'(granted[pool]) -
+                         OwedWidth'(spare[pool]) + OwedWidth'(out_reclaimed[pool]) +
+                         OwedWidth'(withdrawn[pool]);
+        release_q[pool] <= release_q[pool] + TotalWidth'(dropped[pool]) + sent_cleared[pool] +
+                           out_reclaimed[pool] + TotalWidth'(withdrawn[pool]) -
+                           TotalWidth'(spare[pool]);
         if (granted[pool]) begin
           core_ptr_q[pool] <= core_pick[pool];
         end
         for (int core = 0; core < NumCores; core++) begin
-          if (granted[pool] && core_pick[pool][core]) begin
+          if (disabled_q[core]) begin
+            sent_q[pool][core] <= '0;
+          end else if (granted[pool] && core_pick[pool][core]) begin
             sent_q[pool][core] <= sent_q[pool][core] - 1'b1;
-          end else if (pop && (int'(head.pool) == pool) && (int'(head.core) == core)) begin
+          end else if (pop && !discard && (int'(head.pool) == pool) &&
+                       (int'(head.core) == core)) begin
             sent_q[pool][core] <= sent_q[pool][core] + 1'b1;
+          end
+        end
+        for (int core = 0; core < NumCores; core++) begin
+          if (disabled_q[core]) begin
+            out_q[pool][core] <= '0;
+          end else if (grant_left[pool] && offer_dest_q[core]) begin
+            if (!(resent[pool] && resend_core_q[core] && (out_q[pool][core] != '0))) begin
+              out_q[pool][core] <= out_q[pool][core] + 1'b1;
+            end
+          end else if (resent[pool] && resend_core_q[core] && (out_q[pool][core] != '0)) begin
+            out_q[pool][core] <= out_q[pool][core] - 1'b1;
           end
         end
       end
@@ -300,9 +401,21 @@ module crw_xbar_retry
     assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> $onehot(
         core_pick[pool]
     ));
+    a_release_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) release_q[pool] != '1);
+    a_spare_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) spare[pool] |-> owed_q[pool] != '0);
+    a_reclaim_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     out_reclaimed[pool] < TotalWidth'(2 ** OwedWidth - 1 - int'(owed_q[pool])));
     for (genvar core = 0; core < NumCores; core++) begin : g_core_check
       a_sent_no_wrap :
       assert property (@(posedge clk) disable iff (!rst_n) sent_q[pool][core] != '1);
+      a_out_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n) out_q[pool][core] != '1);
+      a_no_grant_to_disabled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       granted[pool] |-> !(core_pick[pool][core] && disabled_q[core]));
     end
   end
   /* verilator lint_on SYNCASYNCNET */

@@ -7,7 +7,8 @@ module crw_xbar_snp_in #(
     parameter  int unsigned Depth        = 48,
     parameter  int unsigned NumTgt       = 16,
     localparam int unsigned NumPositions = Depth + 1,
-    localparam int unsigned DataWidth    = $bits(data_t)
+    localparam int unsigned DataWidth    = $bits(data_t),
+    localparam int unsigned OwedWidth    = $clog2(Depth + 1)
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -20,8 +21,10 @@ module crw_xbar_snp_in #(
     output logic  [NumTgt-1:0] req_o,
     output data_t              req_data_o,
     input  logic  [NumTgt-1:0] gnt_i,
-    // snoop taken by its last target
-    output logic               consumed_o
+    // targets left out of every snoop held here
+    input  logic  [NumTgt-1:0] drop_i,
+    // SNP credit to the slice
+    output logic               credit_o
 );
 
   // Targets still to take each position, and the positions as bit vectors
@@ -41,8 +44,20 @@ module crw_xbar_snp_in #(
   tgt_map_t                            pos_left;
   logic     [  Depth:0][DataWidth-1:0] pos_data;
 
-  assign pos_left = {(arrival_valid_i ? arrival_tgt_i : NumTgt'(0)), slot_left_q};
+  // Snoops to a dropped target are removed before any offer, so a slot whose last target is
+  // dropped frees at once
+  tgt_map_t                            pos_held;
+  pos_vec_t                            pos_dropped;
+
+  assign pos_held = {(arrival_valid_i ? arrival_tgt_i : NumTgt'(0)), slot_left_q};
+  assign pos_left = pos_held & {NumPositions{~drop_i}};
   assign pos_data = {arrival_i, slot_data_q};
+
+  always_comb begin
+    for (int pos = 0; pos < NumPositions; pos++) begin
+      pos_dropped[pos] = (pos_held[pos] != '0) && (pos_left[pos] == '0);
+    end
+  end
 
   // Set bit i when any bit below i is set, in log2(N) OR levels
   function automatic pos_vec_t below_any(pos_vec_t value);
@@ -116,10 +131,37 @@ module crw_xbar_snp_in #(
 
   tgt_map_t taken;
   tgt_map_t left_after;
+  logic     consumed;
 
   assign taken      = pick_map & {NumPositions{gnt_i}};
   assign left_after = pos_left & ~taken;
-  assign consumed_o = (pick != '0) && ((pos_left & pick_map & ~taken) == '0);
+  assign consumed   = (pick != '0) && ((pos_left & pick_map & ~taken) == '0);
+
+  // ===========================================================================
+  // Credit return
+  // ===========================================================================
+
+  // Credits owed to the slice, every slot at reset. A drop can free many slots in one cycle,
+  // and their credits then leave one per cycle.
+  logic [OwedWidth-1:0] owed_q;
+  logic [OwedWidth-1:0] freed;
+
+  always_comb begin
+    freed = OwedWidth'(consumed);
+    for (int pos = 0; pos < NumPositions; pos++) begin
+      freed += OwedWidth'(pos_dropped[pos]);
+    end
+  end
+
+  assign credit_o = (owed_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= OwedWidth'(Depth);
+    end else begin
+      owed_q <= owed_q + freed - OwedWidth'(credit_o);
+    end
+  end
 
   // ===========================================================================
   // Compaction and arrival store
@@ -180,6 +222,8 @@ module crw_xbar_snp_in #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
   a_arrival_has_target :
   assert property (@(posedge clk) disable iff (!rst_n) arrival_valid_i |-> arrival_tgt_i != '0);
+  a_owed_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(owed_q) <= Depth);
   // An arrival that is not taken at once needs the top slot, which is free whenever any slot is,
   // so a full set of slots here means the slice overran its credits
   a_no_overflow :

@@ -97,6 +97,7 @@ module tb_trk_env
       .rej_o         (rej),
       .grant_pend_i  (grant_pend),
       .reserve_o     (reserve),
+      .unreserve_i   ('0),
       .ack_valid_i   (ack_valid),
       .ack_src_i     (ack_src),
       .ack_txn_i     (ack_txn),

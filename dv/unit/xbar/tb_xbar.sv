@@ -52,6 +52,7 @@ module tb_xbar;
   port_out_t  io_out   [    NumIo];
   slice_in_t  slice_in [NumSlices];
   slice_out_t slice_out[NumSlices];
+  core_vec_t  disabled [NumSlices];
 
   always_comb begin
     for (int core = 0; core < NumCores; core++) begin
@@ -81,7 +82,8 @@ module tb_xbar;
       .io_in_i    (io_in),
       .io_out_o   (io_out),
       .slice_in_o (slice_in),
-      .slice_out_i(slice_out)
+      .slice_out_i(slice_out),
+      .disabled_i (disabled)
   );
 
   // Sender credit counters inside the crossbar, audited against the receiver depths at the end
@@ -1734,6 +1736,10 @@ module tb_xbar;
       lat_result[index] = -1;
     end
     configure();
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      disabled[slice] = '0;
+    end
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       port_in[port]       = '0;

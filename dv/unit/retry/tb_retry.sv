@@ -1,0 +1,439 @@
+// =============================================================================
+// tb_retry.sv : Retry manager and tracker allocation unit testbench
+// =============================================================================
+
+module tb_retry;
+  import crw_pkg::*;
+
+  localparam cfg_t Cfg = CrwCfgFull;
+  localparam int NumCores = Cfg.NumCores;
+  localparam int NumPorts = Cfg.NumCores + Cfg.NumIo;
+  localparam int NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+  localparam int MaxOpen = 6;
+  localparam int DrainLimit = 20000;
+  localparam logic [SliceIdWidth-1:0] SliceId = 3'd4;
+
+  // ===========================================================================
+  // Clock, reset and knobs
+  // ===========================================================================
+
+  logic      clk = 1'b0;
+  logic      rst_n = 1'b0;
+  string     test = "release";
+  int        cycles = 6000;
+  int        req_pct = 70;
+  int        hold_min = 40;
+  int        hold_max = 400;
+  int        errors = 0;
+  longint    now = 0;
+
+  always #5 clk = ~clk;
+
+  task automatic fail(string message);
+    errors++;
+    $display("TEST FAILED %s (cycle %0d): %s", test, now, message);
+  endtask
+
+  function automatic int pick(int lo, int hi);
+    return $urandom_range(hi, lo);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // ===========================================================================
+  // Design under test: the retry manager of one slice and the slice's allocator
+  // ===========================================================================
+
+  // Slice side
+  logic                     req_valid;
+  req_flit_t                req;
+  logic                     slice_req_valid;
+  logic [       NumTrk-1:0] busy;
+  logic                     acc_valid;
+  dbid_t                    acc_idx;
+  logic                     rej_valid;
+  retry_rej_t               rej;
+  logic [NumRetryPools-1:0] reserve;
+  logic [NumRetryPools-1:0] grant_pend_q;
+  logic [NumRetryPools-1:0] unreserve_q;
+
+  // Crossbar side, behind the link registers
+  logic                     rej_valid_q;
+  retry_rej_t               rej_q;
+  logic [NumRetryPools-1:0] reserve_q;
+  logic [NumRetryPools-1:0] grant_pend;
+  logic [NumRetryPools-1:0] unreserve;
+  logic                     room;
+  logic [     NumPorts-1:0] offer;
+  rsp_flit_t                offer_data;
+  logic [     NumPorts-1:0] allow;
+  logic                     gnt;
+  logic [     NumCores-1:0] disabled;
+
+  crw_trk_alloc #(
+      .Cfg(Cfg)
+  ) u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid_i  (slice_req_valid),
+      .req_op_i     (req.op),
+      .req_src_i    (req.src),
+      .req_txn_i    (req.txn),
+      .req_granted_i(req.granted),
+      .busy_i       (busy),
+      .acc_valid_o  (acc_valid),
+      .acc_idx_o    (acc_idx),
+      .rej_valid_o  (rej_valid),
+      .rej_o        (rej),
+      .grant_pend_i (grant_pend_q),
+      .reserve_o    (reserve),
+      .unreserve_i  (unreserve_q)
+  );
+
+  crw_xbar_retry #(
+      .Cfg(Cfg)
+  ) u_retry (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slice_id_i  (SliceId),
+      .rej_valid_i (rej_valid_q),
+      .rej_i       (rej_q),
+      .reserve_i   (reserve_q),
+      .grant_pend_o(grant_pend),
+      .unreserve_o (unreserve),
+      .disabled_i  (disabled),
+      .req_valid_i (req_valid),
+      .req_i       (req),
+      .req_credit_i(5'(Cfg.XbarReqDepth)),
+      .req_room_o  (room),
+      .req_o       (offer),
+      .req_data_o  (offer_data),
+      .allow_i     (allow),
+      .gnt_i       (gnt)
+  );
+
+  // The slice drops every REQ of a disabled core in its arrival cycle
+  assign slice_req_valid = req_valid && !disabled[req.src[3:0]];
+
+  // Link registers in both directions
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rej_valid_q  <= 1'b0;
+      rej_q        <= '0;
+      reserve_q    <= '0;
+      grant_pend_q <= '0;
+      unreserve_q  <= '0;
+    end else begin
+      rej_valid_q  <= rej_valid;
+      rej_q        <= rej;
+      reserve_q    <= reserve;
+      grant_pend_q <= grant_pend;
+      unreserve_q  <= unreserve;
+    end
+  end
+
+  // ===========================================================================
+  // Core models
+  // ===========================================================================
+
+  typedef struct {
+    txn_id_t txn;
+    logic    pool;
+  } retried_t;
+
+  typedef struct {
+    longint  due;
+    int      core;
+    logic    pool;
+    txn_id_t txn;
+    bit      granted;
+  } send_t;
+
+  int       open_count [NumCores];
+  int       next_txn   [NumCores];
+  retried_t retried    [NumCores] [$];
+  int       grants_held[NumCores] [2];
+  send_t    send_q     [$];
+  longint   done_at    [NumTrk];
+  int       done_core  [NumTrk];
+  bit       stalled    [NumCores];
+  int       off_cycles [NumCores];
+  bit       traffic_on;
+  int       accepted;
+  int       completed;
+  int       retries;
+  int       grants;
+  int       unreserves;
+  int       dropped;
+  int       requests;
+
+  function automatic bit pool_of(req_op_e op);
+    return (op == ReqWriteBack) || (op == ReqEvictClean);
+  endfunction
+
+  task automatic cycle();
+    // REQ taken by the slice or dropped this cycle
+    if (req_valid) begin
+      int core;
+      core = int'(req.src);
+      if (!slice_req_valid) begin
+        dropped++;
+      end else if (acc_valid) begin
+        accepted++;
+        done_at[acc_idx]   = now + pick(hold_min, hold_max);
+        done_core[acc_idx] = core;
+      end else if (rej_valid) begin
+        retried[core].push_back('{txn: req.txn, pool: pool_of(req.op)});
+      end else begin
+        fail("REQ neither accepted nor rejected");
+      end
+    end
+
+    // Retry and Grant leaving toward a core
+    if (gnt) begin
+      int core;
+      core = int'(offer_data.tgt);
+      if (core >= NumCores || !offer[core]) fail("Retry or Grant to a core not offered");
+      // The manager sees the bit one cycle late, so an offer may still leave in that cycle
+      if (off_cycles[core] > 1) fail($sformatf("Retry or Grant sent to disabled core %0d", core));
+      if (offer_data.op == RspRetry) begin
+        retries++;
+      end else if (offer_data.op == RspGrant) begin
+        grants++;
+        grants_held[core][offer_data.pool]++;
+      end else begin
+        fail("offer is neither Retry nor Grant");
+      end
+    end
+    if (unreserve != '0) unreserves++;
+
+    // Tracker completions
+    for (int trk = 0; trk < NumTrk; trk++) begin
+      if (busy[trk] && done_at[trk] <= now) begin
+        busy[trk] <= 1'b0;
+        completed++;
+        open_count[done_core[trk]]--;
+      end
+    end
+    if (acc_valid) busy[acc_idx] <= 1'b1;
+
+    // Resends after a Grant, one retried request of the pool
+    for (int core = 0; core < NumCores; core++) begin
+      for (int pool = 0; pool < 2; pool++) begin
+        if (grants_held[core][pool] > 0 && !stalled[core]) begin
+          int found;
+          found = -1;
+          foreach (retried[core][index]) begin
+            if (found < 0 && retried[core][index].pool == pool) found = index;
+          end
+          if (found < 0) begin
+            fail($sformatf("Grant to core %0d pool %0d with nothing retried", core, pool));
+            grants_held[core][pool] = 0;
+          end else begin
+            send_q.push_back('{due: now + pick(1, 30), core: core, pool: pool[0],
+                               txn: retried[core][found].txn, granted: 1});
+            retried[core].delete(found);
+            grants_held[core][pool]--;
+          end
+        end
+      end
+    end
+
+    // New requests
+    if (traffic_on) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (!stalled[core] && open_count[core] < MaxOpen && chance(req_pct / 4)) begin
+          open_count[core]++;
+          requests++;
+          send_q.push_back('{due: now, core: core, pool: chance(25), txn: txn_id_t'(next_txn[core]),
+                             granted: 0});
+          next_txn[core]++;
+        end
+      end
+    end
+
+    // One REQ per cycle toward the slice, while the crossbar has room
+    req_valid <= 1'b0;
+    if (room) begin
+      int index;
+      index = -1;
+      send_q.shuffle();
+      foreach (send_q[entry]) begin
+        if (index < 0 && send_q[entry].due <= now && !stalled[send_q[entry].core]) index = entry;
+      end
+      if (index >= 0) begin
+        req_flit_t flit;
+        flit         = '0;
+        flit.op      = send_q[index].pool ? ReqWriteBack : ReqReadShared;
+        flit.src     = node_id_t'(send_q[index].core);
+        flit.txn     = send_q[index].txn;
+        flit.granted = send_q[index].granted;
+        req_valid   <= 1'b1;
+        req         <= flit;
+        send_q.delete(index);
+      end
+    end
+
+    for (int core = 0; core < NumCores; core++) begin
+      off_cycles[core] = disabled[core] ? off_cycles[core] + 1 : 0;
+    end
+
+    // Core RSP outputs take the offer at random
+    for (int port = 0; port < NumPorts; port++) allow[port] <= chance(80);
+  endtask
+
+  assign gnt = (offer != '0) && ((now % 3) != 0);
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  // Every retried request of a working core is granted, and once traffic stops every
+  // tracker and reservation of the pools is free
+  task automatic check_idle(string what);
+    int reserved;
+    reserved = 0;
+    for (int trk = 0; trk < NumTrk; trk++) begin
+      if (busy[trk]) fail($sformatf("%s: tracker %0d still busy", what, trk));
+      if (u_alloc.rsvd_q[trk]) reserved++;
+    end
+    if (reserved != 0) fail($sformatf("%s: %0d reservations left in the pools", what, reserved));
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      if (u_retry.total_q[pool] != '0 || u_retry.owed_q[pool] != '0) begin
+        fail($sformatf("%s: pool %0d has %0d retries and %0d reservations counted", what, pool,
+                       u_retry.total_q[pool], u_retry.owed_q[pool]));
+      end
+    end
+    if (grant_pend != '0) fail($sformatf("%s: a grant is still pending", what));
+    for (int core = 0; core < NumCores; core++) begin
+      if (!stalled[core] && (retried[core].size() != 0 || open_count[core] != 0)) begin
+        fail($sformatf("%s: core %0d has %0d retried and %0d open requests", what, core,
+                       retried[core].size(), open_count[core]));
+      end
+    end
+  endtask
+
+  task automatic run_for(int count);
+    repeat (count) begin
+      @(posedge clk);
+      cycle();
+      now++;
+    end
+  endtask
+
+  task automatic drain(string what);
+    int waited;
+    traffic_on = 0;
+    waited = 0;
+    while (waited < DrainLimit) begin
+      bit idle;
+      idle = (send_q.size() == 0);
+      for (int core = 0; core < NumCores; core++) begin
+        if (!stalled[core] && (open_count[core] != 0 || retried[core].size() != 0)) idle = 0;
+      end
+      for (int trk = 0; trk < NumTrk; trk++) if (busy[trk]) idle = 0;
+      if (idle) break;
+      run_for(1);
+      waited++;
+    end
+    run_for(64);
+    check_idle(what);
+  endtask
+
+  // A stalled core sends nothing more and is disabled some cycles later, as a timeout would
+  task automatic stall_and_disable(int core);
+    stalled[core] = 1;
+    run_for(pick(0, 40));
+    disabled[core] <= 1'b1;
+  endtask
+
+  // Software resets the core, so what it waited for is forgotten, and clears the bit
+  task automatic enable_again(int core);
+    retried[core].delete();
+    grants_held[core][0] = 0;
+    grants_held[core][1] = 0;
+    open_count[core] = 0;
+    for (int entry = send_q.size() - 1; entry >= 0; entry--) begin
+      if (send_q[entry].core == core) send_q.delete(entry);
+    end
+    disabled[core] <= 1'b0;
+    stalled[core] = 0;
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("req_pct=%d", req_pct));
+    req_valid  = 1'b0;
+    req        = '0;
+    busy       = '0;
+    allow      = '0;
+    disabled   = '0;
+    traffic_on = 0;
+    accepted   = 0;
+    completed  = 0;
+    retries    = 0;
+    grants     = 0;
+    unreserves = 0;
+    dropped    = 0;
+    requests   = 0;
+    for (int core = 0; core < NumCores; core++) begin
+      open_count[core]     = 0;
+      next_txn[core]       = 0;
+      grants_held[core][0] = 0;
+      grants_held[core][1] = 0;
+      stalled[core]        = 0;
+      off_cycles[core]     = 0;
+    end
+    for (int trk = 0; trk < NumTrk; trk++) begin
+      done_at[trk]   = 0;
+      done_core[trk] = 0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+
+    case (test)
+      // Heavy traffic with no core disabled
+      "no_disable": begin
+        traffic_on = 1;
+        run_for(cycles);
+        drain("no core disabled");
+      end
+      // Cores stop and are disabled while they hold retries, reservations and Grants, and the
+      // others keep retrying; later every core is enabled again
+      "release": begin
+        traffic_on = 1;
+        run_for(cycles / 4);
+        stall_and_disable(3);
+        run_for(cycles / 4);
+        stall_and_disable(9);
+        stall_and_disable(12);
+        run_for(cycles / 4);
+        drain("three cores disabled");
+        enable_again(3);
+        enable_again(9);
+        enable_again(12);
+        traffic_on = 1;
+        run_for(cycles / 4);
+        drain("cores enabled again");
+        if (unreserves == 0) fail("no reservation was given back");
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (retries == 0 || grants == 0) fail("no Retry or no Grant was sent");
+    if (errors == 0) begin
+      $display(
+          "TEST PASSED %s: %0d requests, %0d accepted, %0d retries, %0d grants, %0d given back, %0d dropped",
+          test, requests, accepted, retries, grants, unreserves, dropped);
+    end
+    $finish;
+  end
+
+endmodule
