@@ -21,6 +21,8 @@ module crw_xbar_port
     input  port_in_t                   port_i,
     output port_out_t                  port_o,
     input  logic                       init_done_i,
+    // the core of this port is snoop-disabled
+    input  logic                       disabled_i,
     // REQ toward the slices
     output logic      [ NumSlices-1:0] req_req_o,
     output req_flit_t                  req_data_o,
@@ -101,6 +103,25 @@ module crw_xbar_port
     end
   end
 
+  // A disabled core may still forward data for a snoop that the home has already answered for
+  // it, and that data would reach a requester that no longer waits for it. Such a message is
+  // dropped here, both beats, and its credits are returned.
+  logic fwd_drop;
+  logic fwd_drop_q;
+  logic [CreditWidth-1:0] drop_owed_q;
+  logic drop_credit;
+
+  assign fwd_drop = port_i.dat_valid && (int'(port_i.dat.tgt) < NumPorts) &&
+                    (port_i.dat.beat ? fwd_drop_q : disabled_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_drop_q <= 1'b0;
+    end else if (port_i.dat_valid && !port_i.dat.beat) begin
+      fwd_drop_q <= fwd_drop;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_q  <= 1'b0;
@@ -117,7 +138,7 @@ module crw_xbar_port
       req_dest_q   <= req_dest_d;
       rsp_valid_q  <= port_i.rsp_valid;
       rsp_dest_q   <= rsp_dest_d;
-      dat_valid_q  <= port_i.dat_valid;
+      dat_valid_q  <= port_i.dat_valid && !fwd_drop;
       dat_dest_q   <= dat_dest_d;
       snp_credit_q <= port_i.snp_credit;
       rsp_credit_q <= port_i.rsp_credit;
@@ -317,7 +338,18 @@ module crw_xbar_port
     port_o.dat        = dat_flit;
     port_o.req_credit = req_credit;
     port_o.rsp_credit = rsp_credit;
-    port_o.dat_credit = dat_credit;
+    port_o.dat_credit = dat_credit || drop_credit;
+  end
+
+  // Credits of dropped beats leave in cycles where the buffer returns none
+  assign drop_credit = !dat_credit && init_done_i && (drop_owed_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_owed_q <= '0;
+    end else begin
+      drop_owed_q <= drop_owed_q + CreditWidth'(fwd_drop) - CreditWidth'(drop_credit);
+    end
   end
 
   logic unused_port;
@@ -333,6 +365,8 @@ module crw_xbar_port
   a_rsp_to_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_i.rsp_valid |-> int'(port_i.rsp.tgt) >= NodeSliceBase);
+  a_drop_owed_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(drop_owed_q) <= Cfg.XbarDatDepth);
   a_dat_to_node :
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_i.dat_valid |-> int'(port_i.dat.tgt) < NumPorts ||
