@@ -21,5 +21,6 @@ package crw_tb_pkg;
   `include "crw_tests_ras.svh"
   `include "crw_tests.svh"
   `include "crw_tests_coh.svh"
+  `include "crw_tests_xdis.svh"
 
 endpackage

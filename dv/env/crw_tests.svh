@@ -3,6 +3,7 @@
 // =============================================================================
 
 typedef class crw_tests_coh;
+typedef class crw_tests_xdis;
 
 class crw_tests;
   crw_env        env;
@@ -57,9 +58,14 @@ class crw_tests;
       default: begin
         crw_tests_ras ras;
         crw_tests_coh coh;
+        crw_tests_xdis xdis;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
+        if (!found) begin
+          xdis = new(env);
+          xdis.run_named(cfg.test, found);
+        end
         if (!found && io_has_test(cfg.test)) begin
           io_run_test(cfg.test);
           found = 1'b1;

@@ -924,8 +924,12 @@ class crw_tests_ras;
     regs.expect_event(slice);
     env.cores[1].snoop_extra = 6000;
     issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
+    // Core 1 will be counted as having answered I (section 8.3), so it leaves the
+    // single-writer check before core 2 gains the line
+    env.ref_model.disable_core(1);
     env.wait_cycles(4096 + 512 + 64);
     wait_core(2);
+    env.disable_core(1);
     regs.log_error(slice, ErrSrcSnp, SevContained, 1'b1, crw_line_addr(line), 1'b0, 0, 0, 1'b1,
                    8'd1);
     regs.snoop_disabled(1);
@@ -945,6 +949,8 @@ class crw_tests_ras;
     write(crw_ref_regs::SnpDisable, 32'h0000_0002, "SNP_DISABLE clear");
     check(crw_ref_regs::SnpDisable, "SNP_DISABLE cleared");
     env.wait_cycles(20);
+    env.cores[1].disabled = 0;
+    env.ref_model.disabled[1] = 0;
     line = env.line_in_slice(slice);
     issue(env.cores[1].read_unique(line, 1'b1) >= 0, "ReadUnique after re-enable");
     wait_core(1);
