@@ -205,8 +205,18 @@ trackers that can snoop (``TrkGen + TrkIo + TrkVic``, 40 in the full build)
 fill at most 40 slots of a slice with snoops for that core, and the other 8
 slots carry the snoops to the other cores at the full link rate. The snoop
 timeout then frees those trackers and the slice sends no further snoop to the
-disabled core, but the snoops already sent stay in their slots until the core
-takes them.
+disabled core.
+
+Each slice link also takes the cores that its slice treats as snoop-disabled
+(``disabled_i``, registered once). Those cores are removed from the target
+vector of every slot and of the arriving snoop before any offer, so a slot
+whose remaining targets are all disabled is freed in that cycle and its snoop
+is never delivered. Several slots can be freed in one cycle, and their SNP
+credits are then returned to the slice one per cycle from a count of credits
+owed. Top-level test ``snoop_stalled_core_disable`` checks that the other
+cores' snoops through the same slice are not held back while a core withholds
+its credits, and that none of the held snoops reaches that core once it is
+disabled.
 
 4.3 Retry manager
 -----------------
@@ -225,6 +235,38 @@ the 16 cores. A reservation that finds no retried core yet (its Retry is still
 queued) is kept as a spare and granted to the next retried core. Retry and
 Grant messages share one offer register toward the core RSP outputs, which is
 refilled as it leaves, so one message can go every cycle.
+
+The manager also releases everything that waits on a snoop-disabled core. It
+takes the slice's view of the disabled cores (the register block's
+SNP_DISABLE bits, and the cores that the slice disabled in the last three
+cycles) together with the REQ it passes to the slice, both registered once,
+so it decides exactly as the slice does whether a resend was accepted or
+dropped. The release steps for a disabled core are given in the following
+table.
+
+===============================  =============================================
+Held for the core                Release
+===============================  =============================================
+Rejection still in the queue     Discarded at the head without a Retry, and
+                                 taken off the pool count
+Retries sent and not granted     Taken off the pool count, never granted
+Grant in the offer register      Withdrawn, and its reservation becomes spare
+Grants sent and not resent       Their reservations become spare
+Spare reservation                Granted to the next retried core, or given
+                                 back to the slice with ``unreserve``
+===============================  =============================================
+
+A reservation is spare when the pool holds more reservations than retries
+still waiting. With the tracker's own count of uncovered rejections this only
+follows a disable, because a rejection reaches the manager before the
+reservation that covers it. Each pool counts the retries and Grants that
+disabled cores left behind, and gives back one spare per cycle while that
+count is not zero. A spare beyond it is kept for the next retried core, as
+before. The tracker's count is not lowered by a disable, so after one it may
+reserve a few entries too many while ``grant_pend`` is set, and those come
+back as spares under the same count. Per core and pool the manager counts the
+Grants sent and not yet resent, and a resend from a core that is not disabled
+lowers that count.
 
 4.4 Reset and credit start
 --------------------------
@@ -255,8 +297,10 @@ Signal           Dir  Type                      Description
 ``core_out_o``   out  port_out_t [NumCores]     Core ports, home to core
 ``io_in_i``      in   port_in_t [NumIo]         I/O bridges, bridge to home
 ``io_out_o``     out  port_out_t [NumIo]        I/O bridges, home to bridge
-``slice_in_o``   out  slice_in_t [NumSlices]    Slice links, 441 bits each
+``slice_in_o``   out  slice_in_t [NumSlices]    Slice links, 443 bits each
 ``slice_out_i``  in   slice_out_t [NumSlices]   Slice links, 477 bits each
+``disabled_i``   in   core_vec_t [NumSlices]    Cores each slice treats as
+                                                snoop-disabled
 ===============  ===  ========================  ===================================
 
 A slice link carries the port channels plus the retry manager signals. The
@@ -268,6 +312,7 @@ Field              Direction  Width  Description
 =================  =========  =====  ===========================================
 ``grant_pend``     to slice   2      A grant is pending in the general or
                                      writeback pool
+``unreserve``      to slice   2      A reservation of the pool is given back
 ``snp.targets``    to xbar    16     Target vector of the snoop
 ``rej_valid``      to xbar    1      A request was rejected
 ``rej``            to xbar    15     Rejected request {src, txn, pool}
@@ -325,7 +370,10 @@ asserted and that count is not zero. The count is needed because
 ``grant_pend_i`` reaches the tracker several cycles after each reservation,
 and without it one rejection would reserve several entries. A reservation
 takes the lowest free entry and a new request the highest, so the two collide
-only on the last entry, where the pending grant wins.
+only on the last entry, where the pending grant wins. A pulse of
+``unreserve_i`` frees the highest reserved entry of its pool, and a granted
+request takes the lowest, so the two never meet while the retry manager's
+count is right.
 
 A new request compares its line with every live tracker and CompAck-wait
 entry. On a match it is queued behind the last entry for that line and starts
@@ -574,13 +622,29 @@ lowest timed-out set is handled each cycle: its silent targets count as
 having answered SnpResp I with no data, its line is poisoned when a silent
 target was the owner, the entry was unknown, or the set is a
 back-invalidation, a snoop error is logged with the lowest silent core as
-syndrome, and the silent cores are pulsed on ``sts_o.snp_disable_set``.
+syndrome, and the silent cores are pulsed on ``disable_set_o``.
 Every other set stops waiting for a core as soon as it is disabled.
+
+The register block shows a new SNP_DISABLE bit three cycles after the pulse,
+so the slice holds the pulse for those cycles and treats the cores as
+disabled from the pulse on. The held set leaves on ``sts_o.snp_disable_set``,
+and the crossbar's retry manager and snoop slots of that slice use the same
+view.
 
 A disabled core's messages are dropped at the slice ingress and logged
 (code 4). Its trackers stop waiting for CompAck, a WriteBack of it that is
 waiting for DBID or WriteData is placed poisoned, an EvictClean of it is
 treated as cancelled, and its CompAck-wait entries are released.
+
+Protocol errors of the REQ, RSP and DAT channels (``crw_snp_prot``) can
+arrive in one cycle, and one event per cycle goes to the error lane. Each
+channel counts its events not yet sent, up to 65,535, and keeps the details of
+the oldest. The channels are served in round-robin order. Every event is
+counted, but a channel with more than one event waiting sends the later ones
+with the details of the oldest, and a sustained rate above one error per cycle
+delays the events beyond the 32 cycles of section 7.8 of the interface
+specification. The snp unit test ``prot_merge`` drives bursts on all three
+channels at once and checks the count and details of every event.
 
 5.6 Data path
 -------------
@@ -766,6 +830,7 @@ Signal                  Dir  Type                   Description
 ``rej_o``               out  retry_rej_t            {src, txn, pool} of the rejected request
 ``grant_pend_i``        in   logic [1:0]            Grants pending per retry pool
 ``reserve_o``           out  logic [1:0]            Entry reserved, one pulse per reservation
+``unreserve_i``         in   logic [1:0]            Reservation given back, free one entry
 ``ack_valid_i``         in   logic                  CompAck received
 ``ack_src_i``           in   node_id_t              CompAck source
 ``ack_txn_i``           in   txn_id_t               CompAck transaction ID

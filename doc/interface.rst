@@ -1541,6 +1541,12 @@ a disabled core, including a late answer, is dropped and logged as a protocol
 error, and its credit is returned. Software should reset the core before it
 clears the bit, because the filter may still record that core's lines.
 
+A disabled core may still forward CompData for a snoop that the home has
+already counted as answered, to a requester that no longer waits for it. The
+crossbar drops every CompData that a core sends to another port once every
+slice treats the sender as disabled, and returns its credits. This drop is not
+logged, because the message names no home slice.
+
 Every slice ends what waits on a disabled core within 16 cycles of the bit
 being set, as given in the following table, so that no tracker, Grant or line
 is held by it.
@@ -1548,13 +1554,22 @@ is held by it.
 ===========================  ====================================================
 Wait                         Outcome
 ===========================  ====================================================
+Snoop not yet taken by the   Dropped in the crossbar and never delivered, and
+core (no SNP credit)         its crossbar slot is freed
 Snoop answer or data         Counted as SnpResp I with no data, as above
 CompAck of a read            No longer awaited, and the read completes
 WriteData of a WriteBack     No longer awaited. The line is placed poisoned.
 WriteData of an EvictClean   Treated as cancelled
 Grant reserved for it        Released to the pool, and its pending retry counts
                              are cleared
+Retry or Grant not yet sent  Not sent
 ===========================  ====================================================
+
+A reservation that is released while another core of the same slice and pool
+waits for a Grant is granted to that core instead of being freed. When
+software clears the bit, the core starts with no retry and no Grant counted at
+any slice, so a request that it sent before the disable is never answered,
+which is why the core must be reset first.
 
 
 ========================
