@@ -156,6 +156,11 @@ have no secondary offer, because those inputs have no other chance in that
 cycle. Core-to-core DAT for direct forwarding uses the same output arbiters as
 slice DAT.
 
+A core port drops the core-to-core DAT of its core once every slice treats
+that core as snoop-disabled. The decision is taken on the first beat and kept
+for the second, and the credits of the dropped beats are returned to the core
+in cycles where the input buffer returns none.
+
 4.2 Snoops
 ----------
 

@@ -70,6 +70,8 @@ module tb_retry;
   rsp_flit_t                offer_data;
   logic [     NumPorts-1:0] allow;
   logic                     gnt;
+  // The RSP outputs take the offer in about two cycles of three
+  logic                     take_offer;
   logic [     NumCores-1:0] disabled;
 
   crw_trk_alloc #(
@@ -173,8 +175,42 @@ module tb_retry;
     return (op == ReqWriteBack) || (op == ReqEvictClean);
   endfunction
 
-  task automatic cycle();
-    // REQ taken by the slice or dropped this cycle
+  logic [NumTrk-1:0]   busy_next;
+  logic [NumCores-1:0] disabled_next;
+
+  // Inputs of this cycle, applied on the falling edge
+  task automatic drive();
+    busy      = busy_next;
+    disabled  = disabled_next;
+    req_valid = 1'b0;
+    if (room) begin
+      int index;
+      index = -1;
+      send_q.shuffle();
+      foreach (send_q[entry]) begin
+        if (index < 0 && send_q[entry].due <= now && !stalled[send_q[entry].core]) index = entry;
+      end
+      if (index >= 0) begin
+        req_flit_t flit;
+        flit         = '0;
+        flit.op      = send_q[index].pool ? ReqWriteBack : ReqReadShared;
+        flit.src     = node_id_t'(send_q[index].core);
+        flit.txn     = send_q[index].txn;
+        flit.granted = send_q[index].granted;
+        req_valid    = 1'b1;
+        req          = flit;
+        send_q.delete(index);
+      end
+    end
+
+    // Core RSP outputs take the offer at random
+    for (int port = 0; port < NumPorts; port++) allow[port] = chance(80);
+    take_offer = chance(66);
+  endtask
+
+  // Outputs of this cycle, read once they have settled
+  task automatic observe();
+    // REQ taken by the slice or dropped
     if (req_valid) begin
       int core;
       core = int'(req.src);
@@ -184,6 +220,7 @@ module tb_retry;
         accepted++;
         done_at[acc_idx]   = now + pick(hold_min, hold_max);
         done_core[acc_idx] = core;
+        busy_next[acc_idx] = 1'b1;
       end else if (rej_valid) begin
         retried[core].push_back('{txn: req.txn, pool: pool_of(req.op)});
       end else begin
@@ -212,12 +249,11 @@ module tb_retry;
     // Tracker completions
     for (int trk = 0; trk < NumTrk; trk++) begin
       if (busy[trk] && done_at[trk] <= now) begin
-        busy[trk] <= 1'b0;
+        busy_next[trk] = 1'b0;
         completed++;
         open_count[done_core[trk]]--;
       end
     end
-    if (acc_valid) busy[acc_idx] <= 1'b1;
 
     // Resends after a Grant, one retried request of the pool
     for (int core = 0; core < NumCores; core++) begin
@@ -247,44 +283,19 @@ module tb_retry;
         if (!stalled[core] && open_count[core] < MaxOpen && chance(req_pct / 4)) begin
           open_count[core]++;
           requests++;
-          send_q.push_back('{due: now, core: core, pool: chance(25), txn: txn_id_t'(next_txn[core]),
-                             granted: 0});
+          send_q.push_back('{due: now + 1, core: core, pool: chance(25),
+                             txn: txn_id_t'(next_txn[core]), granted: 0});
           next_txn[core]++;
         end
-      end
-    end
-
-    // One REQ per cycle toward the slice, while the crossbar has room
-    req_valid <= 1'b0;
-    if (room) begin
-      int index;
-      index = -1;
-      send_q.shuffle();
-      foreach (send_q[entry]) begin
-        if (index < 0 && send_q[entry].due <= now && !stalled[send_q[entry].core]) index = entry;
-      end
-      if (index >= 0) begin
-        req_flit_t flit;
-        flit         = '0;
-        flit.op      = send_q[index].pool ? ReqWriteBack : ReqReadShared;
-        flit.src     = node_id_t'(send_q[index].core);
-        flit.txn     = send_q[index].txn;
-        flit.granted = send_q[index].granted;
-        req_valid   <= 1'b1;
-        req         <= flit;
-        send_q.delete(index);
       end
     end
 
     for (int core = 0; core < NumCores; core++) begin
       off_cycles[core] = disabled[core] ? off_cycles[core] + 1 : 0;
     end
-
-    // Core RSP outputs take the offer at random
-    for (int port = 0; port < NumPorts; port++) allow[port] <= chance(80);
   endtask
 
-  assign gnt = (offer != '0) && ((now % 3) != 0);
+  assign gnt = (offer != '0) && take_offer;
 
   // ===========================================================================
   // Checks
@@ -317,8 +328,10 @@ module tb_retry;
 
   task automatic run_for(int count);
     repeat (count) begin
-      @(posedge clk);
-      cycle();
+      @(negedge clk);
+      drive();
+      #1;
+      observe();
       now++;
     end
   endtask
@@ -342,11 +355,47 @@ module tb_retry;
     check_idle(what);
   endtask
 
-  // A stalled core sends nothing more and is disabled some cycles later, as a timeout would
+  // A core stops sending and is disabled some cycles later, as a timeout would, so Grants
+  // pile up for it. Or it is disabled first and sends for a few more cycles, so the slice
+  // drops its requests and resends.
   task automatic stall_and_disable(int core);
+    if (chance(50)) begin
+      stalled[core] = 1;
+      run_for(pick(0, 200));
+      disabled_next[core] = 1'b1;
+    end else begin
+      disabled_next[core] = 1'b1;
+      run_for(pick(1, 20));
+      stalled[core] = 1;
+    end
+  endtask
+
+  // A core is disabled while a resend after a Grant is on its way, which the slice then drops
+  task automatic disable_during_resend(int core);
+    int waited;
+    bit found;
+    waited = 0;
+    found = 0;
+    while (!found && waited < 5000) begin
+      foreach (send_q[entry]) if (send_q[entry].core == core && send_q[entry].granted) found = 1;
+      if (!found) run_for(1);
+      waited++;
+    end
+    if (!found) fail($sformatf("core %0d was never granted", core));
+    disabled_next[core] = 1'b1;
+    run_for(40);
     stalled[core] = 1;
-    run_for(pick(0, 40));
-    disabled[core] <= 1'b1;
+  endtask
+
+  // A core stops with Grants in hand while the others finish, so its reservations find no
+  // other retried core when it is disabled
+  task automatic stall_alone(int core);
+    stalled[core] = 1;
+    run_for(200);
+    traffic_on = 0;
+    run_for(3000);
+    disabled_next[core] = 1'b1;
+    traffic_on = 1;
   endtask
 
   // Software resets the core, so what it waited for is forgotten, and clears the bit
@@ -358,7 +407,7 @@ module tb_retry;
     for (int entry = send_q.size() - 1; entry >= 0; entry--) begin
       if (send_q[entry].core == core) send_q.delete(entry);
     end
-    disabled[core] <= 1'b0;
+    disabled_next[core] = 1'b0;
     stalled[core] = 0;
   endtask
 
@@ -373,8 +422,11 @@ module tb_retry;
     req_valid  = 1'b0;
     req        = '0;
     busy       = '0;
+    busy_next  = '0;
     allow      = '0;
+    take_offer = 1'b0;
     disabled   = '0;
+    disabled_next = '0;
     traffic_on = 0;
     accepted   = 0;
     completed  = 0;
@@ -410,19 +462,26 @@ module tb_retry;
       "release": begin
         traffic_on = 1;
         run_for(cycles / 4);
+        stall_alone(5);
         stall_and_disable(3);
         run_for(cycles / 4);
+        disable_during_resend(7);
         stall_and_disable(9);
         stall_and_disable(12);
+        stall_and_disable(0);
         run_for(cycles / 4);
-        drain("three cores disabled");
+        drain("six cores disabled");
         enable_again(3);
         enable_again(9);
         enable_again(12);
+        enable_again(0);
+        enable_again(5);
+        enable_again(7);
         traffic_on = 1;
         run_for(cycles / 4);
         drain("cores enabled again");
         if (unreserves == 0) fail("no reservation was given back");
+        if (dropped == 0) fail("no request of a disabled core reached the slice");
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
