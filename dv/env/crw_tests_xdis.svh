@@ -69,6 +69,7 @@ class crw_tests_xdis extends crw_tests_coh;
     longint unsigned finished;
     longint unsigned seen_before;
     longint unsigned retries_before;
+    int unsigned waiting;
     slice = 2;
     stalled = 5;
     timeout = CrwCfgFull.SnpTimeout;
@@ -95,12 +96,14 @@ class crw_tests_xdis extends crw_tests_coh;
     end
     env.wait_cycles(50);
     other_core_snoops(slice, 3000, "core 5 stalled");
-    foreach (shared_lines[index]) begin
-      if (!env.cores[6+index%2].line_busy(shared_lines[index])) begin
-        sb.fail("test", $sformatf("line %h was read unique before core 5's snoop timed out",
-                                  shared_lines[index]));
-      end
-    end
+
+    // Core 5 takes as many snoops as it had credits and answers them, and the others wait
+    waiting = 0;
+    foreach (shared_lines[index]) if (env.cores[6+index%2].line_busy(shared_lines[index])) waiting++;
+    sb.info($sformatf("%0d of 16 reads wait for core 5 after the other cores' traffic", waiting));
+    if (waiting < 16 - cfg.snp_depth)
+      sb.fail("test", $sformatf("only %0d reads waited for core 5, expected at least %0d", waiting,
+                                16 - cfg.snp_depth));
 
     // The timeout disables core 5 and ends every read
     foreach (shared_lines[index]) env.wait_line(6 + index % 2, shared_lines[index]);
