@@ -53,9 +53,8 @@ crw_pipe      Home pipeline and decisions                     In the RTL
 crw_tag       LLC tags, replacement, way masks, SECDED        In the RTL
 crw_dat       Data array, ingress buffer, egress FIFO         In the RTL
 crw_mem       AXI4 memory master, read and write buffers      In the RTL
-crw_mnt       Reset-time walk of the tag and filter sets      In the RTL
-crw_mnt       Range, set/way and flush operations,            Planned
-              patrol scrubber
+crw_mnt       Reset walk, range, set/way and flush            In the RTL
+              commands, patrol scrubber
 crw_sf        Snoop filter                                    In the RTL
 crw_snp       Snoop engine                                    In the RTL
 crw_atom      Atomic ALU and partial-write merge              In the RTL,
@@ -691,12 +690,81 @@ Signal                  Dir  Type         Description
 
 After reset the slice walks every filter set, one set per cycle, and writes
 it empty before the crossbar sends any credit. The LLC tag sets are written
-invalid in the first 2,048 cycles of the same walk. The range, set/way and
-flush operations and the patrol scrubber are planned. A range operation steps one aligned group of
-eight lines per cycle and gives the one line of the group that maps to the
-slice a victim tracker and one pass. A flush walks every filter entry first
-and then every LLC way (HN-R2). The scrubber issues one pass every
-SCRUB_INTERVAL cycles.
+invalid in the first 2,048 cycles of the same walk.
+
+Maintenance commands and the patrol scrubber make their passes through the
+victim pool. The command walker (``crw_mnt_cmd``) and the scrubber
+(``crw_mnt_scrub``) ask for a victim tracker of a given kind, the scrubber
+first, and ``crw_trk`` grants at most one per cycle. A grant takes the
+highest idle victim tracker, is given only in a cycle with no pass in P4
+(such a pass may claim the registered free tracker), and never takes the
+last idle tracker, so that filter evictions and the entries handed over by
+the filter walk always find one. The pass kinds are given in the following
+table.
+
+==================  ===============  =============================================
+Kind                Address          Pass
+==================  ===============  =============================================
+Clean, Inv,         Range line       Filter pass: SnpClean to the owner, or
+CleanInv                             SnpMakeInvalid or SnpInvalidate to *P*
+                                     (every core for an unknown entry), the
+                                     entry written with the owner removed or
+                                     cleared. A dirty LLC line is read to
+                                     memory for a clean, and the way is cleaned
+                                     or invalidated. Collected data is placed
+                                     by a placement pass that writes memory and
+                                     invalidates an LLC hit.
+WayClean, WayInv,   LLC set, way     The tag unit offers only the named way as
+WayCleanInv                          a victim candidate. A dirty line is read to
+                                     memory for a clean, and the way is cleaned
+                                     or invalidated.
+SfWalk              Filter set       The lowest entry of the slice is cleared
+                                     and handed to a victim tracker as a flush
+                                     victim. The tracker passes again while the
+                                     set holds more.
+FlushVic            Line             SnpInvalidate to *P*, placement as for a
+                                     range line.
+LlcWalk             LLC set          One unlocked dirty way is read to memory
+                                     and invalidated together with every
+                                     unlocked clean way. The tracker passes
+                                     again while dirty or locked ways remain.
+Scrub               Filter set       Filter set *k* mod ``Cfg.SfSets``, LLC set
+                                     *k* mod ``Cfg.LlcSets`` and the data of way
+                                     *k* / ``Cfg.SfSets``, read when that way is
+                                     valid and unlocked.
+==================  ===============  =============================================
+
+Range lines and flush victims are placed in the line order like filter
+victims (section 5.1), except that a WriteBack or EvictClean that has sent
+DBID counts as passed, so the command waits for its data. The other kinds
+act on a set or way and take no place in a line order. A set/way pass that
+finds its way locked aborts and is replayed.
+
+The maintenance decisions are made by ``crw_mnt_dec`` beside the request
+decisions, in P3 for the snoop and filter entry and in P4 for the tag,
+data and memory. A data read of a maintenance or scrub pass uses slot A as
+a hit read of its victim-pool tracker and locks the way until the read and
+any correction write-back are done. The pipeline recognizes such a read by
+its tracker number and sends the line to memory through the victim write
+queue, or drops it for a scrub. The scrub read therefore corrects the way in
+place through the data unit's correction write-back, and the errors are
+logged by the units that find them like those of any other pass.
+
+A range command steps one aligned group of eight lines per cycle. Each group
+holds exactly one line of every slice, because the lowest field of the slice
+hash is the line's offset in the group, so the slice's line is found from the
+hash of the group address without a search. A flush first walks every filter
+set, waits until every walk and flush victim tracker has completed, and then
+walks every LLC set. A command ends with one ``mnt_done`` pulse once its walk
+has made every request and no tracker of the command is live. A set/way
+command that names another slice ends at once.
+
+The scrubber counts SCRUB_INTERVAL cycles between passes while it is
+enabled. A pass that falls due while the previous one still waits for a
+tracker is not added, and the count *k* advances only when a pass is
+granted. A flush needs two victim trackers, one for the filter walk and one
+for the entry it hands over, so it cannot complete in a build with a
+one-tracker victim pool (``CrwCfgSmall``).
 
 5.9 Registers
 -------------
@@ -934,18 +1002,33 @@ Signal                  Dir  Type           Description
 6.5 crw_mnt
 -----------
 
-The present part of the maintenance unit is the reset-time walk, which takes
-``max(Cfg.LlcSets, Cfg.SfSets)`` cycles. Its ports are given in the following
-table.
+The maintenance unit holds the reset-time walk, which takes
+``max(Cfg.LlcSets, Cfg.SfSets)`` cycles, the command walker and the
+scrubber. It has the type parameter ``mnt_req_t``. Its ports are given in the
+following table.
 
 ======================  ===  ==========  =============================================
 Signal                  Dir  Type        Description
 ======================  ===  ==========  =============================================
+``slice_id_i``          in   logic [2:0] Slice number
+``ras_ctl_i``           in   ras_ctl_t   Command, range, set/way and scrubber fields
 ``init_valid_o``        out  logic       Walk writes one filter set this cycle
 ``init_tag_valid_o``    out  logic       The same set is an LLC set and is written
 ``init_set_o``          out  sf_set_t    Set being written
 ``init_done_o``         out  logic       Walk complete, held until reset
+``req_valid_o``         out  logic       A victim-pool tracker is wanted
+``req_o``               out  mnt_req_t   {kind, addr, way} of its pass
+``req_ready_i``         in   logic       The tracker is allocated this cycle
+``live_i``              in   logic       A tracker of the command is live
+``busy_o``              out  logic       A command is running in this slice
+``done_o``              out  logic       The command has ended, one pulse
 ======================  ===  ==========  =============================================
+
+The tracker gains the matching ports ``mnt_valid_i``, ``mnt_req_i``,
+``mnt_ready_o`` and ``mnt_live_o``. The tag unit takes a forced way
+(``lkp_way_valid_i``, ``lkp_way_i``) and the flush walk flag
+(``lkp_flush_i``) with a lookup and reports ``p4_more_o``, and the filter
+takes ``lkp_walk_i`` and reports ``p4_more_o`` in the same way.
 
 6.6 Common library
 ------------------

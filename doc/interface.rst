@@ -85,9 +85,8 @@ Error injection          In a 200,000-cycle random run with one single-bit flip
 1.4 Build status
 ----------------
 
-The RTL does not yet contain every function. The maintenance commands and the
-patrol scrubber of ``crw_mnt`` are not present, and the slices do not yet
-serve Atomic, ReadOnce, WriteUniqueFull or WriteUniquePtl (the atomic unit
+The RTL does not yet contain every function. The slices do not yet serve
+Atomic, ReadOnce, WriteUniqueFull or WriteUniquePtl (the atomic unit
 ``crw_atom`` exists but is not connected in the slices). Until they are, the
 ports show the behaviour given in the following table. Every other port and
 function follows the rest of this document.
@@ -103,9 +102,6 @@ Core ports, Atomic          Answered with Comp, ``err`` = RespErr. The line
                             Comp. Every R beat of a well-formed read is then
                             SLVERR with RUSER set, and every write is answered
                             SLVERR with memory unchanged.
-Maintenance                 A command written to MNT_CMD is accepted but no
-                            slice runs it, so MNT_STATUS.BUSY stays set until
-                            reset. SCRUB_CTRL has no effect.
 ==========================  ===================================================
 
 =======

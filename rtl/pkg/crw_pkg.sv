@@ -652,6 +652,31 @@ package crw_pkg;
     sf_state_t  state;
   } sf_upd_t;
 
+  // Work of a victim-pool tracker. A plain back-invalidation is MntPassNone.
+  // Range lines and flush victims are ordered in their line like victims;
+  // the others act on a set or way and have no place in a line order.
+  typedef enum logic [3:0] {
+    MntPassNone        = 4'd0,
+    MntPassClean       = 4'd1,
+    MntPassInv         = 4'd2,
+    MntPassCleanInv    = 4'd3,
+    MntPassWayClean    = 4'd4,
+    MntPassWayInv      = 4'd5,
+    MntPassWayCleanInv = 4'd6,
+    MntPassSfWalk      = 4'd7,
+    MntPassLlcWalk     = 4'd8,
+    MntPassFlushVic    = 4'd9,
+    MntPassScrub       = 4'd10
+  } mnt_pass_e;
+
+  // Victim-pool tracker requested by the maintenance unit. A set/way, walk
+  // or scrub pass carries its set in the set bits of the address.
+  typedef struct packed {
+    mnt_pass_e kind;
+    addr_t     addr;
+    llc_way_t  way;
+  } mnt_req_t;
+
   // Passes of one transaction: the filter pass, the placement of data held in
   // the tracker's ingress line, and the read served after snoops
   typedef enum logic [1:0] {
@@ -687,6 +712,8 @@ package crw_pkg;
     moesi_e      grant;
     logic        poison;
     core_vec_t   targets;
+    mnt_pass_e   mnt;
+    llc_way_t    mnt_way;
   } pass_req_t;
 
   typedef enum logic [1:0] {
@@ -713,6 +740,7 @@ package crw_pkg;
     moesi_e       grant;
     logic         vic_alloc;
     dbid_t        vic_trk;
+    logic         mnt_more;
   } pass_res_t;
 
   // Data array access, one per cycle

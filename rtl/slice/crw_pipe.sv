@@ -32,6 +32,9 @@ module crw_pipe
     output logic                         tag_lkp_valid_o,
     output addr_t                        tag_lkp_addr_o,
     output part_id_t                     tag_lkp_part_o,
+    output logic                         tag_lkp_way_valid_o,
+    output llc_way_t                     tag_lkp_way_o,
+    output logic                         tag_lkp_flush_o,
     input  logic                         tag_p3_hit_i,
     input  llc_way_t                     tag_p3_hit_way_i,
     input  logic                         tag_p3_hit_dirty_i,
@@ -43,6 +46,7 @@ module crw_pipe
     input  logic                         tag_p4_vic_line_valid_i,
     input  logic                         tag_p4_vic_dirty_i,
     input  addr_t                        tag_p4_vic_addr_i,
+    input  logic                         tag_p4_more_i,
     output logic                         tag_upd_valid_o,
     output tag_upd_t                     tag_upd_o,
     // snoop filter
@@ -52,6 +56,8 @@ module crw_pipe
     input  logic                         sf_p3_ue_i,
     input  logic                         sf_p3_full_i,
     input  logic                         sf_p4_par_other_i,
+    input  logic                         sf_p4_more_i,
+    output logic                         sf_lkp_walk_o,
     output logic                         sf_handoff_o,
     output logic                         sf_upd_valid_o,
     output sf_upd_t                      sf_upd_o,
@@ -123,6 +129,7 @@ module crw_pipe
   localparam int unsigned EgrWidth = 5;
   localparam int unsigned RdqDepth = 4;
   localparam int unsigned VicqDepth = 4;
+  localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
 
   typedef enum logic [1:0] {
     PlaceEvict   = 2'd0,
@@ -175,6 +182,8 @@ module crw_pipe
     logic        keep_hint;
     logic        evict_ok;
     logic        sf_ue;
+    mnt_pass_e   mnt;
+    logic        hit_dirty;
   } pass_t;
 
   // P5 work decided in P4
@@ -287,6 +296,13 @@ module crw_pipe
   assign tag_lkp_valid_o = iss_ack_o;
   assign tag_lkp_addr_o  = iss_i.req.addr;
   assign tag_lkp_part_o  = iss_i.req.part;
+
+  // Set/way and scrub passes name their way, the flush walks name a set
+  assign tag_lkp_way_valid_o = iss_i.mnt inside {MntPassWayClean, MntPassWayInv,
+                                                 MntPassWayCleanInv, MntPassScrub};
+  assign tag_lkp_way_o = iss_i.mnt_way;
+  assign tag_lkp_flush_o = (iss_i.mnt == MntPassLlcWalk);
+  assign sf_lkp_walk_o = (iss_i.mnt == MntPassSfWalk);
   assign rsp_rsv_o       = iss_ack_o && iss_rsp;
 
   // ===========================================================================
@@ -307,6 +323,11 @@ module crw_pipe
   logic     coh_keep_hint;
   logic     coh_evict_ok;
   logic     p3_alloc_fill;
+  logic     mnt_p3_own;
+  logic     mnt_snp_valid;
+  snp_req_t mnt_snp;
+  logic     mnt_sf_upd_valid;
+  sf_upd_t  mnt_sf_upd;
 
   assign kill_hit = kill_valid_i && stage_q[1].valid && stage_q[1].spec &&
                     (stage_q[1].trk == kill_trk_i);
@@ -359,7 +380,9 @@ module crw_pipe
           need_victim: 1'b0,
           keep_hint: 1'b1,
           evict_ok: 1'b0,
-          sf_ue: 1'b0
+          sf_ue: 1'b0,
+          mnt: iss_i.mnt,
+          hit_dirty: 1'b0
       };
 
       // P1: line CAM result of a speculative pass
@@ -373,17 +396,18 @@ module crw_pipe
       stage_q[4].hit <= tag_p3_hit_i;
       stage_q[4].hit_way <= tag_p3_hit_way_i;
       stage_q[4].hit_locked <= tag_p3_hit_locked_i;
+      stage_q[4].hit_dirty <= tag_p3_hit_dirty_i;
       stage_q[4].ue_dirty <= tag_p3_ue_i && tag_p3_ue_dirty_i;
       stage_q[4].egr_kept <= stage_q[3].kind_read && !egr_drop_pass;
       stage_q[4].read_now <= coh_read_now;
       stage_q[4].upgrade_now <= coh_upgrade_now;
       stage_q[4].as_read_dec <= coh_as_read;
       stage_q[4].grant_dec <= coh_grant;
-      stage_q[4].snp_valid <= coh_snp_valid;
-      stage_q[4].snp <= coh_snp;
-      stage_q[4].sf_upd_valid <= coh_upd_valid;
-      stage_q[4].sf_upd <= coh_upd;
-      stage_q[4].need_victim <= coh_need_victim;
+      stage_q[4].snp_valid <= mnt_p3_own ? mnt_snp_valid : coh_snp_valid;
+      stage_q[4].snp <= mnt_p3_own ? mnt_snp : coh_snp;
+      stage_q[4].sf_upd_valid <= mnt_p3_own ? mnt_sf_upd_valid : coh_upd_valid;
+      stage_q[4].sf_upd <= mnt_p3_own ? mnt_sf_upd : coh_upd;
+      stage_q[4].need_victim <= coh_need_victim && !mnt_p3_own;
       stage_q[4].keep_hint <= coh_keep_hint;
       stage_q[4].evict_ok <= coh_evict_ok;
       stage_q[4].sf_ue <= sf_p3_ue_i;
@@ -453,6 +477,7 @@ module crw_pipe
   logic                          p4_alloc_evict;
   logic                          p4_place_alloc;
   logic                          p4_coh_abort;
+  logic                          p4_mnt;
   logic                          p4_done;
   logic         [RdCntWidth-1:0] rd_cnt_q;
   logic                          rdq_full;
@@ -512,9 +537,9 @@ module crw_pipe
       .valid_i(p4.valid),
       .killed_i(p4.killed),
       .kind_read_i(p4_read_now),
-      .kind_place_i(p4.kind_place),
+      .kind_place_i(p4.kind_place && !p4_mnt),
       .kind_evict_i(p4.kind_evict),
-      .kind_victim_i(p4.kind_victim),
+      .kind_victim_i(p4.kind_victim && !p4_mnt),
       .kind_other_i(p4.kind_other),
       .cancel_i(p4.cancel),
       .place_alloc_i(p4_place_alloc),
@@ -522,7 +547,7 @@ module crw_pipe
       .keep_hint_i     (p4.phase == PhDecide ? p4.keep_hint : (p4.place != PlaceBackInv) &&
                         (p4.op != ReqEvictClean)),
       .evict_ok_i(p4.evict_ok),
-      .coh_abort_i(p4_coh_abort),
+      .coh_abort_i(p4_coh_abort && !p4_mnt),
       .alloc_i(part_cfg_i[p4.part].alloc),
       .poison_sticky_i(owed),
       .hit_i(p4.hit),
@@ -563,11 +588,75 @@ module crw_pipe
       .lock_way_o(dec_lock_way)
   );
 
-  assign tag_upd_valid_o = dec_upd_valid;
-  assign tag_upd_o       = dec_upd;
-  assign mem_wr_rsv_o    = dec_mem_wr_rsv;
+  // ===========================================================================
+  // P4 maintenance and scrub passes
+  // ===========================================================================
+
+  // A victim-pool pass with maintenance work is decided here, and the
+  // request decision above then sees no work for it
+  logic         mnt_abort;
+  logic         mnt_upd_valid;
+  tag_upd_t     mnt_upd;
+  logic         mnt_rd;
+  llc_way_t     mnt_rd_way;
+  logic         mnt_rd_mem;
+  logic         mnt_rd_vic_addr;
+  logic         mnt_mem_wr_now;
+  logic         mnt_mem_wr_rsv;
+  logic         mnt_more;
+  pass_status_e pass_status;
+
+  crw_mnt_dec u_mnt_dec (
+      .p3_kind_i       (stage_q[3].mnt),
+      .p3_phase_i      (stage_q[3].phase),
+      .sf_hit_i        (sf_p3_hit_i),
+      .sf_state_i      (sf_p3_state_i),
+      .sf_unknown_i    (sf_p3_unknown_i),
+      .p3_own_o        (mnt_p3_own),
+      .snp_valid_o     (mnt_snp_valid),
+      .snp_o           (mnt_snp),
+      .sf_upd_valid_o  (mnt_sf_upd_valid),
+      .sf_upd_o        (mnt_sf_upd),
+      .valid_i         (p4.valid),
+      .killed_i        (p4.killed),
+      .kind_i          (p4.mnt),
+      .phase_i         (p4.phase),
+      .cancel_i        (p4.cancel),
+      .snp_valid_i     (p4.snp_valid),
+      .hit_i           (p4.hit),
+      .hit_way_i       (p4.hit_way),
+      .hit_locked_i    (p4.hit_locked),
+      .hit_dirty_i     (p4.hit_dirty),
+      .vic_valid_i     (tag_p4_vic_valid_i),
+      .vic_way_i       (tag_p4_vic_way_i),
+      .vic_line_valid_i(tag_p4_vic_line_valid_i),
+      .vic_dirty_i     (tag_p4_vic_dirty_i),
+      .tag_more_i      (tag_p4_more_i),
+      .sf_entry_i      (sf_p4_par_other_i),
+      .sf_more_i       (sf_p4_more_i),
+      .snp_ok_i        (snp_ok_i),
+      .wr_ok_i         (wr_ok),
+      .vic_free_i      (vic_free_i),
+      .own_o           (p4_mnt),
+      .abort_o         (mnt_abort),
+      .upd_valid_o     (mnt_upd_valid),
+      .upd_o           (mnt_upd),
+      .rd_o            (mnt_rd),
+      .rd_way_o        (mnt_rd_way),
+      .rd_mem_o        (mnt_rd_mem),
+      .rd_vic_addr_o   (mnt_rd_vic_addr),
+      .mem_wr_now_o    (mnt_mem_wr_now),
+      .mem_wr_rsv_o    (mnt_mem_wr_rsv),
+      .more_o          (mnt_more)
+  );
+
+  assign pass_status     = (p4_mnt && mnt_abort) ? PassAbort : dec_status;
+
+  assign tag_upd_valid_o = p4_mnt ? mnt_upd_valid : dec_upd_valid;
+  assign tag_upd_o       = p4_mnt ? mnt_upd : dec_upd;
+  assign mem_wr_rsv_o    = dec_mem_wr_rsv || mnt_mem_wr_rsv;
   assign rsp_cancel_o    = p4.valid && p4.rsp_rsv && !dec_rsp_valid;
-  assign p4_done         = p4.valid && (dec_status == PassDone);
+  assign p4_done         = p4.valid && (pass_status == PassDone);
 
   // Filter row write and snoop of a completed coherence pass
   assign sf_upd_valid_o  = p4_done && p4.sf_upd_valid;
@@ -587,21 +676,22 @@ module crw_pipe
       if (p4.valid) begin
         res_o <= '{
             trk: p4.trk,
-            status: dec_status,
+            status: pass_status,
             exp_dlv: dec_exp_dlv,
             exp_fill: dec_exp_fill,
             exp_wdata: 1'b0,
             exp_ack: p4_done && (p4.phase == PhDecide) && p4.kind_read,
-            lock: dec_lock,
+            lock: dec_lock || mnt_rd,
             lock_set: p4.set,
-            lock_way: dec_lock_way,
+            lock_way: mnt_rd ? mnt_rd_way : dec_lock_way,
             exp_snp: p4_done && p4.snp_valid,
             place_wdata: p4.kind_evict && dec_exp_wdata,
             comp: p4_done && (p4.phase == PhDecide) && p4.upgrade_now,
             as_read: p4.as_read_dec,
             grant: p4.grant_dec,
             vic_alloc: (p4_done && p4.need_victim) || sf_handoff_o,
-            vic_trk: vic_trk_i
+            vic_trk: vic_trk_i,
+            mnt_more: p4_done && mnt_more
         };
       end
     end
@@ -618,13 +708,13 @@ module crw_pipe
       p5_q <= '0;
     end else begin
       p5_q <= '{
-          slot_a: dec_slot_a_valid,
-          write: dec_slot_a_write,
+          slot_a: dec_slot_a_valid || mnt_rd,
+          write: dec_slot_a_write && !mnt_rd,
           set: p4.set,
-          way: dec_slot_a_way,
+          way: mnt_rd ? mnt_rd_way : dec_slot_a_way,
           trk: p4.trk,
-          use_kind: dec_slot_a_use,
-          mem_wr: dec_mem_wr_now,
+          use_kind: mnt_rd ? DatUseHit : dec_slot_a_use,
+          mem_wr: dec_mem_wr_now || mnt_mem_wr_now,
           addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
           poison: p4.poison,
           rsp: dec_rsp_valid,
@@ -841,16 +931,39 @@ module crw_pipe
   // P8 delivery and victim write-back
   // ===========================================================================
 
+  typedef struct packed {
+    line_addr_t line;
+    logic       write;
+  } vicq_t;
+
   logic                                 hit_push;
   logic                                 vic_wr;
-  line_addr_t                           vicq_head;
+  logic                                 mnt_rd_done;
+  vicq_t                                vicq_push_data;
+  vicq_t                                vicq_head;
   logic                                 vicq_empty;
   logic                                 vicq_full;
   logic       [$clog2(VicqDepth+1)-1:0] unused_vicq_count;
   egr_line_t                            hit_line;
 
-  assign hit_push = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseHit);
-  assign vic_wr   = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseVictim);
+  // A hit read of a victim-pool tracker is a maintenance or scrub read. Its
+  // line goes to memory or nowhere, never to a core.
+  assign mnt_rd_done = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseHit) &&
+                       (dat_rd_i.trk >= dbid_t'(VicBase));
+  assign hit_push = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseHit) && !mnt_rd_done;
+  assign vic_wr   = (dat_rd_valid_i && (dat_rd_i.use_kind == DatUseVictim)) ||
+                    (mnt_rd_done && vicq_head.write);
+
+  always_comb begin
+    vicq_push_data.line  = tag_p4_vic_addr_i[AddrWidth-1:LineOffWidth];
+    vicq_push_data.write = 1'b1;
+    if (mnt_rd) begin
+      vicq_push_data.write = mnt_rd_mem;
+      if (!mnt_rd_vic_addr) begin
+        vicq_push_data.line = p4.addr[AddrWidth-1:LineOffWidth];
+      end
+    end
+  end
 
   always_comb begin
     hit_line           = '0;
@@ -873,15 +986,15 @@ module crw_pipe
   assign egr_line_o = hit_push ? hit_line : fill_line;
 
   crw_fifo #(
-      .data_t(line_addr_t),
+      .data_t(vicq_t),
       .Depth (VicqDepth)
   ) u_vicq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (dec_vic_rd),
-      .push_data_i(tag_p4_vic_addr_i[AddrWidth-1:LineOffWidth]),
+      .push_i     (dec_vic_rd || mnt_rd),
+      .push_data_i(vicq_push_data),
       .full_o     (vicq_full),
-      .pop_i      (vic_wr),
+      .pop_i      (vic_wr || mnt_rd_done),
       .pop_data_o (vicq_head),
       .empty_o    (vicq_empty),
       .count_o    (unused_vicq_count)
@@ -895,7 +1008,7 @@ module crw_pipe
     mem_wr_poison_o = ibuf_rd_poison_i;
     if (vic_wr) begin
       mem_wr_valid_o  = 1'b1;
-      mem_wr_addr_o   = {vicq_head, LineOffWidth'(0)};
+      mem_wr_addr_o   = {vicq_head.line, LineOffWidth'(0)};
       mem_wr_data_o   = dat_rd_i.data;
       mem_wr_poison_o = dat_rd_i.poison;
     end else if (p5_q.mem_wr) begin
@@ -934,9 +1047,9 @@ module crw_pipe
   // Assertions
   // ===========================================================================
 
-  // Dirty state of a hit and the byte enables of full-line writes are not needed yet
+  // The byte enables of full-line writes are not needed yet
   logic unused_inputs;
-  assign unused_inputs = ^{tag_p3_hit_dirty_i, ibuf_rd_be_i, iss_i.replay, p4.spec,
+  assign unused_inputs = ^{ibuf_rd_be_i, iss_i.replay, p4.spec,
                            tag_p4_vic_addr_i[LineOffWidth-1:0], p4.as_read, p4.targets,
                            p4.sf_set};
 
@@ -977,7 +1090,7 @@ module crw_pipe
   a_mem_wr_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(vic_wr && p5_q.mem_wr));
   a_victim_known :
-  assert property (@(posedge clk) disable iff (!rst_n) vic_wr |-> !vicq_empty);
+  assert property (@(posedge clk) disable iff (!rst_n) (vic_wr || mnt_rd_done) |-> !vicq_empty);
   a_egr_rsv_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
                    egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) >=
@@ -1005,7 +1118,14 @@ module crw_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
                    (p5_q.mem_wr || (p5_q.slot_a && p5_q.write)) |-> ibuf_rd_valid_i);
   a_victim_room :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_vic_rd && vicq_full |-> vic_wr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (dec_vic_rd || mnt_rd) && vicq_full |-> vic_wr || mnt_rd_done);
+  a_mnt_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   p4.valid && p4_mnt |-> !dec_upd_valid && !dec_slot_a_valid && !dec_mem_wr_rsv &&
+                   !dec_lock && !dec_rsp_valid);
+  a_mnt_victim_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) p4.valid && p4_mnt |-> p4.victim);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

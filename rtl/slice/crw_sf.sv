@@ -19,6 +19,8 @@ module crw_sf
     /* verilator lint_off UNUSEDSIGNAL */  // line offset bits are not part of a lookup
     input  addr_t                        lkp_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // flush walk of the set: the lowest entry is handed over instead
+    input  logic                         lkp_walk_i,
     // P3 results
     output logic                         p3_hit_o,
     output sf_state_t                    p3_state_o,
@@ -27,6 +29,7 @@ module crw_sf
     output logic                         p3_full_o,
     // P4: a safe-form entry of another line, and its hand-off to a victim tracker
     output logic                         p4_par_other_o,
+    output logic                         p4_more_o,
     input  logic                         handoff_i,
     // P4 decision
     input  logic                         upd_valid_i,
@@ -92,6 +95,7 @@ module crw_sf
   logic                                p5_valid_q;
   tag_t                                p1_tag_q;
   set_t                                p1_set_q;
+  logic                                p1_walk_q;
 
   row_t                                p4_row_q;
   tag_t                                p4_tag_q;
@@ -140,8 +144,9 @@ module crw_sf
   // Passes issue at most every other cycle, so each register holds its pass for two cycles
   always_ff @(posedge clk) begin
     if (lkp_valid_i) begin
-      p1_tag_q <= lkp_addr_i[AddrWidth-1-:TagWidth];
-      p1_set_q <= lkp_addr_i[LineOffWidth+:SetWidth];
+      p1_tag_q  <= lkp_addr_i[AddrWidth-1-:TagWidth];
+      p1_set_q  <= lkp_addr_i[LineOffWidth+:SetWidth];
+      p1_walk_q <= lkp_walk_i;
     end
   end
 
@@ -182,6 +187,7 @@ module crw_sf
   row_t                                 p3_row_q;
   tag_t                                 p3_tag_q;
   set_t                                 p3_set_q;
+  logic                                 p3_walk_q;
   way_vec_t                             p3_valid_vec_q;
   way_vec_t                             p3_ce_q;
   way_vec_t                             p3_ue_q;
@@ -210,6 +216,7 @@ module crw_sf
       p3_row_q       <= rd_row;
       p3_tag_q       <= p1_tag_q;
       p3_set_q       <= p1_set_q;
+      p3_walk_q      <= p1_walk_q;
       p3_valid_vec_q <= rd_valid;
       p3_ce_q        <= rd_ce;
       p3_ue_q        <= rd_ue;
@@ -241,9 +248,9 @@ module crw_sf
   way_vec_t par_other;
   way_t par_way;
 
-  // Entries of other lines found with a parity error in this pass. An entry
-  // whose line does not hash to this slice was empty before the error, so it
-  // is never handed over for a snoop.
+  // Entries of other lines found with a parity error in this pass, or in the
+  // flush walk every entry. An entry whose line does not hash to this slice
+  // was empty before the error, so it is never handed over for a snoop.
   way_vec_t home;
 
   always_comb begin
@@ -252,7 +259,7 @@ module crw_sf
     end
   end
 
-  assign par_other = p3_par_q & ~p3_hit_vec_q & home;
+  assign par_other = p3_walk_q ? (p3_valid_vec_q & home) : (p3_par_q & ~p3_hit_vec_q & home);
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
@@ -288,8 +295,10 @@ module crw_sf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p4_par_other_o <= 1'b0;
+      p4_more_o      <= 1'b0;
     end else if (p3_valid_q) begin
       p4_par_other_o <= |par_other;
+      p4_more_o      <= p3_walk_q && ((par_other & (par_other - way_vec_t'(1))) != '0);
     end
   end
 

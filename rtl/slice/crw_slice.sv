@@ -26,23 +26,38 @@ module crw_slice
 );
 
   // ===========================================================================
-  // Reset-time walk
+  // Maintenance: reset walk, commands and scrubber
   // ===========================================================================
 
-  logic    init_valid;
-  logic    init_tag_valid;
-  sf_set_t init_set;
-  logic    init_done;
+  logic     init_valid;
+  logic     init_tag_valid;
+  sf_set_t  init_set;
+  logic     init_done;
+  logic     mnt_valid;
+  mnt_req_t mnt_req;
+  logic     mnt_ready;
+  logic     mnt_live;
+  logic     mnt_busy;
+  logic     mnt_done;
 
   crw_mnt #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .mnt_req_t(mnt_req_t)
   ) u_mnt (
       .clk             (clk),
       .rst_n           (rst_n),
+      .slice_id_i      (slice_id_i),
+      .ras_ctl_i       (ras_ctl_i),
       .init_valid_o    (init_valid),
       .init_tag_valid_o(init_tag_valid),
       .init_set_o      (init_set),
-      .init_done_o     (init_done)
+      .init_done_o     (init_done),
+      .req_valid_o     (mnt_valid),
+      .req_o           (mnt_req),
+      .req_ready_i     (mnt_ready),
+      .live_i          (mnt_live),
+      .busy_o          (mnt_busy),
+      .done_o          (mnt_done)
   );
 
   // Cores disabled by the register block, and by this slice in this cycle
@@ -154,7 +169,8 @@ module crw_slice
       .req_t     (req_flit_t),
       .rsp_t     (rsp_flit_t),
       .pass_req_t(pass_req_t),
-      .pass_res_t(pass_res_t)
+      .pass_res_t(pass_res_t),
+      .mnt_req_t (mnt_req_t)
   ) u_trk (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -187,6 +203,10 @@ module crw_slice
       .vic_targets_i    (sf_p5_vic_targets),
       .vic_free_o       (vic_free),
       .vic_trk_o        (vic_trk),
+      .mnt_valid_i      (mnt_valid),
+      .mnt_req_i        (mnt_req),
+      .mnt_ready_o      (mnt_ready),
+      .mnt_live_o       (mnt_live),
       .snp_done_valid_i (snp_done_valid),
       .snp_done_trk_i   (snp_done_trk),
       .snp_done_fwded_i (snp_done_fwded),
@@ -209,6 +229,10 @@ module crw_slice
   logic     tag_lkp_valid;
   addr_t    tag_lkp_addr;
   part_id_t tag_lkp_part;
+  logic     tag_lkp_way_valid;
+  llc_way_t tag_lkp_way;
+  logic     tag_lkp_flush;
+  logic     tag_p4_more;
   logic     tag_p3_hit;
   llc_way_t tag_p3_hit_way;
   logic     tag_p3_hit_dirty;
@@ -236,6 +260,9 @@ module crw_slice
       .lkp_addr_i         (tag_lkp_addr),
       .lkp_part_i         (tag_lkp_part),
       .part_cfg_i         (part_cfg_i),
+      .lkp_way_valid_i    (tag_lkp_way_valid),
+      .lkp_way_i          (tag_lkp_way),
+      .lkp_flush_i        (tag_lkp_flush),
       .lk_mask_i          (lk_mask),
       .p3_hit_o           (tag_p3_hit),
       .p3_hit_way_o       (tag_p3_hit_way),
@@ -248,6 +275,7 @@ module crw_slice
       .p4_vic_line_valid_o(tag_p4_vic_line_valid),
       .p4_vic_dirty_o     (tag_p4_vic_dirty),
       .p4_vic_addr_o      (tag_p4_vic_addr),
+      .p4_more_o          (tag_p4_more),
       .upd_valid_i        (tag_upd_valid),
       .upd_i              (tag_upd),
       .err_valid_o        (tag_err_valid),
@@ -264,6 +292,8 @@ module crw_slice
   logic      sf_p3_ue;
   logic      sf_p3_full;
   logic      sf_p4_par_other;
+  logic      sf_p4_more;
+  logic      sf_lkp_walk;
   logic      sf_handoff;
   logic      sf_upd_valid;
   sf_upd_t   sf_upd;
@@ -280,12 +310,14 @@ module crw_slice
       .init_set_i      (init_set),
       .lkp_valid_i     (tag_lkp_valid),
       .lkp_addr_i      (tag_lkp_addr),
+      .lkp_walk_i      (sf_lkp_walk),
       .p3_hit_o        (sf_p3_hit),
       .p3_state_o      (sf_p3_state),
       .p3_unknown_o    (sf_p3_unknown),
       .p3_ue_o         (sf_p3_ue),
       .p3_full_o       (sf_p3_full),
       .p4_par_other_o  (sf_p4_par_other),
+      .p4_more_o       (sf_p4_more),
       .handoff_i       (sf_handoff),
       .upd_valid_i     (sf_upd_valid),
       .upd_i           (sf_upd),
@@ -545,6 +577,9 @@ module crw_slice
       .tag_lkp_valid_o        (tag_lkp_valid),
       .tag_lkp_addr_o         (tag_lkp_addr),
       .tag_lkp_part_o         (tag_lkp_part),
+      .tag_lkp_way_valid_o    (tag_lkp_way_valid),
+      .tag_lkp_way_o          (tag_lkp_way),
+      .tag_lkp_flush_o        (tag_lkp_flush),
       .tag_p3_hit_i           (tag_p3_hit),
       .tag_p3_hit_way_i       (tag_p3_hit_way),
       .tag_p3_hit_dirty_i     (tag_p3_hit_dirty),
@@ -556,6 +591,7 @@ module crw_slice
       .tag_p4_vic_line_valid_i(tag_p4_vic_line_valid),
       .tag_p4_vic_dirty_i     (tag_p4_vic_dirty),
       .tag_p4_vic_addr_i      (tag_p4_vic_addr),
+      .tag_p4_more_i          (tag_p4_more),
       .tag_upd_valid_o        (tag_upd_valid),
       .tag_upd_o              (tag_upd),
       .sf_p3_hit_i            (sf_p3_hit),
@@ -564,6 +600,8 @@ module crw_slice
       .sf_p3_ue_i             (sf_p3_ue),
       .sf_p3_full_i           (sf_p3_full),
       .sf_p4_par_other_i      (sf_p4_par_other),
+      .sf_p4_more_i           (sf_p4_more),
+      .sf_lkp_walk_o          (sf_lkp_walk),
       .sf_handoff_o           (sf_handoff),
       .sf_upd_valid_o         (sf_upd_valid),
       .sf_upd_o               (sf_upd),
@@ -678,6 +716,8 @@ module crw_slice
   always_comb begin
     sts_o                 = '0;
     sts_o.snp_disable_set = snp_disable_set;
+    sts_o.mnt_busy        = mnt_busy;
+    sts_o.mnt_done        = mnt_done;
     sts_o.init_done       = init_done;
   end
 

@@ -20,6 +20,10 @@ module crw_tag
     /* verilator lint_on UNUSEDSIGNAL */
     input  part_id_t     lkp_part_i,
     input  part_cfg_t    part_cfg_i         [NumPartsMax],
+    // one forced way (set/way and scrub passes), or the flush walk of a set
+    input  logic         lkp_way_valid_i,
+    input  llc_way_t     lkp_way_i,
+    input  logic         lkp_flush_i,
     // way locks, P3
     input  llc_way_vec_t lk_mask_i,
     // P3 results
@@ -35,6 +39,7 @@ module crw_tag
     output logic         p4_vic_line_valid_o,
     output logic         p4_vic_dirty_o,
     output addr_t        p4_vic_addr_o,
+    output logic         p4_more_o,
     // P4 decision
     input  logic         upd_valid_i,
     input  tag_upd_t     upd_i,
@@ -112,6 +117,7 @@ module crw_tag
   tag_t                    p1_tag_q;
   set_t                    p1_set_q;
   way_vec_t                p1_mask_q;
+  logic                    p1_flush_q;
 
   assign ram_req = lkp_valid_i || wr_pass || init_valid_i;
   assign ram_we = wr_pass || init_valid_i;
@@ -157,7 +163,14 @@ module crw_tag
     if (lkp_valid_i) begin
       p1_tag_q  <= lkp_addr_i[AddrWidth-1-:TagWidth];
       p1_set_q  <= lkp_addr_i[LineOffWidth+:SetWidth];
-      p1_mask_q <= way_vec_t'(part_cfg_i[lkp_part_i].way_mask);
+      p1_flush_q <= lkp_flush_i;
+      if (lkp_way_valid_i) begin
+        p1_mask_q <= way_vec_t'(1) << lkp_way_i;
+      end else if (lkp_flush_i) begin
+        p1_mask_q <= '1;
+      end else begin
+        p1_mask_q <= way_vec_t'(part_cfg_i[lkp_part_i].way_mask);
+      end
     end
   end
 
@@ -203,6 +216,7 @@ module crw_tag
   tag_t                                p3_tag_q;
   set_t                                p3_set_q;
   way_vec_t                            p3_mask_q;
+  logic                                p3_flush_q;
   way_vec_t                            p3_hit_vec_q;
   way_vec_t                            p3_ce_q;
   way_vec_t                            p3_ue_q;
@@ -225,6 +239,7 @@ module crw_tag
       p3_tag_q        <= p1_tag_q;
       p3_set_q        <= p1_set_q;
       p3_mask_q       <= p1_mask_q;
+      p3_flush_q      <= p1_flush_q;
       p3_hit_vec_q    <= rd_hit;
       p3_ce_q         <= rd_ce;
       p3_ue_q         <= rd_ue;
@@ -268,11 +283,23 @@ module crw_tag
   logic                         vic_line_valid;
   logic     [         1:0]      vic_age;
 
-  assign cand = p3_mask_q & ~way_vec_t'(lk_mask_i);
+  way_vec_t                     p3_dirty_vec;
+  way_vec_t                     flush_clean;
+  logic                         flush_more;
+
+  // The flush walk takes one unlocked dirty way per pass and invalidates the
+  // unlocked clean ways with it. Locked lines and further dirty ways need
+  // another pass of the set.
+  assign cand = p3_mask_q & ~way_vec_t'(lk_mask_i) &
+                (p3_flush_q ? (p3_valid_vec & p3_dirty_vec) : '1);
+  assign flush_clean = p3_valid_vec & ~p3_dirty_vec & ~way_vec_t'(lk_mask_i);
+  assign flush_more = p3_flush_q && (((cand & (cand - way_vec_t'(1))) != '0) ||
+                                     ((p3_valid_vec & way_vec_t'(lk_mask_i)) != '0));
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       p3_valid_vec[w] = p3_row_q[w].valid;
+      p3_dirty_vec[w] = p3_row_q[w].dirty;
       p3_rrpv_vec[w]  = p3_row_q[w].rrpv;
       p3_hint_vec[w]  = p3_row_q[w].hint;
     end
@@ -295,8 +322,13 @@ module crw_tag
   // P4 register
   // ===========================================================================
 
+  logic     p4_flush_q;
+  way_vec_t p4_clean_q;
+
   always_ff @(posedge clk) begin
     if (p3_valid_q) begin
+      p4_flush_q    <= p3_flush_q;
+      p4_clean_q    <= flush_clean;
       p4_row_q      <= p3_row_q;
       p4_tag_q      <= p3_tag_q;
       p4_set_q      <= p3_set_q;
@@ -312,7 +344,9 @@ module crw_tag
       p4_vic_way_o        <= '0;
       p4_vic_line_valid_o <= 1'b0;
       p4_vic_dirty_o      <= 1'b0;
+      p4_more_o           <= 1'b0;
     end else if (p3_valid_q) begin
+      p4_more_o           <= flush_more;
       p4_vic_valid_o      <= vic_valid;
       p4_vic_way_o        <= llc_way_t'(vic_way);
       p4_vic_line_valid_o <= vic_line_valid;
@@ -326,6 +360,8 @@ module crw_tag
 
   logic     p5_upd_valid_q;
   tag_upd_t p5_upd_q;
+  logic     p5_flush_q;
+  way_vec_t p5_clean_q;
   row_t     wr_fields;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -338,7 +374,9 @@ module crw_tag
 
   always_ff @(posedge clk) begin
     if (p4_valid_q) begin
-      p5_upd_q <= upd_i;
+      p5_upd_q   <= upd_i;
+      p5_flush_q <= p4_flush_q;
+      p5_clean_q <= p4_clean_q;
     end
   end
 
@@ -376,6 +414,10 @@ module crw_tag
           endcase
         end else if (p5_upd_q.op == TagInstall && p4_cand_q[w]) begin
           wr_fields[w].rrpv = saturate_add(p4_row_q[w].rrpv, p4_age_q);
+        end
+        if (p5_flush_q && p5_clean_q[w]) begin
+          wr_fields[w].valid = 1'b0;
+          wr_fields[w].dirty = 1'b0;
         end
       end
     end

@@ -9,7 +9,8 @@ module crw_trk
     parameter type  req_t      = crw_pkg::req_flit_t,
     parameter type  rsp_t      = crw_pkg::rsp_flit_t,
     parameter type  pass_req_t = crw_pkg::pass_req_t,
-    parameter type  pass_res_t = crw_pkg::pass_res_t
+    parameter type  pass_res_t = crw_pkg::pass_res_t,
+    parameter type  mnt_req_t  = crw_pkg::mnt_req_t
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -52,6 +53,11 @@ module crw_trk
     // victim tracker for a filter eviction decided in P4
     output logic                             vic_free_o,
     output dbid_t                            vic_trk_o,
+    // victim-pool trackers for maintenance and scrub passes
+    input  logic                             mnt_valid_i,
+    input  mnt_req_t                         mnt_req_i,
+    output logic                             mnt_ready_o,
+    output logic                             mnt_live_o,
     // snoop answers complete
     input  logic                             snp_done_valid_i,
     input  dbid_t                            snp_done_trk_i,
@@ -112,6 +118,8 @@ module crw_trk
     pass_phase_e phase;
     moesi_e      grant;
     core_vec_t   targets;
+    mnt_pass_e   mnt;
+    llc_way_t    mnt_way;
   } pick_fields_t;
 
   typedef enum logic [1:0] {
@@ -165,6 +173,20 @@ module crw_trk
 
   localparam trk_vec_t VicMask = range_mask(VicBase, NumVic);
 
+  // Maintenance keeps one victim tracker for filter evictions and for the
+  // victims that the filter walk hands over, except in a one-tracker pool
+  localparam int unsigned MntSpare = (NumVic > 1) ? 1 : 0;
+
+  // Passes ordered in the line of their address
+  function automatic logic line_kind(mnt_pass_e kind);
+    return kind inside {MntPassNone, MntPassClean, MntPassInv, MntPassCleanInv, MntPassFlushVic};
+  endfunction
+
+  // Maintenance trackers, for which a WriteBack or EvictClean sent DBID has passed
+  function automatic logic mnt_order(mnt_pass_e kind);
+    return kind inside {MntPassClean, MntPassInv, MntPassCleanInv, MntPassFlushVic};
+  endfunction
+
   // ===========================================================================
   // Entries
   // ===========================================================================
@@ -195,6 +217,10 @@ module crw_trk
   trk_vec_t                    poison_q;
   trk_vec_t                    fwded_q;
   core_vec_t                   vic_tgt_q       [ NumVic];
+  mnt_pass_e                   vic_kind_q      [ NumVic];
+  llc_way_t                    vic_way_q       [ NumVic];
+  trk_vec_t                    dbid_q;
+  trk_vec_t                    mnt_alloc_vec;
   trk_vec_t                    src_dis;
   trk_vec_t                    snp_done_vec;
   trk_vec_t                    ack_gone;
@@ -478,7 +504,8 @@ module crw_trk
                      (lock_q[i] && !unlock_vec[i]);
       post_left[i] = next_left[i] || next_q[i] || (exp_ack_q[i] && !ack_gone[i]);
       res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left && !res_i.exp_snp &&
-                    !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i);
+                    !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i) &&
+                    !res_i.mnt_more;
       done_vec[i] = ((state_q[i] == TrkPost) && !post_left[i]) ||
                      ((state_q[i] == TrkPass) && res_done[i]);
     end
@@ -511,26 +538,42 @@ module crw_trk
   logic       [ NumVic-1:0]              vic_free_vec;
   logic       [VicIdxW-1:0]              vic_free_idx;
 
+  logic       [NumVic-1:0]               vic_mnt_order;
+  logic       [NumNode-1:0]              node_dbid;
+  logic       [NumNode-1:0]              node_passing;
+  trk_vec_t                              vic_hold;
+  trk_vec_t                              vic_hold_q;
+
   always_comb begin
     for (int k = 0; k < NumVic; k++) begin
-      vic_live[k] = busy_vec[VicBase+k];
-      vic_line[k] = trk_line[VicBase+k];
+      vic_live[k]      = busy_vec[VicBase+k] && line_kind(vic_kind_q[k]);
+      vic_line[k]      = trk_line[VicBase+k];
+      vic_mnt_order[k] = mnt_order(vic_kind_q[k]);
     end
     node_passed = {ackw_live, busy_vec & passed_q & ~VicMask};
+    node_dbid   = {{NumAck{1'b0}}, busy_vec & dbid_q & ~VicMask};
+    for (int i = 0; i < NumTrk; i++) begin
+      node_passing[i] = (state_q[i] == TrkPass) && !VicMask[i];
+    end
+    for (int k = 0; k < NumAck; k++) begin
+      node_passing[NumTrk+k] = 1'b0;
+    end
     for (int k = 0; k < NumVic; k++) begin
       for (int n = 0; n < NumNode; n++) begin
         vic_match[k][n] = vic_live[k] && node_live[n] && (node_line[n] == vic_line[k]);
       end
-      vic_wait[k] = |(vic_match[k] & node_passed);
+      vic_wait[k] = |(vic_match[k] & (node_passed | (vic_mnt_order[k] ? node_dbid : '0)));
     end
     vic_wait_vec = '0;
+    vic_hold     = '0;
     for (int k = 0; k < NumVic; k++) begin
       vic_wait_vec[VicBase+k] = vic_wait[k];
+      vic_hold[VicBase+k] = vic_wait[k] || |(vic_match[k] & node_passing);
     end
     for (int i = 0; i < NumTrk; i++) begin
       blocked[i] = 1'b0;
       for (int k = 0; k < NumVic; k++) begin
-        blocked[i] = blocked[i] | vic_match[k][i];
+        blocked[i] = blocked[i] | (vic_match[k][i] && !(vic_mnt_order[k] && dbid_q[i]));
       end
       blocked[i] = blocked[i] && !passed_q[i];
     end
@@ -544,16 +587,24 @@ module crw_trk
 
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      blocked_new[i] = (|vic_alloc_vec) && busy_vec[i] && !VicMask[i] &&
-                       (trk_line[i] == vic_addr_i[AddrWidth-1:LineOffWidth]);
+      blocked_new[i] = ((|vic_alloc_vec) && busy_vec[i] && !VicMask[i] &&
+                        (trk_line[i] == vic_addr_i[AddrWidth-1:LineOffWidth])) ||
+                       ((|mnt_alloc_vec) && line_kind(mnt_req_i.kind) && busy_vec[i] &&
+                        !VicMask[i] && !(mnt_order(mnt_req_i.kind) && dbid_q[i]) &&
+                        (trk_line[i] == mnt_req_i.addr[AddrWidth-1:LineOffWidth]));
     end
   end
 
+  // A victim that left TrkVic is held again while a tracker of its line
+  // passes. The hold is registered as well, and it counts a pass in flight,
+  // because that pass sets passed_q only in the cycle after its P5.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blocked_q <= '0;
+      blocked_q  <= '0;
+      vic_hold_q <= '0;
     end else begin
-      blocked_q <= blocked | blocked_new;
+      blocked_q  <= blocked | blocked_new;
+      vic_hold_q <= vic_hold;
     end
   end
 
@@ -567,14 +618,73 @@ module crw_trk
     return hit;
   endfunction
 
+  // Maintenance takes the highest idle victim tracker, and only in a cycle
+  // with no pass in P4, because such a pass may claim the registered free
+  // tracker. A pass issued four cycles ago is in P4 now.
+  logic [     3:0] claim_q;
+  logic [NumVic-1:0] vic_idle;
+  logic [NumVic-1:0] mnt_pick;
+  logic              mnt_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= {claim_q[2:0], iss_fire};
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumVic; k++) begin
+      vic_idle[k] = (state_q[VicBase+k] == TrkFree) && !vic_alloc_vec[VicBase+k];
+    end
+    mnt_pick = '0;
+    for (int k = 0; k < NumVic; k++) begin
+      if (vic_idle[k]) mnt_pick = NumVic'(1) << k;
+    end
+    if (MntSpare != 0) begin
+      mnt_room = (vic_idle & (vic_idle - NumVic'(1))) != '0;
+    end else begin
+      mnt_room = vic_idle != '0;
+    end
+  end
+
+  assign mnt_ready_o = mnt_room && !claim_q[3];
+
+  always_comb begin
+    mnt_alloc_vec = '0;
+    for (int k = 0; k < NumVic; k++) begin
+      mnt_alloc_vec[VicBase+k] = mnt_valid_i && mnt_ready_o && mnt_pick[k];
+    end
+  end
+
   // Lowest free victim tracker, registered for the P4 decision
   always_comb begin
     for (int k = 0; k < NumVic; k++) begin
-      vic_free_vec[k] = (state_q[VicBase+k] == TrkFree) && !vic_alloc_vec[VicBase+k];
+      vic_free_vec[k] = vic_idle[k] && !mnt_alloc_vec[VicBase+k];
     end
     vic_free_idx = '0;
     for (int k = NumVic - 1; k >= 0; k--) begin
       if (vic_free_vec[k]) vic_free_idx = VicIdxW'(k);
+    end
+  end
+
+  // Command trackers still live, for the end of a command
+  always_comb begin
+    mnt_live_o = 1'b0;
+    for (int k = 0; k < NumVic; k++) begin
+      mnt_live_o = mnt_live_o || (busy_vec[VicBase+k] && (vic_kind_q[k] != MntPassNone) &&
+                                  (vic_kind_q[k] != MntPassScrub));
+    end
+  end
+
+  // A victim that the filter walk hands over is a flush victim
+  mnt_pass_e res_kind;
+
+  always_comb begin
+    res_kind = MntPassNone;
+    for (int k = 0; k < NumVic; k++) begin
+      if (res_i.trk == dbid_t'(VicBase + k)) res_kind = vic_kind_q[k];
     end
   end
 
@@ -612,6 +722,7 @@ module crw_trk
       as_read_q   <= '0;
       poison_q    <= '0;
       fwded_q     <= '0;
+      dbid_q      <= '0;
       for (int i = 0; i < NumTrk; i++) begin
         state_q[i]      <= TrkFree;
         lock_set_q[i]   <= '0;
@@ -622,7 +733,9 @@ module crw_trk
         grant_q[i]      <= StI;
       end
       for (int k = 0; k < NumVic; k++) begin
-        vic_tgt_q[k] <= '0;
+        vic_tgt_q[k]  <= '0;
+        vic_kind_q[k] <= MntPassNone;
+        vic_way_q[k]  <= '0;
       end
     end else begin
       for (int i = 0; i < NumTrk; i++) begin
@@ -632,8 +745,9 @@ module crw_trk
 
         unique case (state_q[i])
           TrkFree: begin
-            if (alloc_vec[i] || vic_alloc_vec[i]) begin
-              state_q[i]     <= vic_alloc_vec[i] ? TrkVic : TrkLink;
+            if (alloc_vec[i] || vic_alloc_vec[i] || mnt_alloc_vec[i]) begin
+              state_q[i]     <= (vic_alloc_vec[i] || mnt_alloc_vec[i]) ? TrkVic : TrkLink;
+              dbid_q[i]      <= 1'b0;
               replay_q[i]    <= 1'b0;
               wdata_q[i]     <= 1'b0;
               cancel_q[i]    <= 1'b0;
@@ -688,6 +802,7 @@ module crw_trk
               poison_q[i] <= 1'b1;
             end else if (dbid_vec[i]) begin
               state_q[i] <= TrkData;
+              dbid_q[i]  <= 1'b1;
             end
           end
           TrkData: begin
@@ -724,6 +839,11 @@ module crw_trk
                 // EvictClean data is placed by a pass of its own after it arrives
                 state_q[i] <= TrkData;
                 phase_q[i] <= PhPlace;
+              end else if (res_i.mnt_more) begin
+                // A walk pass that leaves more of its set for another pass
+                state_q[i]      <= TrkPost;
+                next_q[i]       <= 1'b1;
+                next_phase_q[i] <= PhDecide;
               end else if (pass_next(i)) begin
                 state_q[i]      <= TrkPost;
                 next_q[i]       <= 1'b1;
@@ -794,7 +914,12 @@ module crw_trk
 
       for (int k = 0; k < NumVic; k++) begin
         if (vic_alloc_vec[VicBase+k]) begin
-          vic_tgt_q[k] <= vic_targets_i;
+          vic_tgt_q[k]  <= vic_targets_i;
+          vic_kind_q[k] <= (res_kind == MntPassSfWalk) ? MntPassFlushVic : MntPassNone;
+        end else if (mnt_alloc_vec[VicBase+k]) begin
+          vic_tgt_q[k]  <= '0;
+          vic_kind_q[k] <= mnt_req_i.kind;
+          vic_way_q[k]  <= mnt_req_i.way;
         end
       end
     end
@@ -809,6 +934,10 @@ module crw_trk
         req_q[i]      <= '0;
         req_q[i].op   <= ReqReadUnique;
         req_q[i].addr <= vic_addr_i;
+      end else if (mnt_alloc_vec[i]) begin
+        req_q[i]      <= '0;
+        req_q[i].op   <= ReqReadUnique;
+        req_q[i].addr <= mnt_req_i.addr;
       end
     end
   end
@@ -824,7 +953,7 @@ module crw_trk
     for (int i = 0; i < NumTrk; i++) begin
       set_busy[i] = hits_busy(set_of(req_q[i].addr), busy_valid_i, busy_idx[0], busy_idx[1]);
       ready_vec[i] = (state_q[i] == TrkReady) && !kill_pend_q[i] && !set_busy[i] &&
-                     !(blocked_q[i] && !passed_q[i]);
+                     !(blocked_q[i] && !passed_q[i]) && !vic_hold_q[i];
     end
   end
 
@@ -874,6 +1003,9 @@ module crw_trk
     end
     for (int k = 0; k < NumVic; k++) begin
       pick_fields.targets = pick_fields.targets | (pick_vec[VicBase+k] ? vic_tgt_q[k] : '0);
+      pick_fields.mnt = mnt_pass_e'(pick_fields.mnt | (pick_vec[VicBase+k] ? vic_kind_q[k] :
+                                                                            MntPassNone));
+      pick_fields.mnt_way = pick_fields.mnt_way | (pick_vec[VicBase+k] ? vic_way_q[k] : '0);
     end
     pick_req = req_t'(bits);
   end
@@ -895,6 +1027,8 @@ module crw_trk
       iss_o.grant        = pick_fields.grant;
       iss_o.poison       = |(pick_vec & poison_q);
       iss_o.targets      = pick_fields.targets;
+      iss_o.mnt          = pick_fields.mnt;
+      iss_o.mnt_way      = pick_fields.mnt_way;
     end else if (link_offer) begin
       iss_src   = IssLink;
       iss_o.trk = link_idx;
@@ -1112,6 +1246,14 @@ module crw_trk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_trk_vec));
   a_victim_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) (vic_alloc_vec & busy_vec) == '0);
+  a_mnt_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (mnt_alloc_vec & (busy_vec | vic_alloc_vec)) == '0);
+  a_mnt_alloc_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mnt_alloc_vec));
+  a_mnt_alloc_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) (mnt_alloc_vec & ~VicMask) == '0);
+  a_mnt_alloc_no_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) (mnt_alloc_vec != '0) |-> !claim_q[3]);
   a_victim_pool :
   assert property (@(posedge clk) disable iff (!rst_n) (vic_alloc_vec & ~VicMask) == '0);
   a_snp_done_waiting :

@@ -8,6 +8,7 @@ rtl/slice/crw_pipe_coh.sv
 rtl/slice/crw_pipe_dec.sv
 rtl/slice/crw_pipe_hdr.sv
 rtl/slice/crw_pipe_dwq.sv
+rtl/slice/crw_mnt_dec.sv
 rtl/slice/crw_pipe.sv
 rtl/slice/crw_slice_ingress.sv
 rtl/slice/crw_slice_egress.sv

@@ -2,4 +2,6 @@ rtl/slice/crw_tag_entry_dec.sv
 rtl/slice/crw_tag_victim.sv
 rtl/slice/crw_tag_err.sv
 rtl/slice/crw_tag.sv
+rtl/slice/crw_mnt_cmd.sv
+rtl/slice/crw_mnt_scrub.sv
 rtl/slice/crw_mnt.sv

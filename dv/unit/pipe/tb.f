@@ -5,6 +5,7 @@ rtl/slice/crw_pipe_coh.sv
 rtl/slice/crw_pipe_dec.sv
 rtl/slice/crw_pipe_hdr.sv
 rtl/slice/crw_pipe_dwq.sv
+rtl/slice/crw_mnt_dec.sv
 rtl/slice/crw_pipe.sv
 dv/unit/pipe/tb_pipe_pkg.sv
 dv/unit/pipe/tb_pipe_tag.sv

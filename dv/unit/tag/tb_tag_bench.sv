@@ -118,7 +118,15 @@ module tb_tag_bench
       .init_valid_o    (init_valid),
       .init_tag_valid_o(init_tag_valid),
       .init_set_o      (init_set),
-      .init_done_o     (init_done)
+      .init_done_o     (init_done),
+      .slice_id_i      ('0),
+      .ras_ctl_i       ('0),
+      .req_valid_o     (),
+      .req_o           (),
+      .req_ready_i     (1'b0),
+      .live_i          (1'b0),
+      .busy_o          (),
+      .done_o          ()
   );
 
   crw_tag #(
@@ -131,6 +139,9 @@ module tb_tag_bench
       .lkp_valid_i        (lkp_valid),
       .lkp_addr_i         (lkp_addr),
       .lkp_part_i         (lkp_part),
+      .lkp_way_valid_i    (1'b0),
+      .lkp_way_i          ('0),
+      .lkp_flush_i        (1'b0),
       .part_cfg_i         (part_cfg),
       .lk_mask_i          (lk_mask),
       .p3_hit_o           (p3_hit),
@@ -144,6 +155,7 @@ module tb_tag_bench
       .p4_vic_line_valid_o(p4_vic_line_valid),
       .p4_vic_dirty_o     (p4_vic_dirty),
       .p4_vic_addr_o      (p4_vic_addr),
+      .p4_more_o          (),
       .upd_valid_i        (upd_valid),
       .upd_i              (upd),
       .err_valid_o        (err_valid),
