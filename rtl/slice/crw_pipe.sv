@@ -296,6 +296,7 @@ module crw_pipe
   assign tag_lkp_valid_o = iss_ack_o;
   assign tag_lkp_addr_o  = iss_i.req.addr;
   assign tag_lkp_part_o  = iss_i.req.part;
+  assign rsp_rsv_o       = iss_ack_o && iss_rsp;
 
   // Set/way and scrub passes name their way, the flush walks name a set
   assign tag_lkp_way_valid_o = iss_i.mnt inside {MntPassWayClean, MntPassWayInv,
@@ -303,7 +304,6 @@ module crw_pipe
   assign tag_lkp_way_o = iss_i.mnt_way;
   assign tag_lkp_flush_o = (iss_i.mnt == MntPassLlcWalk);
   assign sf_lkp_walk_o = (iss_i.mnt == MntPassSfWalk);
-  assign rsp_rsv_o       = iss_ack_o && iss_rsp;
 
   // ===========================================================================
   // P1 to P4 stages

@@ -958,10 +958,20 @@ module crw_trk
   end
 
   // Victim trackers issue ahead of the others, so that a pass that aborted
-  // for lack of a victim tracker cannot take the slot of the victim it waits for
+  // for lack of a victim tracker cannot take the slot of the victim it waits for.
+  // Walk, set/way and scrub passes hold back no request, so they take turns
+  // with the requests instead.
   trk_vec_t pick_in;
+  trk_vec_t vic_first;
 
-  assign pick_in = (|(ready_vec & VicMask)) ? (ready_vec & VicMask) : ready_vec;
+  always_comb begin
+    vic_first = '0;
+    for (int k = 0; k < NumVic; k++) begin
+      vic_first[VicBase+k] = line_kind(vic_kind_q[k]);
+    end
+  end
+
+  assign pick_in = (|(ready_vec & vic_first)) ? (ready_vec & vic_first) : ready_vec;
 
   crw_trk_pick #(
       .N(NumTrk)
