@@ -737,8 +737,10 @@ Scrub               Filter set       Filter set *k* mod ``Cfg.SfSets``, LLC set
 Range lines and flush victims are placed in the line order like filter
 victims (section 5.1), except that a WriteBack or EvictClean that has sent
 DBID counts as passed, so the command waits for its data. The other kinds
-act on a set or way and take no place in a line order. A set/way pass that
-finds its way locked aborts and is replayed.
+act on a set or way and take no place in a line order. They hold back no
+request, so they take turns with the requests at issue instead of going
+ahead of them as the other victim trackers do. A set/way pass that finds its
+way locked aborts and is replayed.
 
 The maintenance decisions are made by ``crw_mnt_dec`` beside the request
 decisions, in P3 for the snoop and filter entry and in P4 for the tag,
