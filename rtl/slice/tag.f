@@ -3,4 +3,6 @@ rtl/slice/crw_tag_victim.sv
 rtl/slice/crw_err_queue.sv
 rtl/slice/crw_tag_err.sv
 rtl/slice/crw_tag.sv
+rtl/slice/crw_mnt_cmd.sv
+rtl/slice/crw_mnt_scrub.sv
 rtl/slice/crw_mnt.sv
