@@ -44,6 +44,8 @@ module crw_io
   logic                        rsp_comp;
   logic                        rsp_dbid;
   logic                        dat_fill;
+  logic                        rd_comp;
+  logic                        fwd_last;
 
   // ===========================================================================
   // Read and write halves
@@ -154,6 +156,8 @@ module crw_io
   line_addr_t                  slot_line_q      [IssueSlots];
   logic       [IssueSlots-1:0] slot_write_q;
   logic       [IssueSlots-1:0] slot_dbid_q;
+  logic       [IssueSlots-1:0] slot_fwd_data_q;
+  logic       [IssueSlots-1:0] slot_fwd_comp_q;
   ctx_t                        slot_ctx_q       [IssueSlots];
   logic       [BurstWidth-1:0] slot_burst_q     [IssueSlots];
   logic       [IssueSlots-1:0] slot_free_set;
@@ -210,12 +214,22 @@ module crw_io
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= '0;
-      slot_dbid_q  <= '0;
-      rd_first_q   <= 1'b1;
+      slot_valid_q    <= '0;
+      slot_dbid_q     <= '0;
+      slot_fwd_data_q <= '0;
+      slot_fwd_comp_q <= '0;
+      rd_first_q      <= 1'b1;
     end else begin
+      if (fwd_last) begin
+        slot_fwd_data_q[dat_slot] <= 1'b1;
+      end
+      if (rd_comp) begin
+        slot_fwd_comp_q[rsp_slot] <= 1'b1;
+      end
       if (issue) begin
-        slot_dbid_q[issue_slot] <= 1'b0;
+        slot_dbid_q[issue_slot]     <= 1'b0;
+        slot_fwd_data_q[issue_slot] <= 1'b0;
+        slot_fwd_comp_q[issue_slot] <= 1'b0;
       end
       if (rsp_dbid) begin
         slot_dbid_q[rsp_slot] <= 1'b1;
@@ -311,18 +325,23 @@ module crw_io
   assign drop_valid = comp_valid && !slot_dbid_q[rsp_slot];
   assign dbid_slot  = SlotWidth'(slot_ctx_q[rsp_slot]);
 
-  // A Comp that ends a read is an error completion
-  assign fail_valid = rsp_comp && !slot_write_q[rsp_slot];
+  // A read whose data a core forwarded also gets a Comp from the home, which
+  // may arrive before or after the data. An error Comp ends a read alone.
+  assign fail_valid = rsp_comp && !slot_write_q[rsp_slot] && comp_err;
+  assign rd_comp    = rsp_comp && !slot_write_q[rsp_slot] && !comp_err;
+  assign fwd_last   = dat_fill && port_i.dat.last && (port_i.dat.src < node_id_t'(NodeIoBase));
   assign fail_entry = EntryWidth'(slot_ctx_q[rsp_slot]);
   assign fill_valid = dat_fill;
   assign fill_entry = EntryWidth'(slot_ctx_q[dat_slot]);
 
   always_comb begin
     slot_free_set = '0;
-    if (rsp_comp) begin
+    if ((rsp_comp && !rd_comp) || (rd_comp && slot_fwd_data_q[rsp_slot]) ||
+        (rd_comp && fwd_last && (dat_slot == rsp_slot))) begin
       slot_free_set[rsp_slot] = 1'b1;
     end
-    if (dat_fill && port_i.dat.last) begin
+    if ((dat_fill && port_i.dat.last && !fwd_last) ||
+        (fwd_last && slot_fwd_comp_q[dat_slot])) begin
       slot_free_set[dat_slot] = 1'b1;
     end
   end

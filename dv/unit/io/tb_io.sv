@@ -564,6 +564,7 @@ module tb_io;
     logic [63:0]     be;
     logic [1:0]      poison;
     int              expect_index;
+    int unsigned     ends_left;
   } home_txn_t;
 
   typedef struct {
@@ -615,6 +616,7 @@ module tb_io;
     t.be      = '0;
     t.poison  = '0;
     t.expect_index = -1;
+    t.ends_left = 1;
     line      = req.addr >> 6;
     if (req.src != BridgeNode) fail($sformatf("REQ src %0d", req.src));
     if (req.part != part) fail("REQ part is not the bridge partition");
@@ -641,6 +643,12 @@ module tb_io;
         node_id_t sender;
         v = current_line(line);
         sender = ($urandom_range(0, 1) == 0) ? slice_node(3'(t.slice)) : node_id_t'($urandom_range(0, 15));
+        // A forwarded ReadOnce also ends with a Comp from the home, which may
+        // arrive before or after the data
+        if (sender < NodeIoBase) begin
+          home[req.txn].ends_left = 2;
+          schedule_rsp(RspComp, t, RespOk, due + $urandom_range(0, 6));
+        end
         for (int beat = 0; beat < 2; beat++) begin
           action_t a;
           a.due        = due + beat * $urandom_range(0, 3);
@@ -840,16 +848,19 @@ module tb_io;
           if (out.rsp.op == RspComp) begin
             int unsigned txn;
             txn = out.rsp.txn;
-            if (home[txn].req.op == ReqReadOnce) begin
+            if (home[txn].req.op == ReqReadOnce && out.rsp.err != RespOk) begin
               longint unsigned line;
               line = home[txn].req.addr >> 6;
               error_times[line].push_back(cycle);
             end else if (home[txn].expect_index >= 0) begin
               expect_writes[home[txn].expect_index].comp_time = cycle;
             end
-            slice_count[home[txn].slice]--;
-            home.delete(txn);
-            home_outstanding--;
+            home[txn].ends_left--;
+            if (home[txn].ends_left == 0) begin
+              slice_count[home[txn].slice]--;
+              home.delete(txn);
+              home_outstanding--;
+            end
           end
         end
         if (dat_sent) begin
@@ -857,9 +868,12 @@ module tb_io;
           if (out.dat.last) begin
             int unsigned txn;
             txn = out.dat.txn;
-            slice_count[home[txn].slice]--;
-            home.delete(txn);
-            home_outstanding--;
+            home[txn].ends_left--;
+            if (home[txn].ends_left == 0) begin
+              slice_count[home[txn].slice]--;
+              home.delete(txn);
+              home_outstanding--;
+            end
           end
         end
         for (int k = actions.size() - 1; k >= 0; k--) if (actions[k].due == Forever) actions.delete(k);
