@@ -58,9 +58,8 @@ crw_mnt       Range, set/way and flush operations,            Planned
               patrol scrubber
 crw_sf        Snoop filter                                    In the RTL
 crw_snp       Snoop engine                                    In the RTL
-crw_atom      Atomic ALU and partial-write merge              In the RTL,
-                                                              not yet in
-                                                              the slice
+crw_atom      Atomic ALU and partial-write merge, in the      In the RTL
+              slice's merge buffer (``crw_dat_mbuf``)
 crw_io        AXI4 I/O bridge                                 In the RTL
 crw_ras       Registers, error records, interrupt             In the RTL
 rtl/common    FIFO, credit, arbiter, SECDED, RAM and          In the RTL
@@ -366,7 +365,8 @@ Data       Waiting for WriteData (WriteBack, EvictClean after DBID)
 Ready      Pass offered to P0, with its phase (filter, placement, read)
 Pass       Pass in P0 to P4
 Snp        Waiting for the snoop engine to report every answer and data
-Comp       Upgrade waiting to send Comp with state E
+Comp       Waiting to send Comp (upgrade, WriteUnique, forwarded ReadOnce)
+Merge      Atomic or partial write waiting for the merge buffer's result
 Post       Waiting for delivery, way locks and CompAck, or for the next pass
 =========  =====================================================================
 
@@ -599,9 +599,12 @@ The buffers of a slice are given in the following table.
 Buffer                Size        Storage               Use
 ====================  ==========  ====================  ===========================================
 Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DAT from the crossbar,
-                                                        old data for merges and atomics, merge
-                                                        results. Byte enables and beat poison
+                                                        including old data that a snoop collects
+                                                        for a merge. Byte enables and beat poison
                                                         in flops.
+Merge buffer          4 entries   Flops                 WriteData, old line and result of an
+                                                        atomic or partial write, from its DBID
+                                                        until its tracker frees
 Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding memory read
 Memory write buffer   16 lines    1R1W, bit mask, CAM   Lines being written to memory, with an
                                                         address CAM for the read-after-write and
@@ -629,11 +632,36 @@ read poisons the whole line and raises one contained error event.
 5.7 Atomics and merges
 ----------------------
 
-Atomics and I/O partial writes first gain unique ownership, collect the old
-line in the tracker's ingress buffer, and then solicit the operand or write
-data with DBID. ``crw_atom`` then takes the old line and the WriteData and
-returns the line to be written, its poison and, for an atomic, the one-beat
-CompData. The unit is built but not yet connected in ``crw_slice``.
+An Atomic, a WriteUniqueFull and a WriteUniquePtl make their filter pass like
+any request. The pass sends the invalidating snoop of the interface
+specification (sections 4.9 and 4.10) and clears the filter entry. A
+misaligned Atomic, or one with an undefined operation, takes the error path of
+an undefined request instead: the pass sends Comp with RespErr and the slice
+ingress logs the protocol error (code 2 or 1) as the request arrives. After
+every snoop answer the tracker sends DBID.
+
+A WriteUniqueFull writes its two WriteData beats into its ingress line, and a
+placement pass then writes the line into the LLC way on a hit and to memory on
+a miss. The tracker sends Comp after that pass.
+
+An Atomic or a WriteUniquePtl takes one entry of the slice's merge buffer
+(``crw_dat_mbuf``) with its DBID, and the DBID waits while all four entries are
+taken. The WriteData is written into the entry and never into the ingress
+line, which may hold old data that a snoop collected. A read pass then fetches
+the old line. When a snoop collected it, the pass reads the ingress line, and
+otherwise it reads the LLC on a hit or memory on a miss like any read, without
+allocating. The CompData line of that read is claimed by the merge buffer
+before it reaches the egress. ``crw_atom`` takes the old line and the WriteData
+from the entry and writes the result back into it. An atomic's one-beat
+CompData enters the egress in a cycle that no hit or fill uses, and only when a
+line is free beyond every reservation. The tracker makes the placement pass
+after that CompData has left, and the pass reads the result from the entry in
+place of the ingress line. A WriteUniquePtl sends its Comp after that pass,
+and the entry is released when the tracker frees.
+
+Atomics and partial writes to different lines overlap in the pipeline, with at
+most four between DBID and placement in each slice. The line CAM orders those
+to one line.
 
 The unit is a two-stage pipeline with a valid and ready handshake at each
 end, and it accepts one request per cycle. The 64-bit add and compares are
@@ -796,7 +824,16 @@ Signal                  Dir  Type                   Description
 ``dlv_trk_i``           in   dbid_t                 Its tracker
 ``unlock_valid_i``      in   logic [1:0]            Way-lock releases
 ``unlock_trk_i``        in   dbid_t [2]             Trackers released
-``rsp_valid_o``         out  logic                  RSP egress (DBID of a WriteBack, upgrade Comp)
+``mbuf_free_i``         in   logic                  A merge buffer entry is free
+``mbuf_alloc_o``        out  logic                  Entry taken with the DBID of a merge
+``mbuf_alloc_trk_o``    out  dbid_t                 Tracker of the merge
+``mbuf_alloc_req_o``    out  req_t                  Its request
+``mbuf_poison_o``       out  logic                  A silent snoop target poisoned the line
+``mbuf_done_valid_i``   in   logic                  Merge result is in the entry
+``mbuf_done_trk_i``     in   dbid_t                 Its tracker
+``mbuf_done_dlv_i``     in   logic                  An atomic's CompData entered the egress
+``free_o``              out  dbid_vec_t             Trackers that free in this cycle
+``rsp_valid_o``         out  logic                  RSP egress (DBID, tracker Comp)
 ``rsp_o``               out  rsp_t                  Response flit
 ``rsp_ready_i``         in   logic                  RSP egress ready
 ``live_count_o``        out  logic [7:0]            Live trackers, for monitors
@@ -1159,10 +1196,7 @@ Eight bursts per direction          At most eight reads and eight writes are
                                     accepted and not yet answered.
 ==================================  =============================================
 
-A ReadOnce slot is freed when the last CompData beat arrives. When a core
-forwards that data, the beat can reach the bridge before the core's SnpResp
-reaches the home, so the bridge can send its next request to a slice whose
-I/O tracker for the forwarded read is still live. The slice must accept that
-request although both trackers of the bridge appear busy, or the protocol
-must end a forwarded ReadOnce with a message from the home. Neither is built
-yet.
+A ReadOnce slot is freed at the last CompData beat from the slice. When a
+core forwards the data, the slot is freed once both the last beat and the
+home's Comp have arrived (interface specification, section 4.10), so the I/O
+tracker of the forwarded read is free before the slot is used again.

@@ -86,23 +86,13 @@ Error injection          In a 200,000-cycle random run with one single-bit flip
 ----------------
 
 The RTL does not yet contain every function. The maintenance commands and the
-patrol scrubber of ``crw_mnt`` are not present, and the slices do not yet
-serve Atomic, ReadOnce, WriteUniqueFull or WriteUniquePtl (the atomic unit
-``crw_atom`` exists but is not connected in the slices). Until they are, the
-ports show the behaviour given in the following table. Every other port and
-function follows the rest of this document.
+patrol scrubber of ``crw_mnt`` are not present. Until they are, the ports show
+the behaviour given in the following table. Every other port and function
+follows the rest of this document.
 
 ==========================  ===================================================
 Port or function            Behaviour in the current build
 ==========================  ===================================================
-Core ports, Atomic          Answered with Comp, ``err`` = RespErr. The line
-                            is not changed and no snoop is sent.
-``io_axi_rsp_o``            The bridges accept every AXI4 transaction and send
-                            its line requests, but a slice answers ReadOnce,
-                            WriteUniqueFull and WriteUniquePtl with an error
-                            Comp. Every R beat of a well-formed read is then
-                            SLVERR with RUSER set, and every write is answered
-                            SLVERR with memory unchanged.
 Maintenance                 A command written to MNT_CMD is accepted but no
                             slice runs it, so MNT_STATUS.BUSY stays set until
                             reset. SCRUB_CTRL has no effect.
@@ -568,7 +558,8 @@ CleanUnique      REQ  core, home            Comp or CompData
 WriteBack        REQ  core, home            DBID
 EvictClean       REQ  core, home            DBID or Comp
 Atomic           REQ  core, home            CompData, or Comp with RespErr
-ReadOnce         REQ  bridge, home          CompData
+ReadOnce         REQ  bridge, home          CompData, and Comp after a
+                                            forwarded CompData
 WriteUniqueFull  REQ  bridge, home          Comp, after DBID
 WriteUniquePtl   REQ  bridge, home          Comp, after DBID
 SnpShared        SNP  home, core            Forwards, optional copy to home
@@ -869,6 +860,14 @@ WriteUniquePtl           SnpInvalidate to every core in *P*. The old line    No 
                          otherwise. Comp.
 =======================  ==================================================  ==================
 
+When the owner forwards a ReadOnce, the home sends Comp (``err`` = RespOk,
+state I) to the bridge once the owner's SnpResp has arrived. The Comp may reach
+the bridge before or after the forwarded CompData, and the request has
+completed when both have arrived. The bridge keeps the request's I/O tracker
+counted until then, so it never sends a slice a third request while one of its
+two trackers there still waits for a snoop answer. A ReadOnce served by the
+home ends with its CompData alone.
+
 Every core is snooped when the entry is unknown. The Comp of a WriteUnique
 is sent after every snooped core has answered and the data has been written,
 so a later request to the line sees the write. A merged line is poisoned when
@@ -1090,7 +1089,8 @@ line still gets one request that covers both visits.
 A bridge has at most one request outstanding for each line and at most two
 for each slice, so requests for a line that is already outstanding wait for
 its completion. A read line is outstanding until both beats of its CompData
-have arrived, and a write line until its Comp.
+have arrived, together with the home's Comp when a core forwarded them
+(section 4.10), and a write line until its Comp.
 
 AxLOCK is ignored, so an exclusive access is performed as a normal access and
 answered OKAY, never EXOKAY, and the manager sees its exclusive sequence fail.

@@ -274,6 +274,33 @@ package crw_pkg;
     logic     atom_dw;
   } req_flit_t;
 
+  // One bit per tracker index that a DBID can name
+  typedef logic [(1<<DbidWidth)-1:0] dbid_vec_t;
+
+  // Atomic operand address aligned to its width
+  function automatic logic atom_aligned(req_flit_t req);
+    return req.atom_dw ? (req.addr[2:0] == 3'd0) : (req.addr[1:0] == 2'd0);
+  endfunction
+
+  function automatic logic atom_op_known(req_flit_t req);
+    return req.atom_op <= AtomUmax;
+  endfunction
+
+  // Atomic that is performed, rather than answered with an error Comp
+  function automatic logic atom_ok(req_flit_t req);
+    return (req.op == ReqAtomic) && atom_aligned(req) && atom_op_known(req);
+  endfunction
+
+  // Requests that gain the line for the home and write it
+  function automatic logic home_write_op(req_flit_t req);
+    return atom_ok(req) || (req.op == ReqWriteUniqueFull) || (req.op == ReqWriteUniquePtl);
+  endfunction
+
+  // Requests whose old line is merged with their WriteData
+  function automatic logic merge_op(req_flit_t req);
+    return atom_ok(req) || (req.op == ReqWriteUniquePtl);
+  endfunction
+
   typedef struct packed {
     snp_op_e  op;
     node_id_t src;

@@ -81,6 +81,10 @@ module crw_pipe
     output logic                         egr_push_o,
     output egr_line_t                    egr_line_o,
     input  logic      [             3:0] egr_free_i,
+    // one-beat CompData of an atomic
+    input  logic                         atom_push_i,
+    input  egr_line_t                    atom_line_i,
+    output logic                         atom_push_ok_o,
     // memory master
     output logic                         mem_rd_valid_o,
     input  logic                         mem_rd_ready_i,
@@ -154,6 +158,9 @@ module crw_pipe
     logic        kind_evict;
     logic        kind_victim;
     logic        kind_other;
+    logic        kind_own;
+    logic        kind_fetch;
+    logic        fetch_buf;
     place_e      place;
     logic        cancel;
     logic        rsp_rsv;
@@ -230,6 +237,10 @@ module crw_pipe
   logic                    iss_evict;
   logic                    iss_victim;
   logic                    iss_other;
+  logic                    iss_own_op;
+  logic                    iss_own;
+  logic                    iss_fetch;
+  logic                    iss_fetch_buf;
   logic                    iss_rsp;
   place_e                  iss_place_kind;
   logic                    busy_hit;
@@ -242,22 +253,29 @@ module crw_pipe
   assign iss_sf_set = sf_set_t'(iss_i.req.addr[LineOffWidth+:SfSetWidth]);
   assign iss_op = iss_i.req.op;
   assign iss_read_op = (iss_op == ReqReadShared) || (iss_op == ReqReadUnique) ||
-                       (iss_op == ReqCleanUnique);
+                       (iss_op == ReqCleanUnique) || (iss_op == ReqReadOnce);
+  assign iss_own_op = home_write_op(iss_i.req);
   assign iss_decide = (iss_i.phase == PhDecide);
 
   // Pass kinds. A placement pass writes data held in the tracker's ingress
   // line, the WriteBack's own pass included.
-  assign iss_read = !iss_i.victim && iss_read_op && (iss_decide || (iss_i.phase == PhRead));
+  // The read pass of an atomic or a partial write fetches its old line for the
+  // home. Data collected from a snoop is taken from the ingress line instead.
+  assign iss_fetch = !iss_i.victim && merge_op(iss_i.req) && (iss_i.phase == PhRead);
+  assign iss_fetch_buf = iss_fetch && iss_i.wdata_valid && !iss_i.wdata_cancel;
+  assign iss_read = !iss_i.victim && ((iss_read_op && (iss_decide || (iss_i.phase == PhRead))) ||
+                                      (iss_fetch && !iss_fetch_buf));
   assign iss_place = (iss_i.phase == PhPlace) ||
                      (!iss_i.victim && iss_decide && (iss_op == ReqWriteBack));
   assign iss_evict = !iss_i.victim && iss_decide && (iss_op == ReqEvictClean);
   assign iss_victim = iss_i.victim && iss_decide;
+  assign iss_own = !iss_i.victim && iss_decide && iss_own_op;
   assign iss_other = !iss_i.victim && iss_decide && !iss_read_op && (iss_op != ReqWriteBack) &&
-                     (iss_op != ReqEvictClean);
+                     (iss_op != ReqEvictClean) && !iss_own_op;
   assign iss_rsp = iss_evict || iss_other;
 
   always_comb begin
-    if (iss_i.victim) begin
+    if (iss_i.victim || home_write_op(iss_i.req)) begin
       iss_place_kind = PlaceBackInv;
     end else if (iss_op == ReqReadShared) begin
       iss_place_kind = PlaceCopy;
@@ -340,6 +358,9 @@ module crw_pipe
           kind_evict: iss_evict,
           kind_victim: iss_victim,
           kind_other: iss_other,
+          kind_own: iss_own,
+          kind_fetch: iss_fetch,
+          fetch_buf: iss_fetch_buf,
           place: iss_place_kind,
           cancel: iss_i.wdata_cancel,
           rsp_rsv: iss_rsp,
@@ -404,8 +425,8 @@ module crw_pipe
   logic  dwq_ibuf_rd;
   dbid_t dwq_ibuf_idx;
 
-  assign pass_ibuf_rd = stage_q[3].valid && stage_q[3].kind_place && !stage_q[3].cancel &&
-                        !stage_q[3].killed;
+  assign pass_ibuf_rd = stage_q[3].valid && !stage_q[3].killed &&
+                        ((stage_q[3].kind_place && !stage_q[3].cancel) || stage_q[3].fetch_buf);
 
   // ===========================================================================
   // P3 coherence decision
@@ -414,6 +435,19 @@ module crw_pipe
 
   assign p3_alloc_fill = (part_cfg_i[stage_q[3].part].alloc == AllocFill) ||
                          (part_cfg_i[stage_q[3].part].alloc == AllocBoth);
+
+  logic     base_read_now;
+  logic     base_snp_valid;
+  snp_req_t base_snp;
+  logic     base_upd_valid;
+  sf_upd_t  base_upd;
+  moesi_e   base_grant;
+  logic     io_sel;
+  logic     io_read_now;
+  logic     io_snp_valid;
+  snp_req_t io_snp;
+  logic     io_upd_valid;
+  sf_upd_t  io_upd;
 
   crw_pipe_coh u_coh (
       .decide_i     (stage_q[3].phase == PhDecide),
@@ -427,18 +461,43 @@ module crw_pipe
       .sf_state_i   (sf_p3_state_i),
       .sf_unknown_i (sf_p3_unknown_i),
       .sf_full_i    (sf_p3_full_i),
-      .read_now_o   (coh_read_now),
+      .read_now_o   (base_read_now),
       .upgrade_now_o(coh_upgrade_now),
       .as_read_o    (coh_as_read),
-      .grant_o      (coh_grant),
-      .snp_valid_o  (coh_snp_valid),
-      .snp_o        (coh_snp),
-      .upd_valid_o  (coh_upd_valid),
-      .upd_o        (coh_upd),
+      .grant_o      (base_grant),
+      .snp_valid_o  (base_snp_valid),
+      .snp_o        (base_snp),
+      .upd_valid_o  (base_upd_valid),
+      .upd_o        (base_upd),
       .need_victim_o(coh_need_victim),
       .keep_hint_o  (coh_keep_hint),
       .evict_ok_o   (coh_evict_ok)
   );
+
+  crw_pipe_coh_io u_coh_io (
+      .decide_i    ((stage_q[3].phase == PhDecide) && !stage_q[3].victim),
+      .op_i        (stage_q[3].op),
+      .atom_ok_i   (stage_q[3].kind_own),
+      .src_i       (stage_q[3].src),
+      .txn_i       (stage_q[3].txn),
+      .sf_hit_i    (sf_p3_hit_i),
+      .sf_state_i  (sf_p3_state_i),
+      .sf_unknown_i(sf_p3_unknown_i),
+      .sel_o       (io_sel),
+      .read_now_o  (io_read_now),
+      .snp_valid_o (io_snp_valid),
+      .snp_o       (io_snp),
+      .upd_valid_o (io_upd_valid),
+      .upd_o       (io_upd)
+  );
+
+  // I/O requests and atomics are granted I, and the base decision is idle for them
+  assign coh_read_now  = io_sel ? io_read_now : base_read_now;
+  assign coh_grant     = io_sel ? StI : base_grant;
+  assign coh_snp_valid = io_sel ? io_snp_valid : base_snp_valid;
+  assign coh_snp       = io_sel ? io_snp : base_snp;
+  assign coh_upd_valid = io_sel ? io_upd_valid : base_upd_valid;
+  assign coh_upd       = io_sel ? io_upd : base_upd;
 
   assign ibuf_rd_valid_o = pass_ibuf_rd || dwq_ibuf_rd;
   assign ibuf_rd_idx_o   = pass_ibuf_rd ? stage_q[3].trk : dwq_ibuf_idx;
@@ -512,6 +571,7 @@ module crw_pipe
       .valid_i(p4.valid),
       .killed_i(p4.killed),
       .kind_read_i(p4_read_now),
+      .kind_fetch_i(p4.kind_fetch),
       .kind_place_i(p4.kind_place),
       .kind_evict_i(p4.kind_evict),
       .kind_victim_i(p4.kind_victim),
@@ -591,7 +651,7 @@ module crw_pipe
             exp_dlv: dec_exp_dlv,
             exp_fill: dec_exp_fill,
             exp_wdata: 1'b0,
-            exp_ack: p4_done && (p4.phase == PhDecide) && p4.kind_read,
+            exp_ack: p4_done && (p4.phase == PhDecide) && p4.kind_read && (p4.op != ReqReadOnce),
             lock: dec_lock,
             lock_set: p4.set,
             lock_way: dec_lock_way,
@@ -761,8 +821,8 @@ module crw_pipe
       .wr_state_i((p4.phase == PhRead) ? p4.grant : p4.grant_dec),
       .owed_trk_i(p4.trk),
       .owed_o(owed),
-      .owed_set_i   (p4.valid && p4.kind_read && (p4.ue_dirty || p4.sf_ue) &&
-                     !(p4_done && p4_read_now)),
+      .owed_set_i   (p4.valid && (p4.kind_read || (p4.kind_own && (p4.op != ReqWriteUniqueFull))) &&
+                     (p4.ue_dirty || p4.sf_ue) && !(p4_done && p4_read_now)),
       .owed_clear_i(p4.valid && p4.kind_read && p4_done && p4_read_now),
       .hit_trk_i(dat_rd_i.trk),
       .hit_tgt_o(hit_tgt),
@@ -869,8 +929,9 @@ module crw_pipe
   end
 
   // Hit lines are pushed in even cycles and fill lines in odd cycles
-  assign egr_push_o = hit_push || fill_push;
-  assign egr_line_o = hit_push ? hit_line : fill_line;
+  // Atomic CompData goes in a cycle that neither hits nor fills use
+  assign egr_push_o = hit_push || fill_push || atom_push_i;
+  assign egr_line_o = hit_push ? hit_line : (fill_push ? fill_line : atom_line_i);
 
   crw_fifo #(
       .data_t(line_addr_t),
@@ -910,6 +971,14 @@ module crw_pipe
 
   logic egr_take_pass;
   logic egr_drop_abort;
+  logic egr_rsv_push;
+
+  // An atomic's line is not reserved, so it needs a free line beyond every
+  // reservation, those taken in this cycle included
+  assign egr_rsv_push   = hit_push || fill_push;
+  assign atom_push_ok_o = !egr_rsv_push &&
+                          (EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(egr_take_pass) +
+                           EgrWidth'(fill_egr_rsv));
 
   // A read keeps its line only when P3 shows an unlocked hit that it serves
   // now, the one case that delivers in P8. A pass that then aborts in P4
@@ -926,7 +995,7 @@ module crw_pipe
     end else begin
       egr_rsv_q <= egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) -
                    EgrWidth'(egr_drop_pass) - EgrWidth'(egr_drop_abort) -
-                   EgrWidth'(egr_push_o);
+                   EgrWidth'(egr_rsv_push);
     end
   end
 
@@ -938,7 +1007,7 @@ module crw_pipe
   logic unused_inputs;
   assign unused_inputs = ^{tag_p3_hit_dirty_i, ibuf_rd_be_i, iss_i.replay, p4.spec,
                            tag_p4_vic_addr_i[LineOffWidth-1:0], p4.as_read, p4.targets,
-                           p4.sf_set};
+                           p4.sf_set, p4.fetch_buf};
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
@@ -981,7 +1050,9 @@ module crw_pipe
   a_egr_rsv_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
                    egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) >=
-                   EgrWidth'(egr_drop_pass) + EgrWidth'(egr_drop_abort) + EgrWidth'(egr_push_o));
+                   EgrWidth'(egr_drop_pass) + EgrWidth'(egr_drop_abort) + EgrWidth'(egr_rsv_push));
+  a_atom_push_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) atom_push_i |-> atom_push_ok_o);
   a_egr_fits :
   assert property (@(posedge clk) disable iff (!rst_n) egr_push_o |-> egr_free_i != '0);
   a_rd_cnt_floor :

@@ -9,6 +9,7 @@ module crw_pipe_dec
     input  logic         valid_i,
     input  logic         killed_i,
     input  logic         kind_read_i,
+    input  logic         kind_fetch_i,
     input  logic         kind_place_i,
     input  logic         kind_evict_i,
     input  logic         kind_victim_i,
@@ -101,7 +102,9 @@ module crw_pipe_dec
 
   assign read_hit = kind_read_i && hit_i;
   assign read_miss = kind_read_i && !hit_i;
-  assign read_install = read_miss && alloc_fill && vic_valid_i;
+  // The old line of a merge is read for the home alone and never allocated,
+  // because its result is placed like WriteUnique data
+  assign read_install = read_miss && !kind_fetch_i && alloc_fill && vic_valid_i;
   assign read_abort   = (read_hit && hit_locked_i) ||
                         (read_miss && !rd_slot_ok_i) ||
                         (read_install && vic_dirty && !wr_ok_i);
@@ -224,7 +227,7 @@ module crw_pipe_dec
   assign hdr_write_o   = done && kind_read_i;
   assign poison_o      = ue_dirty_i || poison_sticky_i;
 
-  assign exp_dlv_o     = done && kind_read_i;
+  assign exp_dlv_o     = done && kind_read_i && !kind_fetch_i;
   assign exp_fill_o    = done && read_miss;
   assign exp_wdata_o   = done && evict_dbid;
 

@@ -148,6 +148,15 @@ module crw_slice
   rsp_flit_t                        trk_rsp;
   logic                             trk_rsp_ready;
   logic         [              7:0] live_count;
+  logic                             mbuf_free;
+  logic                             mbuf_alloc;
+  dbid_t                            mbuf_alloc_trk;
+  req_flit_t                        mbuf_alloc_req;
+  logic                             mbuf_poison;
+  logic                             mbuf_done_valid;
+  dbid_t                            mbuf_done_trk;
+  logic                             mbuf_done_dlv;
+  dbid_vec_t                        trk_free;
 
   crw_trk #(
       .Cfg       (Cfg),
@@ -196,6 +205,15 @@ module crw_slice
       .dlv_trk_i        (dlv_trk),
       .unlock_valid_i   (unlock_valid),
       .unlock_trk_i     (unlock_trk),
+      .mbuf_free_i        (mbuf_free),
+      .mbuf_alloc_o       (mbuf_alloc),
+      .mbuf_alloc_trk_o   (mbuf_alloc_trk),
+      .mbuf_alloc_req_o   (mbuf_alloc_req),
+      .mbuf_poison_o(mbuf_poison),
+      .mbuf_done_valid_i  (mbuf_done_valid),
+      .mbuf_done_trk_i    (mbuf_done_trk),
+      .mbuf_done_dlv_i    (mbuf_done_dlv),
+      .free_o             (trk_free),
       .rsp_valid_o      (trk_rsp_valid),
       .rsp_o            (trk_rsp),
       .rsp_ready_i      (trk_rsp_ready),
@@ -405,6 +423,65 @@ module crw_slice
   logic            egr_ready;
   logic            dat_err_valid;
   err_evt_t        dat_err;
+  logic            pipe_egr_push;
+  egr_line_t       pipe_egr_line;
+  logic            atom_push;
+  egr_line_t       atom_line;
+  logic            atom_push_ok;
+  logic            pipe_ibuf_rd_valid;
+  logic            pipe_ibuf_rd_data_valid;
+  line_t           pipe_ibuf_rd_data;
+  line_be_t        pipe_ibuf_rd_be;
+  logic            pipe_ibuf_rd_poison;
+  logic            mbuf_wr_claim;
+  logic            mbuf_egr_claim;
+  logic            mbuf_rd_pass;
+
+  crw_dat_mbuf #(
+      .Cfg(Cfg)
+  ) u_mbuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slice_id_i    (slice_id_i),
+      .free_o        (mbuf_free),
+      .alloc_i       (mbuf_alloc),
+      .alloc_trk_i   (mbuf_alloc_trk),
+      .alloc_req_i   (mbuf_alloc_req),
+      .alloc_poison_i(mbuf_poison),
+      .release_i     (trk_free),
+      .wr_valid_i    (ibuf_wr_valid),
+      .wr_wdata_i    (link_i.dat.op == DatWriteData),
+      .wr_idx_i      (ibuf_wr_idx),
+      .wr_beat_i     (ibuf_wr_beat),
+      .wr_data_i     (ibuf_wr_data),
+      .wr_be_i       (ibuf_wr_be),
+      .wr_poison_i   (ibuf_wr_poison),
+      .wr_claim_o    (mbuf_wr_claim),
+      .egr_push_i    (pipe_egr_push),
+      .egr_line_i    (pipe_egr_line),
+      .egr_claim_o   (mbuf_egr_claim),
+      .rd_valid_i    (pipe_ibuf_rd_valid),
+      .rd_idx_i      (ibuf_rd_idx),
+      .rd_pass_o     (mbuf_rd_pass),
+      .ibuf_valid_i  (ibuf_rd_data_valid),
+      .ibuf_data_i   (ibuf_rd_data),
+      .ibuf_be_i     (ibuf_rd_be),
+      .ibuf_poison_i (ibuf_rd_poison),
+      .rd_valid_o    (pipe_ibuf_rd_data_valid),
+      .rd_data_o     (pipe_ibuf_rd_data),
+      .rd_be_o       (pipe_ibuf_rd_be),
+      .rd_poison_o   (pipe_ibuf_rd_poison),
+      .push_o        (atom_push),
+      .push_line_o   (atom_line),
+      .push_ok_i     (atom_push_ok),
+      .done_valid_o  (mbuf_done_valid),
+      .done_trk_o    (mbuf_done_trk),
+      .done_dlv_o    (mbuf_done_dlv)
+  );
+
+  assign ibuf_rd_valid = pipe_ibuf_rd_valid && mbuf_rd_pass;
+  assign egr_push      = pipe_egr_push && !mbuf_egr_claim;
+  assign egr_line      = pipe_egr_line;
 
   crw_dat #(
       .Cfg(Cfg)
@@ -419,7 +496,7 @@ module crw_slice
       .corr_gnt_i      (dat_corr_gnt),
       .corr_done_o     (dat_corr_done),
       .corr_done_trk_o (dat_corr_done_trk),
-      .ibuf_wr_valid_i (ibuf_wr_valid),
+      .ibuf_wr_valid_i (ibuf_wr_valid && !mbuf_wr_claim),
       .ibuf_wr_idx_i   (ibuf_wr_idx),
       .ibuf_wr_beat_i  (ibuf_wr_beat),
       .ibuf_wr_data_i  (ibuf_wr_data),
@@ -582,15 +659,18 @@ module crw_slice
       .dat_corr_gnt_o         (dat_corr_gnt),
       .dat_corr_done_i        (dat_corr_done),
       .dat_corr_done_trk_i    (dat_corr_done_trk),
-      .ibuf_rd_valid_o        (ibuf_rd_valid),
+      .ibuf_rd_valid_o        (pipe_ibuf_rd_valid),
       .ibuf_rd_idx_o          (ibuf_rd_idx),
-      .ibuf_rd_valid_i        (ibuf_rd_data_valid),
-      .ibuf_rd_data_i         (ibuf_rd_data),
-      .ibuf_rd_be_i           (ibuf_rd_be),
-      .ibuf_rd_poison_i       (ibuf_rd_poison),
-      .egr_push_o             (egr_push),
-      .egr_line_o             (egr_line),
+      .ibuf_rd_valid_i        (pipe_ibuf_rd_data_valid),
+      .ibuf_rd_data_i         (pipe_ibuf_rd_data),
+      .ibuf_rd_be_i           (pipe_ibuf_rd_be),
+      .ibuf_rd_poison_i       (pipe_ibuf_rd_poison),
+      .egr_push_o             (pipe_egr_push),
+      .egr_line_o             (pipe_egr_line),
       .egr_free_i             (egr_free),
+      .atom_push_i            (atom_push),
+      .atom_line_i            (atom_line),
+      .atom_push_ok_o         (atom_push_ok),
       .mem_rd_valid_o         (mem_rd_valid),
       .mem_rd_ready_i         (mem_rd_ready),
       .mem_rd_addr_o          (mem_rd_addr),

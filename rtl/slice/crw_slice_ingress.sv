@@ -48,6 +48,7 @@ module crw_slice_ingress
   localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
 
   localparam logic [7:0] CodeOpcode = 8'd1;
+  localparam logic [7:0] CodeMisaligned = 8'd2;
   localparam logic [7:0] CodeDisabled = 8'd4;
 
   function automatic logic from_disabled(node_id_t src, core_vec_t off);
@@ -82,8 +83,15 @@ module crw_slice_ingress
   assign rsp_known = (link_i.rsp.op == RspCompAck) || (link_i.rsp.op == RspSnpResp);
   assign dat_known = (link_i.dat.op == DatWriteData) || (link_i.dat.op == DatSnpRespData);
 
-  assign prot_valid_o[0] = req_dis;
-  assign prot_code_o[0] = CodeDisabled;
+  // An atomic that is answered with an error Comp is logged as it arrives
+  logic req_atom_bad;
+
+  assign req_atom_bad = link_i.req_valid && !req_dis && (link_i.req.op == ReqAtomic) &&
+                        !atom_ok(link_i.req);
+
+  assign prot_valid_o[0] = req_dis || req_atom_bad;
+  assign prot_code_o[0] = req_dis ? CodeDisabled :
+                          (atom_op_known(link_i.req) ? CodeMisaligned : CodeOpcode);
   assign prot_valid_o[1] = rsp_dis || (link_i.rsp_valid && !rsp_known);
   assign prot_code_o[1] = rsp_dis ? CodeDisabled : CodeOpcode;
   assign prot_valid_o[2] = (dat_dis && link_i.dat.last) || (link_i.dat_valid && !dat_known &&
@@ -127,7 +135,7 @@ module crw_slice_ingress
         if (link_i.dat.last) begin
           first_seen_q[beat_idx] <= 1'b0;
           wdata_trk_o            <= link_i.dat.dbid;
-          wdata_cancel_o         <= link_i.dat.cancel || first_cancel_q[beat_idx];
+          wdata_cancel_o         <= link_i.dat.cancel || (link_i.dat.beat && first_cancel_q[beat_idx]);
         end else begin
           first_seen_q[beat_idx]   <= 1'b1;
           first_cancel_q[beat_idx] <= link_i.dat.cancel;
@@ -182,12 +190,13 @@ module crw_slice_ingress
   /* verilator lint_off SYNCASYNCNET */
   a_wdata_index :
   assert property (@(posedge clk) disable iff (!rst_n) wdata_beat |-> int'(link_i.dat.dbid) < NumTrk);
+  // The WriteData of an atomic is beat 0 alone
   a_wdata_two_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wdata_beat && link_i.dat.last |-> first_seen_q[beat_idx]);
+                   wdata_beat && link_i.dat.beat |-> first_seen_q[beat_idx]);
   a_wdata_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wdata_beat |-> link_i.dat.beat == link_i.dat.last);
+                   wdata_beat && link_i.dat.beat |-> link_i.dat.last);
   a_snp_data_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    snp_dat_valid_o |-> link_i.dat.beat == link_i.dat.last);

@@ -63,6 +63,16 @@ module crw_trk
     input  dbid_t                            dlv_trk_i,
     input  logic         [              1:0] unlock_valid_i,
     input  dbid_t                            unlock_trk_i     [2],
+    // merge buffer entries, taken with the DBID of an atomic or partial write
+    input  logic                             mbuf_free_i,
+    output logic                             mbuf_alloc_o,
+    output dbid_t                            mbuf_alloc_trk_o,
+    output req_t                             mbuf_alloc_req_o,
+    output logic                             mbuf_poison_o,
+    input  logic                             mbuf_done_valid_i,
+    input  dbid_t                            mbuf_done_trk_i,
+    input  logic                             mbuf_done_dlv_i,
+    output dbid_vec_t                        free_o,
     // RSP egress
     output logic                             rsp_valid_o,
     output rsp_t                             rsp_o,
@@ -76,9 +86,7 @@ module crw_trk
   localparam int unsigned NumNode = NumTrk + NumAck;
   localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1;
   localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1;
-  localparam int unsigned WbIdxW = (Cfg.TrkWb > 1) ? $clog2(Cfg.TrkWb) : 1;
   localparam int unsigned SetW = $clog2(Cfg.LlcSets);
-  localparam int unsigned WbBase = Cfg.TrkGen;
   localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
   localparam int unsigned NumVic = Cfg.TrkVic;
   localparam int unsigned VicIdxW = (NumVic > 1) ? $clog2(NumVic) : 1;
@@ -105,7 +113,8 @@ module crw_trk
     TrkPost  = 4'd7,
     TrkSnp   = 4'd8,
     TrkVic   = 4'd9,
-    TrkComp  = 4'd10
+    TrkComp  = 4'd10,
+    TrkMerge = 4'd11
   } trk_state_e;
 
   typedef struct packed {
@@ -152,7 +161,12 @@ module crw_trk
   endfunction
 
   function automatic logic is_read(req_op_e op);
-    return (op == ReqReadShared) || (op == ReqReadUnique) || (op == ReqCleanUnique);
+    return (op == ReqReadShared) || (op == ReqReadUnique) || (op == ReqCleanUnique) ||
+        (op == ReqReadOnce);
+  endfunction
+
+  function automatic logic is_write_unique(req_op_e op);
+    return (op == ReqWriteUniqueFull) || (op == ReqWriteUniquePtl);
   endfunction
 
   function automatic trk_vec_t range_mask(int unsigned base, int unsigned size);
@@ -197,6 +211,7 @@ module crw_trk
   core_vec_t                   vic_tgt_q       [ NumVic];
   trk_vec_t                    src_dis;
   trk_vec_t                    snp_done_vec;
+  trk_vec_t                    mbuf_done_vec;
   trk_vec_t                    ack_gone;
   trk_vec_t                    blocked;
   trk_vec_t                    vic_alloc_vec;
@@ -279,9 +294,9 @@ module crw_trk
   logic                        comp_any;
   logic                        comp_load;
   trk_vec_t                    comp_vec;
-  logic        [Cfg.TrkWb-1:0] dbid_req;
-  logic        [Cfg.TrkWb-1:0] dbid_gnt;
-  logic        [   WbIdxW-1:0] dbid_pick;
+  trk_vec_t                    dbid_req;
+  trk_vec_t                    dbid_gnt;
+  logic        [  TrkIdxW-1:0] dbid_pick;
   logic                        dbid_any;
   logic                        dbid_load;
   dbid_t                       dbid_trk;
@@ -455,6 +470,7 @@ module crw_trk
     unlock_vec = (unlock_valid_i[0] ? onehot(unlock_trk_i[0]) : '0) |
         (unlock_valid_i[1] ? onehot(unlock_trk_i[1]) : '0);
     snp_done_vec = snp_done_valid_i ? onehot(snp_done_trk_i) : '0;
+    mbuf_done_vec = mbuf_done_valid_i ? onehot(mbuf_done_trk_i) : '0;
     // A CompAck may overtake the snoop answers when the owner forwards
     for (int i = 0; i < NumTrk; i++) begin
       ack_trk_vec[i] = ack_valid_i && !(state_q[i] inside {TrkFree, TrkLink, TrkWait}) &&
@@ -478,16 +494,25 @@ module crw_trk
                      (lock_q[i] && !unlock_vec[i]);
       post_left[i] = next_left[i] || next_q[i] || (exp_ack_q[i] && !ack_gone[i]);
       res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left && !res_i.exp_snp &&
-                    !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i);
+                    !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i) &&
+                    !write_next(i);
       done_vec[i] = ((state_q[i] == TrkPost) && !post_left[i]) ||
                      ((state_q[i] == TrkPass) && res_done[i]);
     end
   end
 
-  // An upgrade that snooped other holders is completed after its placement pass
+  // An upgrade that snooped other holders, and a WriteUnique, are completed
+  // after their placement pass
   function automatic logic place_comp(int i);
-    return (phase_q[i] == PhPlace) && !VicMask[i] && (req_q[i].op == ReqCleanUnique) &&
-           !as_read_q[i];
+    return (phase_q[i] == PhPlace) && !VicMask[i] &&
+        (((req_q[i].op == ReqCleanUnique) && !as_read_q[i]) || is_write_unique(req_q[i].op));
+  endfunction
+
+  // Filter pass of a home write, which sends DBID next, and the old-line read
+  // of a merge, which waits for the merge buffer
+  function automatic logic write_next(int i);
+    return !VicMask[i] && (((phase_q[i] == PhDecide) && home_write_op(req_q[i])) ||
+                           ((phase_q[i] == PhRead) && merge_op(req_q[i])));
   endfunction
 
   // Pass that follows a completed placement: the read when no core forwarded
@@ -497,6 +522,11 @@ module crw_trk
   endfunction
 
   assign free_vec = done_vec | move_vec;
+
+  always_comb begin
+    free_o = '0;
+    free_o[NumTrk-1:0] = free_vec;
+  end
 
   // ===========================================================================
   // Victim trackers
@@ -682,16 +712,23 @@ module crw_trk
             // poisoned. A WriteBack that has sent DBID has not passed yet: a
             // back-invalidation may snoop ahead of its pass (answered I), and
             // the pass then places the data it holds.
-            if (src_dis[i]) begin
+            if (src_dis[i] && is_wb(req_q[i].op)) begin
               state_q[i]  <= TrkReady;
               wdata_q[i]  <= 1'b1;
               poison_q[i] <= 1'b1;
+            end else if (src_dis[i]) begin
+              state_q[i] <= TrkPost;
             end else if (dbid_vec[i]) begin
               state_q[i] <= TrkData;
             end
           end
           TrkData: begin
-            if (wdata_vec[i] || src_dis[i]) begin
+            if ((wdata_vec[i] || src_dis[i]) && merge_op(req_q[i])) begin
+              // The operand goes to the merge buffer, so the ingress line keeps
+              // the collected old line and its flags
+              state_q[i]  <= TrkReady;
+              poison_q[i] <= poison_q[i] || !wdata_vec[i];
+            end else if (wdata_vec[i] || src_dis[i]) begin
               state_q[i]  <= TrkReady;
               wdata_q[i]  <= 1'b1;
               cancel_q[i] <= wdata_vec[i] ? wdata_cancel_i : !is_wb(req_q[i].op);
@@ -724,6 +761,13 @@ module crw_trk
                 // EvictClean data is placed by a pass of its own after it arrives
                 state_q[i] <= TrkData;
                 phase_q[i] <= PhPlace;
+              end else if (write_next(i) && (phase_q[i] == PhDecide)) begin
+                state_q[i]  <= TrkDbid;
+                phase_q[i]  <= merge_op(req_q[i]) ? PhRead : PhPlace;
+                wdata_q[i]  <= 1'b0;
+                cancel_q[i] <= 1'b1;
+              end else if (write_next(i)) begin
+                state_q[i] <= TrkMerge;
               end else if (pass_next(i)) begin
                 state_q[i]      <= TrkPost;
                 next_q[i]       <= 1'b1;
@@ -741,6 +785,17 @@ module crw_trk
               state_q[i] <= TrkPost;
             end
           end
+          TrkMerge: begin
+            // The result is placed once an atomic's CompData has left
+            if (mbuf_done_vec[i]) begin
+              state_q[i]      <= TrkPost;
+              next_q[i]       <= 1'b1;
+              next_phase_q[i] <= PhPlace;
+              exp_dlv_q[i]    <= mbuf_done_dlv_i && !dlv_vec[i];
+              wdata_q[i]      <= 1'b1;
+              cancel_q[i]     <= 1'b0;
+            end
+          end
           TrkSnp: begin
             if (snp_done_vec[i]) begin
               fwded_q[i]  <= snp_done_fwded_i;
@@ -749,13 +804,20 @@ module crw_trk
               wdata_q[i]  <= snp_done_data_i || (VicMask[i] && snp_done_poison_i);
               cancel_q[i] <= !(snp_done_data_i || (VicMask[i] && snp_done_poison_i));
               replay_q[i] <= 1'b0;
-              if (snp_done_data_i || (VicMask[i] && snp_done_poison_i) ||
+              // A home write keeps collected data as the old line of its merge
+              if (!VicMask[i] && home_write_op(req_q[i])) begin
+                state_q[i] <= TrkDbid;
+                phase_q[i] <= merge_op(req_q[i]) ? PhRead : PhPlace;
+              end else if (snp_done_data_i || (VicMask[i] && snp_done_poison_i) ||
                   (!VicMask[i] && (req_q[i].op == ReqCleanUnique) && !as_read_q[i])) begin
                 state_q[i] <= TrkReady;
                 phase_q[i] <= PhPlace;
               end else if (!VicMask[i] && !snp_done_fwded_i) begin
                 state_q[i] <= TrkReady;
                 phase_q[i] <= PhRead;
+              end else if (!VicMask[i] && (req_q[i].op == ReqReadOnce)) begin
+                // The bridge frees its slot of a forwarded ReadOnce on this Comp
+                state_q[i] <= TrkComp;
               end else begin
                 state_q[i] <= TrkPost;
               end
@@ -916,8 +978,10 @@ module crw_trk
   // ===========================================================================
 
   always_comb begin
-    for (int w = 0; w < Cfg.TrkWb; w++) begin
-      dbid_req[w] = (state_q[WbBase+w] == TrkDbid) && !blocked_q[WbBase+w] && !src_dis[WbBase+w];
+    // A merge takes its buffer entry with the DBID
+    for (int i = 0; i < NumTrk; i++) begin
+      dbid_req[i] = (state_q[i] == TrkDbid) && !blocked_q[i] && !src_dis[i] &&
+                    (!merge_op(req_q[i]) || mbuf_free_i);
     end
     for (int i = 0; i < NumTrk; i++) begin
       comp_req[i] = (state_q[i] == TrkComp);
@@ -925,7 +989,7 @@ module crw_trk
   end
 
   crw_trk_pick #(
-      .N(Cfg.TrkWb)
+      .N(NumTrk)
   ) u_dbid_pick (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -951,8 +1015,13 @@ module crw_trk
   // Upgrade completions go ahead of DBIDs
   assign comp_load = comp_any && (!rsp_valid_q || rsp_ready_i);
   assign dbid_load = dbid_any && !comp_any && (!rsp_valid_q || rsp_ready_i);
-  assign dbid_trk  = dbid_t'(WbBase) + dbid_t'(dbid_pick);
-  assign dbid_vec  = dbid_load ? (trk_vec_t'(dbid_gnt) << WbBase) : '0;
+  assign dbid_trk  = dbid_t'(dbid_pick);
+  assign dbid_vec  = dbid_load ? dbid_gnt : '0;
+
+  assign mbuf_alloc_o        = dbid_load && merge_op(req_q[dbid_pick]);
+  assign mbuf_alloc_trk_o    = dbid_trk;
+  assign mbuf_alloc_req_o    = req_q[dbid_pick];
+  assign mbuf_poison_o = poison_q[dbid_pick];
   assign comp_vec  = comp_load ? comp_gnt : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -973,7 +1042,7 @@ module crw_trk
       rsp_q.tgt   <= req_q[comp_pick].src;
       rsp_q.txn   <= req_q[comp_pick].txn;
       rsp_q.dbid  <= dbid_t'(comp_pick);
-      rsp_q.state <= StE;
+      rsp_q.state <= (req_q[comp_pick].op == ReqCleanUnique) ? StE : StI;
       rsp_q.pool  <= PoolGen;
     end else if (dbid_load) begin
       rsp_q      <= '0;
@@ -1056,8 +1125,9 @@ module crw_trk
       wait_vec[i] = (state_q[i] == TrkWait);
       link_state_vec[i] = (state_q[i] == TrkLink);
       pass_vec[i] = (state_q[i] == TrkPass);
-      lock_ok_vec[i] = (state_q[i] == TrkPost) && lock_q[i];
-      dlv_ok_vec[i] = (state_q[i] == TrkPost) && exp_dlv_q[i];
+      lock_ok_vec[i] = ((state_q[i] == TrkPost) || (state_q[i] == TrkMerge)) && lock_q[i];
+      dlv_ok_vec[i] = ((state_q[i] == TrkPost) && exp_dlv_q[i]) ||
+                      ((state_q[i] == TrkMerge) && mbuf_done_vec[i] && mbuf_done_dlv_i);
       wdata_ok_vec[i]   = (state_q[i] == TrkData) || ((state_q[i] == TrkPost) && exp_wdata_q[i]) ||
                           src_dis[i];
     end

@@ -2,6 +2,7 @@ rtl/pkg/crw_pkg.sv
 -f rtl/common/common.f
 -f dv/models/models.f
 rtl/slice/crw_pipe_coh.sv
+rtl/slice/crw_pipe_coh_io.sv
 rtl/slice/crw_pipe_dec.sv
 rtl/slice/crw_pipe_hdr.sv
 rtl/slice/crw_pipe_dwq.sv

@@ -254,6 +254,9 @@ module tb_pipe;
       .egr_push_o             (egr_push),
       .egr_line_o             (egr_line),
       .egr_free_i             (egr_free),
+      .atom_push_i            (1'b0),
+      .atom_line_i            ('0),
+      .atom_push_ok_o         (),
       .mem_rd_valid_o         (mem_rd_valid),
       .mem_rd_ready_i         (mem_rd_ready),
       .mem_rd_addr_o          (mem_rd_addr),
@@ -1458,7 +1461,8 @@ module tb_pipe;
     end
     if (roll < read_pm + wb_pm) return ReqWriteBack;
     if (roll < read_pm + wb_pm + evict_pm) return ReqEvictClean;
-    return ReqReadOnce;
+    // An undefined opcode takes the error-completion path of the model
+    return req_op_e'(4'd9);
   endfunction
 
   task automatic random_traffic(int count, int sets, int tags, int read_pm, int wb_pm, int evict_pm,

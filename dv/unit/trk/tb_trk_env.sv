@@ -32,12 +32,24 @@ module tb_trk_env
   localparam int StPending = 0;
   localparam int StPass = 1;
   localparam int StPost = 2;
+  localparam int StHome = 3;
+
+  // steps of an Atomic or WriteUnique after its filter pass
+  localparam int HwDecide = 0;
+  localparam int HwDbid = 1;
+  localparam int HwData = 2;
+  localparam int HwFetch = 3;
+  localparam int HwMerge = 4;
+  localparam int HwPlace = 5;
+  localparam int HwComp = 6;
 
   // event kinds
   localparam int EvDlv = 0;
   localparam int EvUnlock = 1;
   localparam int EvWdata = 2;
   localparam int EvAck = 3;
+  localparam int EvMerge = 4;
+  localparam int NumEv = 5;
 
   // ===========================================================================
   // DUT
@@ -76,6 +88,15 @@ module tb_trk_env
   rsp_flit_t                        rsp;
   logic                             rsp_ready;
   logic         [              7:0] live_count;
+  logic                             mbuf_free;
+  logic                             mbuf_alloc;
+  dbid_t                            mbuf_alloc_trk;
+  req_flit_t                        mbuf_alloc_req;
+  logic                             mbuf_poison;
+  logic                             mbuf_done_valid;
+  dbid_t                            mbuf_done_trk;
+  logic                             mbuf_done_dlv;
+  dbid_vec_t                        trk_free;
 
   // No filter evictions or snoops reach the tracker here
   logic                             vic_free;
@@ -127,6 +148,15 @@ module tb_trk_env
       .dlv_trk_i     (dlv_trk),
       .unlock_valid_i(unlock_valid),
       .unlock_trk_i  (unlock_trk),
+      .mbuf_free_i      (mbuf_free),
+      .mbuf_alloc_o     (mbuf_alloc),
+      .mbuf_alloc_trk_o (mbuf_alloc_trk),
+      .mbuf_alloc_req_o (mbuf_alloc_req),
+      .mbuf_poison_o    (mbuf_poison),
+      .mbuf_done_valid_i(mbuf_done_valid),
+      .mbuf_done_trk_i  (mbuf_done_trk),
+      .mbuf_done_dlv_i  (mbuf_done_dlv),
+      .free_o           (trk_free),
       .rsp_valid_o   (rsp_valid),
       .rsp_o         (rsp),
       .rsp_ready_i   (rsp_ready),
@@ -399,6 +429,8 @@ module tb_trk_env
     int         free_max;
     bit         moved;
     int         ready_since;
+    int         hw_step;
+    bit         merge_in;
   } mreq_t;
 
   typedef struct {
@@ -453,6 +485,7 @@ module tb_trk_env
   int         drv_dlv;
   int         drv_unlock    [     2];
   int         drv_wdata;
+  int         drv_merge;
   int         drv_ack;
   bit         rsp_hold;
   rsp_flit_t  rsp_prev;
@@ -528,6 +561,7 @@ module tb_trk_env
     drv_unlock[1] = -1;
     drv_wdata     = -1;
     drv_ack       = -1;
+    drv_merge     = -1;
     rsp_hold      = 1'b0;
     last_progress = cyc;
   endtask
@@ -553,6 +587,10 @@ module tb_trk_env
     unlock_valid  <= '0;
     unlock_trk[0] <= '0;
     unlock_trk[1] <= '0;
+    mbuf_free       <= 1'b0;
+    mbuf_done_valid <= 1'b0;
+    mbuf_done_trk   <= '0;
+    mbuf_done_dlv   <= 1'b0;
     rsp_ready     <= 1'b0;
     ack_en_q      <= 1'b0;
     even_q        <= 1'b0;
@@ -802,6 +840,8 @@ module tb_trk_env
         r.free_max      = Never;
         r.moved         = 1'b0;
         r.ready_since   = -1;
+        r.hw_step       = HwDecide;
+        r.merge_in      = 1'b0;
         reqs[next_id]   = r;
         arrival_id      = next_id;
         next_id++;
@@ -886,10 +926,20 @@ module tb_trk_env
       fail($sformatf("request %0d issued in state %0d", id, reqs[id].st));
     if (reqs[id].kill_pend)
       fail($sformatf("request %0d issued before its killed pass returned", id));
+    if (home_write_op(reqs[id].flit)) begin
+      pass_phase_e want;
+      want = (reqs[id].hw_step == HwFetch) ? PhRead :
+             (reqs[id].hw_step == HwPlace) ? PhPlace : PhDecide;
+      if (!(reqs[id].hw_step inside {HwDecide, HwFetch, HwPlace}) || iss.phase != want)
+        fail($sformatf("request %0d issued a %s pass at step %0d", id, iss.phase.name(),
+                       reqs[id].hw_step));
+    end
     if (reqs[id].flit.op == ReqWriteBack) begin
       if (!reqs[id].wdata_in || reqs[id].wdata_at >= c) fail("WriteBack issued before its data");
       if (!iss.wdata_valid || iss.wdata_cancel != reqs[id].cancel)
         fail("WriteBack pass data flags wrong");
+    end else if (home_write_op(reqs[id].flit) && reqs[id].hw_step == HwPlace) begin
+      if (!iss.wdata_valid || iss.wdata_cancel) fail("home write placement without its data");
     end else if (iss.wdata_valid) begin
       fail("wdata_valid on a pass that has no data");
     end
@@ -915,13 +965,38 @@ module tb_trk_env
 
   task automatic check_rsp(int c);
     int id;
+    bit was_held;
     if (rsp_hold && (!rsp_valid || rsp != rsp_prev)) fail("DBID response changed while stalled");
+    was_held = rsp_hold;
     rsp_hold = rsp_valid && !rsp_ready;
     rsp_prev = rsp;
-    if (!(rsp_valid && rsp_ready)) return;
+    // A WriteUnique's tracker frees once its Comp is loaded, which is the
+    // cycle it first appears, even while the Comp waits for the egress
+    if (rsp_valid && !was_held && rsp.op == RspComp) begin
+      id = find_req(rsp.tgt, rsp.txn);
+      if (id < 0 || !home_write_op(reqs[id].flit) || reqs[id].hw_step != HwComp ||
+          reqs[id].flit.op == ReqAtomic)
+        fail($sformatf("Comp for tgt %0d txn %0d, which waits for none", rsp.tgt, rsp.txn));
+      if (rsp.src != slice_node(SliceId) || rsp.err != RespOk || rsp.state != StI)
+        fail("bad Comp response fields");
+      bind_dbid(id, int'(rsp.dbid), c);
+      complete(id, c);
+      return;
+    end
+    if (!(rsp_valid && rsp_ready) || rsp.op == RspComp) return;
     if (rsp.op != RspDbid || rsp.src != slice_node(SliceId) || rsp.err != RespOk)
       fail("bad DBID response fields");
     id = find_req(rsp.tgt, rsp.txn);
+    if (id >= 0 && home_write_op(reqs[id].flit)) begin
+      if (reqs[id].hw_step != HwDbid)
+        fail($sformatf("DBID for request %0d at step %0d", id, reqs[id].hw_step));
+      bind_dbid(id, int'(rsp.dbid), c);
+      reqs[id].hw_step = HwData;
+      reqs[id].cancel  = 1'b0;
+      add_event(EvWdata, id, c + between(2, 8));
+      n_dbid++;
+      return;
+    end
     if (id < 0 || reqs[id].flit.op != ReqWriteBack)
       fail($sformatf("DBID for unknown WriteBack tgt %0d txn %0d", rsp.tgt, rsp.txn));
     if (reqs[id].dbid_sent) fail("second DBID for one WriteBack");
@@ -949,6 +1024,28 @@ module tb_trk_env
       reqs[id].st        = StPending;
       reqs[id].had_abort = 1'b1;
       n_abort++;
+    end else if (home_write_op(reqs[id].flit)) begin
+      reqs[id].lock     = res.lock;
+      reqs[id].lock_set = int'(res.lock_set[SetW-1:0]);
+      reqs[id].lock_way = int'(res.lock_way);
+      // The old-line read of a merge releases its lock when the array read is done
+      if (res.lock) add_event(EvUnlock, id, c + between(1, 6));
+      reqs[id].st = StHome;
+      case (reqs[id].hw_step)
+        HwDecide: reqs[id].hw_step = HwDbid;
+        HwFetch: begin
+          reqs[id].hw_step = HwMerge;
+          add_event(EvMerge, id, c + between(3, 6));
+        end
+        default: begin
+          if (reqs[id].flit.op == ReqAtomic) begin
+            reqs[id].st = StPost;
+            post_update(id, c);
+          end else begin
+            reqs[id].hw_step = HwComp;
+          end
+        end
+      endcase
     end else begin
       reqs[id].st        = StPost;
       reqs[id].exp_dlv   = res.exp_dlv;
@@ -978,7 +1075,19 @@ module tb_trk_env
         touched.push_back(drv_unlock[k]);
       end
     end
-    if (drv_wdata >= 0) begin
+    if (drv_merge >= 0) begin
+      reqs[drv_merge].merge_in = 1'b1;
+      if (reqs[drv_merge].flit.op == ReqAtomic) begin
+        reqs[drv_merge].exp_dlv = 1'b1;
+        add_event(EvDlv, drv_merge, c + between(0, 4));
+      end
+      touched.push_back(drv_merge);
+    end
+    if (drv_wdata >= 0 && home_write_op(reqs[drv_wdata].flit)) begin
+      if (reqs[drv_wdata].hw_step != HwData) fail("WriteData driven to a home write not waiting");
+      reqs[drv_wdata].st      = StPending;
+      reqs[drv_wdata].hw_step = merge_op(reqs[drv_wdata].flit) ? HwFetch : HwPlace;
+    end else if (drv_wdata >= 0) begin
       if (reqs[drv_wdata].st == StPending) begin
         reqs[drv_wdata].wdata_in = 1'b1;
         reqs[drv_wdata].wdata_at = c;
@@ -991,10 +1100,37 @@ module tb_trk_env
       reqs[drv_ack].exp_ack = 1'b0;
       touched.push_back(drv_ack);
     end
-    foreach (touched[k]) post_update(touched[k], c);
+    foreach (touched[k]) begin
+      post_update(touched[k], c);
+      merge_update(touched[k]);
+    end
+  endtask
+
+  // The placement of a merge follows its result, the atomic's CompData and
+  // the release of the old line's way lock
+  task automatic merge_update(int id);
+    if (!reqs.exists(id) || reqs[id].st != StHome || reqs[id].hw_step != HwMerge) return;
+    if (reqs[id].merge_in && !reqs[id].exp_dlv && !reqs[id].lock) begin
+      reqs[id].st        = StPending;
+      reqs[id].hw_step   = HwPlace;
+      reqs[id].had_abort = 1'b0;
+    end
+  endtask
+
+  // A merge buffer entry is taken only when one is free, with the DBID of a merge
+  task automatic check_mbuf(int c);
+    int id;
+    if (!mbuf_alloc) return;
+    if (!mbuf_free) fail("merge buffer entry taken while none is free");
+    id = find_req(mbuf_alloc_req.src, mbuf_alloc_req.txn);
+    if (id < 0 || !merge_op(reqs[id].flit) || reqs[id].hw_step != HwDbid)
+      fail($sformatf("merge buffer entry taken for src %0d txn %0d", mbuf_alloc_req.src,
+                     mbuf_alloc_req.txn));
+    if (mbuf_alloc_req != reqs[id].flit) fail("merge buffer entry carries a different request");
   endtask
 
   task automatic check_cycle(int c);
+    check_mbuf(c);
     check_occupancy(c);
     check_kill(c);
     check_issue(c);
@@ -1108,9 +1244,9 @@ module tb_trk_env
 
   // One event of each kind per cycle, two unlocks, earliest due first
   task automatic drive_events(int nc);
-    int pick[4];
+    int pick[NumEv];
     int second = -1;
-    for (int kind = 0; kind < 4; kind++) pick[kind] = -1;
+    for (int kind = 0; kind < NumEv; kind++) pick[kind] = -1;
     foreach (events[k]) begin
       int kind = events[k].kind;
       if (events[k].due <= nc) begin
@@ -1127,6 +1263,7 @@ module tb_trk_env
     drv_unlock[1] = (second >= 0) ? events[second].id : -1;
     drv_wdata     = (pick[EvWdata] >= 0) ? events[pick[EvWdata]].id : -1;
     drv_ack       = (pick[EvAck] >= 0) ? events[pick[EvAck]].id : -1;
+    drv_merge     = (pick[EvMerge] >= 0) ? events[pick[EvMerge]].id : -1;
 
     dlv_valid     <= drv_dlv >= 0;
     dlv_trk       <= (drv_dlv >= 0) ? dbid_t'(reqs[drv_dlv].dbid) : '0;
@@ -1139,11 +1276,15 @@ module tb_trk_env
     ack_valid     <= drv_ack >= 0;
     ack_src       <= (drv_ack >= 0) ? reqs[drv_ack].flit.src : '0;
     ack_txn       <= (drv_ack >= 0) ? reqs[drv_ack].flit.txn : '0;
+    mbuf_done_valid <= drv_merge >= 0;
+    mbuf_done_trk   <= (drv_merge >= 0) ? dbid_t'(reqs[drv_merge].dbid) : '0;
+    mbuf_done_dlv   <= (drv_merge >= 0) && (reqs[drv_merge].flit.op == ReqAtomic);
+    mbuf_free       <= chance(85);
 
     // drop the chosen events, highest index first
     for (int k = events.size() - 1; k >= 0; k--) begin
       if (k == pick[EvDlv] || k == pick[EvUnlock] || k == second || k == pick[EvWdata] ||
-          k == pick[EvAck]) begin
+          k == pick[EvAck] || k == pick[EvMerge]) begin
         events.delete(k);
       end
     end
@@ -1190,6 +1331,13 @@ module tb_trk_env
           endcase
           result.exp_fill = 1'($urandom_range(1));
           result.lock     = chance(lock_pct);
+          // A home write's passes expect nothing, but its old-line read may lock a way
+          if (home_write_op(r.flit)) begin
+            result.exp_dlv   = 1'b0;
+            result.exp_wdata = 1'b0;
+            result.exp_ack   = 1'b0;
+            result.lock      = (r.hw_step == HwFetch) && chance(lock_pct);
+          end
           result.lock_set = llc_set_t'(passes[k].set);
           result.lock_way = llc_way_t'($urandom_range(MaxLlcWays - 1));
         end

@@ -1,0 +1,399 @@
+// =============================================================================
+// crw_dat_mbuf.sv : Merge buffer for atomics and partial writes
+// =============================================================================
+
+module crw_dat_mbuf
+  import crw_pkg::*;
+#(
+    parameter cfg_t        Cfg     = CrwCfgFull,
+    parameter int unsigned Entries = 4
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic      [SliceIdWidth-1:0] slice_id_i,
+    // entry taken with the DBID, released when the tracker frees
+    output logic                         free_o,
+    input  logic                         alloc_i,
+    input  dbid_t                        alloc_trk_i,
+    input  req_flit_t                    alloc_req_i,
+    input  logic                         alloc_poison_i,
+    input  dbid_vec_t                    release_i,
+    // ingress beats, WriteData of an entry is claimed
+    input  logic                         wr_valid_i,
+    input  logic                         wr_wdata_i,
+    input  dbid_t                        wr_idx_i,
+    input  logic                         wr_beat_i,
+    input  beat_t                        wr_data_i,
+    input  beat_be_t                     wr_be_i,
+    input  logic                         wr_poison_i,
+    output logic                         wr_claim_o,
+    // CompData lines from the pipe, an old line is claimed
+    input  logic                         egr_push_i,
+    input  egr_line_t                    egr_line_i,
+    output logic                         egr_claim_o,
+    // ingress line reads from the pipe, a merge result is served here
+    input  logic                         rd_valid_i,
+    input  dbid_t                        rd_idx_i,
+    output logic                         rd_pass_o,
+    input  logic                         ibuf_valid_i,
+    input  line_t                        ibuf_data_i,
+    input  line_be_t                     ibuf_be_i,
+    input  logic                         ibuf_poison_i,
+    output logic                         rd_valid_o,
+    output line_t                        rd_data_o,
+    output line_be_t                     rd_be_o,
+    output logic                         rd_poison_o,
+    // atomic CompData
+    output logic                         push_o,
+    output egr_line_t                    push_line_o,
+    input  logic                         push_ok_i,
+    // merge done
+    output logic                         done_valid_o,
+    output dbid_t                        done_trk_o,
+    output logic                         done_dlv_o
+);
+
+  localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
+
+  typedef logic [EntryWidth-1:0] entry_idx_t;
+  typedef logic [Entries-1:0] entry_vec_t;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  entry_vec_t       valid_q;
+  entry_vec_t       old_valid_q;
+  entry_vec_t       busy_q;
+  entry_vec_t       done_q;
+  entry_vec_t       merge_q;
+  dbid_t            trk_q               [Entries];
+  atom_op_e         op_q                [Entries];
+  logic             dw_q                [Entries];
+  logic       [5:0] offset_q            [Entries];
+  node_id_t         src_q               [Entries];
+  txn_id_t          txn_q               [Entries];
+  line_t            wdata_q             [Entries];
+  line_be_t         be_q                [Entries];
+  logic       [1:0] wpoison_q           [Entries];
+  line_t            line_q              [Entries];
+  entry_vec_t       poison_q;
+
+  entry_vec_t       wr_hit;
+  entry_vec_t       old_hit;
+  entry_vec_t       rd_hit;
+  entry_vec_t       out_hit;
+  entry_vec_t       release_hit;
+  entry_vec_t       free_vec;
+  entry_idx_t       free_idx;
+  entry_vec_t       ready_vec;
+  entry_idx_t       ready_idx;
+  logic             ready_any;
+
+  logic             atom_in_valid;
+  logic             atom_in_ready;
+  logic             atom_in_fire;
+  logic             atom_out_valid;
+  logic             atom_out_ready;
+  logic             atom_out_fire;
+  logic             atom_out_merge;
+  dbid_t            atom_out_trk;
+  line_t            atom_out_line;
+  logic             atom_out_poison;
+  logic             atom_out_write;
+  beat_t            atom_out_old;
+  beat_be_t         atom_out_old_be;
+  logic             atom_out_old_poison;
+  logic             atom_out_misaligned;
+  logic             atom_out_bad_op;
+  entry_idx_t       out_idx;
+
+  function automatic entry_idx_t first_of(entry_vec_t vec);
+    entry_idx_t index;
+    index = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (vec[entry]) index = entry_idx_t'(entry);
+    end
+    return index;
+  endfunction
+
+  function automatic entry_idx_t index_of(entry_vec_t vec);
+    entry_idx_t index;
+    index = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      index = index | (vec[entry] ? entry_idx_t'(entry) : '0);
+    end
+    return index;
+  endfunction
+
+  // Lookups by tracker
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      wr_hit[entry] = valid_q[entry] && (trk_q[entry] == wr_idx_i);
+      old_hit[entry]     = valid_q[entry] && !old_valid_q[entry] &&
+                           (trk_q[entry] == egr_line_i.hdr.dbid);
+      rd_hit[entry] = valid_q[entry] && (trk_q[entry] == rd_idx_i);
+      out_hit[entry] = valid_q[entry] && (trk_q[entry] == atom_out_trk);
+      release_hit[entry] = valid_q[entry] && release_i[trk_q[entry]];
+      free_vec[entry] = !valid_q[entry];
+      ready_vec[entry] = valid_q[entry] && old_valid_q[entry] && !busy_q[entry] && !done_q[entry];
+    end
+  end
+
+  assign free_o     = |free_vec;
+  assign free_idx   = first_of(free_vec);
+  assign ready_any  = |ready_vec;
+  assign ready_idx  = first_of(ready_vec);
+  assign out_idx    = index_of(out_hit);
+
+  // WriteData of a merge never reaches the ingress line, which may hold the old line
+  assign wr_claim_o = wr_valid_i && wr_wdata_i && (|wr_hit);
+
+  // ===========================================================================
+  // Old line
+  // ===========================================================================
+
+  // The old line arrives as the CompData of the merge's read pass, or as the
+  // ingress line read by that pass when a snoop collected it
+  logic       ibuf_rd_q     [2];
+  entry_vec_t ibuf_rd_hit_q [2];
+  logic       redirect_q    [2];
+  entry_idx_t redirect_idx_q[2];
+  logic       ibuf_old;
+  entry_vec_t ibuf_old_hit;
+
+  assign egr_claim_o  = egr_push_i && (|old_hit);
+  assign ibuf_old     = ibuf_rd_q[1] && ibuf_valid_i;
+  assign ibuf_old_hit = ibuf_rd_q[1] ? ibuf_rd_hit_q[1] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibuf_rd_q[0]      <= 1'b0;
+      ibuf_rd_q[1]      <= 1'b0;
+      ibuf_rd_hit_q[0]  <= '0;
+      ibuf_rd_hit_q[1]  <= '0;
+      redirect_q[0]     <= 1'b0;
+      redirect_q[1]     <= 1'b0;
+      redirect_idx_q[0] <= '0;
+      redirect_idx_q[1] <= '0;
+    end else begin
+      ibuf_rd_q[0]      <= rd_valid_i && rd_pass_o;
+      ibuf_rd_hit_q[0]  <= rd_hit & ~old_valid_q;
+      ibuf_rd_q[1]      <= ibuf_rd_q[0];
+      ibuf_rd_hit_q[1]  <= ibuf_rd_hit_q[0];
+      redirect_q[0]     <= rd_valid_i && !rd_pass_o;
+      redirect_idx_q[0] <= index_of(rd_hit);
+      redirect_q[1]     <= redirect_q[0];
+      redirect_idx_q[1] <= redirect_idx_q[0];
+    end
+  end
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q     <= '0;
+      old_valid_q <= '0;
+      busy_q      <= '0;
+      done_q      <= '0;
+      merge_q     <= '0;
+      poison_q    <= '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        trk_q[entry]     <= '0;
+        op_q[entry]      <= AtomAdd;
+        dw_q[entry]      <= 1'b0;
+        offset_q[entry]  <= '0;
+        src_q[entry]     <= '0;
+        txn_q[entry]     <= '0;
+        be_q[entry]      <= '0;
+        wpoison_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (release_hit[entry]) begin
+          valid_q[entry] <= 1'b0;
+        end
+
+        if (alloc_i && (free_idx == entry_idx_t'(entry))) begin
+          valid_q[entry]     <= 1'b1;
+          old_valid_q[entry] <= 1'b0;
+          busy_q[entry]      <= 1'b0;
+          done_q[entry]      <= 1'b0;
+          merge_q[entry]     <= (alloc_req_i.op == ReqWriteUniquePtl);
+          poison_q[entry]    <= alloc_poison_i;
+          trk_q[entry]       <= alloc_trk_i;
+          op_q[entry]        <= alloc_req_i.atom_op;
+          dw_q[entry]        <= alloc_req_i.atom_dw;
+          offset_q[entry]    <= alloc_req_i.addr[5:0];
+          src_q[entry]       <= alloc_req_i.src;
+          txn_q[entry]       <= alloc_req_i.txn;
+          be_q[entry]        <= '0;
+          wpoison_q[entry]   <= '0;
+        end
+
+        if (wr_claim_o && wr_hit[entry]) begin
+          be_q[entry][wr_beat_i*BeatBytes+:BeatBytes] <= wr_be_i;
+          wpoison_q[entry][wr_beat_i]                 <= wr_poison_i;
+        end
+
+        // Poison already carried by the entry is kept
+        if ((egr_claim_o && old_hit[entry]) || (ibuf_old && ibuf_old_hit[entry])) begin
+          old_valid_q[entry] <= 1'b1;
+        end
+        if (egr_claim_o && old_hit[entry]) begin
+          poison_q[entry] <= poison_q[entry] || egr_line_i.poison_lo || egr_line_i.poison_hi;
+        end else if (ibuf_old && ibuf_old_hit[entry]) begin
+          poison_q[entry] <= poison_q[entry] || ibuf_poison_i;
+        end
+
+        if (atom_in_fire && (ready_idx == entry_idx_t'(entry))) begin
+          busy_q[entry] <= 1'b1;
+        end
+        if (atom_out_fire && out_hit[entry]) begin
+          busy_q[entry]   <= 1'b0;
+          done_q[entry]   <= 1'b1;
+          poison_q[entry] <= atom_out_poison;
+        end
+      end
+    end
+  end
+
+  // Line storage, written whole by the egress and ingress claims and the result
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (wr_claim_o && wr_hit[entry]) begin
+        wdata_q[entry][wr_beat_i*BeatWidth+:BeatWidth] <= wr_data_i;
+      end
+      if (egr_claim_o && old_hit[entry]) begin
+        line_q[entry] <= egr_line_i.data;
+      end else if (ibuf_old && ibuf_old_hit[entry]) begin
+        line_q[entry] <= ibuf_data_i;
+      end else if (atom_out_fire && out_hit[entry]) begin
+        line_q[entry] <= atom_out_line;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Atomic unit
+  // ===========================================================================
+
+  assign atom_in_valid = ready_any;
+  assign atom_in_fire  = atom_in_valid && atom_in_ready;
+
+  crw_atom #(
+      .Cfg(Cfg)
+  ) u_atom (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid_i      (atom_in_valid),
+      .in_ready_o      (atom_in_ready),
+      .in_merge_i      (merge_q[ready_idx]),
+      .in_trk_i        (trk_q[ready_idx]),
+      .in_line_i       (line_q[ready_idx]),
+      .in_poison_i     (poison_q[ready_idx]),
+      .in_op_i         (op_q[ready_idx]),
+      .in_dw_i         (dw_q[ready_idx]),
+      .in_offset_i     (offset_q[ready_idx]),
+      .in_wdata_i      (wdata_q[ready_idx]),
+      .in_be_i         (be_q[ready_idx]),
+      .in_wpoison_i    (wpoison_q[ready_idx]),
+      .out_valid_o     (atom_out_valid),
+      .out_ready_i     (atom_out_ready),
+      .out_merge_o     (atom_out_merge),
+      .out_trk_o       (atom_out_trk),
+      .out_line_o      (atom_out_line),
+      .out_poison_o    (atom_out_poison),
+      .out_write_o     (atom_out_write),
+      .out_old_o       (atom_out_old),
+      .out_old_be_o    (atom_out_old_be),
+      .out_old_poison_o(atom_out_old_poison),
+      .out_misaligned_o(atom_out_misaligned),
+      .out_bad_op_o    (atom_out_bad_op)
+  );
+
+  // A merge result leaves at once, an atomic waits for an egress line
+  assign atom_out_ready = atom_out_merge || push_ok_i;
+  assign atom_out_fire  = atom_out_valid && atom_out_ready;
+
+  always_comb begin
+    push_line_o           = '0;
+    push_line_o.hdr.op    = DatCompData;
+    push_line_o.hdr.src   = slice_node(slice_id_i);
+    push_line_o.hdr.tgt   = src_q[out_idx];
+    push_line_o.hdr.txn   = txn_q[out_idx];
+    push_line_o.hdr.dbid  = atom_out_trk;
+    push_line_o.hdr.state = StI;
+    push_line_o.hdr.beat  = 1'b0;
+    push_line_o.hdr.last  = 1'b1;
+    push_line_o.hdr.err   = RespOk;
+    push_line_o.hdr.be    = atom_out_old_be;
+    push_line_o.one_beat  = 1'b1;
+    push_line_o.poison_lo = atom_out_old_poison;
+    push_line_o.poison_hi = atom_out_old_poison;
+    push_line_o.data      = line_t'(atom_out_old);
+  end
+
+  assign push_o       = atom_out_fire && !atom_out_merge;
+  assign done_valid_o = atom_out_fire;
+  assign done_trk_o   = atom_out_trk;
+  assign done_dlv_o   = !atom_out_merge;
+
+  // ===========================================================================
+  // Result reads
+  // ===========================================================================
+
+  // The placement pass reads the result here, and the ingress line is left idle
+  assign rd_pass_o    = !(|(rd_hit & done_q));
+
+  always_comb begin
+    rd_valid_o  = ibuf_valid_i;
+    rd_data_o   = ibuf_data_i;
+    rd_be_o     = ibuf_be_i;
+    rd_poison_o = ibuf_poison_i;
+    if (redirect_q[1]) begin
+      rd_valid_o  = 1'b1;
+      rd_data_o   = line_q[redirect_idx_q[1]];
+      rd_be_o     = '1;
+      rd_poison_o = poison_q[redirect_idx_q[1]];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  entry_vec_t alloc_hit;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      alloc_hit[entry] = valid_q[entry] && (trk_q[entry] == alloc_trk_i);
+    end
+  end
+
+  // Operation errors are answered in the filter pass and never reach the unit
+  logic unused_out;
+  assign unused_out = ^{atom_out_write, atom_out_misaligned, atom_out_bad_op, alloc_req_i,
+                        egr_line_i.one_beat};
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> free_o);
+  a_alloc_new_trk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_i |-> (alloc_hit & ~release_hit) == '0);
+  a_out_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) atom_out_valid |-> $onehot(out_hit));
+  a_one_entry_per_trk :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_hit) && $onehot0(wr_hit));
+  a_no_double_old :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(egr_claim_o && ibuf_old && ((old_hit & ibuf_old_hit) != '0)));
+  a_redirect_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(redirect_q[1] && ibuf_valid_i));
+  a_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   atom_out_valid |-> !atom_out_misaligned && !atom_out_bad_op && atom_out_write);
+
+endmodule

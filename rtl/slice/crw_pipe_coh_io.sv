@@ -1,0 +1,98 @@
+// =============================================================================
+// crw_pipe_coh_io.sv : Coherence decision for I/O requests and atomics
+// =============================================================================
+
+module crw_pipe_coh_io
+  import crw_pkg::*;
+(
+    // pass in P3
+    input  logic      decide_i,
+    input  req_op_e   op_i,
+    input  logic      atom_ok_i,
+    input  node_id_t  src_i,
+    input  txn_id_t   txn_i,
+    // filter entry of the line
+    input  logic      sf_hit_i,
+    input  sf_state_t sf_state_i,
+    input  logic      sf_unknown_i,
+    // decision
+    output logic      sel_o,
+    output logic      read_now_o,
+    output logic      snp_valid_o,
+    output snp_req_t  snp_o,
+    output logic      upd_valid_o,
+    output sf_upd_t   upd_o
+);
+
+  logic      kind_ro;
+  logic      kind_write;
+  logic      owner_known;
+  core_vec_t owner_bit;
+  core_vec_t holders;
+
+  assign kind_ro = decide_i && (op_i == ReqReadOnce);
+  assign kind_write = decide_i && (((op_i == ReqAtomic) && atom_ok_i) ||
+                                   (op_i == ReqWriteUniqueFull) || (op_i == ReqWriteUniquePtl));
+  assign sel_o = kind_ro || kind_write;
+
+  assign owner_known = sf_hit_i && !sf_unknown_i &&
+                       ((sf_state_i.own == SfOwnUnique) || (sf_state_i.own == SfOwnOwned));
+  assign owner_bit = core_vec_t'(1) << sf_state_i.owner;
+
+  // The bridges are never recorded, so every present core is a holder
+  assign holders = sf_unknown_i ? '1 : (sf_hit_i ? sf_state_i.presence : '0);
+
+  // ===========================================================================
+  // Snoop
+  // ===========================================================================
+
+  always_comb begin
+    snp_valid_o = 1'b0;
+    snp_o = '{
+        op: SnpInvalidate,
+        targets: holders,
+        copy: 1'b0,
+        fwd: 1'b0,
+        fwd_tgt: src_i,
+        fwd_txn: txn_i,
+        owner_valid: owner_known,
+        owner: sf_state_i.owner,
+        unknown: sf_unknown_i
+    };
+    if (kind_ro) begin
+      if (sf_hit_i && sf_unknown_i) begin
+        snp_valid_o = 1'b1;
+        snp_o.op    = SnpClean;
+      end else if (owner_known) begin
+        snp_valid_o   = 1'b1;
+        snp_o.op      = SnpOnce;
+        snp_o.targets = owner_bit;
+        snp_o.fwd     = 1'b1;
+      end
+    end else if (kind_write && (holders != '0)) begin
+      snp_valid_o = 1'b1;
+      if (op_i == ReqWriteUniqueFull) begin
+        snp_o.op = SnpMakeInvalid;
+      end
+    end
+  end
+
+  assign read_now_o = kind_ro && !snp_valid_o;
+
+  // ===========================================================================
+  // Filter entry after the transaction
+  // ===========================================================================
+
+  always_comb begin
+    upd_valid_o = 1'b0;
+    upd_o = '{op: SfClear, sel: SfSelHit, state: '0};
+    if (kind_ro && sf_hit_i && sf_unknown_i) begin
+      upd_valid_o = 1'b1;
+      upd_o.op    = SfWrite;
+      upd_o.state = '{presence: '1, own: SfOwnNone, owner: '0};
+    end else if (kind_write && sf_hit_i) begin
+      upd_valid_o = 1'b1;
+    end
+  end
+
+endmodule
