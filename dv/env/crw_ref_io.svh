@@ -365,6 +365,15 @@
     return 1;
   endfunction
 
+  // A pending write of the line that carries poison
+  function bit io_pending_poison(line_addr_t line);
+    if (!io_pending.exists(line)) return 0;
+    foreach (io_pending[line][index]) begin
+      if (io_ops[io_pending[line][index]].poison != 2'b00) return 1;
+    end
+    return 0;
+  endfunction
+
   // Hook of check_delivery and check_mem_write
   function string io_resolve(line_addr_t line, line_t value, logic [1:0] poison, bit delivery);
     logic [1:0] must;

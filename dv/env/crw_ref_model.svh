@@ -224,7 +224,9 @@ class crw_ref_model;
     touch(line);
     void'(io_resolve(line, value, poison, 1'b0));
     if (poison != 2'b00) begin
-      if (!golden[line].maybe_poison && !golden[line].unknown) begin
+      // A WriteUnique is written to memory before its Comp, so its WUSER
+      // poison can arrive while the write is still pending here
+      if (!golden[line].maybe_poison && !golden[line].unknown && !io_pending_poison(line)) begin
         return $sformatf("memory write of line %h carries poison, but no error was injected on it",
                          line);
       end
