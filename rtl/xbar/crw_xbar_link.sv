@@ -223,7 +223,6 @@ module crw_xbar_link
       .consumed_o     (dat_consumed)
   );
 
-  crw_credit_init #(
   // Both DAT offers can leave in one cycle, so two entries may be freed at once
   crw_credit_init #(
       .Depth     (Cfg.XbarDatDepth),
