@@ -381,6 +381,10 @@ class crw_tests_ras;
       wait_core(core);
     end
     env.cores[core].done_q.delete();
+
+    // The home places the data of a WriteBack or EvictClean after the core
+    // has sent it, so the set is left to settle before a caller plants flips
+    env.wait_cycles(100);
   endtask
 
   // ===========================================================================
@@ -536,6 +540,7 @@ class crw_tests_ras;
     line_addr_t first;
     line_addr_t line;
     longint unsigned reads;
+    longint unsigned writes;
     start();
 
     // first error, then a hit on the poisoned copy, which logs nothing
@@ -605,8 +610,14 @@ class crw_tests_ras;
     wait_core(7);
     cfg.mem_wr_err = 10000;
     regs.expect_event(6);
+    writes = env.mems[6].writes_accepted;
     issue(env.cores[7].write_back(line) >= 0, "WriteBack");
     wait_core(7);
+
+    // The WriteBack is written to memory after its WriteData has left the
+    // core, so the AW is awaited before the memory is drained
+    for (int waited = 0; waited < 1000 && env.mems[6].writes_accepted == writes; waited++)
+      @(posedge env.vif.clk);
     while (!env.mems[6].idle()) @(posedge env.vif.clk);
     cfg.mem_wr_err = 0;
     env.wait_cycles(40);
@@ -1317,6 +1328,7 @@ class crw_tests_ras;
     int unsigned set;
     int unsigned way;
     crw_core_bfm::done_t done;
+    xfer_t status;
     start();
     slice = 6;
     set = 1234;
@@ -1325,6 +1337,12 @@ class crw_tests_ras;
     env.ref_model.mem_write_error(lines[way]);
     regs.expect_event(slice);
     plant_tag(slice, set, way, 1, 2, 2);
+
+    // no other pass may find the error ahead of the read
+    env.wait_cycles(40);
+    apb_read(crw_ref_regs::err_reg(slice, crw_ref_regs::ErrStatusOff), status);
+    if (status.data[0]) sb.fail("test", "the tag error was logged before the read was sent");
+
     fresh = env.line_in_set(slice, set);
     env.ref_model.mem_read_error(fresh);
     env.cores[1].record = 1;
