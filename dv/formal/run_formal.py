@@ -43,9 +43,9 @@ def tasks_of(sby):
 
 
 def prove(name, task, build):
-    prefix = os.path.join(build, "%s_%s" % (name, task))
-    command = ["sby", "-f", "%s.sby" % name, "--prefix", os.path.join(build, name), task]
-    subprocess.run(["rm", "-rf", prefix])
+    # One work folder per task, so that tasks of one file can run side by side
+    folder = os.path.join(build, "%s_%s" % (name, task))
+    command = ["sby", "-f", "-d", folder, "%s.sby" % name, task]
     start = time.time()
     result = subprocess.run(command, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True)
