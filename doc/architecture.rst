@@ -36,34 +36,30 @@ document describes how the block is built to meet it.
 1 Units
 =======
 
-The units and their state in the RTL are given in the following table.
-"In the RTL" means that the unit's source is part of the design, and
-"planned" means that its function is specified but its source does not exist
-yet. The interface specification (section 1.4) gives what the ports show
-until the planned units are added.
+The units of the block are given in the following table.
 
-============  ==============================================  ===========
-Unit          Function                                        State
-============  ==============================================  ===========
-crw_hn        Top level, reset, core credit staging           In the RTL
-crw_xbar      Port and slice links, routing, retry manager    In the RTL
-crw_slice     Slice top level, link ingress and egress        In the RTL
-crw_trk       Trackers, line CAM, pools, way locks            In the RTL
-crw_pipe      Home pipeline and decisions                     In the RTL
-crw_tag       LLC tags, replacement, way masks, SECDED        In the RTL
-crw_dat       Data array, ingress buffer, egress FIFO         In the RTL
-crw_mem       AXI4 memory master, read and write buffers      In the RTL
-crw_mnt       Reset walk, range, set/way and flush            In the RTL
+============  ==============================================
+Unit          Function
+============  ==============================================
+crw_hn        Top level, reset, core credit staging
+crw_xbar      Port and slice links, routing, retry manager
+crw_slice     Slice top level, link ingress and egress
+crw_trk       Trackers, line CAM, pools, way locks
+crw_pipe      Home pipeline and decisions
+crw_tag       LLC tags, replacement, way masks, SECDED
+crw_dat       Data array, ingress buffer, egress FIFO
+crw_mem       AXI4 memory master, read and write buffers
+crw_mnt       Reset walk, range, set/way and flush
               commands, patrol scrubber
-crw_sf        Snoop filter                                    In the RTL
-crw_snp       Snoop engine                                    In the RTL
-crw_atom      Atomic ALU and partial-write merge, in the      In the RTL
+crw_sf        Snoop filter
+crw_snp       Snoop engine
+crw_atom      Atomic ALU and partial-write merge, in the
               slice's merge buffer (``crw_dat_mbuf``)
-crw_io        AXI4 I/O bridge                                 In the RTL
-crw_ras       Registers, error records, interrupt             In the RTL
-rtl/common    FIFO, credit, arbiter, SECDED, RAM and          In the RTL
+crw_io        AXI4 I/O bridge
+crw_ras       Registers, error records, interrupt
+rtl/common    FIFO, credit, arbiter, SECDED, RAM and
               reset wrappers
-============  ==============================================  ===========
+============  ==============================================
 
 ===============
 2 Configuration

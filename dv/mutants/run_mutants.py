@@ -27,22 +27,34 @@ import run_tests  # noqa: E402  (shared Verilator options)
 def read_table(path):
     with open(path) as handle:
         rows = [row for row in csv.DictReader(
-            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+            (line for line in handle if not line.startswith("#")), delimiter="\t",
+            quoting=csv.QUOTE_NONE)]
     return rows
 
 
-def plusargs_of(scope, test):
-    """Plusargs of a test from its list: unit tests from dv/unit/<unit>/tests.txt."""
+def read_tests(scope):
+    """Tests and plusargs of a unit, without those its known_issues.txt lists."""
     if scope == "top":
-        path = os.path.join(ROOT, "dv", "tests", "tests.txt")
+        folder = os.path.join(ROOT, "dv", "tests")
     else:
-        path = os.path.join(ROOT, "dv", "unit", scope, "tests.txt")
-    with open(path) as handle:
-        for line in handle:
-            words = line.split()
-            if words and words[0] == test:
-                return words[1:]
-    raise SystemExit("run_mutants.py: no test %s in %s" % (test, path))
+        folder = os.path.join(ROOT, "dv", "unit", scope)
+    known = set()
+    known_path = os.path.join(folder, "known_issues.txt")
+    if os.path.exists(known_path):
+        known = {line.split()[0] for line in open(known_path) if line.split()}
+    tests = []
+    for line in open(os.path.join(folder, "tests.txt")):
+        words = line.split()
+        if words and not words[0].startswith("#") and words[0] not in known:
+            tests.append((words[0], words[1:]))
+    return tests
+
+
+def plusargs_of(scope, test):
+    for name, args in read_tests(scope):
+        if name == test:
+            return args
+    raise SystemExit("run_mutants.py: no test %s for %s" % (test, scope))
 
 
 def make_copy(tree, mutant=None):
@@ -84,22 +96,26 @@ def build_and_run(tree, scope, test, timeout, jobs):
         for step in (command, make):
             if subprocess.run(step, cwd=tree, stdout=handle, stderr=subprocess.STDOUT).returncode:
                 return "build error"
-    args = plusargs_of(scope, test)
-    if scope == "top" and not any(arg.startswith("+test=") for arg in args):
-        args = args + ["+test=%s" % test]
-    run_log = os.path.join(tree, "run.log")
-    with open(run_log, "w") as handle:
-        try:
-            code = subprocess.run([os.path.join(mdir, "V%s" % top), "+verilator+rand+reset+2",
-                                   *args], cwd=tree, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return "wall-clock time-out"
-    with open(run_log, errors="replace") as handle:
-        text = handle.read()
-    passed = code == 0 and any(line.startswith("TEST PASSED") for line in text.splitlines())
-    failed = any(line.startswith("TEST FAILED") for line in text.splitlines())
-    return "passed" if passed and not failed else "failed"
+    tests = read_tests(scope) if test == "*" else [(test, plusargs_of(scope, test))]
+    for name, args in tests:
+        if scope == "top" and not any(arg.startswith("+test=") for arg in args):
+            args = args + ["+test=%s" % name]
+        run_log = os.path.join(tree, "run_%s.log" % name)
+        with open(run_log, "w") as handle:
+            try:
+                code = subprocess.run([os.path.join(mdir, "V%s" % top),
+                                       "+verilator+rand+reset+2", *args], cwd=tree,
+                                      stdout=handle, stderr=subprocess.STDOUT,
+                                      timeout=timeout).returncode
+            except subprocess.TimeoutExpired:
+                return "wall-clock time-out in %s" % name
+        with open(run_log, errors="replace") as handle:
+            text = handle.read()
+        passed = code == 0 and any(line.startswith("TEST PASSED") for line in text.splitlines())
+        failed = any(line.startswith("TEST FAILED") for line in text.splitlines())
+        if failed or not passed:
+            return "failed " + name
+    return "passed"
 
 
 def main():
@@ -134,14 +150,14 @@ def main():
         results = list(pool.map(mutate, rows))
 
     killed = survived = broken = 0
-    print("%-4s %-8s %-40s %s" % ("id", "result", "location", "test"))
+    print("%-4s %-28s %-36s %s" % ("id", "result", "location", "unit"))
     for row, outcome in results:
         base = bases[(row["scope"], row["test"])]
         if base != "passed":
             verdict = "no base"
             broken += 1
-        elif outcome == "failed":
-            verdict = "killed"
+        elif outcome.startswith("failed"):
+            verdict = "killed by " + outcome.split()[1]
             killed += 1
         elif outcome == "passed":
             verdict = "waived" if row.get("waiver") else "SURVIVED"
@@ -149,8 +165,8 @@ def main():
         else:
             verdict = outcome
             broken += 1
-        print("%-4s %-8s %-40s %s:%s" % (row["id"], verdict, "%s:%s" % (row["file"], row["line"]),
-                                          row["scope"], row["test"]))
+        print("%-4s %-28s %-36s %s" % (row["id"], verdict, "%s:%s" % (row["file"], row["line"]),
+                                         row["scope"]))
     print("mutants: %d killed, %d survived, %d not decided, of %d" %
           (killed, survived, broken, len(results)))
     return 0 if survived == 0 and broken == 0 else 1
