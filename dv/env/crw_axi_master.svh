@@ -58,7 +58,6 @@ class crw_axi_master;
   int unsigned      valid_gap_pct;
   int unsigned      valid_gap_max;
   bit               check_holders;
-  bit               slice_error;
 
   op_t              ar_q                 [          $];
   op_t              aw_q                 [          $];
@@ -100,7 +99,6 @@ class crw_axi_master;
     valid_gap_pct = 0;
     valid_gap_max = 0;
     check_holders = 1;
-    slice_error = 0;
     if ($value$plusargs("io_bp=%d", value)) ready_bp = value;
     if ($value$plusargs("io_gap_pct=%d", value)) valid_gap_pct = value;
     if ($value$plusargs("io_gap_max=%d", value)) valid_gap_max = value;
@@ -360,15 +358,13 @@ class crw_axi_master;
     end
   endfunction
 
-  // Malformed bursts, a misplaced WLAST and the slices' error Comps give
-  // SLVERR; only the misplaced WLAST still writes
+  // Malformed bursts and a misplaced WLAST give SLVERR; only the misplaced
+  // WLAST still writes
   function void finish_write(op_t op, axi_resp_e resp);
     axi_resp_e expected;
     bit        performed;
-    performed = !op.malformed && !slice_error;
-    expected = (op.malformed || slice_error || op.wlast_beat >= 0) ? AxiRespSlvErr : AxiRespOkay;
-    if (slice_error && !op.malformed && op.wlast_beat < 0 && op.handles.size() == 0)
-      expected = AxiRespOkay;
+    performed = !op.malformed;
+    expected = (op.malformed || op.wlast_beat >= 0) ? AxiRespSlvErr : AxiRespOkay;
     if (resp != expected) begin
       sb.fail(name(), $sformatf(
               "write of %h ID %0d%s answered %s, expected %s",
@@ -430,21 +426,16 @@ class crw_axi_master;
     lane_t lane;
     bit    fits;
     beats_checked++;
-    if (op.malformed || slice_error) begin
-      bit user_expected;
-      user_expected = !op.malformed;
-      if (resp != AxiRespSlvErr || user !== user_expected || (op.malformed && data != '0)) begin
+    if (op.malformed) begin
+      if (resp != AxiRespSlvErr || user !== 1'b0 || data != '0) begin
         sb.fail(name(), $sformatf(
-                "%s read of %h ID %0d beat %0d: %s RUSER %0d data %h, expected SLVERR RUSER %0d%s",
-                op.malformed ? "malformed" : "error-completed",
+                "malformed read of %h ID %0d beat %0d: %s RUSER %0d data %h, expected SLVERR RUSER 0 and zero data",
                 op.addr,
                 op.id,
                 beat,
                 resp.name(),
                 user,
-                data[63:0],
-                user_expected,
-                op.malformed ? " and zero data" : ""
+                data[63:0]
                 ));
       end
       if (resp == AxiRespSlvErr) slverr_beats++;
