@@ -170,3 +170,28 @@ The proofs cover the FIFO, arbiter, credit and ECC blocks of ``rtl/common``
 only. Line ordering, exclusive ownership and progress of the coherence protocol
 are checked by the Rumur models (Protocol models document) and by simulation,
 not by a proof of the RTL.
+
+===========
+4 Mutants
+===========
+
+4.1 Method
+==========
+
+The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists thirty
+one-line RTL faults, each as its file, line, old text and new text, and
+``make mutants`` applies each one to a copy of ``rtl`` and ``dv`` in the build
+folder, never to the tree itself. Each mutant is built with the unit
+testbench that covers its file and run against every test of that unit,
+except those its known issues list. A mutant is killed when a test fails
+(a TEST FAILED line, an assertion, a non-zero exit or the testbench's cycle
+watchdog). A build error or a wall-clock time-out is not a kill, and every
+test is first run on an unmutated copy, which must pass.
+
+The lines were drawn once with ``dv/mutants/candidates.py`` and ``shuf``
+(the command is in the banner of ``candidates.py``) from the logic lines of
+every RTL file that a unit testbench builds. Reset values and loop headers
+were passed over, and the first fifteen control lines and the first fifteen
+data lines of the draw were taken. RTL that only the top-level testbench
+builds (crw_sf, crw_slice, crw_hn and the slice's ingress and egress) is left
+out, because a top-level build takes about fifteen minutes per mutant.
