@@ -193,5 +193,6 @@ The lines were drawn once with ``dv/mutants/candidates.py`` and ``shuf``
 every RTL file that a unit testbench builds. Reset values and loop headers
 were passed over, and the first fifteen control lines and the first fifteen
 data lines of the draw were taken. RTL that only the top-level testbench
-builds (crw_sf, crw_slice, crw_hn and the slice's ingress and egress) is left
-out, because a top-level build takes about fifteen minutes per mutant.
+builds (crw_sf and its decoder, victim and error files, crw_dat_mbuf,
+crw_mnt_dec, crw_slice with its ingress and egress, and crw_hn) is left out,
+because a top-level build takes about fifteen minutes per mutant.
