@@ -8,6 +8,13 @@ A case gives the test and seed, the stimulus at the ports, what the Crewel-HN
 Interface Specification expects, and what was seen. Tests of units that are
 not built yet are left out, because known_issues.txt already lists them.
 
+Case 1 no longer fails: perf_miss_stream measures 0.500 requests per cycle,
+because a fill is now offered in the cycle after its last R beat and a line
+whose two beats arrive back to back goes to the egress with the fill offer.
+Case 3 is settled by design review finding HN-R18, under which a ReadShared
+on a safe-form entry invalidates every other core and records the requester
+alone; model_parity_safe_form_then_upgrade passes.
+
 ## 1 Miss streaming below one request every two cycles
 
 Test `perf_miss_stream` seed 203 (`+dat_depth=8`).
