@@ -133,4 +133,5 @@ Each line gives an item and its reason.
 - A CompAck is matched by requester and transaction ID, so a CompAck delayed behind a reuse of the same ID could match the newer request. The requester rules forbid the reuse before CompAck is sent, and no test exercises a violation.
 - The line-buffer error queues cover the slice's read pattern only, and a faster error stream would overflow them (caught by a simulation assertion). No test injects line-buffer errors.
 - crw_sf repeats the row read and write-back shape of crw_tag, which should become one piece of code.
+- The combinational decision modules (crw_pipe_dec, crw_pipe_coh, crw_pipe_coh_io and crw_mnt_dec) carry no assertions of their own. The egress FIFO repeats the pointer logic of crw_fifo around its RAM wrapper.
 - The memory model has fixed latency plus backpressure and no per-read random latency. No test checks that SCRUB_INTERVAL values below 16 act as 16, and no test scrubs a filter-tag single-bit error.
