@@ -87,6 +87,7 @@ unless the note below the table says otherwise.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Snoop traffic of 15 cores while one core withholds SNP credits, and after it is disabled | | 201 and 203 cycles | `make test` (snoop_stalled_core_disable) |
 | Proofs of the common blocks, and the same properties in Verilator | every check passes | 24 of 24 | `make formal` |
+| One-line RTL mutants against the unit testbenches | every mutant killed, at most two waived | 22 of 30 killed, 8 survived | `make mutants` |
 | One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more | +269 ps, 346,956 cells, 95 macros, stock memory limit | `make synth SYNTH_TOP=layout` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
@@ -122,6 +123,7 @@ Each line gives an item and its reason.
 - The egress FIFO is 26,142 cells of flops behind its wrapper, because a register-file macro would need a prefetch stage. The filter error queue, the correction queue, the memory read engine's line table, the memory write beat FIFO and the ingress buffer's byte enables and poison are still flop arrays that belong behind RAM wrappers.
 - The fill path now reaches the tracker's CompAck-wait move and the DAT link in the cycle of the pipe's fill decision, and the retry manager gained 16-way sums. Neither has been timed.
 - CI took 20 min 42 s against the aim of ten minutes. The Verilator model of the top level is about 200 MB of C++, most of it the slice class (the tracker and the data unit), and its build is the long pole.
+- Eight of the 30 mutants survive their unit testbenches (doc/verification.rst, section 4.2), and none has a new test or an equivalence proof yet.
 - Every unit now runs at the top level, but CI runs `make formal` and not yet `make coverage` or `make mutants`. `make coverage` has not been run over the test list, and RTL line and branch coverage is not measured. The mutants are drawn only from RTL that a unit testbench covers and run against unit testbenches (doc/verification.rst, section 4).
 - crw_trk (1,380 lines) and crw_pipe (1,213 lines) are past the split guideline of about 600 lines of logic.
 - An atomic takes three pipeline passes, and each slice holds at most four atomics or partial writes between DBID and placement, so atomics to different lines reach about one per six cycles per slice rather than the pass rate. An atomic's one-beat CompData waits for a cycle with no hit or fill push, with no bound under constant traffic.
