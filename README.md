@@ -91,7 +91,7 @@ unless the note below the table says otherwise.
 | One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more | +269 ps, 346,956 cells, 95 macros, stock memory limit | `make synth SYNTH_TOP=layout` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
-| CI, `.ci/run` on a clean clone | about ten minutes | 20 min 42 s on eight cores, with one synthesis running beside it | `.ci/run` |
+| CI, `make lint test elab formal` in `.ci/run` on a clean clone | about ten minutes | 1,187 s (19 min 47 s) on eight cores, with one synthesis running beside it; 104 top-level tests passed and 8 listed failures | `.ci/run` |
 
 The layout synthesis was run on the RTL with the egress FIFO behind its
 wrapper, before the crossbar's arbiter and credit changes and before the
@@ -122,7 +122,7 @@ Each line gives an item and its reason.
 - crw_snp (40,287 cells) and crw_trk (74,986 cells) are past the 40,000-cell limit of one layout run and have to be split in the RTL or reduced at layout size before `make pnr`. `make pnr` and the gate-level test have not been run.
 - The egress FIFO is 26,142 cells of flops behind its wrapper, because a register-file macro would need a prefetch stage. The filter error queue, the correction queue, the memory read engine's line table, the memory write beat FIFO and the ingress buffer's byte enables and poison are still flop arrays that belong behind RAM wrappers.
 - The fill path now reaches the tracker's CompAck-wait move and the DAT link in the cycle of the pipe's fill decision, and the retry manager gained 16-way sums. Neither has been timed.
-- CI took 20 min 42 s against the aim of ten minutes. The Verilator model of the top level is about 200 MB of C++, most of it the slice class (the tracker and the data unit), and its build is the long pole.
+- CI took 19 min 47 s against the aim of ten minutes. The Verilator model of the top level is about 200 MB of C++, most of it the slice class (the tracker and the data unit), and its build is the long pole.
 - Eight of the 30 mutants survive their unit testbenches (doc/verification.rst, section 4.2), and none has a new test or an equivalence proof yet.
 - Every unit now runs at the top level, but CI runs `make formal` and not yet `make coverage` or `make mutants`. `make coverage` has not been run over the test list, and RTL line and branch coverage is not measured. The mutants are drawn only from RTL that a unit testbench covers and run against unit testbenches (doc/verification.rst, section 4).
 - crw_trk (1,380 lines) and crw_pipe (1,213 lines) are past the split guideline of about 600 lines of logic.
