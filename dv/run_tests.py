@@ -68,9 +68,13 @@ def verilate_and_compile(top, file_list, mdir, log, jobs, extra=()):
     """Verilates one model and compiles it, on the make job server when there is one."""
     os.makedirs(mdir, exist_ok=True)
     server = job_server()
+    # CRW_OUTPUT_GROUPS=0 keeps one object per generated file, so a compiler cache can reuse
+    # the objects of an unchanged design across testbench edits
+    groups = int(os.environ.get("CRW_OUTPUT_GROUPS", max(1, jobs)))
     command = ["verilator", *VERILATOR_FLAGS, *extra, "--top-module", top, "-f", file_list,
-               "-Mdir", mdir, "--output-groups", str(max(1, jobs)),
-               "--verilate-jobs", str(max(1, jobs))]
+               "-Mdir", mdir, "--verilate-jobs", str(max(1, jobs))]
+    if groups > 0:
+        command += ["--output-groups", str(groups)]
     make = ["make", "-C", mdir, "-f", "V%s.mk" % top, *MAKE_OPTIONS, "V%s" % top]
     env = dict(os.environ)
     if server:
