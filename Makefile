@@ -18,7 +18,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
 .PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab elab-full elab-small \
-        coverage model formal mutants synth floorplan clean
+        coverage model formal mutants synth floorplan pnr gate-x clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang
 
@@ -117,6 +117,38 @@ synth:
 
 floorplan:
 	bash syn/run_flow.sh floorplan $(FLOW_BUILD)
+
+# =============================================================================
+# ASAP7 place and route of one layout unit (outside CI)
+# =============================================================================
+
+# PNR_UNIT names a unit of the layout slice that has a wrapper
+# syn/crw_<unit>_layout.sv. pnr runs the flow through the final report and
+# then fails unless every routed-design check in syn/pnr_check.tcl is met.
+PNR_UNIT  ?= tag
+PNR_BUILD ?= $(abspath $(CURDIR)/..)/crw_flow/pnr_$(PNR_UNIT)
+
+pnr:
+	PNR_UNIT=$(PNR_UNIT) bash syn/run_flow.sh pnr $(PNR_BUILD)
+	$(MAKE) gate-x PNR_UNIT=$(PNR_UNIT) PNR_BUILD=$(PNR_BUILD)
+
+# Reset from X in Icarus on the synthesized netlist of the unit, or on another
+# netlist of the same run with GATE_NETLIST (6_final.v after route)
+GATE_NETLIST ?= 1_2_yosys.v
+GATE_BUILD   ?= $(BUILD)/gate_$(PNR_UNIT)
+GATE_TB      := tb_crw_$(PNR_UNIT)_gate
+ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+PNR_RESULTS   = $(PNR_BUILD)/results/asap7/crw_$(PNR_UNIT)_layout/base
+
+gate-x:
+	test -f $(PNR_RESULTS)/$(GATE_NETLIST)
+	test -f $(ASAP7_CELLS)/empty.v
+	mkdir -p $(GATE_BUILD)
+	iverilog -g2012 -s $(GATE_TB) -o $(GATE_BUILD)/sim $(wildcard $(ASAP7_CELLS)/*RVT*.v) \
+	  $(ASAP7_CELLS)/empty.v dv/gate/asap7_macros_sim.v $(PNR_RESULTS)/$(GATE_NETLIST) \
+	  dv/gate/$(GATE_TB).sv
+	vvp -n $(GATE_BUILD)/sim | tee $(GATE_BUILD)/sim.log
+	grep -q "^$(GATE_TB): PASS" $(GATE_BUILD)/sim.log
 
 clean:
 	rm -rf $(BUILD)

@@ -26,9 +26,18 @@ CRW_TOP_layout = crw_slice_layout
 CRW_TOP_slice  = crw_slice_full
 CRW_TOP_xbar   = crw_xbar_full
 
-export DESIGN_NAME = $(CRW_TOP_$(SYNTH_TOP))
-ifeq ($(DESIGN_NAME),)
-  $(error SYNTH_TOP must be full, layout, slice or xbar, not '$(SYNTH_TOP)')
+# PNR_UNIT names one unit of the layout slice instead, built from its own
+# wrapper crw_<unit>_layout.sv at CrwCfgLayout
+ifneq ($(PNR_UNIT),)
+  export DESIGN_NAME = crw_$(PNR_UNIT)_layout
+  ifeq ($(wildcard $(CRW_ROOT)/syn/$(DESIGN_NAME).sv),)
+    $(error PNR_UNIT '$(PNR_UNIT)' has no wrapper syn/$(DESIGN_NAME).sv)
+  endif
+else
+  export DESIGN_NAME = $(CRW_TOP_$(SYNTH_TOP))
+  ifeq ($(DESIGN_NAME),)
+    $(error SYNTH_TOP must be full, layout, slice or xbar, not '$(SYNTH_TOP)')
+  endif
 endif
 
 # =============================================================================
@@ -65,7 +74,7 @@ export SYNTH_HIERARCHICAL ?= 1
 
 # The reader builds one module per slice instance. The full top retypes the
 # eight slices to one module before synthesis, so the slice is mapped once.
-ifeq ($(SYNTH_TOP),full)
+ifeq ($(DESIGN_NAME),crw_hn_full)
   export SYNTH_CANONICALIZE_TCL = $(CRW_ROOT)/syn/share_slices.tcl
 endif
 

@@ -5,7 +5,7 @@
 
 set -euo pipefail
 
-usage="usage: run_flow.sh synth|sta|floorplan|gpl|all BUILD_DIR"
+usage="usage: run_flow.sh synth|sta|floorplan|gpl|pnr|all BUILD_DIR"
 stage=${1:?$usage}
 build=${2:?$usage}
 
@@ -16,6 +16,7 @@ case $stage in
   synth | floorplan) target=$stage ;;
   sta) target=synth ;;
   gpl) target=3_3_place_gp ;;
+  pnr) target=finish ;;
   all) target=all ;;
   *)
     echo "$usage" >&2
@@ -54,4 +55,11 @@ flow "$target"
 # Setup timing of the netlist before placement
 if [ "$stage" = sta ]; then
   flow run RUN_SCRIPT="$syn_dir/sta_synth.tcl" RUN_LOG_NAME_STEM=1_3_sta
+fi
+
+# Routed nets, router DRC, port delays and slack at every corner. The verdict
+# line is required, so a check that stops early fails.
+if [ "$stage" = pnr ]; then
+  flow run RUN_SCRIPT="$syn_dir/pnr_check.tcl" RUN_LOG_NAME_STEM=6_pnr_check
+  grep -q "^pnr_check: PASS" "$build/logs/asap7/crw_${PNR_UNIT:?}_layout/base/6_pnr_check.log"
 fi

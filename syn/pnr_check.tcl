@@ -1,0 +1,150 @@
+# =============================================================================
+# pnr_check.tcl : sign-off checks of a routed layout unit
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set report_file $::env(REPORTS_DIR)/pnr_check.rpt
+set out [open $report_file w]
+set failures {}
+
+proc figure { name value } {
+  global out
+  puts $out [format "%-28s %s" $name $value]
+}
+
+proc require { condition message } {
+  global failures
+  if {!$condition} {
+    lappend failures $message
+  }
+}
+
+# =============================================================================
+# Routed design
+# =============================================================================
+
+foreach name {6_final.odb 6_final.sdc 6_final.spef} {
+  if {![file exists $::env(RESULTS_DIR)/$name]} {
+    puts "pnr_check.tcl: missing $::env(RESULTS_DIR)/$name"
+    puts "pnr_check: FAIL"
+    exit 1
+  }
+}
+
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+set block [ord::get_db_block]
+figure "design" [$block getName]
+figure "clock period (ps)" [get_property [get_clocks clk] period]
+
+# =============================================================================
+# Cells and macros
+# =============================================================================
+
+set std_cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isCore] && ![$master isFiller] && ![$master isEndCap]
+            && [$master getType] ne "CORE_WELLTAP"} {
+    incr std_cells
+  }
+}
+figure "standard cells" $std_cells
+figure "macros" $macros
+
+# =============================================================================
+# Routing
+# =============================================================================
+
+# A signal net counts as routed once it has wires. Nets with fewer than two
+# pins carry no connection and are left out.
+set signal_nets 0
+set unrouted_nets 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+figure "signal nets" $signal_nets
+figure "unrouted nets" $unrouted_nets
+require {$signal_nets > 0} "no signal nets"
+require {$unrouted_nets == 0} "$unrouted_nets unrouted nets"
+
+# The router writes one entry per violation, and an empty report after the
+# last iteration means none are left.
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_file]} {
+  set handle [open $drc_file r]
+  set drc_count [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+  figure "router DRC violations" $drc_count
+  require {$drc_count == 0} "$drc_count router DRC violations"
+} else {
+  figure "router DRC violations" "no report"
+  lappend failures "missing $drc_file"
+}
+
+# =============================================================================
+# Constraints
+# =============================================================================
+
+# Every port but the clock needs a delay, and every endpoint a check
+set constraint_file $::env(REPORTS_DIR)/pnr_check_setup.rpt
+sta::check_setup -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
+  -verbose > $constraint_file
+set handle [open $constraint_file r]
+set constraint_text [string trim [read $handle]]
+close $handle
+figure "constraint warnings" [expr {$constraint_text eq "" ? 0 : [llength [split $constraint_text \n]]}]
+require {$constraint_text eq ""} "constraint warnings in $constraint_file"
+
+set endpoint_count [llength [sta::endpoints]]
+figure "timing endpoints" $endpoint_count
+require {$endpoint_count > 0} "no timing endpoints"
+
+# =============================================================================
+# Setup and hold at each corner
+# =============================================================================
+
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup -max hold -min} {
+    set wns [sta::worst_slack $min_max -corner $corner]
+    set tns [sta::total_negative_slack $min_max -corner $corner]
+    figure "$corner $check WNS (ps)" [format %.1f $wns]
+    figure "$corner $check TNS (ps)" [format %.1f $tns]
+    # An empty path set reads as a huge slack, which must not pass
+    require {abs($wns) < 1e6} "$corner $check has no timed path"
+    require {$wns >= 0} "$corner $check WNS [format %.1f $wns] ps"
+    report_checks -path_delay [string trimleft $min_max -] -corner $corner -group_path_count 3 \
+      -fields {fanout cap slew} -digits 1 > $::env(REPORTS_DIR)/pnr_check_${corner}_$check.rpt
+  }
+}
+
+# =============================================================================
+# Verdict
+# =============================================================================
+
+foreach failure $failures {
+  puts $out "FAIL $failure"
+}
+close $out
+puts [exec cat $report_file]
+
+if {[llength $failures] > 0} {
+  puts "pnr_check: FAIL"
+  exit 1
+}
+puts "pnr_check: PASS"
