@@ -38,7 +38,7 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set block [ord::get_db_block]
 figure "design" [$block getName]
-figure "clock period (ps)" [get_property [get_clocks clk] period]
+figure "clock period (ps)" [format %.0f [get_property [get_clocks clk] period]]
 
 # =============================================================================
 # Cells and macros
@@ -80,8 +80,8 @@ foreach net [$block getNets] {
 }
 figure "signal nets" $signal_nets
 figure "unrouted nets" $unrouted_nets
-require {$signal_nets > 0} "no signal nets"
-require {$unrouted_nets == 0} "$unrouted_nets unrouted nets"
+require [expr {$signal_nets > 0}] "no signal nets"
+require [expr {$unrouted_nets == 0}] "$unrouted_nets unrouted nets"
 
 # The router writes one entry per violation, and an empty report after the
 # last iteration means none are left.
@@ -91,7 +91,7 @@ if {[file exists $drc_file]} {
   set drc_count [regexp -all -line {^\s*violation type:} [read $handle]]
   close $handle
   figure "router DRC violations" $drc_count
-  require {$drc_count == 0} "$drc_count router DRC violations"
+  require [expr {$drc_count == 0}] "$drc_count router DRC violations"
 } else {
   figure "router DRC violations" "no report"
   lappend failures "missing $drc_file"
@@ -109,11 +109,11 @@ set handle [open $constraint_file r]
 set constraint_text [string trim [read $handle]]
 close $handle
 figure "constraint warnings" [expr {$constraint_text eq "" ? 0 : [llength [split $constraint_text \n]]}]
-require {$constraint_text eq ""} "constraint warnings in $constraint_file"
+require [expr {$constraint_text eq ""}] "constraint warnings in $constraint_file"
 
 set endpoint_count [llength [sta::endpoints]]
 figure "timing endpoints" $endpoint_count
-require {$endpoint_count > 0} "no timing endpoints"
+require [expr {$endpoint_count > 0}] "no timing endpoints"
 
 # =============================================================================
 # Setup and hold at each corner
@@ -126,8 +126,8 @@ foreach corner $::env(CORNERS) {
     figure "$corner $check WNS (ps)" [format %.1f $wns]
     figure "$corner $check TNS (ps)" [format %.1f $tns]
     # An empty path set reads as a huge slack, which must not pass
-    require {abs($wns) < 1e6} "$corner $check has no timed path"
-    require {$wns >= 0} "$corner $check WNS [format %.1f $wns] ps"
+    require [expr {abs($wns) < 1e6}] "$corner $check has no timed path"
+    require [expr {$wns >= 0}] "$corner $check WNS [format %.1f $wns] ps"
     report_checks -path_delay [string trimleft $min_max -] -corner $corner -group_path_count 3 \
       -fields {fanout cap slew} -digits 1 > $::env(REPORTS_DIR)/pnr_check_${corner}_$check.rpt
   }
