@@ -1403,6 +1403,54 @@ The egress FIFO holds 5,028 bits in flops because it must present its head in
 the cycle it is addressed. A fakeregfile behind it would need a prefetch
 register and would remove most of its cells.
 
+8.5 Place and route of one unit
+-------------------------------
+
+``make pnr PNR_UNIT=<unit>`` synthesizes one unit of the layout slice and runs
+the stock ASAP7 flow through detailed route and the final report, with the
+config and SDC of every other top. The unit is built from its wrapper
+``syn/crw_<unit>_layout.sv``, which instantiates it at ``CrwCfgLayout`` with
+its own ports as the top ports, so the SDC gives every port but the clock a
+delay of 20% of the period. The wrappers are given in the following table.
+
+=========  =====================  ========================================
+Unit       Wrapper                Contents
+=========  =====================  ========================================
+tag        crw_tag_layout         crw_tag, its tag RAM (4 fakeram7_256x256),
+                                  victim choice and error queue
+pipe       crw_pipe_layout        crw_pipe with its decoders, coherence
+                                  logic, header store and write queue
+=========  =====================  ========================================
+
+The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the
+reset-from-X step. Its ports add up to 5,738 bits, against 386 for the tag
+unit, and the flow has not been run on it, so whether the pins fit the edge
+of a die at the config's utilization is not known.
+
+After the flow, ``syn/pnr_check.tcl`` loads the final database with the
+extracted parasitics and fails unless every check of the following table is
+met. It also fails when a result, the SPEF or the router's DRC report is
+missing, and when a corner has no timed path. ``make pnr`` then runs the
+reset-from-X simulation of the synthesized netlist (Verification document,
+section 5).
+
+==============================  ==========================================
+Check                           Rule
+==============================  ==========================================
+Routed nets                     every signal net with two or more pins
+                                has wires
+Router DRC                      no violation in the final DRC report
+Port delays                     ``check_setup`` reports no input or output
+                                without a delay and no unconstrained
+                                endpoint
+Setup, WC and BC                worst slack 0 ps or more
+Hold, WC and BC                 worst slack 0 ps or more
+==============================  ==========================================
+
+The fakeram7 macros have one timing model, which the config gives to both
+corners. Their hold and setup figures at BC are therefore those of the WC
+model.
+
 ==============
 9 I/O bridges
 ==============

@@ -252,3 +252,54 @@ tracker testbench does not check the owner handed to a victim tracker (25),
 and the common testbench builds no RAM small enough for the flop branch of
 ``crw_ram_sp`` (18 and 20).
 
+
+=====================
+5 Gate-level runs
+=====================
+
+5.1 Reset from X
+================
+
+``make gate-x PNR_UNIT=tag`` simulates the synthesized netlist of the layout
+tag unit (``crw_tag_layout``, results folder of ``make pnr``) in Icarus
+Verilog with the ASAP7 RVT cell models of the platform. No flop or RAM word is
+initialized, so every state starts unknown. The fakeram7 macros use the model
+in ``dv/gate``, which writes plainly where the platform model ORs the new data
+into the old word, and which drives unknown read data in every cycle without
+``ce_in``. The testbench ``tb_crw_tag_gate`` runs the sequence of the
+following table, with inputs changed on the falling clock edge.
+
+======  =======  ===============================================================
+Step    Cycles   Inputs
+======  =======  ===============================================================
+Reset   4        ``rst_n`` low, every valid low, every data input unknown
+Idle    16       ``rst_n`` high, as in reset
+Init    256      ``init_valid_i`` with sets 0 to 255
+Idle    16       as in reset
+Lookup  128      32 lookups, one every four cycles, random line addresses
+Drain   16       as in reset
+======  =======  ===============================================================
+
+The way masks of all partitions are set to every way, and ``lk_mask_i`` is
+held at zero. From the end of the reset step onward, every output except
+``p4_vic_addr_o`` and ``err_o`` (which are read only with their valids) must
+be known on every falling edge. The cache is empty after the init walk, so
+``p3_hit_o``, ``p3_ue_o`` and ``err_valid_o`` must stay low, and the last
+lookup must report a victim (``p4_vic_valid_o``) that holds no line
+(``p4_vic_line_valid_o`` low). The run passes only on its PASS line.
+
+The netlist passed on the tree of ``make pnr PNR_UNIT=tag`` in section 8.5 of
+the architecture document. As a check of the testbench, two deliberate test
+bugs were run on copies in the build folder, and both failed: ``rst_n`` held
+high from the start (431 cycles with unknown outputs) and a RAM model that
+writes inverted data (the last victim held a line).
+
+5.2 What is not run
+===================
+
+The requirements also ask that the synthesized netlist passes one top-level
+test. That has not been run. The top-level testbench needs the whole block,
+and one unit's netlist cannot take the place of its RTL there, because
+Verilator does not simulate the ASAP7 cell models (their UDP tables) and
+Icarus Verilog does not read ``crw_pkg``. A netlist of all of ``crw_hn`` at
+layout sizes has not been made either.
