@@ -83,18 +83,31 @@ figure "unrouted nets" $unrouted_nets
 require [expr {$signal_nets > 0}] "no signal nets"
 require [expr {$unrouted_nets == 0}] "$unrouted_nets unrouted nets"
 
-# The router writes one entry per violation, and an empty report after the
-# last iteration means none are left.
+# The router writes one entry per violation to its report and the final count
+# to its metrics. Either one is enough, and where both exist they must agree.
+set drc_counts {}
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set handle [open $drc_file r]
-  set drc_count [regexp -all -line {^\s*violation type:} [read $handle]]
+  lappend drc_counts [regexp -all -line {^\s*violation type:} [read $handle]]
   close $handle
-  figure "router DRC violations" $drc_count
-  require [expr {$drc_count == 0}] "$drc_count router DRC violations"
-} else {
+}
+set route_metrics $::env(LOG_DIR)/5_2_route.json
+if {[file exists $route_metrics]} {
+  set handle [open $route_metrics r]
+  if {[regexp {"detailedroute__route__drc_errors":\s*([0-9]+)} [read $handle] -> count]} {
+    lappend drc_counts $count
+  }
+  close $handle
+}
+if {[llength $drc_counts] == 0} {
   figure "router DRC violations" "no report"
-  lappend failures "missing $drc_file"
+  lappend failures "no DRC count in $drc_file or $route_metrics"
+} else {
+  set drc_count [lindex $drc_counts 0]
+  figure "router DRC violations" [join $drc_counts " / "]
+  require [expr {[llength [lsort -unique $drc_counts]] == 1}] "DRC counts disagree: $drc_counts"
+  require [expr {$drc_count == 0}] "$drc_count router DRC violations"
 }
 
 # =============================================================================
