@@ -1431,7 +1431,7 @@ After the flow, ``syn/pnr_check.tcl`` loads the final database with the
 extracted parasitics and fails unless every check of the following table is
 met. It also fails when a result, the SPEF or the router's DRC report is
 missing, and when a corner has no timed path. ``make pnr`` then runs the
-reset-from-X simulation of the synthesized netlist (Verification document,
+reset-from-X simulation of the synthesized netlist (Crewel-HN Verification,
 section 5).
 
 ==============================  ==========================================
@@ -1450,6 +1450,43 @@ Hold, WC and BC                 worst slack 0 ps or more
 The fakeram7 macros have one timing model, which the config gives to both
 corners. Their hold and setup figures at BC are therefore those of the WC
 model.
+
+8.6 Tag unit layout
+-------------------
+
+``make pnr PNR_UNIT=tag`` was started once on this tree, with ``NUM_CORES=2``
+on the shared project machine. It had not finished detailed route when this
+was written, so the sign-off checks of section 8.5 have not run and the unit
+is not closed. The figures reached by then are given in the following table,
+taken from the flow's own stage reports, which time the design with
+parasitics estimated from placement or global route rather than extracted.
+
+=====================================  ==========================================
+Figure                                 Value
+=====================================  ==========================================
+Cells after synthesis                  37,444, of which 15,398 in the error
+                                       queue FIFO
+Macros                                 4 fakeram7_256x256
+Die area                               42,643 um2, 40% of the core in cells
+                                       and macros
+Cells after global route               42,782, with 1,420 hold buffers
+Setup WNS after global route           +757 ps
+Hold WNS after global route            -7.3 ps at BC, 11 endpoints, all at
+                                       tag RAM write-data pins
+Synthesis to global route              1 h 4 min
+Peak memory, through global route      1.5 GB
+=====================================  ==========================================
+
+The tag unit synthesizes to 37,444 cells on its own, against the 24,482 of the
+slice run in section 8.4, which was made on an older tree. It is under the
+40,000-cell limit of one run.
+
+The hold misses are on paths from the P4 registers into ``wd_in`` of the tag
+RAM. The macros' clock pins sit on a leaf net with a 550 ps slew at BC, so
+their clock arrives about 170 ps after that of the flops, and the 50 ps hold
+time of the macro model adds to it. The repair in global route met hold with
+the estimated parasitics, and the figure above is the one after the repair's
+incremental reroute.
 
 ==============
 9 I/O bridges

@@ -288,8 +288,9 @@ be known on every falling edge. The cache is empty after the init walk, so
 lookup must report a victim (``p4_vic_valid_o``) that holds no line
 (``p4_vic_line_valid_o`` low). The run passes only on its PASS line.
 
-The netlist passed on the tree of ``make pnr PNR_UNIT=tag`` in section 8.5 of
-the architecture document. As a check of the testbench, two deliberate test
+The synthesized netlist of the tag unit run (Crewel-HN Microarchitecture,
+section 8.6) passed, with 435 cycles run and no unknown control output after
+reset. The routed netlist has not been simulated. As a check of the testbench, two deliberate test
 bugs were run on copies in the build folder, and both failed: ``rst_n`` held
 high from the start (431 cycles with unknown outputs) and a RAM model that
 writes inverted data (the last victim held a line).
