@@ -1455,34 +1455,39 @@ model.
 -------------------
 
 ``make pnr PNR_UNIT=tag`` was started once on this tree, with ``NUM_CORES=2``
-on the shared project machine. It had not finished detailed route when this
-was written, so the sign-off checks of section 8.5 have not run and the unit
-is not closed. The figures reached by then are given in the following table,
-taken from the flow's own stage reports, which time the design with
-parasitics estimated from placement or global route rather than extracted.
+on the shared project machine. Detailed route was stopped after 29 minutes,
+at 40% of its first pass with 2,405 violations still open, because it held
+12.2 GB of the machine's 23 GB while other builds were waiting for memory. The
+sign-off checks of section 8.5 have therefore not run, and the unit is not
+closed. The global-route database is kept, so a new ``make pnr`` on the same
+build folder and sources starts again at detailed route. The figures reached
+are given in the following table, taken from the flow's own stage reports,
+which time the design with parasitics estimated from placement or global route
+rather than extracted.
 
-=====================================  ==========================================
-Figure                                 Value
-=====================================  ==========================================
-Cells after synthesis                  37,444, of which 15,398 in the error
-                                       queue FIFO
-Macros                                 4 fakeram7_256x256
-Die area                               42,643 um2, 40% of the core in cells
-                                       and macros
-Cells after global route               42,782, with 1,420 hold buffers
-Setup WNS after global route           +757 ps
-Hold WNS after global route            -7.3 ps at BC, 11 endpoints, all at
-                                       tag RAM write-data pins
-Synthesis to global route              1 h 4 min
-Peak memory, through global route      1.5 GB
-=====================================  ==========================================
+=======================================  ======================================
+Figure                                   Value
+=======================================  ======================================
+Cells after synthesis                    37,444, of which 15,398 in the error
+                                         queue FIFO
+Macros                                   4 fakeram7_256x256
+Die area                                 42,643 um2, 40% of the core in cells
+                                         and macros
+Cells after global route                 42,782, with 1,420 hold buffers
+Setup WNS after global route             +757 ps
+Hold WNS after global route              -7.3 ps at BC, 11 endpoints
+Synthesis to global route                1 h 4 min
+Peak memory through global route         1.5 GB
+Memory in detailed route when stopped    12.2 GB
+=======================================  ======================================
 
 The tag unit synthesizes to 37,444 cells on its own, against the 24,482 of the
 slice run in section 8.4, which was made on an older tree. It is under the
 40,000-cell limit of one run.
 
-The hold misses are on paths from the P4 registers into ``wd_in`` of the tag
-RAM. The macros' clock pins sit on a leaf net with a 550 ps slew at BC, so
+The worst hold path runs from a P4 register into ``wd_in`` of the tag RAM,
+and every endpoint that the hold repair listed was a RAM write-data pin. The
+macros' clock pins sit on a leaf net with a 550 ps slew at BC, so
 their clock arrives about 170 ps after that of the flops, and the 50 ps hold
 time of the macro model adds to it. The repair in global route met hold with
 the estimated parasitics, and the figure above is the one after the repair's
