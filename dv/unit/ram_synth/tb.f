@@ -1,0 +1,4 @@
++define+SYNTHESIS
+rtl/common/crw_ram_sp.sv
+rtl/common/crw_ram_1r1w.sv
+dv/unit/ram_synth/tb_ram_synth.sv
