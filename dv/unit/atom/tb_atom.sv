@@ -114,6 +114,7 @@ module tb_atom;
   int unsigned misaligned_count;
   int unsigned bad_op_count;
   int unsigned merge_count;
+  int unsigned junk_merge_count;
   int unsigned poison_count;
   int unsigned edge_count;
   int unsigned offset_seen[16][2];
@@ -211,6 +212,7 @@ module tb_atom;
   int unsigned bad_op_pct;
   int unsigned poison_pct;
   int unsigned edge_pct;
+  int unsigned merge_junk_pct;
 
   function automatic longint unsigned edge_value(bit dw);
     longint unsigned values[8];
@@ -246,6 +248,14 @@ module tb_atom;
           default: s.be[b] = $urandom_range(0, 9) != 0;
         endcase
       end
+
+      // A merge ignores the atomic fields, so undefined codes and odd offsets must change nothing
+      if (merge_junk_pct > 0) begin
+        if ($urandom_range(0, 99) < merge_junk_pct) begin
+          s.op     = $urandom_range(10, 15);
+          s.offset = $urandom_range(0, 63) | 1;
+        end
+      end
       return s;
     end
     if ($urandom_range(0, 99) < bad_op_pct) s.op = $urandom_range(10, 15);
@@ -272,6 +282,7 @@ module tb_atom;
   endfunction
 
   function automatic void count_stim(stim_t s, expect_t e);
+    if (s.merge && s.op > 9) junk_merge_count++;
     if (s.merge) merge_count++;
     else if (e.misaligned) misaligned_count++;
     else if (e.bad_op) bad_op_count++;
@@ -366,6 +377,7 @@ module tb_atom;
     misaligned_count = 0;
     bad_op_count = 0;
     merge_count = 0;
+    junk_merge_count = 0;
     poison_count = 0;
     edge_count = 0;
     foreach (op_count[op, dw]) op_count[op][dw] = 0;
@@ -378,6 +390,7 @@ module tb_atom;
     if (!$value$plusargs("bad_op_pct=%d", bad_op_pct)) bad_op_pct = 3;
     if (!$value$plusargs("poison_pct=%d", poison_pct)) poison_pct = 10;
     if (!$value$plusargs("edge_pct=%d", edge_pct)) edge_pct = 40;
+    if (!$value$plusargs("merge_junk_pct=%d", merge_junk_pct)) merge_junk_pct = 0;
     watchdog = 40 * num_requests + 1000;
 
     rst_n = 1'b0;
@@ -403,6 +416,7 @@ module tb_atom;
     if (cas_pass < 10 || cas_fail < 10) fail($sformatf("compare-swap pass %0d fail %0d", cas_pass, cas_fail));
     if (num_requests >= 1000 && (misaligned_count == 0 || bad_op_count == 0 || merge_count == 0 || poison_count == 0))
       fail("an error, merge or poison case never ran");
+    if (merge_junk_pct > 0 && junk_merge_count == 0) fail("no merge carried undefined atomic fields");
     $display("requests %0d, merges %0d, misaligned %0d, bad op %0d, poisoned %0d, edge %0d, cas pass %0d fail %0d, cycles %0d",
              checked, merge_count, misaligned_count, bad_op_count, poison_count, edge_count,
              cas_pass, cas_fail, cycle);
