@@ -39,13 +39,27 @@ def expand(path):
     return files
 
 
+def unit_of(path):
+    """The unit whose own testbench builds an RTL file, or None."""
+    unit = next((name for pattern, name in UNITS if re.match(pattern, path)), None)
+    if unit is None or path.endswith("_pkg.sv"):
+        return None
+    if path not in expand(os.path.join("dv", "unit", unit, "tb.f")):
+        return None
+    return unit
+
+
+def uncovered():
+    """RTL files of the block that no unit testbench of their own builds."""
+    return [path for path in expand("rtl/crw_hn.f")
+            if not path.endswith("_pkg.sv") and unit_of(path) is None]
+
+
 def main():
     for path in sorted({f for u in os.listdir(os.path.join(ROOT, "dv", "unit"))
                         for f in expand(os.path.join("dv", "unit", u, "tb.f"))}):
-        unit = next((name for pattern, name in UNITS if re.match(pattern, path)), None)
-        if unit is None or path.endswith("_pkg.sv"):
-            continue
-        if path not in expand(os.path.join("dv", "unit", unit, "tb.f")):
+        unit = unit_of(path)
+        if unit is None:
             continue
         in_assertions = False
         for number, line in enumerate(open(os.path.join(ROOT, path)).read().split("\n"), 1):
