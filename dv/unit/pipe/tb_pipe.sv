@@ -1666,6 +1666,185 @@ module tb_pipe;
     endcase
   endtask
 
+  // ===========================================================================
+  // Coherence decision rows
+  // ===========================================================================
+
+  // The decision modules are driven directly with filter entries that the
+  // pass-level model never produces, and the outputs are compared with the
+  // flow tables of the interface specification.
+  logic      coh_decide;
+  req_op_e   coh_op;
+  node_id_t  coh_src;
+  logic      coh_sf_hit;
+  sf_state_t coh_sf_state;
+  logic      coh_sf_unknown;
+  logic      coh_read_now;
+  moesi_e    coh_grant;
+  logic      coh_snp_valid;
+  snp_req_t  coh_snp;
+  logic      coh_upd_valid;
+  sf_upd_t   coh_upd;
+  logic      coh_io_snp_valid;
+  snp_req_t  coh_io_snp;
+  logic      coh_io_upd_valid;
+  sf_upd_t   coh_io_upd;
+  int        coh_rows_checked = 0;
+
+  initial begin
+    coh_decide     = 1'b0;
+    coh_op         = ReqReadShared;
+    coh_src        = '0;
+    coh_sf_hit     = 1'b0;
+    coh_sf_state   = '0;
+    coh_sf_unknown = 1'b0;
+  end
+
+  crw_pipe_coh u_coh_rows (
+      .decide_i     (coh_decide),
+      .op_i         (coh_op),
+      .src_i        (coh_src),
+      .txn_i        (txn_id_t'(5)),
+      .alloc_fill_i (1'b0),
+      .victim_i     (1'b0),
+      .vic_targets_i('0),
+      .vic_own_i    (SfOwnNone),
+      .vic_owner_i  ('0),
+      .sf_hit_i     (coh_sf_hit),
+      .sf_state_i   (coh_sf_state),
+      .sf_unknown_i (coh_sf_unknown),
+      .sf_full_i    (1'b0),
+      .read_now_o   (coh_read_now),
+      .upgrade_now_o(),
+      .as_read_o    (),
+      .grant_o      (coh_grant),
+      .snp_valid_o  (coh_snp_valid),
+      .snp_o        (coh_snp),
+      .upd_valid_o  (coh_upd_valid),
+      .upd_o        (coh_upd),
+      .need_victim_o(),
+      .keep_hint_o  (),
+      .evict_ok_o   ()
+  );
+
+  crw_pipe_coh_io u_coh_io_rows (
+      .decide_i    (coh_decide),
+      .op_i        (coh_op),
+      .atom_ok_i   (1'b0),
+      .src_i       (coh_src),
+      .txn_i       (txn_id_t'(5)),
+      .sf_hit_i    (coh_sf_hit),
+      .sf_state_i  (coh_sf_state),
+      .sf_unknown_i(coh_sf_unknown),
+      .sel_o       (),
+      .read_now_o  (),
+      .snp_valid_o (coh_io_snp_valid),
+      .snp_o       (coh_io_snp),
+      .upd_valid_o (coh_io_upd_valid),
+      .upd_o       (coh_io_upd)
+  );
+
+  function automatic core_vec_t cores(int first, int second = -1);
+    core_vec_t vec;
+    vec = core_vec_t'(1) << first;
+    if (second >= 0) vec |= core_vec_t'(1) << second;
+    return vec;
+  endfunction
+
+  task automatic coh_apply(req_op_e op, int src, bit hit, core_vec_t presence, sf_own_e own,
+                           int owner, bit unknown);
+    coh_decide     = 1'b1;
+    coh_op         = op;
+    coh_src        = node_id_t'(src);
+    coh_sf_hit     = hit;
+    coh_sf_state   = '{presence: presence, own: own, owner: core_idx_t'(owner)};
+    coh_sf_unknown = unknown;
+    #1;
+    coh_rows_checked++;
+  endtask
+
+  task automatic coh_expect_entry(string row, sf_upd_t upd, core_vec_t presence, sf_own_e own,
+                                  int owner);
+    if (upd.op != SfWrite || upd.state.presence != presence || upd.state.own != own ||
+        (own inside {SfOwnUnique, SfOwnOwned} && upd.state.owner != core_idx_t'(owner))) begin
+      fail($sformatf("%s: filter after %s %h %s %0d, expected %h %s %0d", row, upd.op.name(),
+                     upd.state.presence, upd.state.own.name(), upd.state.owner, presence,
+                     own.name(), owner));
+    end
+  endtask
+
+  task automatic coh_expect_snoop(string row, bit valid, snp_req_t snp, snp_op_e op,
+                                  core_vec_t targets);
+    if (!valid || snp.op != op || snp.targets != targets) begin
+      fail($sformatf("%s: snoop %0d %s to %h, expected %s to %h", row, valid, snp.op.name(),
+                     snp.targets, op.name(), targets));
+    end
+  endtask
+
+  task automatic run_coh_rows();
+    // RS1 on a miss, with a stale entry on the filter outputs
+    coh_apply(ReqReadShared, 1, 1'b0, cores(3, 7), SfOwnOwned, 3, 1'b0);
+    if (coh_snp_valid || !coh_read_now || coh_grant != StE) begin
+      fail($sformatf("RS1 miss: snoop %0d, read %0d, grant %s", coh_snp_valid, coh_read_now,
+                     coh_grant.name()));
+    end
+    if (!coh_upd_valid || coh_upd.sel != SfSelNew) fail("RS1 miss: no new filter entry");
+    coh_expect_entry("RS1 miss", coh_upd, cores(1), SfOwnUnique, 1);
+
+    // RS2
+    coh_apply(ReqReadShared, 1, 1'b1, cores(2, 4), SfOwnNone, 0, 1'b0);
+    if (coh_snp_valid || !coh_read_now || coh_grant != StS) fail("RS2: snoop or grant");
+    coh_expect_entry("RS2", coh_upd, cores(2, 4) | cores(1), SfOwnNone, 0);
+
+    // RU3
+    coh_apply(ReqReadUnique, 1, 1'b1, cores(3, 9), SfOwnNone, 0, 1'b0);
+    coh_expect_snoop("RU3", coh_snp_valid, coh_snp, SnpInvalidate, cores(3, 9));
+    coh_expect_entry("RU3", coh_upd, cores(1), SfOwnUnique, 1);
+
+    // WB1 with another sharer left
+    coh_apply(ReqWriteBack, 2, 1'b1, cores(2, 5), SfOwnNone, 0, 1'b0);
+    if (coh_snp_valid || !coh_upd_valid || coh_upd.sel != SfSelHit) fail("WB1 shared: update");
+    coh_expect_entry("WB1 shared", coh_upd, cores(5), SfOwnNone, 0);
+
+    // WB1 from the owner with an S copy left
+    coh_apply(ReqWriteBack, 6, 1'b1, cores(6, 11), SfOwnOwned, 6, 1'b0);
+    coh_expect_entry("WB1 owner", coh_upd, cores(11), SfOwnNone, 0);
+
+    // EvictClean beside another owner
+    coh_apply(ReqEvictClean, 2, 1'b1, cores(2, 6), SfOwnOwned, 6, 1'b0);
+    coh_expect_entry("EvictClean", coh_upd, cores(6), SfOwnOwned, 6);
+
+    // WB1 from the last holder leaves no core present
+    coh_apply(ReqWriteBack, 2, 1'b1, cores(2), SfOwnUnique, 2, 1'b0);
+    if (!coh_upd_valid || !(coh_upd.op == SfClear ||
+                            (coh_upd.op == SfWrite && coh_upd.state.presence == '0))) begin
+      fail($sformatf("WB1 last: filter after %s %h", coh_upd.op.name(),
+                     coh_upd.state.presence));
+    end
+
+    // ReadOnce on an unknown entry
+    coh_apply(ReqReadOnce, NodeIoBase, 1'b1, cores(4), SfOwnUnknown, 4, 1'b1);
+    coh_expect_snoop("ReadOnce unknown", coh_io_snp_valid, coh_io_snp, SnpClean, '1);
+    if (!coh_io_upd_valid) fail("ReadOnce unknown: no filter update");
+    coh_expect_entry("ReadOnce unknown", coh_io_upd, '1, SfOwnNone, 0);
+
+    // ReadOnce with an owner
+    coh_apply(ReqReadOnce, NodeIoBase + 1, 1'b1, cores(5, 8), SfOwnOwned, 5, 1'b0);
+    coh_expect_snoop("ReadOnce owner", coh_io_snp_valid, coh_io_snp, SnpOnce, cores(5));
+
+    // WriteUniqueFull on an unknown entry, and WriteUniquePtl on a trusted one
+    coh_apply(ReqWriteUniqueFull, NodeIoBase, 1'b1, cores(4), SfOwnUnknown, 4, 1'b1);
+    coh_expect_snoop("WriteUniqueFull unknown", coh_io_snp_valid, coh_io_snp, SnpMakeInvalid,
+                     '1);
+    if (!coh_io_upd_valid || coh_io_upd.op != SfClear) fail("WriteUniqueFull: entry kept");
+    coh_apply(ReqWriteUniquePtl, NodeIoBase, 1'b1, cores(4, 8), SfOwnNone, 0, 1'b0);
+    coh_expect_snoop("WriteUniquePtl", coh_io_snp_valid, coh_io_snp, SnpInvalidate, cores(4, 8));
+    if (!coh_io_upd_valid || coh_io_upd.op != SfClear) fail("WriteUniquePtl: entry kept");
+
+    coh_decide = 1'b0;
+    $display("%s: %0d decision rows checked", test, coh_rows_checked);
+  endtask
+
   initial begin
     int seed_value;
     void'($value$plusargs("test=%s", test));
@@ -1746,6 +1925,7 @@ module tb_pipe;
       if (idle && passes.size() == 0 && egr_fifo.size() == 0) break;
     end
     repeat (8) @(posedge clk);
+    if (test == "coh_rows") run_coh_rows();
     if (measured.size() > 1) begin
       $display("%s: %0d measured passes issued over %0d cycles with %0d egress lines", test,
                measured.size(), measured[measured.size()-1] - measured[0] + 2, egr_lines);

@@ -29,6 +29,8 @@ module tb_xbar;
   localparam int StallCore = 15;
   localparam int StallDeadline = 2000;
   localparam int StreamWarmup = 200;
+  // Cores that every slice treats as disabled in forward_disabled
+  localparam core_vec_t FwdDisabled = 16'h4204;
   localparam int StreamCycles = 2000;
   // One snoop per cycle per slice link, the rate of the link itself
   localparam real SnpLinkRate = 1.0;
@@ -120,6 +122,7 @@ module tb_xbar;
   int        port_rsp_rate;
   int        port_dat_rate;
   int        port_fwd_rate;
+  int        fwd_dropped;
   int        slice_snp_rate;
   int        slice_rsp_rate;
   int        slice_dat_rate;
@@ -474,7 +477,7 @@ module tb_xbar;
         port_rsp_rate  = 5;
         set_sinks(10, 70);
       end
-      "forward": begin
+      "forward", "forward_disabled": begin
         traffic_cycles = 5000;
         port_fwd_rate  = 40;
         port_dat_rate  = 10;
@@ -998,6 +1001,8 @@ module tb_xbar;
         next_port[port].dat       = beat;
         if (int'(beat.tgt) >= NodeSliceBase) begin
           exp_datu[port][int'(beat.tgt)-NodeSliceBase].push_back(beat);
+        end else if (test == "forward_disabled" && port < NumCores && FwdDisabled[port]) begin
+          fwd_dropped++;
         end else begin
           exp_datf[port][int'(beat.tgt)].push_back(beat);
         end
@@ -1738,8 +1743,9 @@ module tb_xbar;
     configure();
     /* verilator unroll_disable */
     for (int slice = 0; slice < NumSlices; slice++) begin
-      disabled[slice] = '0;
+      disabled[slice] = (test == "forward_disabled") ? FwdDisabled : '0;
     end
+    fwd_dropped = 0;
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       port_in[port]       = '0;
@@ -1831,6 +1837,9 @@ module tb_xbar;
     // Final accounting
     if (outstanding() != 0 || !credits_home()) begin
       fail("messages or credits left after the drain");
+    end
+    if (test == "forward_disabled" && fwd_dropped < 200) begin
+      fail($sformatf("only %0d forwarded beats of disabled cores", fwd_dropped));
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (int'(dut_snp_count[port]) != ((port < NumCores) ? snp_depth[port] : 0) ||
