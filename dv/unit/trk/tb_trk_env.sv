@@ -23,6 +23,10 @@ module tb_trk_env
   localparam int Never = 32'h3fff_ffff;
   localparam int MoveSlack = NumTrk + 8;
   localparam int StarveLimit = 2000;
+  localparam int VicSlack = 3;
+  // The free victim tracker output is registered, so allocations are spaced
+  // to let it move on to the next free tracker
+  localparam int VicSpacing = 4;
   localparam int MaxCycles = 400000;
   localparam logic [SliceIdWidth-1:0] SliceId = 3'd5;
 
@@ -98,9 +102,13 @@ module tb_trk_env
   logic                             mbuf_done_dlv;
   dbid_vec_t                        trk_free;
 
-  // No filter evictions or snoops reach the tracker here
+  // Filter evictions arrive only in the victim test, and no snoops reach the tracker
   logic                             vic_free;
   dbid_t                            vic_trk;
+  addr_t                            vic_addr;
+  core_vec_t                        vic_targets;
+  sf_own_e                          vic_own;
+  core_idx_t                        vic_owner;
 
   logic                             ack_en_q;
   logic                             even_q;
@@ -136,10 +144,10 @@ module tb_trk_env
       .lk_mask_o     (lk_mask),
       .res_valid_i   (res_valid),
       .res_i         (res),
-      .vic_addr_i    ('0),
-      .vic_targets_i ('0),
-      .vic_own_i     (SfOwnNone),
-      .vic_owner_i   ('0),
+      .vic_addr_i    (vic_addr),
+      .vic_targets_i (vic_targets),
+      .vic_own_i     (vic_own),
+      .vic_owner_i   (vic_owner),
       .vic_free_o    (vic_free),
       .vic_trk_o     (vic_trk),
       .mnt_valid_i   (1'b0),
@@ -201,10 +209,13 @@ module tb_trk_env
   int grant_lo, grant_hi;
   int grant_lag;
   int num_resets;
+  int vic_pct;
+  int vic_line_pct;
 
   // minimum event counts that show the test reached its target
   int min_done, min_rej_gen, min_rej_wb, min_grant, min_spec, min_kill;
   int min_abort, min_moved, min_ackfull, min_depth, min_dbid, min_lock;
+  int min_vic;
 
   task automatic set_defaults();
     traffic_cycles = 20000;
@@ -240,6 +251,9 @@ module tb_trk_env
     grant_lo       = 2;
     grant_hi       = 8;
     num_resets     = 0;
+    vic_pct        = 0;
+    vic_line_pct   = 0;
+    min_vic        = 0;
     min_done       = 1000;
     min_rej_gen    = 0;
     min_rej_wb     = 0;
@@ -361,6 +375,11 @@ module tb_trk_env
         num_resets = 2;
         min_done   = 500;
       end
+      "victim_fields": begin
+        vic_pct      = 20;
+        vic_line_pct = 50;
+        min_vic      = 300;
+      end
       "small_mix": begin
         core_limit  = 3;
         num_lines   = 24;
@@ -460,7 +479,20 @@ module tb_trk_env
     bit expect_kill;
     bit killed;
     int set;
+    bit victim;
   } pass_t;
+
+  // Victim trackers allocated by the pipe model
+  typedef struct {
+    int         trk;
+    line_addr_t line;
+    core_vec_t  targets;
+    sf_own_e    own;
+    core_idx_t  owner;
+    int         alloc;
+    bit         issued;
+    int         done;
+  } victim_t;
 
   typedef struct {
     int kind;
@@ -482,6 +514,8 @@ module tb_trk_env
   pass_t      passes        [     $];
   event_t     events        [     $];
   line_addr_t lines         [     $];
+  victim_t    victims       [     $];
+  int         vic_last      = -Never;
 
   // what was driven into the current cycle
   bit         drv_req;
@@ -506,6 +540,7 @@ module tb_trk_env
   // statistics
   int n_acc, n_done, n_rej_gen, n_rej_wb, n_grant, n_spec, n_kill, n_abort;
   int n_moved, n_ackfull, n_depth, n_dbid, n_lock, n_iss, n_io, n_resets;
+  int n_vic;
 
   task automatic fail(string message);
     $display("TEST FAILED %s: cycle %0d: %s", test, cyc, message);
@@ -544,6 +579,7 @@ module tb_trk_env
     resends.delete();
     passes.delete();
     events.delete();
+    victims.delete();
     for (int d = 0; d < NumTrk; d++) begin
       dbid_holder[d]    = -1;
       dbid_prev_free[d] = 0;
@@ -599,6 +635,10 @@ module tb_trk_env
     mbuf_done_trk   <= '0;
     mbuf_done_dlv   <= 1'b0;
     rsp_ready     <= 1'b0;
+    vic_addr      <= '0;
+    vic_targets   <= '0;
+    vic_own       <= SfOwnNone;
+    vic_owner     <= '0;
     ack_en_q      <= 1'b0;
     even_q        <= 1'b0;
   endtask
@@ -774,6 +814,16 @@ module tb_trk_env
     end
     bmin_all = bmin[PoolGen] + bmin[PoolWb] + bmin[PoolIo];
     bmax_all = bmax[PoolGen] + bmax[PoolWb] + bmax[PoolIo];
+
+    // A victim is counted live from the cycle after its allocation to its pass result
+    for (int k = victims.size() - 1; k >= 0; k--) begin
+      if (c > victims[k].done + VicSlack) begin
+        victims.delete(k);
+      end else begin
+        if (c >= victims[k].alloc + VicSlack && c < victims[k].done) bmin_all++;
+        bmax_all++;
+      end
+    end
     lower    = bmin_all + ((eligible > NumAck - moved_live) ? eligible - (NumAck - moved_live) : 0);
     if (int'(live_count) < lower || int'(live_count) > bmax_all - must_free) begin
       fail($sformatf("live count %0d outside [%0d, %0d]", live_count, lower, bmax_all - must_free));
@@ -911,11 +961,41 @@ module tb_trk_env
     if (!found && kill_valid) fail("kill without a speculative pass");
   endtask
 
+  task automatic check_victim_issue(int c);
+    int    index = -1;
+    pass_t pass;
+    foreach (victims[k]) begin
+      if (victims[k].trk == int'(iss.trk) && !victims[k].issued) index = k;
+    end
+    if (index < 0) fail($sformatf("victim pass of trk %0d, which holds no victim", iss.trk));
+    if (iss.spec || iss.req.addr[AddrWidth-1:LineOffWidth] != victims[index].line)
+      fail($sformatf("victim pass of trk %0d for another line", iss.trk));
+    if (iss.targets != victims[index].targets || iss.vic_own != victims[index].own ||
+        iss.vic_owner != victims[index].owner) begin
+      fail($sformatf("victim pass of trk %0d carries %h %s %0d, allocated with %h %s %0d",
+                     iss.trk, iss.targets, iss.vic_own.name(), iss.vic_owner,
+                     victims[index].targets, victims[index].own.name(), victims[index].owner));
+    end
+    victims[index].issued = 1'b1;
+    pass.id     = -1;
+    pass.trk    = int'(iss.trk);
+    pass.spec   = 1'b0;
+    pass.issue  = c;
+    pass.killed = 1'b0;
+    pass.set    = set_of_line(victims[index].line);
+    pass.victim = 1'b1;
+    passes.push_back(pass);
+  endtask
+
   task automatic check_issue(int c);
     int id;
     pass_t pass;
     if (!iss_ack) return;
     n_iss++;
+    if (iss.victim) begin
+      check_victim_issue(c);
+      return;
+    end
     if (iss.spec) begin
       if (!drv_req || rej_valid || arrival_id < 0 || iss.req != req)
         fail("speculative pass is not the arriving request");
@@ -928,6 +1008,14 @@ module tb_trk_env
       if (reqs[id].acc >= c) fail("non-speculative pass in the arrival cycle");
     end
     if (iss.req != reqs[id].flit) fail("pass carries a different request");
+    if (iss.poison) fail("poisoned pass, though nothing here poisons a line");
+    foreach (victims[k]) begin
+      if (victims[k].line == reqs[id].line && iss.phase == PhDecide &&
+          c >= victims[k].alloc + VicSlack && c < victims[k].done) begin
+        fail($sformatf("request %0d made its filter pass while victim trk %0d of its line was live",
+                       id, victims[k].trk));
+      end
+    end
     bind_dbid(id, int'(iss.trk), c);
     if (reqs[id].st != StPending)
       fail($sformatf("request %0d issued in state %0d", id, reqs[id].st));
@@ -963,6 +1051,7 @@ module tb_trk_env
     pass.issue       = c;
     pass.killed      = 1'b0;
     pass.set         = set_of_line(reqs[id].line);
+    pass.victim      = 1'b0;
     pass.expect_kill = !is_head(id);
     if (!iss.spec && pass.expect_kill)
       fail($sformatf("request %0d issued behind a live request to its line", id));
@@ -1024,6 +1113,15 @@ module tb_trk_env
     if (index < 0) fail("result for a pass that is not in flight");
     pass = passes[index];
     passes.delete(index);
+    if (pass.victim) begin
+      foreach (victims[k]) begin
+        if (victims[k].trk == pass.trk && victims[k].issued && victims[k].done == Never) begin
+          victims[k].done = c;
+        end
+      end
+      n_vic++;
+      return;
+    end
     id = pass.id;
     if (pass.killed) begin
       reqs[id].kill_pend = 1'b0;
@@ -1297,6 +1395,47 @@ module tb_trk_env
     end
   endtask
 
+  // The filter of a full set hands an evicted entry to the free victim
+  // tracker with the pass result
+  task automatic allocate_victim(int nc, line_addr_t own_line, inout pass_res_t result);
+    victim_t    victim;
+    line_addr_t line;
+    line_addr_t taken[$];
+    bit         used;
+    do begin
+      line = line_addr_t'({$urandom, $urandom});
+      used = 1'b0;
+      foreach (lines[k]) if (lines[k] == line) used = 1'b1;
+    end while (used);
+
+    // Half the victims take the line of a live request, which must then wait
+    if (vic_line_pct > 0) begin
+      if (chance(vic_line_pct)) begin
+        foreach (reqs[k]) begin
+          used = reqs[k].line == own_line;
+          foreach (victims[v]) if (victims[v].line == reqs[k].line) used = 1'b1;
+          if (!used) taken.push_back(reqs[k].line);
+        end
+        if (taken.size() != 0) line = taken[$urandom_range(taken.size() - 1)];
+      end
+    end
+    victim.trk     = int'(vic_trk);
+    victim.line    = line;
+    victim.targets = core_vec_t'($urandom);
+    victim.own     = sf_own_e'($urandom_range(3));
+    victim.owner   = core_idx_t'($urandom);
+    victim.alloc   = nc;
+    victim.issued  = 1'b0;
+    victim.done    = Never;
+    victims.push_back(victim);
+    result.vic_alloc = 1'b1;
+    result.vic_trk   = vic_trk;
+    vic_addr        <= addr_t'({line, LineOffWidth'(0)});
+    vic_targets     <= victim.targets;
+    vic_own         <= victim.own;
+    vic_owner       <= victim.owner;
+  endtask
+
   task automatic drive_pipe(int nc);
     pass_res_t result;
     int slot = 0;
@@ -1311,7 +1450,11 @@ module tb_trk_env
     drv_res_abort = 1'b0;
     result        = '0;
     foreach (passes[k]) begin
-      if (passes[k].issue == nc - 5) begin
+      if (passes[k].issue == nc - 5 && passes[k].victim) begin
+        drv_pass      = passes[k].issue;
+        result.trk    = dbid_t'(passes[k].trk);
+        result.status = PassDone;
+      end else if (passes[k].issue == nc - 5) begin
         mreq_t r = reqs[passes[k].id];
         drv_pass   = passes[k].issue;
         result.trk = dbid_t'(passes[k].trk);
@@ -1347,6 +1490,12 @@ module tb_trk_env
           end
           result.lock_set = llc_set_t'(passes[k].set);
           result.lock_way = llc_way_t'($urandom_range(MaxLlcWays - 1));
+          if (vic_pct > 0 && !home_write_op(r.flit)) begin
+            if (vic_free && nc >= vic_last + VicSpacing && chance(vic_pct)) begin
+              allocate_victim(nc, r.line, result);
+              vic_last = nc;
+            end
+          end
         end
       end
     end
@@ -1433,7 +1582,7 @@ module tb_trk_env
       drive_lock_probe();
       if (cyc - last_progress > 20000) fail("no request completed for 20000 cycles");
       if (cyc >= traffic_end && reqs.size() == 0 && retried.size() == 0 && resends.size() == 0 &&
-          passes.size() == 0 && events.size() == 0) begin
+          passes.size() == 0 && events.size() == 0 && victims.size() == 0) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -1471,6 +1620,7 @@ module tb_trk_env
     if (n_lock < min_lock)
       fail($sformatf("only %0d cycles with a lock probed, need %0d", n_lock, min_lock));
     if (n_resets < num_resets) fail("reset under traffic did not run");
+    if (n_vic < min_vic) fail($sformatf("only %0d victim passes, need %0d", n_vic, min_vic));
   endtask
 
   initial begin
@@ -1506,6 +1656,7 @@ module tb_trk_env
     n_iss = 0;
     n_io = 0;
     n_resets = 0;
+    n_vic = 0;
     next_id = 0;
     model_reset();
     started     = 1'b1;
