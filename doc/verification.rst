@@ -178,77 +178,207 @@ not by a proof of the RTL.
 4.1 Method
 ==========
 
-The mutants are deliberate test bugs. ``dv/mutants/mutants.tsv`` lists thirty
-one-line RTL faults, each as its file, line, old text and new text, and
-``make mutants`` applies each one to a copy of ``rtl`` and ``dv`` in the build
-folder, never to the tree itself. Each mutant is built with the unit
-testbench that covers its file and run against every test of that unit,
-except those its known issues list. A mutant is killed when a test fails
-(a TEST FAILED line, an assertion, a non-zero exit or the testbench's cycle
-watchdog). A build error or a wall-clock time-out is not a kill, and every
-test is first run on an unmutated copy, which must pass.
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
+gives a one-line RTL fault as its file, line, old text and new text, and names
+the unit test that catches it, which is the first test of the unit, in list
+order, to fail with the fault. ``make mutants`` copies ``rtl`` and ``dv`` into
+the build folder once per unit testbench and applies the faults of that
+testbench to its copy, never to the tree itself. Each fault is placed behind a
+select that the ``+mutant=<id>`` plusarg sets, so one build serves every mutant
+of a testbench and each run has exactly one fault active. The select chooses
+between the whole old and new right-hand side or condition of the line, or
+between the old and new term where the statement continues on the next line,
+so each choice parses as the plain faulty line does.
 
-The lines were drawn once with ``dv/mutants/candidates.py`` and ``shuf``
-(the command is in the banner of ``candidates.py``) from the logic lines of
-every RTL file that a unit testbench builds. Reset values and loop headers
-were passed over, and the first fifteen control lines and the first fifteen
-data lines of the draw were taken. RTL that only the top-level testbench
-builds (crw_sf and its decoder, victim and error files, crw_dat_mbuf,
-crw_mnt_dec, crw_slice with its ingress and egress, and crw_hn) is left out,
-because a top-level build takes about fifteen minutes per mutant.
+Every named test is first run with no fault selected, where it must pass. A
+mutant is killed when its test then fails (a TEST FAILED line, an assertion, a
+non-zero exit or the testbench's cycle watchdog). A build error, a fault whose
+old text is not on its line, a wall-clock time-out (900 s by default) and an
+unmutated run that fails all count as not run, never as a kill.
 
-4.2 Results
+A mutant that survives its test is accepted in one of two ways. An equivalence
+proof is a ``.eqy`` file under ``dv/mutants/eqy`` named in the proof column,
+which eqy runs between an unmutated copy of ``rtl`` (gold) and a copy with the
+plain faulty line (gate). A waiver is a written reason in the waiver column,
+and at most two rows may carry one. ``make mutants`` fails on any other
+survivor, on any mutant that was not run, on more than two waivers and on a row
+that names no test.
+
+The mutant builds compile the generated code at -O0, because each mutant runs
+one short test, and the builds and runs go side by side, one per job.
+``make mutants`` prints one line per mutant, the counts by unit and in all
+(killed, proved, waived, survived and not run), the wall-clock time and the CPU
+time summed over its processes. It also lists the RTL files that no unit
+testbench of their own builds, whose share is still to come, and any testbench
+whose unmutated runs fail.
+
+4.2 Draw and shares
+===================
+
+The candidate lines are the logic lines of every RTL file that its own unit
+testbench builds, as listed by ``dv/mutants/candidates.py``. Declarations,
+comments and the assertion section of each module are left out. Rows 1 to 30
+are the first draw, made once over all units together with the command in the
+banner of ``candidates.py``. Reset values and loop headers were passed over,
+and the first fifteen control lines and the first fifteen data lines of the
+draw were taken.
+
+Each unit's share of 30 follows its number of candidate lines, rounded by
+largest remainder. The first draw left the shares to chance, so rows 31 to 43
+bring the units that drew fewer rows than their share up to it, and no row of
+the first draw is removed or redrawn. The table therefore holds 43 rows rather
+than 30, of which 22 are control and 21 data. A short unit takes its next lines
+in draw order, first the lines of the first draw that were not taken and then
+the lines of the same command run without ``-n``, which orders every candidate
+line. The units are taken in alphabetical order, and the added rows alternate
+between control and data, starting with control, each taking the unit's next
+line of that kind. Reset values, loop headers and state encodings are passed
+over. An added line has its first binary operator replaced by the opposite one,
+a conditional has its branches swapped, and a line with no operator has its
+value replaced by a constant or the complement. The banner of the table repeats
+the rule.
+
+Three lines that the first draw passed over as reset values clear state outside
+reset (``crw_ras_err.sv`` line 163 and ``crw_trk.sv`` lines 796 and 967). They
+count as untaken lines of the first draw, and the first two are rows 33 and 37.
+
+The shares are given in the following table.
+
+========  ===============  =====  ==========  ==========
+Unit      Candidate lines  Share  First draw  Rows added
+========  ===============  =====  ==========  ==========
+atom      70               1      4           0
+common    90               1      4           0
+datmem    332              4      9           0
+io        284              3      4           0
+mnt       90               1      0           1
+pipe      330              4      5           0
+ras       232              3      1           2
+retry     80               1      0           1
+snp       119              1      0           1
+tag       140              2      1           1
+trk       456              5      1           4
+xbar      339              4      1           3
+Total     2,562            30     30          13
+========  ===============  =====  ==========  ==========
+
+RTL that no unit testbench of its own builds has no candidate lines and no
+share yet: crw_sf with its entry decoder, victim and error files, crw_mnt_dec,
+crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn. Their share is
+still to come, because a top-level build takes 12 to 25 minutes per mutant, and
+``make mutants`` lists these files on every run.
+
+4.3 Results
 ===========
 
-``make mutants`` was run once on this tree, with mutants 16 to 30 run in a
-second process that used the unmutated runs of the first. Every unmutated unit
-passed, 22 of
-the 30 mutants were killed, and 8 survived. No survivor has a new test or an
-equivalence proof yet, which the known issues list. The results are given in
-the following table, where the location is under ``rtl`` and the test named is
-the first of its unit to fail.
+``make mutants`` has not yet completed on this tree, so its run time on eight
+jobs has not been measured. The results come from two runs. The first run is
+the earlier ``make mutants`` on the same RTL, which built each mutant in a
+copy of its own and ran every test of its unit in list order, and the test
+named is the first that failed. The select runs used the select builds of an
+interrupted ``make mutants`` for the two testbenches whose builds finished
+(``mnt`` and ``ram_synth``). Every test of those units passed with no fault
+selected, and each mutant was run against every test of its unit with the
+plusargs of the unit's test list. No other select build finished, so rows
+marked not run have no result on this tree. A test column of ``*`` marks a
+row whose test is not named yet, which ``make mutants`` runs against every
+test of its unit in list order and then reports as a failure of the target.
 
-====  ====================================  ========  ========================
-ID    Location                              Kind      Result
-====  ====================================  ========  ========================
-1     slice/crw_dat_egr.sv:74               control   killed by dat_egress
-2     slice/crw_pipe.sv:588                 control   killed by slot_sched
-3     io/crw_io_wr.sv:295                   control   killed by io_mixed
-4     slice/crw_mem_rd.sv:176               data      killed by mem_basic
-5     slice/crw_pipe_coh.sv:180             control   survived
-6     common/crw_rr_arb.sv:37               control   killed by rr_arb
-7     slice/crw_mem_rd.sv:117               control   killed by mem_basic
-8     slice/crw_dat_ibuf.sv:205             data      killed by dat_correct
-9     io/crw_io.sv:182                      control   killed by io_mixed
-10    slice/crw_mem_rd.sv:246               control   killed by mem_basic
-11    slice/crw_atom.sv:202                 data      killed by atom_mixed
-12    common/crw_secded_enc.sv:36           data      killed by secded64
-13    slice/crw_mem_rd.sv:594               control   killed by mem_hazard
-14    slice/crw_atom.sv:133                 control   survived
-15    slice/crw_pipe_dwq.sv:161             control   killed by interlock
-16    io/crw_io_wr.sv:303                   control   killed by io_errors
-17    xbar/crw_xbar_port.sv:343             control   survived
-18    common/crw_ram_sp.sv:79               data      survived
-19    slice/crw_atom.sv:95                  data      killed by atom_mixed
-20    common/crw_ram_sp.sv:72               control   survived
-21    io/crw_io.sv:227                      control   killed by io_mixed
-22    slice/crw_atom.sv:189                 data      killed by atom_mixed
-23    slice/crw_mem_rd.sv:482               data      killed by mem_basic
-24    slice/crw_tag.sv:335                  data      killed by small_clean
-25    slice/crw_trk.sv:993                  data      survived
-26    slice/crw_pipe_coh.sv:58              data      survived
-27    slice/crw_pipe_coh_io.sv:43           data      survived
-28    ras/crw_ras_err.sv:210                data      killed by saturation
-29    slice/crw_mem_wr.sv:370               data      killed by mem_basic
-30    slice/crw_dat_row_dec.sv:43           data      killed by dat_roundtrip
-====  ====================================  ========  ========================
+The results are given in the following table, where the location is under
+``rtl``.
 
-Read against their faults, the survivors point at thin spots of the unit
-testbenches, which has not been confirmed by new tests. The pipe testbench
-does not check the snoop targets of a pass against the filter entry (5, 26
-and 27), the atom testbench sends no undefined operation on the merge path
-(14), the xbar testbench drops no forwarded data of a disabled core (17), the
-tracker testbench does not check the owner handed to a victim tracker (25),
-and the common testbench builds no RAM small enough for the flop branch of
-``crw_ram_sp`` (18 and 20).
+====  =================================  ========  ======================  ========================
+ID    Location                           Kind      Test                    Result
+====  =================================  ========  ======================  ========================
+1     slice/crw_dat_egr.sv:74            control   dat_egress              killed (first run)
+2     slice/crw_pipe.sv:588              control   slot_sched              killed (first run)
+3     io/crw_io_wr.sv:295                control   io_mixed                killed (first run)
+4     slice/crw_mem_rd.sv:176            data      mem_basic               killed (first run)
+5     slice/crw_pipe_coh.sv:180          control   coh_rows                survived the first run
+6     common/crw_rr_arb.sv:37            control   rr_arb                  killed (first run)
+7     slice/crw_mem_rd.sv:117            control   mem_basic               killed (first run)
+8     slice/crw_dat_ibuf.sv:205          data      dat_correct             killed (first run)
+9     io/crw_io.sv:182                   control   io_mixed                killed (first run)
+10    slice/crw_mem_rd.sv:246            control   mem_basic               killed (first run)
+11    slice/crw_atom.sv:202              data      atom_mixed              killed (first run)
+12    common/crw_secded_enc.sv:36        data      secded64                killed (first run)
+13    slice/crw_mem_rd.sv:594            control   mem_hazard              killed (first run)
+14    slice/crw_atom.sv:133              control   atom_merge_fields       survived the first run
+15    slice/crw_pipe_dwq.sv:161          control   interlock               killed (first run)
+16    io/crw_io_wr.sv:303                control   io_errors               killed (first run)
+17    xbar/crw_xbar_port.sv:343          control   forward_disabled        survived the first run
+18    common/crw_ram_sp.sv:79            data      ram_synth/ram_sp_flops  killed (select run)
+19    slice/crw_atom.sv:95               data      atom_mixed              killed (first run)
+20    common/crw_ram_sp.sv:72            control   ram_synth/ram_sp_flops  killed (select run)
+21    io/crw_io.sv:227                   control   io_mixed                killed (first run)
+22    slice/crw_atom.sv:189              data      atom_mixed              killed (first run)
+23    slice/crw_mem_rd.sv:482            data      mem_basic               killed (first run)
+24    slice/crw_tag.sv:335               data      small_clean             killed (first run)
+25    slice/crw_trk.sv:993               data      victim_fields           survived the first run
+26    slice/crw_pipe_coh.sv:58           data      coh_rows                survived the first run
+27    slice/crw_pipe_coh_io.sv:43        data      coh_rows                survived the first run
+28    ras/crw_ras_err.sv:210             data      saturation              killed (first run)
+29    slice/crw_mem_wr.sv:370            data      mem_basic               killed (first run)
+30    slice/crw_dat_row_dec.sv:43        data      dat_roundtrip           killed (first run)
+31    slice/crw_mnt_scrub.sv:62          control   scrub                   killed (select run)
+32    ras/crw_ras_err.sv:126             data      \*                      not run
+33    ras/crw_ras_err.sv:163             control   \*                      not run
+34    xbar/crw_xbar_retry.sv:340         data      \*                      not run
+35    slice/crw_snp.sv:133               control   \*                      not run
+36    slice/crw_tag_entry_dec.sv:58      data      \*                      not run
+37    slice/crw_trk.sv:796               control   \*                      not run
+38    slice/crw_trk.sv:1119              data      \*                      not run
+39    slice/crw_trk.sv:646               control   \*                      not run
+40    slice/crw_trk.sv:737               data      \*                      not run
+41    xbar/crw_xbar_pick.sv:46           control   \*                      not run
+42    xbar/crw_xbar_port.sv:150          data      \*                      not run
+43    xbar/crw_xbar_port.sv:99           control   \*                      not run
+====  =================================  ========  ======================  ========================
 
+Of the 43 rows, 25 are killed, 6 survived the first run and have new tests
+that have not yet been run against their faults, and 12 have not been run. No
+row is proved equivalent or waived.
+
+4.4 Tests for the survivors
+===========================
+
+Each survivor of the first run was read against its fault, and none is
+equivalent at the ports of its unit, so each has a new test rather than a
+proof. The new tests are given in the following table. Of them,
+``atom_merge_fields`` and both ``ram_synth`` tests have passed on the
+unmodified RTL, and the ``ram_synth`` test kills rows 18 and 20. The other
+three have not been run yet.
+
+==========  ==================  ================================================================
+Rows        Test                What the testbench lacked, and what the test adds
+==========  ==================  ================================================================
+5, 26, 27   pipe coh_rows       The pipe testbench's filter model returns only the requester's
+                                own entry for WriteBack and EvictClean, never a stale entry on a
+                                miss or a safe-form entry. The test drives the two decision
+                                modules directly with entries from the flow tables of the
+                                Interface Specification, sections 4.8 to 4.10, and compares the
+                                snoop, grant and filter update with them.
+14          atom                Merges carried only defined atomic fields. Half of the merges of
+            atom_merge_fields   this test carry an undefined operation code and an odd offset,
+                                which a merge must ignore.
+17          xbar                No core was ever disabled. Cores 2, 9 and 14 are disabled in
+            forward_disabled    every slice, their forwarded CompData must be dropped, and the
+                                end-of-test audit finds a DAT credit that a dropped beat failed
+                                to return.
+18, 20      ram_synth           The flop form of the RAM wrappers is compiled only with
+            ram_sp_flops        SYNTHESIS defined, so no simulation ran it. The new testbench
+                                builds both wrappers at flop sizes with SYNTHESIS defined and
+                                checks every read against a model, with write enable also
+                                raised without a request.
+25          trk victim_fields   No victim reached the tracker. The pipe model allocates victim
+                                trackers with random targets, owner state and owner, half of
+                                them on the line of a live request, and checks each victim
+                                pass, that no request of the line makes its filter pass while
+                                the victim is live, and that the victim frees.
+==========  ==================  ================================================================
+
+Two weaknesses were found by reading the tracker testbench for the added rows,
+and their checks were added before those rows were run. The testbench never
+checked the poison flag of a pass (row 38), so every pass is now checked
+unpoisoned, because nothing in that testbench poisons a line. No victim shared
+a line with a request (row 39), which ``victim_fields`` now covers.
