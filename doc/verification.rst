@@ -347,7 +347,8 @@ equivalent at the ports of its unit, so each has a new test rather than a
 proof. The new tests are given in the following table. Of them,
 ``atom_merge_fields`` and both ``ram_synth`` tests have passed on the
 unmodified RTL, and the ``ram_synth`` test kills rows 18 and 20. The other
-three have not been run yet.
+three have not been run yet, and their units list them as known issues until
+they have, so ``make mutants`` reports rows 5, 17 and 25 to 27 as not run.
 
 ==========  ==================  ================================================================
 Rows        Test                What the testbench lacked, and what the test adds
