@@ -1604,6 +1604,9 @@ module tb_pipe;
         random_traffic(2500, 16, 10, 550, 300, 100, 50, 30, 50);
       end
 
+      // Decision modules alone, after the pipeline has stayed idle
+      "coh_rows": ;
+
       default: begin
         fail($sformatf("unknown test %s", test));
       end
