@@ -1002,7 +1002,9 @@ module tb_xbar;
         if (int'(beat.tgt) >= NodeSliceBase) begin
           exp_datu[port][int'(beat.tgt)-NodeSliceBase].push_back(beat);
         end else if (test == "forward_disabled" && port < NumCores && FwdDisabled[port]) begin
+          // A dropped beat frees its credit without leaving the crossbar
           fwd_dropped++;
+          left_dat[port]++;
         end else begin
           exp_datf[port][int'(beat.tgt)].push_back(beat);
         end
