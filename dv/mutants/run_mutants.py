@@ -145,6 +145,18 @@ def make_copy(tree):
                         ignore=shutil.ignore_patterns("__pycache__"))
 
 
+def locate(lines, row):
+    """Index of the line holding the old text nearest the line of the draw, or None when
+    the text is absent or two lines at the same distance hold it."""
+    drawn = int(row["line"]) - 1
+    hits = [index for index, text in enumerate(lines) if row["old"] in text]
+    if not hits:
+        return None
+    nearest = min(abs(index - drawn) for index in hits)
+    closest = [index for index in hits if abs(index - drawn) == nearest]
+    return closest[0] if len(closest) == 1 else None
+
+
 def apply_selected(tree, rows):
     """Puts every fault of rows behind its select in the copy. Returns the problems by id."""
     problems = {}
@@ -155,11 +167,14 @@ def apply_selected(tree, rows):
         with open(os.path.join(tree, path)) as handle:
             lines = handle.read().split("\n")
         for row in file_rows:
-            index = int(row["line"]) - 1
-            if index >= len(lines) or row["old"] not in lines[index]:
-                problems[row["id"]] = "line %s of %s does not hold the old text" % (
+            index = locate(lines, row)
+            if index is None:
+                problems[row["id"]] = "the old text is not on one line nearest line %s of %s" % (
                     row["line"], path)
                 continue
+            if index != int(row["line"]) - 1:
+                print("mutant %s: old text of line %s found on line %d" % (
+                    row["id"], row["line"], index + 1))
             selected = select_line(lines[index], row["old"], row["new"], row["id"])
             if selected is None:
                 problems[row["id"]] = "line %s of %s has no form the select handles" % (
@@ -180,7 +195,9 @@ def apply_plain(tree, row):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
+    index = locate(lines, row)
+    if index is None:
+        raise RuntimeError("mutant %s: old text not found near line %s" % (row["id"], row["line"]))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
