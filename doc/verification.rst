@@ -192,9 +192,12 @@ so each choice parses as the plain faulty line does.
 
 Every named test is first run with no fault selected, where it must pass. A
 mutant is killed when its test then fails (a TEST FAILED line, an assertion, a
-non-zero exit or the testbench's cycle watchdog). A build error, a fault whose
-old text is not on its line, a wall-clock time-out (900 s by default) and an
-unmutated run that fails all count as not run, never as a kill.
+non-zero exit or the testbench's cycle watchdog). The fault is applied on the
+line nearest its recorded line that holds the old text, so edits elsewhere in
+the file do not move it, and the line used is printed when it differs. A build
+error, an old text that is absent or found on two lines equally near, a
+wall-clock time-out (900 s by default) and an unmutated run that fails all
+count as not run, never as a kill.
 
 A mutant that survives its test is accepted in one of two ways. An equivalence
 proof is a ``.eqy`` file under ``dv/mutants/eqy`` named in the proof column,
