@@ -652,7 +652,11 @@ target was the owner (for a back-invalidation, the owner of the evicted
 entry) or the entry was unknown, a snoop error is logged with the lowest
 silent core as syndrome, and the silent cores are pulsed on
 ``disable_set_o``.
-Every other set stops waiting for a core as soon as it is disabled.
+Every other set stops waiting for a core as soon as it is disabled. A
+tracker whose set completes poisoned with no data collected places its
+ingress line poisoned, as a placement of its own request, and a read then
+reads the line back, so the LLC or memory keeps the poison for later readers.
+A home write is left out, because the line it writes is poisoned anyway.
 
 The register block shows a new SNP_DISABLE bit three cycles after the pulse,
 so the slice holds the pulse for those cycles and treats the cores as

@@ -1524,7 +1524,10 @@ out, and one unanswered after 4,608 cycles always has. The slice logs the
 timeout, treats each silent target as having answered SnpResp I with no data,
 and poisons the line when a silent target was the recorded owner or the entry
 was unknown. The data that the tracker then delivers, and the line it writes,
-are poisoned. The SNP_DISABLE bit of each silent core is set.
+are poisoned. Where no data was collected, the tracker writes the line
+poisoned to the LLC, or to memory where it is not allocated, before it serves
+the request, so every later read of the line is poisoned as well. The
+SNP_DISABLE bit of each silent core is set.
 
 A snoop to a snoop-disabled core is not sent and completes at once in the same
 way, poisoning the line when that core was the owner. Every later message from

@@ -932,15 +932,15 @@ module crw_trk
             if (snp_done_vec[i]) begin
               fwded_q[i]  <= snp_done_fwded_i;
               poison_q[i] <= poison_q[i] || snp_done_poison_i;
-              // A victim whose silent target may have held dirty data writes the line poisoned
-              wdata_q[i]  <= snp_done_data_i || (VicMask[i] && snp_done_poison_i);
-              cancel_q[i] <= !(snp_done_data_i || (VicMask[i] && snp_done_poison_i));
+              // A line that a silent target may have held dirty is written poisoned
+              wdata_q[i]  <= snp_done_data_i || snp_lost(i);
+              cancel_q[i] <= !(snp_done_data_i || snp_lost(i));
               replay_q[i] <= 1'b0;
               // A home write keeps collected data as the old line of its merge
               if (!VicMask[i] && home_write_op(req_q[i])) begin
                 state_q[i] <= TrkDbid;
                 phase_q[i] <= merge_op(req_q[i]) ? PhRead : PhPlace;
-              end else if (snp_done_data_i || (VicMask[i] && snp_done_poison_i) ||
+              end else if (snp_done_data_i || snp_lost(i) ||
                   (!VicMask[i] && (req_q[i].op == ReqCleanUnique) && !as_read_q[i])) begin
                 state_q[i] <= TrkReady;
                 phase_q[i] <= PhPlace;
@@ -1002,6 +1002,13 @@ module crw_trk
       end
     end
   end
+
+  // The LLC and memory are stale after a silent owner, so a read places its
+  // ingress line poisoned before it reads the line again. A home write
+  // poisons the line that it writes in any case.
+  function automatic logic snp_lost(int i);
+    return snp_done_poison_i && !snp_done_data_i && (VicMask[i] || !home_write_op(req_q[i]));
+  endfunction
 
   // A victim tracker holds the evicted line as a request with no requester
   always_ff @(posedge clk) begin
