@@ -358,8 +358,13 @@ class crw_ref_model;
     foreach (holders[line]) begin
       moesi_e held;
       held = holders[line].state[core];
-      if (crw_is_owner(held)) golden[line].must_poison = 1;
-      else if (held == StS) golden[line].maybe_poison = 1;
+      // A line that must be delivered poisoned may be
+      if (crw_is_owner(held)) begin
+        golden[line].must_poison  = 1;
+        golden[line].maybe_poison = 1;
+      end else if (held == StS) begin
+        golden[line].maybe_poison = 1;
+      end
       holders[line].state[core] = StI;
       holders[line].epoch[core]++;
       io_note(line);
@@ -371,7 +376,7 @@ class crw_ref_model;
   function void lost_line(line_addr_t line, bit certain);
     touch(line);
     if (certain) golden[line].must_poison = 1;
-    else golden[line].maybe_poison = 1;
+    golden[line].maybe_poison = 1;
     io_note(line);
   endfunction
 

@@ -1111,6 +1111,15 @@ class crw_tests_coh extends crw_tests;
     expect_eq(sb.retries_seen[2][PoolWb] - retries, 0, "Retries with the writeback pool of slice 2 free");
     env.wait_idle();
     foreach (env.cores[core]) env.cores[core].wdata_extra = 0;
+
+    // software has reset core 3 and enables it again, so the read-back can use it
+    env.apb.write(crw_ref_regs::SnpDisable, 32'(1) << silent);
+    apb_wait();
+    env.wait_cycles(20);
+    env.cores[silent].disabled = 0;
+    env.ref_model.disabled[silent] = 0;
+    env.cores[silent].ack_extra = 0;
+    env.cores[silent].stalled = 0;
     env.drain();
     env.readback();
   endtask
