@@ -834,8 +834,8 @@ ReadOnce                 With owner *c* recorded, SnpOnce to *c*, which      Unc
                          forwards CompData in state I to the bridge and
                          keeps its state, or the home supplies the data.
                          With no owner, data from LLC or memory.
-ReadOnce, unknown entry  SnpClean to every core. Dirty data comes to the     Every core, none
-                         home and is placed as in RU3, and the home
+ReadOnce, unknown entry  SnpInvalidate to every core. Dirty data comes to    No entry
+                         the home and is placed as in RU3, and the home
                          supplies the data.
 WriteUniqueFull          SnpMakeInvalid to every core in *P*. DBID, then     No entry
                          two-beat WriteData. The line is written to the LLC
@@ -856,7 +856,9 @@ counted until then, so it never sends a slice a third request while one of its
 two trackers there still waits for a snoop answer. A ReadOnce served by the
 home ends with its CompData alone.
 
-Every core is snooped when the entry is unknown. The Comp of a WriteUnique
+Every core is snooped when the entry is unknown. A ReadOnce then invalidates
+rather than cleaning, for the reason given under RS5, and leaves no entry
+(HN-R18). The Comp of a WriteUnique
 is sent after every snooped core has answered and the data has been written,
 so a later request to the line sees the write. A merged line is poisoned when
 the old line was poisoned or a written beat carries poison, where a WriteData
@@ -953,8 +955,8 @@ Rule  Statement
 8     CleanUnique from a core that the filter does not record as present, or
       whose entry has a parity error, is served as ReadUnique. On a parity
       error the request snoops every core with snoops that leave no dirty
-      owner but the requester (SnpInvalidate for a core read, SnpClean in
-      place of SnpOnce), so its pass writes the exact owner (HN-R4).
+      owner but the requester (SnpInvalidate for a core read and for
+      ReadOnce), so its pass writes the exact owner (HN-R4, HN-R18).
 9     Snoops, responses and data are always sunk. A core answers every snoop
       without waiting for its own requests, and the home holds a buffer for
       every DAT message that it solicits or may receive.

@@ -25,6 +25,7 @@ class crw_tests_coh extends crw_tests;
       "model_pipe_victim_starved_by_replay":  model_pipe_victim_starved_by_replay();
       "model_parity_readshared_dirty_owner":  model_parity_readshared_dirty_owner();
       "model_parity_safe_form_then_upgrade":  model_parity_safe_form_then_upgrade();
+      "sf_parity_readonce_upgrade":           sf_parity_readonce_upgrade();
       "model_parity_upgrade_as_readunique":   model_parity_upgrade_as_readunique();
       "model_snpshared_copy_clean_owner":     model_snpshared_copy_clean_owner();
       "model_invalidated_core_removed":       model_invalidated_core_removed();
@@ -884,6 +885,44 @@ class crw_tests_coh extends crw_tests;
     env.cores[0].hold_requests = 0;
     env.wait_idle();
     check_done(0, ReqCleanUnique, StM, "resent CleanUnique after the safe-form pass");
+    env.drain();
+    env.readback();
+  endtask
+
+  // As above, with an I/O ReadOnce taking the place of core 2's ReadShared.
+  // The ReadOnce must invalidate every core and leave no entry, so core 0's
+  // resent CleanUnique is served as ReadUnique with CompData.
+  task sf_parity_readonce_upgrade();
+    line_addr_t line;
+    int ram;
+    int unsigned row;
+    int unsigned bits[$];
+    longint unsigned mark;
+    env.start();
+    log_all();
+    line = env.line_in_slice(6);
+    issue_wait(1, env.cores[1].read_shared(line), line, "ReadShared");
+    sf_mark();
+    issue_wait(0, env.cores[0].read_shared(line), line, "ReadShared");
+    sf_changed(line, ram, row, bits);
+    hold_general_pool(6, CrwCfgFull.TrkGen - 1, 3, 9, 1500);
+    issue(env.cores[1].clean_unique(line, 1'b0) >= 0, "CleanUnique");
+    env.wait_cycles(3);
+    issue(env.cores[0].clean_unique(line, 1'b1) >= 0, "CleanUnique");
+    while (env.cores[0].retries == 0 && env.cores[0].line_busy(line)) @(posedge env.vif.clk);
+    if (env.cores[0].retries == 0) sb.fail("test", "core 0's CleanUnique was not retried");
+    env.cores[0].hold_requests = 1;
+    env.wait_line(1, line);
+    sf_flip(ram, row, bits);
+    mark = sb.cycle;
+    env.ios[0].read(6'd5, crw_line_addr(line), 2, 1'b1);
+    do @(posedge env.vif.clk); while (!env.ios[0].idle());
+    expect_vec(snooped(line, SnpInvalidate, mark), '1, "SnpInvalidate of the ReadOnce");
+    expect_vec(snooped(line, SnpClean, mark), '0, "SnpClean of the ReadOnce");
+    env.cores[0].record = 1;
+    env.cores[0].hold_requests = 0;
+    env.wait_idle();
+    check_done(0, ReqCleanUnique, StM, "resent CleanUnique after the ReadOnce");
     env.drain();
     env.readback();
   endtask

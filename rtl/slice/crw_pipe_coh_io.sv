@@ -60,9 +60,10 @@ module crw_pipe_coh_io
         unknown: sf_unknown_i
     };
     if (kind_ro) begin
+      // The safe form is made exact by invalidating every core, because the
+      // copies that SnpClean would leave are unknown to the pass
       if (sf_hit_i && sf_unknown_i) begin
         snp_valid_o = 1'b1;
-        snp_o.op    = SnpClean;
       end else if (owner_known) begin
         snp_valid_o   = 1'b1;
         snp_o.op      = SnpOnce;
@@ -86,11 +87,7 @@ module crw_pipe_coh_io
   always_comb begin
     upd_valid_o = 1'b0;
     upd_o = '{op: SfClear, sel: SfSelHit, state: '0};
-    if (kind_ro && sf_hit_i && sf_unknown_i) begin
-      upd_valid_o = 1'b1;
-      upd_o.op    = SfWrite;
-      upd_o.state = '{presence: '1, own: SfOwnNone, owner: '0};
-    end else if (kind_write && sf_hit_i) begin
+    if ((kind_ro && sf_hit_i && sf_unknown_i) || (kind_write && sf_hit_i)) begin
       upd_valid_o = 1'b1;
     end
   end
