@@ -192,4 +192,37 @@ module crw_pipe_coh
   // EvictClean data is wanted only from a present core with no other owner
   assign evict_ok_o    = sf_hit_i && !sf_unknown_i && present[req_core] && !owner_other;
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The module has no clock, so its invariants are immediate assertions. They
+  // hold for every input, because a stage without a pass is decided as well.
+  core_vec_t invalidated;
+  core_vec_t written;
+  core_vec_t released;
+
+  assign invalidated = (snp_valid_o && (snp_o.op != SnpShared)) ? snp_o.targets : '0;
+  assign written     = (upd_valid_o && (upd_o.op == SfWrite)) ? upd_o.state.presence : '0;
+  assign released    = kind_out ? req_bit : '0;
+
+  always_comb begin
+    a_idle_without_decision :
+    assert (decide_i || !(snp_valid_o || upd_valid_o || read_now_o || upgrade_now_o));
+    a_requester_not_snooped : assert (victim_i || !snp_valid_o || !snp_o.targets[req_core]);
+    a_forward_one_owner :
+    assert (!(snp_valid_o && snp_o.fwd) || ($onehot(snp_o.targets) && (snp_o.fwd_tgt == src_i)));
+    a_copy_on_shared : assert (!(snp_valid_o && snp_o.copy) || (snp_o.op == SnpShared));
+    a_read_now_unsnooped : assert (!(read_now_o || upgrade_now_o) || !snp_valid_o);
+    a_presence_kept :
+    assert (!upd_valid_o || ((present & ~invalidated & ~released & ~written) == '0));
+    a_reader_recorded :
+    assert (!(upd_valid_o && (kind_rs || unique_read)) || upd_o.state.presence[req_core]);
+    a_unique_alone :
+    assert (!(upd_valid_o && (kind_rs || unique_read) && (grant_o == StE)) ||
+            ((upd_o.state.presence == req_bit) && (upd_o.state.own == SfOwnUnique) &&
+             (upd_o.state.owner == req_core)));
+    a_victim_new_entry : assert (!need_victim_o || (upd_o.sel == SfSelNew));
+  end
+
 endmodule
