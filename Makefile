@@ -55,23 +55,26 @@ lint-layout-slang:
 	$(SLANG) -DSYNTHESIS --top crw_slice_layout -f $(RTL_F) $(MACROS) syn/crw_slice_layout.sv
 
 # =============================================================================
-# Tests
+# Tests and coverage
 # =============================================================================
 
-# The top-level model is the longest build, so it shares the machine with the unit builds
-# rather than waiting for them
+# Every test model is built with coverage, so that test and coverage share one build. Pass and
+# fail are decided as without it, with assertions on. The top-level model is the longest build,
+# so it shares the machine with the unit builds rather than waiting for them.
 test: test-unit test-top
 
 test-unit:
-	python3 dv/run_unit.py --build $(BUILD) --jobs $(JOBS) --build-jobs $(JOBS)
+	python3 dv/run_unit.py --coverage --build $(BUILD) --jobs $(JOBS) --build-jobs $(JOBS)
 
 test-top:
-	python3 dv/run_tests.py --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
+	python3 dv/run_tests.py --coverage --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
 
-# Functional cover points of the top-level tests, merged over the passing
-# tests (outside CI)
-coverage:
-	python3 dv/run_coverage.py --build-dir $(BUILD)/coverage --jobs $(JOBS) --build-jobs $(JOBS)
+# RTL lines and branches of every test against 90%, and the cover points of the top-level
+# tests. A figure under its target is a miss listed in dv/tests/known_issues.txt and does not
+# fail the target. A test that did not run, a missing coverage file, an unparsed line, a stale
+# exclusion or an unlisted miss fails it.
+coverage: test-unit test-top
+	python3 dv/run_coverage.py --top $(BUILD)/top --unit $(BUILD)/unit --out $(BUILD)/coverage
 
 # =============================================================================
 # Elaboration in Yosys

@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_coverage.py : Run the tests with cover points and summarize them
+# run_coverage.py : Merge and report RTL and cover point coverage
 # =============================================================================
 
 import argparse
-import glob
+import fnmatch
 import os
 import re
 import subprocess
@@ -12,9 +12,9 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# Only passing tests count, and a known failure that passes counts too
-RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+(\S+)")
-POINT = re.compile(r"^C '(.*)' (\d+)$")
+TARGET = 90.0
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+RANGE = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
 
 # Cross bins that the Interface Specification rules out. Verilator ignores
 # binsof, so they are taken out here, each with its reason.
@@ -41,12 +41,27 @@ EXCLUDED = [
      "the error table gives this source no such severity (section 8.1)"),
 ]
 
+# Known-issue lines that a missed figure must have
+MISSES = {
+    "lines": "coverage_rtl_lines",
+    "branches": "coverage_rtl_branches",
+    "bins": "coverage_cover_points",
+}
 
-def excluded(name):
-    for pattern, reason in EXCLUDED:
-        if re.fullmatch(pattern, name):
-            return reason
-    return None
+
+class Failure(Exception):
+    pass
+
+
+def read_rows(path):
+    rows = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    rows.append(line.split())
+    return rows
 
 
 def fields_of(key):
@@ -57,116 +72,283 @@ def fields_of(key):
     return fields
 
 
-def read_points(path):
-    points = []
-    with open(path, errors="replace") as handle:
+def bin_excluded(name):
+    for pattern, reason in EXCLUDED:
+        if re.fullmatch(pattern, name):
+            return reason
+    return None
+
+
+# =============================================================================
+# Test results and coverage files
+# =============================================================================
+
+def passing_files(results_path, expected, label):
+    """Coverage files of the passing tests, after checking that every expected test ran."""
+    if not expected:
+        raise Failure("no %s tests listed" % label)
+    if not os.path.exists(results_path):
+        raise Failure("%s results missing: %s" % (label, results_path))
+    results = {}
+    for row in read_rows(results_path):
+        if len(row) != len(expected[0]) + 2:
+            raise Failure("unparsed line in %s: %s" % (results_path, " ".join(row)))
+        results[tuple(row[1:-1])] = (row[0], row[-1])
+    files, left_out = [], []
+    for test in expected:
+        if test not in results:
+            raise Failure("%s test did not run: %s" % (label, " ".join(test)))
+        status, data = results[test]
+        if status == "FAIL":
+            raise Failure("%s test failed: %s" % (label, " ".join(test)))
+        if status == "XFAIL":
+            left_out.append(" ".join(test))
+            continue
+        if not os.path.exists(data):
+            raise Failure("%s test wrote no coverage file: %s" % (label, " ".join(test)))
+        files.append(data)
+    return files, left_out
+
+
+def unit_tests():
+    tests = []
+    unit_root = os.path.join(ROOT, "dv", "unit")
+    for unit in sorted(os.listdir(unit_root)):
+        for row in read_rows(os.path.join(unit_root, unit, "tests.txt")):
+            tests.append((unit, row[0]))
+    return tests
+
+
+def merge(files, out):
+    merged = os.path.join(out, "merged.dat")
+    info = os.path.join(out, "merged.info")
+    for path in (merged, info):
+        if os.path.exists(path):
+            os.remove(path)
+    steps = [["verilator_coverage", "--write", merged] + files,
+             ["verilator_coverage", "--write-info", info, merged],
+             ["verilator_coverage", "--annotate", os.path.join(out, "annotate"), merged]]
+    with open(os.path.join(out, "merge.log"), "w") as log:
+        for step in steps:
+            if subprocess.run(step, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode:
+                raise Failure("verilator_coverage failed, see %s" % log.name)
+    for path in (merged, info):
+        if not os.path.exists(path):
+            raise Failure("verilator_coverage wrote no %s" % path)
+    return merged, info
+
+
+# =============================================================================
+# Coverage records
+# =============================================================================
+
+def read_points(merged):
+    """RTL branch points summed over instances, and cover point bins."""
+    branches, bins = {}, {}
+    with open(merged, errors="replace") as handle:
         for line in handle:
-            match = POINT.match(line.rstrip("\n"))
+            line = line.rstrip("\n")
+            if line.startswith("#"):
+                continue
+            match = RECORD.match(line)
             if not match:
-                continue
+                raise Failure("unparsed line in %s: %r" % (merged, line[:120]))
             fields = fields_of(match.group(1))
-            if fields.get("t") != "covergroup":
+            count = int(match.group(2))
+            kind = fields.get("t")
+            if kind == "covergroup":
+                hier = fields.get("h", "")
+                group, point = hier.split(".")[:2] if hier.count(".") >= 2 else (hier, "")
+                group = group.replace("__vlAnonCG_", "")
+                name = "%s.%s.%s" % (group, point, fields.get("bin", ""))
+                bins[name] = bins.get(name, 0) + count
+            elif kind in ("line", "branch"):
+                # A block point covers its lines, and every other point is one arm of a decision
+                if fields.get("o") == "block" or not fields.get("f", "").startswith("rtl/"):
+                    continue
+                key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+                branches[key] = branches.get(key, 0) + count
+            else:
+                raise Failure("coverage record of unexpected type %r in %s" % (kind, merged))
+    return branches, bins
+
+
+def read_lines(info):
+    """Hit count of every RTL source line, from the lcov file of verilator_coverage."""
+    lines, source = {}, None
+    with open(info) as handle:
+        for line in handle:
+            line = line.strip()
+            tag, _, value = line.partition(":")
+            if tag == "SF":
+                source = value
+            elif tag == "DA":
+                number, count = value.split(",")[:2]
+                if source.startswith("rtl/"):
+                    lines[(source, int(number))] = int(count)
+            elif tag in ("TN", "BRDA", "BRF", "BRH", "LF", "LH", "end_of_record") or not line:
                 continue
-            hier = fields.get("h", "")
-            group, point = hier.split(".")[:2] if hier.count(".") >= 2 else (hier, "")
-            group = group.replace("__vlAnonCG_", "")
-            points.append((group, point, fields.get("bin", ""), int(match.group(2))))
-    return points
+            else:
+                raise Failure("unparsed line in %s: %r" % (info, line[:120]))
+    return lines
+
+
+def read_exclusions(path):
+    entries = []
+    if not os.path.exists(path):
+        raise Failure("exclusion file missing: %s" % path)
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            match = RANGE.match(text)
+            if not match:
+                raise Failure("%s:%d: expected <file>:<line>[-<line>] <reason>" % (path, number))
+            first = int(match.group(2))
+            last = int(match.group(3) or first)
+            entries.append([match.group(1), first, last, match.group(4), 0])
+    return entries
+
+
+def excluded_by(entries, source, number):
+    for entry in entries:
+        if fnmatch.fnmatch(source, entry[0]) and entry[1] <= number <= entry[2]:
+            return entry
+    return None
+
+
+# =============================================================================
+# Report
+# =============================================================================
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Functional coverage of the top-level tests")
-    parser.add_argument("--build-dir", required=True)
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--no-build", action="store_true")
-    parser.add_argument("--file-list", default="dv/tb/tb.f")
+    parser = argparse.ArgumentParser(description="RTL line, branch and cover point coverage")
+    parser.add_argument("--top", required=True, help="build folder of the top-level tests")
+    parser.add_argument("--unit", required=True, help="build folder of the unit tests")
+    parser.add_argument("--out", required=True)
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
-    parser.add_argument("--only", nargs="+", default=[], metavar="TEST")
+    parser.add_argument("--exclusions",
+                        default=os.path.join(ROOT, "dv", "coverage", "exclusions.txt"))
     args = parser.parse_args()
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
 
-    mdir = os.path.abspath(args.build_dir)
-    log_dir = os.path.join(mdir, "logs")
-    for old in glob.glob(os.path.join(log_dir, "*.dat")):
-        os.remove(old)
-
-    # Test runs
-    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--coverage",
-               "--build-dir", mdir, "--jobs", str(args.jobs), "--build-jobs", str(args.build_jobs),
-               "--file-list", args.file_list, "--list", args.list, "--known", args.known]
-    if args.no_build:
-        command.append("--no-build")
-    if args.only:
-        command += ["--only"] + args.only
-    run = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                         universal_newlines=True)
-    sys.stdout.write(run.stdout)
-    passed = []
-    for line in run.stdout.splitlines():
-        match = RESULT.match(line)
-        if match and match.group(1) in ("PASS", "XPASS"):
-            passed.append(match.group(2))
-    if not passed:
-        print("COVERAGE FAILED: no test passed, so there is nothing to merge")
+    try:
+        top_files, top_out = passing_files(os.path.join(args.top, "results.txt"),
+                                           [(row[0],) for row in read_rows(args.list)], "top-level")
+        unit_files, unit_out = passing_files(os.path.join(args.unit, "results.txt"),
+                                             unit_tests(), "unit")
+        merged, info = merge(top_files + unit_files, out)
+        branches, bins = read_points(merged)
+        lines = read_lines(info)
+        entries = read_exclusions(args.exclusions)
+    except Failure as failure:
+        print("COVERAGE FAILED: %s" % failure)
+        return 1
+    if not lines or not branches or not bins:
+        print("COVERAGE FAILED: the merged file holds no RTL line, branch or cover point")
         return 1
 
-    # Merge in verilator_coverage
-    files = [os.path.join(log_dir, name + ".dat") for name in passed]
-    missing = [path for path in files if not os.path.exists(path)]
-    if missing:
-        print("COVERAGE FAILED: passing tests wrote no coverage file: %s" %
-              " ".join(os.path.basename(path) for path in missing))
-        return 1
-    merged = os.path.join(mdir, "coverage.dat")
-    merge = subprocess.run(["verilator_coverage", "--write", merged] + files, cwd=ROOT)
-    if merge.returncode != 0 or not os.path.exists(merged):
-        print("COVERAGE FAILED: verilator_coverage could not merge %d files" % len(files))
-        return 1
-
-    # Summary by cover point
-    points = read_points(merged)
-    if not points:
-        print("COVERAGE FAILED: the merged file holds no cover point")
-        return 1
+    # Lines and branches by file
     table = {}
-    for group, point, name, count in points:
-        table.setdefault((group, point), []).append((name, count))
-    report = os.path.join(mdir, "coverage.txt")
-    total = 0
-    hit = 0
-    waived = []
+    for (source, number), count in lines.items():
+        row = table.setdefault(source, [0, 0, 0, 0, 0])
+        entry = excluded_by(entries, source, number)
+        if entry:
+            entry[4] += 1
+            row[4] += 1
+            continue
+        row[0] += 1
+        row[1] += count > 0
+    for (source, number, _, _), count in branches.items():
+        row = table.setdefault(source, [0, 0, 0, 0, 0])
+        entry = excluded_by(entries, source, number)
+        if entry:
+            entry[4] += 1
+            row[4] += 1
+            continue
+        row[2] += 1
+        row[3] += count > 0
+    stale = [entry for entry in entries if entry[4] == 0]
+
+    # Cover point bins
+    counted = {name: count for name, count in bins.items() if bin_excluded(name) is None}
+    waived = {name: count for name, count in bins.items() if bin_excluded(name) is not None}
+    bins_hit = sum(1 for count in counted.values() if count > 0)
+
+    totals = [sum(row[index] for row in table.values()) for index in range(5)]
+    figures = {
+        "lines": percent(totals[1], totals[0]),
+        "branches": percent(totals[3], totals[2]),
+        "bins": percent(bins_hit, len(counted)),
+    }
+    known = set(row[0] for row in read_rows(args.known))
+
+    report = os.path.join(out, "coverage.txt")
     with open(report, "w") as handle:
-        handle.write("Cover points of %d passing tests: %s\n\n" % (len(passed), " ".join(passed)))
-        handle.write("%-14s %-22s %6s %6s %9s\n" % ("Group", "Point", "Bins", "Hit", "Excluded"))
-        for (group, point), bins in sorted(table.items()):
-            counted = []
-            for name, count in bins:
-                reason = excluded("%s.%s.%s" % (group, point, name))
-                if reason is None:
-                    counted.append((name, count))
-                else:
-                    waived.append(("%s.%s.%s" % (group, point, name), count, reason))
-            reached = sum(1 for name, count in counted if count > 0)
-            total += len(counted)
-            hit += reached
-            handle.write("%-14s %-22s %6d %6d %9d\n" %
-                         (group, point, len(counted), reached, len(bins) - len(counted)))
-        handle.write("\n%d of %d bins hit (%.1f%%), %d bins excluded\n\nBins never hit\n" %
-                     (hit, total, 100.0 * hit / total, len(waived)))
-        for (group, point), bins in sorted(table.items()):
-            for name, count in bins:
-                full = "%s.%s.%s" % (group, point, name)
-                if count == 0 and excluded(full) is None:
-                    handle.write("  %s\n" % full)
-        handle.write("\nExcluded bins\n")
-        for full, count, reason in waived:
-            handle.write("  %s%s: %s\n" % (full, " (HIT %d)" % count if count else "", reason))
+        handle.write("Coverage of %d top-level and %d unit tests that passed\n" %
+                     (len(top_files), len(unit_files)))
+        for test in top_out + unit_out:
+            handle.write("  left out, known failure: %s\n" % test)
+        handle.write("\n%-40s %7s %7s %6s %8s %7s %6s %5s\n" %
+                     ("File", "Lines", "Hit", "%", "Branches", "Hit", "%", "Excl"))
+        for source in sorted(table):
+            row = table[source]
+            handle.write("%-40s %7d %7d %6.1f %8d %7d %6.1f %5d\n" %
+                         (source, row[0], row[1], percent(row[1], row[0]), row[2], row[3],
+                          percent(row[3], row[2]), row[4]))
+        handle.write("%-40s %7d %7d %6.1f %8d %7d %6.1f %5d\n\n" %
+                     ("Total", totals[0], totals[1], figures["lines"], totals[2], totals[3],
+                      figures["branches"], totals[4]))
+        handle.write("Cover point bins: %d of %d hit (%.1f%%), %d excluded\n\n" %
+                     (bins_hit, len(counted), figures["bins"], len(waived)))
+        for name, label in (("lines", "RTL lines"), ("branches", "RTL branches"),
+                            ("bins", "Cover point bins")):
+            met = figures[name] >= TARGET if name != "bins" else bins_hit == len(counted)
+            goal = "%.0f%%" % TARGET if name != "bins" else "every bin"
+            handle.write("%-17s %6.1f%%  target %-9s %s\n" %
+                         (label, figures[name], goal, "met" if met else "MISSED"))
+
+        handle.write("\nExclusions (%s)\n" % os.path.relpath(args.exclusions, ROOT))
+        for source, first, last, reason, count in entries:
+            handle.write("  %s:%d-%d  %d points  %s\n" % (source, first, last, count, reason))
+        handle.write("\nCover point bins never hit\n")
+        for name in sorted(counted):
+            if counted[name] == 0:
+                handle.write("  %s\n" % name)
+        handle.write("\nCover point bins excluded\n")
+        for name in sorted(waived):
+            hit = " (HIT %d)" % waived[name] if waived[name] else ""
+            handle.write("  %s%s: %s\n" % (name, hit, bin_excluded(name)))
+        handle.write("\nRTL branches never taken\n")
+        for (source, number, column, comment), count in sorted(branches.items()):
+            if count == 0 and not excluded_by(entries, source, number):
+                handle.write("  %s:%d.%s %s\n" % (source, number, column, comment))
     with open(report) as handle:
         sys.stdout.write(handle.read())
-    print("coverage report: %s" % report)
-    # An excluded bin that is hit means the exclusion or the design is wrong
-    return 0 if hit == total and run.returncode == 0 and not any(c for _, c, _ in waived) else 1
+    print("coverage report: %s, annotated sources in %s" % (report, os.path.join(out, "annotate")))
+
+    # A figure under its target is a listed miss and does not fail the target
+    errors = []
+    if stale:
+        errors.append("exclusions that match no point: %s" %
+                      " ".join("%s:%d" % (entry[0], entry[1]) for entry in stale))
+    if any(waived.values()):
+        errors.append("an excluded cover bin was hit, so its exclusion or the design is wrong")
+    for name, issue in MISSES.items():
+        missed = figures[name] < TARGET if name != "bins" else bins_hit < len(counted)
+        if missed and issue not in known:
+            errors.append("%s missed and not listed as %s in %s" %
+                          (name, issue, os.path.relpath(args.known, ROOT)))
+    for error in errors:
+        print("COVERAGE FAILED: %s" % error)
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":

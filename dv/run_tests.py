@@ -102,8 +102,9 @@ def run_quiet(command, handle, timeout):
         raise TimeOut()
 
 
-# The functional cover points of the testbench, built only for make coverage
-COVERAGE_FLAGS = ["--coverage-user", "+define+CRW_COVERAGE"]
+# Line and branch points of the RTL only, and the cover points of the top-level testbench
+LINE_COVERAGE_FLAGS = ["--coverage-line", "dv/coverage/rtl_only.vlt"]
+COVERAGE_FLAGS = ["--coverage-user", "+define+CRW_COVERAGE", *LINE_COVERAGE_FLAGS]
 
 
 def build(file_list, mdir, jobs, extra=()):
@@ -134,7 +135,11 @@ def run_one(binary, name, plusargs, log_dir, timeout, coverage=False):
         plusargs = ["+test=" + name] + plusargs
     command = [binary, "+verilator+rand+reset+2", "+verilator+seed+" + seed] + plusargs
     if coverage:
-        command.append("+verilator+coverage+file+" + os.path.join(log_dir, name + ".dat"))
+        # An old file would stand in for a run that wrote none
+        data = os.path.join(log_dir, name + ".dat")
+        if os.path.exists(data):
+            os.remove(data)
+        command.append("+verilator+coverage+file+" + data)
     log = os.path.join(log_dir, name + ".log")
     start = time.time()
     try:
@@ -178,7 +183,7 @@ def main():
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--extra", default="", help="plusargs added to every test, for diagnosis")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with the cover points and write <test>.dat beside each log")
+                        help="build with coverage and write <test>.dat beside each log")
     parser.add_argument("--only", nargs="+", default=[], metavar="TEST", help="run only these tests")
     parser.add_argument("tests", nargs="*", help="run only these tests")
     args = parser.parse_args()
@@ -239,13 +244,16 @@ def main():
                 passed, reason = False, "throughput %.1f%% of %s, target at least %d%%" % (ratio, other[0], share[0])
         results[index] = (name, passed, reason, elapsed, measures, log)
 
+    # The results file tells make coverage which tests ran and which passed
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
+    summary = open(os.path.join(mdir, "results.txt"), "w")
     for name, passed, reason, elapsed, measures, log in results:
         if name in known:
             status = "XPASS" if passed else "XFAIL"
         else:
             status = "PASS" if passed else "FAIL"
         counts[status] += 1
+        summary.write("%s %s %s\n" % (status, name, log[:-4] + ".dat" if args.coverage else "-"))
         line = "%-5s %-32s %7.1f s" % (status, name, elapsed)
         if not passed:
             line += "  " + reason
@@ -257,6 +265,7 @@ def main():
         if status == "FAIL":
             print("      log: %s" % log)
 
+    summary.close()
     print("summary: %d passed, %d failed, %d known failures, %d known issues passing" %
           (counts["PASS"], counts["FAIL"], counts["XFAIL"], counts["XPASS"]))
     return 1 if counts["FAIL"] else 0

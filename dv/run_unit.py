@@ -32,18 +32,23 @@ def read_list(path):
     return rows
 
 
-def build(unit, build_root, jobs):
+def build(unit, build_root, jobs, coverage):
     mdir = build_root / unit
     log = build_root / f"{unit}.build.log"
+    extra = ["-O2"] + (run_tests.LINE_COVERAGE_FLAGS if coverage else [])
     start = time.time()
     ok = run_tests.verilate_and_compile(f"tb_{unit}", f"dv/unit/{unit}/tb.f", str(mdir),
-                                        str(log), jobs, extra=("-O2",))
+                                        str(log), jobs, extra=extra)
     return ok, mdir / f"Vtb_{unit}", log, time.time() - start
 
 
-def run_test(unit, binary, name, args, build_root, timeout):
+def run_test(unit, binary, name, args, build_root, timeout, coverage):
     log = build_root / f"{unit}.{name}.log"
     cmd = [str(binary), "+verilator+rand+reset+2", *args]
+    if coverage:
+        data = build_root / f"{unit}.{name}.dat"
+        data.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{data}")
     start = time.time()
     try:
         with open(log, "w") as handle:
@@ -67,6 +72,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=cores, help="tests run in parallel")
     parser.add_argument("--build-jobs", type=int, default=cores,
                         help="compiler jobs shared by the unit builds")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line coverage and write <unit>.<test>.dat beside each log")
     args = parser.parse_args()
 
     build_root = pathlib.Path(args.build).resolve() / "unit"
@@ -81,7 +88,8 @@ def main():
     futures = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(units)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as test_pool:
-        builds = {unit: build_pool.submit(build, unit, build_root, share) for unit in units}
+        builds = {unit: build_pool.submit(build, unit, build_root, share, args.coverage)
+                  for unit in units}
 
         # Each unit starts its tests as soon as its own build is done
         for unit in units:
@@ -95,21 +103,26 @@ def main():
             tests = [shlex.split(row) for row in read_list(ROOT / f"dv/unit/{unit}/tests.txt")]
             for test in tests:
                 futures[(unit, test[0])] = test_pool.submit(run_test, unit, binary, test[0],
-                                                            test[1:], build_root, args.timeout)
+                                                            test[1:], build_root, args.timeout,
+                                                            args.coverage)
 
-        for unit in units:
-            known = {row.split()[0] for row in
-                     read_list(ROOT / f"dv/unit/{unit}/known_issues.txt")}
-            for (owner, name), future in futures.items():
-                if owner != unit:
-                    continue
-                status, seconds, log = future.result()
-                if status:
-                    tag = "XPASS" if name in known else "PASS"
-                else:
-                    tag = "XFAIL" if name in known else "FAIL"
-                    failures += name not in known
-                print(f"{tag:5s} {unit:8s} {name:32s} {seconds:6.1f} s", flush=True)
+        # The results file tells make coverage which tests ran and which passed
+        with open(build_root / "results.txt", "w") as summary:
+            for unit in units:
+                known = {row.split()[0] for row in
+                         read_list(ROOT / f"dv/unit/{unit}/known_issues.txt")}
+                for (owner, name), future in futures.items():
+                    if owner != unit:
+                        continue
+                    status, seconds, log = future.result()
+                    if status:
+                        tag = "XPASS" if name in known else "PASS"
+                    else:
+                        tag = "XFAIL" if name in known else "FAIL"
+                        failures += name not in known
+                    data = log.with_suffix(".dat") if args.coverage else "-"
+                    summary.write(f"{tag} {unit} {name} {data}\n")
+                    print(f"{tag:5s} {unit:8s} {name:32s} {seconds:6.1f} s", flush=True)
     print(f"unit tests: {failures} unexpected failure(s)")
     return 1 if failures else 0
 
