@@ -65,23 +65,56 @@ of its AR and its last beat. The reference records every change of a line
 while a read of it is open, so a line changed more than once in one cycle
 keeps each of its values.
 
-=======================
-2 Functional coverage
-=======================
+============
+2 Coverage
+============
 
-2.1 Cover points
+2.1 Method
+==========
+
+Every test model is built with coverage. The top-level testbench and the unit
+testbenches are built with Verilator's ``--coverage-line`` on the RTL only
+(``dv/coverage/rtl_only.vlt``), and the top-level testbench also with its cover
+points (``CRW_COVERAGE`` and ``--coverage-user``). ``make test`` therefore runs
+on the same models as ``make coverage``, and every test passes or fails exactly
+as it would without coverage, with assertions on. Each test writes its own
+coverage file, and each runner writes a results file that names every test,
+its result and its coverage file.
+
+``make coverage`` runs the tests and then ``dv/run_coverage.py``, which merges
+the files of the passing tests with ``verilator_coverage`` and writes the
+report to ``BUILD/coverage/coverage.txt`` and annotated sources to
+``BUILD/coverage/annotate``. A known failure is left out of the figures and
+named in the report. The figures are defined in the following table.
+
+==============  ================================================================
+Figure          Definition
+==============  ================================================================
+RTL lines       Source lines of ``rtl`` that carry a Verilator line point, hit
+                when any point on the line was reached in any instance
+RTL branches    Line and branch points other than whole blocks (the arms of
+                every ``if``, ``else`` and ``case`` item), summed over instances
+Cover points    Bins of the covergroups of section 2.2, less the bins that the
+                specification rules out
+==============  ================================================================
+
+The target is 90% of the RTL lines and 90% of the RTL branches, and every bin
+of the cover points. A figure under its target does not fail the target. It
+must then be listed in ``dv/tests/known_issues.txt`` (as
+``coverage_rtl_lines``, ``coverage_rtl_branches`` or ``coverage_cover_points``),
+and an unlisted miss fails it. The target also fails when a listed test did
+not run or failed outside the known issues, when a passing test wrote no
+coverage file, when a line of a results, coverage or lcov file cannot be
+parsed, when an exclusion matches no point, or when an excluded bin is hit.
+
+RTL lines and branches are left out only through
+``dv/coverage/exclusions.txt``, in which every entry gives a file, a line range
+and its reason. Cover bins that the specification rules out are listed in
+``dv/run_coverage.py`` with their reasons, because Verilator ignores
+``binsof``.
+
+2.2 Cover points
 ================
-
-``make coverage`` builds the testbench with its cover points (``CRW_COVERAGE``
-and Verilator's ``--coverage-user``) in ``BUILD/coverage``, runs the tests,
-merges the coverage files of the passing tests with ``verilator_coverage``,
-and writes the bins of each cover point to ``BUILD/coverage/coverage.txt``.
-It fails when a bin is never hit, when a bin that the specification rules
-out is hit, or when a test outside the known issues fails. The bins ruled
-out are listed in ``dv/run_coverage.py`` with their reasons, because
-Verilator ignores ``binsof``. The target is not part of CI, and it has not
-yet been run over the test list, so no coverage figure is given. The RTL
-line and branch coverage is not measured yet.
 
 The cover points are given in the following table. The holders of a line are
 those of the reference model when the request is made. A read is counted as

@@ -10,6 +10,7 @@ import re
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -125,6 +126,25 @@ def cycles_of(plusargs):
     return 0
 
 
+def run_measured(command, handle, timeout):
+    """Runs one simulation and returns its exit code, its CPU seconds and whether it timed out."""
+    process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime, expired.is_set()
+
+
 def run_one(binary, name, plusargs, log_dir, timeout, coverage=False):
     seed = "1"
     for arg in plusargs:
@@ -142,15 +162,9 @@ def run_one(binary, name, plusargs, log_dir, timeout, coverage=False):
         command.append("+verilator+coverage+file+" + data)
     log = os.path.join(log_dir, name + ".log")
     start = time.time()
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        code = result.returncode
-        reason = ""
-    except subprocess.TimeoutExpired:
-        code = -1
-        reason = "wall-clock time-out after %d s" % timeout
+    with open(log, "w") as handle:
+        code, cpu, timed_out = run_measured(command, handle, timeout)
+    reason = "wall-clock time-out after %d s" % timeout if timed_out else ""
     elapsed = time.time() - start
     with open(log, errors="replace") as handle:
         text = handle.read()
@@ -159,7 +173,7 @@ def run_one(binary, name, plusargs, log_dir, timeout, coverage=False):
         failed = re.search(r"^TEST FAILED.*$", text, re.M)
         reason = failed.group(0) if failed else "exit code %d, no TEST PASSED line" % code
     measures = re.findall(r"MEASURE .*$", text, re.M)
-    return name, bool(passed), reason, elapsed, measures, log
+    return name, bool(passed), reason, elapsed, cpu, measures, log
 
 
 def throughput(measures):
@@ -227,13 +241,13 @@ def main():
     # throughput to reach that share of the other test's
     by_name = dict((result[0], result) for result in results)
     plus = dict(entries)
-    for index, (name, passed, reason, elapsed, measures, log) in enumerate(results):
+    for index, (name, passed, reason, elapsed, cpu, measures, log) in enumerate(results):
         other = [arg[10:] for arg in plus[name] if arg.startswith("+ratio_of=")]
         if not other or not passed:
             continue
         share = [int(arg[11:]) for arg in plus[name] if arg.startswith("+ratio_min=")] or [100]
         mine = throughput(measures)
-        theirs = throughput(by_name[other[0]][4]) if other[0] in by_name else None
+        theirs = throughput(by_name[other[0]][5]) if other[0] in by_name else None
         if mine is None or theirs is None or theirs <= 0:
             passed, reason = False, "throughput ratio against %s could not be measured" % other[0]
         else:
@@ -242,19 +256,19 @@ def main():
                                    (ratio, other[0], share[0])]
             if ratio < share[0]:
                 passed, reason = False, "throughput %.1f%% of %s, target at least %d%%" % (ratio, other[0], share[0])
-        results[index] = (name, passed, reason, elapsed, measures, log)
+        results[index] = (name, passed, reason, elapsed, cpu, measures, log)
 
     # The results file tells make coverage which tests ran and which passed
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
     summary = open(os.path.join(mdir, "results.txt"), "w")
-    for name, passed, reason, elapsed, measures, log in results:
+    for name, passed, reason, elapsed, cpu, measures, log in results:
         if name in known:
             status = "XPASS" if passed else "XFAIL"
         else:
             status = "PASS" if passed else "FAIL"
         counts[status] += 1
         summary.write("%s %s %s\n" % (status, name, log[:-4] + ".dat" if args.coverage else "-"))
-        line = "%-5s %-32s %7.1f s" % (status, name, elapsed)
+        line = "%-5s %-32s %7.1f s %7.1f s cpu" % (status, name, elapsed, cpu)
         if not passed:
             line += "  " + reason
         if status == "XFAIL":
@@ -266,8 +280,9 @@ def main():
             print("      log: %s" % log)
 
     summary.close()
-    print("summary: %d passed, %d failed, %d known failures, %d known issues passing" %
-          (counts["PASS"], counts["FAIL"], counts["XFAIL"], counts["XPASS"]))
+    print("summary: %d passed, %d failed, %d known failures, %d known issues passing, "
+          "%.0f CPU seconds" % (counts["PASS"], counts["FAIL"], counts["XFAIL"], counts["XPASS"],
+                                sum(result[4] for result in results)))
     return 1 if counts["FAIL"] else 0
 
 

@@ -2,8 +2,8 @@
 // crw_coverage.svh : Functional cover points of the test plan
 // =============================================================================
 
-// The covergroups are built only with CRW_COVERAGE defined (make coverage),
-// so the test build pays nothing for the sample calls.
+// The covergroups are built only with CRW_COVERAGE defined, which the test
+// builds of make test and make coverage set.
 class crw_coverage;
   typedef enum int unsigned {
     HoldNone,
