@@ -88,12 +88,13 @@ def main():
     futures = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(units)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as test_pool:
-        builds = {unit: build_pool.submit(build, unit, build_root, share, args.coverage)
+        builds = {build_pool.submit(build, unit, build_root, share, args.coverage): unit
                   for unit in units}
 
         # Each unit starts its tests as soon as its own build is done
-        for unit in units:
-            ok, binary, log, seconds = builds[unit].result()
+        for done in concurrent.futures.as_completed(builds):
+            unit = builds[done]
+            ok, binary, log, seconds = done.result()
             print(f"{'BUILD' if ok else 'FAIL':5s} {unit:8s} {'build':32s} {seconds:6.1f} s",
                   flush=True)
             if not ok:
