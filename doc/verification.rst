@@ -94,7 +94,7 @@ RTL lines       Source lines of ``rtl`` that carry a Verilator line point, hit
                 when any point on the line was reached in any instance
 RTL branches    Line and branch points other than whole blocks (the arms of
                 every ``if``, ``else`` and ``case`` item), summed over instances
-Cover points    Bins of the covergroups of section 2.2, less the bins that the
+Cover points    Bins of the covergroups of section 2.3, less the bins that the
                 specification rules out
 ==============  ================================================================
 
@@ -113,7 +113,14 @@ and its reason. Cover bins that the specification rules out are listed in
 ``dv/run_coverage.py`` with their reasons, because Verilator ignores
 ``binsof``.
 
-2.2 Cover points
+2.2 Results
+===========
+
+``make coverage`` has not yet run to the end on this tree, so no line, branch
+or cover point figure is given. The three targets are listed in the known
+issues until it has.
+
+2.3 Cover points
 ================
 
 The cover points are given in the following table. The holders of a line are
@@ -285,3 +292,39 @@ tracker testbench does not check the owner handed to a victim tracker (25),
 and the common testbench builds no RAM small enough for the flop branch of
 ``crw_ram_sp`` (18 and 20).
 
+
+=========================
+5 Continuous integration
+=========================
+
+5.1 Steps
+=========
+
+CI runs ``make lint test elab coverage formal`` through ``.ci/run``, with one
+make job per core. Make runs the independent steps side by side, and the C++
+compiles of every Verilator model draw on the make job server. The top-level
+test model is the longest build, and its tests can start only when it is
+done, so it is started at once. The unit builds, lint, elaboration and the
+proofs run beside it. Each unit starts its tests as soon as its own build is
+done. The top-level tests start with the longest, and ``make coverage`` only
+merges the files that the tests wrote, so it adds no build of its own.
+
+5.2 Cost of the steps
+=====================
+
+The CPU time (user plus system) of each step is given in the following table.
+Each step was run on its own with ``/usr/bin/time`` and with the compiler cache
+off, on a machine shared with other builds. The CPU time does not depend on
+that load, but the wall time of these runs does, so it is not given.
+
+===========================================  ============================  ========  ===========
+Step                                         Measured by                   CPU (s)   Memory (GB)
+===========================================  ============================  ========  ===========
+Verilator lint of the simulation build       ``make lint-sim-verilator``   120.0     1.1
+Verilator lint of the synthesis build        ``make lint-syn-verilator``   104.2     1.1
+Verilator lint of the layout slice           ``make lint-layout-verilator``  12.6    0.1
+slang on the three builds                    ``make lint-*-slang``         5.3       0.1
+Yosys elaboration of the full build          ``make elab-full``            367.1     5.7
+Yosys elaboration of the small build         ``make elab-small``           156.9     2.7
+Top-level model, Verilator conversion        ``make test-top``             156.0     1.7
+===========================================  ============================  ========  ===========

@@ -346,6 +346,8 @@ def main():
         if missed and issue not in known:
             errors.append("%s missed and not listed as %s in %s" %
                           (name, issue, os.path.relpath(args.known, ROOT)))
+        if not missed and issue in known:
+            print("NOTE: %s is listed as a miss but met its target, so its line can go" % issue)
     for error in errors:
         print("COVERAGE FAILED: %s" % error)
     return 1 if errors else 0
