@@ -328,3 +328,32 @@ Yosys elaboration of the full build          ``make elab-full``            367.1
 Yosys elaboration of the small build         ``make elab-small``           156.9     2.7
 Top-level model, Verilator conversion        ``make test-top``             156.0     1.7
 ===========================================  ============================  ========  ===========
+
+5.3 Size of the top-level model
+===============================
+
+The Verilator model of the top-level testbench is about 223 MB of C++, and
+241 MB with coverage. About 170 MB of it is the class of ``crw_slice``,
+because Verilator writes the evaluation functions of the slice
+once for each of its eight instances (about 21 MB each) rather than sharing
+them. Each copy reads the sampled values that the concurrent assertions keep
+for its own instance and the crossbar link registers that drive it, so no two
+copies are the same. Marking the inputs of ``crw_slice`` public
+(``public_flat_rw``) removed the link references but left the eight copies.
+
+Within one copy, the largest blocks are the loops of ``crw_trk`` over its 48
+trackers (the successor wake-up, the completion vector, the victim line
+compare and the issue mux) and the RAM simulation models of the ingress
+buffer and of the memory read and write line buffers. The effect of the loop
+unrolling limit on the conversion is given in the following table. Both
+lower limits leave the compaction loop of ``crw_xbar_snp_in`` rolled, which
+Verilator then reports as a combinational loop (UNOPTFLAT) and evaluates by
+iteration. Neither was compiled or run, so the default is kept.
+
+===================  ==========  ===================
+``--unroll-count``   C++ (MB)    Conversion CPU (s)
+===================  ==========  ===================
+64 (default)         223         156
+32                   146         104
+8                    114         79
+===================  ==========  ===================
