@@ -314,20 +314,35 @@ merges the files that the tests wrote, so it adds no build of its own.
 
 The CPU time (user plus system) of each step is given in the following table.
 Each step was run on its own with ``/usr/bin/time`` and with the compiler cache
-off, on a machine shared with other builds. The CPU time does not depend on
-that load, but the wall time of these runs does, so it is not given.
+off, on a machine shared with other builds. The CPU time depends far less on
+that load than the wall time, which is not given, but it can be somewhat
+higher than on an idle machine.
 
-===========================================  ============================  ========  ===========
-Step                                         Measured by                   CPU (s)   Memory (GB)
-===========================================  ============================  ========  ===========
-Verilator lint of the simulation build       ``make lint-sim-verilator``   120.0     1.1
-Verilator lint of the synthesis build        ``make lint-syn-verilator``   104.2     1.1
-Verilator lint of the layout slice           ``make lint-layout-verilator``  12.6    0.1
-slang on the three builds                    ``make lint-*-slang``         5.3       0.1
-Yosys elaboration of the full build          ``make elab-full``            367.1     5.7
-Yosys elaboration of the small build         ``make elab-small``           156.9     2.7
-Top-level model, Verilator conversion        ``make test-top``             156.0     1.7
-===========================================  ============================  ========  ===========
+===========================================  ================================  ========  ===========
+Step                                         Measured by                       CPU (s)   Memory (GB)
+===========================================  ================================  ========  ===========
+Verilator lint of the simulation build       ``make lint-sim-verilator``       120.0     1.1
+Verilator lint of the synthesis build        ``make lint-syn-verilator``       104.2     1.1
+Verilator lint of the layout slice           ``make lint-layout-verilator``    12.6      0.1
+slang on the three builds                    ``make lint-*-slang``             5.3       0.1
+Yosys elaboration of the full build          ``make elab-full``                367.1     5.7
+Yosys elaboration of the small build         ``make elab-small``               156.9     2.7
+Top-level model, Verilator conversion        ``make test-top``                 156.0     1.7
+Top-level tests, 112 runs without coverage   ``make test-top``                 2,942     0.1
+===========================================  ================================  ========  ===========
+
+The conversion figure is the one that Verilator reports for the build with
+coverage, which converted in 165 s of wall time on three threads. The test
+figure was measured on a model of this RTL built without coverage. Even the
+shortest top-level tests take 11 to 17 CPU seconds each, and the two
+200,000-cycle error injection runs are the longest single tests.
+
+The following were not measured as a whole on this tree. The C++ compile of
+the top-level model with coverage did not finish on the shared machine. Its
+eight fast-path groups hold 17 MB to 25 MB of C++ each, compiled at ``-Os``,
+and one of them took more than 1,000 CPU seconds under that load. The unit builds and tests with
+coverage, the proofs (``make formal``), the coverage merge, and the run time
+of the top-level tests on the model with coverage were not measured either.
 
 5.3 Size of the top-level model
 ===============================
@@ -336,19 +351,19 @@ The Verilator model of the top-level testbench is about 223 MB of C++, and
 241 MB with coverage. About 170 MB of it is the class of ``crw_slice``,
 because Verilator writes the evaluation functions of the slice
 once for each of its eight instances (about 21 MB each) rather than sharing
-them. Each copy reads the sampled values that the concurrent assertions keep
-for its own instance and the crossbar link registers that drive it, so no two
-copies are the same. Marking the inputs of ``crw_slice`` public
+them. Each copy names signals of its own instance, among them the sampled
+values that the concurrent assertions keep and the crossbar link and memory
+response signals that drive it, so no two copies are the same. Marking the inputs of ``crw_slice`` public
 (``public_flat_rw``) removed the link references but left the eight copies.
 
 Within one copy, the largest blocks are the loops of ``crw_trk`` over its 48
 trackers (the successor wake-up, the completion vector, the victim line
 compare and the issue mux) and the RAM simulation models of the ingress
 buffer and of the memory read and write line buffers. The effect of the loop
-unrolling limit on the conversion is given in the following table. Both
-lower limits leave the compaction loop of ``crw_xbar_snp_in`` rolled, which
-Verilator then reports as a combinational loop (UNOPTFLAT) and evaluates by
-iteration. Neither was compiled or run, so the default is kept.
+unrolling limit on the conversion is given in the following table. With
+either lower limit, Verilator reports a combinational loop (UNOPTFLAT) through
+the compaction logic of ``crw_xbar_snp_in`` and evaluates it by iteration.
+Neither model was compiled or run, so the default is kept.
 
 ===================  ==========  ===================
 ``--unroll-count``   C++ (MB)    Conversion CPU (s)
