@@ -85,7 +85,9 @@ its result and its coverage file.
 the files of the passing tests with ``verilator_coverage`` and writes the
 report to ``BUILD/coverage/coverage.txt`` and annotated sources to
 ``BUILD/coverage/annotate``. A known failure is left out of the figures and
-named in the report. The figures are defined in the following table.
+named in the report, and so is every RTL module that no test builds, because
+it has no coverage point to count. The figures are defined in the following
+table.
 
 ==============  ================================================================
 Figure          Definition

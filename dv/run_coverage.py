@@ -315,6 +315,14 @@ def main():
             handle.write("%-17s %6.1f%%  target %-9s %s\n" %
                          (label, figures[name], goal, "met" if met else "MISSED"))
 
+        # A module that no test builds has no points, so it is named here instead
+        handle.write("\nRTL modules with no coverage point\n")
+        for folder, _, names in sorted(os.walk(os.path.join(ROOT, "rtl"))):
+            for name in sorted(names):
+                source = os.path.relpath(os.path.join(folder, name), ROOT)
+                if name.endswith(".sv") and not name.endswith("_pkg.sv") and source not in table:
+                    handle.write("  %s\n" % source)
+
         handle.write("\nExclusions (%s)\n" % os.path.relpath(args.exclusions, ROOT))
         for source, first, last, reason, count in entries:
             handle.write("  %s:%d-%d  %d points  %s\n" % (source, first, last, count, reason))
