@@ -342,7 +342,8 @@ shortest top-level tests take 11 to 17 CPU seconds each, and the two
 The following were not measured as a whole on this tree. The C++ compile of
 the top-level model with coverage did not finish on the shared machine. Its
 eight fast-path groups hold 17 MB to 25 MB of C++ each, compiled at ``-Os``,
-and one of them took more than 1,000 CPU seconds under that load. The unit builds and tests with
+and those that were watched took from about 240 to more than 1,000 CPU
+seconds each under that load. The unit builds and tests with
 coverage, the proofs (``make formal``), the coverage merge, and the run time
 of the top-level tests on the model with coverage were not measured either.
 
