@@ -76,8 +76,8 @@ Every test model is built with coverage. The top-level testbench and the unit
 testbenches are built with Verilator's ``--coverage-line`` on the RTL only
 (``dv/coverage/rtl_only.vlt``), and the top-level testbench also with its cover
 points (``CRW_COVERAGE`` and ``--coverage-user``). ``make test`` therefore runs
-on the same models as ``make coverage``, and every test passes or fails exactly
-as it would without coverage, with assertions on. Each test writes its own
+on the same models as ``make coverage``, and a test passes or fails by the same
+rules as without coverage, with assertions on. Each test writes its own
 coverage file, and each runner writes a results file that names every test,
 its result and its coverage file.
 
@@ -94,8 +94,9 @@ Figure          Definition
 ==============  ================================================================
 RTL lines       Source lines of ``rtl`` that carry a Verilator line point, hit
                 when any point on the line was reached in any instance
-RTL branches    Line and branch points other than whole blocks (the arms of
-                every ``if``, ``else`` and ``case`` item), summed over instances
+RTL branches    Line and branch points other than whole blocks (each arm of
+                an ``if``, a ``case`` or a conditional operator), summed over
+                instances
 Cover points    Bins of the covergroups of section 2.3, less the bins that the
                 specification rules out
 ==============  ================================================================
