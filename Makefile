@@ -17,7 +17,8 @@ VLT      := rtl/lint/waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
-.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top elab elab-full elab-small \
+.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top coverage-unit coverage-top \
+        elab elab-full elab-small \
         coverage model formal mutants synth floorplan pnr gate-x clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang
@@ -55,7 +56,7 @@ lint-layout-slang:
 	$(SLANG) -DSYNTHESIS --top crw_slice_layout -f $(RTL_F) $(MACROS) syn/crw_slice_layout.sv
 
 # =============================================================================
-# Tests
+# Tests and coverage
 # =============================================================================
 
 # The top-level model is the longest build, so it shares the machine with the unit builds
@@ -68,10 +69,19 @@ test-unit:
 test-top:
 	python3 dv/run_tests.py --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
 
-# Functional cover points of the top-level tests, merged over the passing
-# tests (outside CI)
-coverage:
-	python3 dv/run_coverage.py --build-dir $(BUILD)/coverage --jobs $(JOBS) --build-jobs $(JOBS)
+# RTL lines and branches of every test against 90%, and the cover points of the top-level
+# tests, from models built with coverage in their own folder (outside CI). A figure under its
+# target is a miss listed in dv/tests/known_issues.txt and does not fail the target. A test
+# that did not run, a missing coverage file, an unparsed line, a stale exclusion or an
+# unlisted miss fails it.
+coverage: coverage-unit coverage-top
+	python3 dv/run_coverage.py --top $(BUILD)/coverage/top --unit $(BUILD)/coverage/unit --out $(BUILD)/coverage/report
+
+coverage-unit:
+	python3 dv/run_unit.py --coverage --build $(BUILD)/coverage/unit --jobs $(JOBS) --build-jobs $(JOBS)
+
+coverage-top:
+	python3 dv/run_tests.py --coverage --build-dir $(BUILD)/coverage/top --jobs $(JOBS) --build-jobs $(JOBS)
 
 # =============================================================================
 # Elaboration in Yosys

@@ -65,23 +65,67 @@ of its AR and its last beat. The reference records every change of a line
 while a read of it is open, so a line changed more than once in one cycle
 keeps each of its values.
 
-=======================
-2 Functional coverage
-=======================
+============
+2 Coverage
+============
 
-2.1 Cover points
+2.1 Method
+==========
+
+``make coverage`` builds its own models with coverage, apart from those of
+``make test``. The top-level testbench and the unit testbenches are built with
+Verilator's ``--coverage-line`` on the RTL only (``dv/coverage/rtl_only.vlt``),
+and the top-level testbench also with its cover points (``CRW_COVERAGE`` and
+``--coverage-user``). A test passes or fails on these models by the same rules
+as in ``make test``, with assertions on. Each test writes its own coverage
+file, and each runner writes a results file that names every test, its result
+and its coverage file.
+
+``make coverage`` runs every test on those models and then
+``dv/run_coverage.py``, which merges
+the files of the passing tests with ``verilator_coverage`` and writes the
+report to ``BUILD/coverage/coverage.txt`` and annotated sources to
+``BUILD/coverage/annotate``. A known failure is left out of the figures and
+named in the report, and so is every RTL module that no test builds, because
+it has no coverage point to count. The figures are defined in the following
+table.
+
+==============  ================================================================
+Figure          Definition
+==============  ================================================================
+RTL lines       Source lines of ``rtl`` that carry a Verilator line point, hit
+                when any point on the line was reached in any instance
+RTL branches    Line and branch points other than whole blocks (each arm of
+                an ``if``, a ``case`` or a conditional operator), summed over
+                instances
+Cover points    Bins of the covergroups of section 2.3, less the bins that the
+                specification rules out
+==============  ================================================================
+
+The target is 90% of the RTL lines and 90% of the RTL branches, and every bin
+of the cover points. A figure under its target does not fail the target. It
+must then be listed in ``dv/tests/known_issues.txt`` (as
+``coverage_rtl_lines``, ``coverage_rtl_branches`` or ``coverage_cover_points``),
+and an unlisted miss fails it. The target also fails when a listed test did
+not run or failed outside the known issues, when a passing test wrote no
+coverage file, when a line of a results, coverage or lcov file cannot be
+parsed, when an exclusion matches no point, or when an excluded bin is hit.
+
+RTL lines and branches are left out only through
+``dv/coverage/exclusions.txt``, in which every entry gives a file, a line range
+and its reason. Cover bins that the specification rules out are listed in
+``dv/run_coverage.py`` with their reasons, because Verilator ignores
+``binsof``.
+
+2.2 Results
+===========
+
+``make coverage`` has not yet run to the end on this tree, so no line, branch
+or cover point figure is given. The three targets are listed in the known
+issues until it has.
+
+2.3 Cover points
 ================
-
-``make coverage`` builds the testbench with its cover points (``CRW_COVERAGE``
-and Verilator's ``--coverage-user``) in ``BUILD/coverage``, runs the tests,
-merges the coverage files of the passing tests with ``verilator_coverage``,
-and writes the bins of each cover point to ``BUILD/coverage/coverage.txt``.
-It fails when a bin is never hit, when a bin that the specification rules
-out is hit, or when a test outside the known issues fails. The bins ruled
-out are listed in ``dv/run_coverage.py`` with their reasons, because
-Verilator ignores ``binsof``. The target is not part of CI, and it has not
-yet been run over the test list, so no coverage figure is given. The RTL
-line and branch coverage is not measured yet.
 
 The cover points are given in the following table. The holders of a line are
 those of the reference model when the request is made. A read is counted as
@@ -439,3 +483,86 @@ and one unit's netlist cannot take the place of its RTL there, because
 Verilator does not simulate the ASAP7 cell models (their UDP tables) and
 Icarus Verilog does not read ``crw_pkg``. A netlist of all of ``crw_hn`` at
 layout sizes has not been made either.
+
+
+=========================
+6 Continuous integration
+=========================
+
+6.1 Steps
+=========
+
+CI runs ``make lint test elab formal mutants`` through ``.ci/run``, with one
+make job per core. Make runs the independent steps side by side, and the C++
+compiles of every Verilator model draw on the make job server. The top-level
+test model is the longest build, and its tests can start only when it is
+done, so it is started at once. The unit builds, lint, elaboration, the proofs
+and the mutant builds run beside it. Each unit starts its tests as soon as its
+own build is done, and the top-level tests start with the longest.
+``make coverage`` is not yet in CI, because its top-level model with coverage
+has not been built and run to the end, and its cost is not known.
+
+6.2 Cost of the steps
+=====================
+
+The CPU time (user plus system) of each step is given in the following table.
+Each step was run on its own with ``/usr/bin/time`` and with the compiler cache
+off, on a machine shared with other builds. The CPU time depends far less on
+that load than the wall time, which is not given, but it can be somewhat
+higher than on an idle machine.
+
+===========================================  ================================  ========  ===========
+Step                                         Measured by                       CPU (s)   Memory (GB)
+===========================================  ================================  ========  ===========
+Verilator lint of the simulation build       ``make lint-sim-verilator``       120.0     1.1
+Verilator lint of the synthesis build        ``make lint-syn-verilator``       104.2     1.1
+Verilator lint of the layout slice           ``make lint-layout-verilator``    12.6      0.1
+slang on the three builds                    ``make lint-*-slang``             5.3       0.1
+Yosys elaboration of the full build          ``make elab-full``                367.1     5.7
+Yosys elaboration of the small build         ``make elab-small``               156.9     2.7
+Top-level model, Verilator conversion        ``make test-top``                 156.0     1.7
+Top-level tests, 112 runs without coverage   ``make test-top``                 2,942     0.1
+===========================================  ================================  ========  ===========
+
+The conversion figure is the one that Verilator reports for the build with
+coverage, which converted in 165 s of wall time on three threads. The test
+figure was measured on a model of this RTL built without coverage. Even the
+shortest top-level tests take 11 to 17 CPU seconds each, and the two
+200,000-cycle error injection runs are the longest single tests.
+
+The following were not measured as a whole on this tree. The C++ compile of
+the top-level model with coverage did not finish on the shared machine. Its
+eight fast-path groups hold 17 MB to 25 MB of C++ each, compiled at ``-Os``,
+and those that were watched took from about 240 to more than 1,000 CPU
+seconds each under that load. The unit builds and tests with
+coverage, the proofs (``make formal``), the coverage merge, and the run time
+of the top-level tests on the model with coverage were not measured either.
+
+6.3 Size of the top-level model
+===============================
+
+The Verilator model of the top-level testbench is about 223 MB of C++, and
+241 MB with coverage. About 170 MB of it is the class of ``crw_slice``,
+because Verilator writes the evaluation functions of the slice
+once for each of its eight instances (about 21 MB each) rather than sharing
+them. Each copy names signals of its own instance, among them the sampled
+values that the concurrent assertions keep and the crossbar link and memory
+response signals that drive it, so no two copies are the same. Marking the inputs of ``crw_slice`` public
+(``public_flat_rw``) removed the link references but left the eight copies.
+
+Within one copy, the largest blocks are the loops of ``crw_trk`` over its 48
+trackers (the successor wake-up, the completion vector, the victim line
+compare and the issue mux) and the RAM simulation models of the ingress
+buffer and of the memory read and write line buffers. The effect of the loop
+unrolling limit on the conversion is given in the following table. With
+either lower limit, Verilator reports a combinational loop (UNOPTFLAT) through
+the compaction logic of ``crw_xbar_snp_in`` and evaluates it by iteration.
+Neither model was compiled or run, so the default is kept.
+
+===================  ==========  ===================
+``--unroll-count``   C++ (MB)    Conversion CPU (s)
+===================  ==========  ===================
+64 (default)         223         156
+32                   146         104
+8                    114         79
+===================  ==========  ===================
