@@ -29,9 +29,9 @@ Core model             MOESI private cache of one core port, with credits,
 I/O model              AXI4 manager of one I/O port, with INCR, WRAP and FIXED
                        bursts of every size, malformed bursts, valid gaps and
                        ready backpressure
-Memory model           AXI4 subordinate of one slice, with latency,
-                       backpressure, interleaved R beats, read and write errors
-                       and poison
+Memory model           AXI4 subordinate of one slice, with fixed or random
+                       latency per transaction, backpressure, out-of-order and
+                       interleaved R beats, read and write errors and poison
 APB model              APB4 requester
 Reference model        Golden value, version and poison of every line, and its
                        holders, for the single-writer and last-write checks
@@ -41,7 +41,20 @@ Register reference     Reset values, access types, error records, counters,
                        thresholds and the interrupt
 =====================  ==========================================================
 
-1.2 I/O writes and atomics
+1.2 Memory latency
+==================
+
+A memory model answers a read 48 cycles and a write 48 cycles after it
+accepts the transaction, unless a test sets other values. When a test gives
+a range (``+mem_latency`` to ``+mem_latency_max`` for reads,
+``+mem_wr_latency`` to ``+mem_wr_latency_max`` for writes), each transaction
+draws its own latency from it, so reads of different IDs complete out of
+order. The draws come from a random stream of their own, seeded from the test
+seed, so a test with a fixed latency sees exactly the traffic that it saw
+before the range was added. A test with a read range fails when no read
+completed ahead of an older one.
+
+1.3 I/O writes and atomics
 ==========================
 
 An I/O write line or an atomic is pending in the reference from its issue
@@ -51,14 +64,24 @@ is checked against every order of the pending operations of its line, with
 the writes of one AXI ID kept in order.
 
 An atomic is recorded under its requester's node ID and transaction ID, and
-its CompData is paired with that record. A delivery cannot tell two
-identical atomics apart, so it may place them in the other order. Their line
-values are the same in both orders, and only their old values differ, so the
-two records are traded when the CompData shows the other order. Different
-operations that commute (two adds, for example) are not traded. A delivery
-that shows both applied commits them in the first order that matches, and a
-CompData that shows the other order is then reported as a wrong old value.
-This limit is listed in the known issues.
+its CompData is paired with that record. A delivery that shows several
+pending operations applied, and an atomic CompData that shows others applied
+before it, commit them in the first order found. Operations that commute (two
+adds, for example) reach the same line in more than one order, so the
+reference keeps every other order of the same operations that reaches the
+same line value and poison as a candidate, up to 64 candidates. The old value
+in each later CompData of those atomics removes the candidates that disagree
+with it, and the CompData is reported as a wrong old value only when no
+candidate is left. Each candidate's intermediate values are also offered to
+the I/O reads open at that time.
+
+Two limits remain. The operations committed together are always the set that
+the search found first, so a delivery that two different sets of pending
+operations explain is taken as the first set. An order that reaches a
+different line value than the first order is not kept, because the line
+value is what later deliveries are checked against. Identical atomics whose
+records were committed singly are traded when a CompData shows the other
+order, as before.
 
 An I/O read may return any value that its line holds between the acceptance
 of its AR and its last beat. The reference records every change of a line

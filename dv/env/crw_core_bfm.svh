@@ -128,6 +128,7 @@ class crw_core_bfm;
   bit               record;
   bit               snoop_mute;
   bit               hold_snp_credits;
+  bit               hold_dat_credits;
   bit               stalled;
   bit               disabled;
   longint unsigned  disabled_cycle;
@@ -1263,7 +1264,7 @@ class crw_core_bfm;
       rsp_owed--;
       rsp_free++;
     end
-    if (dat_owed > 0 && !rng.percent(cfg.core_bp)) begin
+    if (dat_owed > 0 && !hold_dat_credits && !rng.percent(cfg.core_bp)) begin
       port.dat_credit = 1'b1;
       dat_owed--;
       dat_free++;

@@ -373,6 +373,7 @@ class crw_env;
     foreach (cores[core]) cores[core].final_check();
     foreach (mems[slice]) mems[slice].final_check();
     foreach (ios[port]) ios[port].final_check();
+    check_latency_spread();
     summary();
     if (sb.errors == 0) begin
       $display("TEST PASSED %s", cfg.test);
@@ -383,6 +384,15 @@ class crw_env;
     end
   endfunction
 
+  // A run with a latency range must have seen reads complete out of order
+  function void check_latency_spread();
+    longint unsigned overtaking;
+    if (cfg.mem_latency_max <= cfg.mem_latency) return;
+    overtaking = 0;
+    foreach (mems[slice]) overtaking += mems[slice].reads_overtaking;
+    if (overtaking == 0) sb.fail("mem", "no read completed ahead of an older read");
+  endfunction
+
   function void summary();
     longint unsigned reads;
     longint unsigned writes;
@@ -390,13 +400,19 @@ class crw_env;
     longint unsigned write_errors;
     longint unsigned retried;
     longint unsigned snoops;
+    longint unsigned reads_overtaking;
+    longint unsigned writes_overtaking;
     reads = 0;
     writes = 0;
     read_errors = 0;
     write_errors = 0;
     retried = 0;
     snoops = 0;
+    reads_overtaking = 0;
+    writes_overtaking = 0;
     foreach (mems[slice]) begin
+      reads_overtaking += mems[slice].reads_overtaking;
+      writes_overtaking += mems[slice].writes_overtaking;
       reads += mems[slice].reads_accepted;
       writes += mems[slice].writes_accepted;
       read_errors += mems[slice].read_errors;
@@ -422,6 +438,11 @@ class crw_env;
             write_errors,
             retried,
             sb.worst_grant_wait
+            ));
+    sb.info($sformatf(
+            "summary: memory returned %0d reads and %0d B ahead of older ones",
+            reads_overtaking,
+            writes_overtaking
             ));
     sb.info($sformatf(
             "summary: %0d beats checked, %0d poisoned beats",

@@ -30,23 +30,24 @@ class crw_mem_model;
   crw_scoreboard          sb;
   crw_ref_model           ref_model;
   crw_rng                 rng;
+  crw_rng                 latency_rng;
   virtual crw_tb_if       vif;
 
-  line_t                  store           [line_addr_t];
-  logic             [1:0] store_poison    [line_addr_t];
-  bit                     store_lost      [line_addr_t];
-  int unsigned            force_error     [line_addr_t];
-  int unsigned            force_poison    [line_addr_t];
-  bit                     error_lines     [line_addr_t];
+  line_t                  store             [line_addr_t];
+  logic             [1:0] store_poison      [line_addr_t];
+  bit                     store_lost        [line_addr_t];
+  int unsigned            force_error       [line_addr_t];
+  int unsigned            force_poison      [line_addr_t];
+  bit                     error_lines       [line_addr_t];
 
-  read_t                  reads           [          $];
-  aw_t                    aw_q            [          $];
-  axi_w_t                 w_q             [          $];
-  b_t                     b_q             [          $];
+  read_t                  reads             [          $];
+  aw_t                    aw_q              [          $];
+  axi_w_t                 w_q               [          $];
+  b_t                     b_q               [          $];
   int unsigned            writes_open;
-  int unsigned            writing         [line_addr_t];
-  bit                     read_ids        [   axi_id_t];
-  bit                     write_ids       [   axi_id_t];
+  int unsigned            writing           [line_addr_t];
+  bit                     read_ids          [   axi_id_t];
+  bit                     write_ids         [   axi_id_t];
 
   axi_rsp_t               rsp;
   int                     r_pick;
@@ -61,6 +62,8 @@ class crw_mem_model;
   longint unsigned        writes_accepted;
   longint unsigned        read_errors;
   longint unsigned        write_errors;
+  longint unsigned        reads_overtaking;
+  longint unsigned        writes_overtaking;
   int unsigned            max_reads_open;
   longint unsigned        open_sum;
   longint unsigned        open_cycles;
@@ -72,6 +75,7 @@ class crw_mem_model;
     this.ref_model = sb.ref_model;
     this.vif = vif;
     rng = new(cfg.stream("mem", slice));
+    latency_rng = new(cfg.stream("mem_latency", slice));
     reset();
   endfunction
 
@@ -104,6 +108,18 @@ class crw_mem_model;
   function logic [1:0] peek_poison(line_addr_t line);
     if (store_poison.exists(line)) return store_poison[line];
     return 2'b00;
+  endfunction
+
+  // The latency draws come from their own stream, so a run with a fixed
+  // latency makes exactly the draws it made before the range existed
+  function int unsigned read_latency();
+    if (cfg.mem_latency_max <= cfg.mem_latency) return cfg.mem_latency;
+    return latency_rng.between(cfg.mem_latency, cfg.mem_latency_max);
+  endfunction
+
+  function int unsigned write_latency();
+    if (cfg.mem_wr_latency_max <= cfg.mem_wr_latency) return cfg.mem_wr_latency;
+    return latency_rng.between(cfg.mem_wr_latency, cfg.mem_wr_latency_max);
   endfunction
 
   function bit idle();
@@ -168,7 +184,7 @@ class crw_mem_model;
     read_ids[ax.id] = 1;
     entry.id = ax.id;
     entry.line = line;
-    entry.ready = sb.cycle + cfg.mem_latency + extra_latency;
+    entry.ready = sb.cycle + read_latency() + extra_latency;
     entry.sent = 0;
     entry.data = peek(line);
     entry.poison = peek_poison(line);
@@ -253,7 +269,7 @@ class crw_mem_model;
       if (problem != "") sb.fail(name(), problem);
       done.id = entry.id;
       done.line = entry.line;
-      done.ready = sb.cycle + cfg.mem_wr_latency;
+      done.ready = sb.cycle + write_latency();
       done.resp = AxiRespOkay;
       if (rng.per10k(cfg.mem_wr_err)) begin
         done.resp = rng.percent(50) ? AxiRespSlvErr : AxiRespDecErr;
@@ -381,6 +397,7 @@ class crw_mem_model;
     if (rsp.r_valid && req.r_ready) begin
       reads[r_pick].sent++;
       if (reads[r_pick].sent == BeatsPerLine) begin
+        if (r_pick > 0) reads_overtaking++;
         read_ids.delete(reads[r_pick].id);
         reads.delete(r_pick);
       end
@@ -390,6 +407,7 @@ class crw_mem_model;
     if (rsp.b_valid && req.b_ready) begin
       line_addr_t line;
       line = b_q[b_pick].line;
+      if (b_pick > 0) writes_overtaking++;
       write_ids.delete(b_q[b_pick].id);
       if (--writing[line] == 0) writing.delete(line);
       b_q.delete(b_pick);

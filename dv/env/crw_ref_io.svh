@@ -40,8 +40,17 @@
     int unsigned version;
   } io_view_t;
 
+  // Line state that an order of pending operations passes through
+  typedef struct {
+    line_t      value;
+    bit         maybe;
+    bit         unknown;
+    logic [1:0] must;
+  } io_state_t;
+
   localparam int unsigned IoOrderDepth = 20;
   localparam int unsigned IoSearchBudget = 2000;
+  localparam int unsigned IoBatchOrders = 64;
 
   io_op_t                 io_ops[int unsigned];
   int unsigned            io_pending           [line_addr_t] [$];
@@ -55,6 +64,17 @@
   longint unsigned        io_commits;
   longint unsigned        io_commits_early;
   longint unsigned        io_atomics;
+
+  // Orders of one batch of commits that the ports have not told apart yet.
+  // Candidate c keeps the old value of batch atomic k at c * atoms + k.
+  int unsigned            io_batch_of          [int unsigned];
+  int unsigned            io_batch_atoms       [int unsigned] [$];
+  logic            [63:0] io_batch_old         [int unsigned] [$];
+  bit                     io_batch_maybe       [int unsigned] [$];
+  bit                     io_batch_must        [int unsigned] [$];
+  int unsigned            io_next_batch;
+  longint unsigned        io_batches;
+  longint unsigned        io_batch_reorders;
 
   // ===========================================================================
   // Atomic ALU
@@ -124,6 +144,36 @@
     result = atom_alu(op.op, op.dw, old_value, op.operand, op.compare);
     for (int index = 0; index < bytes; index++) value[(offset+index)*8+:8] = result[index*8+:8];
     return value;
+  endfunction
+
+  // One operation on a line state, with the poison rules of io_commit
+  function io_state_t io_step(io_state_t state, io_op_t op, output logic [63:0] old_value,
+                              output bit old_maybe, output bit old_must);
+    io_state_t next;
+    next = state;
+    next.value = io_apply(state.value, op, old_value);
+    old_maybe = state.maybe || state.unknown;
+    old_must = state.must != 2'b00;
+    if (!op.atomic && op.mask == '1) begin
+      next.unknown = 0;
+      next.maybe = op.poison != 2'b00;
+      next.must = op.poison;
+    end else if (!op.atomic) begin
+      next.must |= op.poison;
+      if (op.poison != 2'b00) next.maybe = 1;
+    end
+    if (next.must != 2'b00) next.maybe = 1;
+    return next;
+  endfunction
+
+  function io_state_t io_state_now(line_addr_t line);
+    io_state_t state;
+    touch(line);
+    state.value   = golden[line].value;
+    state.maybe   = golden[line].maybe_poison;
+    state.unknown = golden[line].unknown;
+    state.must    = io_must_of(line);
+    return state;
   endfunction
 
   // Poison that the line must carry now, zero when the record is stale
@@ -283,6 +333,7 @@
   function void io_write_drop(int unsigned handle);
     line_addr_t line;
     if (!io_ops.exists(handle)) return;
+    io_batch_leave(handle);
     line = io_ops[handle].line;
     if (io_pending.exists(line)) begin
       foreach (io_pending[line][index]) begin
@@ -401,13 +452,17 @@
       width_mask = dw ? '1 : 64'hFFFF_FFFF;
       twin = -1;
       if (io_ops[found].committed) begin
-        if ((io_ops[found].old_value & width_mask) !== (atomic_reply & width_mask))
+        if (!io_batch_narrow(found, atomic_reply, 1'b0) &&
+            (io_ops[found].old_value & width_mask) !== (atomic_reply & width_mask))
           twin = io_twin_of(found, atomic_reply);
       end else if (!io_place_atomic(found, atomic_reply)) begin
         twin = io_twin_of(found, atomic_reply);
       end
       if (twin >= 0) found = io_trade(found, twin);
+    end else if (io_ops[found].committed) begin
+      void'(io_batch_narrow(found, atomic_reply, 1'b1));
     end
+    io_batch_leave(found);
     if (!io_ops[found].committed) io_commit(found);
     entry = io_ops[found];
     io_ops.delete(found);
@@ -429,6 +484,242 @@
       io_set_must(line, 2'b11);
     end
     return problem;
+  endfunction
+
+  // ===========================================================================
+  // Batches of commits
+  // ===========================================================================
+
+  // A delivery that shows several pending operations applied, or an atomic
+  // whose CompData shows others applied before it, commits them in the first
+  // order found. Every other order of the same operations that reaches the
+  // same line state is kept as a candidate, and the CompData of each atomic
+  // of the batch then drops the candidates that disagree with its old value.
+
+  function bit io_same_state(io_state_t first, io_state_t second);
+    return first.value === second.value && first.maybe == second.maybe &&
+        first.unknown == second.unknown && first.must == second.must;
+  endfunction
+
+  // A racing I/O read may see the line between two operations of any order
+  function void io_note_state(line_addr_t line, io_state_t state);
+    io_view_t view;
+    if (!io_watchers.exists(line)) return;
+    view.value   = state.value;
+    view.version = golden[line].version;
+    view.maybe   = state.maybe;
+    view.unknown = state.unknown;
+    view.must    = state.must;
+    foreach (io_watchers[line][watch]) io_views[watch][line].push_back(view);
+  endfunction
+
+  function bit io_order_fits(line_addr_t line, int unsigned order[$], int last, io_state_t start,
+                             io_state_t goal);
+    io_state_t   state;
+    logic [63:0] old_value;
+    logic [63:0] width_mask;
+    bit          old_maybe;
+    bit          old_must;
+    state = start;
+    foreach (order[index]) begin
+      state = io_step(state, io_ops[order[index]], old_value, old_maybe, old_must);
+    end
+    if (last >= 0) begin
+      width_mask = io_ops[last].dw ? '1 : 64'hFFFF_FFFF;
+      state = io_step(state, io_ops[last], old_value, old_maybe, old_must);
+      if ((old_value & width_mask) !== (atomic_reply & width_mask)) return 0;
+    end
+    return io_same_state(state, goal);
+  endfunction
+
+  // Orders of the set, with the writes of one stream kept in their order
+  function void io_orders(line_addr_t line, ref int unsigned set[$], input int last,
+                          input io_state_t start, input io_state_t goal,
+                          ref int unsigned order[$], ref int unsigned orders[$],
+                          ref int unsigned budget);
+    if (order.size() == set.size()) begin
+      if (io_order_fits(line, order, last, start, goal)) begin
+        foreach (order[index]) orders.push_back(order[index]);
+      end
+      return;
+    end
+    if (budget == 0 || orders.size() >= IoBatchOrders * set.size()) return;
+    budget--;
+    foreach (set[index]) begin
+      bit blocked;
+      if (set[index] inside {order}) continue;
+      blocked = 0;
+      for (int earlier = 0; earlier < index; earlier++) begin
+        if (!(set[earlier] inside {order}) && !io_ops[set[index]].atomic &&
+            !io_ops[set[earlier]].atomic && io_ops[set[earlier]].stream == io_ops[set[index]].stream)
+          blocked = 1;
+      end
+      if (blocked) continue;
+      order.push_back(set[index]);
+      io_orders(line, set, last, start, goal, order, orders, budget);
+      void'(order.pop_back());
+    end
+  endfunction
+
+  // Called before the first order is committed. The set is taken in pending
+  // order, so that the stream rule can be applied to it.
+  function void io_batch(line_addr_t line, int unsigned first[$], int last);
+    int unsigned set    [$];
+    int unsigned order  [$];
+    int unsigned orders [$];
+    int unsigned atoms  [$];
+    int unsigned budget;
+    int unsigned count;
+    int unsigned batch;
+    io_state_t   start;
+    io_state_t   goal;
+    logic [63:0] old_value;
+    bit          old_maybe;
+    bit          old_must;
+    if (first.size() < 2) return;
+    foreach (io_pending[line][index]) begin
+      if (io_pending[line][index] inside {first}) set.push_back(io_pending[line][index]);
+    end
+    start = io_state_now(line);
+    goal = start;
+    foreach (first[index]) goal = io_step(goal, io_ops[first[index]], old_value, old_maybe, old_must);
+    if (last >= 0) goal = io_step(goal, io_ops[last], old_value, old_maybe, old_must);
+    budget = IoSearchBudget;
+    io_orders(line, set, last, start, goal, order, orders, budget);
+    count = orders.size() / set.size();
+
+    // Intermediate values of every candidate, for open I/O reads and for
+    // stale copies that reach memory later
+    for (int candidate = 0; candidate < count; candidate++) begin
+      io_state_t       state;
+      longint unsigned digest;
+      state = start;
+      for (int step = 0; step + ((last >= 0) ? 0 : 1) < set.size(); step++) begin
+        state = io_step(state, io_ops[orders[candidate*set.size()+step]], old_value, old_maybe,
+                        old_must);
+        io_note_state(line, state);
+        digest = crw_digest(state.value);
+        if (!versions[line].exists(digest)) versions[line][digest] = golden[line].version + step + 1;
+      end
+    end
+
+    foreach (first[index]) if (io_ops[first[index]].atomic) atoms.push_back(first[index]);
+    if (count < 2 || atoms.size() == 0) return;
+    batch = io_next_batch++;
+    io_batches++;
+    io_batch_atoms[batch] = atoms;
+
+    // the committed order is candidate 0
+    for (int candidate = -1; candidate < int'(count); candidate++) begin
+      io_state_t   state;
+      logic [63:0] olds   [int unsigned];
+      bit          maybes [int unsigned];
+      bit          musts  [int unsigned];
+      bit          same;
+      same = (candidate >= 0);
+      for (int step = 0; step < set.size() && candidate >= 0; step++) begin
+        if (orders[candidate*set.size()+step] != first[step]) same = 0;
+      end
+      if (same) continue;
+      state = start;
+      for (int step = 0; step < set.size(); step++) begin
+        int unsigned handle;
+        handle = (candidate < 0) ? first[step] : orders[candidate*set.size()+step];
+        state = io_step(state, io_ops[handle], old_value, old_maybe, old_must);
+        olds[handle] = old_value;
+        maybes[handle] = old_maybe;
+        musts[handle] = old_must;
+      end
+      foreach (atoms[index]) begin
+        io_batch_old[batch].push_back(olds[atoms[index]]);
+        io_batch_maybe[batch].push_back(maybes[atoms[index]]);
+        io_batch_must[batch].push_back(musts[atoms[index]]);
+      end
+    end
+    foreach (atoms[index]) io_batch_of[atoms[index]] = batch;
+  endfunction
+
+  function void io_batch_leave(int unsigned handle);
+    int unsigned batch;
+    int unsigned atoms;
+    int          slot;
+    if (!io_batch_of.exists(handle)) return;
+    batch = io_batch_of[handle];
+    io_batch_of.delete(handle);
+    atoms = io_batch_atoms[batch].size();
+    slot  = -1;
+    foreach (io_batch_atoms[batch][index]) if (io_batch_atoms[batch][index] == handle) slot = index;
+    if (slot < 0) return;
+    for (int entry = int'(io_batch_old[batch].size()) - int'(atoms) + slot; entry >= 0;
+         entry -= int'(atoms)) begin
+      io_batch_old[batch].delete(entry);
+      io_batch_maybe[batch].delete(entry);
+      io_batch_must[batch].delete(entry);
+    end
+    io_batch_atoms[batch].delete(slot);
+    if (io_batch_atoms[batch].size() == 0) begin
+      io_batch_atoms.delete(batch);
+      io_batch_old.delete(batch);
+      io_batch_maybe.delete(batch);
+      io_batch_must.delete(batch);
+    end
+  endfunction
+
+  // Keeps the candidates in which the atomic returned the reply (every
+  // candidate for a poisoned reply) and takes its old value and poison rules
+  // from them; returns 0 when none is left
+  function bit io_batch_narrow(int unsigned handle, logic [63:0] reply, logic reply_poison);
+    int unsigned batch;
+    int unsigned atoms;
+    int unsigned count;
+    int          slot;
+    int          kept  [$];
+    logic [63:0] width_mask;
+    if (!io_batch_of.exists(handle)) return 0;
+    batch = io_batch_of[handle];
+    atoms = io_batch_atoms[batch].size();
+    count = io_batch_old[batch].size() / atoms;
+    slot  = -1;
+    foreach (io_batch_atoms[batch][index]) if (io_batch_atoms[batch][index] == handle) slot = index;
+    if (slot < 0) return 0;
+    width_mask = io_ops[handle].dw ? '1 : 64'hFFFF_FFFF;
+    for (int candidate = 0; candidate < count; candidate++) begin
+      if (reply_poison ||
+          (io_batch_old[batch][candidate*atoms+slot] & width_mask) === (reply & width_mask))
+        kept.push_back(candidate);
+    end
+    if (kept.size() == 0) return 0;
+    if (kept[0] != 0) io_batch_reorders++;
+
+    io_ops[handle].old_value = io_batch_old[batch][kept[0]*atoms+slot];
+    io_ops[handle].old_maybe = 0;
+    io_ops[handle].old_must  = 1;
+    foreach (kept[index]) begin
+      if (io_batch_maybe[batch][kept[index]*atoms+slot]) io_ops[handle].old_maybe = 1;
+      if (!io_batch_must[batch][kept[index]*atoms+slot]) io_ops[handle].old_must = 0;
+    end
+
+    for (int candidate = int'(count) - 1; candidate >= 0; candidate--) begin
+      if (candidate inside {kept}) continue;
+      for (int entry = candidate * int'(atoms) + int'(atoms) - 1; entry >= candidate * int'(atoms);
+           entry--) begin
+        io_batch_old[batch].delete(entry);
+        io_batch_maybe[batch].delete(entry);
+        io_batch_must[batch].delete(entry);
+      end
+    end
+
+    // the other atomics follow the first candidate left
+    foreach (io_batch_atoms[batch][index]) begin
+      int unsigned other;
+      other = io_batch_atoms[batch][index];
+      if (other == handle || !io_ops.exists(other)) continue;
+      io_ops[other].old_value = io_batch_old[batch][index];
+      io_ops[other].old_maybe = io_batch_maybe[batch][index];
+      io_ops[other].old_must  = io_batch_must[batch][index];
+    end
+    io_batch_leave(handle);
+    return 1;
   endfunction
 
   // ===========================================================================
@@ -477,6 +768,7 @@
     if (!io_pending.exists(line)) return 0;
     budget = IoSearchBudget;
     if (!io_search(line, golden[line].value, value, mask, order, budget)) return 0;
+    io_batch(line, order, -1);
     foreach (order[index]) io_commit(order[index]);
     io_commits_early += order.size();
     return 1;
@@ -546,6 +838,7 @@
     budget = IoSearchBudget;
     atomic_reply = reply;
     if (!io_order_atomic(handle, golden[line].value, order, budget)) return 0;
+    io_batch(line, order, int'(handle));
     foreach (order[index]) io_commit(order[index]);
     io_commits_early += order.size();
     io_commit(handle);
@@ -560,4 +853,9 @@
     io_atomic_of.delete();
     io_views.delete();
     io_watchers.delete();
+    io_batch_of.delete();
+    io_batch_atoms.delete();
+    io_batch_old.delete();
+    io_batch_maybe.delete();
+    io_batch_must.delete();
   endfunction

@@ -120,54 +120,56 @@ endfunction
 // =============================================================================
 
 class crw_tb_cfg;
-  string           test            = "";
-  int unsigned     seed            = 1;
-  longint unsigned pattern_seed    = 64'h00C0_FFEE_5EED_0001;
-  longint unsigned watchdog        = 400000;
-  int unsigned     hang_cycles     = 20000;
-  bit              verbose         = 0;
-  bit              check_apb_reset = 0;
+  string           test               = "";
+  int unsigned     seed               = 1;
+  longint unsigned pattern_seed       = 64'h00C0_FFEE_5EED_0001;
+  longint unsigned watchdog           = 400000;
+  int unsigned     hang_cycles        = 20000;
+  bit              verbose            = 0;
+  bit              check_apb_reset    = 0;
 
   // core models
-  int unsigned     core_bp         = 0;
-  int unsigned     snp_depth       = 2;
-  int unsigned     rsp_depth       = 2;
-  int unsigned     dat_depth       = 4;
-  int unsigned     snp_delay_min   = 0;
-  int unsigned     snp_delay_max   = 0;
-  int unsigned     ack_delay_max   = 0;
-  int unsigned     wdata_delay     = 0;
-  int unsigned     max_outstanding = 16;
-  int unsigned     cache_lines     = 48;
-  int unsigned     silent_drop_pct = 50;
-  int unsigned     swmr_grace      = 0;
+  int unsigned     core_bp            = 0;
+  int unsigned     snp_depth          = 2;
+  int unsigned     rsp_depth          = 2;
+  int unsigned     dat_depth          = 4;
+  int unsigned     snp_delay_min      = 0;
+  int unsigned     snp_delay_max      = 0;
+  int unsigned     ack_delay_max      = 0;
+  int unsigned     wdata_delay        = 0;
+  int unsigned     max_outstanding    = 16;
+  int unsigned     cache_lines        = 48;
+  int unsigned     silent_drop_pct    = 50;
+  int unsigned     swmr_grace         = 0;
 
   // memory models
-  int unsigned     mem_latency     = 48;
-  int unsigned     mem_wr_latency  = 48;
-  int unsigned     mem_bp          = 0;
-  int unsigned     mem_rd_err      = 0;
-  int unsigned     mem_wr_err      = 0;
-  int unsigned     mem_rd_poison   = 0;
-  bit              mem_reorder     = 1;
-  bit              mem_interleave  = 0;
+  int unsigned     mem_latency        = 48;
+  int unsigned     mem_wr_latency     = 48;
+  int unsigned     mem_latency_max    = 0;
+  int unsigned     mem_wr_latency_max = 0;
+  int unsigned     mem_bp             = 0;
+  int unsigned     mem_rd_err         = 0;
+  int unsigned     mem_wr_err         = 0;
+  int unsigned     mem_rd_poison      = 0;
+  bit              mem_reorder        = 1;
+  bit              mem_interleave     = 0;
 
   // random traffic
-  longint unsigned cycles          = 20000;
-  int unsigned     issue_pct       = 30;
-  int unsigned     store_pct       = 40;
-  int unsigned     lines_per_core  = 40;
-  int unsigned     set_spread      = 0;
-  int unsigned     sf_spread       = 0;
-  bit              init_random     = 0;
-  int unsigned     resets          = 0;
-  int unsigned     stream_cores    = 4;
-  int unsigned     stream_depth    = 8;
+  longint unsigned cycles             = 20000;
+  int unsigned     issue_pct          = 30;
+  int unsigned     store_pct          = 40;
+  int unsigned     lines_per_core     = 40;
+  int unsigned     set_spread         = 0;
+  int unsigned     sf_spread          = 0;
+  bit              init_random        = 0;
+  int unsigned     resets             = 0;
+  int unsigned     stream_cores       = 4;
+  int unsigned     stream_depth       = 8;
 
   // home depths the port model checks against
-  int unsigned     home_req_depth  = crw_pkg::CrwCfgFull.XbarReqDepth;
-  int unsigned     home_rsp_depth  = crw_pkg::CrwCfgFull.XbarRspDepth;
-  int unsigned     home_dat_depth  = crw_pkg::CrwCfgFull.XbarDatDepth;
+  int unsigned     home_req_depth     = crw_pkg::CrwCfgFull.XbarReqDepth;
+  int unsigned     home_rsp_depth     = crw_pkg::CrwCfgFull.XbarRspDepth;
+  int unsigned     home_dat_depth     = crw_pkg::CrwCfgFull.XbarDatDepth;
 
   function new();
     int unsigned value;
@@ -192,6 +194,8 @@ class crw_tb_cfg;
     if ($value$plusargs("swmr_grace=%d", value)) swmr_grace = value;
     if ($value$plusargs("mem_latency=%d", value)) mem_latency = value;
     if ($value$plusargs("mem_wr_latency=%d", value)) mem_wr_latency = value;
+    if ($value$plusargs("mem_latency_max=%d", value)) mem_latency_max = value;
+    if ($value$plusargs("mem_wr_latency_max=%d", value)) mem_wr_latency_max = value;
     if ($value$plusargs("mem_bp=%d", value)) mem_bp = value;
     if ($value$plusargs("mem_rd_err=%d", value)) mem_rd_err = value;
     if ($value$plusargs("mem_wr_err=%d", value)) mem_wr_err = value;

@@ -55,6 +55,7 @@ class crw_tests;
       "model_compack_before_next_snoop":     model_compack_before_next_snoop();
       "model_readunique_owner_with_sharers": model_readunique_owner_with_sharers();
       "model_pipe_compack_wait_in_cam":      model_pipe_compack_wait_in_cam();
+      "compack_delay_other_line":            compack_delay_other_line();
       default: begin
         crw_tests_ras ras;
         crw_tests_coh coh;
@@ -1050,6 +1051,55 @@ class crw_tests;
               env.cores[2].last_fill_cycle,
               env.cores[1].last_ack_sent
               ));
+    end
+    env.drain();
+    env.readback();
+  endtask
+
+  // Core 0 holds the CompAck of a ReadUnique while it reads another line of
+  // the same slice, in the same LLC and filter set on odd rounds. That read
+  // must be served while the CompAck is held, and core 1's read of the first
+  // line must wait for the CompAck (rule 2).
+  task compack_delay_other_line();
+    env.start();
+    for (int round = 0; round < 8; round++) begin
+      line_addr_t      first;
+      line_addr_t      second;
+      int              first_txn;
+      int              second_txn;
+      int unsigned     set;
+      longint unsigned ack_at;
+      set = rng.below(4096);
+      first = env.line_in_sf_set(round, set);
+      second = round[0] ? env.line_in_sf_set(round, set) : env.line_in_slice(round);
+      env.cores[0].ack_extra = 600;
+      first_txn = env.cores[0].read_unique(first, 1'b1);
+      issue(first_txn >= 0, "ReadUnique");
+      wait_ack_pending(0);
+      env.cores[0].ack_extra = 0;
+      ack_at = env.cores[0].txns[first_txn].ack_cycle;
+
+      second_txn = round[1] ? env.cores[0].read_unique(second, 1'b1) :
+          env.cores[0].read_shared(second);
+      issue(second_txn >= 0, "read of the second line");
+      issue(env.cores[1].read_shared(first) >= 0, "ReadShared");
+      while (sb.cycle + 1 < ack_at &&
+             env.cores[0].txns[second_txn].phase inside {crw_core_bfm::TxQueued,
+                                                         crw_core_bfm::TxSent,
+                                                         crw_core_bfm::TxRetried})
+        @(posedge env.vif.clk);
+      if (env.cores[0].txns[second_txn].phase inside {crw_core_bfm::TxQueued, crw_core_bfm::TxSent,
+                                                      crw_core_bfm::TxRetried}) begin
+        sb.fail("test", $sformatf("round %0d: the read of line %h waited for the CompAck of line %h",
+                                  round, second, first));
+      end
+      wait_core(1);
+      if (env.cores[1].last_fill_cycle <= ack_at) begin
+        sb.fail("test", $sformatf(
+                "round %0d: core 1 got line %h in cycle %0d, before core 0's CompAck was due in cycle %0d",
+                round, first, env.cores[1].last_fill_cycle, ack_at));
+      end
+      env.wait_idle();
     end
     env.drain();
     env.readback();

@@ -40,7 +40,7 @@
 
   function bit io_has_test(string name);
     return name inside {"atomic_edges", "atomic_misaligned", "atomic_undefined_op", "atomic_race", "atomic_poisoned",
-                        "atomic_twins", "atomic_memory_result", "io_read_atomic_race",
+                        "atomic_twins", "atomic_commuting_race", "atomic_memory_result", "io_read_atomic_race",
                         "io_bursts", "io_many_ids", "io_partial_race", "io_full_over_dirty",
                         "io_read_dirty_owner", "io_errors", "io_reset_traffic", "io_random_mixed", "io_malformed"};
   endfunction
@@ -61,6 +61,7 @@
       "atomic_race":         atomic_race();
       "atomic_poisoned":     atomic_poisoned();
       "atomic_twins":        atomic_twins();
+      "atomic_commuting_race": atomic_commuting_race();
       "atomic_memory_result": atomic_memory_result();
       "io_read_atomic_race": io_read_atomic_race();
       "io_bursts":           io_bursts();
@@ -162,6 +163,11 @@
             env.ref_model.io_commits,
             env.ref_model.io_commits_early,
             env.ref_model.io_atomics
+            ));
+    sb.info($sformatf(
+            "I/O reference: %0d batches with several orders, %0d settled on another order by a CompData",
+            env.ref_model.io_batches,
+            env.ref_model.io_batch_reorders
             ));
   endfunction
 
@@ -679,6 +685,68 @@
       env.wait_idle();
     end
     expect_at_least(env.ref_model.io_atomics, 40 * 8, "atomics completed");
+    env.drain();
+    env.readback();
+  endtask
+
+  // Two or three different adds or xors race on one operand of an LLC line.
+  // The racers hold their DAT credits, so a read by core 2 shows every
+  // operation applied before any racer has its CompData. The first racer to
+  // issue is held back at its port, so the home applies it last and the
+  // first order that fits the read is the wrong one.
+  task atomic_commuting_race();
+    line_addr_t lines[$];
+    int unsigned racers[$];
+    env.start();
+    for (int index = 0; index < MaxSlices; index++) lines.push_back(env.line_in_slice(index));
+    foreach (lines[index]) issue(env.cores[2].read_shared(lines[index]) >= 0, "ReadShared");
+    wait_core(2);
+    foreach (lines[index]) issue(env.cores[2].evict_clean(lines[index]) >= 0, "EvictClean");
+    env.wait_idle();
+
+    for (int round = 0; round < 48; round++) begin
+      line_addr_t line;
+      addr_t      addr;
+      logic       dw;
+      atom_op_e   op;
+      line = lines[round%lines.size()];
+      dw   = round[1];
+      op   = round[0] ? AtomXor : AtomAdd;
+      addr = crw_line_addr(line) | addr_t'(dw ? 8 * (round % 8) : 4 * (round % 16));
+      racers.delete();
+      racers.push_back(0);
+      racers.push_back(1);
+      if (round % 3 == 2) racers.push_back(3);
+
+      // use up the home's DAT credits of every racer
+      foreach (racers[index]) begin
+        env.cores[racers[index]].hold_dat_credits = 1;
+        for (int fill = 0; fill < 2; fill++)
+          issue(env.cores[racers[index]].read_shared(env.fresh_line()) >= 0, "ReadShared");
+      end
+      env.wait_idle();
+
+      env.cores[racers[0]].hold_requests = 1;
+      foreach (racers[index]) begin
+        issue(env.cores[racers[index]].atomic(addr, op, dw, rng.next64() | 64'h1, '0) >= 0,
+              "Atomic");
+        env.wait_cycles(2);
+      end
+      env.wait_cycles(30);
+      env.cores[racers[0]].hold_requests = 0;
+      env.wait_cycles(150);
+
+      // bounded, because a home may hold the read behind a held CompData
+      issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
+      for (int count = 0; count < 400 && !env.cores[2].idle(); count++) @(posedge env.vif.clk);
+      for (int index = racers.size() - 1; index >= 0; index--) begin
+        env.cores[racers[index]].hold_dat_credits = 0;
+        env.wait_cycles(rng.below(4));
+      end
+      env.wait_idle();
+    end
+    expect_at_least(env.ref_model.io_atomics, 48 * 2, "atomics completed");
+    expect_at_least(env.ref_model.io_batch_reorders, 8, "CompData that settled a batch on another order");
     env.drain();
     env.readback();
   endtask

@@ -66,6 +66,8 @@ class crw_tests_ras;
       "mnt_flush_atomic":       mnt_flush_atomic();
       "mnt_clean_vs_writeback": mnt_clean_vs_writeback();
       "mnt_reset_during":       mnt_reset_during();
+      "mnt_reset_each":         mnt_reset_each();
+      "scrub_interval_floor":   scrub_interval_floor();
       "scrub_errors":           scrub_errors();
       "scrub_filter_parity":    scrub_filter_parity();
       "ras_atomic_errors":      ras_atomic_errors();
@@ -1396,6 +1398,86 @@ class crw_tests_ras;
     env.readback();
   endtask
 
+  // Reset under traffic while each command runs. The registers must come
+  // back at their reset values, and the command must then run to the end.
+  // A set/way command on a dirty way may finish before MNT_STATUS can be
+  // read, so only the range commands and the flush must be seen busy.
+  task mnt_reset_each();
+    mnt_op_e     ops   [7];
+    int unsigned slice;
+    int unsigned set;
+    int unsigned caught;
+    start();
+    ops = '{MntCleanRange, MntInvRange, MntCleanInvRange, MntCleanSetWay, MntInvSetWay,
+            MntCleanInvSetWay, MntFlush};
+    slice = 3;
+    set = 555;
+    caught = 0;
+    tests.private_pools(24, 0);
+    env.cores[0].pool.delete();
+    foreach (env.cores[core]) begin
+      for (int index = env.cores[core].pool.size() - 1; index >= 0; index--) begin
+        if (env.cores[core].pool[index][10:0] == 11'(set)) env.cores[core].pool.delete(index);
+      end
+    end
+    foreach (ops[pick]) begin
+      line_addr_t  first;
+      line_addr_t  lines[$];
+      xfer_t       status;
+      bit          setway;
+      int unsigned way;
+      setway = ops[pick] inside {MntCleanSetWay, MntInvSetWay, MntCleanInvSetWay};
+      first = line_addr_t'(42'h3_0000_0000) + line_addr_t'(pick) * 42'h10_0000;
+
+      // dirty ways for the set/way commands, then private traffic
+      env.traffic(0);
+      env.wait_idle();
+      if (setway) fill_set(0, slice, set, 16, 1'b1, lines);
+      env.traffic(1);
+      env.wait_cycles(rng.between(300, 1200));
+
+      // command, then reset while it runs
+      if (setway) begin
+        way = rng.below(16);
+        write(crw_ref_regs::MntSetWay, {5'b0, 3'(slice), 4'b0, 4'(way), 5'b0, 11'(set)},
+              "MNT_SETWAY");
+      end else begin
+        mnt_setup_range(first, first + 65535);
+      end
+      mnt_start(ops[pick]);
+      apb_read(crw_ref_regs::MntStatus, status);
+      if (status.data[0]) caught++;
+      else if (!setway) sb.fail("test", $sformatf("%s was not busy when read", ops[pick].name()));
+      if (!setway) env.wait_cycles(rng.between(0, 400));
+      sb.info($sformatf("reset during %s (BUSY read %0d)", ops[pick].name(), status.data[0]));
+      env.pulse_reset(rng.between(2, 12));
+      env.wait_ready();
+      regs.reset();
+      regs.init_done();
+      settle_until = sb.cycle + 2;
+      check_all($sformatf("after a reset during %s", ops[pick].name()));
+
+      // the same command from the start
+      env.traffic(0);
+      env.wait_idle();
+      if (setway) begin
+        lines.delete();
+        fill_set(0, slice, set, 16, 1'b1, lines);
+        way = rng.below(16);
+        write(crw_ref_regs::MntSetWay, {5'b0, 3'(slice), 4'b0, 4'(way), 5'b0, 11'(set)},
+              "MNT_SETWAY");
+      end else begin
+        mnt_setup_range(first, first + 4095);
+      end
+      mnt_start(ops[pick]);
+      mnt_wait($sformatf("%s after the reset", ops[pick].name()));
+      if (ops[pick] == MntInvSetWay) adopt_memory(lines[way], ops[pick].name());
+    end
+    sb.info($sformatf("%0d of %0d commands read busy before the reset", caught, $size(ops)));
+    env.drain();
+    env.readback();
+  endtask
+
   // ===========================================================================
   // Tag errors
   // ===========================================================================
@@ -1513,6 +1595,70 @@ class crw_tests_ras;
     env.cores[1].record = 0;
     env.wait_cycles(40);
     check_errors(slice, "after reads of the scrubbed lines");
+    env.drain();
+    env.readback();
+  endtask
+
+  // Scrub pass k reads LLC set k, so from reset the scrubber reaches set
+  // 150 about 150 intervals after it is enabled. An interval below 16 must
+  // act as 16. The window allows one interval early and two late, plus an
+  // eighth for passes that wait behind other passes.
+  task scrub_interval_floor();
+    int unsigned intervals[5];
+    int unsigned slice;
+    int unsigned set;
+    start();
+    intervals = '{0, 1, 15, 16, 40};
+    slice = 4;
+    set = 150;
+    foreach (intervals[pick]) begin
+      line_addr_t      lines[$];
+      xfer_t           status;
+      longint unsigned enabled;
+      longint unsigned found;
+      longint unsigned earliest;
+      longint unsigned latest;
+      int unsigned     effective;
+      if (pick > 0) begin
+        env.pulse_reset(rng.between(2, 12));
+        env.wait_ready();
+        regs.reset();
+        regs.init_done();
+        settle_until = sb.cycle + 2;
+      end
+      effective = (intervals[pick] < 16) ? 16 : intervals[pick];
+      earliest = longint'(set - 1) * effective;
+      latest = longint'(set + 2) * effective * 9 / 8 + 64;
+      fill_set(0, slice, set, 1, 1'b0, lines);
+      regs.expect_event(slice);
+      plant_tag(slice, set, 0, 5);
+      write(crw_ref_regs::ScrubInterval, 32'(intervals[pick]), "SCRUB_INTERVAL");
+      write(crw_ref_regs::ScrubCtrl, 32'd1, "scrubber on");
+      enabled = sb.cycle;
+      do begin
+        env.wait_cycles(8);
+        apb_read(crw_ref_regs::err_reg(slice, crw_ref_regs::ErrStatusOff), status);
+      end while (!status.data[0] && sb.cycle - enabled < latest + 200);
+      found = sb.cycle - enabled;
+      write(crw_ref_regs::ScrubCtrl, 32'd0, "scrubber off");
+      if (!status.data[0]) begin
+        sb.fail("test", $sformatf("SCRUB_INTERVAL %0d: tag error in set %0d not logged after %0d cycles",
+                                  intervals[pick], set, found));
+        continue;
+      end
+      sb.info($sformatf("MEASURE scrub_interval_%0d: set %0d found %0d cycles after enable",
+                        intervals[pick], set, found));
+      if (found < earliest || found > latest) begin
+        sb.fail("test", $sformatf(
+                "SCRUB_INTERVAL %0d: tag error in set %0d found %0d cycles after enable, expected %0d to %0d (interval %0d)",
+                intervals[pick], set, found, earliest, latest, effective));
+      end
+      regs.log_error(slice, ErrSrcTag, SevCorrected, 1'b1, crw_line_addr(lines[0]), 1'b1, set, 0,
+                     1'b0, 8'h00);
+      settle_after_event(sb.cycle);
+      env.wait_cycles(40);
+      check_errors(slice, $sformatf("SCRUB_INTERVAL %0d", intervals[pick]));
+    end
     env.drain();
     env.readback();
   endtask
