@@ -744,6 +744,11 @@
         env.wait_cycles(rng.below(4));
       end
       env.wait_idle();
+
+      // every credit back at the home before the next round holds them
+      foreach (racers[index]) begin
+        while (env.cores[racers[index]].dat_owed > 0) @(posedge env.vif.clk);
+      end
     end
     expect_at_least(env.ref_model.io_atomics, 48 * 2, "atomics completed");
     expect_at_least(env.ref_model.io_batch_reorders, 8, "CompData that settled a batch on another order");

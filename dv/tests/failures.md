@@ -11,6 +11,9 @@ not built yet are left out, because known_issues.txt already lists them.
 Case 1 no longer fails: perf_miss_stream measures 0.500 requests per cycle,
 because a fill is now offered in the cycle after its last R beat and a line
 whose two beats arrive back to back goes to the egress with the fill offer.
+The margin of case 2 is closed. The listed test `perf_hit_throughput_min_dat`
+runs `perf_hit_throughput` with the 4-beat minimum and measured 3.711 lines
+per cycle against the build of commit cd216cd.
 Case 3 is settled by design review finding HN-R18, under which a ReadShared
 on a safe-form entry invalidates every other core and records the requester
 alone; model_parity_safe_form_then_upgrade passes.
