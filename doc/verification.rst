@@ -69,19 +69,22 @@ pending operations applied, and an atomic CompData that shows others applied
 before it, commit them in the first order found. Operations that commute (two
 adds, for example) reach the same line in more than one order, so the
 reference keeps every other order of the same operations that reaches the
-same line value and poison as a candidate, up to 64 candidates. The old value
-in each later CompData of those atomics removes the candidates that disagree
-with it, and the CompData is reported as a wrong old value only when no
-candidate is left. Each candidate's intermediate values are also offered to
-the I/O reads open at that time.
+same line value and poison as a candidate, up to 64 candidates found in
+2,000 search steps. The old value in each later CompData of those atomics
+removes the candidates that disagree with it, and the CompData is reported as
+a wrong old value only when no candidate is left. The intermediate values of
+every candidate are offered to the I/O reads open at that time and accepted
+as stale copies in later memory writes. The test ``atomic_commuting_race``
+makes two or three different adds or xors race on one operand and requires
+that CompData settle at least 8 batches on an order other than the first.
 
-Two limits remain. The operations committed together are always the set that
-the search found first, so a delivery that two different sets of pending
-operations explain is taken as the first set. An order that reaches a
-different line value than the first order is not kept, because the line
-value is what later deliveries are checked against. Identical atomics whose
-records were committed singly are traded when a CompData shows the other
-order, as before.
+Two limits remain, and the known issues list them. The operations committed
+together are always the set that the search found first, so a delivery that
+two different sets of pending operations explain is taken as the first set.
+An order that reaches a different line value than the first order is not
+kept, because the line value is what later deliveries are checked against.
+Identical atomics whose records were committed singly are traded when a
+CompData shows the other order.
 
 An I/O read may return any value that its line holds between the acceptance
 of its AR and its last beat. The reference records every change of a line
