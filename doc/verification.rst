@@ -76,7 +76,9 @@ a wrong old value only when no candidate is left. The intermediate values of
 every candidate are offered to the I/O reads open at that time and accepted
 as stale copies in later memory writes. The test ``atomic_commuting_race``
 makes two or three different adds or xors race on one operand and requires
-that CompData settle at least 8 batches on an order other than the first.
+that CompData settle at least 8 batches on an order other than the first. It
+has been run only against the behavioural home of the self-test, where no
+batch of several orders formed, so the narrowing is not yet exercised.
 
 Two limits remain, and the known issues list them. The operations committed
 together are always the set that the search found first, so a delivery that
