@@ -78,6 +78,7 @@ module crw_io
   logic                        dat_take;
   logic                        wdata_valid;
   dat_flit_t                   wdata;
+  logic       [ Cfg.NumSlices-1:0] slice_open;
 
   crw_io_rd #(
       .Cfg     (Cfg),
@@ -89,6 +90,7 @@ module crw_io
       .ar_valid_i   (axi_req_i.ar_valid),
       .ar_i         (axi_req_i.ar),
       .ar_ready_o   (axi_rsp_o.ar_ready),
+      .slice_open_i (slice_open),
       .r_valid_o    (axi_rsp_o.r_valid),
       .r_o          (axi_rsp_o.r),
       .r_ready_i    (axi_req_i.r_ready),
@@ -123,6 +125,7 @@ module crw_io
       .b_valid_o   (axi_rsp_o.b_valid),
       .b_o         (axi_rsp_o.b),
       .b_ready_i   (axi_req_i.b_ready),
+      .slice_open_i(slice_open),
       .cand_valid_o(wr_cand_valid),
       .cand_line_o (wr_cand_line),
       .cand_slice_o(wr_cand_slice),
@@ -203,6 +206,13 @@ module crw_io
     end
     rd_open = rd_cand_valid && rd_free && !rd_clash;
     wr_open = wr_cand_valid && wr_free && !wr_clash;
+  end
+
+  // Slices with a free slot, for the next candidates
+  always_comb begin
+    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
+      slice_open[slice] = !(&slot_valid_q[slice*PerSlice+:PerSlice]);
+    end
   end
 
   // Reads and writes alternate when both can go

@@ -43,14 +43,13 @@ module crw_dat_mbuf
     output line_t                        rd_data_o,
     output line_be_t                     rd_be_o,
     output logic                         rd_poison_o,
-    // atomic CompData
-    output logic                         push_o,
+    // atomic CompData, sent by the placement pass
+    input  logic                         push_i,
+    input  dbid_t                        push_trk_i,
     output egr_line_t                    push_line_o,
-    input  logic                         push_ok_i,
     // merge done
     output logic                         done_valid_o,
-    output dbid_t                        done_trk_o,
-    output logic                         done_dlv_o
+    output dbid_t                        done_trk_o
 );
 
   localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
@@ -78,11 +77,15 @@ module crw_dat_mbuf
   logic       [1:0] wpoison_q           [Entries];
   line_t            line_q              [Entries];
   entry_vec_t       poison_q;
+  beat_t            old_q               [Entries];
+  beat_be_t         old_be_q            [Entries];
+  entry_vec_t       old_poison_q;
 
   entry_vec_t       wr_hit;
   entry_vec_t       old_hit;
   entry_vec_t       rd_hit;
   entry_vec_t       out_hit;
+  entry_vec_t       push_hit;
   entry_vec_t       release_hit;
   entry_vec_t       free_vec;
   entry_idx_t       free_idx;
@@ -106,7 +109,7 @@ module crw_dat_mbuf
   logic             atom_out_old_poison;
   logic             atom_out_misaligned;
   logic             atom_out_bad_op;
-  entry_idx_t       out_idx;
+  entry_idx_t       push_idx;
 
   function automatic entry_idx_t first_of(entry_vec_t vec);
     entry_idx_t index;
@@ -134,6 +137,7 @@ module crw_dat_mbuf
                            (trk_q[entry] == egr_line_i.hdr.dbid);
       rd_hit[entry] = valid_q[entry] && (trk_q[entry] == rd_idx_i);
       out_hit[entry] = valid_q[entry] && (trk_q[entry] == atom_out_trk);
+      push_hit[entry] = valid_q[entry] && (trk_q[entry] == push_trk_i);
       release_hit[entry] = valid_q[entry] && release_i[trk_q[entry]];
       free_vec[entry] = !valid_q[entry];
       ready_vec[entry] = valid_q[entry] && old_valid_q[entry] && !busy_q[entry] && !done_q[entry];
@@ -144,7 +148,7 @@ module crw_dat_mbuf
   assign free_idx   = first_of(free_vec);
   assign ready_any  = |ready_vec;
   assign ready_idx  = first_of(ready_vec);
-  assign out_idx    = index_of(out_hit);
+  assign push_idx   = index_of(push_hit);
 
   // WriteData of a merge never reaches the ingress line, which may hold the old line
   assign wr_claim_o = wr_valid_i && wr_wdata_i && (|wr_hit);
@@ -200,6 +204,7 @@ module crw_dat_mbuf
       done_q      <= '0;
       merge_q     <= '0;
       poison_q    <= '0;
+      old_poison_q <= '0;
       for (int entry = 0; entry < Entries; entry++) begin
         trk_q[entry]     <= '0;
         op_q[entry]      <= AtomAdd;
@@ -252,9 +257,10 @@ module crw_dat_mbuf
           busy_q[entry] <= 1'b1;
         end
         if (atom_out_fire && out_hit[entry]) begin
-          busy_q[entry]   <= 1'b0;
-          done_q[entry]   <= 1'b1;
-          poison_q[entry] <= atom_out_poison;
+          busy_q[entry]       <= 1'b0;
+          done_q[entry]       <= 1'b1;
+          poison_q[entry]     <= atom_out_poison;
+          old_poison_q[entry] <= atom_out_old_poison;
         end
       end
     end
@@ -272,6 +278,10 @@ module crw_dat_mbuf
         line_q[entry] <= ibuf_data_i;
       end else if (atom_out_fire && out_hit[entry]) begin
         line_q[entry] <= atom_out_line;
+      end
+      if (atom_out_fire && out_hit[entry]) begin
+        old_q[entry]    <= atom_out_old;
+        old_be_q[entry] <= atom_out_old_be;
       end
     end
   end
@@ -314,32 +324,30 @@ module crw_dat_mbuf
       .out_bad_op_o    (atom_out_bad_op)
   );
 
-  // A merge result leaves at once, an atomic waits for an egress line
-  assign atom_out_ready = atom_out_merge || push_ok_i;
+  // The old value of an atomic stays in the entry until its placement pass sends it
+  assign atom_out_ready = 1'b1;
   assign atom_out_fire  = atom_out_valid && atom_out_ready;
 
   always_comb begin
     push_line_o           = '0;
     push_line_o.hdr.op    = DatCompData;
     push_line_o.hdr.src   = slice_node(slice_id_i);
-    push_line_o.hdr.tgt   = src_q[out_idx];
-    push_line_o.hdr.txn   = txn_q[out_idx];
-    push_line_o.hdr.dbid  = atom_out_trk;
+    push_line_o.hdr.tgt   = src_q[push_idx];
+    push_line_o.hdr.txn   = txn_q[push_idx];
+    push_line_o.hdr.dbid  = push_trk_i;
     push_line_o.hdr.state = StI;
     push_line_o.hdr.beat  = 1'b0;
     push_line_o.hdr.last  = 1'b1;
     push_line_o.hdr.err   = RespOk;
-    push_line_o.hdr.be    = atom_out_old_be;
+    push_line_o.hdr.be    = old_be_q[push_idx];
     push_line_o.one_beat  = 1'b1;
-    push_line_o.poison_lo = atom_out_old_poison;
-    push_line_o.poison_hi = atom_out_old_poison;
-    push_line_o.data      = line_t'(atom_out_old);
+    push_line_o.poison_lo = old_poison_q[push_idx];
+    push_line_o.poison_hi = old_poison_q[push_idx];
+    push_line_o.data      = line_t'(old_q[push_idx]);
   end
 
-  assign push_o       = atom_out_fire && !atom_out_merge;
   assign done_valid_o = atom_out_fire;
   assign done_trk_o   = atom_out_trk;
-  assign done_dlv_o   = !atom_out_merge;
 
   // ===========================================================================
   // Result reads
@@ -376,7 +384,7 @@ module crw_dat_mbuf
   // Operation errors are answered in the filter pass and never reach the unit
   logic unused_out;
   assign unused_out = ^{atom_out_write, atom_out_misaligned, atom_out_bad_op, alloc_req_i,
-                        egr_line_i.one_beat};
+                        egr_line_i.one_beat, atom_out_merge};
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> free_o);
@@ -392,6 +400,9 @@ module crw_dat_mbuf
                    !(egr_claim_o && ibuf_old && ((old_hit & ibuf_old_hit) != '0)));
   a_redirect_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(redirect_q[1] && ibuf_valid_i));
+  a_push_done_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push_i |-> $onehot(push_hit) && ((push_hit & done_q & ~merge_q) == push_hit));
   a_no_error :
   assert property (@(posedge clk) disable iff (!rst_n)
                    atom_out_valid |-> !atom_out_misaligned && !atom_out_bad_op && atom_out_write);

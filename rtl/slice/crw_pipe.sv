@@ -88,9 +88,9 @@ module crw_pipe
     output egr_line_t                    egr_line_o,
     input  logic      [             3:0] egr_free_i,
     // one-beat CompData of an atomic
-    input  logic                         atom_push_i,
+    output logic                         atom_dlv_o,
+    output dbid_t                        atom_dlv_trk_o,
     input  egr_line_t                    atom_line_i,
-    output logic                         atom_push_ok_o,
     // memory master
     output logic                         mem_rd_valid_o,
     input  logic                         mem_rd_ready_i,
@@ -172,6 +172,7 @@ module crw_pipe
     logic        kind_own;
     logic        kind_fetch;
     logic        fetch_buf;
+    logic        atom_dlv;
     place_e      place;
     logic        cancel;
     logic        rsp_rsv;
@@ -254,6 +255,8 @@ module crw_pipe
   logic                    iss_own;
   logic                    iss_fetch;
   logic                    iss_fetch_buf;
+  logic                    iss_atom_dlv;
+  logic                    iss_egr;
   logic                    iss_rsp;
   place_e                  iss_place_kind;
   logic                    busy_hit;
@@ -287,6 +290,11 @@ module crw_pipe
                      (iss_op != ReqEvictClean) && !iss_own_op;
   assign iss_rsp = iss_evict || iss_other;
 
+  // The placement pass of an atomic sends its CompData in P8, the slot that a
+  // hit of the same pass would use, so it takes an egress line like a read
+  assign iss_atom_dlv = !iss_i.victim && (iss_i.phase == PhPlace) && (iss_op == ReqAtomic);
+  assign iss_egr = iss_read || iss_atom_dlv;
+
   always_comb begin
     if (iss_i.victim || home_write_op(iss_i.req)) begin
       iss_place_kind = PlaceBackInv;
@@ -313,7 +321,7 @@ module crw_pipe
   assign egr_ok_pass     = EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(mem_fill_valid_i);
   assign egr_ok_fill     = EgrWidth'(egr_free_i) > egr_rsv_q;
 
-  assign res_ok          = (!iss_read || egr_ok_pass) && (!iss_rsp || rsp_rsv_ok_i);
+  assign res_ok          = (!iss_egr || egr_ok_pass) && (!iss_rsp || rsp_rsv_ok_i);
   assign iss_ack_o       = init_done_i && !phase_odd_q && iss_valid_i && !busy_hit && res_ok;
 
   assign tag_lkp_valid_o = iss_ack_o;
@@ -389,6 +397,7 @@ module crw_pipe
           kind_own: iss_own,
           kind_fetch: iss_fetch,
           fetch_buf: iss_fetch_buf,
+          atom_dlv: iss_atom_dlv,
           place: iss_place_kind,
           cancel: iss_i.wdata_cancel,
           rsp_rsv: iss_rsp,
@@ -426,7 +435,7 @@ module crw_pipe
       stage_q[4].hit_locked <= tag_p3_hit_locked_i;
       stage_q[4].hit_dirty <= tag_p3_hit_dirty_i;
       stage_q[4].ue_dirty <= tag_p3_ue_i && tag_p3_ue_dirty_i;
-      stage_q[4].egr_kept <= stage_q[3].kind_read && !egr_drop_pass;
+      stage_q[4].egr_kept <= (stage_q[3].kind_read && !egr_drop_pass) || stage_q[3].atom_dlv;
       stage_q[4].read_now <= coh_read_now;
       stage_q[4].upgrade_now <= coh_upgrade_now;
       stage_q[4].as_read_dec <= coh_as_read;
@@ -547,6 +556,7 @@ module crw_pipe
   logic                          p4_coh_abort;
   logic                          p4_mnt;
   logic                          p4_done;
+  logic                          atom_keep;
   logic         [RdCntWidth-1:0] rd_cnt_q;
   logic                          rdq_full;
   logic                          rd_slot_ok;
@@ -726,6 +736,7 @@ module crw_pipe
   assign mem_wr_rsv_o    = dec_mem_wr_rsv || mnt_mem_wr_rsv;
   assign rsp_cancel_o    = p4.valid && p4.rsp_rsv && !dec_rsp_valid;
   assign p4_done         = p4.valid && (pass_status == PassDone);
+  assign atom_keep       = p4_done && p4.atom_dlv;
 
   // Filter row write and snoop of a completed coherence pass
   assign sf_upd_valid_o  = p4_done && p4.sf_upd_valid;
@@ -746,7 +757,7 @@ module crw_pipe
         res_o <= '{
             trk: p4.trk,
             status: pass_status,
-            exp_dlv: dec_exp_dlv,
+            exp_dlv: dec_exp_dlv || atom_keep,
             exp_fill: dec_exp_fill,
             exp_wdata: 1'b0,
             exp_ack: p4_done && (p4.phase == PhDecide) && p4.kind_read && (p4.op != ReqReadOnce),
@@ -1052,9 +1063,34 @@ module crw_pipe
     hit_line.data      = dat_rd_i.data;
   end
 
-  // Hit lines are pushed in even cycles and fill lines in odd cycles
-  // Atomic CompData goes in a cycle that neither hits nor fills use
-  assign egr_push_o = hit_push || fill_push || atom_push_i;
+  // Atomic CompData, P5 to P8
+  localparam int unsigned AtomDelay = 4;
+
+  logic  [AtomDelay-1:0] atom_dlv_q;
+  dbid_t                 atom_trk_q [AtomDelay];
+  logic                  atom_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atom_dlv_q <= '0;
+      for (int stage = 0; stage < AtomDelay; stage++) begin
+        atom_trk_q[stage] <= '0;
+      end
+    end else begin
+      atom_dlv_q    <= {atom_dlv_q[AtomDelay-2:0], atom_keep};
+      atom_trk_q[0] <= p4.trk;
+      for (int stage = 1; stage < AtomDelay; stage++) begin
+        atom_trk_q[stage] <= atom_trk_q[stage-1];
+      end
+    end
+  end
+
+  assign atom_push      = atom_dlv_q[AtomDelay-1];
+  assign atom_dlv_o     = atom_push;
+  assign atom_dlv_trk_o = atom_trk_q[AtomDelay-1];
+
+  // Hit lines and atomic CompData are pushed in even cycles and fill lines in odd cycles
+  assign egr_push_o = hit_push || fill_push || atom_push;
   assign egr_line_o = hit_push ? hit_line : (fill_push ? fill_line : atom_line_i);
 
   crw_fifo #(
@@ -1097,21 +1133,16 @@ module crw_pipe
   logic egr_drop_abort;
   logic egr_rsv_push;
 
-  // An atomic's line is not reserved, so it needs a free line beyond every
-  // reservation, those taken in this cycle included
-  assign egr_rsv_push   = hit_push || fill_push;
-  assign atom_push_ok_o = !egr_rsv_push &&
-                          (EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(egr_take_pass) +
-                           EgrWidth'(fill_egr_rsv));
+  assign egr_rsv_push   = hit_push || fill_push || atom_push;
 
   // A read keeps its line only when P3 shows an unlocked hit that it serves
   // now, the one case that delivers in P8. A pass that then aborts in P4
   // gives the line back.
-  assign egr_take_pass = iss_ack_o && iss_read;
+  assign egr_take_pass = iss_ack_o && iss_egr;
   assign egr_drop_pass = stage_q[3].valid && stage_q[3].kind_read &&
                          !(tag_p3_hit_i && !tag_p3_hit_locked_i && !stage_q[3].killed &&
                            ((stage_q[3].phase == PhRead) || coh_read_now));
-  assign egr_drop_abort = p4.valid && p4.egr_kept && !dec_egr_keep;
+  assign egr_drop_abort = p4.valid && p4.egr_kept && !dec_egr_keep && !atom_keep;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1166,7 +1197,10 @@ module crw_pipe
   a_read_even :
   assert property (@(posedge clk) disable iff (!rst_n) dat_rd_valid_i |-> !phase_odd_q);
   a_push_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hit_push && fill_push));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0({hit_push, fill_push, atom_push}));
+  a_atom_push_even :
+  assert property (@(posedge clk) disable iff (!rst_n) atom_push |-> !phase_odd_q);
   a_mem_wr_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(vic_wr && p5_q.mem_wr));
   a_victim_known :
@@ -1175,8 +1209,6 @@ module crw_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
                    egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) >=
                    EgrWidth'(egr_drop_pass) + EgrWidth'(egr_drop_abort) + EgrWidth'(egr_rsv_push));
-  a_atom_push_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) atom_push_i |-> atom_push_ok_o);
   a_egr_fits :
   assert property (@(posedge clk) disable iff (!rst_n) egr_push_o |-> egr_free_i != '0);
   a_rd_cnt_floor :
@@ -1188,7 +1220,7 @@ module crw_pipe
                    p4.valid && p4.kind_read && !p4_coh_abort |->
                    dec_egr_keep == (p4.hit && !p4.hit_locked && !p4.killed && p4_read_now));
   a_egr_kept_for_hit_only :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_egr_keep |-> p4.egr_kept);
+  assert property (@(posedge clk) disable iff (!rst_n) (dec_egr_keep || atom_keep) |-> p4.egr_kept);
   a_place_has_data :
   assert property (@(posedge clk) disable iff (!rst_n)
                    iss_ack_o && iss_place |-> iss_i.wdata_valid || iss_i.wdata_cancel);

@@ -197,7 +197,6 @@ module crw_slice
   logic                             mbuf_poison;
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
-  logic                             mbuf_done_dlv;
   dbid_vec_t                        trk_free;
 
   crw_trk #(
@@ -262,7 +261,6 @@ module crw_slice
       .mbuf_poison_o(mbuf_poison),
       .mbuf_done_valid_i  (mbuf_done_valid),
       .mbuf_done_trk_i    (mbuf_done_trk),
-      .mbuf_done_dlv_i    (mbuf_done_dlv),
       .free_o             (trk_free),
       .rsp_valid_o      (trk_rsp_valid),
       .rsp_o            (trk_rsp),
@@ -489,9 +487,9 @@ module crw_slice
   err_evt_t        dat_err;
   logic            pipe_egr_push;
   egr_line_t       pipe_egr_line;
-  logic            atom_push;
+  logic            atom_dlv;
+  dbid_t           atom_dlv_trk;
   egr_line_t       atom_line;
-  logic            atom_push_ok;
   logic            pipe_ibuf_rd_valid;
   logic            pipe_ibuf_rd_data_valid;
   line_t           pipe_ibuf_rd_data;
@@ -535,12 +533,11 @@ module crw_slice
       .rd_data_o     (pipe_ibuf_rd_data),
       .rd_be_o       (pipe_ibuf_rd_be),
       .rd_poison_o   (pipe_ibuf_rd_poison),
-      .push_o        (atom_push),
+      .push_i        (atom_dlv),
+      .push_trk_i    (atom_dlv_trk),
       .push_line_o   (atom_line),
-      .push_ok_i     (atom_push_ok),
       .done_valid_o  (mbuf_done_valid),
-      .done_trk_o    (mbuf_done_trk),
-      .done_dlv_o    (mbuf_done_dlv)
+      .done_trk_o    (mbuf_done_trk)
   );
 
   assign ibuf_rd_valid = pipe_ibuf_rd_valid && mbuf_rd_pass;
@@ -742,9 +739,9 @@ module crw_slice
       .egr_push_o             (pipe_egr_push),
       .egr_line_o             (pipe_egr_line),
       .egr_free_i             (egr_free),
-      .atom_push_i            (atom_push),
+      .atom_dlv_o             (atom_dlv),
+      .atom_dlv_trk_o         (atom_dlv_trk),
       .atom_line_i            (atom_line),
-      .atom_push_ok_o         (atom_push_ok),
       .mem_rd_valid_o         (mem_rd_valid),
       .mem_rd_ready_i         (mem_rd_ready),
       .mem_rd_addr_o          (mem_rd_addr),

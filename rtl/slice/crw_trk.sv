@@ -80,7 +80,6 @@ module crw_trk
     output logic                             mbuf_poison_o,
     input  logic                             mbuf_done_valid_i,
     input  dbid_t                            mbuf_done_trk_i,
-    input  logic                             mbuf_done_dlv_i,
     output dbid_vec_t                        free_o,
     // RSP egress
     output logic                             rsp_valid_o,
@@ -918,12 +917,11 @@ module crw_trk
             end
           end
           TrkMerge: begin
-            // The result is placed once an atomic's CompData has left
+            // The placement pass follows at once and sends an atomic's CompData
             if (mbuf_done_vec[i]) begin
               state_q[i]      <= TrkPost;
               next_q[i]       <= 1'b1;
               next_phase_q[i] <= PhPlace;
-              exp_dlv_q[i]    <= mbuf_done_dlv_i && !dlv_vec[i];
               wdata_q[i]      <= 1'b1;
               cancel_q[i]     <= 1'b0;
             end
@@ -1291,8 +1289,7 @@ module crw_trk
       link_state_vec[i] = (state_q[i] == TrkLink);
       pass_vec[i] = (state_q[i] == TrkPass);
       lock_ok_vec[i] = ((state_q[i] == TrkPost) || (state_q[i] == TrkMerge)) && lock_q[i];
-      dlv_ok_vec[i] = ((state_q[i] == TrkPost) && exp_dlv_q[i]) ||
-                      ((state_q[i] == TrkMerge) && mbuf_done_vec[i] && mbuf_done_dlv_i);
+      dlv_ok_vec[i] = (state_q[i] == TrkPost) && exp_dlv_q[i];
       wdata_ok_vec[i]   = (state_q[i] == TrkData) || ((state_q[i] == TrkPost) && exp_wdata_q[i]) ||
                           src_dis[i];
     end

@@ -95,7 +95,6 @@ module tb_trk_env
   logic                             mbuf_poison;
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
-  logic                             mbuf_done_dlv;
   dbid_vec_t                        trk_free;
 
   // No filter evictions or snoops reach the tracker here
@@ -162,7 +161,6 @@ module tb_trk_env
       .mbuf_poison_o    (mbuf_poison),
       .mbuf_done_valid_i(mbuf_done_valid),
       .mbuf_done_trk_i  (mbuf_done_trk),
-      .mbuf_done_dlv_i  (mbuf_done_dlv),
       .free_o           (trk_free),
       .rsp_valid_o   (rsp_valid),
       .rsp_o         (rsp),
@@ -597,7 +595,6 @@ module tb_trk_env
     mbuf_free       <= 1'b0;
     mbuf_done_valid <= 1'b0;
     mbuf_done_trk   <= '0;
-    mbuf_done_dlv   <= 1'b0;
     rsp_ready     <= 1'b0;
     ack_en_q      <= 1'b0;
     even_q        <= 1'b0;
@@ -1046,7 +1043,9 @@ module tb_trk_env
         end
         default: begin
           if (reqs[id].flit.op == ReqAtomic) begin
-            reqs[id].st = StPost;
+            reqs[id].st      = StPost;
+            reqs[id].exp_dlv = res.exp_dlv;
+            if (res.exp_dlv) add_event(EvDlv, id, c + between(dlv_lo, dlv_hi));
             post_update(id, c);
           end else begin
             reqs[id].hw_step = HwComp;
@@ -1084,10 +1083,6 @@ module tb_trk_env
     end
     if (drv_merge >= 0) begin
       reqs[drv_merge].merge_in = 1'b1;
-      if (reqs[drv_merge].flit.op == ReqAtomic) begin
-        reqs[drv_merge].exp_dlv = 1'b1;
-        add_event(EvDlv, drv_merge, c + between(0, 4));
-      end
       touched.push_back(drv_merge);
     end
     if (drv_wdata >= 0 && home_write_op(reqs[drv_wdata].flit)) begin
@@ -1113,8 +1108,8 @@ module tb_trk_env
     end
   endtask
 
-  // The placement of a merge follows its result, the atomic's CompData and
-  // the release of the old line's way lock
+  // The placement of a merge follows its result and the release of the old
+  // line's way lock
   task automatic merge_update(int id);
     if (!reqs.exists(id) || reqs[id].st != StHome || reqs[id].hw_step != HwMerge) return;
     if (reqs[id].merge_in && !reqs[id].exp_dlv && !reqs[id].lock) begin
@@ -1285,7 +1280,6 @@ module tb_trk_env
     ack_txn       <= (drv_ack >= 0) ? reqs[drv_ack].flit.txn : '0;
     mbuf_done_valid <= drv_merge >= 0;
     mbuf_done_trk   <= (drv_merge >= 0) ? dbid_t'(reqs[drv_merge].dbid) : '0;
-    mbuf_done_dlv   <= (drv_merge >= 0) && (reqs[drv_merge].flit.op == ReqAtomic);
     mbuf_free       <= chance(85);
 
     // drop the chosen events, highest index first
@@ -1338,9 +1332,10 @@ module tb_trk_env
           endcase
           result.exp_fill = 1'($urandom_range(1));
           result.lock     = chance(lock_pct);
-          // A home write's passes expect nothing, but its old-line read may lock a way
+          // A home write's passes expect nothing, but its old-line read may lock a way and
+          // the placement pass of an atomic sends its CompData
           if (home_write_op(r.flit)) begin
-            result.exp_dlv   = 1'b0;
+            result.exp_dlv   = (r.flit.op == ReqAtomic) && (r.hw_step == HwPlace);
             result.exp_wdata = 1'b0;
             result.exp_ack   = 1'b0;
             result.lock      = (r.hw_step == HwFetch) && chance(lock_pct);
