@@ -39,6 +39,7 @@ module crw_dat_mbuf
     input  line_t                        ibuf_data_i,
     input  line_be_t                     ibuf_be_i,
     input  logic                         ibuf_poison_i,
+    input  logic                         fetch_poison_i,
     output logic                         rd_valid_o,
     output line_t                        rd_data_o,
     output line_be_t                     rd_be_o,
@@ -250,7 +251,7 @@ module crw_dat_mbuf
         if (egr_claim_o && old_hit[entry]) begin
           poison_q[entry] <= poison_q[entry] || egr_line_i.poison_lo || egr_line_i.poison_hi;
         end else if (ibuf_old && ibuf_old_hit[entry]) begin
-          poison_q[entry] <= poison_q[entry] || ibuf_poison_i;
+          poison_q[entry] <= poison_q[entry] || ibuf_poison_i || fetch_poison_i;
         end
 
         if (atom_in_fire && (ready_idx == entry_idx_t'(entry))) begin

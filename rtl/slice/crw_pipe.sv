@@ -91,6 +91,8 @@ module crw_pipe
     output logic                         atom_dlv_o,
     output dbid_t                        atom_dlv_trk_o,
     input  egr_line_t                    atom_line_i,
+    // poison owed to a merge's old line read from the ingress line in P5
+    output logic                         fetch_poison_o,
     // memory master
     output logic                         mem_rd_valid_o,
     input  logic                         mem_rd_ready_i,
@@ -933,7 +935,7 @@ module crw_pipe
       .owed_o(owed),
       .owed_set_i   (p4.valid && (p4.kind_read || (p4.kind_own && (p4.op != ReqWriteUniqueFull))) &&
                      (p4.ue_dirty || p4.sf_ue) && !(p4_done && p4_read_now)),
-      .owed_clear_i(p4.valid && p4.kind_read && p4_done && p4_read_now),
+      .owed_clear_i((p4.kind_read && p4_done && p4_read_now) || (p4.fetch_buf && p4_done)),
       .hit_trk_i(dat_rd_i.trk),
       .hit_tgt_o(hit_tgt),
       .hit_txn_o(hit_txn),
@@ -945,6 +947,16 @@ module crw_pipe
       .fill_poison_o(fill_poison),
       .fill_state_o(fill_state)
   );
+
+  // A merge whose old line a snoop collected reads it from the ingress line, and the
+  // poison that its filter pass left owed is applied there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_poison_o <= 1'b0;
+    end else begin
+      fetch_poison_o <= p4_done && p4.fetch_buf && owed;
+    end
+  end
 
   // ===========================================================================
   // Deferred writes and slot B

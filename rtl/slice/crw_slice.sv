@@ -437,8 +437,9 @@ module crw_slice
   logic           prot_err_valid;
   err_evt_t       prot_err;
 
+  // A bad atomic that is retried is logged when its resend is accepted, so it is logged once
   always_comb begin
-    prot_any           = prot_valid | {snp_prot_dat, snp_prot_rsp, 1'b0};
+    prot_any           = (prot_valid & {2'b11, !rej_valid}) | {snp_prot_dat, snp_prot_rsp, 1'b0};
     prot_addr_valid    = 3'b001;
     prot_addr[0]       = link_i.req.addr;
     prot_addr[1]       = '0;
@@ -488,6 +489,7 @@ module crw_slice
   logic            pipe_egr_push;
   egr_line_t       pipe_egr_line;
   logic            atom_dlv;
+  logic            fetch_poison;
   dbid_t           atom_dlv_trk;
   egr_line_t       atom_line;
   logic            pipe_ibuf_rd_valid;
@@ -529,6 +531,7 @@ module crw_slice
       .ibuf_data_i   (ibuf_rd_data),
       .ibuf_be_i     (ibuf_rd_be),
       .ibuf_poison_i (ibuf_rd_poison),
+      .fetch_poison_i(fetch_poison),
       .rd_valid_o    (pipe_ibuf_rd_data_valid),
       .rd_data_o     (pipe_ibuf_rd_data),
       .rd_be_o       (pipe_ibuf_rd_be),
@@ -742,6 +745,7 @@ module crw_slice
       .atom_dlv_o             (atom_dlv),
       .atom_dlv_trk_o         (atom_dlv_trk),
       .atom_line_i            (atom_line),
+      .fetch_poison_o         (fetch_poison),
       .mem_rd_valid_o         (mem_rd_valid),
       .mem_rd_ready_i         (mem_rd_ready),
       .mem_rd_addr_o          (mem_rd_addr),

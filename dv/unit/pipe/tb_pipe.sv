@@ -267,6 +267,7 @@ module tb_pipe;
       .atom_dlv_o             (),
       .atom_dlv_trk_o         (),
       .atom_line_i            ('0),
+      .fetch_poison_o         (),
       .mem_rd_valid_o         (mem_rd_valid),
       .mem_rd_ready_i         (mem_rd_ready),
       .mem_rd_addr_o          (mem_rd_addr),
