@@ -497,8 +497,10 @@ the egress holds six (``EgrLines``). The reservation is released in P3 unless
 the pass shows an unlocked hit, the one case that delivers in P8. A fill that
 waits for the egress keeps one line for itself, because a new read is then
 issued only when one more line is free. Fills therefore take priority over new
-reads, and hits cannot starve memory data. Hit lines are pushed into the
-egress in even cycles and fill lines in odd cycles.
+reads, and hits cannot starve memory data. The placement pass of an atomic
+takes an egress line at P0 in the same way, for its one-beat CompData. Hit
+lines and atomic CompData are pushed into the egress in even cycles, each in
+the P8 of its own pass, and fill lines in odd cycles.
 
 A fill is taken in an odd cycle, which also starts its read-buffer read for
 the LLC copy. When ``crw_mem`` offers the line with the fill, it is pushed
@@ -755,12 +757,23 @@ the old line. When a snoop collected it, the pass reads the ingress line, and
 otherwise it reads the LLC on a hit or memory on a miss like any read, without
 allocating. The CompData line of that read is claimed by the merge buffer
 before it reaches the egress. ``crw_atom`` takes the old line and the WriteData
-from the entry and writes the result back into it. An atomic's one-beat
-CompData enters the egress in a cycle that no hit or fill uses, and only when a
-line is free beyond every reservation. The tracker makes the placement pass
-after that CompData has left, and the pass reads the result from the entry in
-place of the ingress line. A WriteUniquePtl sends its Comp after that pass,
-and the entry is released when the tracker frees.
+from the entry and writes the result back into it, together with the old
+value formatted as the CompData beat. The tracker then makes the placement
+pass, which reads the result from the entry in place of the ingress line and
+writes it to the LLC way or to the memory write buffer in P5. An atomic's
+placement pass also takes an egress line at P0 like a read, and its P8 pushes
+the CompData beat from the entry, so the CompData leaves only after the result
+has been placed and its wait is bounded by the pass order. A placement pass
+that aborts in P4 gives the egress line back and is replayed. The tracker
+waits for the CompData to leave before it frees. A WriteUniquePtl sends its
+Comp after the placement pass, and the entry is released when the tracker
+frees.
+
+When the filter pass of an atomic or a WriteUniquePtl finds a possibly dirty
+tag double-bit error, the poison of that pass is owed to the old line. A read
+of the LLC or memory carries it in the delivery header, and an old line that
+a snoop collected takes it in P5 as the merge buffer reads the ingress line.
+Either pass clears the owed bit.
 
 Atomics and partial writes to different lines overlap in the pipeline, with at
 most four between DBID and placement in each slice. The line CAM orders those
@@ -1422,7 +1435,12 @@ carries the slot number as its ``txn``, so every RSP and DAT from the home
 finds its slot directly. A line that already holds a slot waits, which keeps
 one request per line. A read frees its slot at the last CompData beat and a
 write at its Comp. Each cycle one request goes out, the read candidate and the
-write candidate taking turns when both can go. REQ and WriteData are sent
+write candidate taking turns when both can go. Each half picks its next
+candidate among its lines that wait for a request and whose slice had a free
+slot in the previous cycle, in round-robin order, so a line whose slice is
+busy does not hold back lines of other slices. A candidate that cannot go
+because its slot was taken or its line is still outstanding is replaced by
+the next pick. REQ and WriteData are sent
 against credit counters for the crossbar port buffers, and RSP and DAT from
 the home are always sunk, with their credits returned as they arrive.
 
@@ -1431,8 +1449,8 @@ the home are always sunk, with their credits returned as they arrive.
 
 Accepted AR bursts wait in an eight-entry table. A line walker steps through
 the lines of the oldest burst not yet walked, one line per cycle, and gives
-each line the next entry of a 16-line reorder buffer before it becomes the
-read candidate. CompData beats are written into the buffer (a 32 x 257
+each line the next entry of a 16-line reorder buffer, where it waits to be
+picked as the read candidate. Lines are requested in any order. CompData beats are written into the buffer (a 32 x 257
 ``crw_ram_1r1w``, data and poison) at the row of their line and beat. A
 response walker steps through the beats of the oldest burst, waits until both
 beats of the line it needs have arrived, reads the row and pushes the R beat
@@ -1454,14 +1472,14 @@ are accepted for the oldest burst that has not been assembled. Each beat is
 masked to its byte lanes and merged into a line slot of a 32 x 256
 ``crw_ram_1r1w`` by its strobes, while the byte enables and beat poison of the
 16 slots are held in flops. A slot is closed when the burst leaves its line,
-and a closed slot joins the issue queue, or is freed at once when no strobe
+and a closed slot waits to be picked, or is freed at once when no strobe
 was set. The first line of a wrapping burst that starts inside a line stays
 open until the burst returns to it. The full byte mask chooses
 WriteUniqueFull over WriteUniquePtl.
 
-The write candidate from the issue queue is held while an older burst with
-the same AWID has lines without Comp, so a burst starts only after the
-previous one with its ID has completed. A DBID is queued, and its two
+A closed slot is not picked while an older burst with the same AWID has lines
+without Comp, so a burst starts only after the previous one with its ID has
+completed, and lines of other IDs go ahead of it. A DBID is queued, and its two
 WriteData beats are read from the slot and sent against the DAT credit. The
 slot is then free. A B response is sent, in AW acceptance order, once a burst
 is assembled and every line has its Comp.
@@ -1481,8 +1499,6 @@ Choice                              Effect
 ==================================  =============================================
 Reads return in acceptance order    A slow line holds back the R beats of later
                                     bursts of every ID.
-One issue queue for writes          A burst that waits for its ID holds back the
-                                    lines of later bursts of other IDs.
 B in acceptance order               A slow burst holds back the B of later bursts
                                     of every ID.
 Eight bursts per direction          At most eight reads and eight writes are
