@@ -39,46 +39,46 @@ module crw_io
   typedef logic [IssueWidth-1:0] issue_t;
   typedef logic [CtxWidth-1:0] ctx_t;
 
-  issue_t                      rsp_slot;
-  issue_t                      dat_slot;
-  logic                        rsp_comp;
-  logic                        rsp_dbid;
-  logic                        dat_fill;
-  logic                        rd_comp;
-  logic                        fwd_last;
+  issue_t                         rsp_slot;
+  issue_t                         dat_slot;
+  logic                           rsp_comp;
+  logic                           rsp_dbid;
+  logic                           dat_fill;
+  logic                           rd_comp;
+  logic                           fwd_last;
 
   // ===========================================================================
   // Read and write halves
   // ===========================================================================
 
-  logic                        rd_cand_valid;
-  line_addr_t                  rd_cand_line;
-  logic       [           2:0] rd_cand_slice;
-  logic       [EntryWidth-1:0] rd_cand_entry;
-  logic                        rd_take;
-  logic                        fill_valid;
-  logic                        fail_valid;
-  logic       [EntryWidth-1:0] fill_entry;
-  logic       [EntryWidth-1:0] fail_entry;
+  logic                           rd_cand_valid;
+  line_addr_t                     rd_cand_line;
+  logic       [              2:0] rd_cand_slice;
+  logic       [   EntryWidth-1:0] rd_cand_entry;
+  logic                           rd_take;
+  logic                           fill_valid;
+  logic                           fail_valid;
+  logic       [   EntryWidth-1:0] fill_entry;
+  logic       [   EntryWidth-1:0] fail_entry;
 
-  logic                        wr_cand_valid;
-  line_addr_t                  wr_cand_line;
-  logic       [           2:0] wr_cand_slice;
-  logic       [ SlotWidth-1:0] wr_cand_slot;
-  logic       [BurstWidth-1:0] wr_cand_burst;
-  logic                        wr_cand_full;
-  logic                        wr_take;
-  logic                        comp_valid;
-  logic       [BurstWidth-1:0] comp_burst;
-  logic                        comp_err;
-  logic                        drop_valid;
-  logic                        dbid_valid;
-  logic       [ SlotWidth-1:0] dbid_slot;
-  logic                        dat_credit_avail;
-  logic                        dat_take;
-  logic                        wdata_valid;
-  dat_flit_t                   wdata;
-  logic       [ Cfg.NumSlices-1:0] slice_open;
+  logic                           wr_cand_valid;
+  line_addr_t                     wr_cand_line;
+  logic       [              2:0] wr_cand_slice;
+  logic       [    SlotWidth-1:0] wr_cand_slot;
+  logic       [   BurstWidth-1:0] wr_cand_burst;
+  logic                           wr_cand_full;
+  logic                           wr_take;
+  logic                           comp_valid;
+  logic       [   BurstWidth-1:0] comp_burst;
+  logic                           comp_err;
+  logic                           drop_valid;
+  logic                           dbid_valid;
+  logic       [    SlotWidth-1:0] dbid_slot;
+  logic                           dat_credit_avail;
+  logic                           dat_take;
+  logic                           wdata_valid;
+  dat_flit_t                      wdata;
+  logic       [Cfg.NumSlices-1:0] slice_open;
 
   crw_io_rd #(
       .Cfg     (Cfg),
@@ -350,8 +350,7 @@ module crw_io
         (rd_comp && fwd_last && (dat_slot == rsp_slot))) begin
       slot_free_set[rsp_slot] = 1'b1;
     end
-    if ((dat_fill && port_i.dat.last && !fwd_last) ||
-        (fwd_last && slot_fwd_comp_q[dat_slot])) begin
+    if ((dat_fill && port_i.dat.last && !fwd_last) || (fwd_last && slot_fwd_comp_q[dat_slot])) begin
       slot_free_set[dat_slot] = 1'b1;
     end
   end

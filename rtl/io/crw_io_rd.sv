@@ -11,30 +11,30 @@ module crw_io_rd
     parameter  int unsigned ArDepth    = 8,
     localparam int unsigned EntryWidth = $clog2(RobLines)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // AXI read channels
-    input  logic                        ar_valid_i,
-    input  axi_ax_t                     ar_i,
-    output logic                        ar_ready_o,
-    output logic                        r_valid_o,
-    output axi_r_t                      r_o,
-    input  logic                        r_ready_i,
+    input  logic                           ar_valid_i,
+    input  axi_ax_t                        ar_i,
+    output logic                           ar_ready_o,
+    output logic                           r_valid_o,
+    output axi_r_t                         r_o,
+    input  logic                           r_ready_i,
     // line request candidate, from the slices with a free issue slot
-    input  logic       [ Cfg.NumSlices-1:0] slice_open_i,
-    output logic                        cand_valid_o,
-    output line_addr_t                  cand_line_o,
-    output logic       [           2:0] cand_slice_o,
-    output logic       [EntryWidth-1:0] cand_entry_o,
-    input  logic                        cand_take_i,
+    input  logic       [Cfg.NumSlices-1:0] slice_open_i,
+    output logic                           cand_valid_o,
+    output line_addr_t                     cand_line_o,
+    output logic       [              2:0] cand_slice_o,
+    output logic       [   EntryWidth-1:0] cand_entry_o,
+    input  logic                           cand_take_i,
     // CompData beats and error completions
-    input  logic                        fill_valid_i,
-    input  logic       [EntryWidth-1:0] fill_entry_i,
-    input  logic                        fill_beat_i,
-    input  beat_t                       fill_data_i,
-    input  logic                        fill_poison_i,
-    input  logic                        fail_valid_i,
-    input  logic       [EntryWidth-1:0] fail_entry_i
+    input  logic                           fill_valid_i,
+    input  logic       [   EntryWidth-1:0] fill_entry_i,
+    input  logic                           fill_beat_i,
+    input  beat_t                          fill_data_i,
+    input  logic                           fill_poison_i,
+    input  logic                           fail_valid_i,
+    input  logic       [   EntryWidth-1:0] fail_entry_i
 );
 
   localparam int unsigned PtrWidth = $clog2(ArDepth);
@@ -115,8 +115,8 @@ module crw_io_rd
   io_burst_t                   walk_burst;
   logic                        walk_emit;
   logic        [ RobLines-1:0] pend_q;
-  line_addr_t                  ent_line_q   [RobLines];
-  logic        [          2:0] ent_slice_q  [RobLines];
+  line_addr_t                  ent_line_q    [RobLines];
+  logic        [          2:0] ent_slice_q   [RobLines];
   logic        [ RobLines-1:0] eligible;
   entry_t                      pick;
   logic                        pick_any;
@@ -132,7 +132,7 @@ module crw_io_rd
 
   assign walk_burst = burst_q[req_ptr_q];
   assign walk_start = !walk_active_q && (unwalked_q != '0);
-  assign walk_emit  = walk_active_q && (used_q != UsedWidth'(RobLines));
+  assign walk_emit = walk_active_q && (used_q != UsedWidth'(RobLines));
   assign walk_done  = (walk_start && (walk_burst.lines == '0)) ||
       (walk_emit && (walk_left_q == line_count_t'(1)));
 

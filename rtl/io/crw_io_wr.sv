@@ -12,44 +12,44 @@ module crw_io_wr
     localparam int unsigned SlotWidth  = $clog2(WrSlots),
     localparam int unsigned BurstWidth = $clog2(AwDepth)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  node_id_t                    node_i,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  node_id_t                       node_i,
     // AXI write channels
-    input  logic                        aw_valid_i,
-    input  axi_ax_t                     aw_i,
-    output logic                        aw_ready_o,
-    input  logic                        w_valid_i,
-    input  axi_w_t                      w_i,
-    output logic                        w_ready_o,
-    output logic                        b_valid_o,
-    output axi_b_t                      b_o,
-    input  logic                        b_ready_i,
+    input  logic                           aw_valid_i,
+    input  axi_ax_t                        aw_i,
+    output logic                           aw_ready_o,
+    input  logic                           w_valid_i,
+    input  axi_w_t                         w_i,
+    output logic                           w_ready_o,
+    output logic                           b_valid_o,
+    output axi_b_t                         b_o,
+    input  logic                           b_ready_i,
     // line request candidate, from the slices with a free issue slot
-    input  logic       [ Cfg.NumSlices-1:0] slice_open_i,
-    output logic                        cand_valid_o,
-    output line_addr_t                  cand_line_o,
-    output logic       [           2:0] cand_slice_o,
-    output logic       [ SlotWidth-1:0] cand_slot_o,
-    output logic       [BurstWidth-1:0] cand_burst_o,
-    output logic                        cand_full_o,
-    input  logic                        cand_take_i,
+    input  logic       [Cfg.NumSlices-1:0] slice_open_i,
+    output logic                           cand_valid_o,
+    output line_addr_t                     cand_line_o,
+    output logic       [              2:0] cand_slice_o,
+    output logic       [    SlotWidth-1:0] cand_slot_o,
+    output logic       [   BurstWidth-1:0] cand_burst_o,
+    output logic                           cand_full_o,
+    input  logic                           cand_take_i,
     // completions
-    input  logic                        comp_valid_i,
-    input  logic       [BurstWidth-1:0] comp_burst_i,
-    input  logic                        comp_err_i,
-    input  logic                        drop_valid_i,
-    input  logic       [ SlotWidth-1:0] drop_slot_i,
+    input  logic                           comp_valid_i,
+    input  logic       [   BurstWidth-1:0] comp_burst_i,
+    input  logic                           comp_err_i,
+    input  logic                           drop_valid_i,
+    input  logic       [    SlotWidth-1:0] drop_slot_i,
     // DBID and WriteData
-    input  logic                        dbid_valid_i,
-    input  logic       [ SlotWidth-1:0] dbid_slot_i,
-    input  dbid_t                       dbid_i,
-    input  node_id_t                    dbid_src_i,
-    input  txn_id_t                     dbid_txn_i,
-    input  logic                        dat_credit_i,
-    output logic                        dat_take_o,
-    output logic                        dat_valid_o,
-    output dat_flit_t                   dat_o
+    input  logic                           dbid_valid_i,
+    input  logic       [    SlotWidth-1:0] dbid_slot_i,
+    input  dbid_t                          dbid_i,
+    input  node_id_t                       dbid_src_i,
+    input  txn_id_t                        dbid_txn_i,
+    input  logic                           dat_credit_i,
+    output logic                           dat_take_o,
+    output logic                           dat_valid_o,
+    output dat_flit_t                      dat_o
 );
 
   localparam int unsigned CountWidth = $clog2(AwDepth + 1);
@@ -379,19 +379,19 @@ module crw_io_wr
   // Issue queue and candidate
   // ===========================================================================
 
-  slot_vec_t                       pend_q;
-  slot_vec_t                       eligible;
-  logic       [       AwDepth-1:0] burst_blocked;
-  slot_t                           pick;
-  logic                            pick_any;
-  slot_t                           rr_ptr_q;
-  logic                            cand_valid_q;
-  slot_t                           cand_slot_q;
-  line_addr_t                      cand_line_q;
-  logic       [               2:0] cand_slice_q;
-  burst_idx_t                      cand_burst_q;
-  logic                            cand_full_q;
-  logic                            cand_blocked;
+  slot_vec_t                pend_q;
+  slot_vec_t                eligible;
+  logic       [AwDepth-1:0] burst_blocked;
+  slot_t                    pick;
+  logic                     pick_any;
+  slot_t                    rr_ptr_q;
+  logic                     cand_valid_q;
+  slot_t                    cand_slot_q;
+  line_addr_t               cand_line_q;
+  logic       [        2:0] cand_slice_q;
+  burst_idx_t               cand_burst_q;
+  logic                     cand_full_q;
+  logic                     cand_blocked;
 
   // A burst waits while an older burst with its ID has not completed
   always_comb begin

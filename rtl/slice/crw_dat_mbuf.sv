@@ -199,12 +199,12 @@ module crw_dat_mbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q     <= '0;
-      old_valid_q <= '0;
-      busy_q      <= '0;
-      done_q      <= '0;
-      merge_q     <= '0;
-      poison_q    <= '0;
+      valid_q      <= '0;
+      old_valid_q  <= '0;
+      busy_q       <= '0;
+      done_q       <= '0;
+      merge_q      <= '0;
+      poison_q     <= '0;
       old_poison_q <= '0;
       for (int entry = 0; entry < Entries; entry++) begin
         trk_q[entry]     <= '0;
@@ -402,8 +402,9 @@ module crw_dat_mbuf
   a_redirect_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(redirect_q[1] && ibuf_valid_i));
   a_push_done_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   push_i |-> $onehot(push_hit) && ((push_hit & done_q & ~merge_q) == push_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> $onehot(
+      push_hit
+  ) && ((push_hit & done_q & ~merge_q) == push_hit));
   a_no_error :
   assert property (@(posedge clk) disable iff (!rst_n)
                    atom_out_valid |-> !atom_out_misaligned && !atom_out_bad_op && atom_out_write);

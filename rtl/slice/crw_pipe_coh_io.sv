@@ -101,37 +101,27 @@ module crw_pipe_coh_io
 
   // Immediate checks, because the module has no clock. Each holds for any input.
   always_comb begin
-    a_one_kind :
-    assert (!(kind_ro && kind_write));
-    a_snoop_selected :
-    assert (!snp_valid_o || sel_o);
-    a_update_selected :
-    assert (!upd_valid_o || sel_o);
-    a_snoop_targets :
-    assert (!snp_valid_o || (snp_o.targets != '0));
-    a_read_now_unsnooped :
-    assert (!read_now_o || (kind_ro && !snp_valid_o));
+    a_one_kind : assert (!(kind_ro && kind_write));
+    a_snoop_selected : assert (!snp_valid_o || sel_o);
+    a_update_selected : assert (!upd_valid_o || sel_o);
+    a_snoop_targets : assert (!snp_valid_o || (snp_o.targets != '0));
+    a_read_now_unsnooped : assert (!read_now_o || (kind_ro && !snp_valid_o));
     a_once_to_owner :
     assert (!(snp_valid_o && (snp_o.op == SnpOnce)) ||
             (kind_ro && owner_known && snp_o.fwd && (snp_o.targets == owner_bit)));
-    a_forward_once :
-    assert (!(snp_valid_o && snp_o.fwd) || (snp_o.op == SnpOnce));
-    a_write_snoops_holders :
-    assert (!kind_write || (snp_valid_o == (holders != '0)));
+    a_forward_once : assert (!(snp_valid_o && snp_o.fwd) || (snp_o.op == SnpOnce));
+    a_write_snoops_holders : assert (!kind_write || (snp_valid_o == (holders != '0)));
     a_write_snoop_kind :
     assert (!(kind_write && snp_valid_o) ||
             ((snp_o.targets == holders) && !snp_o.fwd &&
              (snp_o.op == ((op_i == ReqWriteUniqueFull) ? SnpMakeInvalid : SnpInvalidate))));
-    a_write_clears_entry :
-    assert (!kind_write || (upd_valid_o == sf_hit_i));
-    a_write_update_clear :
-    assert (!(kind_write && upd_valid_o) || (upd_o.op == SfClear));
+    a_write_clears_entry : assert (!kind_write || (upd_valid_o == sf_hit_i));
+    a_write_update_clear : assert (!(kind_write && upd_valid_o) || (upd_o.op == SfClear));
     a_unknown_read_all :
     assert (!(kind_ro && sf_hit_i && sf_unknown_i) ||
             (snp_valid_o && (snp_o.op == SnpClean) && (snp_o.targets == '1) && upd_valid_o &&
              (upd_o.op == SfWrite) && (upd_o.state.presence == '1)));
-    a_known_read_keeps_entry :
-    assert (!(kind_ro && !(sf_hit_i && sf_unknown_i)) || !upd_valid_o);
+    a_known_read_keeps_entry : assert (!(kind_ro && !(sf_hit_i && sf_unknown_i)) || !upd_valid_o);
   end
 
 endmodule

@@ -250,38 +250,25 @@ module crw_pipe_dec
 
   // Immediate checks, because the module has no clock. Each holds for any input.
   always_comb begin
-    a_killed_status :
-    assert (!killed_i || (status_o == PassKilled));
+    a_killed_status : assert (!killed_i || (status_o == PassKilled));
     a_work_when_done :
     assert (done || !(upd_valid_o || slot_a_valid_o || mem_rd_o || mem_wr_rsv_o || dw_valid_o ||
                       rsp_valid_o || egr_keep_o || hdr_write_o || exp_dlv_o || exp_fill_o ||
                       exp_wdata_o || lock_o));
-    a_done_status :
-    assert (!done || (status_o == PassDone));
-    a_slot_a_write_valid :
-    assert (!slot_a_write_o || slot_a_valid_o);
-    a_locked_hit_untouched :
-    assert (!(slot_a_valid_o && hit_i && hit_locked_i));
-    a_mem_rd_miss :
-    assert (!mem_rd_o || (kind_read_i && !hit_i && rd_slot_ok_i));
-    a_mem_wr_room :
-    assert (!mem_wr_rsv_o || wr_ok_i);
-    a_mem_wr_dirty :
-    assert (!mem_wr_now_o || (place_dirty_i && !cancel_i));
-    a_mem_one_way :
-    assert (!(mem_rd_o && mem_wr_rsv_o));
-    a_cancel_unwritten :
-    assert (!(kind_place_i && cancel_i && (slot_a_write_o || mem_wr_rsv_o)));
-    a_fetch_no_install :
-    assert (!(kind_fetch_i && upd_valid_o && (upd_o.op == TagInstall)));
+    a_done_status : assert (!done || (status_o == PassDone));
+    a_slot_a_write_valid : assert (!slot_a_write_o || slot_a_valid_o);
+    a_locked_hit_untouched : assert (!(slot_a_valid_o && hit_i && hit_locked_i));
+    a_mem_rd_miss : assert (!mem_rd_o || (kind_read_i && !hit_i && rd_slot_ok_i));
+    a_mem_wr_room : assert (!mem_wr_rsv_o || wr_ok_i);
+    a_mem_wr_dirty : assert (!mem_wr_now_o || (place_dirty_i && !cancel_i));
+    a_mem_one_way : assert (!(mem_rd_o && mem_wr_rsv_o));
+    a_cancel_unwritten : assert (!(kind_place_i && cancel_i && (slot_a_write_o || mem_wr_rsv_o)));
+    a_fetch_no_install : assert (!(kind_fetch_i && upd_valid_o && (upd_o.op == TagInstall)));
     a_install_victim :
     assert (!(upd_valid_o && (upd_o.op == TagInstall)) || (vic_valid_i && !hit_i));
-    a_egr_keep_hit :
-    assert (!egr_keep_o || (kind_read_i && hit_i && !hit_locked_i));
-    a_fill_is_read :
-    assert (exp_fill_o == mem_rd_o);
-    a_dw_fill_read :
-    assert (!(dw_valid_o && dw_fill_o) || mem_rd_o);
+    a_egr_keep_hit : assert (!egr_keep_o || (kind_read_i && hit_i && !hit_locked_i));
+    a_fill_is_read : assert (exp_fill_o == mem_rd_o);
+    a_dw_fill_read : assert (!(dw_valid_o && dw_fill_o) || mem_rd_o);
     a_dbid_evict :
     assert (!(rsp_valid_o && (rsp_op_o == RspDbid)) || (kind_evict_i && exp_wdata_o));
     a_lock_way :
