@@ -1435,12 +1435,7 @@ carries the slot number as its ``txn``, so every RSP and DAT from the home
 finds its slot directly. A line that already holds a slot waits, which keeps
 one request per line. A read frees its slot at the last CompData beat and a
 write at its Comp. Each cycle one request goes out, the read candidate and the
-write candidate taking turns when both can go. Each half picks its next
-candidate among its lines that wait for a request and whose slice had a free
-slot in the previous cycle, in round-robin order, so a line whose slice is
-busy does not hold back lines of other slices. A candidate that cannot go
-because its slot was taken or its line is still outstanding is replaced by
-the next pick. REQ and WriteData are sent
+write candidate taking turns when both can go. REQ and WriteData are sent
 against credit counters for the crossbar port buffers, and RSP and DAT from
 the home are always sunk, with their credits returned as they arrive.
 
@@ -1449,8 +1444,8 @@ the home are always sunk, with their credits returned as they arrive.
 
 Accepted AR bursts wait in an eight-entry table. A line walker steps through
 the lines of the oldest burst not yet walked, one line per cycle, and gives
-each line the next entry of a 16-line reorder buffer, where it waits to be
-picked as the read candidate. Lines are requested in any order. CompData beats are written into the buffer (a 32 x 257
+each line the next entry of a 16-line reorder buffer before it becomes the
+read candidate. CompData beats are written into the buffer (a 32 x 257
 ``crw_ram_1r1w``, data and poison) at the row of their line and beat. A
 response walker steps through the beats of the oldest burst, waits until both
 beats of the line it needs have arrived, reads the row and pushes the R beat
@@ -1472,14 +1467,14 @@ are accepted for the oldest burst that has not been assembled. Each beat is
 masked to its byte lanes and merged into a line slot of a 32 x 256
 ``crw_ram_1r1w`` by its strobes, while the byte enables and beat poison of the
 16 slots are held in flops. A slot is closed when the burst leaves its line,
-and a closed slot waits to be picked, or is freed at once when no strobe
+and a closed slot joins the issue queue, or is freed at once when no strobe
 was set. The first line of a wrapping burst that starts inside a line stays
 open until the burst returns to it. The full byte mask chooses
 WriteUniqueFull over WriteUniquePtl.
 
-A closed slot is not picked while an older burst with the same AWID has lines
-without Comp, so a burst starts only after the previous one with its ID has
-completed, and lines of other IDs go ahead of it. A DBID is queued, and its two
+The write candidate from the issue queue is held while an older burst with
+the same AWID has lines without Comp, so a burst starts only after the
+previous one with its ID has completed. A DBID is queued, and its two
 WriteData beats are read from the slot and sent against the DAT credit. The
 slot is then free. A B response is sent, in AW acceptance order, once a burst
 is assembled and every line has its Comp.
@@ -1499,6 +1494,8 @@ Choice                              Effect
 ==================================  =============================================
 Reads return in acceptance order    A slow line holds back the R beats of later
                                     bursts of every ID.
+One issue queue for writes          A burst that waits for its ID holds back the
+                                    lines of later bursts of other IDs.
 B in acceptance order               A slow burst holds back the B of later bursts
                                     of every ID.
 Eight bursts per direction          At most eight reads and eight writes are

@@ -213,25 +213,25 @@ ID    Location                              Kind      Result
 ====  ====================================  ========  ========================
 1     slice/crw_dat_egr.sv:74               control   killed by dat_egress
 2     slice/crw_pipe.sv:600                 control   killed by slot_sched
-3     io/crw_io_wr.sv:296                   control   killed by io_mixed
+3     io/crw_io_wr.sv:295                   control   killed by io_mixed
 4     slice/crw_mem_rd.sv:176               data      killed by mem_basic
 5     slice/crw_pipe_coh.sv:180             control   survived
 6     common/crw_rr_arb.sv:37               control   killed by rr_arb
 7     slice/crw_mem_rd.sv:117               control   killed by mem_basic
 8     slice/crw_dat_ibuf.sv:205             data      killed by dat_correct
-9     io/crw_io.sv:185                      control   killed by io_mixed
+9     io/crw_io.sv:182                      control   killed by io_mixed
 10    slice/crw_mem_rd.sv:246               control   killed by mem_basic
 11    slice/crw_atom.sv:202                 data      killed by atom_mixed
 12    common/crw_secded_enc.sv:36           data      killed by secded64
 13    slice/crw_mem_rd.sv:594               control   killed by mem_hazard
 14    slice/crw_atom.sv:133                 control   survived
 15    slice/crw_pipe_dwq.sv:161             control   killed by interlock
-16    io/crw_io_wr.sv:304                   control   killed by io_errors
+16    io/crw_io_wr.sv:303                   control   killed by io_errors
 17    xbar/crw_xbar_port.sv:343             control   survived
 18    common/crw_ram_sp.sv:79               data      survived
 19    slice/crw_atom.sv:95                  data      killed by atom_mixed
 20    common/crw_ram_sp.sv:72               control   survived
-21    io/crw_io.sv:237                      control   killed by io_mixed
+21    io/crw_io.sv:227                      control   killed by io_mixed
 22    slice/crw_atom.sv:189                 data      killed by atom_mixed
 23    slice/crw_mem_rd.sv:482               data      killed by mem_basic
 24    slice/crw_tag.sv:335                  data      killed by small_clean

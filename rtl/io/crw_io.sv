@@ -39,46 +39,45 @@ module crw_io
   typedef logic [IssueWidth-1:0] issue_t;
   typedef logic [CtxWidth-1:0] ctx_t;
 
-  issue_t                         rsp_slot;
-  issue_t                         dat_slot;
-  logic                           rsp_comp;
-  logic                           rsp_dbid;
-  logic                           dat_fill;
-  logic                           rd_comp;
-  logic                           fwd_last;
+  issue_t                      rsp_slot;
+  issue_t                      dat_slot;
+  logic                        rsp_comp;
+  logic                        rsp_dbid;
+  logic                        dat_fill;
+  logic                        rd_comp;
+  logic                        fwd_last;
 
   // ===========================================================================
   // Read and write halves
   // ===========================================================================
 
-  logic                           rd_cand_valid;
-  line_addr_t                     rd_cand_line;
-  logic       [              2:0] rd_cand_slice;
-  logic       [   EntryWidth-1:0] rd_cand_entry;
-  logic                           rd_take;
-  logic                           fill_valid;
-  logic                           fail_valid;
-  logic       [   EntryWidth-1:0] fill_entry;
-  logic       [   EntryWidth-1:0] fail_entry;
+  logic                        rd_cand_valid;
+  line_addr_t                  rd_cand_line;
+  logic       [           2:0] rd_cand_slice;
+  logic       [EntryWidth-1:0] rd_cand_entry;
+  logic                        rd_take;
+  logic                        fill_valid;
+  logic                        fail_valid;
+  logic       [EntryWidth-1:0] fill_entry;
+  logic       [EntryWidth-1:0] fail_entry;
 
-  logic                           wr_cand_valid;
-  line_addr_t                     wr_cand_line;
-  logic       [              2:0] wr_cand_slice;
-  logic       [    SlotWidth-1:0] wr_cand_slot;
-  logic       [   BurstWidth-1:0] wr_cand_burst;
-  logic                           wr_cand_full;
-  logic                           wr_take;
-  logic                           comp_valid;
-  logic       [   BurstWidth-1:0] comp_burst;
-  logic                           comp_err;
-  logic                           drop_valid;
-  logic                           dbid_valid;
-  logic       [    SlotWidth-1:0] dbid_slot;
-  logic                           dat_credit_avail;
-  logic                           dat_take;
-  logic                           wdata_valid;
-  dat_flit_t                      wdata;
-  logic       [Cfg.NumSlices-1:0] slice_open;
+  logic                        wr_cand_valid;
+  line_addr_t                  wr_cand_line;
+  logic       [           2:0] wr_cand_slice;
+  logic       [ SlotWidth-1:0] wr_cand_slot;
+  logic       [BurstWidth-1:0] wr_cand_burst;
+  logic                        wr_cand_full;
+  logic                        wr_take;
+  logic                        comp_valid;
+  logic       [BurstWidth-1:0] comp_burst;
+  logic                        comp_err;
+  logic                        drop_valid;
+  logic                        dbid_valid;
+  logic       [ SlotWidth-1:0] dbid_slot;
+  logic                        dat_credit_avail;
+  logic                        dat_take;
+  logic                        wdata_valid;
+  dat_flit_t                   wdata;
 
   crw_io_rd #(
       .Cfg     (Cfg),
@@ -90,7 +89,6 @@ module crw_io
       .ar_valid_i   (axi_req_i.ar_valid),
       .ar_i         (axi_req_i.ar),
       .ar_ready_o   (axi_rsp_o.ar_ready),
-      .slice_open_i (slice_open),
       .r_valid_o    (axi_rsp_o.r_valid),
       .r_o          (axi_rsp_o.r),
       .r_ready_i    (axi_req_i.r_ready),
@@ -125,7 +123,6 @@ module crw_io
       .b_valid_o   (axi_rsp_o.b_valid),
       .b_o         (axi_rsp_o.b),
       .b_ready_i   (axi_req_i.b_ready),
-      .slice_open_i(slice_open),
       .cand_valid_o(wr_cand_valid),
       .cand_line_o (wr_cand_line),
       .cand_slice_o(wr_cand_slice),
@@ -206,13 +203,6 @@ module crw_io
     end
     rd_open = rd_cand_valid && rd_free && !rd_clash;
     wr_open = wr_cand_valid && wr_free && !wr_clash;
-  end
-
-  // Slices with a free slot, for the next candidates
-  always_comb begin
-    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
-      slice_open[slice] = !(&slot_valid_q[slice*PerSlice+:PerSlice]);
-    end
   end
 
   // Reads and writes alternate when both can go
@@ -350,7 +340,8 @@ module crw_io
         (rd_comp && fwd_last && (dat_slot == rsp_slot))) begin
       slot_free_set[rsp_slot] = 1'b1;
     end
-    if ((dat_fill && port_i.dat.last && !fwd_last) || (fwd_last && slot_fwd_comp_q[dat_slot])) begin
+    if ((dat_fill && port_i.dat.last && !fwd_last) ||
+        (fwd_last && slot_fwd_comp_q[dat_slot])) begin
       slot_free_set[dat_slot] = 1'b1;
     end
   end

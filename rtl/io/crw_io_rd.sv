@@ -11,30 +11,29 @@ module crw_io_rd
     parameter  int unsigned ArDepth    = 8,
     localparam int unsigned EntryWidth = $clog2(RobLines)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // AXI read channels
-    input  logic                           ar_valid_i,
-    input  axi_ax_t                        ar_i,
-    output logic                           ar_ready_o,
-    output logic                           r_valid_o,
-    output axi_r_t                         r_o,
-    input  logic                           r_ready_i,
-    // line request candidate, from the slices with a free issue slot
-    input  logic       [Cfg.NumSlices-1:0] slice_open_i,
-    output logic                           cand_valid_o,
-    output line_addr_t                     cand_line_o,
-    output logic       [              2:0] cand_slice_o,
-    output logic       [   EntryWidth-1:0] cand_entry_o,
-    input  logic                           cand_take_i,
+    input  logic                        ar_valid_i,
+    input  axi_ax_t                     ar_i,
+    output logic                        ar_ready_o,
+    output logic                        r_valid_o,
+    output axi_r_t                      r_o,
+    input  logic                        r_ready_i,
+    // line request candidate
+    output logic                        cand_valid_o,
+    output line_addr_t                  cand_line_o,
+    output logic       [           2:0] cand_slice_o,
+    output logic       [EntryWidth-1:0] cand_entry_o,
+    input  logic                        cand_take_i,
     // CompData beats and error completions
-    input  logic                           fill_valid_i,
-    input  logic       [   EntryWidth-1:0] fill_entry_i,
-    input  logic                           fill_beat_i,
-    input  beat_t                          fill_data_i,
-    input  logic                           fill_poison_i,
-    input  logic                           fail_valid_i,
-    input  logic       [   EntryWidth-1:0] fail_entry_i
+    input  logic                        fill_valid_i,
+    input  logic       [EntryWidth-1:0] fill_entry_i,
+    input  logic                        fill_beat_i,
+    input  beat_t                       fill_data_i,
+    input  logic                        fill_poison_i,
+    input  logic                        fail_valid_i,
+    input  logic       [EntryWidth-1:0] fail_entry_i
 );
 
   localparam int unsigned PtrWidth = $clog2(ArDepth);
@@ -114,13 +113,6 @@ module crw_io_rd
   line_count_t                 walk_left_q;
   io_burst_t                   walk_burst;
   logic                        walk_emit;
-  logic        [ RobLines-1:0] pend_q;
-  line_addr_t                  ent_line_q    [RobLines];
-  logic        [          2:0] ent_slice_q   [RobLines];
-  logic        [ RobLines-1:0] eligible;
-  entry_t                      pick;
-  logic                        pick_any;
-  entry_t                      rr_ptr_q;
   logic                        cand_valid_q;
   line_addr_t                  cand_line_q;
   logic        [          2:0] cand_slice_q;
@@ -132,7 +124,8 @@ module crw_io_rd
 
   assign walk_burst = burst_q[req_ptr_q];
   assign walk_start = !walk_active_q && (unwalked_q != '0);
-  assign walk_emit = walk_active_q && (used_q != UsedWidth'(RobLines));
+  assign walk_emit  = walk_active_q && (!cand_valid_q || cand_take_i) &&
+      (used_q != UsedWidth'(RobLines));
   assign walk_done  = (walk_start && (walk_burst.lines == '0)) ||
       (walk_emit && (walk_left_q == line_count_t'(1)));
 
@@ -142,8 +135,6 @@ module crw_io_rd
       walk_left_q   <= '0;
       based_q       <= '0;
       cand_valid_q  <= 1'b0;
-      pend_q        <= '0;
-      rr_ptr_q      <= '0;
       alloc_ptr_q   <= '0;
       head_ptr_q    <= '0;
       used_q        <= '0;
@@ -162,15 +153,10 @@ module crw_io_rd
         based_q[rsp_ptr_q] <= 1'b0;
       end
 
-      cand_valid_q <= pick_any;
-      if (pick_any) begin
-        rr_ptr_q <= pick + 1'b1;
-      end
       if (walk_emit) begin
-        pend_q[alloc_ptr_q] <= 1'b1;
-      end
-      if (cand_take_i) begin
-        pend_q[cand_entry_q] <= 1'b0;
+        cand_valid_q <= 1'b1;
+      end else if (cand_take_i) begin
+        cand_valid_q <= 1'b0;
       end
 
       if (walk_emit) begin
@@ -189,37 +175,9 @@ module crw_io_rd
       walk_line_q <= line_next(walk_line_q, walk_burst);
     end
     if (walk_emit) begin
-      ent_line_q[alloc_ptr_q]  <= walk_line_q;
-      ent_slice_q[alloc_ptr_q] <= slice_hash({walk_line_q, LineOffWidth'(0)});
-    end
-    if (pick_any) begin
-      cand_line_q  <= ent_line_q[pick];
-      cand_slice_q <= ent_slice_q[pick];
-      cand_entry_q <= pick;
-    end
-  end
-
-  // Lines are requested in any order, so a line whose slice is busy does not hold
-  // back the others. The pick is round robin and skips the line taken in this cycle.
-  always_comb begin
-    logic found_late;
-    for (int entry = 0; entry < RobLines; entry++) begin
-      eligible[entry] = pend_q[entry] && slice_open_i[ent_slice_q[entry]] &&
-          !(cand_take_i && (cand_entry_q == entry_t'(entry)));
-    end
-    pick_any   = |eligible;
-    pick       = '0;
-    found_late = 1'b0;
-    for (int entry = RobLines - 1; entry >= 0; entry--) begin
-      if (eligible[entry] && (entry_t'(entry) >= rr_ptr_q)) begin
-        pick       = entry_t'(entry);
-        found_late = 1'b1;
-      end
-    end
-    if (!found_late) begin
-      for (int entry = RobLines - 1; entry >= 0; entry--) begin
-        if (eligible[entry]) pick = entry_t'(entry);
-      end
+      cand_line_q  <= walk_line_q;
+      cand_slice_q <= slice_hash({walk_line_q, LineOffWidth'(0)});
+      cand_entry_q <= alloc_ptr_q;
     end
   end
 
@@ -414,13 +372,15 @@ module crw_io_rd
       r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       r_o
   ));
+  a_cand_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid_o && !cand_take_i |=> cand_valid_o && $stable(
+      cand_line_o
+  ) && $stable(
+      cand_entry_o
+  ));
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) cand_take_i |-> cand_valid_o);
-  a_take_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cand_take_i |-> pend_q[cand_entry_q] && (ent_line_q[cand_entry_q] == cand_line_q));
-  a_emit_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_emit |-> !pend_q[alloc_ptr_q]);
   a_r_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) side_valid_q[1] |-> !r_full);
   a_fill_expected :

@@ -12,44 +12,43 @@ module crw_io_wr
     localparam int unsigned SlotWidth  = $clog2(WrSlots),
     localparam int unsigned BurstWidth = $clog2(AwDepth)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  node_id_t                       node_i,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  node_id_t                    node_i,
     // AXI write channels
-    input  logic                           aw_valid_i,
-    input  axi_ax_t                        aw_i,
-    output logic                           aw_ready_o,
-    input  logic                           w_valid_i,
-    input  axi_w_t                         w_i,
-    output logic                           w_ready_o,
-    output logic                           b_valid_o,
-    output axi_b_t                         b_o,
-    input  logic                           b_ready_i,
-    // line request candidate, from the slices with a free issue slot
-    input  logic       [Cfg.NumSlices-1:0] slice_open_i,
-    output logic                           cand_valid_o,
-    output line_addr_t                     cand_line_o,
-    output logic       [              2:0] cand_slice_o,
-    output logic       [    SlotWidth-1:0] cand_slot_o,
-    output logic       [   BurstWidth-1:0] cand_burst_o,
-    output logic                           cand_full_o,
-    input  logic                           cand_take_i,
+    input  logic                        aw_valid_i,
+    input  axi_ax_t                     aw_i,
+    output logic                        aw_ready_o,
+    input  logic                        w_valid_i,
+    input  axi_w_t                      w_i,
+    output logic                        w_ready_o,
+    output logic                        b_valid_o,
+    output axi_b_t                      b_o,
+    input  logic                        b_ready_i,
+    // line request candidate
+    output logic                        cand_valid_o,
+    output line_addr_t                  cand_line_o,
+    output logic       [           2:0] cand_slice_o,
+    output logic       [ SlotWidth-1:0] cand_slot_o,
+    output logic       [BurstWidth-1:0] cand_burst_o,
+    output logic                        cand_full_o,
+    input  logic                        cand_take_i,
     // completions
-    input  logic                           comp_valid_i,
-    input  logic       [   BurstWidth-1:0] comp_burst_i,
-    input  logic                           comp_err_i,
-    input  logic                           drop_valid_i,
-    input  logic       [    SlotWidth-1:0] drop_slot_i,
+    input  logic                        comp_valid_i,
+    input  logic       [BurstWidth-1:0] comp_burst_i,
+    input  logic                        comp_err_i,
+    input  logic                        drop_valid_i,
+    input  logic       [ SlotWidth-1:0] drop_slot_i,
     // DBID and WriteData
-    input  logic                           dbid_valid_i,
-    input  logic       [    SlotWidth-1:0] dbid_slot_i,
-    input  dbid_t                          dbid_i,
-    input  node_id_t                       dbid_src_i,
-    input  txn_id_t                        dbid_txn_i,
-    input  logic                           dat_credit_i,
-    output logic                           dat_take_o,
-    output logic                           dat_valid_o,
-    output dat_flit_t                      dat_o
+    input  logic                        dbid_valid_i,
+    input  logic       [ SlotWidth-1:0] dbid_slot_i,
+    input  dbid_t                       dbid_i,
+    input  node_id_t                    dbid_src_i,
+    input  txn_id_t                     dbid_txn_i,
+    input  logic                        dat_credit_i,
+    output logic                        dat_take_o,
+    output logic                        dat_valid_o,
+    output dat_flit_t                   dat_o
 );
 
   localparam int unsigned CountWidth = $clog2(AwDepth + 1);
@@ -379,87 +378,69 @@ module crw_io_wr
   // Issue queue and candidate
   // ===========================================================================
 
-  slot_vec_t                pend_q;
-  slot_vec_t                eligible;
-  logic       [AwDepth-1:0] burst_blocked;
-  slot_t                    pick;
-  logic                     pick_any;
-  slot_t                    rr_ptr_q;
-  logic                     cand_valid_q;
-  slot_t                    cand_slot_q;
-  line_addr_t               cand_line_q;
-  logic       [        2:0] cand_slice_q;
-  burst_idx_t               cand_burst_q;
-  logic                     cand_full_q;
-  logic                     cand_blocked;
+  logic                            issue_empty;
+  logic                            issue_full;
+  slot_t                           issue_head;
+  logic       [SlotCountWidth-1:0] issue_count_unused;
+  logic                            cand_load;
+  logic                            cand_valid_q;
+  slot_t                           cand_slot_q;
+  line_addr_t                      cand_line_q;
+  logic       [               2:0] cand_slice_q;
+  burst_idx_t                      cand_burst_q;
+  logic                            cand_full_q;
+  logic                            cand_blocked;
 
-  // A burst waits while an older burst with its ID has not completed
-  always_comb begin
-    for (int entry = 0; entry < AwDepth; entry++) begin
-      burst_idx_t age;
-      age                  = burst_idx_t'(entry) - b_ptr_q;
-      burst_blocked[entry] = 1'b0;
-      for (int older = 0; older < AwDepth; older++) begin
-        if (live[older] && !complete[older] &&
-            (burst_idx_t'(burst_idx_t'(older) - b_ptr_q) < age) &&
-            (burst_q[older].id == burst_q[entry].id)) begin
-          burst_blocked[entry] = 1'b1;
-        end
-      end
-    end
-  end
+  crw_fifo #(
+      .data_t(slot_t),
+      .Depth (WrSlots)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (mrg_push),
+      .push_data_i(mrg_slot_q),
+      .full_o     (issue_full),
+      .pop_i      (cand_load),
+      .pop_data_o (issue_head),
+      .empty_o    (issue_empty),
+      .count_o    (issue_count_unused)
+  );
 
-  // Assembled lines are requested in any order that keeps the order of one ID, so a
-  // line whose slice is busy does not hold back the others. The pick is round robin
-  // and skips the line taken in this cycle.
-  always_comb begin
-    logic found_late;
-    for (int slot = 0; slot < WrSlots; slot++) begin
-      eligible[slot] = pend_q[slot] && slice_open_i[slot_slice_q[slot]] &&
-          !burst_blocked[slot_burst_q[slot]] && !(cand_take_i && (cand_slot_q == slot_t'(slot)));
-    end
-    pick_any   = |eligible;
-    pick       = '0;
-    found_late = 1'b0;
-    for (int slot = WrSlots - 1; slot >= 0; slot--) begin
-      if (eligible[slot] && (slot_t'(slot) >= rr_ptr_q)) begin
-        pick       = slot_t'(slot);
-        found_late = 1'b1;
-      end
-    end
-    if (!found_late) begin
-      for (int slot = WrSlots - 1; slot >= 0; slot--) begin
-        if (eligible[slot]) pick = slot_t'(slot);
-      end
-    end
-  end
+  assign cand_load = !issue_empty && (!cand_valid_q || cand_take_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= 1'b0;
-      pend_q       <= '0;
-      rr_ptr_q     <= '0;
-    end else begin
-      cand_valid_q <= pick_any;
-      if (pick_any) begin
-        rr_ptr_q <= pick + 1'b1;
-      end
-      pend_q <= (pend_q & ~(cand_take_i ? (slot_vec_t'(1) << cand_slot_q) : '0)) |
-          (mrg_push ? (slot_vec_t'(1) << mrg_slot_q) : '0);
+    end else if (cand_load) begin
+      cand_valid_q <= 1'b1;
+    end else if (cand_take_i) begin
+      cand_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_any) begin
-      cand_slot_q  <= pick;
-      cand_line_q  <= slot_line_q[pick];
-      cand_slice_q <= slot_slice_q[pick];
-      cand_burst_q <= slot_burst_q[pick];
-      cand_full_q  <= slot_full_q[pick];
+    if (cand_load) begin
+      cand_slot_q  <= issue_head;
+      cand_line_q  <= slot_line_q[issue_head];
+      cand_slice_q <= slot_slice_q[issue_head];
+      cand_burst_q <= slot_burst_q[issue_head];
+      cand_full_q  <= slot_full_q[issue_head];
     end
   end
 
-  assign cand_blocked = burst_blocked[cand_burst_q];
+  // A burst starts only when every older burst with its ID has completed
+  always_comb begin
+    burst_idx_t cand_age;
+    cand_age     = cand_burst_q - b_ptr_q;
+    cand_blocked = 1'b0;
+    for (int entry = 0; entry < AwDepth; entry++) begin
+      if (live[entry] && !complete[entry] &&
+          (burst_idx_t'(burst_idx_t'(entry) - b_ptr_q) < cand_age) &&
+          (burst_q[entry].id == burst_q[cand_burst_q].id)) begin
+        cand_blocked = 1'b1;
+      end
+    end
+  end
 
   assign cand_valid_o = cand_valid_q && !cand_blocked;
   assign cand_line_o  = cand_line_q;
@@ -602,14 +583,15 @@ module crw_io_wr
       b_valid_o && !b_ready_i |=> b_valid_o && $stable(
       b_o
   ));
+  a_cand_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid_q && !cand_take_i |=> cand_valid_q && $stable(
+      cand_slot_q
+  ));
   a_take_valid :
   assert property (@(posedge clk) disable iff (!rst_n) cand_take_i |-> cand_valid_o);
-  a_take_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_take_i |-> pend_q[cand_slot_q]);
-  a_push_new :
-  assert property (@(posedge clk) disable iff (!rst_n) mrg_push |-> !pend_q[mrg_slot_q]);
-  a_free_not_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (pend_q & free_set) == '0);
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mrg_push |-> !issue_full || cand_load);
   a_dbid_room :
   assert property (@(posedge clk) disable iff (!rst_n) dbid_valid_i |-> !dbid_full);
   a_alloc_free :
