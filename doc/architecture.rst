@@ -497,8 +497,10 @@ the egress holds six (``EgrLines``). The reservation is released in P3 unless
 the pass shows an unlocked hit, the one case that delivers in P8. A fill that
 waits for the egress keeps one line for itself, because a new read is then
 issued only when one more line is free. Fills therefore take priority over new
-reads, and hits cannot starve memory data. Hit lines are pushed into the
-egress in even cycles and fill lines in odd cycles.
+reads, and hits cannot starve memory data. The placement pass of an atomic
+takes an egress line at P0 in the same way, for its one-beat CompData. Hit
+lines and atomic CompData are pushed into the egress in even cycles, each in
+the P8 of its own pass, and fill lines in odd cycles.
 
 A fill is taken in an odd cycle, which also starts its read-buffer read for
 the LLC copy. When ``crw_mem`` offers the line with the fill, it is pushed
@@ -759,12 +761,23 @@ the old line. When a snoop collected it, the pass reads the ingress line, and
 otherwise it reads the LLC on a hit or memory on a miss like any read, without
 allocating. The CompData line of that read is claimed by the merge buffer
 before it reaches the egress. ``crw_atom`` takes the old line and the WriteData
-from the entry and writes the result back into it. An atomic's one-beat
-CompData enters the egress in a cycle that no hit or fill uses, and only when a
-line is free beyond every reservation. The tracker makes the placement pass
-after that CompData has left, and the pass reads the result from the entry in
-place of the ingress line. A WriteUniquePtl sends its Comp after that pass,
-and the entry is released when the tracker frees.
+from the entry and writes the result back into it, together with the old
+value formatted as the CompData beat. The tracker then makes the placement
+pass, which reads the result from the entry in place of the ingress line and
+writes it to the LLC way or to the memory write buffer in P5. An atomic's
+placement pass also takes an egress line at P0 like a read, and its P8 pushes
+the CompData beat from the entry, so the CompData leaves only after the result
+has been placed and its wait is bounded by the pass order. A placement pass
+that aborts in P4 gives the egress line back and is replayed. The tracker
+waits for the CompData to leave before it frees. A WriteUniquePtl sends its
+Comp after the placement pass, and the entry is released when the tracker
+frees.
+
+When the filter pass of an atomic or a WriteUniquePtl finds a possibly dirty
+tag double-bit error, the poison of that pass is owed to the old line. A read
+of the LLC or memory carries it in the delivery header, and an old line that
+a snoop collected takes it in P5 as the merge buffer reads the ingress line.
+Either pass clears the owed bit.
 
 Atomics and partial writes to different lines overlap in the pipeline, with at
 most four between DBID and placement in each slice. The line CAM orders those

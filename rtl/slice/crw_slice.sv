@@ -197,7 +197,6 @@ module crw_slice
   logic                             mbuf_poison;
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
-  logic                             mbuf_done_dlv;
   dbid_vec_t                        trk_free;
 
   crw_trk #(
@@ -262,7 +261,6 @@ module crw_slice
       .mbuf_poison_o(mbuf_poison),
       .mbuf_done_valid_i  (mbuf_done_valid),
       .mbuf_done_trk_i    (mbuf_done_trk),
-      .mbuf_done_dlv_i    (mbuf_done_dlv),
       .free_o             (trk_free),
       .rsp_valid_o      (trk_rsp_valid),
       .rsp_o            (trk_rsp),
@@ -439,8 +437,9 @@ module crw_slice
   logic           prot_err_valid;
   err_evt_t       prot_err;
 
+  // A bad atomic that is retried is logged when its resend is accepted, so it is logged once
   always_comb begin
-    prot_any           = prot_valid | {snp_prot_dat, snp_prot_rsp, 1'b0};
+    prot_any           = (prot_valid & {2'b11, !rej_valid}) | {snp_prot_dat, snp_prot_rsp, 1'b0};
     prot_addr_valid    = 3'b001;
     prot_addr[0]       = link_i.req.addr;
     prot_addr[1]       = '0;
@@ -489,9 +488,10 @@ module crw_slice
   err_evt_t        dat_err;
   logic            pipe_egr_push;
   egr_line_t       pipe_egr_line;
-  logic            atom_push;
+  logic            atom_dlv;
+  logic            fetch_poison;
+  dbid_t           atom_dlv_trk;
   egr_line_t       atom_line;
-  logic            atom_push_ok;
   logic            pipe_ibuf_rd_valid;
   logic            pipe_ibuf_rd_data_valid;
   line_t           pipe_ibuf_rd_data;
@@ -531,16 +531,16 @@ module crw_slice
       .ibuf_data_i   (ibuf_rd_data),
       .ibuf_be_i     (ibuf_rd_be),
       .ibuf_poison_i (ibuf_rd_poison),
+      .fetch_poison_i(fetch_poison),
       .rd_valid_o    (pipe_ibuf_rd_data_valid),
       .rd_data_o     (pipe_ibuf_rd_data),
       .rd_be_o       (pipe_ibuf_rd_be),
       .rd_poison_o   (pipe_ibuf_rd_poison),
-      .push_o        (atom_push),
+      .push_i        (atom_dlv),
+      .push_trk_i    (atom_dlv_trk),
       .push_line_o   (atom_line),
-      .push_ok_i     (atom_push_ok),
       .done_valid_o  (mbuf_done_valid),
-      .done_trk_o    (mbuf_done_trk),
-      .done_dlv_o    (mbuf_done_dlv)
+      .done_trk_o    (mbuf_done_trk)
   );
 
   assign ibuf_rd_valid = pipe_ibuf_rd_valid && mbuf_rd_pass;
@@ -742,9 +742,10 @@ module crw_slice
       .egr_push_o             (pipe_egr_push),
       .egr_line_o             (pipe_egr_line),
       .egr_free_i             (egr_free),
-      .atom_push_i            (atom_push),
+      .atom_dlv_o             (atom_dlv),
+      .atom_dlv_trk_o         (atom_dlv_trk),
       .atom_line_i            (atom_line),
-      .atom_push_ok_o         (atom_push_ok),
+      .fetch_poison_o         (fetch_poison),
       .mem_rd_valid_o         (mem_rd_valid),
       .mem_rd_ready_i         (mem_rd_ready),
       .mem_rd_addr_o          (mem_rd_addr),
