@@ -19,7 +19,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 
 # Harness, its RTL files, the parameter and the values simulated
 HARNESSES = {
-    "fv_fifo": (["rtl/common/crw_fifo.sv"], "Depth", [2, 3, 4]),
+    "fv_fifo": (["rtl/common/crw_fifo.sv", "rtl/common/crw_ram_flop.sv"], "Depth", [2, 3, 4]),
     "fv_rr_arb": (["rtl/common/crw_rr_arb.sv"], "N", [3, 4, 16]),
     "fv_credit": (["rtl/common/crw_credit.sv", "rtl/common/crw_credit_init.sv"], "Depth",
                   [2, 4, 7]),

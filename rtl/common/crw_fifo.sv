@@ -1,5 +1,5 @@
 // =============================================================================
-// crw_fifo.sv : Flop FIFO with head output
+// crw_fifo.sv : FIFO with head output, flop RAM storage
 // =============================================================================
 
 module crw_fifo #(
@@ -21,7 +21,6 @@ module crw_fifo #(
 
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
 
-  data_t                  entries  [Depth];
   logic  [  PtrWidth-1:0] wr_ptr_q;
   logic  [  PtrWidth-1:0] rd_ptr_q;
   logic  [CountWidth-1:0] count_q;
@@ -29,7 +28,6 @@ module crw_fifo #(
   assign full_o     = (count_q == CountWidth'(Depth));
   assign empty_o    = (count_q == '0);
   assign count_o    = count_q;
-  assign pop_data_o = entries[rd_ptr_q];
 
   // Pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -52,12 +50,19 @@ module crw_fifo #(
     end
   end
 
-  // Storage, data path only
-  always_ff @(posedge clk) begin
-    if (push_i) begin
-      entries[wr_ptr_q] <= push_data_i;
-    end
-  end
+  // Storage
+  crw_ram_flop #(
+      .data_t(data_t),
+      .Depth (Depth)
+  ) u_entries (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_en_i  (push_i),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i(push_data_i),
+      .rd_addr_i(rd_ptr_q),
+      .rd_data_o(pop_data_o)
+  );
 
   // ===========================================================================
   // Assertions

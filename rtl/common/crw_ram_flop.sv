@@ -5,16 +5,17 @@
 module crw_ram_flop #(
     parameter  type         data_t    = logic,
     parameter  int unsigned Depth     = 4,
+    parameter  int unsigned ReadPorts = 1,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-    input  logic                  clk,
+    input  logic                                 clk,
     // reset of the checks only, the entries are never reset
-    input  logic                  rst_n,
-    input  logic                  wr_en_i,
-    input  logic  [AddrWidth-1:0] wr_addr_i,
-    input  data_t                 wr_data_i,
-    input  logic  [AddrWidth-1:0] rd_addr_i,
-    output data_t                 rd_data_o
+    input  logic                                 rst_n,
+    input  logic                                 wr_en_i,
+    input  logic  [AddrWidth-1:0]                wr_addr_i,
+    input  data_t                                wr_data_i,
+    input  logic  [ReadPorts-1:0][AddrWidth-1:0] rd_addr_i,
+    output data_t [ReadPorts-1:0]                rd_data_o
 );
 
   // Entries are held in a packed array with one enable per entry. The reader then builds plain
@@ -35,10 +36,12 @@ module crw_ram_flop #(
   end
 
   // ===========================================================================
-  // Read port
+  // Read ports
   // ===========================================================================
 
-  assign rd_data_o = entries_q[rd_addr_i];
+  for (genvar port = 0; port < ReadPorts; port++) begin : g_read
+    assign rd_data_o[port] = entries_q[rd_addr_i[port]];
+  end
 
   // ===========================================================================
   // Assertions

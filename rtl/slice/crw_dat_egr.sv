@@ -6,8 +6,7 @@ module crw_dat_egr
   import crw_pkg::*;
 #(
     parameter  int unsigned Depth      = 4,
-    localparam int unsigned CountWidth = $clog2(Depth + 1),
-    localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic            clk,
     input  logic            rst_n,
@@ -21,12 +20,6 @@ module crw_dat_egr
     output dbid_t           last_trk_o
 );
 
-  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
-
-  logic      [  PtrWidth-1:0] wr_ptr_q;
-  logic      [  PtrWidth-1:0] rd_ptr_q;
-  logic      [CountWidth-1:0] count_q;
-  logic                       fifo_full;
   logic                       fifo_empty;
   logic                       fifo_push;
   logic                       fifo_pop;
@@ -47,42 +40,22 @@ module crw_dat_egr
   // Line storage
   // ===========================================================================
 
-  crw_ram_flop #(
+  /* verilator lint_off PINCONNECTEMPTY */  // the pipe counts free lines instead
+  crw_fifo #(
       .data_t(egr_line_t),
       .Depth (Depth)
   ) u_lines (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .wr_en_i  (fifo_push),
-      .wr_addr_i(wr_ptr_q),
-      .wr_data_i(line_i),
-      .rd_addr_i(rd_ptr_q),
-      .rd_data_o(head)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (fifo_push),
+      .push_data_i(line_i),
+      .full_o     (),
+      .pop_i      (fifo_pop),
+      .pop_data_o (head),
+      .empty_o    (fifo_empty),
+      .count_o    (fifo_count)
   );
-
-  assign fifo_count = count_q;
-  assign fifo_full  = (count_q == CountWidth'(Depth));
-  assign fifo_empty = (count_q == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (fifo_push) begin
-        wr_ptr_q <= (wr_ptr_q == LastPtr) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (fifo_pop) begin
-        rd_ptr_q <= (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
-      end
-      if (fifo_push && !fifo_pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (fifo_pop && !fifo_push) begin
-        count_q <= count_q - 1'b1;
-      end
-    end
-  end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign free_o     = 4'(Depth) - 4'(fifo_count);
 
@@ -132,15 +105,6 @@ module crw_dat_egr
   // Assertions
   // ===========================================================================
 
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full || fifo_pop);
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty);
-  a_ptr_agree :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   fifo_empty || fifo_full |-> wr_ptr_q == rd_ptr_q);
-  a_depth_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= CountWidth'(Depth));
   a_second_beat_two_beat_line :
   assert property (@(posedge clk) disable iff (!rst_n) next_beat_q |-> !fifo_empty && !head.one_beat);
 

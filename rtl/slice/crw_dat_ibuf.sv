@@ -48,9 +48,13 @@ module crw_dat_ibuf
   logic     [          1:0] rd_ce;
   logic     [          1:0] rd_ue;
 
-  // Byte enables and poison per beat
-  beat_be_t                 be_q        [Lines] [BeatsPerLine];
-  logic                     poison_q    [Lines] [BeatsPerLine];
+  typedef struct packed {
+    beat_be_t be;
+    logic     poison;
+  } beat_info_t;
+
+  beat_info_t               wr_info;
+  beat_info_t               rd_info     [BeatsPerLine];
 
   logic     [          1:0] rd_valid_q;
   line_be_t                 rd_be_q     [    2];
@@ -112,23 +116,33 @@ module crw_dat_ibuf
   // Byte enables and poison
   // ===========================================================================
 
-  // Beat 0 starts a new line, so the other beat's enables are cleared.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int line = 0; line < Lines; line++) begin
-        for (int beat = 0; beat < BeatsPerLine; beat++) begin
-          be_q[line][beat]     <= '0;
-          poison_q[line][beat] <= 1'b0;
-        end
-      end
-    end else if (wr_valid_i) begin
-      be_q[wr_row][wr_beat_i]     <= wr_be_i;
-      poison_q[wr_row][wr_beat_i] <= wr_poison_i;
-      if (!wr_beat_i) begin
-        be_q[wr_row][1]     <= '0;
-        poison_q[wr_row][1] <= 1'b0;
-      end
+  assign wr_info = '{be: wr_be_i, poison: wr_poison_i};
+
+  // Beat 0 starts a new line, so it also clears the enables of beat 1.
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_info
+    logic       info_wr;
+    beat_info_t info_data;
+
+    if (beat == 0) begin : g_first
+      assign info_wr   = wr_valid_i && !wr_beat_i;
+      assign info_data = wr_info;
+    end else begin : g_second
+      assign info_wr   = wr_valid_i;
+      assign info_data = wr_beat_i ? wr_info : '0;
     end
+
+    crw_ram_flop #(
+        .data_t(beat_info_t),
+        .Depth (Lines)
+    ) u_info (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .wr_en_i  (info_wr),
+        .wr_addr_i(wr_row),
+        .wr_data_i(info_data),
+        .rd_addr_i(rd_row),
+        .rd_data_o(rd_info[beat])
+    );
   end
 
   // ===========================================================================
@@ -145,8 +159,8 @@ module crw_dat_ibuf
   end
 
   always_ff @(posedge clk) begin
-    rd_be_q[0]     <= {be_q[rd_row][1], be_q[rd_row][0]};
-    rd_poison_q[0] <= poison_q[rd_row][0] || poison_q[rd_row][1];
+    rd_be_q[0]     <= {rd_info[1].be, rd_info[0].be};
+    rd_poison_q[0] <= rd_info[0].poison || rd_info[1].poison;
     rd_idx_q[0]    <= rd_idx_i;
     rd_be_q[1]     <= rd_be_q[0];
     rd_poison_q[1] <= rd_poison_q[0];

@@ -84,8 +84,12 @@ module crw_mem_rd
   axi_resp_e               resp_q      [Slots];
   logic        [Slots-1:0] poison_lo_q;
   logic        [Slots-1:0] poison_hi_q;
-  line_addr_t              line_q      [Slots];
-  dbid_t                   trk_q       [Slots];
+  line_addr_t              ar_slot_line;
+  line_addr_t              r_slot_line;
+  line_addr_t              rbuf_slot_line;
+  dbid_t                   fill_slot_trk;
+  dbid_t                   r_slot_trk;
+  dbid_t                   in_slot_trk;
 
   logic        [Slots-1:0] free_vec;
   logic        [Slots-1:0] ready_vec;
@@ -117,13 +121,6 @@ module crw_mem_rd
   assign rd_ready_o = |free_vec;
   assign rd_slot_o  = 5'(alloc_slot);
   assign accept     = rd_valid_i && rd_ready_o;
-
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      line_q[alloc_slot] <= rd_line_i;
-      trk_q[alloc_slot]  <= rd_trk_i;
-    end
-  end
 
   // ===========================================================================
   // AR issue
@@ -173,7 +170,7 @@ module crw_mem_rd
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      ar_line_q <= line_q[ar_gnt_idx];
+      ar_line_q <= ar_slot_line;
     end else if (ar_direct) begin
       ar_line_q <= rd_line_i;
     end
@@ -316,7 +313,7 @@ module crw_mem_rd
   // Read error events
   // ===========================================================================
 
-  assign r_addr   = {line_q[r_slot], LineOffWidth'(0)};
+  assign r_addr   = {r_slot_line, LineOffWidth'(0)};
   assign err_push = r_done && r_line_err;
 
   always_comb begin
@@ -391,17 +388,17 @@ module crw_mem_rd
     end else if (fill_load) begin
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= fill_gnt_idx;
-      fill_trk_o    <= trk_q[fill_gnt_idx];
+      fill_trk_o    <= fill_slot_trk;
       fill_poison_o <= poison_lo_q[fill_gnt_idx] || poison_hi_q[fill_gnt_idx];
     end else if (fill_direct) begin
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= r_slot;
-      fill_trk_o    <= trk_q[r_slot];
+      fill_trk_o    <= r_slot_trk;
       fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0];
     end else if (fill_early) begin
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= r_in_slot;
-      fill_trk_o    <= trk_q[r_in_slot];
+      fill_trk_o    <= in_slot_trk;
       fill_poison_o <= r_in_poison;
     end else if (fill_fire) begin
       fill_valid_o <= 1'b0;
@@ -434,6 +431,38 @@ module crw_mem_rd
   // which is the cycle after that beat is taken unless R stalls.
   assign fill_direct_o = fill_valid_o && direct_q;
   assign fill_line_o   = {r_q.data, direct_lo_q};
+
+  // ===========================================================================
+  // Line and tracker of each slot
+  // ===========================================================================
+
+  crw_ram_flop #(
+      .data_t   (line_addr_t),
+      .Depth    (Slots),
+      .ReadPorts(3)
+  ) u_slot_line (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_en_i  (accept),
+      .wr_addr_i(alloc_slot),
+      .wr_data_i(rd_line_i),
+      .rd_addr_i({slot_t'(rbuf_rd_slot_i), r_slot, ar_gnt_idx}),
+      .rd_data_o({rbuf_slot_line, r_slot_line, ar_slot_line})
+  );
+
+  crw_ram_flop #(
+      .data_t   (dbid_t),
+      .Depth    (Slots),
+      .ReadPorts(3)
+  ) u_slot_trk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_en_i  (accept),
+      .wr_addr_i(alloc_slot),
+      .wr_data_i(rd_trk_i),
+      .rd_addr_i({r_in_slot, r_slot, fill_gnt_idx}),
+      .rd_data_o({in_slot_trk, r_slot_trk, fill_slot_trk})
+  );
 
   // ===========================================================================
   // Read buffer port
@@ -480,7 +509,7 @@ module crw_mem_rd
   always_ff @(posedge clk) begin
     rbuf_poison_q[0] <= rd_poison;
     rbuf_poison_q[1] <= rbuf_poison_q[0];
-    rbuf_line_q[0]   <= line_q[slot_t'(rbuf_rd_slot_i)];
+    rbuf_line_q[0]   <= rbuf_slot_line;
     rbuf_line_q[1]   <= rbuf_line_q[0];
   end
 
