@@ -693,8 +693,8 @@ Buffer                Size        Storage               Use
 ====================  ==========  ====================  ===========================================
 Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DAT from the crossbar,
                                                         including old data that a snoop collects
-                                                        for a merge. Byte enables and beat poison
-                                                        in flops.
+                                                        for a merge, with its byte enables and
+                                                        beat poison in the same row.
 Merge buffer          4 entries   Flops                 WriteData, old line and result of an
                                                         atomic or partial write, from its DBID
                                                         until its tracker frees
@@ -706,9 +706,15 @@ Egress FIFO           6 lines     Flop RAM wrapper      CompData lines leaving a
                                                         cycle, bypassed when empty (HN-R12)
 ====================  ==========  ====================  ===========================================
 
-The three line buffers store each beat as four SECDED(72,64) words, 576 bits
-per line. A beat is written whole, so byte enables do not mask the array, and
-bytes outside the enables are ignored by every reader. Every read of a buffer
+The memory read and write buffers store each beat as four SECDED(72,64) words,
+576 bits per line, and a beat is written whole. The ingress buffer is written
+under byte enables, so each byte is its own SECDED(13,8) word and only the
+enabled bytes are written. The enables and poison of each beat form one more
+SECDED(40,33) word in the same row, 912 bits per line. A write of beat 0 also
+writes the all-zero code word into the enables of beat 1, which decodes clean
+as no byte enabled and no poison. On a read the corrected enables select the
+bytes whose errors count, and bytes outside them are ignored by every reader.
+An error in the enables word is logged like an error in a byte. Every read of a buffer
 corrects single-bit errors and poisons the beat (or, for the ingress buffer,
 the line) on a double-bit error. Every read that finds an error raises an
 error event. The ingress buffer's events share the data lane of the register
@@ -1199,7 +1205,8 @@ RAM wrappers have no reset on the array or on the output register.
 ==================  ====================================  ==========================================
 Module              Parameters                            Function
 ==================  ====================================  ==========================================
-crw_fifo            data_t, Depth                         FIFO, head on ``pop_data_o``
+crw_fifo            data_t, Depth                         FIFO on crw_ram_flop, head on
+                                                          ``pop_data_o``
 crw_credit          Width                                 Sender credit counter, resets to 0
 crw_credit_init     Depth, MaxConsume                     Receiver credit return, Depth credits
                                                           after enable, then one per consumed
@@ -1215,8 +1222,8 @@ crw_rst_sync        none                                  Reset synchronizer, tw
                                                           gated with the raw input
 crw_ram_sp          Depth, Width                          One-port RAM, two-cycle read
 crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask, two-cycle read
-crw_ram_flop        data_t, Depth                         Flop RAM, one write port, combinational
-                                                          read
+crw_ram_flop        data_t, Depth, ReadPorts              Flop RAM, one write port and ReadPorts
+                                                          combinational reads
 ==================  ====================================  ==========================================
 
 =======================
@@ -1227,10 +1234,14 @@ Every array sits behind one of three wrappers. ``crw_ram_sp`` is one-port and
 maps onto ASAP7 fakeram7 macros (no write mask), and ``crw_ram_1r1w`` maps
 onto fakeregfile macros (one read and one write port, bit mask). An array of
 4,096 bits or fewer is built from flops in either wrapper. ``crw_ram_flop``
-holds a shallow array that must be read in the cycle it is addressed, such as
-the six-line egress FIFO (6 x 838 bits). It keeps its entries in a packed
-array of flops with one write enable per entry, so the reader builds no
-memory and the flow's memory limit does not apply to it. Otherwise the
+holds a shallow array that must be read in the cycle it is addressed. It keeps
+its entries in a packed array of flops with one write enable per entry, so the
+reader builds no memory and the flow's memory limit does not apply to it.
+Every ``crw_fifo`` stores its entries in it, which places the six-line egress
+FIFO, the data unit's correction queue, the error record queues and the memory
+write beat FIFO behind the wrapper. The memory read engine keeps the line
+address and tracker of each of its 32 slots in two of them, with three read
+ports each (AR issue, R beat and read buffer port). Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
 total footprint, counted with a 2 um placement halo, and pads the width to
 whole macros. The macro choice is made in the synthesis build only (the
@@ -1256,14 +1267,14 @@ Array                  Wrapper       Full size      Full macro           Tiles  
 =====================  ============  =============  ===================  =====  ==================  =====
 LLC tags               crw_ram_sp    2048 x 736     fakeram7_256x256     24     fakeram7_256x256    4
 Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     fakeram7_256x256    12
-Ingress line buffer    crw_ram_1r1w  48 x 576       fakeregfile_64x64    9      fakeregfile_64x64   9
+Ingress line buffer    crw_ram_1r1w  48 x 912       fakeregfile_64x64    15     fakeregfile_64x64   15
 Memory read buffer     crw_ram_1r1w  32 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice therefore holds 314 SRAM macros and 35 register-file macros, and
-the layout slice holds 56 SRAM macros and 35 register-file macros. The fakeram7 macros give about
+A full slice therefore holds 314 SRAM macros and 41 register-file macros, and
+the layout slice holds 56 SRAM macros and 41 register-file macros. The fakeram7 macros give about
 220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.

@@ -21,13 +21,13 @@ module crw_fifo #(
 
   localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
 
-  logic  [  PtrWidth-1:0] wr_ptr_q;
-  logic  [  PtrWidth-1:0] rd_ptr_q;
-  logic  [CountWidth-1:0] count_q;
+  logic [  PtrWidth-1:0] wr_ptr_q;
+  logic [  PtrWidth-1:0] rd_ptr_q;
+  logic [CountWidth-1:0] count_q;
 
-  assign full_o     = (count_q == CountWidth'(Depth));
-  assign empty_o    = (count_q == '0);
-  assign count_o    = count_q;
+  assign full_o  = (count_q == CountWidth'(Depth));
+  assign empty_o = (count_q == '0);
+  assign count_o = count_q;
 
   // Pointers and count
   always_ff @(posedge clk or negedge rst_n) begin

@@ -78,10 +78,10 @@ module crw_mem_rd
     SlotDone
   } slot_state_e;
 
-  slot_state_e             state_q     [Slots];
-  wr_idx_t                 hold_idx_q  [Slots];
+  slot_state_e             state_q        [Slots];
+  wr_idx_t                 hold_idx_q     [Slots];
   logic        [Slots-1:0] beat_q;
-  axi_resp_e               resp_q      [Slots];
+  axi_resp_e               resp_q         [Slots];
   logic        [Slots-1:0] poison_lo_q;
   logic        [Slots-1:0] poison_hi_q;
   line_addr_t              ar_slot_line;
