@@ -163,6 +163,9 @@ fv_secded        With no flipped bit the data passes unchanged and no  Data 12, 
 The fairness bound of ``fv_rr_arb`` and the return bound of ``fv_credit`` are
 tight. Both proofs fail when the bound is lowered by one.
 
+``fv_fifo`` reads ``crw_fifo`` together with ``crw_ram_flop``, which holds its
+entries, so the proof covers the storage as well as the pointers.
+
 3.3 What the proofs leave out
 =============================
 
