@@ -693,8 +693,8 @@ Buffer                Size        Storage               Use
 ====================  ==========  ====================  ===========================================
 Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DAT from the crossbar,
                                                         including old data that a snoop collects
-                                                        for a merge, with its byte enables and
-                                                        beat poison in the same row.
+                                                        for a merge. Byte enables and beat poison
+                                                        in flops.
 Merge buffer          4 entries   Flops                 WriteData, old line and result of an
                                                         atomic or partial write, from its DBID
                                                         until its tracker frees
@@ -708,13 +708,10 @@ Egress FIFO           6 lines     Flop RAM wrapper      CompData lines leaving a
 
 The memory read and write buffers store each beat as four SECDED(72,64) words,
 576 bits per line, and a beat is written whole. The ingress buffer is written
-under byte enables, so each byte is its own SECDED(13,8) word and only the
-enabled bytes are written. The enables and poison of each beat form one more
-SECDED(40,33) word in the same row, 912 bits per line. A write of beat 0 also
-writes the all-zero code word into the enables of beat 1, which decodes clean
-as no byte enabled and no poison. On a read the corrected enables select the
-bytes whose errors count, and bytes outside them are ignored by every reader.
-An error in the enables word is logged like an error in a byte. Every read of a buffer
+under byte enables, so each byte is its own SECDED(13,8) word, 832 bits per
+line, and only the enabled bytes are written. Its enables and beat poison are
+held in flops that reset to zero, and bytes outside the enables are ignored by
+every reader. Every read of a buffer
 corrects single-bit errors and poisons the beat (or, for the ingress buffer,
 the line) on a double-bit error. Every read that finds an error raises an
 error event. The ingress buffer's events share the data lane of the register
@@ -1267,14 +1264,14 @@ Array                  Wrapper       Full size      Full macro           Tiles  
 =====================  ============  =============  ===================  =====  ==================  =====
 LLC tags               crw_ram_sp    2048 x 736     fakeram7_256x256     24     fakeram7_256x256    4
 Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     fakeram7_256x256    12
-Ingress line buffer    crw_ram_1r1w  48 x 912       fakeregfile_64x64    15     fakeregfile_64x64   15
+Ingress line buffer    crw_ram_1r1w  48 x 832       fakeregfile_64x64    13     fakeregfile_64x64   13
 Memory read buffer     crw_ram_1r1w  32 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice therefore holds 314 SRAM macros and 41 register-file macros, and
-the layout slice holds 56 SRAM macros and 41 register-file macros. The fakeram7 macros give about
+A full slice therefore holds 314 SRAM macros and 39 register-file macros, and
+the layout slice holds 56 SRAM macros and 39 register-file macros. The fakeram7 macros give about
 220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.

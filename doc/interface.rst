@@ -1488,8 +1488,7 @@ that its own pass replaces, the corrected or poisoned victim is written to
 memory, and later reads of the way return the line that the pass installed.
 The line buffers are not corrected in place, so every read of a failing
 buffer line logs its error again. Only the bytes that the ingress buffer line
-holds (its byte enables) are checked, together with the stored byte enables
-and poison of both beats, which every read checks.
+holds (its byte enables) are checked.
 
 8.2 Syndromes and codes
 -----------------------

@@ -36,38 +36,32 @@ module crw_dat_ibuf
   localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(CodeData);
   localparam int unsigned ByteCodeW = CodeData + CheckWidth;
   localparam int unsigned BeatCodeW = BeatBytes * ByteCodeW;
+  localparam int unsigned RowWidth = BeatsPerLine * BeatCodeW;
 
-  // The byte enables and poison of a beat form one SECDED(40,33) word in the same row
-  localparam int unsigned InfoData = BeatBytes + 1;
-  localparam int unsigned InfoCodeW = InfoData + crw_ecc_pkg::secded_check_bits(InfoData);
-  localparam int unsigned BeatRowW = InfoCodeW + BeatCodeW;
-  localparam int unsigned RowWidth = BeatsPerLine * BeatRowW;
+  logic     [ IdxWidth-1:0] wr_row;
+  logic     [ IdxWidth-1:0] rd_row;
+  logic     [BeatCodeW-1:0] wr_code;
+  logic     [BeatCodeW-1:0] beat_mask;
+  logic     [ RowWidth-1:0] wr_row_data;
+  logic     [ RowWidth-1:0] wr_mask;
+  logic     [ RowWidth-1:0] rd_row_data;
+  logic     [          1:0] rd_ce;
+  logic     [          1:0] rd_ue;
 
-  typedef struct packed {
-    logic     poison;
-    beat_be_t be;
-  } beat_info_t;
+  // Byte enables and poison per beat
+  beat_be_t                 be_q        [Lines] [BeatsPerLine];
+  logic                     poison_q    [Lines] [BeatsPerLine];
 
-  logic       [ IdxWidth-1:0] wr_row;
-  logic       [ IdxWidth-1:0] rd_row;
-  logic       [BeatCodeW-1:0] wr_code;
-  logic       [BeatCodeW-1:0] beat_mask;
-  logic       [InfoCodeW-1:0] wr_info_code;
-  logic       [ RowWidth-1:0] wr_row_data;
-  logic       [ RowWidth-1:0] wr_mask;
-  logic       [ RowWidth-1:0] rd_row_data;
-  beat_info_t                 rd_info      [BeatsPerLine];
-  logic       [          1:0] rd_ce;
-  logic       [          1:0] rd_ue;
-
-  logic       [          1:0] rd_valid_q;
-  dbid_t                      rd_idx_q     [           2];
+  logic     [          1:0] rd_valid_q;
+  line_be_t                 rd_be_q     [    2];
+  logic                     rd_poison_q [    2];
+  dbid_t                    rd_idx_q    [    2];
 
   assign wr_row = IdxWidth'(wr_idx_i);
   assign rd_row = IdxWidth'(rd_idx_i);
 
   // ===========================================================================
-  // Beat encoders
+  // Data array
   // ===========================================================================
 
   crw_beat_enc #(
@@ -77,13 +71,6 @@ module crw_dat_ibuf
       .code_o(wr_code)
   );
 
-  crw_secded_enc #(
-      .DataWidth(InfoData)
-  ) u_info_enc (
-      .data_i({wr_poison_i, wr_be_i}),
-      .code_o(wr_info_code)
-  );
-
   // Byte enables expanded to the code bits of the written beat
   always_comb begin
     for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
@@ -91,16 +78,8 @@ module crw_dat_ibuf
     end
   end
 
-  // ===========================================================================
-  // Data array
-  // ===========================================================================
-
-  // Beat 0 starts a new line, so it also writes the all-zero code word into the enables of beat 1,
-  // which decodes clean with no byte enabled and no poison.
-  assign wr_row_data = {wr_beat_i ? wr_info_code : InfoCodeW'(0), wr_code, wr_info_code, wr_code};
-  assign wr_mask = wr_beat_i ?
-      {{InfoCodeW{1'b1}}, beat_mask, InfoCodeW'(0), BeatCodeW'(0)} :
-      {{InfoCodeW{1'b1}}, BeatCodeW'(0), {InfoCodeW{1'b1}}, beat_mask};
+  assign wr_row_data = {wr_code, wr_code};
+  assign wr_mask = wr_beat_i ? {beat_mask, BeatCodeW'(0)} : {BeatCodeW'(0), beat_mask};
 
   crw_ram_1r1w #(
       .Depth(Lines),
@@ -116,54 +95,47 @@ module crw_dat_ibuf
       .wr_mask_i(wr_mask)
   );
 
-  // ===========================================================================
-  // Beat decoders
-  // ===========================================================================
-
-  // The corrected enables select the bytes whose errors count, and a double-bit error in a byte
-  // or in the enables poisons the line.
+  // Corrected on read, and poisoned on a double-bit error in an enabled byte
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_dec
-    logic [InfoCodeW-1:0] info_code;
-    logic [BeatCodeW-1:0] byte_code;
-    logic                 info_ce;
-    logic                 info_ue;
-    logic                 byte_ce;
-    logic                 byte_ue;
-
-    assign byte_code = rd_row_data[beat*BeatRowW+:BeatCodeW];
-    assign info_code = rd_row_data[beat*BeatRowW+BeatCodeW+:InfoCodeW];
-
-    /* verilator lint_off PINCONNECTEMPTY */  // the event carries no syndrome
-    crw_secded_dec #(
-        .DataWidth(InfoData)
-    ) u_info_dec (
-        .code_i    (info_code),
-        .data_o    (rd_info[beat]),
-        .syndrome_o(),
-        .ce_o      (info_ce),
-        .ue_o      (info_ue)
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
     crw_beat_dec #(
         .CodeData(CodeData)
     ) u_dec (
-        .code_i   (byte_code),
-        .word_en_i(rd_info[beat].be),
+        .code_i   (rd_row_data[beat*BeatCodeW+:BeatCodeW]),
+        .word_en_i(rd_be_q[1][beat*BeatBytes+:BeatBytes]),
         .data_o   (rd_data_o[beat*BeatWidth+:BeatWidth]),
-        .ce_o     (byte_ce),
-        .ue_o     (byte_ue)
+        .ce_o     (rd_ce[beat]),
+        .ue_o     (rd_ue[beat])
     );
+  end
 
-    assign rd_ce[beat] = info_ce || byte_ce;
-    assign rd_ue[beat] = info_ue || byte_ue;
-    assign rd_be_o[beat*BeatBytes+:BeatBytes] = rd_info[beat].be;
+  // ===========================================================================
+  // Byte enables and poison
+  // ===========================================================================
+
+  // Beat 0 starts a new line, so the other beat's enables are cleared.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int line = 0; line < Lines; line++) begin
+        for (int beat = 0; beat < BeatsPerLine; beat++) begin
+          be_q[line][beat]     <= '0;
+          poison_q[line][beat] <= 1'b0;
+        end
+      end
+    end else if (wr_valid_i) begin
+      be_q[wr_row][wr_beat_i]     <= wr_be_i;
+      poison_q[wr_row][wr_beat_i] <= wr_poison_i;
+      if (!wr_beat_i) begin
+        be_q[wr_row][1]     <= '0;
+        poison_q[wr_row][1] <= 1'b0;
+      end
+    end
   end
 
   // ===========================================================================
   // Read pipeline
   // ===========================================================================
 
+  // Flops are sampled in the read cycle, matching the array's old-row read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_q <= '0;
@@ -173,12 +145,17 @@ module crw_dat_ibuf
   end
 
   always_ff @(posedge clk) begin
-    rd_idx_q[0] <= rd_idx_i;
-    rd_idx_q[1] <= rd_idx_q[0];
+    rd_be_q[0]     <= {be_q[rd_row][1], be_q[rd_row][0]};
+    rd_poison_q[0] <= poison_q[rd_row][0] || poison_q[rd_row][1];
+    rd_idx_q[0]    <= rd_idx_i;
+    rd_be_q[1]     <= rd_be_q[0];
+    rd_poison_q[1] <= rd_poison_q[0];
+    rd_idx_q[1]    <= rd_idx_q[0];
   end
 
   assign rd_valid_o  = rd_valid_q[1];
-  assign rd_poison_o = rd_info[0].poison || rd_info[1].poison || (rd_valid_q[1] && (|rd_ue));
+  assign rd_be_o     = rd_be_q[1];
+  assign rd_poison_o = rd_poison_q[1] || (rd_valid_q[1] && (|rd_ue));
 
   // ===========================================================================
   // Error events
