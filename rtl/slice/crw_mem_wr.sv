@@ -47,7 +47,8 @@ module crw_mem_wr
   localparam int unsigned ErrDepth = 2;
   localparam int unsigned BufErrDepth = 4;
 
-  // ERR_SYND of a write buffer error: bit 7 a write, bit 6 a line buffer
+  // ERR_SYND: bit 7 a write, bit 6 a line buffer, bits 1:0 the BRESP
+  localparam logic [7:0] SyndWrite = 8'h80;
   localparam logic [7:0] SyndWriteBuffer = 8'hC0;
   localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
   localparam int unsigned BeatCodeW = (BeatWidth / WordWidth) * (WordWidth + CheckWidth);
@@ -381,7 +382,7 @@ module crw_mem_wr
     err_push_data.addr_valid = 1'b1;
     err_push_data.addr       = b_addr;
     err_push_data.set        = err_set_t'(llc_set_of(b_addr));
-    err_push_data.syndrome   = 8'(b_q.resp);
+    err_push_data.syndrome   = SyndWrite | 8'(b_q.resp);
   end
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
