@@ -1298,6 +1298,21 @@ class crw_tests_coh extends crw_tests;
     env.apb.done_q.delete();
   endtask
 
+  // MNT_STATUS polled until DONE
+  task wait_mnt_done(string what);
+    bit done;
+    done = 0;
+    for (int poll = 0; poll < 200 && !done; poll++) begin
+      env.apb.done_q.delete();
+      env.apb.read(16'h0218);
+      apb_wait();
+      if (env.apb.done_q.size() > 0 && !env.apb.done_q[0].slverr && env.apb.done_q[0].data[1])
+        done = 1;
+      else env.wait_cycles(20);
+    end
+    if (!done) sb.fail("test", $sformatf("%s never completed", what));
+  endtask
+
   // ERR_COUNT of one slice and source, read through APB
   task read_err_count(int unsigned slice, int unsigned source, output logic [31:0] count);
     env.apb.done_q.delete();
@@ -1336,8 +1351,13 @@ class crw_tests_coh extends crw_tests;
     mark = sb.cycle;
     sf_flip(ram, row, bits);
     issue(env.cores[2].read_shared(x) >= 0, "ReadShared");
+
+    // The clean may snoop Y only once core 0's CompAck has arrived (rule 2),
+    // and the cores go idle when it is sent, so the snoops are checked after
+    // the command has completed
     env.wait_idle();
     env.cores[0].ack_extra = 0;
+    wait_mnt_done("CLEAN_RANGE of Y");
     expect_vec(snooped_any(y, mark), '1, "snoops of the safe-form entry by the clean");
     read_err_count(1, 1, count);
     expect_eq(count[15:0], 1, "corrected filter errors of slice 1");
