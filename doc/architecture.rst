@@ -684,7 +684,11 @@ copies read by majority, 579 bits in all. A correctable error is corrected on
 delivery and the corrected line is written back through slot B. An
 uncorrectable error poisons the delivered data and writes the line back
 poisoned, so it is logged once. The read result leaves the array three cycles
-after the access (RAM, output register, correction).
+after the access (RAM, output register, correction). Every slot A read
+carries the line address with it (``dat_acc_t.line``), which is the pass
+address for a hit and the tag unit's victim address for a victim, set/way,
+flush or scrub read, so the error event holds the address as well as the set
+and way.
 
 The buffers of a slice are given in the following table.
 

@@ -782,13 +782,14 @@ package crw_pkg;
   } dat_use_e;
 
   typedef struct packed {
-    logic     write;
-    llc_set_t set;
-    llc_way_t way;
-    dbid_t    trk;
-    dat_use_e use_kind;
-    logic     poison;
-    line_t    data;
+    logic       write;
+    llc_set_t   set;
+    llc_way_t   way;
+    dbid_t      trk;
+    dat_use_e   use_kind;
+    line_addr_t line;
+    logic       poison;
+    line_t      data;
   } dat_acc_t;
 
   typedef struct packed {

@@ -84,10 +84,11 @@ module crw_dat
 
   // Read in flight through the array
   typedef struct packed {
-    llc_set_t set;
-    llc_way_t way;
-    dbid_t    trk;
-    dat_use_e use_kind;
+    llc_set_t   set;
+    llc_way_t   way;
+    dbid_t      trk;
+    dat_use_e   use_kind;
+    line_addr_t line;
   } rd_meta_t;
 
   // ===========================================================================
@@ -177,7 +178,13 @@ module crw_dat
   end
 
   always_ff @(posedge clk) begin
-    rd_meta_q[0] <= '{set: acc_i.set, way: acc_i.way, trk: acc_i.trk, use_kind: acc_i.use_kind};
+    rd_meta_q[0] <= '{
+        set: acc_i.set,
+        way: acc_i.way,
+        trk: acc_i.trk,
+        use_kind: acc_i.use_kind,
+        line: acc_i.line
+    };
     rd_meta_q[1] <= rd_meta_q[0];
   end
 
@@ -273,8 +280,8 @@ module crw_dat
   always_ff @(posedge clk) begin
     arr_err.src        <= ErrSrcDat;
     arr_err.sev        <= dec_ue ? SevContained : SevCorrected;
-    arr_err.addr_valid <= 1'b0;
-    arr_err.addr       <= '0;
+    arr_err.addr_valid <= 1'b1;
+    arr_err.addr       <= {rd_meta_q[1].line, LineOffWidth'(0)};
     arr_err.set        <= err_set_t'(rd_meta_q[1].set);
     arr_err.way        <= rd_meta_q[1].way;
     arr_err.syndrome   <= 8'(dec_syndrome);

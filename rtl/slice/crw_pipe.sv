@@ -199,20 +199,21 @@ module crw_pipe
 
   // P5 work decided in P4
   typedef struct packed {
-    logic      slot_a;
-    logic      write;
-    llc_set_t  set;
-    llc_way_t  way;
-    dbid_t     trk;
-    dat_use_e  use_kind;
-    logic      mem_wr;
-    addr_t     addr;
-    logic      poison;
-    logic      rsp;
-    rsp_op_e   rsp_op;
-    resp_err_e rsp_err;
-    node_id_t  src;
-    txn_id_t   txn;
+    logic       slot_a;
+    logic       write;
+    llc_set_t   set;
+    llc_way_t   way;
+    dbid_t      trk;
+    dat_use_e   use_kind;
+    line_addr_t rd_line;
+    logic       mem_wr;
+    addr_t      addr;
+    logic       poison;
+    logic       rsp;
+    rsp_op_e    rsp_op;
+    resp_err_e  rsp_err;
+    node_id_t   src;
+    txn_id_t    txn;
   } p5_t;
 
   typedef struct packed {
@@ -770,7 +771,13 @@ module crw_pipe
   // P5 slot A, memory write and completion
   // ===========================================================================
 
-  p5_t p5_q;
+  p5_t        p5_q;
+  line_addr_t slot_a_line;
+
+  // Line of a slot A read, for the data error record
+  assign slot_a_line = (mnt_rd ? mnt_rd_vic_addr : (dec_slot_a_use == DatUseVictim)) ?
+                       tag_p4_vic_addr_i[AddrWidth-1:LineOffWidth] :
+                       p4.addr[AddrWidth-1:LineOffWidth];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -783,6 +790,7 @@ module crw_pipe
           way: mnt_rd ? mnt_rd_way : dec_slot_a_way,
           trk: p4.trk,
           use_kind: mnt_rd ? DatUseHit : dec_slot_a_use,
+          rd_line: slot_a_line,
           mem_wr: dec_mem_wr_now || mnt_mem_wr_now,
           addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
           poison: p4.poison,
@@ -809,6 +817,7 @@ module crw_pipe
           way: p5_q.way,
           trk: p5_q.trk,
           use_kind: p5_q.use_kind,
+          line: p5_q.rd_line,
           poison: ibuf_rd_poison_i || p5_q.poison,
           data: ibuf_rd_data_i
       };
