@@ -900,9 +900,14 @@ command that names another slice ends at once.
 The scrubber counts SCRUB_INTERVAL cycles between passes while it is
 enabled. A pass that falls due while the previous one still waits for a
 tracker is not added, and the count *k* advances only when a pass is
-granted. A flush needs two victim trackers, one for the filter walk and one
-for the entry it hands over, so it cannot complete in a build with a
-one-tracker victim pool (``CrwCfgSmall``).
+granted.
+
+A filter walk pass hands its entry to the free victim tracker that
+``crw_trk`` registers for the P4 decision. When none is free, the walk
+tracker takes the entry itself and becomes its flush victim, and once that
+victim has completed it returns to the walk of the same set. The walk
+therefore never waits for a second tracker, which a build with a
+one-tracker victim pool (``CrwCfgSmall``) does not have.
 
 The command times measured on the full build are given in the following
 table, from MNT_CMD to DONE as seen by the polling test. They were taken by

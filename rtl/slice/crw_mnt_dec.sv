@@ -32,12 +32,10 @@ module crw_mnt_dec
     input  logic        vic_line_valid_i,
     input  logic        vic_dirty_i,
     input  logic        tag_more_i,
-    input  logic        sf_entry_i,
     input  logic        sf_more_i,
     // P4 resources
     input  logic        snp_ok_i,
     input  logic        wr_ok_i,
-    input  logic        vic_free_i,
     // P4 outcome
     output logic        own_o,
     output logic        abort_o,
@@ -198,8 +196,7 @@ module crw_mnt_dec
 
   // Collected dirty data goes to memory, except for INV_RANGE, which discards it
   assign need_wr = (read && rd_mem_o) || (place && (kind_i != MntPassInv));
-  assign abort = locked || (snp_valid_i && !snp_ok_i) || (need_wr && !wr_ok_i) ||
-                 ((kind_i == MntPassSfWalk) && sf_entry_i && !vic_free_i);
+  assign abort = locked || (snp_valid_i && !snp_ok_i) || (need_wr && !wr_ok_i);
   assign abort_o = valid_i && own_o && !killed_i && abort;
   assign done = valid_i && own_o && !killed_i && !abort;
 

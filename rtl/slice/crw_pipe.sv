@@ -674,6 +674,7 @@ module crw_pipe
   logic         mnt_mem_wr_now;
   logic         mnt_mem_wr_rsv;
   logic         mnt_more;
+  logic         walk_self;
   pass_status_e pass_status;
 
   crw_mnt_dec u_mnt_dec (
@@ -702,11 +703,9 @@ module crw_pipe
       .vic_line_valid_i(tag_p4_vic_line_valid_i),
       .vic_dirty_i     (tag_p4_vic_dirty_i),
       .tag_more_i      (tag_p4_more_i),
-      .sf_entry_i      (sf_p4_par_other_i),
       .sf_more_i       (sf_p4_more_i),
       .snp_ok_i        (snp_ok_i),
       .wr_ok_i         (wr_ok),
-      .vic_free_i      (vic_free_i),
       .own_o           (p4_mnt),
       .abort_o         (mnt_abort),
       .upd_valid_o     (mnt_upd_valid),
@@ -733,8 +732,11 @@ module crw_pipe
   assign sf_upd_o        = p4.sf_upd;
 
   // A pass that takes no victim for itself hands a safe-form entry of another
-  // line to a free victim tracker for its broadcast invalidation
-  assign sf_handoff_o    = p4_done && !p4.need_victim && sf_p4_par_other_i && vic_free_i;
+  // line to a free victim tracker for its broadcast invalidation. A filter
+  // walk pass with none free hands its entry to its own tracker.
+  assign walk_self       = (p4.mnt == MntPassSfWalk) && !vic_free_i;
+  assign sf_handoff_o    = p4_done && !p4.need_victim && sf_p4_par_other_i &&
+                           (vic_free_i || walk_self);
 
   // Outcome, registered out of P4
   always_ff @(posedge clk or negedge rst_n) begin
@@ -760,7 +762,7 @@ module crw_pipe
             as_read: p4.as_read_dec,
             grant: p4.grant_dec,
             vic_alloc: (p4_done && p4.need_victim) || sf_handoff_o,
-            vic_trk: vic_trk_i,
+            vic_trk: walk_self ? p4.trk : vic_trk_i,
             mnt_more: p4_done && mnt_more
         };
       end

@@ -98,6 +98,7 @@ module crw_trk
   localparam int unsigned SetW = $clog2(Cfg.LlcSets);
   localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
   localparam int unsigned NumVic = Cfg.TrkVic;
+  localparam int unsigned SfSetWidth = $clog2(Cfg.SfSets);
   localparam int unsigned VicIdxW = (NumVic > 1) ? $clog2(NumVic) : 1;
 
   if (NumTrk > (1 << DbidWidth)) begin : g_dbid_check
@@ -303,6 +304,9 @@ module crw_trk
   trk_vec_t                    res_done;
   trk_vec_t                    done_vec;
   trk_vec_t                    free_vec;
+  trk_vec_t                    self_vec;
+  trk_vec_t                    resume_vec;
+  logic     [      NumVic-1:0] walk_resume_q;
 
   // issue
   trk_vec_t                    set_busy;
@@ -532,7 +536,8 @@ module crw_trk
       // placed would leave the line CAM before its CompAck.
       res_done[i] = res_vec[i] && (res_i.status == PassDone) && !res_left && !res_i.exp_snp &&
                     !res_i.place_wdata && !res_i.comp && !pass_next(i) && !place_comp(i) &&
-                    !(exp_ack_q[i] && !ack_gone[i]) && !res_i.mnt_more && !write_next(i);
+                    !(exp_ack_q[i] && !ack_gone[i]) && !res_i.mnt_more && !write_next(i) &&
+                    !self_vec[i];
       done_vec[i] = ((state_q[i] == TrkPost) && !post_left[i]) ||
                      ((state_q[i] == TrkPass) && res_done[i]);
     end
@@ -742,6 +747,17 @@ module crw_trk
       res_i.vic_trk
   ) : '0;
 
+  // A filter walk pass that finds no free victim tracker hands its entry to
+  // its own tracker, which returns to the walk of the set once that flush
+  // victim is done, so that a one-tracker pool still completes a flush
+  always_comb begin
+    self_vec   = vic_alloc_vec & busy_vec;
+    resume_vec = '0;
+    for (int k = 0; k < NumVic; k++) begin
+      resume_vec[VicBase+k] = walk_resume_q[k] && done_vec[VicBase+k];
+    end
+  end
+
   // ===========================================================================
   // Entry state
   // ===========================================================================
@@ -772,6 +788,7 @@ module crw_trk
         next_phase_q[i] <= PhDecide;
         grant_q[i]      <= StI;
       end
+      walk_resume_q <= '0;
       for (int k = 0; k < NumVic; k++) begin
         vic_tgt_q[k]   <= '0;
         vic_own_q[k]   <= SfOwnNone;
@@ -880,7 +897,10 @@ module crw_trk
                 as_read_q[i] <= res_i.as_read;
                 grant_q[i]   <= res_i.grant;
               end
-              if (res_i.exp_snp) begin
+              if (self_vec[i]) begin
+                state_q[i]  <= TrkVic;
+                passed_q[i] <= 1'b0;
+              end else if (res_i.exp_snp) begin
                 state_q[i] <= TrkSnp;
               end else if (res_i.comp || place_comp(i)) begin
                 state_q[i] <= TrkComp;
@@ -984,20 +1004,41 @@ module crw_trk
           has_succ_q[i] <= 1'b1;
           succ_q[i]     <= link_idx;
         end
+
+        // Back to the filter walk of the set
+        if (resume_vec[i]) begin
+          state_q[i]     <= TrkReady;
+          phase_q[i]     <= PhDecide;
+          dbid_q[i]      <= 1'b0;
+          replay_q[i]    <= 1'b0;
+          wdata_q[i]     <= 1'b0;
+          cancel_q[i]    <= 1'b0;
+          exp_dlv_q[i]   <= 1'b0;
+          exp_wdata_q[i] <= 1'b0;
+          next_q[i]      <= 1'b0;
+          passed_q[i]    <= 1'b0;
+          poison_q[i]    <= 1'b0;
+          fwded_q[i]     <= 1'b0;
+        end
       end
 
       for (int k = 0; k < NumVic; k++) begin
         if (vic_alloc_vec[VicBase+k]) begin
-          vic_tgt_q[k]   <= vic_targets_i;
-          vic_own_q[k]   <= vic_own_i;
-          vic_owner_q[k] <= vic_owner_i;
-          vic_kind_q[k]  <= (res_kind == MntPassSfWalk) ? MntPassFlushVic : MntPassNone;
+          vic_tgt_q[k]     <= vic_targets_i;
+          vic_own_q[k]     <= vic_own_i;
+          vic_owner_q[k]   <= vic_owner_i;
+          vic_kind_q[k]    <= (res_kind == MntPassSfWalk) ? MntPassFlushVic : MntPassNone;
+          walk_resume_q[k] <= self_vec[VicBase+k];
         end else if (mnt_alloc_vec[VicBase+k]) begin
-          vic_tgt_q[k]   <= '0;
-          vic_own_q[k]   <= SfOwnNone;
-          vic_owner_q[k] <= '0;
-          vic_kind_q[k]  <= mnt_req_i.kind;
-          vic_way_q[k]   <= mnt_req_i.way;
+          vic_tgt_q[k]     <= '0;
+          vic_own_q[k]     <= SfOwnNone;
+          vic_owner_q[k]   <= '0;
+          vic_kind_q[k]    <= mnt_req_i.kind;
+          vic_way_q[k]     <= mnt_req_i.way;
+          walk_resume_q[k] <= 1'b0;
+        end else if (resume_vec[VicBase+k]) begin
+          vic_kind_q[k]    <= MntPassSfWalk;
+          walk_resume_q[k] <= 1'b0;
         end
       end
     end
@@ -1012,6 +1053,8 @@ module crw_trk
         req_q[i]      <= '0;
         req_q[i].op   <= ReqReadUnique;
         req_q[i].addr <= vic_addr_i;
+      end else if (resume_vec[i]) begin
+        req_q[i].addr <= addr_t'({req_q[i].addr[LineOffWidth+:SfSetWidth], LineOffWidth'(0)});
       end else if (mnt_alloc_vec[i]) begin
         req_q[i]      <= '0;
         req_q[i].op   <= ReqReadUnique;
@@ -1346,7 +1389,13 @@ module crw_trk
   a_ack_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_trk_vec));
   a_victim_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (vic_alloc_vec & busy_vec) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (vic_alloc_vec & busy_vec & ~res_vec) == '0);
+  a_self_handoff_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      self_vec != '0 |-> (state_q[trk_idx_t'(res_i.trk)] == TrkPass) && (res_kind == MntPassSfWalk));
+  a_resume_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_resume_q & ~busy_vec[VicBase+:NumVic]) == '0);
   a_mnt_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) (mnt_alloc_vec & (busy_vec | vic_alloc_vec)) == '0);
   a_mnt_alloc_one :
