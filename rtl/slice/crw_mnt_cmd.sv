@@ -39,13 +39,12 @@ module crw_mnt_cmd
     CmdIdle    = 3'd0,
     CmdRange   = 3'd1,
     CmdSetWay  = 3'd2,
-    CmdSfWalk  = 3'd3,
+    CmdWalk    = 3'd3,
     CmdSfDrain = 3'd4,
-    CmdLlcWalk = 3'd5,
-    CmdDrain   = 3'd6
+    CmdDrain   = 3'd5
   } cmd_state_e;
 
-  function automatic mnt_pass_e range_kind(mnt_op_e op);
+  function automatic mnt_pass_e first_kind(mnt_op_e op);
     unique case (op)
       MntCleanRange:     return MntPassClean;
       MntInvRange:       return MntPassInv;
@@ -53,6 +52,7 @@ module crw_mnt_cmd
       MntCleanSetWay:    return MntPassWayClean;
       MntInvSetWay:      return MntPassWayInv;
       MntCleanInvSetWay: return MntPassWayCleanInv;
+      MntFlush:          return MntPassSfWalk;
       default:           return MntPassNone;
     endcase
   endfunction
@@ -93,11 +93,11 @@ module crw_mnt_cmd
   // Walk state
   // ===========================================================================
 
-  logic sf_last;
-  logic llc_last;
+  // The flush walks every filter set and then every LLC set
+  logic walk_last;
 
-  assign sf_last  = (set_q == walk_set_t'(Cfg.SfSets - 1));
-  assign llc_last = (set_q == walk_set_t'(Cfg.LlcSets - 1));
+  assign walk_last = (kind_q == MntPassSfWalk) ? (set_q == walk_set_t'(Cfg.SfSets - 1)) :
+                                                 (set_q == walk_set_t'(Cfg.LlcSets - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,7 +117,7 @@ module crw_mnt_cmd
       unique case (state_q)
         CmdIdle: begin
           if (start_i) begin
-            kind_q  <= range_kind(op_i);
+            kind_q  <= first_kind(op_i);
             group_q <= first_group;
             set_q   <= '0;
             unique case (op_i)
@@ -127,7 +127,7 @@ module crw_mnt_cmd
               MntCleanSetWay, MntInvSetWay, MntCleanInvSetWay: begin
                 state_q <= (slice_i == slice_id_i) ? CmdSetWay : CmdDrain;
               end
-              MntFlush: state_q <= CmdSfWalk;
+              MntFlush: state_q <= CmdWalk;
               default:  state_q <= CmdDrain;
             endcase
           end
@@ -152,13 +152,13 @@ module crw_mnt_cmd
           end
         end
 
-        CmdSfWalk: begin
+        CmdWalk: begin
           if (req_free) begin
             req_valid_q <= 1'b1;
-            req_q       <= '{kind: MntPassSfWalk, addr: set_addr(set_q), way: '0};
+            req_q       <= '{kind: kind_q, addr: set_addr(set_q), way: '0};
             set_q       <= set_q + 1'b1;
-            if (sf_last) begin
-              state_q <= CmdSfDrain;
+            if (walk_last) begin
+              state_q <= (kind_q == MntPassSfWalk) ? CmdSfDrain : CmdDrain;
             end
           end
         end
@@ -166,19 +166,9 @@ module crw_mnt_cmd
         // The LLC walk starts once every entry of the filter walk is invalidated
         CmdSfDrain: begin
           if (!req_valid_q && !live_i) begin
+            kind_q  <= MntPassLlcWalk;
             set_q   <= '0;
-            state_q <= CmdLlcWalk;
-          end
-        end
-
-        CmdLlcWalk: begin
-          if (req_free) begin
-            req_valid_q <= 1'b1;
-            req_q       <= '{kind: MntPassLlcWalk, addr: set_addr(set_q), way: '0};
-            set_q       <= set_q + 1'b1;
-            if (llc_last) begin
-              state_q <= CmdDrain;
-            end
+            state_q <= CmdWalk;
           end
         end
 
@@ -213,6 +203,9 @@ module crw_mnt_cmd
       req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o));
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done_o |=> !done_o);
+  a_walk_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == CmdWalk |-> kind_q inside {MntPassSfWalk, MntPassLlcWalk});
   a_range_in_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid_o && (req_o.kind inside {MntPassClean, MntPassInv, MntPassCleanInv}) |->

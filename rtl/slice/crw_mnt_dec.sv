@@ -209,4 +209,42 @@ module crw_mnt_dec
   // ways go with it even when no dirty way is left
   assign upd_valid_o = done && ((upd_o.op != TagNone) || (kind_i == MntPassLlcWalk));
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Deferred, so that they judge the settled decision of each cycle
+  always_comb begin
+    if (snp_valid_o) begin
+      a_snp_range :
+      assert final (is_range(p3_kind_i) && sf_hit_i && (p3_phase_i == PhDecide));
+      a_snp_targets :
+      assert final (snp_o.targets != '0);
+      a_snp_with_entry :
+      assert final (sf_upd_valid_o);
+    end
+    if (sf_upd_valid_o) begin
+      a_entry_with_snp :
+      assert final (snp_valid_o);
+    end
+    if (valid_i && own_o) begin
+      a_abort_or_done :
+      assert final (!(abort_o && (rd_o || upd_valid_o || mem_wr_rsv_o)));
+      a_write_reserved :
+      assert final (!mem_wr_now_o || mem_wr_rsv_o);
+      a_read_reserved :
+      assert final (!(rd_o && rd_mem_o) || mem_wr_rsv_o);
+      a_scrub_quiet :
+      assert final (!((kind_i == MntPassScrub) && (upd_valid_o || mem_wr_rsv_o || more_o)));
+      a_inv_discards :
+      assert final (!((kind_i inside {MntPassInv, MntPassWayInv}) && mem_wr_rsv_o));
+      a_more_walks :
+      assert final (!more_o || (kind_i inside {MntPassSfWalk, MntPassLlcWalk}));
+    end
+    if (!valid_i || killed_i || !own_o) begin
+      a_idle_quiet :
+      assert final (!(abort_o || rd_o || upd_valid_o || mem_wr_now_o || mem_wr_rsv_o));
+    end
+  end
+
 endmodule
