@@ -23,5 +23,6 @@ package crw_tb_pkg;
   `include "crw_tests.svh"
   `include "crw_tests_coh.svh"
   `include "crw_tests_xdis.svh"
+  `include "crw_tests_mnt.svh"
 
 endpackage

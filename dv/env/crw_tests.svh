@@ -4,6 +4,7 @@
 
 typedef class crw_tests_coh;
 typedef class crw_tests_xdis;
+typedef class crw_tests_mnt;
 
 class crw_tests;
   crw_env        env;
@@ -59,6 +60,7 @@ class crw_tests;
         crw_tests_ras ras;
         crw_tests_coh coh;
         crw_tests_xdis xdis;
+        crw_tests_mnt mnt;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -73,6 +75,10 @@ class crw_tests;
         if (!found) begin
           ras = new(env, this);
           ras.run(cfg.test, found);
+        end
+        if (!found) begin
+          mnt = new(env, this);
+          mnt.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
