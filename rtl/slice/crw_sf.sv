@@ -163,6 +163,7 @@ module crw_sf
   logic     [Ways-1:0][CheckWidth-1:0] rd_syndrome;
   way_vec_t                            rd_hit;
   way_vec_t                            rd_valid;
+  way_vec_t                            rd_unknown;
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way_dec
     crw_sf_entry_dec #(
@@ -178,8 +179,9 @@ module crw_sf
         .syndrome_o(rd_syndrome[w])
     );
 
-    assign rd_hit[w]   = rd_row[w].valid && (rd_row[w].tag == p1_tag_q);
-    assign rd_valid[w] = rd_row[w].valid;
+    assign rd_hit[w]     = rd_row[w].valid && (rd_row[w].tag == p1_tag_q);
+    assign rd_valid[w]   = rd_row[w].valid;
+    assign rd_unknown[w] = rd_row[w].valid && (rd_row[w].state.own == SfOwnUnknown);
   end
 
   // ===========================================================================
@@ -194,6 +196,7 @@ module crw_sf
   way_vec_t                             p3_ce_q;
   way_vec_t                             p3_ue_q;
   way_vec_t                             p3_par_q;
+  way_vec_t                             p3_unknown_q;
   logic      [Ways-1:0][CheckWidth-1:0] p3_syndrome_q;
   way_t                                 p3_hit_way_q;
   way_vec_t                             p3_hit_vec_q;
@@ -223,6 +226,7 @@ module crw_sf
       p3_ce_q        <= rd_ce;
       p3_ue_q        <= rd_ue;
       p3_par_q       <= rd_par;
+      p3_unknown_q   <= rd_unknown;
       p3_syndrome_q  <= rd_syndrome;
       p3_hit_way_q   <= hit_way;
       p3_hit_vec_q   <= rd_hit;
@@ -250,9 +254,11 @@ module crw_sf
   way_vec_t par_other;
   way_t par_way;
 
-  // Entries of other lines found with a parity error in this pass, or in the
-  // flush walk every entry. An entry whose line does not hash to this slice
-  // was empty before the error, so it is never handed over for a snoop.
+  // Safe-form entries of other lines, or in the flush walk every entry. An
+  // entry whose line does not hash to this slice was empty before the error,
+  // so it is never handed over for a snoop. A safe-form entry written back
+  // by an earlier pass is handed over too, because a pass of its own line
+  // (a placement, a WriteBack) leaves it in safe form without a broadcast.
   way_vec_t home;
 
   always_comb begin
@@ -261,7 +267,7 @@ module crw_sf
     end
   end
 
-  assign par_other = p3_walk_q ? (p3_valid_vec_q & home) : (p3_par_q & ~p3_hit_vec_q & home);
+  assign par_other = p3_walk_q ? (p3_valid_vec_q & home) : (p3_unknown_q & ~p3_hit_vec_q & home);
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
