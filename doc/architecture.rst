@@ -606,13 +606,16 @@ Every pass repairs the row. A single-bit tag error is corrected, an entry
 with a double-bit tag error is written invalid, and an entry with a presence
 or owner parity error is written in its safe form (present in every core,
 owner unknown, good parity), even when its presence read as empty. A pass
-that finds a parity error on another line's entry, and takes no victim
-tracker for itself, clears that entry and hands its line to a free victim
-tracker, which invalidates it in every core. When no victim tracker is free
-the entry stays in its safe form, which a later pass hands over or the next
-pass for that line serves with broadcast snoops. An entry whose line does not
-map to the slice was empty before the error and is never handed over. Each error leaves as one event
-on the filter source, lowest way first.
+that finds a safe-form entry of another line, and takes no victim tracker
+for itself, clears that entry and hands its line to a free victim tracker,
+which invalidates it in every core. The entry may have been written in safe
+form by this pass or by an earlier one, because a pass of the entry's own
+line that does not snoop (a placement, a WriteBack or an EvictClean) leaves
+it in safe form. When no victim tracker is free the entry stays in its safe
+form, which a later pass into the set hands over or the next pass for that
+line serves with broadcast snoops. An entry whose line does not map to the
+slice was empty before the error and is never handed over. Each error leaves
+as one event on the filter source, lowest way first.
 
 5.5 Snoop engine
 ----------------

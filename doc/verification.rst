@@ -212,7 +212,7 @@ the first of its unit to fail.
 ID    Location                              Kind      Result
 ====  ====================================  ========  ========================
 1     slice/crw_dat_egr.sv:74               control   killed by dat_egress
-2     slice/crw_pipe.sv:588                 control   killed by slot_sched
+2     slice/crw_pipe.sv:589                 control   killed by slot_sched
 3     io/crw_io_wr.sv:295                   control   killed by io_mixed
 4     slice/crw_mem_rd.sv:176               data      killed by mem_basic
 5     slice/crw_pipe_coh.sv:180             control   survived
@@ -235,11 +235,11 @@ ID    Location                              Kind      Result
 22    slice/crw_atom.sv:189                 data      killed by atom_mixed
 23    slice/crw_mem_rd.sv:482               data      killed by mem_basic
 24    slice/crw_tag.sv:335                  data      killed by small_clean
-25    slice/crw_trk.sv:993                  data      survived
+25    slice/crw_trk.sv:1029                 data      survived
 26    slice/crw_pipe_coh.sv:58              data      survived
 27    slice/crw_pipe_coh_io.sv:43           data      survived
 28    ras/crw_ras_err.sv:210                data      killed by saturation
-29    slice/crw_mem_wr.sv:370               data      killed by mem_basic
+29    slice/crw_mem_wr.sv:371               data      killed by mem_basic
 30    slice/crw_dat_row_dec.sv:43           data      killed by dat_roundtrip
 ====  ====================================  ========  ========================
 
