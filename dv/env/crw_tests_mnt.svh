@@ -89,15 +89,16 @@ class crw_tests_mnt extends crw_tests_ras;
   // and core 1 stays recorded: a ReadUnique of core 2 snoops it, and its
   // pass finds no error left.
   task scrub_filter_tag_ce();
-    crw_tests_coh    coh;
-    line_addr_t      line;
-    int              ram;
-    int unsigned     row;
-    int unsigned     bits[$];
-    int unsigned     slice;
-    int unsigned     set;
-    longint unsigned mark;
-    xfer_t           xfer;
+    crw_tests_coh                  coh;
+    line_addr_t                    line;
+    int                            ram;
+    int unsigned                   lowest;
+    int unsigned                   list[$];
+    crw_ram_fault_pkg::change_t    found[$];
+    int unsigned                   slice;
+    int unsigned                   set;
+    longint unsigned               mark;
+    xfer_t                         xfer;
     start();
     coh = new(env);
     coh.log_all();
@@ -106,14 +107,26 @@ class crw_tests_mnt extends crw_tests_ras;
     line = env.line_in_sf_set(slice, set);
 
     // The lowest bit that the new entry sets lies in the SECDED word of its tag
-    coh.sf_mark();
+    coh.rams_of_depth(CrwCfgFull.SfSets, list);
+    coh.snapshot_rams(list);
     issue(env.cores[1].read_unique(line, 1'b0) >= 0, "ReadUnique");
     wait_core(1);
     env.wait_idle();
-    coh.sf_changed(line, ram, row, bits);
+    coh.diff_rams(list, found);
+    ram = -1;
+    foreach (found[index]) begin
+      if (found[index].row != set) continue;
+      if (ram < 0) begin
+        ram = found[index].ram;
+        lowest = found[index].bit_index;
+      end else if (found[index].ram == ram && found[index].bit_index < lowest) begin
+        lowest = found[index].bit_index;
+      end
+    end
+    if (ram < 0) sb.fail("test", $sformatf("no filter row %0d changed for the new entry", set));
     regs.expect_event(slice);
     mark = sb.cycle;
-    coh.sf_flip(ram, row, bits);
+    if (ram >= 0) coh.flip_ram(ram, set, lowest);
 
     write(crw_ref_regs::ScrubInterval, 32'd16, "SCRUB_INTERVAL");
     write(crw_ref_regs::ScrubCtrl, 32'd1, "scrubber on");
