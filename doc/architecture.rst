@@ -914,7 +914,9 @@ one-tracker victim pool (``CrwCfgSmall``) does not have.
 
 The command times measured on the full build are given in the following
 table, from MNT_CMD to DONE as seen by the polling test. They were taken by
-``make test`` (the tests named) on this design.
+``make test`` (the tests named) on the design before the walk tracker could
+take its own entry, and they have not been measured again since that
+change.
 
 ===============================================  ===========  =========================
 Command                                          Cycles       Test
