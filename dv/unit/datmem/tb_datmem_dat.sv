@@ -245,6 +245,11 @@ module tb_datmem_dat
     return (int'(row_set[row]) >> 2) * Cfg.LlcWays + int'(row_way[row]);
   endfunction
 
+  // Line address that a read of the row carries, with the row's set in its set bits
+  function automatic line_addr_t line_of(int row);
+    return line_addr_t'({20'(row + 1), 11'(row_way[row]), row_set[row]});
+  endfunction
+
   function automatic bit odd_weight_3(logic [7:0] value);
     return ($countones(value) % 2 == 1) && ($countones(value) >= 3);
   endfunction
@@ -461,7 +466,8 @@ module tb_datmem_dat
               fail($sformatf("no error event for row %0d", exp.row));
             end else begin
               if (err.src != ErrSrcDat || err.sev != (exp_ue ? SevContained : SevCorrected) ||
-                  err.set != row_set[exp.row] || err.way != row_way[exp.row] || err.addr_valid) begin
+                  err.set != row_set[exp.row] || err.way != row_way[exp.row] || !err.addr_valid ||
+                  err.addr != {line_of(exp.row), 6'b0}) begin
                 fail($sformatf(
                      "event for row %0d: src %0d sev %0d set %h way %0d",
                      exp.row,
@@ -652,6 +658,7 @@ module tb_datmem_dat
             trk_busy[trk]   = 1;
             row_locked[row] = 1;
             next.trk        = dbid_t'(trk);
+            next.line       = line_of(row);
             rd_exp.push_back('{due: now + 4, row: row, trk: dbid_t'(trk),
                              use_kind: next.use_kind, inj: row_inj[row],
                              syndrome: row_syndrome[row]});
