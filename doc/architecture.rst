@@ -608,13 +608,16 @@ Every pass repairs the row. A single-bit tag error is corrected, an entry
 with a double-bit tag error is written invalid, and an entry with a presence
 or owner parity error is written in its safe form (present in every core,
 owner unknown, good parity), even when its presence read as empty. A pass
-that finds a parity error on another line's entry, and takes no victim
-tracker for itself, clears that entry and hands its line to a free victim
-tracker, which invalidates it in every core. When no victim tracker is free
-the entry stays in its safe form, which a later pass hands over or the next
-pass for that line serves with broadcast snoops. An entry whose line does not
-map to the slice was empty before the error and is never handed over. Each error leaves as one event
-on the filter source, lowest way first.
+that finds a safe-form entry of another line, and takes no victim tracker
+for itself, clears that entry and hands its line to a free victim tracker,
+which invalidates it in every core. The entry may have been written in safe
+form by this pass or by an earlier one, because a pass of the entry's own
+line that does not snoop (a placement, a WriteBack or an EvictClean) leaves
+it in safe form. When no victim tracker is free the entry stays in its safe
+form, which a later pass into the set hands over or the next pass for that
+line serves with broadcast snoops. An entry whose line does not map to the
+slice was empty before the error and is never handed over. Each error leaves
+as one event on the filter source, lowest way first.
 
 5.5 Snoop engine
 ----------------
@@ -690,7 +693,11 @@ copies read by majority, 579 bits in all. A correctable error is corrected on
 delivery and the corrected line is written back through slot B. An
 uncorrectable error poisons the delivered data and writes the line back
 poisoned, so it is logged once. The read result leaves the array three cycles
-after the access (RAM, output register, correction).
+after the access (RAM, output register, correction). Every slot A read
+carries the line address with it (``dat_acc_t.line``), which is the pass
+address for a hit and the tag unit's victim address for a victim, set/way,
+flush or scrub read, so the error event holds the address as well as the set
+and way.
 
 The buffers of a slice are given in the following table.
 
@@ -916,13 +923,20 @@ command that names another slice ends at once.
 The scrubber counts SCRUB_INTERVAL cycles between passes while it is
 enabled. A pass that falls due while the previous one still waits for a
 tracker is not added, and the count *k* advances only when a pass is
-granted. A flush needs two victim trackers, one for the filter walk and one
-for the entry it hands over, so it cannot complete in a build with a
-one-tracker victim pool (``CrwCfgSmall``).
+granted.
+
+A filter walk pass hands its entry to the free victim tracker that
+``crw_trk`` registers for the P4 decision. When none is free, the walk
+tracker takes the entry itself and becomes its flush victim, and once that
+victim has completed it returns to the walk of the same set. The walk
+therefore never waits for a second tracker, which a build with a
+one-tracker victim pool (``CrwCfgSmall``) does not have.
 
 The command times measured on the full build are given in the following
 table, from MNT_CMD to DONE as seen by the polling test. They were taken by
-``make test`` (the tests named) on this design.
+``make test`` (the tests named) on the design before the walk tracker could
+take its own entry, and they have not been measured again since that
+change.
 
 ===============================================  ===========  =========================
 Command                                          Cycles       Test

@@ -5,6 +5,7 @@
 typedef class crw_tests_coh;
 typedef class crw_tests_xdis;
 typedef class crw_tests_atomio;
+typedef class crw_tests_mnt;
 
 class crw_tests;
   crw_env        env;
@@ -62,6 +63,7 @@ class crw_tests;
         crw_tests_coh coh;
         crw_tests_xdis xdis;
         crw_tests_atomio atomio;
+        crw_tests_mnt mnt;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -80,6 +82,8 @@ class crw_tests;
         if (!found) begin
           atomio = new(env, this);
           atomio.run_named(cfg.test, found);
+          mnt = new(env, this);
+          mnt.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);

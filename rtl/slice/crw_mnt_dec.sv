@@ -32,12 +32,10 @@ module crw_mnt_dec
     input  logic        vic_line_valid_i,
     input  logic        vic_dirty_i,
     input  logic        tag_more_i,
-    input  logic        sf_entry_i,
     input  logic        sf_more_i,
     // P4 resources
     input  logic        snp_ok_i,
     input  logic        wr_ok_i,
-    input  logic        vic_free_i,
     // P4 outcome
     output logic        own_o,
     output logic        abort_o,
@@ -198,8 +196,7 @@ module crw_mnt_dec
 
   // Collected dirty data goes to memory, except for INV_RANGE, which discards it
   assign need_wr = (read && rd_mem_o) || (place && (kind_i != MntPassInv));
-  assign abort = locked || (snp_valid_i && !snp_ok_i) || (need_wr && !wr_ok_i) ||
-                 ((kind_i == MntPassSfWalk) && sf_entry_i && !vic_free_i);
+  assign abort = locked || (snp_valid_i && !snp_ok_i) || (need_wr && !wr_ok_i);
   assign abort_o = valid_i && own_o && !killed_i && abort;
   assign done = valid_i && own_o && !killed_i && !abort;
 
@@ -211,5 +208,43 @@ module crw_mnt_dec
   // The flush walk writes its row in every completed pass, so that the clean
   // ways go with it even when no dirty way is left
   assign upd_valid_o = done && ((upd_o.op != TagNone) || (kind_i == MntPassLlcWalk));
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Deferred, so that they judge the settled decision of each cycle
+  always_comb begin
+    if (snp_valid_o) begin
+      a_snp_range :
+      assert final (is_range(p3_kind_i) && sf_hit_i && (p3_phase_i == PhDecide));
+      a_snp_targets :
+      assert final (snp_o.targets != '0);
+      a_snp_with_entry :
+      assert final (sf_upd_valid_o);
+    end
+    if (sf_upd_valid_o) begin
+      a_entry_with_snp :
+      assert final (snp_valid_o);
+    end
+    if (valid_i && own_o) begin
+      a_abort_or_done :
+      assert final (!(abort_o && (rd_o || upd_valid_o || mem_wr_rsv_o)));
+      a_write_reserved :
+      assert final (!mem_wr_now_o || mem_wr_rsv_o);
+      a_read_reserved :
+      assert final (!(rd_o && rd_mem_o) || mem_wr_rsv_o);
+      a_scrub_quiet :
+      assert final (!((kind_i == MntPassScrub) && (upd_valid_o || mem_wr_rsv_o || more_o)));
+      a_inv_discards :
+      assert final (!((kind_i inside {MntPassInv, MntPassWayInv}) && mem_wr_rsv_o));
+      a_more_walks :
+      assert final (!more_o || (kind_i inside {MntPassSfWalk, MntPassLlcWalk}));
+    end
+    if (!valid_i || killed_i || !own_o) begin
+      a_idle_quiet :
+      assert final (!(abort_o || rd_o || upd_valid_o || mem_wr_now_o || mem_wr_rsv_o));
+    end
+  end
 
 endmodule

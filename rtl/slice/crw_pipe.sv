@@ -202,20 +202,21 @@ module crw_pipe
 
   // P5 work decided in P4
   typedef struct packed {
-    logic      slot_a;
-    logic      write;
-    llc_set_t  set;
-    llc_way_t  way;
-    dbid_t     trk;
-    dat_use_e  use_kind;
-    logic      mem_wr;
-    addr_t     addr;
-    logic      poison;
-    logic      rsp;
-    rsp_op_e   rsp_op;
-    resp_err_e rsp_err;
-    node_id_t  src;
-    txn_id_t   txn;
+    logic       slot_a;
+    logic       write;
+    llc_set_t   set;
+    llc_way_t   way;
+    dbid_t      trk;
+    dat_use_e   use_kind;
+    line_addr_t rd_line;
+    logic       mem_wr;
+    addr_t      addr;
+    logic       poison;
+    logic       rsp;
+    rsp_op_e    rsp_op;
+    resp_err_e  rsp_err;
+    node_id_t   src;
+    txn_id_t    txn;
   } p5_t;
 
   typedef struct packed {
@@ -685,6 +686,7 @@ module crw_pipe
   logic         mnt_mem_wr_now;
   logic         mnt_mem_wr_rsv;
   logic         mnt_more;
+  logic         walk_self;
   pass_status_e pass_status;
 
   crw_mnt_dec u_mnt_dec (
@@ -713,11 +715,9 @@ module crw_pipe
       .vic_line_valid_i(tag_p4_vic_line_valid_i),
       .vic_dirty_i     (tag_p4_vic_dirty_i),
       .tag_more_i      (tag_p4_more_i),
-      .sf_entry_i      (sf_p4_par_other_i),
       .sf_more_i       (sf_p4_more_i),
       .snp_ok_i        (snp_ok_i),
       .wr_ok_i         (wr_ok),
-      .vic_free_i      (vic_free_i),
       .own_o           (p4_mnt),
       .abort_o         (mnt_abort),
       .upd_valid_o     (mnt_upd_valid),
@@ -745,8 +745,11 @@ module crw_pipe
   assign sf_upd_o        = p4.sf_upd;
 
   // A pass that takes no victim for itself hands a safe-form entry of another
-  // line to a free victim tracker for its broadcast invalidation
-  assign sf_handoff_o    = p4_done && !p4.need_victim && sf_p4_par_other_i && vic_free_i;
+  // line to a free victim tracker for its broadcast invalidation. A filter
+  // walk pass with none free hands its entry to its own tracker.
+  assign walk_self       = (p4.mnt == MntPassSfWalk) && !vic_free_i;
+  assign sf_handoff_o    = p4_done && !p4.need_victim && sf_p4_par_other_i &&
+                           (vic_free_i || walk_self);
 
   // Outcome, registered out of P4
   always_ff @(posedge clk or negedge rst_n) begin
@@ -772,7 +775,7 @@ module crw_pipe
             as_read: p4.as_read_dec,
             grant: p4.grant_dec,
             vic_alloc: (p4_done && p4.need_victim) || sf_handoff_o,
-            vic_trk: vic_trk_i,
+            vic_trk: walk_self ? p4.trk : vic_trk_i,
             mnt_more: p4_done && mnt_more
         };
       end
@@ -783,7 +786,13 @@ module crw_pipe
   // P5 slot A, memory write and completion
   // ===========================================================================
 
-  p5_t p5_q;
+  p5_t        p5_q;
+  line_addr_t slot_a_line;
+
+  // Line of a slot A read, for the data error record
+  assign slot_a_line = (mnt_rd ? mnt_rd_vic_addr : (dec_slot_a_use == DatUseVictim)) ?
+                       tag_p4_vic_addr_i[AddrWidth-1:LineOffWidth] :
+                       p4.addr[AddrWidth-1:LineOffWidth];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -796,6 +805,7 @@ module crw_pipe
           way: mnt_rd ? mnt_rd_way : dec_slot_a_way,
           trk: p4.trk,
           use_kind: mnt_rd ? DatUseHit : dec_slot_a_use,
+          rd_line: slot_a_line,
           mem_wr: dec_mem_wr_now || mnt_mem_wr_now,
           addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
           poison: p4.poison,
@@ -822,6 +832,7 @@ module crw_pipe
           way: p5_q.way,
           trk: p5_q.trk,
           use_kind: p5_q.use_kind,
+          line: p5_q.rd_line,
           poison: ibuf_rd_poison_i || p5_q.poison,
           data: ibuf_rd_data_i
       };
