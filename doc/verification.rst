@@ -355,9 +355,12 @@ interrupted ``make mutants`` for the two testbenches whose builds finished
 (``mnt`` and ``ram_synth``). Every test of those units passed with no fault
 selected, and each mutant was run against every test of its unit with the
 plusargs of the unit's test list. No other select build finished, so rows
-marked not run have no result on this tree. A test column of ``*`` marks a
-row whose test is not named yet, which ``make mutants`` runs against every
-test of its unit in list order and then reports as a failure of the target.
+marked not run have no result on this tree. Row 34 was run on its own with
+``python3 dv/mutants/run_mutants.py --only 34 --find`` (marked row run). Every
+test of the retry unit passed with no fault selected, and with the fault only
+``drop_reserved`` failed. A test column of ``*`` marks a row whose test is not
+named yet, which ``make mutants`` runs against every test of its unit in list
+order and then reports as a failure of the target.
 
 The results are given in the following table, where the location is under
 ``rtl``.
@@ -398,7 +401,7 @@ ID    Location                           Kind      Test                    Resul
 31    slice/crw_mnt_scrub.sv:62          control   scrub                   killed (select run)
 32    ras/crw_ras_err.sv:126             data      \*                      not run
 33    ras/crw_ras_err.sv:163             control   \*                      not run
-34    xbar/crw_xbar_retry.sv:340         data      \*                      not run
+34    xbar/crw_xbar_retry.sv:340         data      drop_reserved           killed (row run)
 35    slice/crw_snp.sv:133               control   \*                      not run
 36    slice/crw_tag_entry_dec.sv:58      data      \*                      not run
 37    slice/crw_trk.sv:796               control   \*                      not run
@@ -410,8 +413,8 @@ ID    Location                           Kind      Test                    Resul
 43    xbar/crw_xbar_port.sv:99           control   \*                      not run
 ====  =================================  ========  ======================  ========================
 
-Of the 43 rows, 25 are killed, 6 survived the first run and have new tests
-that have not yet been run against their faults, and 12 have not been run. No
+Of the 43 rows, 26 are killed, 6 survived the first run and have new tests
+that have not yet been run against their faults, and 11 have not been run. No
 row is proved equivalent or waived.
 
 4.4 Tests for the survivors
@@ -451,6 +454,16 @@ Rows        Test                What the testbench lacked, and what the test add
                                 them on the line of a live request, and checks each victim
                                 pass, that no request of the line makes its filter pass while
                                 the victim is live, and that the victim frees.
+34          retry               The other four tests of the unit pass with the fault. It
+            drop_reserved       changes what is given back when a queued rejection of a
+                                disabled core is discarded in the cycle that a sent retry of
+                                the same core is cleared, and both are reserved for. The test
+                                holds the offer register, so that the first rejection waits in
+                                it and the second in the queue, and both are reserved for.
+                                The core is then disabled, and both reservations must reach
+                                the allocator within 16 cycles (Interface Specification,
+                                section 8.3). Traffic then resumes, and the pools are checked
+                                whole.
 ==========  ==================  ================================================================
 
 Two weaknesses were found by reading the tracker testbench for the added rows,

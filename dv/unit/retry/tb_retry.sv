@@ -163,6 +163,7 @@ module tb_retry;
   bit       stalled    [NumCores];
   int       off_cycles [NumCores];
   bit       traffic_on;
+  bit       hold_offers;
   int       accepted;
   int       completed;
   int       retries;
@@ -170,6 +171,8 @@ module tb_retry;
   int       unreserves;
   int       dropped;
   int       requests;
+  int       reserves;
+  int       releases;
 
   function automatic bit pool_of(req_op_e op);
     return (op == ReqWriteBack) || (op == ReqEvictClean);
@@ -205,7 +208,7 @@ module tb_retry;
 
     // Core RSP outputs take the offer at random
     for (int port = 0; port < NumPorts; port++) allow[port] = chance(80);
-    take_offer = chance(66);
+    take_offer = chance(66) && !hold_offers;
   endtask
 
   // Outputs of this cycle, read once they have settled
@@ -245,6 +248,10 @@ module tb_retry;
       end
     end
     if (unreserve != '0) unreserves++;
+
+    // Reservations made and given back, as the allocator sees them
+    reserves += $countones(reserve);
+    releases += $countones(unreserve_q);
 
     // Tracker completions
     for (int trk = 0; trk < NumTrk; trk++) begin
@@ -398,6 +405,57 @@ module tb_retry;
     traffic_on = 1;
   endtask
 
+  // Two rejections of one core, the first in the offer register and the second still queued,
+  // both reserved for. The offer is held, so the queued one is discarded at the head when the
+  // core is disabled, in the same cycle as its sent retry is cleared.
+  task automatic drop_reserved(int core);
+    int fill_core;
+    int held;
+    hold_offers = 1;
+    hold_min    = 400;
+    hold_max    = 400;
+
+    // Fill the general pool
+    for (int entry = 0; entry < Cfg.TrkGen; entry++) begin
+      fill_core = 1 + entry % 4;
+      open_count[fill_core]++;
+      requests++;
+      send_q.push_back('{due: now + 1, core: fill_core, pool: 0,
+                         txn: txn_id_t'(next_txn[fill_core]), granted: 0});
+      next_txn[fill_core]++;
+    end
+    run_for(100);
+
+    // Rejected while the pool is full
+    repeat (2) begin
+      open_count[core]++;
+      requests++;
+      send_q.push_back('{due: now + 1, core: core, pool: 0, txn: txn_id_t'(next_txn[core]),
+                         granted: 0});
+      next_txn[core]++;
+    end
+    run_for(40);
+    if (retried[core].size() != 2) begin
+      fail($sformatf("core %0d has %0d rejections, 2 wanted", core, retried[core].size()));
+    end
+
+    // Reserved for once the fill completes
+    run_for(400);
+    held = reserves - releases;
+    if (held != 2) fail($sformatf("%0d reservations held before the disable, 2 wanted", held));
+
+    // Released within 16 cycles of the bit
+    stalled[core] = 1;
+    disabled_next[core] = 1'b1;
+    run_for(17);
+    held = reserves - releases;
+    if (held != 0) fail($sformatf("%0d reservations held 16 cycles after the disable", held));
+
+    hold_offers = 0;
+    hold_min    = 40;
+    hold_max    = 400;
+  endtask
+
   // Software resets the core, so what it waited for is forgotten, and clears the bit
   task automatic enable_again(int core);
     retried[core].delete();
@@ -428,6 +486,9 @@ module tb_retry;
     disabled   = '0;
     disabled_next = '0;
     traffic_on = 0;
+    hold_offers = 0;
+    reserves   = 0;
+    releases   = 0;
     accepted   = 0;
     completed  = 0;
     retries    = 0;
@@ -482,6 +543,14 @@ module tb_retry;
         drain("cores enabled again");
         if (unreserves == 0) fail("no reservation was given back");
         if (dropped == 0) fail("no request of a disabled core reached the slice");
+      end
+      // A queued rejection that holds a reservation is dropped, then traffic resumes
+      "drop_reserved": begin
+        drop_reserved(6);
+        enable_again(6);
+        traffic_on = 1;
+        run_for(cycles);
+        drain("after the dropped rejection");
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
