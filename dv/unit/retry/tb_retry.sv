@@ -411,6 +411,10 @@ module tb_retry;
   task automatic drop_reserved(int core);
     int fill_core;
     int held;
+    int saved_min;
+    int saved_max;
+    saved_min   = hold_min;
+    saved_max   = hold_max;
     hold_offers = 1;
     hold_min    = 400;
     hold_max    = 400;
@@ -452,8 +456,8 @@ module tb_retry;
     if (held != 0) fail($sformatf("%0d reservations held 16 cycles after the disable", held));
 
     hold_offers = 0;
-    hold_min    = 40;
-    hold_max    = 400;
+    hold_min    = saved_min;
+    hold_max    = saved_max;
   endtask
 
   // Software resets the core, so what it waited for is forgotten, and clears the bit
