@@ -116,8 +116,8 @@ module crw_pipe_coh_io
     a_write_update_clear : assert (!(kind_write && upd_valid_o) || (upd_o.op == SfClear));
     a_unknown_read_all :
     assert (!(kind_ro && sf_hit_i && sf_unknown_i) ||
-            (snp_valid_o && (snp_o.op == SnpClean) && (snp_o.targets == '1) && upd_valid_o &&
-             (upd_o.op == SfWrite) && (upd_o.state.presence == '1)));
+            (snp_valid_o && (snp_o.op == SnpInvalidate) && (snp_o.targets == '1) && !snp_o.fwd &&
+             upd_valid_o && (upd_o.op == SfClear)));
     a_known_read_keeps_entry : assert (!(kind_ro && !(sf_hit_i && sf_unknown_i)) || !upd_valid_o);
   end
 

@@ -261,7 +261,7 @@ module crw_pipe_dec
     a_mem_rd_miss : assert (!mem_rd_o || (kind_read_i && !hit_i && rd_slot_ok_i));
     a_mem_wr_room : assert (!mem_wr_rsv_o || wr_ok_i);
     a_mem_wr_dirty : assert (!mem_wr_now_o || (place_dirty_i && !cancel_i));
-    a_mem_one_way : assert (!(mem_rd_o && mem_wr_rsv_o));
+    a_mem_one_way : assert (!(mem_rd_o && mem_wr_now_o));
     a_cancel_unwritten : assert (!(kind_place_i && cancel_i && (slot_a_write_o || mem_wr_rsv_o)));
     a_fetch_no_install : assert (!(kind_fetch_i && upd_valid_o && (upd_o.op == TagInstall)));
     a_install_victim :

@@ -1828,9 +1828,8 @@ module tb_pipe;
 
     // ReadOnce on an unknown entry
     coh_apply(ReqReadOnce, NodeIoBase, 1'b1, cores(4), SfOwnUnknown, 4, 1'b1);
-    coh_expect_snoop("ReadOnce unknown", coh_io_snp_valid, coh_io_snp, SnpClean, '1);
-    if (!coh_io_upd_valid) fail("ReadOnce unknown: no filter update");
-    coh_expect_entry("ReadOnce unknown", coh_io_upd, '1, SfOwnNone, 0);
+    coh_expect_snoop("ReadOnce unknown", coh_io_snp_valid, coh_io_snp, SnpInvalidate, '1);
+    if (!coh_io_upd_valid || coh_io_upd.op != SfClear) fail("ReadOnce unknown: entry kept");
 
     // ReadOnce with an owner
     coh_apply(ReqReadOnce, NodeIoBase + 1, 1'b1, cores(5, 8), SfOwnOwned, 5, 1'b0);

@@ -44,10 +44,10 @@ The following features are in the RTL and run at the top level.
 | crw_dat | four one-port banks of SECDED(72,64) rows with majority-read poison, correct-and-write-back, ingress line buffer, six-line CompData egress |
 | crw_mem | AXI4 master, two-beat INCR bursts, one ID per transaction, read-after-write and write-after-write holds, poison in WUSER and RUSER, read errors turned into poison |
 | Line buffers | SECDED on the ingress, memory read and memory write buffers, with their errors logged |
-| Error records | one error queue (crw_err_queue) shared by the tag and filter sources, tag errors logged with their address |
+| Error records | one error queue (crw_err_queue) shared by the tag and filter sources, tag and data-array errors logged with their address |
 | crw_ras | APB4 register map, per-slice error records and counters, thresholds, interrupt, SNP_DISABLE, partition and I/O partition registers, maintenance command registers |
 | crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, two requests per slice, read reorder buffer, same-ID write order |
-| crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely |
+| crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the atomic's CompData sent from its placement pass |
 | crw_mnt | clean, invalidate and clean-and-invalidate by range and by set and way, a flush that walks the filter and then the LLC, and a patrol scrubber at the SCRUB_INTERVAL rate, all through the victim pool |
 
 The protocol, ports, registers and errors are specified in
@@ -58,8 +58,8 @@ The register map for software is include/crw_regs.h.
 
 ## Use
 
-The test command is `make lint test elab formal`, which `.ci/run` runs after
-installing what it uses.
+The test command is `make lint test elab formal mutants`, which `.ci/run` runs
+after installing what it uses.
 
 | Target | What it does |
 |---|---|
@@ -67,10 +67,11 @@ installing what it uses.
 | `make test` | unit testbenches (dv/unit) and top-level tests (dv/tests) |
 | `make elab` | Yosys (read_slang) elaborates the full and small builds and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, and Verilator runs of the same properties |
-| `make coverage` | functional cover points of the top-level tests, merged over the passing tests (outside CI) |
-| `make mutants` | thirty one-line RTL faults, each applied to a copy and run against its unit testbench (outside CI) |
+| `make mutants` | 43 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
+| `make coverage` | RTL line and branch coverage of every test against 90% and the cover points of the top-level tests, on models built with coverage (outside CI) |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar |
+| `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
 
 ## Results
 
@@ -109,31 +110,25 @@ last runs, which were not repeated on this tree.
 
 Each line gives an item and its reason.
 
-- ras_mem_errors fails: ERR_SYND of the memory write error record reads 0x03 where the test expects 0x83. Not yet diagnosed.
-- ras_snp_disable fails: at read-back a core receives a line unpoisoned although its owner was snoop-disabled while holding it M. Not yet diagnosed.
-- snoop_timeout_outstanding fails: the retry pools are whole again after the timeout, but lines of two other cores are delivered poisoned where no error was injected, and the read-back then hangs on the stalled core. Not yet diagnosed.
-- scrub_filter_parity fails: no broadcast SnpInvalidate is seen after the scrubber finds a filter parity error. Not yet diagnosed; its check may run before rule 2 allows the snoops.
-- model_aborted_pass_parity_rewrite fails because it checks for the broadcast of the safe-form entry before rule 2 allows it (the broadcast follows 14 cycles later). The test has to wait for the CompAck.
-- atomic_memory_result fails: after an atomic that missed the LLC, memory still holds the old version of the line where the test expects the result. Not yet diagnosed.
-- io_many_ids_slow_memory (121 write bursts against at least 200) and io_read_atomic_race (405 R beats checked against at least 500) complete less I/O traffic than they expect. Neither has been diagnosed, and the bridges' rate against slow memory has not been measured.
-- The unit tests pipe hit_stream_egr4 (a sizing run with a four-line egress, which records why the design uses six) and trk basic_mix (its profile now offers too few speculative passes, because atomics take three passes) are listed as expected failures of their units.
-- The full-size synthesis of crw_hn has not completed. The run of this session on the tree before the new flows ran two Yosys copies (a job-server fault in `syn/run_flow.sh`, now fixed) and was killed by the out-of-memory killer at 1 h 17 min. A new run on this tree was started in the background and had not finished when this tree was committed.
-- The crossbar was restructured (both DAT offers of a slice may win at two outputs, log-depth arbiters, one data mux per output) and its synthesis has not been re-run. The last figure, before the restructure, was -852 ps with 1,481,125 cells.
-- crw_snp (40,287 cells) and crw_trk (74,986 cells) are past the 40,000-cell limit of one layout run and have to be split in the RTL or reduced at layout size before `make pnr`. `make pnr` and the gate-level test have not been run.
-- The egress FIFO is 26,142 cells of flops behind its wrapper, because a register-file macro would need a prefetch stage. The filter error queue, the correction queue, the memory read engine's line table, the memory write beat FIFO and the ingress buffer's byte enables and poison are still flop arrays that belong behind RAM wrappers.
-- The fill path now reaches the tracker's CompAck-wait move and the DAT link in the cycle of the pipe's fill decision, and the retry manager gained 16-way sums. Neither has been timed.
-- CI took 19 min 47 s against the aim of ten minutes. The Verilator model of the top level is about 200 MB of C++, most of it the slice class (the tracker and the data unit), and its build is the long pole.
-- Eight of the 30 mutants survive their unit testbenches (doc/verification.rst, section 4.2), and none has a new test or an equivalence proof yet.
-- Every unit now runs at the top level, but CI runs `make formal` and not yet `make coverage` or `make mutants`. `make coverage` has not been run over the test list, and RTL line and branch coverage is not measured. The mutants are drawn only from RTL that a unit testbench covers and run against unit testbenches (doc/verification.rst, section 4).
-- crw_trk (1,380 lines) and crw_pipe (1,213 lines) are past the split guideline of about 600 lines of logic.
-- An atomic takes three pipeline passes, and each slice holds at most four atomics or partial writes between DBID and placement, so atomics to different lines reach about one per six cycles per slice rather than the pass rate. An atomic's one-beat CompData waits for a cycle with no hit or fill push, with no bound under constant traffic.
-- An atomic or partial write whose old line comes from a snoop is not poisoned by a possibly dirty tag double-bit error found in its filter pass. A misaligned or undefined atomic that is retried and resent logs its protocol error twice (both found by reasoning).
-- The ReadOnce row for an unknown filter entry writes every core present after SnpClean, which can re-add a core that an earlier pass invalidated, as the RS5 row did before HN-R18.
+- io_many_ids_slow_memory (121 write bursts against at least 200) and io_read_atomic_race (405 R beats against at least 500) fail. The specification sets no I/O rate, and the bridges issue line requests from one candidate in acceptance order. An out-of-order pick was tried and taken back, because a FIXED write burst sends one request per beat to the same line and those must stay in order.
+- perf_atomic_stream fails: an atomic takes three pipeline passes (filter, old-line read and placement), so atomics to different lines reach at most one per six cycles per slice, not the pass rate.
+- The unit tests pipe hit_stream_egr4 (a sizing run with a four-line egress, which records why the design uses six) and trk basic_mix (its profile offers too few speculative passes since atomics take three passes) are listed as expected failures of their units.
+- The full-size synthesis of crw_hn has not completed. The run on this tree's predecessor started at 15:00 in the background and was still mapping the crossbar's modules in ABC when this tree was committed, so there is no full-size cell count or slack. The restructured crossbar has therefore not been timed.
+- The layout slice on the tree with the atomic, I/O and maintenance flows synthesizes to 410,054 cells with 97 macros (56 fakeram7_256x256, 15 fakeregfile_64x64, 26 fakeregfile_32x46), and its gate sizing did not finish: at its 100th repair iteration the worst setup slack was -943 ps on a path into the tracker state (crw_trk state_q), against +269 ps before those flows (`make synth SYNTH_TOP=layout`). The failing paths have not been pipelined.
+- By unit that synthesis gives crw_trk 91,574, crw_dat 75,635 (egress FIFO 26,145, correction queue 11,281), crw_sf 42,546, crw_snp 39,818, crw_dat_mbuf 39,270, crw_tag 37,828, crw_pipe 28,239, the memory read engine 27,790 and the memory write engine 22,392 cells. crw_trk, crw_dat and crw_sf are past the 40,000-cell limit of one layout run and must be split in the RTL or reduced at layout size before `make pnr` can take them.
+- `make pnr PNR_UNIT=tag` did not finish: detailed route was stopped at 40% of its first pass with 2,405 open violations, because it held 12.2 GB while other work needed the memory. After global route the tag unit had +757 ps setup slack and -7.3 ps hold slack at BC (11 endpoints at the tag RAM write-data pins, whose clock arrives late on one leaf net), 42,782 cells and 4 macros. No unit is closed, and the routed-design checks have not run on a routed database.
+- No top-level test has been run on a netlist. One unit's netlist cannot stand in for its RTL in the top-level testbench, and a netlist of all of crw_hn has not been made. `make gate-x PNR_UNIT=tag` runs only the tag unit's reset-from-X check.
+- The fill path reaches the tracker's CompAck-wait move and the DAT link in the cycle of the pipe's fill decision, and the retry manager has 16-way sums. Neither has been timed at full size.
+- The egress FIFO, the correction queue, the error record queues, the memory write beat FIFO and the memory read engine's line and slot tables are flops behind crw_ram_flop, because each is read in the cycle it is addressed and is under the 4,096-bit register-file limit. The ingress buffer's byte enables and poison are reset flops outside any wrapper, because its tests read lines never written since reset.
+- CI now runs the mutants, and the top-level Verilator model is still about 230 MB of C++, of which about 170 MB is eight copies of the crw_slice class. `--unroll-count 8` halves it but raises a combinational-loop warning at crw_xbar_snp_in.sv and has not been validated, and a hierarchical build of crw_slice is blocked by the testbench's binds into the RAM models.
+- make coverage is outside CI and has not run to the end on this tree, so RTL line and branch coverage and the cover points are not measured against their targets (listed as coverage_rtl_lines, coverage_rtl_branches and coverage_cover_points).
+- The mutants cover the RTL that a unit testbench builds. crw_sf and its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no unit testbench of their own, so their share of the mutants is still to come.
+- crw_trk and crw_pipe are past the split guideline of about 600 lines of logic, and crw_sf repeats the row read and write-back shape of crw_tag.
+- A flush under traffic from all 16 cores took about 70,000 cycles, measured before the filter walk could take its own entry, and has not been measured since. A one-tracker victim pool no longer blocks the flush, but no testbench builds CrwCfgSmall with maintenance traffic. A safe-form filter entry left by a pass of its own line is broadcast only at the next pass into its filter set.
+- A read whose filter pass finds a possibly dirty tag error and that is then forwarded leaves its tracker's owed poison bit set, so the next request on that tracker could be delivered poisoned (found by reasoning). An atomic that misses the LLC sends its CompData from the placement pass, and nothing orders that CompData after the memory write, so a reader of memory could briefly see the old line (found by reasoning).
+- A ReadOnce that hits the LLC sets the private-resident hint although no core receives the line (found by reading).
+- The io unit testbench passed a bridge that reordered the one-line requests of a FIXED burst, which only the top level caught.
 - Protocol errors that arrive faster than one per cycle in one slice are all counted but reach the registers later than the 32 cycles of section 7.8. A disabled core's spare reservations are given back one per cycle, so more than about 14 Grants of one pool at one slice are released later than the 16 cycles of section 8.3. A request with `granted` set that finds no reservation is not logged as protocol error code 5 (found by reading).
-- A flush under traffic from all 16 cores takes about 71,000 cycles, and a flush cannot complete in a build with a one-tracker victim pool. Data-array errors found by the scrubber are logged without an address.
-- The I/O reference takes the first order of commuting atomics or I/O writes that a delivery matches, so a later CompData that shows the other order is reported as a wrong old value. Identical atomics are paired exactly.
+- The I/O reference keeps the other orders of commuting atomics and I/O writes that a delivery shows applied, but it takes the first set of operations its search finds and keeps only orders that end in the same line value, and no run has yet shown the narrowing by a later CompData.
 - A CompAck is matched by requester and transaction ID, so a CompAck delayed behind a reuse of the same ID could match the newer request. The requester rules forbid the reuse before CompAck is sent, and no test exercises a violation.
 - The line-buffer error queues cover the slice's read pattern only, and a faster error stream would overflow them (caught by a simulation assertion). No test injects line-buffer errors.
-- crw_sf repeats the row read and write-back shape of crw_tag, which should become one piece of code.
-- The combinational decision modules (crw_pipe_dec, crw_pipe_coh, crw_pipe_coh_io and crw_mnt_dec) carry no assertions of their own. The egress FIFO repeats the pointer logic of crw_fifo around its RAM wrapper.
-- The memory model has fixed latency plus backpressure and no per-read random latency. No test checks that SCRUB_INTERVAL values below 16 act as 16, and no test scrubs a filter-tag single-bit error.
