@@ -349,87 +349,74 @@ still to come, because a top-level build takes 12 to 25 minutes per mutant, and
 4.3 Results
 ===========
 
-``make mutants`` has not yet completed on this tree, so its run time on eight
-jobs has not been measured. The results come from two runs. The first run is
-the earlier ``make mutants`` on the same RTL, which built each mutant in a
-copy of its own and ran every test of its unit in list order, and the test
-named is the first that failed. The select runs used the select builds of an
-interrupted ``make mutants`` for the two testbenches whose builds finished
-(``mnt`` and ``ram_synth``). Every test of those units passed with no fault
-selected, and each mutant was run against every test of its unit with the
-plusargs of the unit's test list. No other select build finished, so rows
-marked not run have no result on this tree. Row 34 was run on its own with
-``python3 dv/mutants/run_mutants.py --only 34 --find`` (marked row run). Every
-test of the retry unit passed with no fault selected, and with the fault only
-``drop_reserved`` failed. A test column of ``*`` marks a row whose test is not
-named yet, which ``make mutants`` runs against every test of its unit in list
-order and then reports as a failure of the target.
+``make mutants`` was run by ``.ci/run`` on a clean clone of this tree, with
+eight jobs beside the rest of CI. Every named test passed with no fault
+selected, and all 43 mutants were killed. None is proved equivalent or waived.
+The run took 522 s of wall-clock time and 1,376 s of CPU time summed over its
+processes. The results are given in the following table, where the location is
+under ``rtl`` and gives the line of the draw.
 
-The results are given in the following table, where the location is under
-``rtl``.
+====  ==================================  ========  ======================  ========================
+ID    Location                            Kind      Test                    Result
+====  ==================================  ========  ======================  ========================
+1     common/crw_fifo.sv:40               control   dat_egress              killed
+2     slice/crw_pipe.sv:588               control   slot_sched              killed
+3     io/crw_io_wr.sv:295                 control   io_mixed                killed
+4     slice/crw_mem_rd.sv:449             data      mem_basic               killed
+5     slice/crw_pipe_coh.sv:180           control   coh_rows                killed
+6     common/crw_rr_arb.sv:37             control   rr_arb                  killed
+7     slice/crw_mem_rd.sv:117             control   mem_basic               killed
+8     slice/crw_dat_ibuf.sv:205           data      dat_correct             killed
+9     io/crw_io.sv:182                    control   io_mixed                killed
+10    slice/crw_mem_rd.sv:246             control   mem_basic               killed
+11    slice/crw_atom.sv:202               data      atom_mixed              killed
+12    common/crw_secded_enc.sv:36         data      secded64                killed
+13    slice/crw_mem_rd.sv:594             control   mem_hazard              killed
+14    slice/crw_atom.sv:133               control   atom_merge_fields       killed
+15    slice/crw_pipe_dwq.sv:161           control   interlock               killed
+16    io/crw_io_wr.sv:303                 control   io_errors               killed
+17    xbar/crw_xbar_port.sv:343           control   forward_disabled        killed
+18    common/crw_ram_sp.sv:79             data      ram_synth/ram_sp_flops  killed
+19    slice/crw_atom.sv:95                data      atom_mixed              killed
+20    common/crw_ram_sp.sv:72             control   ram_synth/ram_sp_flops  killed
+21    io/crw_io.sv:227                    control   io_mixed                killed
+22    slice/crw_atom.sv:189               data      atom_mixed              killed
+23    slice/crw_mem_rd.sv:482             data      mem_basic               killed
+24    slice/crw_tag.sv:335                data      small_clean             killed
+25    slice/crw_trk.sv:1027               data      victim_fields           killed
+26    slice/crw_pipe_coh.sv:58            data      coh_rows                killed
+27    slice/crw_pipe_coh_io.sv:43         data      coh_rows                killed
+28    ras/crw_ras_err.sv:210              data      saturation              killed
+29    slice/crw_mem_wr.sv:370             data      mem_basic               killed
+30    slice/crw_dat_row_dec.sv:43         data      dat_roundtrip           killed
+31    slice/crw_mnt_scrub.sv:62           control   scrub                   killed
+32    ras/crw_ras_err.sv:126              data      events                  killed
+33    ras/crw_ras_err.sv:163              control   access_types            killed
+34    xbar/crw_xbar_retry.sv:340          data      drop_reserved           killed
+35    slice/crw_snp.sv:133                control   answers                 killed
+36    slice/crw_tag_entry_dec.sv:58       data      small_clean             killed
+37    slice/crw_trk.sv:796                control   same_line_pileup        killed
+38    slice/crw_trk.sv:1119               data      same_line_pileup        killed
+39    slice/crw_trk.sv:646                control   victim_fields           killed
+40    slice/crw_trk.sv:737                data      victim_fields           killed
+41    xbar/crw_xbar_pick.sv:46            control   smoke                   killed
+42    xbar/crw_xbar_port.sv:150           data      smoke                   killed
+43    xbar/crw_xbar_port.sv:99            control   smoke                   killed
+====  ==================================  ========  ======================  ========================
 
-====  =================================  ========  ======================  ========================
-ID    Location                           Kind      Test                    Result
-====  =================================  ========  ======================  ========================
-1     slice/crw_dat_egr.sv:74            control   dat_egress              killed (first run)
-2     slice/crw_pipe.sv:588              control   slot_sched              killed (first run)
-3     io/crw_io_wr.sv:295                control   io_mixed                killed (first run)
-4     slice/crw_mem_rd.sv:176            data      mem_basic               killed (first run)
-5     slice/crw_pipe_coh.sv:180          control   coh_rows                survived the first run
-6     common/crw_rr_arb.sv:37            control   rr_arb                  killed (first run)
-7     slice/crw_mem_rd.sv:117            control   mem_basic               killed (first run)
-8     slice/crw_dat_ibuf.sv:205          data      dat_correct             killed (first run)
-9     io/crw_io.sv:182                   control   io_mixed                killed (first run)
-10    slice/crw_mem_rd.sv:246            control   mem_basic               killed (first run)
-11    slice/crw_atom.sv:202              data      atom_mixed              killed (first run)
-12    common/crw_secded_enc.sv:36        data      secded64                killed (first run)
-13    slice/crw_mem_rd.sv:594            control   mem_hazard              killed (first run)
-14    slice/crw_atom.sv:133              control   atom_merge_fields       survived the first run
-15    slice/crw_pipe_dwq.sv:161          control   interlock               killed (first run)
-16    io/crw_io_wr.sv:303                control   io_errors               killed (first run)
-17    xbar/crw_xbar_port.sv:343          control   forward_disabled        survived the first run
-18    common/crw_ram_sp.sv:79            data      ram_synth/ram_sp_flops  killed (select run)
-19    slice/crw_atom.sv:95               data      atom_mixed              killed (first run)
-20    common/crw_ram_sp.sv:72            control   ram_synth/ram_sp_flops  killed (select run)
-21    io/crw_io.sv:227                   control   io_mixed                killed (first run)
-22    slice/crw_atom.sv:189              data      atom_mixed              killed (first run)
-23    slice/crw_mem_rd.sv:482            data      mem_basic               killed (first run)
-24    slice/crw_tag.sv:335               data      small_clean             killed (first run)
-25    slice/crw_trk.sv:993               data      victim_fields           survived the first run
-26    slice/crw_pipe_coh.sv:58           data      coh_rows                survived the first run
-27    slice/crw_pipe_coh_io.sv:43        data      coh_rows                survived the first run
-28    ras/crw_ras_err.sv:210             data      saturation              killed (first run)
-29    slice/crw_mem_wr.sv:370            data      mem_basic               killed (first run)
-30    slice/crw_dat_row_dec.sv:43        data      dat_roundtrip           killed (first run)
-31    slice/crw_mnt_scrub.sv:62          control   scrub                   killed (select run)
-32    ras/crw_ras_err.sv:126             data      \*                      not run
-33    ras/crw_ras_err.sv:163             control   \*                      not run
-34    xbar/crw_xbar_retry.sv:340         data      drop_reserved           killed (row run)
-35    slice/crw_snp.sv:133               control   \*                      not run
-36    slice/crw_tag_entry_dec.sv:58      data      \*                      not run
-37    slice/crw_trk.sv:796               control   \*                      not run
-38    slice/crw_trk.sv:1119              data      \*                      not run
-39    slice/crw_trk.sv:646               control   \*                      not run
-40    slice/crw_trk.sv:737               data      \*                      not run
-41    xbar/crw_xbar_pick.sv:46           control   \*                      not run
-42    xbar/crw_xbar_port.sv:150          data      \*                      not run
-43    xbar/crw_xbar_port.sv:99           control   \*                      not run
-====  =================================  ========  ======================  ========================
-
-Of the 43 rows, 26 are killed, 6 survived the first run and have new tests
-that have not yet been run against their faults, and 11 have not been run. No
-row is proved equivalent or waived.
+The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
+and 27) and row 34 are killed by the tests of section 4.4, which were written
+for them. RTL that no unit testbench of its own builds (crw_sf and its
+entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice
+with its ingress and egress, and crw_hn) has no share yet.
 
 4.4 Tests for the survivors
 ===========================
 
 Each survivor of the first run was read against its fault, and none is
 equivalent at the ports of its unit, so each has a new test rather than a
-proof. The new tests are given in the following table. Of them,
-``atom_merge_fields`` and both ``ram_synth`` tests have passed on the
-unmodified RTL, and the ``ram_synth`` test kills rows 18 and 20. The other
-three have not been run yet, and their units list them as known issues until
-they have, so ``make mutants`` reports rows 5, 17 and 25 to 27 as not run.
+proof. The new tests are given in the following table. Every one of them
+passes on the unmodified RTL and kills its rows (section 4.3).
 
 ==========  ==================  ================================================================
 Rows        Test                What the testbench lacked, and what the test adds

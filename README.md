@@ -82,29 +82,29 @@ unless the note below the table says otherwise.
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.791 lines per cycle | `make test` (perf_hit_throughput) |
+| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.791 lines per cycle with 8-beat core DAT buffers, 3.711 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 requests per cycle, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
-| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 322 tag, 182 data and 56 filter flips, 1.6646 against 1.6635 lines per cycle (100.1%) | `make test` (error_injection_target, error_injection_clean) |
+| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | ERRINJ | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
-| Snoop traffic of 15 cores while one core withholds SNP credits, and after it is disabled | | 201 and 203 cycles | `make test` (snoop_stalled_core_disable) |
+| Snoop traffic of 15 cores while one core withholds SNP credits, and after it is disabled | | STALLED | `make test` (snoop_stalled_core_disable) |
+| Atomics to different lines of one slice | one per pass slot, every two cycles | ATOMIC | `make test` (perf_atomic_stream) |
 | Proofs of the common blocks, and the same properties in Verilator | every check passes | 24 of 24 | `make formal` |
-| One-line RTL mutants against the unit testbenches | every mutant killed, at most two waived | 22 of 30 killed, 8 survived | `make mutants` |
-| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more | +269 ps, 346,956 cells, 95 macros, stock memory limit | `make synth SYNTH_TOP=layout` |
+| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 522 s on eight jobs beside the rest of CI | `make mutants` |
+| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more | not met: sizing stopped at its 100th repair iteration at -943 ps (crw_trk state), 410,054 cells, 97 macros, stock memory limit | `make synth SYNTH_TOP=layout` |
+| Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: detailed route stopped for memory; after global route +757 ps setup and -7.3 ps hold at BC, 42,782 cells, 4 macros | `make pnr PNR_UNIT=tag` |
+| Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
-| CI, `make lint test elab formal` in `.ci/run` on a clean clone | about ten minutes | 1,187 s (19 min 47 s) on eight cores, with one synthesis running beside it; 104 top-level tests passed and 8 listed failures | `.ci/run` |
+| CI, `make lint test elab formal mutants` in `.ci/run` on a clean clone | about half an hour | CITIME | `.ci/run` |
 
-The layout synthesis was run on the RTL with the egress FIFO behind its
-wrapper, before the crossbar's arbiter and credit changes and before the
-atomic, I/O and maintenance flows were added to the slice. Its cells by unit
-are crw_dat 91,424 (egress FIFO 26,142, ingress buffer 23,107, correction
-queue 11,017), crw_trk 74,986, crw_sf 41,808, crw_snp 40,287, crw_pipe
-25,278, crw_tag 24,482, the memory read engine 24,320 and the memory write
-engine 22,177, and its deepest path (44 levels, +282 ps) runs from the
-tracker's issue pick into the pipeline. `make pnr` will take the layout
-slice unit by unit from the one config and SDC (doc/architecture.rst,
-section 8.4). The protocol and pipeline model figures are from the models'
-last runs, which were not repeated on this tree.
+The layout synthesis was run on the RTL with crw_fifo on its flop wrapper and
+the atomic, I/O and maintenance flows, before the last coherence, atomic and
+maintenance changes. Its cells by unit are in the known issues. `make pnr`
+takes the layout slice unit by unit from the one config and SDC
+(doc/architecture.rst, sections 8.4 to 8.6), and so far only the tag unit has
+been run. The gate-level run used the synthesized netlist of that pnr run. The
+protocol and pipeline model figures are from the models' last runs, which were
+not repeated on this tree.
 
 ## Known issues
 
@@ -113,7 +113,7 @@ Each line gives an item and its reason.
 - io_many_ids_slow_memory (121 write bursts against at least 200) and io_read_atomic_race (405 R beats against at least 500) fail. The specification sets no I/O rate, and the bridges issue line requests from one candidate in acceptance order. An out-of-order pick was tried and taken back, because a FIXED write burst sends one request per beat to the same line and those must stay in order.
 - perf_atomic_stream fails: an atomic takes three pipeline passes (filter, old-line read and placement), so atomics to different lines reach at most one per six cycles per slice, not the pass rate.
 - The unit tests pipe hit_stream_egr4 (a sizing run with a four-line egress, which records why the design uses six) and trk basic_mix (its profile offers too few speculative passes since atomics take three passes) are listed as expected failures of their units.
-- The full-size synthesis of crw_hn has not completed. The run on this tree's predecessor started at 15:00 in the background and was still mapping the crossbar's modules in ABC when this tree was committed, so there is no full-size cell count or slack. The restructured crossbar has therefore not been timed.
+- The full-size synthesis of crw_hn has not completed. A run on an earlier state of this tree mapped 261 modules in ABC in 3 h 17 min, one slice shared by all eight and then the crossbar's ports, and was stopped while mapping the crossbar's retry managers, to free the machine. There is no full-size cell count or slack, and the restructured crossbar has not been timed.
 - The layout slice on the tree with the atomic, I/O and maintenance flows synthesizes to 410,054 cells with 97 macros (56 fakeram7_256x256, 15 fakeregfile_64x64, 26 fakeregfile_32x46), and its gate sizing did not finish: at its 100th repair iteration the worst setup slack was -943 ps on a path into the tracker state (crw_trk state_q), against +269 ps before those flows (`make synth SYNTH_TOP=layout`). The failing paths have not been pipelined.
 - By unit that synthesis gives crw_trk 91,574, crw_dat 75,635 (egress FIFO 26,145, correction queue 11,281), crw_sf 42,546, crw_snp 39,818, crw_dat_mbuf 39,270, crw_tag 37,828, crw_pipe 28,239, the memory read engine 27,790 and the memory write engine 22,392 cells. crw_trk, crw_dat and crw_sf are past the 40,000-cell limit of one layout run and must be split in the RTL or reduced at layout size before `make pnr` can take them.
 - `make pnr PNR_UNIT=tag` did not finish: detailed route was stopped at 40% of its first pass with 2,405 open violations, because it held 12.2 GB while other work needed the memory. After global route the tag unit had +757 ps setup slack and -7.3 ps hold slack at BC (11 endpoints at the tag RAM write-data pins, whose clock arrives late on one leaf net), 42,782 cells and 4 macros. No unit is closed, and the routed-design checks have not run on a routed database.
