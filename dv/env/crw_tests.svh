@@ -82,6 +82,8 @@ class crw_tests;
         if (!found) begin
           atomio = new(env, this);
           atomio.run_named(cfg.test, found);
+        end
+        if (!found) begin
           mnt = new(env, this);
           mnt.run_named(cfg.test, found);
         end
