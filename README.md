@@ -114,7 +114,7 @@ Each line gives an item and its reason.
 - perf_atomic_stream fails at 0.125 atomics per cycle against 0.5: an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries, so atomics to different lines do not proceed at the pass rate.
 - atomic_snoop_data_tag_ue and ras_atomic_retry_log, the directed tests of two atomic fixes, have not been judged: a testbench dispatch fault, now fixed, reported them as unknown tests after they ran in the last CI run.
 - The unit tests pipe hit_stream_egr4 (a sizing run with a four-line egress, which records why the design uses six) and trk basic_mix (its profile offers too few speculative passes since atomics take three passes) are listed as expected failures of their units.
-- The full-size synthesis of crw_hn has not completed. A run on an earlier state of this tree mapped 261 modules in ABC in 3 h 17 min, one slice shared by all eight and then the crossbar's ports, and was stopped while mapping the crossbar's retry managers, to free the machine. There is no full-size cell count or slack, and the restructured crossbar has not been timed.
+- The full-size synthesis of crw_hn has not completed. A run on an earlier state of this tree mapped 261 modules in ABC in 3 h 16 min, one slice shared by all eight and then the crossbar's ports, and was stopped while mapping the crossbar's retry managers, to free the machine. There is no full-size cell count or slack, and the restructured crossbar has not been timed.
 - The layout slice on the tree with the atomic, I/O and maintenance flows synthesizes to 410,054 cells with 97 macros (56 fakeram7_256x256, 15 fakeregfile_64x64, 26 fakeregfile_32x46), and its gate sizing did not finish: at its 100th repair iteration the worst setup slack was -943 ps on a path into the tracker state (crw_trk state_q), against +269 ps before those flows (`make synth SYNTH_TOP=layout`). The failing paths have not been pipelined.
 - By unit that synthesis gives crw_trk 91,574, crw_dat 75,635 (egress FIFO 26,145, correction queue 11,281), crw_sf 42,546, crw_snp 39,818, crw_dat_mbuf 39,270, crw_tag 37,828, crw_pipe 28,239, the memory read engine 27,790 and the memory write engine 22,392 cells. crw_trk, crw_dat and crw_sf are past the 40,000-cell limit of one layout run and must be split in the RTL or reduced at layout size before `make pnr` can take them.
 - `make pnr PNR_UNIT=tag` did not finish: detailed route was stopped at 40% of its first pass with 2,405 open violations, because it held 12.2 GB while other work needed the memory. After global route the tag unit had +757 ps setup slack and -7.3 ps hold slack at BC (11 endpoints at the tag RAM write-data pins, whose clock arrives late on one leaf net), 42,782 cells and 4 macros. No unit is closed, and the routed-design checks have not run on a routed database.
