@@ -79,6 +79,30 @@ package crw_pkg;
       XbarSnpDepth : 2
   };
 
+  // Slice proofs
+  localparam cfg_t CrwCfgFormal = '{
+      NumCores     : 4,
+      NumIo        : 2,
+      NumSlices    : 8,
+      LlcSets      : 8,
+      LlcWays      : 2,
+      SfSets       : 8,
+      SfWays       : 1,
+      TrkWb        : 1,
+      TrkVic       : 1,
+      TrkIo        : 2,
+      TrkGen       : 2,
+      AckWait      : 1,
+      MemRd        : 2,
+      MemWr        : 1,
+      NumParts     : 8,
+      SnpTimeout   : 64,
+      XbarReqDepth : 2,
+      XbarRspDepth : 2,
+      XbarDatDepth : 2,
+      XbarSnpDepth : 2
+  };
+
   // Layout build of one slice
   localparam cfg_t CrwCfgLayout = '{
       NumCores     : 16,
