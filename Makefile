@@ -19,7 +19,7 @@ SLANG          := slang --quiet --error-limit=50
 
 .PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top coverage-unit coverage-top \
         elab elab-full elab-small \
-        coverage model formal mutants synth floorplan pnr gate-x clean
+        coverage model formal formal-slice mutants synth floorplan pnr gate-x clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang
 
@@ -99,6 +99,10 @@ elab-full elab-small: elab-%:
 
 formal:
 	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
+
+# The deeper slice proofs, covers and completion bound (outside CI), three solvers at a time
+formal-slice:
+	python3 dv/formal/run_formal.py --build $(BUILD)/formal --jobs 3 --only fv_slice --long
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

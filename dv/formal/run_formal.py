@@ -4,7 +4,8 @@
 # =============================================================================
 """Each harness in dv/formal is proved by sby for every task of its .sby file,
 and the same harness, whose properties are also written as concurrent SVA, is
-simulated in Verilator with random stimulus. Any result other than a pass fails."""
+simulated in Verilator with random stimulus. The slice harness is proved only,
+and its long tasks run with --long. Any result other than the expected one fails."""
 
 import argparse
 import os
@@ -25,9 +26,22 @@ HARNESSES = {
                   [2, 4, 7]),
     "fv_secded": (["rtl/common/crw_ecc_pkg.sv", "rtl/common/crw_secded_enc.sv",
                    "rtl/common/crw_secded_dec.sv"], "DataWidth", [12, 33, 64]),
+    "fv_slice": ([], "Bound", []),
 }
 SEEDS = [1, 2, 3]
 CYCLES = 20000
+
+# Harnesses proved only, without a Verilator run of their own
+PROOF_ONLY = ["fv_slice"]
+
+# Tasks that must fail, and the check that must fail them
+EXPECT_FAIL = {("fv_slice", "bound_tight"): "fv_slice.u_bound"}
+
+# Slice tasks that take longer than CI allows, run by make formal-slice
+LONG_TASKS = {"fv_slice": ["safety", "cover", "bound", "bound_tight"]}
+
+# A proof that runs past this is stopped and fails
+PROOF_LIMIT = 3600
 
 
 def tasks_of(sby):
@@ -47,12 +61,23 @@ def prove(name, task, build):
     folder = os.path.join(build, "%s_%s" % (name, task))
     command = ["sby", "-f", "-d", folder, "%s.sby" % name, task]
     start = time.time()
-    result = subprocess.run(command, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True)
+    try:
+        result = subprocess.run(command, cwd=HERE, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, timeout=PROOF_LIMIT)
+        output = result.stdout
+    except subprocess.TimeoutExpired:
+        return ("prove %s %s" % (name, task), False, "TIMEOUT after %d s" % PROOF_LIMIT)
     seconds = time.time() - start
-    done = [line for line in result.stdout.splitlines() if "DONE (" in line]
+    done = [line for line in output.splitlines() if "DONE (" in line]
     status = re.search(r"DONE \((\w+)", done[-1]).group(1) if done else "NO RESULT"
-    return ("prove %s %s" % (name, task), status == "PASS", "%s in %.0f s" % (status, seconds))
+    label = "prove %s %s" % (name, task)
+    expected = EXPECT_FAIL.get((name, task))
+    if expected is None:
+        return (label, status == "PASS", "%s in %.0f s" % (status, seconds))
+    failed = sorted(set(re.findall(r"Assert failed in (\S+):", output)))
+    passed = (status == "FAIL") and (failed == [expected])
+    return (label, passed, "%s as expected by %s in %.0f s" % (status, ", ".join(failed) or "none",
+                                                             seconds))
 
 
 def simulate(name, value, build, jobs):
@@ -84,6 +109,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=[], metavar="HARNESS")
+    parser.add_argument("--long", action="store_true",
+                        help="run the long slice tasks instead of the CI task")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
@@ -94,11 +121,17 @@ def main():
             if args.only and name not in args.only:
                 continue
             for task in tasks_of(os.path.join(HERE, "%s.sby" % name)):
+                if (task in LONG_TASKS.get(name, [])) != args.long:
+                    continue
                 work.append(pool.submit(prove, name, task, build))
             for value in values:
-                work.append(pool.submit(simulate, name, value, build, 2))
+                if name not in PROOF_ONLY and not args.long:
+                    work.append(pool.submit(simulate, name, value, build, 2))
         results = [item.result() for item in work]
 
+    if not results:
+        print("formal: no check selected")
+        return 1
     failed = 0
     for label, passed, detail in results:
         print("%-4s %-34s %s" % ("PASS" if passed else "FAIL", label, detail))
