@@ -199,38 +199,43 @@ Verilator runs. The proof reads the unit with its own concurrent assertions
 ignored, because the Yosys reader takes no implication. The harness holds reset
 in its first cycle only. A value that must stay fixed over a run, such as the
 serial number of the item watched in a FIFO, is sampled while reset is
-asserted, so the proof covers every choice.
+asserted, so the proof covers every choice. The slice harness states its
+properties as immediate checks only, and its concurrent form is described in
+section 3.5.
 
-``make formal`` runs every task of every ``.sby`` file and then simulates each
-harness for three seeds of 20,000 cycles in Verilator with assertions on. A
-task passes only when sby reports PASS, and a simulation passes only when it
-finishes its cycles with no failed assertion. Every other outcome fails the
-target.
+``make formal`` runs every task of every ``.sby`` file, except the long tasks
+of the slice harness, and then simulates each harness of ``rtl/common`` for
+three seeds of 20,000 cycles in Verilator with assertions on. ``make
+formal-slice`` runs the long slice tasks. A task passes only when sby reports
+PASS, or, for a task that must fail, when sby reports FAIL at the named check
+alone. A simulation passes only when it finishes its cycles with no failed
+assertion. A task that runs past one hour is stopped. Every other outcome fails
+the target.
 
 3.2 Properties
 ==============
 
-The properties, and the sizes at which they are proved, are listed in the
-following table. Every proof is unbounded (abc pdr).
+The properties of the common blocks, and the sizes at which they are proved,
+are listed in the following table. Every proof is unbounded (abc pdr).
 
-===============  ====================================================  ==================
-Harness          Properties                                            Sizes
-===============  ====================================================  ==================
-fv_fifo          Every item leaves in push order with its data. The    Depth 2, 3, 4
+===============  ======================================================  ==================
+Harness          Properties                                              Sizes
+===============  ======================================================  ==================
+fv_fifo          Every item leaves in push order with its data. The      Depth 2, 3, 4
                  count, empty and full flags agree with the number of
                  items held.
-fv_rr_arb        The grant is one-hot, requested and indexed by its    N = 3, 4, 16
+fv_rr_arb        The grant is one-hot, requested and indexed by its      N = 3, 4, 16
                  index. A request held until granted waits for at
                  most N - 1 other grants.
-fv_credit        A sender and a receiver joined by one-cycle links     Depth 2, 4, 7
+fv_credit        A sender and a receiver joined by one-cycle links       Depth 2, 4, 7
                  never overrun the buffer and never hold more credits
                  than its depth. On an idle link every credit is back
                  at the sender within depth + 2 cycles.
-fv_secded        With no flipped bit the data passes unchanged and no  Data 12, 33, 64
+fv_secded        With no flipped bit the data passes unchanged and no    Data 12, 33, 64
                  error is flagged. Any one flipped bit of the code word
                  is corrected and flagged correctable. Any two flipped
                  bits are flagged uncorrectable and never correctable.
-===============  ====================================================  ==================
+===============  ======================================================  ==================
 
 The fairness bound of ``fv_rr_arb`` and the return bound of ``fv_credit`` are
 tight. Both proofs fail when the bound is lowered by one.
@@ -238,13 +243,207 @@ tight. Both proofs fail when the bound is lowered by one.
 ``fv_fifo`` reads ``crw_fifo`` together with ``crw_ram_flop``, which holds its
 entries, so the proof covers the storage as well as the pointers.
 
-3.3 What the proofs leave out
+3.3 Slice harness
+=================
+
+``fv_slice`` instantiates one unmodified ``crw_slice`` at ``CrwCfgFormal`` and
+plays the crossbar, two cores and the memory around it. The sizes of that
+build, and the reason for each, are given in the following table.
+
+==================  =====  ================================================================
+Field               Value  Reason
+==================  =====  ================================================================
+LlcSets             8      Smallest count that the four data banks accept, because the bank
+                           is taken from the low set bits and each bank needs one row bit
+LlcWays             2      Smallest count with a way field, so both lines fit one set
+SfSets              8      The filter set must hold every LLC set bit
+SfWays              1      Two lines of one filter set then compete for its one way, so a
+                           filter eviction and its back-invalidation are reachable
+TrkGen              2      Four requests of two cores to two lines can find the pool full
+TrkWb, TrkVic       1, 1   Every pool is present, and one entry reaches Retry and the
+                           victim pool full
+TrkIo               2      The tracker requires an even I/O pool, which stays unused
+AckWait             1      One CompAck-wait entry, so a second read waits for its CompAck
+                           in its tracker
+MemRd, MemWr        2, 1   Enough for a fill and a dirty write in flight
+Xbar depths         2      Link credits (REQ, RSP and DAT) that run out within the depth
+                           of the proofs
+SnpTimeout          64     Longer than the proof depths, so no snoop times out and no core
+                           is disabled
+==================  =====  ================================================================
+
+Every RAM wrapper is read with ``SYNTHESIS`` defined, which builds arrays of at
+most 4,096 bits in flops inside the wrapper. The ingress line buffer (six lines
+of two coded beats) is larger and maps to 19 ``fakeregfile_32x46`` macros,
+which the proofs read as the flop model ``fv_fakeregfile_32x46.sv``. The
+harness drives ``part_cfg_i`` at reset values (every way, allocation on fill
+and on eviction) and ``ras_ctl_i`` at 0, so the scrubber and the maintenance
+commands are off.
+
+The address space is two lines, at byte addresses 0x0 and 0x1200. Both hash
+to slice 0 and map to LLC set 0 and filter set 0, with different tags.
+
+Each abstract core keeps, for each line, its MOESI state, the state of its one
+request (idle, sent, retried, CompAck owed, WriteData owed), the request's
+opcode, DBID and a generation bit in ``txn`` (bit 1), and at most one pending
+snoop. These are updated from the messages at the slice's ports only. The
+cores send ReadShared, ReadUnique, CleanUnique, WriteBack and EvictClean under
+the requester rules of the Interface specification (Requester rules): one
+request per line, ReadShared and ReadUnique from I, CleanUnique from S,
+WriteBack from M or O, EvictClean from E or S, credits respected. A core may
+also drop an S or E line silently (never under a CleanUnique) and write an E
+line to M. Every snoop is answered by the table of the Interface specification
+(Snoop answers), and a core whose WriteBack is outstanding answers from its
+writeback buffer and sets ``cancel`` when the answer gave the dirty data away.
+Forwarded CompData is delivered to the requester in the cycle of the owner's
+SnpResp. DAT messages from the cores are sent one at a time, beat 0 first.
+
+The harness also acts as the retry manager. It counts the rejections that the
+slice reports, raises ``grant_pend`` while any are uncovered, keeps every
+``reserve`` as a reservation, and lets any retried request of that pool be
+resent with ``granted`` set while a reservation is held. The SNP, RSP and DAT
+credits of the slice's outputs are returned one per cycle, because the
+abstract crossbar sinks every message at once. The abstract memory accepts
+every AR and AW, answers reads in order with two beats and writes with one B,
+and chooses its delay freely.
+
+The proofs read the design after ``memory_map`` and ``zinit``, so every flop
+and RAM bit starts at 0, and every data field and memory beat that the harness
+sends is 0. Constant data lets Yosys remove about a third of the state
+bits (about 50,000 remain), and no array read can raise an ECC error. The
+safety run then reached step 25 in 4 minutes, against 18 minutes from a free
+initial state. The reset walk then takes 8 cycles, and the first request can enter in
+cycle 10. After ``memory_map`` the read of the header table of ``crw_pipe_hdr``
+at indexes past its depth is left undriven, and the proofs read those bits as
+free values.
+
+3.4 Slice properties
+====================
+
+The four properties and their checks are given in the following table. Each
+check is an immediate assertion through ``fv_check``.
+
+=====================  ==================================================================
+Check                  Property
+=====================  ==================================================================
+``u_one_active``       1. No two trackers or CompAck-wait entries of one line are active
+                       at once, where a non-victim tracker is active from the moment it
+                       leaves the line queue (any state but Free, Link and Wait) and a
+                       CompAck-wait entry until its CompAck
+``u_victim_order``     1. A victim tracker that has issued its pass never shares its
+                       line with a tracker that has made its filter pass or with a
+                       CompAck-wait entry
+``u_superset``         2. For every core that holds a line in S, E, O or M, the filter
+                       entry of that line records the core, or is in its safe form, or a
+                       live victim tracker of the line holds the core among its targets,
+                       or a snoop of the line to that core is still awaited by the snoop
+                       engine
+``u_comp_rsp``         3. Every Comp and DBID to a core names its outstanding request
+                       (opcode, ``txn`` and generation), which then ends
+``u_comp_dat``         3. Every CompData from the home names an outstanding request
+``u_comp_fwd``         3. Every forwarded CompData names an outstanding request
+``u_rej``              3. A rejection names a request that is outstanding or arrives in
+                       that cycle, in the pool of its opcode
+``u_snp``              A snoop names one of the two lines and finds no earlier snoop of
+                       that line pending at its targets
+``u_bound``            4. With the bounded environment, no accepted request stays
+                       outstanding for ``Bound`` cycles
+=====================  ==================================================================
+
+The first safety run failed ``u_rej`` at step 13. The harness had matched a
+rejection only against requests sent in earlier cycles, and the slice rejects
+a request in the cycle it arrives on the link. This was a fault of the
+harness, which now also matches the request of that cycle. No run has shown a
+fault of the RTL.
+
+Property 3 is checked as at most one completion: after its completion a request
+is no longer outstanding, so a second completion, a completion of a retried
+request and one of a request never sent all fail a check. At least one
+completion is the bound of property 4.
+
+In the bounded environment (``Prompt`` set) every snoop, SnpRespData, CompAck
+and WriteData is sent within K = 2 cycles of becoming owed, and every memory
+read is answered within M = 2 cycles of reaching the head of the memory queue.
+These are assumptions (``fv_assume``), so a trace in which the cores could not
+keep them is not explored. A message that has waited K cycles takes its
+channel before any other.
+
+The runs and their results are given in the following table. Every run is
+bounded. ``make formal`` runs the ``ci`` task, and ``make formal-slice`` runs
+the others, three at a time (outside CI).
+
+============  ======  =====  ============================  ======================  =========
+Task          Depth   Bound  Checks                        Result                  Time
+============  ======  =====  ============================  ======================  =========
+ci            20             All but ``u_bound``           Passed                  276 s
+safety        30             All but ``u_bound``           Passed                  2,103 s
+cover         45             The four cover points         Passed, all reached     2,418 s
+bound         36      26     All, ``Prompt`` set           Stopped undecided in    2,100 s
+                                                           step 28
+bound_tight   36      25     All, ``Prompt`` set, must     Not run
+                             fail at ``u_bound``
+============  ======  =====  ============================  ======================  =========
+
+The completion bound is not established. Because the first request enters in
+cycle 10, the bound task can only fail from step 10 + B, so B = 26 needs a
+depth of 36, and the run was stopped undecided at step 28. Its passed steps
+show nothing about the bound. A bound that fails within a reachable depth
+would be set by the depth rather than by the design, so no smaller B was
+tried. In the fill trace of the cover task, with the memory answering in two
+cycles, a miss takes 11 cycles from REQ to the last CompData beat, and a
+request queued behind another of its line also waits for that one's CompAck.
+
+The ``ci`` task ends before the first fill (step 22), so it reaches no cover
+point and checks only the first ten cycles of traffic.
+
+The times are wall-clock times of one sby run each on the eight-core machine
+while it was also running other builds, with a load average near 35, so they
+are several times the process time (725 s for the safety task).
+
+The cover points, and the first step at which the cover task reached each,
+are given in the following table. The dirty forward and the back-invalidation
+crossing a WriteBack are first reached beyond the safety depth of 30, so that
+depth does not include them.
+
+=========================  ==========================================================  ========
+Cover point                Event                                                       Step
+=========================  ==========================================================  ========
+``u_cover_fill``           A CompData ends a request after a memory read returned      22
+``u_cover_retry_grant``    A retried request is resent with ``granted`` set on a       27
+                           reservation
+``u_cover_dirty_fwd``      An owner in M or O forwards CompData to the requester       33
+``u_cover_backinv_wb``     A victim tracker's snoop reaches a core whose WriteBack of  34
+                           that line is outstanding
+=========================  ==========================================================  ========
+
+3.5 What the proofs leave out
 =============================
 
-The proofs cover the FIFO, arbiter, credit and ECC blocks of ``rtl/common``
-only. Line ordering, exclusive ownership and progress of the coherence protocol
-are checked by the Rumur models (Protocol models document) and by simulation,
-not by a proof of the RTL.
+The proofs of ``rtl/common`` cover the FIFO, arbiter, credit and ECC blocks.
+The slice proofs are bounded, so they show nothing about a state that the depth
+does not reach. The slice abstraction leaves out the following:
+
+- Atomic, ReadOnce, WriteUniqueFull and WriteUniquePtl requests, the I/O
+  trackers, maintenance commands, the scrubber and snoop-disabled cores.
+- More than two cores and two lines, and other sets and slices.
+- Data values, poison, ECC errors and error events, because every data field is
+  0 and every array starts at 0. A start from free array contents was run to
+  step 26 only.
+- Interleaved DAT beats of different messages from the cores, forwarded
+  CompData that reaches the requester before or after the owner's SnpResp, and
+  crossbar credits returned later than the next cycle.
+- The round-robin order of the retry manager, which any assignment of
+  reservations to retried requests stands in for.
+
+The line-queue half of property 1 is also the RTL's own assertion
+``a_one_active_per_line`` in ``crw_trk``, which the top-level tests run.
+``dv/env/crw_slice_props.sv`` states the victim order of property 1 and the
+completion checks of property 3 as concurrent SVA, with a ``bind`` into every
+``crw_slice``. It is not yet in the top-level file list. It has been linted
+with that list in Verilator, but no top-level test has run with it. Property 2
+and the bound of property 4 have no top-level form, because the holders are
+known only to the core models and the top-level memory model has no stated
+bound.
 
 ===========
 4 Mutants
