@@ -421,7 +421,11 @@ Cover point                Event                                                
 
 The proofs of ``rtl/common`` cover the FIFO, arbiter, credit and ECC blocks.
 The slice proofs are bounded, so they show nothing about a state that the depth
-does not reach. The slice abstraction leaves out the following:
+does not reach. A k-induction run of the safety checks with k = 4 (smtbmc with
+yices, outside the make targets) ended undecided, because its induction step
+starts from unreachable states that fail ``u_comp_rsp`` and ``u_superset``. The
+invariants that would tie the harness state to the tracker and filter state
+have not been written. The slice abstraction leaves out the following:
 
 - Atomic, ReadOnce, WriteUniqueFull and WriteUniquePtl requests, the I/O
   trackers, maintenance commands, the scrubber and snoop-disabled cores.
