@@ -418,7 +418,7 @@ module fv_slice
     end
   end
 
-  // A snoop answer that holds back its SnpRespData must not also owe one
+  // WriteData or SnpRespData, beat 0 first and beat 1 before any other DAT message
   logic            dat_pick_kind;
   logic      [1:0] dat_pick_core;
   logic            dat_pick_line;
