@@ -73,14 +73,12 @@ module crw_dat
   typedef logic [RowAddrWidth-1:0] row_addr_t;
   typedef logic [RowWidth-1:0] row_t;
 
-  // Queued correction write-back
+  // Location of a queued correction write-back
   typedef struct packed {
     llc_set_t set;
     llc_way_t way;
     dbid_t    trk;
-    logic     poison;
-    line_t    data;
-  } corr_t;
+  } corr_loc_t;
 
   // Read in flight through the array
   typedef struct packed {
@@ -95,12 +93,14 @@ module crw_dat
   // Array port
   // ===========================================================================
 
-  corr_t                      corr_head;
+  corr_loc_t                  corr_head;
+  row_t                       corr_head_row;
   logic                       corr_full;
   logic                       corr_empty;
   logic      [CorrCountW-1:0] corr_count;
   logic                       corr_push;
-  corr_t                      corr_push_data;
+  corr_loc_t                  corr_push_loc;
+  row_t                       corr_push_row;
 
   logic                       op_valid;
   logic                       op_write;
@@ -108,38 +108,27 @@ module crw_dat
   llc_set_t                   op_set;
   llc_way_t                   op_way;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       op_poison;
-  line_t                      op_data;
   bank_t                      op_bank;
   row_addr_t                  op_row;
+  row_t                       acc_code;
   row_t                       op_code;
-  row_t                       bank_rdata     [NumBanks];
+  row_t                       bank_rdata    [NumBanks];
 
   // A granted correction owns the port, since the pipe leaves the slot empty
-  always_comb begin
-    op_valid  = acc_valid_i || corr_gnt_i;
-    op_write  = acc_i.write;
-    op_set    = acc_i.set;
-    op_way    = acc_i.way;
-    op_poison = acc_i.poison;
-    op_data   = acc_i.data;
-    if (corr_gnt_i) begin
-      op_write  = 1'b1;
-      op_set    = corr_head.set;
-      op_way    = corr_head.way;
-      op_poison = corr_head.poison;
-      op_data   = corr_head.data;
-    end
-  end
-
-  assign op_bank = op_set[BankWidth-1:0];
-  assign op_row  = {op_set[SetWidth-1:BankWidth], op_way[WayWidth-1:0]};
+  assign op_valid = acc_valid_i || corr_gnt_i;
+  assign op_write = acc_i.write || corr_gnt_i;
+  assign op_set   = corr_gnt_i ? corr_head.set : acc_i.set;
+  assign op_way   = corr_gnt_i ? corr_head.way : acc_i.way;
+  assign op_bank  = op_set[BankWidth-1:0];
+  assign op_row   = {op_set[SetWidth-1:BankWidth], op_way[WayWidth-1:0]};
 
   crw_dat_row_enc u_enc (
-      .data_i  (op_data),
-      .poison_i(op_poison),
-      .row_o   (op_code)
+      .data_i  (acc_i.data),
+      .poison_i(acc_i.poison),
+      .row_o   (acc_code)
   );
+
+  assign op_code = corr_gnt_i ? corr_head_row : acc_code;
 
   // Banks by set[1:0]
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -225,27 +214,30 @@ module crw_dat
 
   // An uncorrectable line goes back poisoned, so its next read logs nothing.
   assign corr_push = rd_valid_q[1] && (dec_ce || dec_ue);
-  assign corr_push_data = '{
-          set: rd_meta_q[1].set,
-          way: rd_meta_q[1].way,
-          trk: rd_meta_q[1].trk,
-          poison: dec_poison || dec_ue,
-          data: dec_data
-      };
+  assign corr_push_loc = '{set: rd_meta_q[1].set, way: rd_meta_q[1].way, trk: rd_meta_q[1].trk};
 
-  crw_fifo #(
-      .data_t(corr_t),
-      .Depth (CorrDepth)
+  crw_dat_row_enc u_corr_enc (
+      .data_i  (dec_data),
+      .poison_i(dec_poison || dec_ue),
+      .row_o   (corr_push_row)
+  );
+
+  crw_dat_corr #(
+      .loc_t   (corr_loc_t),
+      .RowWidth(RowWidth),
+      .Depth   (CorrDepth)
   ) u_corr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (corr_push),
-      .push_data_i(corr_push_data),
-      .full_o     (corr_full),
-      .pop_i      (corr_gnt_i),
-      .pop_data_o (corr_head),
-      .empty_o    (corr_empty),
-      .count_o    (corr_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_i    (corr_push),
+      .push_loc_i(corr_push_loc),
+      .push_row_i(corr_push_row),
+      .full_o    (corr_full),
+      .empty_o   (corr_empty),
+      .count_o   (corr_count),
+      .pop_i     (corr_gnt_i),
+      .head_loc_o(corr_head),
+      .head_row_o(corr_head_row)
   );
 
   assign corr_req_o = !corr_empty;
@@ -268,6 +260,10 @@ module crw_dat
 
   logic     arr_err_valid;
   err_evt_t arr_err;
+  logic     ibuf_err_valid;
+  err_evt_t ibuf_err;
+  logic     egr_err_valid;
+  err_evt_t egr_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,10 +304,8 @@ module crw_dat
       .rd_data_o  (ibuf_rd_data_o),
       .rd_be_o    (ibuf_rd_be_o),
       .rd_poison_o(ibuf_rd_poison_o),
-      .arr_valid_i(arr_err_valid),
-      .arr_err_i  (arr_err),
-      .err_valid_o(err_valid_o),
-      .err_o      (err_o)
+      .err_valid_o(ibuf_err_valid),
+      .err_o      (ibuf_err)
   );
 
   // ===========================================================================
@@ -321,17 +315,39 @@ module crw_dat
   crw_dat_egr #(
       .Depth(EgrDepth)
   ) u_egr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_i    (egr_push_i),
-      .line_i    (egr_line_i),
-      .free_o    (egr_free_o),
-      .valid_o   (egr_valid_o),
-      .beat_o    (egr_beat_o),
-      .ready_i   (egr_ready_i),
-      .last_o    (egr_last_o),
-      .last_trk_o(egr_last_trk_o)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (egr_push_i),
+      .line_i     (egr_line_i),
+      .free_o     (egr_free_o),
+      .valid_o    (egr_valid_o),
+      .beat_o     (egr_beat_o),
+      .ready_i    (egr_ready_i),
+      .last_o     (egr_last_o),
+      .last_trk_o (egr_last_trk_o),
+      .err_valid_o(egr_err_valid),
+      .err_o      (egr_err)
   );
+
+  // ===========================================================================
+  // Error lane
+  // ===========================================================================
+
+  /* verilator lint_off PINCONNECTEMPTY */  // lost errors reach the record as events
+  crw_dat_err u_err (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arr_valid_i (arr_err_valid),
+      .arr_err_i   (arr_err),
+      .ibuf_valid_i(ibuf_err_valid),
+      .ibuf_err_i  (ibuf_err),
+      .egr_valid_i (egr_err_valid),
+      .egr_err_i   (egr_err),
+      .err_valid_o (err_valid_o),
+      .err_o       (err_o),
+      .lost_o      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
   // Assertions

@@ -24,38 +24,50 @@ module crw_dat_ibuf
     output line_t    rd_data_o,
     output line_be_t rd_be_o,
     output logic     rd_poison_o,
-    // error events of the data array, and the merged lane
-    input  logic     arr_valid_i,
-    input  err_evt_t arr_err_i,
+    // buffer error of the read
     output logic     err_valid_o,
     output err_evt_t err_o
 );
 
-  // Writes are byte-masked, so each byte carries its own SECDED(13,8) code
+  // Writes are byte-masked, so each byte carries its own SECDED(13,8) code.
+  // The enables and poison of a beat share one SECDED code of their own.
   localparam int unsigned CodeData = 8;
   localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(CodeData);
   localparam int unsigned ByteCodeW = CodeData + CheckWidth;
   localparam int unsigned BeatCodeW = BeatBytes * ByteCodeW;
-  localparam int unsigned RowWidth = BeatsPerLine * BeatCodeW;
+  localparam int unsigned TagData = BeatBytes + 1;
+  localparam int unsigned TagCheckW = crw_ecc_pkg::secded_check_bits(TagData);
+  localparam int unsigned TagCodeW = TagData + TagCheckW;
+  localparam int unsigned SlotWidth = BeatCodeW + TagCodeW;
+  localparam int unsigned RowWidth = BeatsPerLine * SlotWidth;
 
-  logic     [ IdxWidth-1:0] wr_row;
-  logic     [ IdxWidth-1:0] rd_row;
-  logic     [BeatCodeW-1:0] wr_code;
-  logic     [BeatCodeW-1:0] beat_mask;
-  logic     [ RowWidth-1:0] wr_row_data;
-  logic     [ RowWidth-1:0] wr_mask;
-  logic     [ RowWidth-1:0] rd_row_data;
-  logic     [          1:0] rd_ce;
-  logic     [          1:0] rd_ue;
+  typedef logic [TagData-1:0] beat_tag_t;
 
-  // Byte enables and poison per beat
-  beat_be_t                 be_q        [Lines] [BeatsPerLine];
-  logic                     poison_q    [Lines] [BeatsPerLine];
+  logic      [    IdxWidth-1:0] wr_row;
+  logic      [    IdxWidth-1:0] rd_row;
+  logic      [   BeatCodeW-1:0] wr_code;
+  logic      [    TagCodeW-1:0] wr_tag_code;
+  logic      [   BeatCodeW-1:0] beat_mask;
+  logic      [   SlotWidth-1:0] slot_mask;
+  logic      [    RowWidth-1:0] wr_row_data;
+  logic      [    RowWidth-1:0] wr_mask;
+  logic      [    RowWidth-1:0] rd_row_data;
+  beat_tag_t [BeatsPerLine-1:0] rd_tag;
+  logic      [BeatsPerLine-1:0] rd_tag_ce;
+  logic      [BeatsPerLine-1:0] rd_tag_ue;
+  logic      [BeatsPerLine-1:0] rd_ce;
+  logic      [BeatsPerLine-1:0] rd_ue;
+  logic      [BeatsPerLine-1:0] beat_ce;
+  logic      [BeatsPerLine-1:0] beat_ue;
+  logic      [BeatsPerLine-1:0] beat_poison;
+  beat_be_t  [BeatsPerLine-1:0] beat_be;
 
-  logic     [          1:0] rd_valid_q;
-  line_be_t                 rd_be_q     [    2];
-  logic                     rd_poison_q [    2];
-  dbid_t                    rd_idx_q    [    2];
+  // Beats written since reset, per line
+  logic      [BeatsPerLine-1:0] written_q   [Lines];
+
+  logic      [             1:0] rd_valid_q;
+  logic      [BeatsPerLine-1:0] rd_written_q[    2];
+  dbid_t                        rd_idx_q    [    2];
 
   assign wr_row = IdxWidth'(wr_idx_i);
   assign rd_row = IdxWidth'(rd_idx_i);
@@ -71,6 +83,13 @@ module crw_dat_ibuf
       .code_o(wr_code)
   );
 
+  crw_secded_enc #(
+      .DataWidth(TagData)
+  ) u_tag_enc (
+      .data_i({wr_poison_i, wr_be_i}),
+      .code_o(wr_tag_code)
+  );
+
   // Byte enables expanded to the code bits of the written beat
   always_comb begin
     for (int byte_index = 0; byte_index < BeatBytes; byte_index++) begin
@@ -78,8 +97,9 @@ module crw_dat_ibuf
     end
   end
 
-  assign wr_row_data = {wr_code, wr_code};
-  assign wr_mask = wr_beat_i ? {beat_mask, BeatCodeW'(0)} : {BeatCodeW'(0), beat_mask};
+  assign slot_mask   = {{TagCodeW{1'b1}}, beat_mask};
+  assign wr_row_data = {wr_tag_code, wr_code, wr_tag_code, wr_code};
+  assign wr_mask     = wr_beat_i ? {slot_mask, SlotWidth'(0)} : {SlotWidth'(0), slot_mask};
 
   crw_ram_1r1w #(
       .Depth(Lines),
@@ -95,38 +115,55 @@ module crw_dat_ibuf
       .wr_mask_i(wr_mask)
   );
 
-  // Corrected on read, and poisoned on a double-bit error in an enabled byte
+  // A beat not written since reset, or cleared by a later beat 0, reads as
+  // no enables and no poison, whatever its row holds.
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_dec
+    logic [TagCheckW-1:0] tag_syndrome;
+
+    crw_secded_dec #(
+        .DataWidth(TagData)
+    ) u_tag_dec (
+        .code_i    (rd_row_data[beat*SlotWidth+BeatCodeW+:TagCodeW]),
+        .data_o    (rd_tag[beat]),
+        .syndrome_o(tag_syndrome),
+        .ce_o      (rd_tag_ce[beat]),
+        .ue_o      (rd_tag_ue[beat])
+    );
+
+    assign beat_be[beat]     = rd_written_q[1][beat] ? rd_tag[beat][BeatBytes-1:0] : '0;
+    assign beat_poison[beat] = rd_written_q[1][beat] && rd_tag[beat][BeatBytes];
+
     crw_beat_dec #(
         .CodeData(CodeData)
     ) u_dec (
-        .code_i   (rd_row_data[beat*BeatCodeW+:BeatCodeW]),
-        .word_en_i(rd_be_q[1][beat*BeatBytes+:BeatBytes]),
+        .code_i   (rd_row_data[beat*SlotWidth+:BeatCodeW]),
+        .word_en_i(beat_be[beat]),
         .data_o   (rd_data_o[beat*BeatWidth+:BeatWidth]),
         .ce_o     (rd_ce[beat]),
         .ue_o     (rd_ue[beat])
     );
+
+    assign beat_ce[beat] = rd_ce[beat] || (rd_written_q[1][beat] && rd_tag_ce[beat]);
+    assign beat_ue[beat] = rd_ue[beat] || (rd_written_q[1][beat] && rd_tag_ue[beat]);
+
+    logic unused_syndrome;
+    assign unused_syndrome = ^tag_syndrome;
   end
 
   // ===========================================================================
-  // Byte enables and poison
+  // Written beats
   // ===========================================================================
 
-  // Beat 0 starts a new line, so the other beat's enables are cleared.
+  // Beat 0 starts a new line, so the other beat is forgotten.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int line = 0; line < Lines; line++) begin
-        for (int beat = 0; beat < BeatsPerLine; beat++) begin
-          be_q[line][beat]     <= '0;
-          poison_q[line][beat] <= 1'b0;
-        end
+        written_q[line] <= '0;
       end
     end else if (wr_valid_i) begin
-      be_q[wr_row][wr_beat_i]     <= wr_be_i;
-      poison_q[wr_row][wr_beat_i] <= wr_poison_i;
+      written_q[wr_row][wr_beat_i] <= 1'b1;
       if (!wr_beat_i) begin
-        be_q[wr_row][1]     <= '0;
-        poison_q[wr_row][1] <= 1'b0;
+        written_q[wr_row][1] <= 1'b0;
       end
     end
   end
@@ -145,71 +182,34 @@ module crw_dat_ibuf
   end
 
   always_ff @(posedge clk) begin
-    rd_be_q[0]     <= {be_q[rd_row][1], be_q[rd_row][0]};
-    rd_poison_q[0] <= poison_q[rd_row][0] || poison_q[rd_row][1];
-    rd_idx_q[0]    <= rd_idx_i;
-    rd_be_q[1]     <= rd_be_q[0];
-    rd_poison_q[1] <= rd_poison_q[0];
-    rd_idx_q[1]    <= rd_idx_q[0];
+    rd_written_q[0] <= written_q[rd_row];
+    rd_idx_q[0]     <= rd_idx_i;
+    rd_written_q[1] <= rd_written_q[0];
+    rd_idx_q[1]     <= rd_idx_q[0];
   end
 
+  // An enable or poison bit that cannot be corrected poisons the line
   assign rd_valid_o  = rd_valid_q[1];
-  assign rd_be_o     = rd_be_q[1];
-  assign rd_poison_o = rd_poison_q[1] || (rd_valid_q[1] && (|rd_ue));
+  assign rd_be_o     = {beat_be[1], beat_be[0]};
+  assign rd_poison_o = rd_valid_q[1] && ((|beat_poison) || (|beat_ue));
 
   // ===========================================================================
   // Error events
   // ===========================================================================
 
-  // Buffer errors share the data lane and wait for cycles that the data array
-  // leaves free. In the slice the array reports at most every other cycle and
-  // the buffer is read for at most one line per pass, which this queue covers.
-  // The lane has no backpressure, so a faster error stream would overflow it.
-  localparam int unsigned ErrDepth = 4;
-
-  logic     buf_err_push;
-  err_evt_t buf_err_push_data;
-  logic     buf_err_full;
-  logic     buf_err_empty;
-  logic     buf_err_pop;
-  err_evt_t buf_err_head;
-
-  assign buf_err_push = rd_valid_q[1] && (|rd_ce || |rd_ue);
-
   always_comb begin
-    buf_err_push_data     = '0;
-    buf_err_push_data.src = ErrSrcDat;
-    buf_err_push_data.sev = (|rd_ue) ? SevContained : SevCorrected;
-    buf_err_push_data.set = err_set_t'(rd_idx_q[1]);
+    err_o     = '0;
+    err_o.src = ErrSrcDat;
+    err_o.sev = (|beat_ue) ? SevContained : SevCorrected;
+    err_o.set = err_set_t'(rd_idx_q[1]);
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-  crw_fifo #(
-      .data_t(err_evt_t),
-      .Depth (ErrDepth)
-  ) u_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (buf_err_push),
-      .push_data_i(buf_err_push_data),
-      .full_o     (buf_err_full),
-      .pop_i      (buf_err_pop),
-      .pop_data_o (buf_err_head),
-      .empty_o    (buf_err_empty),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign buf_err_pop = !buf_err_empty && !arr_valid_i;
-  assign err_valid_o = arr_valid_i || !buf_err_empty;
-  assign err_o       = arr_valid_i ? arr_err_i : buf_err_head;
+  assign err_valid_o = rd_valid_q[1] && (|beat_ce || |beat_ue);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  a_err_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
   a_wr_idx_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> int'(wr_idx_i) < Lines);
   a_rd_idx_range :

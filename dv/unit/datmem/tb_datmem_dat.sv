@@ -26,6 +26,11 @@ module tb_datmem_dat
   localparam int unsigned CheckWidth = 8;
   localparam int unsigned PoisonBase = WordsPerLine * CodeWidth;
 
+  // Ingress row layout: per beat, 32 byte codes of 13 bits as {check, data}, then the code of the
+  // beat's enables and poison
+  localparam int unsigned IbByteCodeW = 13;
+  localparam int unsigned IbSlotWidth = BeatBytes * IbByteCodeW + 40;
+
   typedef enum int {
     InjNone,
     InjDataBit,
@@ -58,6 +63,9 @@ module tb_datmem_dat
   int unsigned           min_merge = 0;
   int unsigned           min_egr = 0;
   int unsigned           min_bypass = 0;
+  int unsigned           ibuf_flip_pct = 0;
+  int unsigned           min_buf_err = 0;
+  int unsigned           min_lost = 0;
 
   // ===========================================================================
   // Device under test
@@ -181,9 +189,18 @@ module tb_datmem_dat
     line_be_t        known;
     line_be_t        be;
     logic            poison;
+    bit              err;
   } ib_exp_t;
 
-  ib_exp_t ib_exp[$];
+  ib_exp_t     ib_exp           [        $];
+
+  // Ingress bytes holding one flipped bit, kept over resets because the array keeps them
+  line_be_t    ib_flipped       [IbufLines];
+  int          ib_rd_line;
+  int          ib_wr_line;
+  int unsigned buf_err_expected;
+  int unsigned buf_err_seen;
+  int unsigned lost_seen;
 
   // Egress
   typedef struct {
@@ -320,6 +337,38 @@ module tb_datmem_dat
     end
   end
 
+  // One bit of an enabled byte of a line that no read or write of this cycle touches, so the
+  // next read of the line must report it until a write with that byte enabled replaces it
+  always @(negedge clk) begin
+    if (rst_n && run_i && !done_o && !stopping && ibuf_flip_pct != 0 && chance(ibuf_flip_pct)) begin
+      int line;
+      int byte_index;
+      line       = $urandom_range(IbufLines - 1);
+      byte_index = $urandom_range(2 * BeatBytes - 1);
+      if (line != ib_rd_line && line != ib_wr_line && ib_be[line][byte_index] &&
+          !ib_flipped[line][byte_index]) begin
+        u_dut.u_ibuf.u_ram.gen_model.u_model.flip_bit(line,
+                                                      (byte_index / BeatBytes) * IbSlotWidth + (byte_index % BeatBytes) * IbByteCodeW +
+            $urandom_range(
+                                                      IbByteCodeW - 1));
+        ib_flipped[line][byte_index] = 1'b1;
+      end
+    end
+  end
+
+  // Buffer errors reach the lane late or as lost-error events, so they are checked by count
+  task automatic buffer_event();
+    if (err.src != ErrSrcDat || err.addr_valid || err.sev != SevCorrected) begin
+      fail($sformatf("buffer event src %0d sev %0d addr_valid %0d", err.src, err.sev, err.addr_valid
+           ));
+    end
+    buf_err_seen++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && run_i && !done_o && u_dut.u_err.lost_o) lost_seen++;
+  end
+
   // ===========================================================================
   // Setup
   // ===========================================================================
@@ -346,6 +395,13 @@ module tb_datmem_dat
     if ($value$plusargs("min_merge=%d", value)) min_merge = value;
     if ($value$plusargs("min_egr=%d", value)) min_egr = value;
     if ($value$plusargs("min_bypass=%d", value)) min_bypass = value;
+    if ($value$plusargs("ibuf_flip_pct=%d", value)) ibuf_flip_pct = value;
+    if ($value$plusargs("min_buf_err=%d", value)) min_buf_err = value;
+    if ($value$plusargs("min_lost=%d", value)) min_lost = value;
+    for (int line = 0; line < IbufLines; line++) ib_flipped[line] = '0;
+    ib_rd_line = -1;
+    ib_wr_line = -1;
+    lost_seen  = 0;
 
     // Distinct rows over all four banks
     for (int row = 0; row < PoolRows; row++) begin
@@ -396,6 +452,8 @@ module tb_datmem_dat
       merge_checked    = 0;
       egr_checked      = 0;
       bypass_checked   = 0;
+      buf_err_expected = 0;
+      buf_err_seen     = 0;
       rd_exp.delete();
       corr_exp.delete();
       ib_exp.delete();
@@ -467,7 +525,9 @@ module tb_datmem_dat
             end else begin
               if (err.src != ErrSrcDat || err.sev != (exp_ue ? SevContained : SevCorrected) ||
                   err.set != row_set[exp.row] || err.way != row_way[exp.row] || !err.addr_valid ||
-                  err.addr != {line_of(exp.row), 6'b0}) begin
+                  err.addr != {line_of(
+                      exp.row
+                  ), 6'b0}) begin
                 fail($sformatf(
                      "event for row %0d: src %0d sev %0d set %h way %0d",
                      exp.row,
@@ -503,14 +563,14 @@ module tb_datmem_dat
             else ce_checked++;
             corr_exp.push_back('{row: exp.row, trk: exp.trk, ue: exp_ue});
           end else begin
-            if (err_valid) fail($sformatf("error event for a clean read of row %0d", exp.row));
+            if (err_valid) buffer_event();
             row_locked[exp.row] = 0;
             trk_busy[exp.trk]   = 0;
           end
         end
       end else begin
         if (rd_valid) fail("read result without a read");
-        if (err_valid) fail("error event without a read");
+        if (err_valid) buffer_event();
       end
 
       // -----------------------------------------------------------------------
@@ -580,6 +640,7 @@ module tb_datmem_dat
                  ));
           end
           if (exp.be != '0 && exp.be != '1) merge_checked++;
+          if (exp.err) buf_err_expected++;
         end
       end else if (ibuf_rd_valid_out) begin
         fail("ingress read data without a read");
@@ -680,11 +741,15 @@ module tb_datmem_dat
 
       // Ingress read sees the line as it was before a write in the same cycle
       ibuf_rd_valid <= 1'b0;
+      ib_rd_line = -1;
+      ib_wr_line = -1;
       if (!stopping && chance(ibuf_rd_pct)) begin
         int line;
         line = $urandom_range(IbufLines - 1);
         ib_exp.push_back('{due: now + 3, data: ib_data[line], known: ib_known[line],
-                         be: ib_be[line], poison: |ib_poison[line]});
+                         be: ib_be[line], poison: |ib_poison[line],
+                         err: (ib_flipped[line] & ib_be[line]) != '0});
+        ib_rd_line = line;
         ibuf_rd_valid <= 1'b1;
         ibuf_rd_idx   <= dbid_t'(line);
       end
@@ -705,6 +770,7 @@ module tb_datmem_dat
           if (be[byte_index]) begin
             ib_data[line][(beat*BeatBytes+byte_index)*8+:8] = data[byte_index*8+:8];
             ib_known[line][beat*BeatBytes+byte_index]       = 1'b1;
+            ib_flipped[line][beat*BeatBytes+byte_index]     = 1'b0;
           end
         end
         ib_be[line][beat*BeatBytes+:BeatBytes] = be;
@@ -713,6 +779,7 @@ module tb_datmem_dat
           ib_be[line][BeatBytes+:BeatBytes] = '0;
           ib_poison[line][1] = 1'b0;
         end
+        ib_wr_line = line;
         ibuf_wr_valid  <= 1'b1;
         ibuf_wr_idx    <= dbid_t'(line);
         ibuf_wr_beat   <= beat;
@@ -748,7 +815,8 @@ module tb_datmem_dat
       // -----------------------------------------------------------------------
 
       if (stopping && !acc_valid && rd_exp.size() == 0 && corr_exp.size() == 0 && !done_due &&
-          !corr_gnt && ib_exp.size() == 0 && egr_q.size() == 0 && !egr_push) begin
+          !corr_gnt && ib_exp.size() == 0 && egr_q.size() == 0 && !egr_push &&
+          buf_err_seen >= buf_err_expected) begin
         if (reads_checked < min_reads) fail($sformatf("only %0d reads", reads_checked));
         if (ce_checked < min_ce) fail($sformatf("only %0d corrected reads", ce_checked));
         if (ue_checked < min_ue) fail($sformatf("only %0d uncorrectable reads", ue_checked));
@@ -759,10 +827,18 @@ module tb_datmem_dat
         if (merge_checked < min_merge) fail($sformatf("only %0d partial lines", merge_checked));
         if (egr_checked < min_egr) fail($sformatf("only %0d egress beats", egr_checked));
         if (bypass_checked < min_bypass) fail($sformatf("only %0d bypasses", bypass_checked));
+        if (buf_err_seen != buf_err_expected) begin
+          fail($sformatf(
+               "%0d buffer error events for %0d buffer errors", buf_err_seen, buf_err_expected));
+        end
+        if (buf_err_expected < min_buf_err) begin
+          fail($sformatf("only %0d buffer errors", buf_err_expected));
+        end
+        if (lost_seen < min_lost) fail($sformatf("only %0d errors met a full queue", lost_seen));
         $display(
-            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass",
+            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass, %0d buffer errors, %0d lost",
             reads_checked, ce_checked, ue_checked, poison_checked, ibuf_checked, egr_checked,
-            bypass_checked);
+            bypass_checked, buf_err_seen, lost_seen);
         done_o <= 1'b1;
       end else if (now > cycles + DrainMax) begin
         fail("did not drain");

@@ -1,0 +1,142 @@
+// =============================================================================
+// crw_dat_err.sv : Data unit error lane with lost-error count
+// =============================================================================
+
+module crw_dat_err
+  import crw_pkg::*;
+#(
+    parameter int unsigned Depth     = 4,
+    parameter int unsigned LostWidth = 16
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    // data array, which owns the lane in its cycles
+    input  logic     arr_valid_i,
+    input  err_evt_t arr_err_i,
+    // line buffers, queued
+    input  logic     ibuf_valid_i,
+    input  err_evt_t ibuf_err_i,
+    input  logic     egr_valid_i,
+    input  err_evt_t egr_err_i,
+    // lane to the error record
+    output logic     err_valid_o,
+    output err_evt_t err_o,
+    // a buffer error that found the queue full
+    output logic     lost_o
+);
+
+  typedef logic [LostWidth-1:0] lost_count_t;
+
+  localparam lost_count_t LostMax = '1;
+
+  logic        queue_push;
+  err_evt_t    queue_push_data;
+  logic        queue_full;
+  logic        queue_empty;
+  logic        queue_pop;
+  err_evt_t    queue_head;
+  logic        queue_free;
+  logic        second_valid;
+  logic        second_ue;
+  logic        lost_valid;
+  logic        lost_ue;
+  lost_count_t lost_ce_q;
+  lost_count_t lost_ue_q;
+  logic        lost_pop;
+  err_evt_t    lost_head;
+
+  // ===========================================================================
+  // Buffer error queue
+  // ===========================================================================
+
+  // The ingress buffer goes first when both report in one cycle
+  assign queue_push_data = ibuf_valid_i ? ibuf_err_i : egr_err_i;
+  assign second_valid    = ibuf_valid_i && egr_valid_i;
+  assign second_ue       = egr_err_i.sev != SevCorrected;
+  assign queue_free      = !queue_full || queue_pop;
+  assign queue_push      = (ibuf_valid_i || egr_valid_i) && queue_free;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(err_evt_t),
+      .Depth (Depth)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (queue_push),
+      .push_data_i(queue_push_data),
+      .full_o     (queue_full),
+      .pop_i      (queue_pop),
+      .pop_data_o (queue_head),
+      .empty_o    (queue_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Lost errors
+  // ===========================================================================
+
+  // An error that finds no room is kept as a count by severity and leaves
+  // later as an event without location, so the record counts it and flags
+  // the overflow. A count held at its maximum stops as the record counters do.
+  assign lost_valid = (ibuf_valid_i || egr_valid_i) && !queue_free;
+  assign lost_ue    = (ibuf_valid_i ? ibuf_err_i.sev : egr_err_i.sev) != SevCorrected;
+  assign lost_o     = lost_valid || second_valid;
+
+  always_comb begin
+    lost_head            = '0;
+    lost_head.src        = ErrSrcDat;
+    lost_head.sev        = (lost_ue_q != '0) ? SevContained : SevCorrected;
+    lost_head.addr_valid = 1'b0;
+  end
+
+  assign lost_pop = !arr_valid_i && queue_empty && ((lost_ce_q != '0) || (lost_ue_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_ce_q <= '0;
+      lost_ue_q <= '0;
+    end else begin
+      lost_ce_q <= count_lost(
+          lost_ce_q,
+          lost_valid && !lost_ue,
+          second_valid && !second_ue,
+          lost_pop && (lost_ue_q == '0)
+      );
+      lost_ue_q <= count_lost(
+          lost_ue_q, lost_valid && lost_ue, second_valid && second_ue, lost_pop && (lost_ue_q != '0)
+      );
+    end
+  end
+
+  function automatic lost_count_t count_lost(lost_count_t count, logic first, logic second,
+                                             logic sent);
+    logic [LostWidth+1:0] next;
+    next = (LostWidth + 2)'(count) + (LostWidth + 2)'(first) + (LostWidth + 2)'(second) -
+        (LostWidth + 2)'(sent);
+    return (next > (LostWidth + 2)'(LostMax)) ? LostMax : next[LostWidth-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Lane
+  // ===========================================================================
+
+  assign queue_pop   = !arr_valid_i && !queue_empty;
+  assign err_valid_o = arr_valid_i || !queue_empty || lost_pop;
+  assign err_o       = arr_valid_i ? arr_err_i : (!queue_empty ? queue_head : lost_head);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_lane_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(queue_pop && lost_pop));
+  a_lost_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost_o && (lost_ce_q != LostMax) && (lost_ue_q != LostMax) |=>
+      (lost_ce_q != '0) || (lost_ue_q != '0));
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full || queue_pop);
+
+endmodule
