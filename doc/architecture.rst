@@ -706,8 +706,8 @@ Buffer                Size        Storage               Use
 ====================  ==========  ====================  ===========================================
 Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DAT from the crossbar,
                                                         including old data that a snoop collects
-                                                        for a merge. Byte enables and beat poison
-                                                        in flops.
+                                                        for a merge, with its byte enables and
+                                                        beat poison
 Merge buffer          4 entries   Flops                 WriteData, old line and result of an
                                                         atomic or partial write, from its DBID
                                                         until its tracker frees
@@ -715,23 +715,67 @@ Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding
 Memory write buffer   16 lines    1R1W, bit mask, CAM   Lines being written to memory, with an
                                                         address CAM for the read-after-write and
                                                         write-after-write holds
-Egress FIFO           6 lines     Flop RAM wrapper      CompData lines leaving at one beat per
-                                                        cycle, bypassed when empty (HN-R12)
+Egress FIFO           6 lines     1R1W and two line     CompData lines leaving at one beat per
+                                  registers             cycle, bypassed when empty (HN-R12)
+Correction queue      4 lines     1R1W and one row      Corrected or poisoned rows waiting for
+                                  register              slot B
 ====================  ==========  ====================  ===========================================
 
-The memory read and write buffers store each beat as four SECDED(72,64) words,
-576 bits per line, and a beat is written whole. The ingress buffer is written
-under byte enables, so each byte is its own SECDED(13,8) word, 832 bits per
-line, and only the enabled bytes are written. Its enables and beat poison are
-held in flops that reset to zero, and bytes outside the enables are ignored by
-every reader. Every read of a buffer
-corrects single-bit errors and poisons the beat (or, for the ingress buffer,
-the line) on a double-bit error. Every read that finds an error raises an
-error event. The ingress buffer's events share the data lane of the register
-block and wait in a four-entry queue for cycles that the data array leaves
-free. The read and write buffer events go out ahead of the memory response
-errors through queues of two and four entries, and write-buffer reads stop
-while an event waits.
+The memory read and write buffers and the egress FIFO store each beat as four
+SECDED(72,64) words, 576 bits per line, and a beat is written whole. The
+ingress buffer is written under byte enables, so each byte is its own
+SECDED(13,8) word and only the enabled bytes are written. The 32 enables and
+the poison bit of each beat form one more SECDED(40,33) word, which every beat
+write replaces, so a line takes 912 bits. Every read of a buffer corrects
+single-bit errors and poisons the beat (or, for the ingress buffer, the line)
+on a double-bit error, including one in the enables. Every read that finds an
+error raises an error event.
+
+The ingress array is never reset. Two flops per line, reset to zero, record
+which beats have been written since reset, and a beat 0 write clears the bit
+of beat 1. A read of a beat whose bit is clear returns no enables and no
+poison and counts no error, whatever the row holds. The bits are sampled in
+the read cycle, like the row, so a read returns the line as it was before a
+write in the same cycle and sees a write of the previous cycle.
+
+The egress FIFO keeps the flit header, beat count and poison of every line
+in a six-entry flop FIFO, which always presents its head. The data goes to
+one of two line registers (slots) when no older line waits in the array and
+a slot is free, counting a slot whose line leaves in this cycle. Otherwise it
+goes to the array. A line is read from the array as soon as a slot is free,
+and its slot is reserved at the read, so the slots always hold the two oldest
+lines in order. Because the array is read only while both slots are taken,
+a line read in cycle t is needed at cycle t + 2 at the earliest, when its row
+arrives from the array output register and is sent from there while it is
+written into its slot. The egress therefore sends one beat in every cycle
+that it holds a line and the link is ready, one-beat lines included. A push
+into an empty egress presents its first beat in the same cycle, and a
+one-beat line that leaves in its arrival cycle is not stored. A line written
+into the array in cycle t can be read from cycle t + 1.
+
+A correction write-back is queued with its set, way and tracker in a
+four-entry flop FIFO and its row encoded in the same form as the data array
+(eight SECDED(72,64) words and three poison copies). A row goes straight to a
+head register when no older row waits in the array and the head is free or is
+taken in the same cycle. Otherwise it goes to the array, and the next row is
+read in the cycle in which slot B takes the head, so it reaches the array output register
+two cycles later, which is the next slot B cycle, and is written from there.
+The queue then presents its head in every slot B cycle in which it requests,
+as the pipe requires. A bit flipped in the queue's array reaches the data
+array with the row and is corrected by the next read of that row.
+
+The data array's own events and the buffer events share the data lane of the
+register block. The array owns the lane in the cycles it reports. Buffer events
+(ingress first when both report in one cycle) wait in a four-entry queue for
+the free cycles. A buffer event that finds the queue full, and the egress event
+of a cycle in which both buffers report, are counted in a lost-error counter
+of their severity (16 bits, held at its maximum like the record counters).
+Each count leaves as one event without address (source data, ``SET`` 0)
+once the queue is empty, so every buffer error is counted. The event sets
+``OVERFLOW`` when the record already holds an error, and a free record takes
+it as its first error. The read and write buffer events of
+``crw_mem`` go out ahead of the memory response errors through queues of two
+and four entries, and write-buffer reads stop while an event waits.
 
 ``crw_mem`` issues each line as a two-beat INCR burst with one AXI ID per
 outstanding transaction. The ID of a read is its read-buffer slot and the ID
@@ -1153,6 +1197,42 @@ A write of beat 0 of a new WriteData clears the byte enables of the other
 beat of that buffer line. A push into an empty egress FIFO presents its first
 beat in the same cycle.
 
+The timing of the buffers at the ports is given in the following table, with
+t the cycle of the first event named in each case.
+
+==================================  =============================================
+Case                                Result
+==================================  =============================================
+Ingress read in t of a line         Returns the line as it was before the write
+written in t
+Ingress read in t + 1 of a line     Returns the written beat, its enables and
+written in t                        its poison
+Egress push in t into an empty      First beat in t, second beat in t + 1 at
+FIFO, link ready                    the earliest
+Egress line pushed in t behind two  First beat in t + 2 at the earliest, and
+lines                               never later than the cycle in which the
+                                    line ahead of it has left and the link is
+                                    ready
+Correction queued in t (read        ``corr_req_o`` from t + 1, head ready from
+result in t + 1)                    t + 1
+Slot B grant in t with a second     Second head ready in t + 2, the next slot
+correction queued                   B cycle
+Reset asserted in t                 Queues, slots, counts and the written bits
+                                    of the ingress buffer are empty from t. A
+                                    row read before t that arrives later is
+                                    dropped, and no array row is cleared
+==================================  =============================================
+
+No queue of the data unit is aborted. A pass that aborts gives back the
+egress line it reserved at P0 by P4, and lines are pushed only in P8 or by a
+fill, so the egress never holds a line of an aborted pass. A correction
+is written whether or not the pass that read the row aborts, because the
+pipe keeps the way locked until ``corr_done_o``. The data unit asserts that
+no write reaches a set and way with a queued correction, nor one in the two
+cycles before the correction is queued (``a_no_write_under_correction``,
+``a_no_write_before_correction``). A fill or deferred write of that way waits
+for the lock, so it always follows the correction.
+
 6.4 crw_mem
 -----------
 
@@ -1265,9 +1345,9 @@ onto fakeregfile macros (one read and one write port, bit mask). An array of
 holds a shallow array that must be read in the cycle it is addressed. It keeps
 its entries in a packed array of flops with one write enable per entry, so the
 reader builds no memory and the flow's memory limit does not apply to it.
-Every ``crw_fifo`` stores its entries in it, which places the six-line egress
-FIFO, the data unit's correction queue, the error record queues and the memory
-write beat FIFO behind the wrapper. The memory read engine keeps the line
+Every ``crw_fifo`` stores its entries in it, which places the egress headers,
+the correction locations, the data unit's buffer error queue, the tag and
+filter error record queues and the memory write beat FIFO behind the wrapper. The memory read engine keeps the line
 address and tracker of each of its 32 slots in two of them, with three read
 ports each (AR issue, R beat and read buffer port). Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
@@ -1295,14 +1375,18 @@ Array                  Wrapper       Full size      Full macro           Tiles  
 =====================  ============  =============  ===================  =====  ==================  =====
 LLC tags               crw_ram_sp    2048 x 736     fakeram7_256x256     24     fakeram7_256x256    4
 Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     fakeram7_256x256    12
-Ingress line buffer    crw_ram_1r1w  48 x 832       fakeregfile_64x64    13     fakeregfile_64x64   13
+Ingress line buffer    crw_ram_1r1w  48 x 912       fakeregfile_64x64    15     fakeregfile_64x64   15
+Egress FIFO            crw_ram_1r1w  8 x 576        fakeregfile_32x46    13     fakeregfile_32x46   13
+Correction queue       crw_ram_1r1w  8 x 579        fakeregfile_32x46    13     fakeregfile_32x46   13
 Memory read buffer     crw_ram_1r1w  32 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice therefore holds 314 SRAM macros and 39 register-file macros, and
-the layout slice holds 56 SRAM macros and 39 register-file macros. The fakeram7 macros give about
+A full slice therefore holds 314 SRAM macros and 67 register-file macros, and
+the layout slice holds 56 SRAM macros and 67 register-file macros. The egress
+and correction arrays have eight rows although they never hold more than four,
+because an array of 4,096 bits or fewer would be built from flops. The fakeram7 macros give about
 220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.
@@ -1438,9 +1522,8 @@ crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
 itself) are past the limit as single modules, so they must be split in the RTL
 or built with fewer trackers at layout size before they can be routed.
 
-The egress FIFO holds 5,028 bits in flops because it must present its head in
-the cycle it is addressed. A fakeregfile behind it would need a prefetch
-register and would remove most of its cells.
+The table above predates the data unit's line arrays (section 5.6). Section
+8.7 gives the data unit alone before and after them.
 
 8.5 Place and route of one unit
 -------------------------------
@@ -1459,6 +1542,8 @@ tag        crw_tag_layout         crw_tag, its tag RAM (4 fakeram7_256x256),
                                   victim choice and error queue
 pipe       crw_pipe_layout        crw_pipe with its decoders, coherence
                                   logic, header store and write queue
+dat        crw_dat_layout         crw_dat with its four banks (48
+                                  fakeram7_256x256) and line buffers
 =========  =====================  ========================================
 
 The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the
@@ -1531,6 +1616,38 @@ their clock arrives about 170 ps after that of the flops, and the 50 ps hold
 time of the macro model adds to it. The repair in global route met hold with
 the estimated parasitics, and the figure above is the one after the repair's
 incremental reroute.
+
+8.7 Data unit synthesis
+-----------------------
+
+The data unit was synthesized alone at layout sizes and timed before
+placement with ``PNR_UNIT=dat NUM_CORES=2 bash syn/run_flow.sh sta <folder>``
+(no make target runs this step for a unit), once on the tree before the line
+arrays and once after. Both netlists meet 2,500 ps at WC with no failing
+endpoint, as written and after floorplan-stage sizing. The worst path of both
+runs goes from the input ``corr_gnt_i`` to the address pins of the bank
+macros, whose input delay is 20% of the period. Worst slack is 233 ps before
+and 275 ps after. The cells by sub-unit are given in the following table.
+
+=======================  =======  =======  ==========================================
+Sub-unit                 Before   After    Macros after
+=======================  =======  =======  ==========================================
+Egress FIFO              26,023   18,406   13 fakeregfile_32x46
+Ingress buffer           23,759    7,179   15 fakeregfile_64x64 (13 before)
+Correction queue         11,281    5,629   13 fakeregfile_32x46
+Correction encoder       --        1,618
+Error lane               --        2,455
+Four banks               20,184   20,184   48 fakeram7_256x256
+Array encoder             1,610    1,618
+Array decoder             3,519    3,568
+Unit top                  6,089    6,220
+Total                    92,465   66,877   48 fakeram7_256x256, 41 fakeregfile
+=======================  =======  =======  ==========================================
+
+Every sub-unit is under the 40,000 cells of section 8.4, but the unit as a
+whole is not. The four bank wrappers keep an output register and a row mux
+of 579 bits each, and the egress still holds its two line slots, its
+decoders and its header FIFO in logic (10,587 cells in the module itself).
 
 ==============
 9 I/O bridges
