@@ -571,6 +571,16 @@ their set and way only. The filter uses the same queue (``crw_err_queue``)
 with its own record. In both, a push that meets a full queue fails an
 assertion.
 
+The queue holds its head record in a register and the records behind it in a
+ring of eight rows in ``crw_ram_1r1w``. A record goes straight to the head
+register when no older record waits in the ring or is being read, and the
+head is free or leaves in the same cycle. The next record is read in the
+cycle in which the head sends its last event but one, so it arrives from the
+array output register as the head leaves, and the events follow without a
+gap. A head with one event starts the read as that event is sent, so one
+cycle passes without an event before the next record. Reset empties the
+queue and drops a record being read.
+
 The replacement bias toward lines held in a private cache follows
 *Inclusive, Exclusive, and Non-Inclusive Last-Level Caches*, section
 "Back-invalidation is the price".
@@ -1346,8 +1356,8 @@ holds a shallow array that must be read in the cycle it is addressed. It keeps
 its entries in a packed array of flops with one write enable per entry, so the
 reader builds no memory and the flow's memory limit does not apply to it.
 Every ``crw_fifo`` stores its entries in it, which places the egress headers,
-the correction locations, the data unit's buffer error queue, the tag and
-filter error record queues and the memory write beat FIFO behind the wrapper. The memory read engine keeps the line
+the correction locations, the data unit's buffer error queue and the memory
+write beat FIFO behind the wrapper. The memory read engine keeps the line
 address and tracker of each of its 32 slots in two of them, with three read
 ports each (AR issue, R beat and read buffer port). Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
@@ -1378,15 +1388,19 @@ Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     
 Ingress line buffer    crw_ram_1r1w  48 x 912       fakeregfile_64x64    15     fakeregfile_64x64   15
 Egress FIFO            crw_ram_1r1w  8 x 576        fakeregfile_32x46    13     fakeregfile_32x46   13
 Correction queue       crw_ram_1r1w  8 x 579        fakeregfile_32x46    13     fakeregfile_32x46   13
+Tag error queue        crw_ram_1r1w  8 x 699        fakeregfile_32x46    16     fakeregfile_32x46   17
+Filter error queue     crw_ram_1r1w  8 x 652        fakeregfile_32x46    15     fakeregfile_32x46   16
 Memory read buffer     crw_ram_1r1w  32 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice therefore holds 314 SRAM macros and 67 register-file macros, and
-the layout slice holds 56 SRAM macros and 67 register-file macros. The egress
-and correction arrays have eight rows although they never hold more than four,
-because an array of 4,096 bits or fewer would be built from flops. The fakeram7 macros give about
+A full slice therefore holds 314 SRAM macros and 98 register-file macros, and
+the layout slice holds 56 SRAM macros and 100 register-file macros. At layout
+size a tag error record is 747 bits and a filter record 712. The egress,
+correction and error record arrays have eight rows although they never hold
+more than four, because an array of 4,096 bits or fewer would be built from
+flops. The fakeram7 macros give about
 220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.
@@ -1544,6 +1558,8 @@ pipe       crw_pipe_layout        crw_pipe with its decoders, coherence
                                   logic, header store and write queue
 dat        crw_dat_layout         crw_dat with its four banks (48
                                   fakeram7_256x256) and line buffers
+sf         crw_sf_layout          crw_sf, its filter RAM (4
+                                  fakeram7_256x256) and error queue
 =========  =====================  ========================================
 
 The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the
@@ -1648,6 +1664,14 @@ Every sub-unit is under the 40,000 cells of section 8.4, but the unit as a
 whole is not. The four bank wrappers keep an output register and a row mux
 of 579 bits each, and the egress still holds its two line slots, its
 decoders and its header FIFO in logic (10,587 cells in the module itself).
+
+The filter unit was synthesized alone in the same way, after its error queue
+moved into a register-file ring, on a tree that differed from the final one
+only in the queue's condition for writing a record straight into the head
+register. It takes 34,628 cells, 26,100 of them in crw_sf itself and 7,500 in
+the error queue (16 fakeregfile_32x46), against 41,808 and 16,227 in the older
+slice run of section 8.4. It meets 2,500 ps at WC with 1,323 ps to spare, on a
+path from the P5 update register to the victim outputs.
 
 ==============
 9 I/O bridges

@@ -31,44 +31,121 @@ module crw_err_queue
   localparam int unsigned Slots = Ways * Kinds;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
 
+  // Records behind the head wait in a ring of eight rows, so that it maps to
+  // register-file macros. It never holds more than Depth minus the head.
+  localparam int unsigned RamRows = 8;
+  localparam int unsigned RowPtrWidth = $clog2(RamRows);
+
+  typedef logic [RowPtrWidth-1:0] row_ptr_t;
+
   typedef struct packed {
     logic [Ways-1:0][Kinds-1:0] kind;
     data_t                      data;
   } record_t;
 
-  record_t                  push_record;
-  record_t                  head;
-  logic                     empty;
-  logic    [CountWidth-1:0] queued;
-  logic                     pop;
-  logic    [     Slots-1:0] done_q;
-  logic    [     Slots-1:0] pending;
-  logic    [     Slots-1:0] pick;
+  record_t                   push_record;
+  record_t                   head;
+  record_t                   head_q;
+  record_t                   ram_record;
+  logic                      head_valid_q;
+  logic     [           1:0] rd_valid_q;
+  logic                      head_ready;
+  logic                      head_busy;
+  logic                      direct;
+  logic                      ram_write;
+  logic                      ram_read;
+  row_ptr_t                  wr_ptr_q;
+  row_ptr_t                  rd_ptr_q;
+  logic     [CountWidth-1:0] stored_q;
+  logic     [CountWidth-1:0] count_q;
+  logic                      pop;
+  logic     [     Slots-1:0] done_q;
+  logic     [     Slots-1:0] pending;
+  logic     [     Slots-1:0] pick;
+  logic     [     Slots-1:0] rest;
+  logic                      last_soon;
 
   assign push_record = '{kind: kind_i, data: data_i};
+  assign full_o      = (count_q == CountWidth'(Depth));
 
-  crw_fifo #(
-      .data_t(record_t),
-      .Depth (Depth)
-  ) u_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (push_i),
-      .push_data_i(push_record),
-      .full_o     (full_o),
-      .pop_i      (pop),
-      .pop_data_o (head),
-      .empty_o    (empty),
-      .count_o    (queued)
+  // ===========================================================================
+  // Record array
+  // ===========================================================================
+
+  crw_ram_1r1w #(
+      .Depth(RamRows),
+      .Width($bits(record_t))
+  ) u_ram (
+      .clk      (clk),
+      .rd_req_i (ram_read),
+      .rd_addr_i(rd_ptr_q),
+      .rd_data_o(ram_record),
+      .wr_req_i (ram_write),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i(push_record),
+      .wr_mask_i('1)
   );
 
-  assign head_o  = head.data;
+  // ===========================================================================
+  // Head, prefetched
+  // ===========================================================================
+
+  // The head is the register or the array row arriving in this cycle. The
+  // next row is read in the cycle before the head's last event, so that it
+  // arrives as the head leaves.
+  assign head_ready = head_valid_q || rd_valid_q[1];
+  assign head_busy  = head_valid_q || (rd_valid_q != '0);
+  assign head       = head_valid_q ? head_q : ram_record;
+  assign head_o     = head.data;
+
+  assign rest       = pending & ~pick;
+  assign last_soon  = (rest & (rest - Slots'(1))) == '0;
+
+  assign direct     = push_i && (stored_q == '0) && !rd_valid_q[0] && (!head_ready || pop);
+  assign ram_write  = push_i && !direct;
+  assign ram_read   = (stored_q != '0) && !rd_valid_q[0] && (head_ready ? last_soon : !head_busy);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      stored_q     <= '0;
+      count_q      <= '0;
+      head_valid_q <= 1'b0;
+      rd_valid_q   <= '0;
+    end else begin
+      if (ram_write) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (ram_read) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      stored_q   <= stored_q + CountWidth'(ram_write) - CountWidth'(ram_read);
+      count_q    <= count_q + CountWidth'(push_i) - CountWidth'(pop);
+      rd_valid_q <= {rd_valid_q[0], ram_read};
+      if (direct) begin
+        head_valid_q <= 1'b1;
+      end else if (rd_valid_q[1] && !pop) begin
+        head_valid_q <= 1'b1;
+      end else if (pop) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (direct) begin
+      head_q <= push_record;
+    end else if (rd_valid_q[1] && !pop) begin
+      head_q <= ram_record;
+    end
+  end
 
   // ===========================================================================
   // Head record, lowest way and kind first
   // ===========================================================================
 
-  assign pending = empty ? '0 : (head.kind & ~done_q);
+  assign pending = head_ready ? (head.kind & ~done_q) : '0;
 
   always_comb begin
     pick        = '0;
@@ -112,10 +189,16 @@ module crw_err_queue
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> !full_o);
   a_push_has_error :
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> kind_i != '0);
-  a_queued_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (queued == '0));
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  a_records_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored_q + CountWidth'(head_valid_q) + CountWidth'(rd_valid_q[0]) +
+      CountWidth'(rd_valid_q[1]) == count_q);
+  a_arrival_after_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid_q[1] |-> !head_valid_q);
+  a_head_when_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 |-> head_busy);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
