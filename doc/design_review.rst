@@ -20,6 +20,34 @@ rule of HN-R15 is not written in it. Two further cases (HN-R18 and HN-R19)
 came from failing top-level tests and from the victim flow of the snoop
 engine, and are settled in sections 4.8 and 4.14.
 
+The restructure of the slice that moved its line storage into register-file
+wrappers and the tracker's request fields into a table was reviewed against
+the requirements and the changed sections of the microarchitecture document
+(sections 5.1, 5.6, 5.7, 6.1, 7 and 8.4), by working concrete cases through
+the RTL of the data unit, the memory master, the merge buffer and the tracker
+cycle by cycle. The cases were a read in the cycle of a write of the same row
+and in the cycle after it, in every store that moved, a prefetched head across
+a reset and across a pass that aborts in P4, a correction write-back meeting a
+fill of the same way, a merge whose old line and WriteData arrive in either
+order, the written bits of an ingress line across reuse and reset, full
+queues, and table reads for a tracker freed and reallocated between its pick
+and its use. Two faults were found, both in what reaches the error record
+(HN-R20 and HN-R21). The other cases found no fault. In every store a read
+returns a row written in the cycle before it. Where a read can meet a write of
+its own row, the ingress buffer returns the old row as its section states, and
+the early fill of the memory read buffer forwards the beat being written.
+Reset clears every head, slot and read in flight, and no queue holds a line of
+an aborted pass. The correction queue presents its head in every slot B cycle,
+and fills wait behind queued corrections. The merge buffer issues only once its
+old line is written, and the tracker fetches the old line only after the
+WriteData. Bytes of an ingress line that a new WriteData does not write are
+never enabled, because beat 0 is always written first. The data unit counts and
+flags every buffer error that finds its queue full. A tag or filter record that
+finds its ring full is still dropped under an assertion, as before the change,
+and the ring drains a record of one or two events in two cycles, which is the
+pass rate. The tracker's candidates are checked again at the table read, and
+the issue and RSP stages each have their own read port.
+
 ==========
 1 Findings
 ==========
@@ -175,4 +203,32 @@ yet covered. The table is updated as the tests land.
 |        | sharers is snoop-disabled. The line is   |          | when it was the evicted        |                                      |
 |        | written poisoned although the LLC or     |          | entry's owner or the entry was |                                      |
 |        | memory holds its current data.           |          | unknown.                       |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R20 | A CompData line waits in row 0 of the    | low      | The error table gets rows for  | Planned: unit datmem                 |
+|        | egress array behind two lines in the     |          | the egress FIFO and for the    | dat_egress_error, which plants one   |
+|        | slots while the link is stalled, and row |          | lost-error event, and each     | flip in an egress array row with the |
+|        | 0 has a single-bit flip. Its read raises |          | gets an ERR_SYND code of its   | egress held full and checks the      |
+|        | an event of source data, severity 0, SET |          | own in section 8.2 (for        | event fields against the error       |
+|        | 0, SYND 0 and no address, which the      |          | example bit 6 set, as for the  | table, and one lost-error event with |
+|        | error table reads as an ingress buffer   |          | memory line buffers), set by   | the buffer error queue held full.    |
+|        | error in buffer line 0 of tracker 0,     |          | crw_dat_egr and crw_dat_err.   |                                      |
+|        | whose line was never read. A lost-error  |          |                                |                                      |
+|        | event of the data unit logs the same     |          |                                |                                      |
+|        | fields.                                  |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R21 | A memory read of line L is accepted into | medium   | A lookup for AR that finds a   | Planned: unit datmem                 |
+|        | slot 5 while AR is stalled, so the slot  |          | double-bit error sets a poison | mem_slot_table_ue, which flips two   |
+|        | waits for its table lookup. Two          |          | flag of the slot, cleared at   | bits of a waiting slot's table row   |
+|        | low-order bits of the line address in    |          | accept, which poisons both     | and checks that the fill is poisoned |
+|        | row 5 of the slot table flip. The lookup |          | beats of the fill. The tracker | and that one severity 1 event is     |
+|        | decodes a double-bit error and returns L |          | knows its line, so the error   | logged.                              |
+|        | with both bits flipped, the AR goes to   |          | becomes severity 1 and the     |                                      |
+|        | that line, and memory answers OKAY. The  |          | table row is changed to poison |                                      |
+|        | slot holds no poison, so the line is     |          | the line.                      |                                      |
+|        | filled to the tracker unpoisoned and     |          |                                |                                      |
+|        | reaches the requester and the LLC as L.  |          |                                |                                      |
+|        | Only a record of severity 2 without      |          |                                |                                      |
+|        | address is logged, against the           |          |                                |                                      |
+|        | requirement that no uncorrectable error  |          |                                |                                      |
+|        | leaves the block unpoisoned.             |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
