@@ -138,6 +138,9 @@ class crw_core_bfm;
   int unsigned      ack_extra;
   int unsigned      wdata_extra;
   bit               hold_requests;
+  bit               split_dat;
+  bit               split_dat_held;
+  int unsigned      txn_alias             [            int unsigned];
   int unsigned      rsp_delay;
   rsp_flit_t        rsp_in_q              [                      $];
   longint unsigned  rsp_in_ready          [                      $];
@@ -353,6 +356,7 @@ class crw_core_bfm;
     sb.note(name(), $sformatf(
             "txn %0d %s of line %h done", index, txns[index].op.name(), txns[index].line));
     txns[index].phase = TxFree;
+    if (txn_alias.exists(index)) txn_alias.delete(index);
     busy--;
     done_reqs++;
     sb.completions++;
@@ -464,13 +468,28 @@ class crw_core_bfm;
     flit = '0;
     flit.op = txns[index].op;
     flit.src = node;
-    flit.txn = txn_id_t'(index);
+    flit.txn = sent_txn(index);
     flit.addr = txns[index].addr;
     flit.granted = txns[index].granted;
     flit.part = part;
     flit.atom_op = txns[index].atom_op;
     flit.atom_dw = txns[index].atom_dw;
     return flit;
+  endfunction
+
+  // A test may send a transaction under another ID to break the requester
+  // rules. Messages for that ID go to the aliased transaction while the
+  // owner of the ID is not waiting for them.
+  function txn_id_t sent_txn(int unsigned index);
+    return txn_id_t'(txn_alias.exists(index) ? txn_alias[index] : index);
+  endfunction
+
+  function txn_id_t route_txn(txn_id_t txn);
+    foreach (txn_alias[index]) begin
+      if (txn_alias[index] == txn && txns[index].phase == TxSent && txns[txn].phase != TxSent)
+        return txn_id_t'(index);
+    end
+    return txn;
   endfunction
 
   function void push_rsp(rsp_flit_t flit, int finish);
@@ -743,6 +762,7 @@ class crw_core_bfm;
     rsp_owed++;
     if (flit.tgt != node)
       sb.fail(name(), $sformatf("RSP %s with tgt %0d", flit.op.name(), flit.tgt));
+    if (flit.op != RspGrant) flit.txn = route_txn(flit.txn);
     index = flit.txn;
     sb.rsp_seen[flit.op]++;
     if (flit.op == RspComp && txns[index].phase != TxFree) sb.comp_seen[txns[index].op]++;
@@ -935,6 +955,7 @@ class crw_core_bfm;
       sb.fail(name(), $sformatf("DAT %s sent to a core", flit.op.name()));
       return;
     end
+    flit.txn = route_txn(flit.txn);
     index = flit.txn;
     if (txns[index].phase != TxSent ||
         !(txns[index].op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqAtomic})) begin
@@ -1128,7 +1149,7 @@ class crw_core_bfm;
     rsp.op = RspCompAck;
     rsp.src = node;
     rsp.tgt = home_of(txns[index].line);
-    rsp.txn = txn_id_t'(index);
+    rsp.txn = sent_txn(index);
     rsp.dbid = txns[index].done_dbid;
     push_rsp(rsp, int'(index));
   endfunction
@@ -1241,10 +1262,12 @@ class crw_core_bfm;
     end
 
     // DAT
-    if (dat_q.size() > 0 && dat_credits > 0) begin
+    // With split_dat set, the beats after a first beat wait until the test clears it
+    if (dat_q.size() > 0 && dat_credits > 0 && !(split_dat && split_dat_held)) begin
       int finish;
       port.dat_valid = 1'b1;
       port.dat = dat_q.pop_front();
+      split_dat_held = !port.dat.last;
       finish = dat_q_txn.pop_front();
       if (port.dat.op == DatCompData && port.dat.beat == 1'b0 && fwd_arrivals.size() > 0) begin
         last_fwd_hold = sb.cycle - fwd_arrivals.pop_front();

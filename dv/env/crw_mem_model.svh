@@ -57,6 +57,12 @@ class crw_mem_model;
   bit                     home_ready;
   int unsigned            extra_latency;
 
+  // Test holds: AW and W not ready, and R paused after a first beat
+  bit                     hold_aw;
+  bit                     hold_w;
+  bit                     split_r;
+  bit                     split_r_held;
+
   // counters
   longint unsigned        reads_accepted;
   longint unsigned        writes_accepted;
@@ -333,11 +339,11 @@ class crw_mem_model;
     end
 
     rsp.ar_ready = (reads.size() < CrwCfgFull.MemRd) && !rng.percent(cfg.mem_bp);
-    rsp.aw_ready = (writes_open < CrwCfgFull.MemWr) && !rng.percent(cfg.mem_bp);
-    rsp.w_ready  = (w_q.size() < 4 * CrwCfgFull.MemWr) && !rng.percent(cfg.mem_bp);
+    rsp.aw_ready = (writes_open < CrwCfgFull.MemWr) && !rng.percent(cfg.mem_bp) && !hold_aw;
+    rsp.w_ready  = (w_q.size() < 4 * CrwCfgFull.MemWr) && !rng.percent(cfg.mem_bp) && !hold_w;
 
     // R holds its beat until taken
-    if (!rsp.r_valid) begin
+    if (!rsp.r_valid && !(split_r && split_r_held)) begin
       r_pick = pick_read();
       if (r_pick >= 0) begin
         int unsigned beat;
@@ -395,6 +401,7 @@ class crw_mem_model;
     bind_writes();
 
     if (rsp.r_valid && req.r_ready) begin
+      split_r_held = !rsp.r.last;
       reads[r_pick].sent++;
       if (reads[r_pick].sent == BeatsPerLine) begin
         if (r_pick > 0) reads_overtaking++;
