@@ -25,5 +25,6 @@ package crw_tb_pkg;
   `include "crw_tests_xdis.svh"
   `include "crw_tests_atomio.svh"
   `include "crw_tests_mnt.svh"
+  `include "crw_tests_rules.svh"
 
 endpackage

@@ -6,6 +6,7 @@ typedef class crw_tests_coh;
 typedef class crw_tests_xdis;
 typedef class crw_tests_atomio;
 typedef class crw_tests_mnt;
+typedef class crw_tests_rules;
 
 class crw_tests;
   crw_env        env;
@@ -64,6 +65,7 @@ class crw_tests;
         crw_tests_xdis xdis;
         crw_tests_atomio atomio;
         crw_tests_mnt mnt;
+        crw_tests_rules rules;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -86,6 +88,10 @@ class crw_tests;
         if (!found) begin
           mnt = new(env, this);
           mnt.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          rules = new(env, this);
+          rules.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
