@@ -37,6 +37,7 @@ module crw_io
   localparam node_id_t Node = node_id_t'(NodeIoBase + IoIndex);
 
   typedef logic [IssueWidth-1:0] issue_t;
+  typedef logic [$clog2(Cfg.NumSlices)-1:0] slice_t;
   typedef logic [CtxWidth-1:0] ctx_t;
 
   issue_t                      rsp_slot;
@@ -51,33 +52,33 @@ module crw_io
   // Read and write halves
   // ===========================================================================
 
-  logic                        rd_cand_valid;
-  line_addr_t                  rd_cand_line;
-  logic       [           2:0] rd_cand_slice;
-  logic       [EntryWidth-1:0] rd_cand_entry;
-  logic                        rd_take;
-  logic                        fill_valid;
-  logic                        fail_valid;
-  logic       [EntryWidth-1:0] fill_entry;
-  logic       [EntryWidth-1:0] fail_entry;
+  logic       [ Cfg.NumSlices-1:0] rd_head_valid;
+  line_addr_t                      rd_head_line     [Cfg.NumSlices];
+  logic       [    EntryWidth-1:0] rd_head_entry    [Cfg.NumSlices];
+  logic                            rd_take;
+  logic                            fill_valid;
+  logic                            fail_valid;
+  logic       [    EntryWidth-1:0] fill_entry;
+  logic       [    EntryWidth-1:0] fail_entry;
 
-  logic                        wr_cand_valid;
-  line_addr_t                  wr_cand_line;
-  logic       [           2:0] wr_cand_slice;
-  logic       [ SlotWidth-1:0] wr_cand_slot;
-  logic       [BurstWidth-1:0] wr_cand_burst;
-  logic                        wr_cand_full;
-  logic                        wr_take;
-  logic                        comp_valid;
-  logic       [BurstWidth-1:0] comp_burst;
-  logic                        comp_err;
-  logic                        drop_valid;
-  logic                        dbid_valid;
-  logic       [ SlotWidth-1:0] dbid_slot;
-  logic                        dat_credit_avail;
-  logic                        dat_take;
-  logic                        wdata_valid;
-  dat_flit_t                   wdata;
+  logic       [ Cfg.NumSlices-1:0] wr_head_ready;
+  line_addr_t                      wr_head_line     [Cfg.NumSlices];
+  logic       [     SlotWidth-1:0] wr_head_slot     [Cfg.NumSlices];
+  logic       [    BurstWidth-1:0] wr_head_burst    [Cfg.NumSlices];
+  logic       [ Cfg.NumSlices-1:0] wr_head_full;
+  logic                            wr_take;
+  logic                            comp_valid;
+  logic       [    BurstWidth-1:0] comp_burst;
+  logic                            comp_err;
+  logic                            drop_valid;
+  logic                            dbid_valid;
+  logic       [     SlotWidth-1:0] dbid_slot;
+  logic                            dat_credit_avail;
+  logic                            dat_take;
+  logic                            wdata_valid;
+  dat_flit_t                       wdata;
+  slice_t                          rd_slice;
+  slice_t                          wr_slice;
 
   crw_io_rd #(
       .Cfg     (Cfg),
@@ -92,11 +93,11 @@ module crw_io
       .r_valid_o    (axi_rsp_o.r_valid),
       .r_o          (axi_rsp_o.r),
       .r_ready_i    (axi_req_i.r_ready),
-      .cand_valid_o (rd_cand_valid),
-      .cand_line_o  (rd_cand_line),
-      .cand_slice_o (rd_cand_slice),
-      .cand_entry_o (rd_cand_entry),
-      .cand_take_i  (rd_take),
+      .head_valid_o (rd_head_valid),
+      .head_line_o  (rd_head_line),
+      .head_entry_o (rd_head_entry),
+      .take_valid_i (rd_take),
+      .take_slice_i (rd_slice),
       .fill_valid_i (fill_valid),
       .fill_entry_i (fill_entry),
       .fill_beat_i  (port_i.dat.beat),
@@ -123,13 +124,13 @@ module crw_io
       .b_valid_o   (axi_rsp_o.b_valid),
       .b_o         (axi_rsp_o.b),
       .b_ready_i   (axi_req_i.b_ready),
-      .cand_valid_o(wr_cand_valid),
-      .cand_line_o (wr_cand_line),
-      .cand_slice_o(wr_cand_slice),
-      .cand_slot_o (wr_cand_slot),
-      .cand_burst_o(wr_cand_burst),
-      .cand_full_o (wr_cand_full),
-      .cand_take_i (wr_take),
+      .head_ready_o(wr_head_ready),
+      .head_line_o (wr_head_line),
+      .head_slot_o (wr_head_slot),
+      .head_burst_o(wr_head_burst),
+      .head_full_o (wr_head_full),
+      .take_valid_i(wr_take),
+      .take_slice_i(wr_slice),
       .comp_valid_i(comp_valid),
       .comp_burst_i(comp_burst),
       .comp_err_i  (comp_err),
@@ -152,65 +153,94 @@ module crw_io
 
   // Each slice holds two I/O trackers for this bridge. A request takes one of its slice's
   // slots, and a line already in a slot waits, so the bridge has one request per line.
-  logic       [IssueSlots-1:0] slot_valid_q;
-  line_addr_t                  slot_line_q      [IssueSlots];
-  logic       [IssueSlots-1:0] slot_write_q;
-  logic       [IssueSlots-1:0] slot_dbid_q;
-  logic       [IssueSlots-1:0] slot_fwd_data_q;
-  logic       [IssueSlots-1:0] slot_fwd_comp_q;
-  ctx_t                        slot_ctx_q       [IssueSlots];
-  logic       [BurstWidth-1:0] slot_burst_q     [IssueSlots];
-  logic       [IssueSlots-1:0] slot_free_set;
+  logic       [    IssueSlots-1:0] slot_valid_q;
+  line_addr_t                      slot_line_q      [IssueSlots];
+  logic       [    IssueSlots-1:0] slot_write_q;
+  logic       [    IssueSlots-1:0] slot_dbid_q;
+  logic       [    IssueSlots-1:0] slot_fwd_data_q;
+  logic       [    IssueSlots-1:0] slot_fwd_comp_q;
+  ctx_t                            slot_ctx_q       [IssueSlots];
+  logic       [    BurstWidth-1:0] slot_burst_q     [IssueSlots];
+  logic       [    IssueSlots-1:0] slot_free_set;
 
-  logic                        rd_open;
-  logic                        wr_open;
-  issue_t                      rd_pick;
-  issue_t                      wr_pick;
-  logic                        req_credit_avail;
-  logic                        rd_first_q;
-  logic                        issue;
-  logic                        issue_read;
-  issue_t                      issue_slot;
+  logic       [ Cfg.NumSlices-1:0] slice_room;
+  logic       [ Cfg.NumSlices-1:0] slice_pick;
+  logic       [ Cfg.NumSlices-1:0] rd_clash;
+  logic       [ Cfg.NumSlices-1:0] wr_clash;
+  logic       [ Cfg.NumSlices-1:0] rd_open;
+  logic       [ Cfg.NumSlices-1:0] wr_open;
+  logic       [ Cfg.NumSlices-1:0] rd_grant_unused;
+  logic       [ Cfg.NumSlices-1:0] wr_grant_unused;
+  logic                            rd_any;
+  logic                            wr_any;
+  logic                            req_credit_avail;
+  logic                            rd_first_q;
+  logic                            issue;
+  logic                            issue_read;
+  slice_t                          issue_slice;
+  issue_t                          issue_slot;
+  line_addr_t                      issue_line;
 
+  // Room and line clashes of each slice's oldest read and write line
   always_comb begin
-    logic rd_free;
-    logic wr_free;
-    logic rd_clash;
-    logic wr_clash;
-    rd_free  = 1'b0;
-    wr_free  = 1'b0;
-    rd_clash = 1'b0;
-    wr_clash = 1'b0;
-    rd_pick  = '0;
-    wr_pick  = '0;
-    for (int index = PerSlice - 1; index >= 0; index--) begin
-      issue_t rd_slot;
-      issue_t wr_slot;
-      rd_slot = issue_t'(int'(rd_cand_slice) * PerSlice + index);
-      wr_slot = issue_t'(int'(wr_cand_slice) * PerSlice + index);
-      if (!slot_valid_q[rd_slot]) begin
-        rd_free = 1'b1;
-        rd_pick = rd_slot;
-      end else if (slot_line_q[rd_slot] == rd_cand_line) begin
-        rd_clash = 1'b1;
-      end
-      if (!slot_valid_q[wr_slot]) begin
-        wr_free = 1'b1;
-        wr_pick = wr_slot;
-      end else if (slot_line_q[wr_slot] == wr_cand_line) begin
-        wr_clash = 1'b1;
+    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
+      slice_room[slice] = 1'b0;
+      slice_pick[slice] = 1'b0;
+      rd_clash[slice] = 1'b0;
+      wr_clash[slice] = 1'b0;
+      for (int index = PerSlice - 1; index >= 0; index--) begin
+        issue_t slot;
+        slot = issue_t'(slice * PerSlice + index);
+        if (!slot_valid_q[slot]) begin
+          slice_room[slice] = 1'b1;
+          slice_pick[slice] = index[0];
+        end else begin
+          if (slot_line_q[slot] == rd_head_line[slice]) begin
+            rd_clash[slice] = 1'b1;
+          end
+          if (slot_line_q[slot] == wr_head_line[slice]) begin
+            wr_clash[slice] = 1'b1;
+          end
+        end
       end
     end
-    rd_open = rd_cand_valid && rd_free && !rd_clash;
-    wr_open = wr_cand_valid && wr_free && !wr_clash;
+    rd_open = rd_head_valid & slice_room & ~rd_clash;
+    wr_open = wr_head_ready & slice_room & ~wr_clash;
   end
 
+  // Round robin over the slices on each side
+  crw_rr_arb #(
+      .N(Cfg.NumSlices)
+  ) u_rd_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (rd_open),
+      .advance_i  (rd_take),
+      .gnt_o      (rd_grant_unused),
+      .gnt_idx_o  (rd_slice),
+      .gnt_valid_o(rd_any)
+  );
+
+  crw_rr_arb #(
+      .N(Cfg.NumSlices)
+  ) u_wr_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (wr_open),
+      .advance_i  (wr_take),
+      .gnt_o      (wr_grant_unused),
+      .gnt_idx_o  (wr_slice),
+      .gnt_valid_o(wr_any)
+  );
+
   // Reads and writes alternate when both can go
-  assign issue_read = rd_open && (!wr_open || rd_first_q);
-  assign issue      = req_credit_avail && (rd_open || wr_open);
-  assign rd_take    = issue && issue_read;
-  assign wr_take    = issue && !issue_read;
-  assign issue_slot = issue_read ? rd_pick : wr_pick;
+  assign issue_read  = rd_any && (!wr_any || rd_first_q);
+  assign issue       = req_credit_avail && (rd_any || wr_any);
+  assign rd_take     = issue && issue_read;
+  assign wr_take     = issue && !issue_read;
+  assign issue_slice = issue_read ? rd_slice : wr_slice;
+  assign issue_slot  = {issue_slice, slice_pick[issue_slice]};
+  assign issue_line  = issue_read ? rd_head_line[rd_slice] : wr_head_line[wr_slice];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,10 +274,11 @@ module crw_io
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      slot_line_q[issue_slot]  <= issue_read ? rd_cand_line : wr_cand_line;
+      slot_line_q[issue_slot]  <= issue_line;
       slot_write_q[issue_slot] <= !issue_read;
-      slot_ctx_q[issue_slot]   <= issue_read ? ctx_t'(rd_cand_entry) : ctx_t'(wr_cand_slot);
-      slot_burst_q[issue_slot] <= wr_cand_burst;
+      slot_ctx_q[issue_slot]   <= issue_read ? ctx_t'(rd_head_entry[rd_slice]) :
+          ctx_t'(wr_head_slot[wr_slice]);
+      slot_burst_q[issue_slot] <= wr_head_burst[wr_slice];
     end
   end
 
@@ -269,10 +300,10 @@ module crw_io
   always_ff @(posedge clk) begin
     if (issue) begin
       req_q.op      <= issue_read ? ReqReadOnce :
-          (wr_cand_full ? ReqWriteUniqueFull : ReqWriteUniquePtl);
+          (wr_head_full[wr_slice] ? ReqWriteUniqueFull : ReqWriteUniquePtl);
       req_q.src <= Node;
       req_q.txn <= txn_id_t'(issue_slot);
-      req_q.addr <= {issue_read ? rd_cand_line : wr_cand_line, LineOffWidth'(0)};
+      req_q.addr <= {issue_line, LineOffWidth'(0)};
       req_q.granted <= 1'b0;
       req_q.part <= part_i;
       req_q.atom_op <= AtomAdd;
@@ -406,6 +437,9 @@ module crw_io
   a_issue_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !slot_valid_q[issue_slot]);
   for (genvar slot = 0; slot < IssueSlots; slot++) begin : g_slot_check
+    a_issue_new_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue && slot_valid_q[slot] |-> slot_line_q[slot] != issue_line);
     for (genvar other = slot + 1; other < IssueSlots; other++) begin : g_pair
       a_one_request_per_line :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -430,7 +464,8 @@ module crw_io
       axi_req_i.w
   ));
 
-  if (PerSlice != 2 || IssueSlots != 2 ** IssueWidth || IssueSlots > 2 ** TxnIdWidth) begin : g_bad_cfg
+  if (PerSlice != 2 || Cfg.NumSlices != 2 ** $clog2(Cfg.NumSlices) ||
+      IssueSlots != 2 ** IssueWidth || IssueSlots > 2 ** TxnIdWidth) begin : g_bad_cfg
     $error("crw_io: expects two I/O trackers per bridge in every slice");
   end
 

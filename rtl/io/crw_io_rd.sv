@@ -9,7 +9,8 @@ module crw_io_rd
     parameter  cfg_t        Cfg        = CrwCfgFull,
     parameter  int unsigned RobLines   = Cfg.NumSlices * Cfg.TrkIo / Cfg.NumIo,
     parameter  int unsigned ArDepth    = 8,
-    localparam int unsigned EntryWidth = $clog2(RobLines)
+    localparam int unsigned EntryWidth = $clog2(RobLines),
+    localparam int unsigned SliceWidth = $clog2(Cfg.NumSlices)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -20,12 +21,12 @@ module crw_io_rd
     output logic                        r_valid_o,
     output axi_r_t                      r_o,
     input  logic                        r_ready_i,
-    // line request candidate
-    output logic                        cand_valid_o,
-    output line_addr_t                  cand_line_o,
-    output logic       [           2:0] cand_slice_o,
-    output logic       [EntryWidth-1:0] cand_entry_o,
-    input  logic                        cand_take_i,
+    // oldest line request of each slice
+    output logic       [Cfg.NumSlices-1:0] head_valid_o,
+    output line_addr_t                     head_line_o   [Cfg.NumSlices],
+    output logic       [   EntryWidth-1:0] head_entry_o  [Cfg.NumSlices],
+    input  logic                           take_valid_i,
+    input  logic       [   SliceWidth-1:0] take_slice_i,
     // CompData beats and error completions
     input  logic                        fill_valid_i,
     input  logic       [EntryWidth-1:0] fill_entry_i,
@@ -113,10 +114,7 @@ module crw_io_rd
   line_count_t                 walk_left_q;
   io_burst_t                   walk_burst;
   logic                        walk_emit;
-  logic                        cand_valid_q;
-  line_addr_t                  cand_line_q;
-  logic        [          2:0] cand_slice_q;
-  entry_t                      cand_entry_q;
+  line_addr_t                  entry_line_q [RobLines];
   entry_t                      alloc_ptr_q;
   entry_t                      head_ptr_q;
   logic        [UsedWidth-1:0] used_q;
@@ -124,8 +122,7 @@ module crw_io_rd
 
   assign walk_burst = burst_q[req_ptr_q];
   assign walk_start = !walk_active_q && (unwalked_q != '0);
-  assign walk_emit  = walk_active_q && (!cand_valid_q || cand_take_i) &&
-      (used_q != UsedWidth'(RobLines));
+  assign walk_emit  = walk_active_q && (used_q != UsedWidth'(RobLines));
   assign walk_done  = (walk_start && (walk_burst.lines == '0)) ||
       (walk_emit && (walk_left_q == line_count_t'(1)));
 
@@ -134,7 +131,6 @@ module crw_io_rd
       walk_active_q <= 1'b0;
       walk_left_q   <= '0;
       based_q       <= '0;
-      cand_valid_q  <= 1'b0;
       alloc_ptr_q   <= '0;
       head_ptr_q    <= '0;
       used_q        <= '0;
@@ -154,12 +150,6 @@ module crw_io_rd
       end
 
       if (walk_emit) begin
-        cand_valid_q <= 1'b1;
-      end else if (cand_take_i) begin
-        cand_valid_q <= 1'b0;
-      end
-
-      if (walk_emit) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
       head_ptr_q <= head_ptr_q + entry_t'(release_count);
@@ -175,16 +165,37 @@ module crw_io_rd
       walk_line_q <= line_next(walk_line_q, walk_burst);
     end
     if (walk_emit) begin
-      cand_line_q  <= walk_line_q;
-      cand_slice_q <= slice_hash({walk_line_q, LineOffWidth'(0)});
-      cand_entry_q <= alloc_ptr_q;
+      entry_line_q[alloc_ptr_q] <= walk_line_q;
     end
   end
 
-  assign cand_valid_o = cand_valid_q;
-  assign cand_line_o  = cand_line_q;
-  assign cand_slice_o = cand_slice_q;
-  assign cand_entry_o = cand_entry_q;
+  // ===========================================================================
+  // Line queues, one per slice
+  // ===========================================================================
+
+  // Lines of one slice are requested in walk order, and those of different slices in any
+  // order, so a slice without a free tracker holds back only its own lines
+  entry_t pop_next_entry;
+
+  crw_io_queue #(
+      .data_t (line_addr_t),
+      .Entries(RobLines),
+      .Queues (Cfg.NumSlices)
+  ) u_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid_i    (walk_emit),
+      .push_queue_i    (SliceWidth'(slice_hash({walk_line_q, LineOffWidth'(0)}))),
+      .push_entry_i    (alloc_ptr_q),
+      .push_data_i     (walk_line_q),
+      .pop_valid_i     (take_valid_i),
+      .pop_queue_i     (take_slice_i),
+      .pop_next_entry_o(pop_next_entry),
+      .pop_next_data_i (entry_line_q[pop_next_entry]),
+      .head_valid_o    (head_valid_o),
+      .head_entry_o    (head_entry_o),
+      .head_data_o     (head_line_o)
+  );
 
   // ===========================================================================
   // Reorder buffer
@@ -372,15 +383,12 @@ module crw_io_rd
       r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       r_o
   ));
-  a_cand_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid_o && !cand_take_i |=> cand_valid_o && $stable(
-      cand_line_o
-  ) && $stable(
-      cand_entry_o
-  ));
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_take_i |-> cand_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid_i |-> head_valid_o[take_slice_i]);
+  a_take_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid_i |-> UsedWidth'(entry_t'(head_entry_o[take_slice_i] - head_ptr_q)) < used_q &&
+      entry_line_q[head_entry_o[take_slice_i]] == head_line_o[take_slice_i]);
   a_r_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) side_valid_q[1] |-> !r_full);
   a_fill_expected :

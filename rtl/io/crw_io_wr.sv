@@ -10,7 +10,8 @@ module crw_io_wr
     parameter  int unsigned WrSlots    = Cfg.NumSlices * Cfg.TrkIo / Cfg.NumIo,
     parameter  int unsigned AwDepth    = 8,
     localparam int unsigned SlotWidth  = $clog2(WrSlots),
-    localparam int unsigned BurstWidth = $clog2(AwDepth)
+    localparam int unsigned BurstWidth = $clog2(AwDepth),
+    localparam int unsigned SliceWidth = $clog2(Cfg.NumSlices)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -25,14 +26,14 @@ module crw_io_wr
     output logic                        b_valid_o,
     output axi_b_t                      b_o,
     input  logic                        b_ready_i,
-    // line request candidate
-    output logic                        cand_valid_o,
-    output line_addr_t                  cand_line_o,
-    output logic       [           2:0] cand_slice_o,
-    output logic       [ SlotWidth-1:0] cand_slot_o,
-    output logic       [BurstWidth-1:0] cand_burst_o,
-    output logic                        cand_full_o,
-    input  logic                        cand_take_i,
+    // oldest line request of each slice, ready when its burst may issue it
+    output logic       [Cfg.NumSlices-1:0] head_ready_o,
+    output line_addr_t                     head_line_o   [Cfg.NumSlices],
+    output logic       [    SlotWidth-1:0] head_slot_o   [Cfg.NumSlices],
+    output logic       [   BurstWidth-1:0] head_burst_o  [Cfg.NumSlices],
+    output logic       [Cfg.NumSlices-1:0] head_full_o,
+    input  logic                           take_valid_i,
+    input  logic       [   SliceWidth-1:0] take_slice_i,
     // completions
     input  logic                        comp_valid_i,
     input  logic       [BurstWidth-1:0] comp_burst_i,
@@ -52,27 +53,12 @@ module crw_io_wr
 );
 
   localparam int unsigned CountWidth = $clog2(AwDepth + 1);
-  localparam int unsigned SlotCountWidth = $clog2(WrSlots + 1);
   localparam int unsigned Rows = 2 * WrSlots;
   localparam int unsigned RowWidth = SlotWidth + 1;
 
   typedef logic [BurstWidth-1:0] burst_idx_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [WrSlots-1:0] slot_vec_t;
-
-  typedef struct packed {
-    slot_t    slot;
-    dbid_t    dbid;
-    node_id_t tgt;
-    txn_id_t  txn;
-  } dbid_rec_t;
-
-  typedef struct packed {
-    dbid_rec_t rec;
-    logic      beat;
-    beat_be_t  be;
-    logic      poison;
-  } send_side_t;
 
   function automatic beat_t bytes_to_bits(beat_be_t be);
     beat_t bits;
@@ -170,7 +156,6 @@ module crw_io_wr
   logic                     alloc_any;
 
   line_addr_t               slot_line_q      [WrSlots];
-  logic       [        2:0] slot_slice_q     [WrSlots];
   burst_idx_t               slot_burst_q     [WrSlots];
   logic       [WrSlots-1:0] slot_full_q;
 
@@ -245,7 +230,6 @@ module crw_io_wr
     end
     if (w_fire && need_slot) begin
       slot_line_q[alloc_slot]  <= asm_addr_q[AddrWidth-1:LineOffWidth];
-      slot_slice_q[alloc_slot] <= slice_hash(asm_addr_q);
       slot_burst_q[alloc_slot] <= asm_ptr_q;
     end
   end
@@ -266,6 +250,7 @@ module crw_io_wr
   logic             mrg_err_q;
   logic             mrg_malformed_q;
   burst_idx_t       mrg_burst_q;
+  line_addr_t       mrg_line_q;
 
   line_be_t         slot_be_q       [WrSlots];
   logic       [1:0] slot_pois_q     [WrSlots];
@@ -297,6 +282,7 @@ module crw_io_wr
       mrg_err_q       <= asm_burst.malformed || (w_i.last != asm_last);
       mrg_malformed_q <= asm_burst.malformed;
       mrg_burst_q     <= asm_ptr_q;
+      mrg_line_q      <= asm_addr_q[AddrWidth-1:LineOffWidth];
     end
   end
 
@@ -375,79 +361,128 @@ module crw_io_wr
   end
 
   // ===========================================================================
-  // Issue queue and candidate
+  // Line queues, one per slice
   // ===========================================================================
 
-  logic                            issue_empty;
-  logic                            issue_full;
-  slot_t                           issue_head;
-  logic       [SlotCountWidth-1:0] issue_count_unused;
-  logic                            cand_load;
-  logic                            cand_valid_q;
-  slot_t                           cand_slot_q;
-  line_addr_t                      cand_line_q;
-  logic       [               2:0] cand_slice_q;
-  burst_idx_t                      cand_burst_q;
-  logic                            cand_full_q;
-  logic                            cand_blocked;
+  typedef struct packed {
+    line_addr_t  line;
+    burst_idx_t  burst;
+    line_count_t ordinal;
+    logic        full;
+  } head_t;
 
-  crw_fifo #(
-      .data_t(slot_t),
-      .Depth (WrSlots)
-  ) u_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (mrg_push),
-      .push_data_i(mrg_slot_q),
-      .full_o     (issue_full),
-      .pop_i      (cand_load),
-      .pop_data_o (issue_head),
-      .empty_o    (issue_empty),
-      .count_o    (issue_count_unused)
+  line_count_t                     slot_ordinal_q [WrSlots];
+  line_count_t                     pushed_q       [AwDepth];
+  line_count_t                     issued_q       [AwDepth];
+  logic        [      AwDepth-1:0] held;
+  logic        [      AwDepth-1:0] held_q;
+  logic        [Cfg.NumSlices-1:0] head_valid;
+  slot_t                           head_slot      [Cfg.NumSlices];
+  head_t                           head           [Cfg.NumSlices];
+  slot_t                           pop_next_slot;
+  head_t                           push_head;
+  burst_idx_t                      take_burst;
+
+  assign push_head = '{
+          line: mrg_line_q,
+          burst: mrg_burst_q,
+          ordinal: pushed_q[mrg_burst_q],
+          full: &mrg_be_total
+      };
+
+  crw_io_queue #(
+      .data_t (head_t),
+      .Entries(WrSlots),
+      .Queues (Cfg.NumSlices)
+  ) u_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid_i    (mrg_push),
+      .push_queue_i    (SliceWidth'(slice_hash({mrg_line_q, LineOffWidth'(0)}))),
+      .push_entry_i    (mrg_slot_q),
+      .push_data_i     (push_head),
+      .pop_valid_i     (take_valid_i),
+      .pop_queue_i     (take_slice_i),
+      .pop_next_entry_o(pop_next_slot),
+      .pop_next_data_i ('{
+          line: slot_line_q[pop_next_slot],
+          burst: slot_burst_q[pop_next_slot],
+          ordinal: slot_ordinal_q[pop_next_slot],
+          full: slot_full_q[pop_next_slot]
+      }),
+      .head_valid_o    (head_valid),
+      .head_entry_o    (head_slot),
+      .head_data_o     (head)
   );
 
-  assign cand_load = !issue_empty && (!cand_valid_q || cand_take_i);
+  always_ff @(posedge clk) begin
+    if (mrg_push) begin
+      slot_ordinal_q[mrg_slot_q] <= pushed_q[mrg_burst_q];
+    end
+  end
+
+  // Line order of each burst
+  assign take_burst = head[take_slice_i].burst;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
-    end else if (cand_load) begin
-      cand_valid_q <= 1'b1;
-    end else if (cand_take_i) begin
-      cand_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cand_load) begin
-      cand_slot_q  <= issue_head;
-      cand_line_q  <= slot_line_q[issue_head];
-      cand_slice_q <= slot_slice_q[issue_head];
-      cand_burst_q <= slot_burst_q[issue_head];
-      cand_full_q  <= slot_full_q[issue_head];
-    end
-  end
-
-  // A burst starts only when every older burst with its ID has completed
-  always_comb begin
-    burst_idx_t cand_age;
-    cand_age     = cand_burst_q - b_ptr_q;
-    cand_blocked = 1'b0;
-    for (int entry = 0; entry < AwDepth; entry++) begin
-      if (live[entry] && !complete[entry] &&
-          (burst_idx_t'(burst_idx_t'(entry) - b_ptr_q) < cand_age) &&
-          (burst_q[entry].id == burst_q[cand_burst_q].id)) begin
-        cand_blocked = 1'b1;
+      for (int entry = 0; entry < AwDepth; entry++) begin
+        pushed_q[entry] <= '0;
+        issued_q[entry] <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < AwDepth; entry++) begin
+        if (aw_fire && (wr_ptr_q == burst_idx_t'(entry))) begin
+          pushed_q[entry] <= '0;
+          issued_q[entry] <= '0;
+        end else begin
+          if (mrg_push && (mrg_burst_q == burst_idx_t'(entry))) begin
+            pushed_q[entry] <= pushed_q[entry] + 1'b1;
+          end
+          if (take_valid_i && (take_burst == burst_idx_t'(entry))) begin
+            issued_q[entry] <= issued_q[entry] + 1'b1;
+          end
+        end
       end
     end
   end
 
-  assign cand_valid_o = cand_valid_q && !cand_blocked;
-  assign cand_line_o  = cand_line_q;
-  assign cand_slice_o = cand_slice_q;
-  assign cand_slot_o  = cand_slot_q;
-  assign cand_burst_o = cand_burst_q;
-  assign cand_full_o  = cand_full_q;
+  // A burst is held while an older burst with its ID has not completed. The hold is
+  // registered, which is safe because an older burst only ever moves towards completion
+  // and a new burst has no line queued for three cycles after its AW.
+  always_comb begin
+    for (int entry = 0; entry < AwDepth; entry++) begin
+      burst_idx_t age;
+      age         = burst_idx_t'(entry) - b_ptr_q;
+      held[entry] = 1'b0;
+      for (int older = 0; older < AwDepth; older++) begin
+        if (live[older] && !complete[older] &&
+            (burst_idx_t'(burst_idx_t'(older) - b_ptr_q) < age) &&
+            (burst_q[older].id == burst_q[entry].id)) begin
+          held[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held;
+    end
+  end
+
+  always_comb begin
+    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
+      head_ready_o[slice] = head_valid[slice] && !held_q[head[slice].burst] &&
+          (head[slice].ordinal == issued_q[head[slice].burst]);
+      head_line_o[slice]  = head[slice].line;
+      head_slot_o[slice]  = head_slot[slice];
+      head_burst_o[slice] = head[slice].burst;
+      head_full_o[slice]  = head[slice].full;
+    end
+  end
 
   // ===========================================================================
   // B responses, in acceptance order
@@ -482,41 +517,45 @@ module crw_io_wr
   // WriteData sender
   // ===========================================================================
 
-  logic                            dbid_empty;
-  logic                            dbid_full;
-  dbid_rec_t                       dbid_head;
-  logic       [SlotCountWidth-1:0] dbid_count_unused;
-  logic                            send_beat_q;
-  logic                            send;
-  logic                            send_valid_q      [2];
-  send_side_t                      send_q            [2];
+  logic  send_free;
+  slot_t send_free_slot;
+  slot_t send_slot;
+  logic  send_beat;
 
-  crw_fifo #(
-      .data_t(dbid_rec_t),
-      .Depth (WrSlots)
-  ) u_dbid (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (dbid_valid_i),
-      .push_data_i('{slot: dbid_slot_i, dbid: dbid_i, tgt: dbid_src_i, txn: dbid_txn_i}),
-      .full_o     (dbid_full),
-      .pop_i      (send && send_beat_q),
-      .pop_data_o (dbid_head),
-      .empty_o    (dbid_empty),
-      .count_o    (dbid_count_unused)
+  crw_io_wdata #(
+      .WrSlots(WrSlots)
+  ) u_wdata (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .node_i      (node_i),
+      .dbid_valid_i(dbid_valid_i),
+      .dbid_slot_i (dbid_slot_i),
+      .dbid_i      (dbid_i),
+      .dbid_src_i  (dbid_src_i),
+      .dbid_txn_i  (dbid_txn_i),
+      .rd_valid_o  (data_rd),
+      .rd_slot_o   (send_slot),
+      .rd_beat_o   (send_beat),
+      .rd_be_i     (send_beat ? slot_be_q[send_slot][BeatBytes+:BeatBytes] :
+                                slot_be_q[send_slot][BeatBytes-1:0]),
+      .rd_poison_i (slot_pois_q[send_slot][send_beat]),
+      .rd_data_i   (data_rd_data),
+      .free_valid_o(send_free),
+      .free_slot_o (send_free_slot),
+      .dat_credit_i(dat_credit_i),
+      .dat_take_o  (dat_take_o),
+      .dat_valid_o (dat_valid_o),
+      .dat_o       (dat_o)
   );
 
-  assign send        = !dbid_empty && dat_credit_i;
-  assign dat_take_o  = send;
-  assign data_rd     = send;
-  assign data_rd_row = {dbid_head.slot, send_beat_q};
+  assign data_rd_row = {send_slot, send_beat};
 
   // The slot is free once its second beat has been read, or at an error Comp that came
   // without a DBID
   always_comb begin
     free_set = '0;
-    if (send && send_beat_q) begin
-      free_set[dbid_head.slot] = 1'b1;
+    if (send_free) begin
+      free_set[send_free_slot] = 1'b1;
     end
     if (mrg_drop) begin
       free_set[mrg_slot_q] = 1'b1;
@@ -525,54 +564,6 @@ module crw_io_wr
       free_set[drop_slot_i] = 1'b1;
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      send_beat_q     <= 1'b0;
-      send_valid_q[0] <= 1'b0;
-      send_valid_q[1] <= 1'b0;
-    end else begin
-      if (send) begin
-        send_beat_q <= !send_beat_q;
-      end
-      send_valid_q[0] <= send;
-      send_valid_q[1] <= send_valid_q[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    send_q[0] <= '{
-        rec: dbid_head,
-        beat: send_beat_q,
-        be:
-        send_beat_q
-        ?
-        slot_be_q[dbid_head.slot][BeatBytes+:BeatBytes]
-        :
-        slot_be_q[dbid_head.slot][BeatBytes-1:0],
-        poison: slot_pois_q[dbid_head.slot][send_beat_q]
-    };
-    send_q[1] <= send_q[0];
-  end
-
-  always_comb begin
-    dat_o        = '0;
-    dat_o.op     = DatWriteData;
-    dat_o.src    = node_i;
-    dat_o.tgt    = send_q[1].rec.tgt;
-    dat_o.txn    = send_q[1].rec.txn;
-    dat_o.dbid   = send_q[1].rec.dbid;
-    dat_o.state  = StI;
-    dat_o.beat   = send_q[1].beat;
-    dat_o.last   = send_q[1].beat;
-    dat_o.poison = send_q[1].poison;
-    dat_o.cancel = 1'b0;
-    dat_o.err    = RespOk;
-    dat_o.be     = send_q[1].be;
-    dat_o.data   = data_rd_data;
-  end
-
-  assign dat_valid_o = send_valid_q[1];
 
   // ===========================================================================
   // Assertions
@@ -583,17 +574,20 @@ module crw_io_wr
       b_valid_o && !b_ready_i |=> b_valid_o && $stable(
       b_o
   ));
-  a_cand_hold :
+  a_take_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid_q && !cand_take_i |=> cand_valid_q && $stable(
-      cand_slot_q
-  ));
-  a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_take_i |-> cand_valid_o);
-  a_issue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) mrg_push |-> !issue_full || cand_load);
-  a_dbid_room :
-  assert property (@(posedge clk) disable iff (!rst_n) dbid_valid_i |-> !dbid_full);
+      take_valid_i |-> head_ready_o[take_slice_i] && !held[take_burst] && live[take_burst]);
+  a_take_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid_i |-> !free_q[head_slot[take_slice_i]] &&
+      slot_line_q[head_slot[take_slice_i]] == head[take_slice_i].line &&
+      slot_burst_q[head_slot[take_slice_i]] == take_burst);
+  a_issued_behind_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_valid_i |-> issued_q[take_burst] < pushed_q[take_burst]);
+  a_merge_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_push |-> slot_line_q[mrg_slot_q] == mrg_line_q);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire && need_slot |-> free_q[alloc_slot]);
   a_free_busy :
