@@ -1542,35 +1542,51 @@ are separate units (``crw_io_rd``, ``crw_io_wr``) that share the REQ output,
 the credit counters and a table of issue slots. Burst decoding and the beat
 address rules are functions in ``crw_io_pkg``.
 
-9.1 Issue slots
----------------
+9.1 Issue slots and line queues
+-------------------------------
 
 The bridge holds two issue slots for each slice, one for each I/O tracker that
 the slice keeps for it. A line request takes a free slot of its slice and
 carries the slot number as its ``txn``, so every RSP and DAT from the home
-finds its slot directly. A line that already holds a slot waits, which keeps
-one request per line. A read frees its slot at the last CompData beat and a
-write at its Comp. Each cycle one request goes out, the read candidate and the
-write candidate taking turns when both can go. REQ and WriteData are sent
-against credit counters for the crossbar port buffers, and RSP and DAT from
-the home are always sunk, with their credits returned as they arrive.
+finds its slot directly. A read frees its slot at the last CompData beat and a
+write at its Comp.
+
+Line requests wait in queues by slice, eight for reads and eight for writes
+(``crw_io_queue``). A queue is linked through the entries it holds, reorder
+buffer entries for reads and write slots for writes, so it needs one next
+pointer per entry. Its head entry and the head's line are kept in registers. A
+head can go when its slice has a free slot and no slot of the slice holds its
+line, which keeps one request per line. A round-robin arbiter
+(``crw_rr_arb``) picks one slice among the open read heads and another among
+the open write heads, and the read and write picks take turns when both can
+go. One request goes out per cycle. The lines of one slice leave in queue
+order, so a slice whose two trackers are busy holds back only its own lines.
+
+The open vectors are formed from registers only (queue heads, slots and the
+write holds of section 9.3). The selection path is 16 line compares, the
+arbiter and an 8:1 multiplexer of the head fields, and it ends in the REQ
+register, the slot table and the queue heads.
+
+REQ and WriteData are sent against credit counters for the crossbar port
+buffers, and RSP and DAT from the home are always sunk, with their credits
+returned as they arrive.
 
 9.2 Reads
 ---------
 
 Accepted AR bursts wait in an eight-entry table. A line walker steps through
-the lines of the oldest burst not yet walked, one line per cycle, and gives
-each line the next entry of a 16-line reorder buffer before it becomes the
-read candidate. CompData beats are written into the buffer (a 32 x 257
-``crw_ram_1r1w``, data and poison) at the row of their line and beat. A
+the lines of the oldest burst not yet walked, one line per cycle, gives each
+line the next entry of a 16-line reorder buffer and pushes the entry into the
+read queue of its slice. CompData beats are written into the buffer (a 32 x
+257 ``crw_ram_1r1w``, data and poison) at the row of their line and beat. A
 response walker steps through the beats of the oldest burst, waits until both
 beats of the line it needs have arrived, reads the row and pushes the R beat
 into a four-entry output FIFO. Buffer reads are issued only while the FIFO
 and the two read cycles in flight leave room, so R backpressure stalls the
 walker and never drops a beat.
 
-R beats therefore leave in AR acceptance order over all IDs, which meets the
-per-ID order. Lines leave the buffer in order as the response walker passes
+R beats leave in AR acceptance order over all IDs, whatever the order in which
+their lines were requested, which meets the per-ID order. Lines leave the buffer in order as the response walker passes
 them. A wrapping burst keeps all its lines (at most eight) until its last
 beat, because it can come back to its first line.
 
@@ -1583,17 +1599,26 @@ are accepted for the oldest burst that has not been assembled. Each beat is
 masked to its byte lanes and merged into a line slot of a 32 x 256
 ``crw_ram_1r1w`` by its strobes, while the byte enables and beat poison of the
 16 slots are held in flops. A slot is closed when the burst leaves its line,
-and a closed slot joins the issue queue, or is freed at once when no strobe
-was set. The first line of a wrapping burst that starts inside a line stays
-open until the burst returns to it. The full byte mask chooses
+and a closed slot joins the write queue of its slice, or is freed at once when
+no strobe was set. The first line of a wrapping burst that starts inside a
+line stays open until the burst returns to it. The full byte mask chooses
 WriteUniqueFull over WriteUniquePtl.
 
-The write candidate from the issue queue is held while an older burst with
-the same AWID has lines without Comp, so a burst starts only after the
-previous one with its ID has completed. A DBID is queued, and its two
-WriteData beats are read from the slot and sent against the DAT credit. The
-slot is then free. A B response is sent, in AW acceptance order, once a burst
-is assembled and every line has its Comp.
+A write head is held while an older burst with the same AWID has lines
+without Comp, so a burst starts only after the previous one with its ID has
+completed. The hold of each burst is registered from the burst table, one
+cycle late. This is safe because an older burst only moves towards
+completion, and a new burst has no line in a queue before the fourth cycle
+after its AW is accepted. A head is also held until every earlier line of its own burst has been
+issued, by a count of issued lines per burst against the line's position,
+taken when it was closed. The lines of a burst therefore go out in the order
+they were closed. A FIXED burst makes one request per beat to one line, and
+those requests sit in one queue in beat order and leave in beat order.
+
+A DBID is queued, and its two WriteData beats are read from the slot and sent
+against the DAT credit (``crw_io_wdata``). The slot is then free. A B response
+is sent, in AW acceptance order, once a burst is assembled and every line has
+its Comp.
 
 The bridge RAMs tile into fakeregfile_32x46 macros, six for each RAM and 24
 for the two bridges. This count was worked out from the wrapper's tiling rule
@@ -1610,8 +1635,12 @@ Choice                              Effect
 ==================================  =============================================
 Reads return in acceptance order    A slow line holds back the R beats of later
                                     bursts of every ID.
-One issue queue for writes          A burst that waits for its ID holds back the
-                                    lines of later bursts of other IDs.
+One queue per slice and direction   A head that waits for its line, its ID or
+                                    an earlier line of its burst holds back the
+                                    later lines of its slice.
+Write lines in burst order          A line whose slice is busy holds back the
+                                    later lines of its burst, which the
+                                    interface would let go in any order.
 B in acceptance order               A slow burst holds back the B of later bursts
                                     of every ID.
 Eight bursts per direction          At most eight reads and eight writes are

@@ -40,45 +40,45 @@ module crw_io
   typedef logic [$clog2(Cfg.NumSlices)-1:0] slice_t;
   typedef logic [CtxWidth-1:0] ctx_t;
 
-  issue_t                      rsp_slot;
-  issue_t                      dat_slot;
-  logic                        rsp_comp;
-  logic                        rsp_dbid;
-  logic                        dat_fill;
-  logic                        rd_comp;
-  logic                        fwd_last;
+  issue_t                         rsp_slot;
+  issue_t                         dat_slot;
+  logic                           rsp_comp;
+  logic                           rsp_dbid;
+  logic                           dat_fill;
+  logic                           rd_comp;
+  logic                           fwd_last;
 
   // ===========================================================================
   // Read and write halves
   // ===========================================================================
 
-  logic       [ Cfg.NumSlices-1:0] rd_head_valid;
-  line_addr_t                      rd_head_line     [Cfg.NumSlices];
-  logic       [    EntryWidth-1:0] rd_head_entry    [Cfg.NumSlices];
-  logic                            rd_take;
-  logic                            fill_valid;
-  logic                            fail_valid;
-  logic       [    EntryWidth-1:0] fill_entry;
-  logic       [    EntryWidth-1:0] fail_entry;
+  logic       [Cfg.NumSlices-1:0] rd_head_valid;
+  line_addr_t                     rd_head_line     [Cfg.NumSlices];
+  logic       [   EntryWidth-1:0] rd_head_entry    [Cfg.NumSlices];
+  logic                           rd_take;
+  logic                           fill_valid;
+  logic                           fail_valid;
+  logic       [   EntryWidth-1:0] fill_entry;
+  logic       [   EntryWidth-1:0] fail_entry;
 
-  logic       [ Cfg.NumSlices-1:0] wr_head_ready;
-  line_addr_t                      wr_head_line     [Cfg.NumSlices];
-  logic       [     SlotWidth-1:0] wr_head_slot     [Cfg.NumSlices];
-  logic       [    BurstWidth-1:0] wr_head_burst    [Cfg.NumSlices];
-  logic       [ Cfg.NumSlices-1:0] wr_head_full;
-  logic                            wr_take;
-  logic                            comp_valid;
-  logic       [    BurstWidth-1:0] comp_burst;
-  logic                            comp_err;
-  logic                            drop_valid;
-  logic                            dbid_valid;
-  logic       [     SlotWidth-1:0] dbid_slot;
-  logic                            dat_credit_avail;
-  logic                            dat_take;
-  logic                            wdata_valid;
-  dat_flit_t                       wdata;
-  slice_t                          rd_slice;
-  slice_t                          wr_slice;
+  logic       [Cfg.NumSlices-1:0] wr_head_ready;
+  line_addr_t                     wr_head_line     [Cfg.NumSlices];
+  logic       [    SlotWidth-1:0] wr_head_slot     [Cfg.NumSlices];
+  logic       [   BurstWidth-1:0] wr_head_burst    [Cfg.NumSlices];
+  logic       [Cfg.NumSlices-1:0] wr_head_full;
+  logic                           wr_take;
+  logic                           comp_valid;
+  logic       [   BurstWidth-1:0] comp_burst;
+  logic                           comp_err;
+  logic                           drop_valid;
+  logic                           dbid_valid;
+  logic       [    SlotWidth-1:0] dbid_slot;
+  logic                           dat_credit_avail;
+  logic                           dat_take;
+  logic                           wdata_valid;
+  dat_flit_t                      wdata;
+  slice_t                         rd_slice;
+  slice_t                         wr_slice;
 
   crw_io_rd #(
       .Cfg     (Cfg),
@@ -153,41 +153,41 @@ module crw_io
 
   // Each slice holds two I/O trackers for this bridge. A request takes one of its slice's
   // slots, and a line already in a slot waits, so the bridge has one request per line.
-  logic       [    IssueSlots-1:0] slot_valid_q;
-  line_addr_t                      slot_line_q      [IssueSlots];
-  logic       [    IssueSlots-1:0] slot_write_q;
-  logic       [    IssueSlots-1:0] slot_dbid_q;
-  logic       [    IssueSlots-1:0] slot_fwd_data_q;
-  logic       [    IssueSlots-1:0] slot_fwd_comp_q;
-  ctx_t                            slot_ctx_q       [IssueSlots];
-  logic       [    BurstWidth-1:0] slot_burst_q     [IssueSlots];
-  logic       [    IssueSlots-1:0] slot_free_set;
+  logic       [   IssueSlots-1:0] slot_valid_q;
+  line_addr_t                     slot_line_q      [IssueSlots];
+  logic       [   IssueSlots-1:0] slot_write_q;
+  logic       [   IssueSlots-1:0] slot_dbid_q;
+  logic       [   IssueSlots-1:0] slot_fwd_data_q;
+  logic       [   IssueSlots-1:0] slot_fwd_comp_q;
+  ctx_t                           slot_ctx_q       [IssueSlots];
+  logic       [   BurstWidth-1:0] slot_burst_q     [IssueSlots];
+  logic       [   IssueSlots-1:0] slot_free_set;
 
-  logic       [ Cfg.NumSlices-1:0] slice_room;
-  logic       [ Cfg.NumSlices-1:0] slice_pick;
-  logic       [ Cfg.NumSlices-1:0] rd_clash;
-  logic       [ Cfg.NumSlices-1:0] wr_clash;
-  logic       [ Cfg.NumSlices-1:0] rd_open;
-  logic       [ Cfg.NumSlices-1:0] wr_open;
-  logic       [ Cfg.NumSlices-1:0] rd_grant_unused;
-  logic       [ Cfg.NumSlices-1:0] wr_grant_unused;
-  logic                            rd_any;
-  logic                            wr_any;
-  logic                            req_credit_avail;
-  logic                            rd_first_q;
-  logic                            issue;
-  logic                            issue_read;
-  slice_t                          issue_slice;
-  issue_t                          issue_slot;
-  line_addr_t                      issue_line;
+  logic       [Cfg.NumSlices-1:0] slice_room;
+  logic       [Cfg.NumSlices-1:0] slice_pick;
+  logic       [Cfg.NumSlices-1:0] rd_clash;
+  logic       [Cfg.NumSlices-1:0] wr_clash;
+  logic       [Cfg.NumSlices-1:0] rd_open;
+  logic       [Cfg.NumSlices-1:0] wr_open;
+  logic       [Cfg.NumSlices-1:0] rd_grant_unused;
+  logic       [Cfg.NumSlices-1:0] wr_grant_unused;
+  logic                           rd_any;
+  logic                           wr_any;
+  logic                           req_credit_avail;
+  logic                           rd_first_q;
+  logic                           issue;
+  logic                           issue_read;
+  slice_t                         issue_slice;
+  issue_t                         issue_slot;
+  line_addr_t                     issue_line;
 
   // Room and line clashes of each slice's oldest read and write line
   always_comb begin
     for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
       slice_room[slice] = 1'b0;
       slice_pick[slice] = 1'b0;
-      rd_clash[slice] = 1'b0;
-      wr_clash[slice] = 1'b0;
+      rd_clash[slice]   = 1'b0;
+      wr_clash[slice]   = 1'b0;
       for (int index = PerSlice - 1; index >= 0; index--) begin
         issue_t slot;
         slot = issue_t'(slice * PerSlice + index);
@@ -274,7 +274,7 @@ module crw_io
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      slot_line_q[issue_slot]  <= issue_line;
+      slot_line_q[issue_slot] <= issue_line;
       slot_write_q[issue_slot] <= !issue_read;
       slot_ctx_q[issue_slot]   <= issue_read ? ctx_t'(rd_head_entry[rd_slice]) :
           ctx_t'(wr_head_slot[wr_slice]);
@@ -371,8 +371,7 @@ module crw_io
         (rd_comp && fwd_last && (dat_slot == rsp_slot))) begin
       slot_free_set[rsp_slot] = 1'b1;
     end
-    if ((dat_fill && port_i.dat.last && !fwd_last) ||
-        (fwd_last && slot_fwd_comp_q[dat_slot])) begin
+    if ((dat_fill && port_i.dat.last && !fwd_last) || (fwd_last && slot_fwd_comp_q[dat_slot])) begin
       slot_free_set[dat_slot] = 1'b1;
     end
   end
@@ -464,8 +463,9 @@ module crw_io
       axi_req_i.w
   ));
 
-  if (PerSlice != 2 || Cfg.NumSlices != 2 ** $clog2(Cfg.NumSlices) ||
-      IssueSlots != 2 ** IssueWidth || IssueSlots > 2 ** TxnIdWidth) begin : g_bad_cfg
+  if (PerSlice != 2 || Cfg.NumSlices != 2 ** $clog2(
+          Cfg.NumSlices
+      ) || IssueSlots != 2 ** IssueWidth || IssueSlots > 2 ** TxnIdWidth) begin : g_bad_cfg
     $error("crw_io: expects two I/O trackers per bridge in every slice");
   end
 

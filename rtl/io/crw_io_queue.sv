@@ -9,32 +9,32 @@ module crw_io_queue #(
     localparam int unsigned EntryWidth = $clog2(Entries),
     localparam int unsigned QueueWidth = $clog2(Queues)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                   clk,
+    input  logic                   rst_n,
     // push, one entry per cycle
-    input  logic                  push_valid_i,
-    input  logic [QueueWidth-1:0] push_queue_i,
-    input  logic [EntryWidth-1:0] push_entry_i,
-    input  data_t                 push_data_i,
+    input  logic                   push_valid_i,
+    input  logic  [QueueWidth-1:0] push_queue_i,
+    input  logic  [EntryWidth-1:0] push_entry_i,
+    input  data_t                  push_data_i,
     // pop of one head per cycle, with the payload of the entry behind it
-    input  logic                  pop_valid_i,
-    input  logic [QueueWidth-1:0] pop_queue_i,
-    output logic [EntryWidth-1:0] pop_next_entry_o,
-    input  data_t                 pop_next_data_i,
+    input  logic                   pop_valid_i,
+    input  logic  [QueueWidth-1:0] pop_queue_i,
+    output logic  [EntryWidth-1:0] pop_next_entry_o,
+    input  data_t                  pop_next_data_i,
     // heads
-    output logic [    Queues-1:0] head_valid_o,
-    output logic [EntryWidth-1:0] head_entry_o    [Queues],
-    output data_t                 head_data_o     [Queues]
+    output logic  [    Queues-1:0] head_valid_o,
+    output logic  [EntryWidth-1:0] head_entry_o    [Queues],
+    output data_t                  head_data_o     [Queues]
 );
 
   typedef logic [EntryWidth-1:0] entry_t;
 
-  entry_t                 next_q     [Entries];
-  entry_t                 head_q     [ Queues];
-  entry_t                 tail_q     [ Queues];
-  data_t                  head_data_q[ Queues];
-  logic      [Queues-1:0] busy_q;
-  logic      [Queues-1:0] single;
+  entry_t              next_q     [Entries];
+  entry_t              head_q     [ Queues];
+  entry_t              tail_q     [ Queues];
+  data_t               head_data_q[ Queues];
+  logic   [Queues-1:0] busy_q;
+  logic   [Queues-1:0] single;
 
   // ===========================================================================
   // Links

@@ -12,29 +12,29 @@ module crw_io_rd
     localparam int unsigned EntryWidth = $clog2(RobLines),
     localparam int unsigned SliceWidth = $clog2(Cfg.NumSlices)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // AXI read channels
-    input  logic                        ar_valid_i,
-    input  axi_ax_t                     ar_i,
-    output logic                        ar_ready_o,
-    output logic                        r_valid_o,
-    output axi_r_t                      r_o,
-    input  logic                        r_ready_i,
+    input  logic                           ar_valid_i,
+    input  axi_ax_t                        ar_i,
+    output logic                           ar_ready_o,
+    output logic                           r_valid_o,
+    output axi_r_t                         r_o,
+    input  logic                           r_ready_i,
     // oldest line request of each slice
     output logic       [Cfg.NumSlices-1:0] head_valid_o,
-    output line_addr_t                     head_line_o   [Cfg.NumSlices],
-    output logic       [   EntryWidth-1:0] head_entry_o  [Cfg.NumSlices],
+    output line_addr_t                     head_line_o  [Cfg.NumSlices],
+    output logic       [   EntryWidth-1:0] head_entry_o [Cfg.NumSlices],
     input  logic                           take_valid_i,
     input  logic       [   SliceWidth-1:0] take_slice_i,
     // CompData beats and error completions
-    input  logic                        fill_valid_i,
-    input  logic       [EntryWidth-1:0] fill_entry_i,
-    input  logic                        fill_beat_i,
-    input  beat_t                       fill_data_i,
-    input  logic                        fill_poison_i,
-    input  logic                        fail_valid_i,
-    input  logic       [EntryWidth-1:0] fail_entry_i
+    input  logic                           fill_valid_i,
+    input  logic       [   EntryWidth-1:0] fill_entry_i,
+    input  logic                           fill_beat_i,
+    input  beat_t                          fill_data_i,
+    input  logic                           fill_poison_i,
+    input  logic                           fail_valid_i,
+    input  logic       [   EntryWidth-1:0] fail_entry_i
 );
 
   localparam int unsigned PtrWidth = $clog2(ArDepth);
@@ -114,7 +114,7 @@ module crw_io_rd
   line_count_t                 walk_left_q;
   io_burst_t                   walk_burst;
   logic                        walk_emit;
-  line_addr_t                  entry_line_q [RobLines];
+  line_addr_t                  entry_line_q  [RobLines];
   entry_t                      alloc_ptr_q;
   entry_t                      head_ptr_q;
   logic        [UsedWidth-1:0] used_q;
@@ -122,7 +122,7 @@ module crw_io_rd
 
   assign walk_burst = burst_q[req_ptr_q];
   assign walk_start = !walk_active_q && (unwalked_q != '0);
-  assign walk_emit  = walk_active_q && (used_q != UsedWidth'(RobLines));
+  assign walk_emit = walk_active_q && (used_q != UsedWidth'(RobLines));
   assign walk_done  = (walk_start && (walk_burst.lines == '0)) ||
       (walk_emit && (walk_left_q == line_count_t'(1)));
 

@@ -8,30 +8,30 @@ module crw_io_wdata
     parameter  int unsigned WrSlots   = 16,
     localparam int unsigned SlotWidth = $clog2(WrSlots)
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  node_id_t             node_i,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  node_id_t                  node_i,
     // DBID from the home
-    input  logic                 dbid_valid_i,
-    input  logic [SlotWidth-1:0] dbid_slot_i,
-    input  dbid_t                dbid_i,
-    input  node_id_t             dbid_src_i,
-    input  txn_id_t              dbid_txn_i,
+    input  logic                      dbid_valid_i,
+    input  logic      [SlotWidth-1:0] dbid_slot_i,
+    input  dbid_t                     dbid_i,
+    input  node_id_t                  dbid_src_i,
+    input  txn_id_t                   dbid_txn_i,
     // slot reads, byte enables and poison in the cycle, data two cycles later
-    output logic                 rd_valid_o,
-    output logic [SlotWidth-1:0] rd_slot_o,
-    output logic                 rd_beat_o,
-    input  beat_be_t             rd_be_i,
-    input  logic                 rd_poison_i,
-    input  beat_t                rd_data_i,
+    output logic                      rd_valid_o,
+    output logic      [SlotWidth-1:0] rd_slot_o,
+    output logic                      rd_beat_o,
+    input  beat_be_t                  rd_be_i,
+    input  logic                      rd_poison_i,
+    input  beat_t                     rd_data_i,
     // slot freed after its second beat
-    output logic                 free_valid_o,
-    output logic [SlotWidth-1:0] free_slot_o,
+    output logic                      free_valid_o,
+    output logic      [SlotWidth-1:0] free_slot_o,
     // WriteData
-    input  logic                 dat_credit_i,
-    output logic                 dat_take_o,
-    output logic                 dat_valid_o,
-    output dat_flit_t            dat_o
+    input  logic                      dat_credit_i,
+    output logic                      dat_take_o,
+    output logic                      dat_valid_o,
+    output dat_flit_t                 dat_o
 );
 
   localparam int unsigned CountWidth = $clog2(WrSlots + 1);

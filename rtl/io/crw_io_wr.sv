@@ -13,43 +13,43 @@ module crw_io_wr
     localparam int unsigned BurstWidth = $clog2(AwDepth),
     localparam int unsigned SliceWidth = $clog2(Cfg.NumSlices)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  node_id_t                    node_i,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  node_id_t                       node_i,
     // AXI write channels
-    input  logic                        aw_valid_i,
-    input  axi_ax_t                     aw_i,
-    output logic                        aw_ready_o,
-    input  logic                        w_valid_i,
-    input  axi_w_t                      w_i,
-    output logic                        w_ready_o,
-    output logic                        b_valid_o,
-    output axi_b_t                      b_o,
-    input  logic                        b_ready_i,
+    input  logic                           aw_valid_i,
+    input  axi_ax_t                        aw_i,
+    output logic                           aw_ready_o,
+    input  logic                           w_valid_i,
+    input  axi_w_t                         w_i,
+    output logic                           w_ready_o,
+    output logic                           b_valid_o,
+    output axi_b_t                         b_o,
+    input  logic                           b_ready_i,
     // oldest line request of each slice, ready when its burst may issue it
     output logic       [Cfg.NumSlices-1:0] head_ready_o,
-    output line_addr_t                     head_line_o   [Cfg.NumSlices],
-    output logic       [    SlotWidth-1:0] head_slot_o   [Cfg.NumSlices],
-    output logic       [   BurstWidth-1:0] head_burst_o  [Cfg.NumSlices],
+    output line_addr_t                     head_line_o [Cfg.NumSlices],
+    output logic       [    SlotWidth-1:0] head_slot_o [Cfg.NumSlices],
+    output logic       [   BurstWidth-1:0] head_burst_o[Cfg.NumSlices],
     output logic       [Cfg.NumSlices-1:0] head_full_o,
     input  logic                           take_valid_i,
     input  logic       [   SliceWidth-1:0] take_slice_i,
     // completions
-    input  logic                        comp_valid_i,
-    input  logic       [BurstWidth-1:0] comp_burst_i,
-    input  logic                        comp_err_i,
-    input  logic                        drop_valid_i,
-    input  logic       [ SlotWidth-1:0] drop_slot_i,
+    input  logic                           comp_valid_i,
+    input  logic       [   BurstWidth-1:0] comp_burst_i,
+    input  logic                           comp_err_i,
+    input  logic                           drop_valid_i,
+    input  logic       [    SlotWidth-1:0] drop_slot_i,
     // DBID and WriteData
-    input  logic                        dbid_valid_i,
-    input  logic       [ SlotWidth-1:0] dbid_slot_i,
-    input  dbid_t                       dbid_i,
-    input  node_id_t                    dbid_src_i,
-    input  txn_id_t                     dbid_txn_i,
-    input  logic                        dat_credit_i,
-    output logic                        dat_take_o,
-    output logic                        dat_valid_o,
-    output dat_flit_t                   dat_o
+    input  logic                           dbid_valid_i,
+    input  logic       [    SlotWidth-1:0] dbid_slot_i,
+    input  dbid_t                          dbid_i,
+    input  node_id_t                       dbid_src_i,
+    input  txn_id_t                        dbid_txn_i,
+    input  logic                           dat_credit_i,
+    output logic                           dat_take_o,
+    output logic                           dat_valid_o,
+    output dat_flit_t                      dat_o
 );
 
   localparam int unsigned CountWidth = $clog2(AwDepth + 1);
@@ -371,14 +371,14 @@ module crw_io_wr
     logic        full;
   } head_t;
 
-  line_count_t                     slot_ordinal_q [WrSlots];
-  line_count_t                     pushed_q       [AwDepth];
-  line_count_t                     issued_q       [AwDepth];
+  line_count_t                     slot_ordinal_q[      WrSlots];
+  line_count_t                     pushed_q      [      AwDepth];
+  line_count_t                     issued_q      [      AwDepth];
   logic        [      AwDepth-1:0] held;
   logic        [      AwDepth-1:0] held_q;
   logic        [Cfg.NumSlices-1:0] head_valid;
-  slot_t                           head_slot      [Cfg.NumSlices];
-  head_t                           head           [Cfg.NumSlices];
+  slot_t                           head_slot     [Cfg.NumSlices];
+  head_t                           head          [Cfg.NumSlices];
   slot_t                           pop_next_slot;
   head_t                           push_head;
   burst_idx_t                      take_burst;
@@ -395,24 +395,26 @@ module crw_io_wr
       .Entries(WrSlots),
       .Queues (Cfg.NumSlices)
   ) u_queue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push_valid_i    (mrg_push),
-      .push_queue_i    (SliceWidth'(slice_hash({mrg_line_q, LineOffWidth'(0)}))),
-      .push_entry_i    (mrg_slot_q),
-      .push_data_i     (push_head),
-      .pop_valid_i     (take_valid_i),
-      .pop_queue_i     (take_slice_i),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid_i(mrg_push),
+      .push_queue_i(SliceWidth'(slice_hash({mrg_line_q, LineOffWidth'(0)}))),
+      .push_entry_i(mrg_slot_q),
+      .push_data_i(push_head),
+      .pop_valid_i(take_valid_i),
+      .pop_queue_i(take_slice_i),
       .pop_next_entry_o(pop_next_slot),
-      .pop_next_data_i ('{
+      .pop_next_data_i(
+      '{
           line: slot_line_q[pop_next_slot],
           burst: slot_burst_q[pop_next_slot],
           ordinal: slot_ordinal_q[pop_next_slot],
           full: slot_full_q[pop_next_slot]
-      }),
-      .head_valid_o    (head_valid),
-      .head_entry_o    (head_slot),
-      .head_data_o     (head)
+      }
+      ),
+      .head_valid_o(head_valid),
+      .head_entry_o(head_slot),
+      .head_data_o(head)
   );
 
   always_ff @(posedge clk) begin
@@ -448,8 +450,8 @@ module crw_io_wr
   end
 
   // A burst is held while an older burst with its ID has not completed. The hold is
-  // registered, which is safe because an older burst only ever moves towards completion
-  // and a new burst has no line queued for three cycles after its AW.
+  // registered one cycle late, which is safe because an older burst only moves towards
+  // completion and a new burst has no line in a queue before the fourth cycle after its AW.
   always_comb begin
     for (int entry = 0; entry < AwDepth; entry++) begin
       burst_idx_t age;
@@ -477,10 +479,10 @@ module crw_io_wr
     for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
       head_ready_o[slice] = head_valid[slice] && !held_q[head[slice].burst] &&
           (head[slice].ordinal == issued_q[head[slice].burst]);
-      head_line_o[slice]  = head[slice].line;
-      head_slot_o[slice]  = head_slot[slice];
+      head_line_o[slice] = head[slice].line;
+      head_slot_o[slice] = head_slot[slice];
       head_burst_o[slice] = head[slice].burst;
-      head_full_o[slice]  = head[slice].full;
+      head_full_o[slice] = head[slice].full;
     end
   end
 
@@ -525,27 +527,27 @@ module crw_io_wr
   crw_io_wdata #(
       .WrSlots(WrSlots)
   ) u_wdata (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .node_i      (node_i),
+      .clk(clk),
+      .rst_n(rst_n),
+      .node_i(node_i),
       .dbid_valid_i(dbid_valid_i),
-      .dbid_slot_i (dbid_slot_i),
-      .dbid_i      (dbid_i),
-      .dbid_src_i  (dbid_src_i),
-      .dbid_txn_i  (dbid_txn_i),
-      .rd_valid_o  (data_rd),
-      .rd_slot_o   (send_slot),
-      .rd_beat_o   (send_beat),
+      .dbid_slot_i(dbid_slot_i),
+      .dbid_i(dbid_i),
+      .dbid_src_i(dbid_src_i),
+      .dbid_txn_i(dbid_txn_i),
+      .rd_valid_o(data_rd),
+      .rd_slot_o(send_slot),
+      .rd_beat_o(send_beat),
       .rd_be_i     (send_beat ? slot_be_q[send_slot][BeatBytes+:BeatBytes] :
                                 slot_be_q[send_slot][BeatBytes-1:0]),
-      .rd_poison_i (slot_pois_q[send_slot][send_beat]),
-      .rd_data_i   (data_rd_data),
+      .rd_poison_i(slot_pois_q[send_slot][send_beat]),
+      .rd_data_i(data_rd_data),
       .free_valid_o(send_free),
-      .free_slot_o (send_free_slot),
+      .free_slot_o(send_free_slot),
       .dat_credit_i(dat_credit_i),
-      .dat_take_o  (dat_take_o),
-      .dat_valid_o (dat_valid_o),
-      .dat_o       (dat_o)
+      .dat_take_o(dat_take_o),
+      .dat_valid_o(dat_valid_o),
+      .dat_o(dat_o)
   );
 
   assign data_rd_row = {send_slot, send_beat};

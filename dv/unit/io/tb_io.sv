@@ -61,6 +61,7 @@ module tb_io;
   int unsigned lines_span;
   int unsigned id_count;
   int unsigned kind_mask;
+  int unsigned min_fixed_waiting;
   longint unsigned reset_at;
 
   function automatic void fail(string what);
@@ -202,6 +203,9 @@ module tb_io;
   int unsigned slverr_bs;
   int unsigned nodata_taken;
   int unsigned kinds_seen[3];
+  int unsigned w_accepted[int unsigned];
+  int unsigned fixed_checked;
+  int unsigned fixed_waiting;
 
   function automatic void expect_burst(burst_t b);
     line_write_t acc;
@@ -416,6 +420,7 @@ module tb_io;
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         if ($test$plusargs("trace")) $display("%0d W seq %0d beat %0d", cycle, w_queue[0].seq, w_beat);
         w_beat++;
+        w_accepted[w_queue[0].seq] = w_beat;
         if (w_beat > w_queue[0].len) begin
           void'(w_queue.pop_front());
           w_beat = 0;
@@ -732,11 +737,22 @@ module tb_io;
       if (found < 0) begin
         fail($sformatf("line write to %h matches no expected write", line));
       end else begin
-        foreach (expect_writes[k]) begin
-          // a beat whose request ended in an error Comp without data is never matched here
-          if (k < found && !expect_writes[k].matched && expect_writes[k].line == line &&
-              expect_writes[k].seq == expect_writes[found].seq && !nodata_errors.exists(line))
-            fail($sformatf("FIXED beats of seq %0d written out of order", expect_writes[k].seq));
+        begin
+          int unsigned position;
+          position = 0;
+          foreach (expect_writes[k]) begin
+            if (k < found && expect_writes[k].seq == expect_writes[found].seq) position++;
+            // a beat whose request ended in an error Comp without data is never matched here
+            if (k < found && !expect_writes[k].matched && expect_writes[k].line == line &&
+                expect_writes[k].seq == expect_writes[found].seq && !nodata_errors.exists(line))
+              fail($sformatf("FIXED beats of seq %0d written out of order", expect_writes[k].seq));
+          end
+          // Beats of a FIXED burst that were accepted behind this one and still wait show that
+          // the run reached the case where an issue order could differ from beat order
+          if (bursts[expect_writes[found].seq].burst == 0) begin
+            fixed_checked++;
+            if (w_accepted[expect_writes[found].seq] > position + 1) fixed_waiting++;
+          end
         end
         expect_writes[found].matched  = 1;
         expect_writes[found].req_time = t.arrived;
@@ -907,6 +923,8 @@ module tb_io;
     slverr_beats = 0;
     slverr_bs = 0;
     nodata_taken = 0;
+    fixed_checked = 0;
+    fixed_waiting = 0;
     kinds_seen = '{0, 0, 0};
     home_outstanding = 0;
     part        = 3'd5;
@@ -929,6 +947,7 @@ module tb_io;
     if (!$value$plusargs("ids=%d", id_count)) id_count = 8;
     if (!$value$plusargs("kinds=%d", kind_mask)) kind_mask = 7;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("min_fixed_waiting=%d", min_fixed_waiting)) min_fixed_waiting = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
 
     for (int unsigned n = 0; n < num_bursts; n++) begin
@@ -961,6 +980,7 @@ module tb_io;
       b_wait.delete();
       bursts.delete();
       expect_writes.delete();
+      w_accepted.delete();
       expect_reads.delete();
       seen_reads.delete();
       nodata_errors.delete();
@@ -1036,6 +1056,11 @@ module tb_io;
     $display("bursts %0d, R beats %0d, line writes %0d (full %0d, partial %0d), ReadOnce %0d, SLVERR beats %0d, SLVERR B %0d, errors without data %0d, cycles %0d",
              bursts_done, beats_checked, lines_checked, full_writes, partial_writes, kinds_seen[0],
              slverr_beats, slverr_bs, nodata_taken, cycle);
+    $display("FIXED line writes %0d, of which %0d with a later beat of the burst waiting",
+             fixed_checked, fixed_waiting);
+    if (fixed_waiting < min_fixed_waiting)
+      fail($sformatf("only %0d FIXED line writes had a later beat waiting, %0d needed",
+                     fixed_waiting, min_fixed_waiting));
     if (bursts_done != total) fail("not every burst completed");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
