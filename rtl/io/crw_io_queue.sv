@@ -29,12 +29,15 @@ module crw_io_queue #(
 
   typedef logic [EntryWidth-1:0] entry_t;
 
-  entry_t              next_q     [Entries];
-  entry_t              head_q     [ Queues];
-  entry_t              tail_q     [ Queues];
-  data_t               head_data_q[ Queues];
+  entry_t              next_q         [Entries];
+  entry_t              head_q         [ Queues];
+  entry_t              tail_q         [ Queues];
+  data_t               head_data_q    [ Queues];
   logic   [Queues-1:0] busy_q;
   logic   [Queues-1:0] single;
+  logic   [Queues-1:0] push_here;
+  logic   [Queues-1:0] pop_here;
+  logic   [Queues-1:0] head_from_push;
 
   // ===========================================================================
   // Links
@@ -45,6 +48,10 @@ module crw_io_queue #(
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
       single[queue] = busy_q[queue] && (head_q[queue] == tail_q[queue]);
+      push_here[queue] = push_valid_i && (push_queue_i == QueueWidth'(queue));
+      pop_here[queue] = pop_valid_i && (pop_queue_i == QueueWidth'(queue));
+      head_from_push[queue] = push_here[queue] &&
+          (!busy_q[queue] || (pop_here[queue] && single[queue]));
     end
   end
 
@@ -72,32 +79,24 @@ module crw_io_queue #(
       end
     end else begin
       for (int queue = 0; queue < Queues; queue++) begin
-        logic push_here;
-        logic pop_here;
-        push_here = push_valid_i && (push_queue_i == QueueWidth'(queue));
-        pop_here  = pop_valid_i && (pop_queue_i == QueueWidth'(queue));
-        if (push_here) begin
+        if (push_here[queue]) begin
           tail_q[queue] <= push_entry_i;
         end
-        if (push_here && (!busy_q[queue] || (pop_here && single[queue]))) begin
+        if (head_from_push[queue]) begin
           head_q[queue] <= push_entry_i;
-        end else if (pop_here) begin
+        end else if (pop_here[queue]) begin
           head_q[queue] <= pop_next_entry_o;
         end
-        busy_q[queue] <= push_here || (busy_q[queue] && !(pop_here && single[queue]));
+        busy_q[queue] <= push_here[queue] || (busy_q[queue] && !(pop_here[queue] && single[queue]));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int queue = 0; queue < Queues; queue++) begin
-      logic push_here;
-      logic pop_here;
-      push_here = push_valid_i && (push_queue_i == QueueWidth'(queue));
-      pop_here  = pop_valid_i && (pop_queue_i == QueueWidth'(queue));
-      if (push_here && (!busy_q[queue] || (pop_here && single[queue]))) begin
+      if (head_from_push[queue]) begin
         head_data_q[queue] <= push_data_i;
-      end else if (pop_here) begin
+      end else if (pop_here[queue]) begin
         head_data_q[queue] <= pop_next_data_i;
       end
     end
