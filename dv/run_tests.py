@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import subprocess
 import sys
 import tempfile
@@ -21,6 +22,13 @@ VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-lint", "-Wno-style", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
 ]
+
+# C++ side of the RAM models, linked into every model that reads dv/models/models.f
+MODEL_SOURCES = ["dv/models/crw_ram_fault_dpi.cpp"]
+
+
+def model_sources(tree):
+    return [os.path.join(tree, source) for source in MODEL_SOURCES]
 
 # Compiler options of the generated code. The evaluation code keeps the default -Os, because
 # -O1 built the crossbar testbench 18% faster but ran it 20% slower, and the longest tests
@@ -65,18 +73,9 @@ def job_server():
     return " ".join([flag for flag in flags if flag.startswith("-j")] + auth)
 
 
-def verilate_and_compile(top, file_list, mdir, log, jobs, extra=()):
-    """Verilates one model and compiles it, on the make job server when there is one."""
-    os.makedirs(mdir, exist_ok=True)
+def make_env(jobs, make):
+    """Environment of a sub-make, on the make job server when there is one."""
     server = job_server()
-    # CRW_OUTPUT_GROUPS=0 keeps one object per generated file, so a compiler cache can reuse
-    # the objects of an unchanged design across testbench edits
-    groups = int(os.environ.get("CRW_OUTPUT_GROUPS", max(1, jobs)))
-    command = ["verilator", *VERILATOR_FLAGS, *extra, "--top-module", top, "-f", file_list,
-               "-Mdir", mdir, "--verilate-jobs", str(max(1, jobs))]
-    if groups > 0:
-        command += ["--output-groups", str(groups)]
-    make = ["make", "-C", mdir, "-f", "V%s.mk" % top, *MAKE_OPTIONS, "V%s" % top]
     env = dict(os.environ)
     if server:
         env["MAKEFLAGS"] = server
@@ -84,8 +83,12 @@ def verilate_and_compile(top, file_list, mdir, log, jobs, extra=()):
         env.pop("MAKEFLAGS", None)
         env.pop("MFLAGS", None)
         make[1:1] = ["-j", str(max(1, jobs))]
-    with open(log, "w") as handle:
-        for step in (command, make):
+    return env
+
+
+def run_steps(steps, log, env, mode="w"):
+    with open(log, mode) as handle:
+        for step in steps:
             handle.write(" ".join(step) + "\n")
             handle.flush()
             result = subprocess.run(step, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
@@ -93,6 +96,27 @@ def verilate_and_compile(top, file_list, mdir, log, jobs, extra=()):
             if result.returncode != 0:
                 return False
     return True
+
+
+def verilator_command(top, inputs, mdir, jobs, flags):
+    # CRW_OUTPUT_GROUPS=0 keeps one object per generated file, so a compiler cache can reuse
+    # the objects of an unchanged design across testbench edits
+    groups = int(os.environ.get("CRW_OUTPUT_GROUPS", max(1, jobs)))
+    command = ["verilator", *flags, "--top-module", top, *inputs, "-Mdir", mdir,
+               "--verilate-jobs", str(max(1, jobs))]
+    if groups > 0:
+        command += ["--output-groups", str(groups)]
+    return command
+
+
+def verilate_and_compile(top, file_list, mdir, log, jobs, extra=()):
+    """Verilates one model and compiles it."""
+    os.makedirs(mdir, exist_ok=True)
+    command = verilator_command(top, ["-f", file_list, *model_sources(ROOT)], mdir, jobs,
+                                [*VERILATOR_FLAGS, *extra])
+    make = ["make", "-C", mdir, "-f", "V%s.mk" % top, *MAKE_OPTIONS, "V%s" % top]
+    env = make_env(jobs, make)
+    return run_steps((command, make), log, env)
 
 
 def run_quiet(command, handle, timeout):
@@ -108,14 +132,66 @@ LINE_COVERAGE_FLAGS = ["--coverage-line", "dv/coverage/rtl_only.vlt"]
 COVERAGE_FLAGS = ["--coverage-user", "+define+CRW_COVERAGE", *LINE_COVERAGE_FLAGS]
 
 
-def build(file_list, mdir, jobs, extra=()):
+# The eight slices share one model of crw_slice, built first as a Verilator library
+# (--lib-create) from the RTL and the RAM models alone. Its generated wrapper, named crw_slice
+# and placed ahead of the RTL, takes the place of the slice in the top-level build, which links
+# the library. This is the scheme of a Verilator hierarchical build, done in two steps here
+# because Verilator 5.052 fails there in three ways: it rebuilds a parameterized hierarchy block
+# inside the top, it stops with an internal error on a struct type parameter of the block, and
+# the block's own run reads every input file and rejects the delays of the testbench package.
+SLICE = "crw_slice"
+SLICE_LIB_FLAGS = ["--cc", "--timing", "--assert", "-Wno-lint", "-Wno-style", "-Wno-fatal",
+                   "--x-assign", "unique", "--x-initial", "unique", "--lib-create", SLICE]
+SLICE_INPUTS = ["-f", "dv/tb/slice.f"]
+
+
+def build(file_list, mdir, jobs, extra=(), flat=False):
+    """Builds the slice library and the top-level model that links it."""
     log = os.path.join(mdir, "build.log")
-    if not verilate_and_compile(TOP, file_list, mdir, log, jobs, extra):
+    if flat:
+        ok = verilate_and_compile(TOP, file_list, mdir, log, jobs, extra)
+        if not ok:
+            print("BUILD FAILED, see %s" % log)
+        return ok
+    slice_dir = os.path.join(mdir, "slice")
+    os.makedirs(slice_dir, exist_ok=True)
+    slice_lib = os.path.join(slice_dir, "lib%s.a" % SLICE)
+    # Without a job server the two compiles that run side by side split the jobs
+    share = max(1, jobs // 2) if job_server() is None else jobs
+    slice_make = ["make", "-C", slice_dir, "-f", "V%s.mk" % SLICE, *MAKE_OPTIONS]
+    slice_env = make_env(share, slice_make)
+    top_flags = [*VERILATOR_FLAGS, *extra, "dv/tb/slice_lib.vlt"]
+    top_inputs = [os.path.join(slice_dir, SLICE + ".sv"), "-f", file_list,
+                  *model_sources(ROOT), slice_lib]
+    top_objects = ["make", "-C", mdir, "-f", "V%s.mk" % TOP, *MAKE_OPTIONS, "V%s__ALL.a" % TOP]
+    top_env = make_env(max(1, jobs - share) if job_server() is None else jobs, top_objects)
+    top_link = ["make", "-C", mdir, "-f", "V%s.mk" % TOP, *MAKE_OPTIONS, "V%s" % TOP]
+    make_env(jobs, top_link)
+
+    # The library compiles while the top is verilated and compiled, and the top links last
+    ok = run_steps([verilator_command(SLICE, SLICE_INPUTS, slice_dir, jobs,
+                                      [*SLICE_LIB_FLAGS, *extra])], log, slice_env)
+    if ok:
+        slice_log = os.path.join(slice_dir, "build.log")
+        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+            library = pool.submit(run_steps, [slice_make], slice_log, slice_env)
+            ok = run_steps([verilator_command(TOP, top_inputs, mdir, jobs, top_flags),
+                            top_objects], log, top_env, "a")
+            ok = library.result() and ok
+        with open(slice_log) as source, open(log, "a") as handle:
+            handle.write(source.read())
+        ok = ok and run_steps([top_link], log, top_env, "a")
+    if not ok:
         with open(log) as handle:
             sys.stdout.write(handle.read()[-4000:])
         print("BUILD FAILED, see %s" % log)
         return False
     return True
+
+
+def children_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def cycles_of(plusargs):
@@ -195,6 +271,8 @@ def main():
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
     parser.add_argument("--file-list", default="dv/tb/tb.f")
     parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--flat", action="store_true",
+                        help="one model with every slice inlined, as for the self-test")
     parser.add_argument("--extra", default="", help="plusargs added to every test, for diagnosis")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage and write <test>.dat beside each log")
@@ -205,8 +283,13 @@ def main():
 
     mdir = os.path.abspath(args.build_dir)
     extra = COVERAGE_FLAGS if args.coverage else []
-    if not args.no_build and not build(args.file_list, mdir, args.build_jobs, extra):
-        return 1
+    if not args.no_build:
+        start, used = time.time(), children_cpu()
+        if not build(args.file_list, mdir, args.build_jobs, extra, args.flat):
+            return 1
+        print("build: %.0f s wall, %.0f s CPU" % (time.time() - start, children_cpu() - used),
+              flush=True)
+    start, used = time.time(), children_cpu()
     binary = os.path.join(mdir, "V" + TOP)
     log_dir = os.path.join(mdir, "logs")
     os.makedirs(log_dir, exist_ok=True)
@@ -283,6 +366,7 @@ def main():
     print("summary: %d passed, %d failed, %d known failures, %d known issues passing, "
           "%.0f CPU seconds" % (counts["PASS"], counts["FAIL"], counts["XFAIL"], counts["XPASS"],
                                 sum(result[4] for result in results)))
+    print("tests: %.0f s wall, %.0f s CPU" % (time.time() - start, children_cpu() - used))
     return 1 if counts["FAIL"] else 0
 
 

@@ -460,10 +460,11 @@ class crw_env;
             sb.rsp_seen[RspRetry],
             sb.rsp_seen[RspGrant]
             ));
-    if (ram_flips > 0) begin
-      sb.info($sformatf("summary: RAM models injected %0d bit flips", ram_flips));
-      foreach (ram_flips_by_array[kind])
-      sb.info($sformatf("  %0d in %s", ram_flips_by_array[kind], kind));
+    if (ram_flips() > 0) begin
+      int unsigned by_array[string];
+      crw_ram_fault_pkg::flips_by_array(by_array);
+      sb.info($sformatf("summary: RAM models injected %0d bit flips", ram_flips()));
+      foreach (by_array[kind]) sb.info($sformatf("  %0d in %s", by_array[kind], kind));
     end
   endfunction
 endclass

@@ -35,9 +35,11 @@ class crw_scoreboard;
     if (errors == 1) first_error = $sformatf("%s: %s", who, message);
     $display("[%0d] ERROR %s: %s", cycle, who, message);
     if (errors >= max_errors) begin
-      if (ram_flips > 0) begin
-        $display("[%0d] RAM models injected %0d bit flips", cycle, ram_flips);
-        foreach (ram_flips_by_array[kind]) $display("  %0d in %s", ram_flips_by_array[kind], kind);
+      if (ram_flips() > 0) begin
+        int unsigned by_array[string];
+        crw_ram_fault_pkg::flips_by_array(by_array);
+        $display("[%0d] RAM models injected %0d bit flips", cycle, ram_flips());
+        foreach (by_array[kind]) $display("  %0d in %s", by_array[kind], kind);
       end
       $display("TEST FAILED %s (%0d errors, stopped early; first: %s)", cfg.test, errors,
                first_error);

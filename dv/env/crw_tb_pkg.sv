@@ -5,9 +5,10 @@
 package crw_tb_pkg;
   import crw_pkg::*;
 
-  // bit flips injected by every RAM model, counted by the bound probes
-  int unsigned ram_flips = 0;
-  int unsigned ram_flips_by_array[string];
+  // Bit flips of every RAM model, random and planted
+  function automatic int unsigned ram_flips();
+    return crw_ram_fault_pkg::flip_total();
+  endfunction
 
   `include "crw_tb_util.svh"
   `include "crw_ref_model.svh"

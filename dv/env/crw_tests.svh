@@ -588,7 +588,7 @@ class crw_tests;
     end
     env.drain();
     env.readback();
-    if ($test$plusargs("ram_flip_every") && ram_flips == 0)
+    if ($test$plusargs("ram_flip_every") && ram_flips() == 0)
       sb.fail("test", "no bit flip was injected");
   endtask
 
@@ -713,7 +713,7 @@ class crw_tests;
     env.drain();
     env.readback();
     if (!$test$plusargs("ram_flip_every")) return;
-    if (ram_flips == 0) sb.fail("test", "no bit flip was injected");
+    if (ram_flips() == 0) sb.fail("test", "no bit flip was injected");
     for (int slice = 0; slice < MaxSlices; slice++) begin
       for (int source = 0; source < NumErrSrc; source++)
       env.apb.read(16'h1020 + 16'(slice * 'h100) + 16'(source * 4));
@@ -730,7 +730,7 @@ class crw_tests;
             "MEASURE errors_logged=%0d flips_in_logged_arrays=%0d flips_injected=%0d",
             logged,
             logged_array_flips(),
-            ram_flips
+            ram_flips()
             ));
     if (logged != logged_array_flips()) begin
       sb.fail("target", $sformatf(
@@ -746,9 +746,11 @@ class crw_tests;
   function int unsigned logged_array_flips();
     string logged_kinds[$];
     int unsigned total;
+    int unsigned by_array[string];
     logged_kinds = '{"u_dat.g_bank", "u_tag.", "u_sf."};
     total = 0;
-    foreach (ram_flips_by_array[kind]) begin
+    crw_ram_fault_pkg::flips_by_array(by_array);
+    foreach (by_array[kind]) begin
       bit counted;
       counted = 0;
       foreach (logged_kinds[pick]) begin
@@ -756,7 +758,7 @@ class crw_tests;
           if (!counted && kind.substr(
                   index, index + logged_kinds[pick].len() - 1
               ) == logged_kinds[pick]) begin
-            total += ram_flips_by_array[kind];
+            total += by_array[kind];
             counted = 1;
           end
         end

@@ -166,19 +166,19 @@ class crw_tests_coh extends crw_tests;
 
   function void rams_of_depth(int unsigned depth, output int unsigned list[$]);
     list.delete();
-    foreach (crw_ram_fault_pkg::rams[index]) begin
-      if (crw_ram_fault_pkg::rams[index].depth == depth) list.push_back(index);
+    for (int unsigned index = 0; index < crw_ram_fault_pkg::ram_count(); index++) begin
+      if (crw_ram_fault_pkg::ram_info(index).depth == depth) list.push_back(index);
     end
   endfunction
 
   task hook_settle();
     int unsigned guard;
     guard = 0;
-    while (crw_ram_fault_pkg::requests.size() != 0 && guard < 8) begin
+    while (crw_ram_fault_pkg::pending() != 0 && guard < 8) begin
       @(posedge env.vif.clk);
       guard++;
     end
-    if (crw_ram_fault_pkg::requests.size() != 0)
+    if (crw_ram_fault_pkg::pending() != 0)
       sb.fail("test", "RAM hook requests were not served by any RAM model");
   endtask
 
@@ -188,15 +188,15 @@ class crw_tests_coh extends crw_tests;
   endtask
 
   task diff_rams(int unsigned list[$], output crw_ram_fault_pkg::change_t found[$]);
-    crw_ram_fault_pkg::changes.delete();
+    crw_ram_fault_pkg::clear_changes();
     foreach (list[index]) crw_ram_fault_pkg::request(list[index], crw_ram_fault_pkg::RamDiff, 0, 0);
     hook_settle();
-    found = crw_ram_fault_pkg::changes;
+    crw_ram_fault_pkg::get_changes(found);
   endtask
 
   task flip_ram(int unsigned ram, int unsigned row, int unsigned bit_index);
     sb.info($sformatf("flip bit %0d of row %0d of %s", bit_index, row,
-                      crw_ram_fault_pkg::rams[ram].path));
+                      crw_ram_fault_pkg::ram_info(ram).path));
     crw_ram_fault_pkg::request(ram, crw_ram_fault_pkg::RamFlip, row, bit_index);
     hook_settle();
   endtask
@@ -1250,10 +1250,11 @@ class crw_tests_coh extends crw_tests;
     foreach (lines[index]) issue_wait(0, env.cores[0].read_unique(lines[index], 1'b1), lines[index], "ReadUnique");
     foreach (lines[index]) issue_wait(0, env.cores[0].write_back(lines[index]), lines[index], "WriteBack");
     env.wait_idle();
-    foreach (crw_ram_fault_pkg::rams[index]) begin
-      if (crw_ram_fault_pkg::rams[index].width >= LineWidth &&
-          crw_ram_fault_pkg::rams[index].depth != CrwCfgFull.SfSets &&
-          crw_ram_fault_pkg::rams[index].depth != CrwCfgFull.LlcSets)
+    for (int unsigned index = 0; index < crw_ram_fault_pkg::ram_count(); index++) begin
+      crw_ram_fault_pkg::ram_info_t info;
+      info = crw_ram_fault_pkg::ram_info(index);
+      if (info.width >= LineWidth && info.depth != CrwCfgFull.SfSets &&
+          info.depth != CrwCfgFull.LlcSets)
         list.push_back(index);
     end
     snapshot_rams(list);

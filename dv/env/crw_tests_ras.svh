@@ -350,18 +350,18 @@ class crw_tests_ras;
   task plant_tag(int unsigned slice, int unsigned set, int unsigned way, int unsigned offset,
                  int unsigned second = 0, int unsigned count = 1);
     int unsigned applied;
-    applied = crw_ram_fault_pkg::applied;
+    applied = crw_ram_fault_pkg::served();
     crw_ram_fault_pkg::plant("tag", slice, ".u_tag.", set, way * tag_entry_width + offset,
                              way * tag_entry_width + second, count);
     env.wait_cycles(3);
-    if (crw_ram_fault_pkg::applied != applied + 1 || crw_ram_fault_pkg::requests.size() != 0) begin
+    if (crw_ram_fault_pkg::served() != applied + 1 || crw_ram_fault_pkg::pending() != 0) begin
       sb.fail("test", $sformatf(
               "tag flip in slice %0d set %0d was taken by %0d RAM models, expected 1",
               slice,
               set,
-              crw_ram_fault_pkg::applied - applied
+              crw_ram_fault_pkg::served() - applied
               ));
-      crw_ram_fault_pkg::requests.delete();
+      crw_ram_fault_pkg::drop_requests();
     end
   endtask
 
@@ -1530,19 +1530,19 @@ class crw_tests_ras;
   task plant_data(int unsigned slice, int unsigned set, int unsigned way, int unsigned first,
                   int unsigned second = 0, int unsigned count = 1);
     int unsigned applied;
-    applied = crw_ram_fault_pkg::applied;
+    applied = crw_ram_fault_pkg::served();
     crw_ram_fault_pkg::plant("dat", slice, $sformatf(".g_bank[%0d].", set % 4),
                              (set / 4) * CrwCfgFull.LlcWays + way, first, second, count);
     env.wait_cycles(3);
-    if (crw_ram_fault_pkg::applied != applied + 1 || crw_ram_fault_pkg::requests.size() != 0) begin
+    if (crw_ram_fault_pkg::served() != applied + 1 || crw_ram_fault_pkg::pending() != 0) begin
       sb.fail("test", $sformatf(
               "data flip in slice %0d set %0d way %0d was taken by %0d RAM models, expected 1",
               slice,
               set,
               way,
-              crw_ram_fault_pkg::applied - applied
+              crw_ram_fault_pkg::served() - applied
               ));
-      crw_ram_fault_pkg::requests.delete();
+      crw_ram_fault_pkg::drop_requests();
     end
   endtask
 
@@ -1747,7 +1747,7 @@ class crw_tests_ras;
             ));
     env.drain();
     env.readback();
-    crw_ram_fault_pkg::hold = 1;
+    crw_ram_fault_pkg::set_hold(1);
     env.wait_cycles(64);
     settle_until = sb.cycle;
 
@@ -1765,16 +1765,8 @@ class crw_tests_ras;
                 slice,
                 kinds[pick],
                 flips,
-                crw_ram_fault_pkg::rereads.exists(
-                    kinds[pick]
-                ) && crw_ram_fault_pkg::rereads[kinds[pick]].exists(
-                    slice
-                ) ? crw_ram_fault_pkg::rereads[kinds[pick]][slice] : 0,
-                crw_ram_fault_pkg::skipped.exists(
-                    kinds[pick]
-                ) && crw_ram_fault_pkg::skipped[kinds[pick]].exists(
-                    slice
-                ) ? crw_ram_fault_pkg::skipped[kinds[pick]][slice] : 0
+                crw_ram_fault_pkg::rereads_of(kinds[pick], slice),
+                crw_ram_fault_pkg::skipped_of(kinds[pick], slice)
                 ));
       end
       for (int source = ErrSrcMem; source < NumErrSrc; source++)
@@ -1810,7 +1802,7 @@ class crw_tests_ras;
       if (flips == 0 && $test$plusargs({"ram_flip_every_", kinds[pick]}))
         sb.fail("test", $sformatf("no flip was made in the %s arrays", kinds[pick]));
     end
-    if (crw_ram_fault_pkg::flips.exists("buf"))
+    if (crw_ram_fault_pkg::kind_flips("buf") != 0)
       sb.fail("test", "flips were made in line buffers, whose errors this test does not count");
   endtask
 endclass

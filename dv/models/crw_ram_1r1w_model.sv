@@ -24,21 +24,20 @@ module crw_ram_1r1w_model #(
   // Array and injector state
   // ===========================================================================
 
-  logic            [Width-1:0] mem        [Depth];
+  logic            [Width-1:0] mem         [Depth];
   int unsigned                 flip_every;
   int unsigned                 flip_seed;
   int unsigned                 flip_count;
-  int unsigned                 read_count;
   longint unsigned             flip_state;
   longint unsigned             fill_state;
   bit                          flip_single;
   string                       flip_kind;
   int                          flip_slice;
   int unsigned                 ram_index;
-  logic            [Width-1:0] snapshot   [];
+  logic            [Width-1:0] snapshot    [   ];
 
   // Flipped bits not yet overwritten, by row
-  logic            [Width-1:0] pending    [int unsigned];
+  logic            [Width-1:0] pending     [int unsigned];
 
   function automatic longint unsigned name_hash(string name);
     longint unsigned hash;
@@ -58,14 +57,13 @@ module crw_ram_1r1w_model #(
   endfunction
 
   initial begin
-    flip_every = 0;
-    flip_seed  = 1;
-    flip_count = 0;
-    read_count = 0;
-    ram_index  = crw_ram_fault_pkg::register_ram($sformatf("%m"), Depth, Width);
-    flip_kind  = crw_ram_fault_pkg::rams[ram_index].kind;
-    flip_slice = crw_ram_fault_pkg::rams[ram_index].slice;
-    flip_every = crw_ram_fault_pkg::rate_of(flip_kind);
+    flip_every  = 0;
+    flip_seed   = 1;
+    flip_count  = 0;
+    ram_index   = crw_ram_fault_pkg::register_ram($sformatf("%m"), Depth, Width);
+    flip_kind   = crw_ram_fault_pkg::kind_of($sformatf("%m"));
+    flip_slice  = crw_ram_fault_pkg::slice_of($sformatf("%m"));
+    flip_every  = crw_ram_fault_pkg::rate_of(flip_kind);
     flip_single = $test$plusargs("ram_flip_single");
     void'($value$plusargs("ram_flip_seed=%d", flip_seed));
     if ($test$plusargs("ram_list")) begin
@@ -89,22 +87,19 @@ module crw_ram_1r1w_model #(
     pending[int'(addr)][bit_index] ^= 1'b1;
     if (pending[int'(addr)] == '0) pending.delete(int'(addr));
     flip_count++;
+    crw_ram_fault_pkg::count_planted(ram_index);
   endtask
 
   // Flips, snapshots and diffs posted through crw_ram_fault_pkg
   always @(negedge clk) begin
-    if (crw_ram_fault_pkg::requests.size() != 0) serve_requests();
+    if (crw_ram_fault_pkg::pending() != 0) serve_requests();
   end
 
   task automatic serve_requests();
-    crw_ram_fault_pkg::request_t kept[$];
-    foreach (crw_ram_fault_pkg::requests[index]) begin
-      crw_ram_fault_pkg::request_t entry;
-      entry = crw_ram_fault_pkg::requests[index];
-      if (entry.ram != int'(ram_index)) begin
-        kept.push_back(entry);
-        continue;
-      end
+    crw_ram_fault_pkg::request_t entry;
+    while (crw_ram_fault_pkg::take(
+        ram_index, entry
+    )) begin
       case (entry.op)
         crw_ram_fault_pkg::RamFlip: begin
           for (int flip = 0; flip < entry.count && flip < crw_ram_fault_pkg::MaxBits; flip++) begin
@@ -129,9 +124,7 @@ module crw_ram_1r1w_model #(
           end
         end
       endcase
-      crw_ram_fault_pkg::applied++;
     end
-    crw_ram_fault_pkg::requests = kept;
   endtask
 
   // ===========================================================================
@@ -147,13 +140,12 @@ module crw_ram_1r1w_model #(
     logic [BitWidth-1:0] flip_index;
     if (rd_en_i) begin
       row = mem[rd_addr_i];
-      read_count++;
       if (pending.exists(int'(rd_addr_i))) begin
         crw_ram_fault_pkg::count_reread(flip_kind, flip_slice);
       end
       flip_state = xorshift(flip_state);
       if ((flip_every != 0) && ((flip_state % longint'(flip_every)) == 0) &&
-          !crw_ram_fault_pkg::hold) begin
+          !crw_ram_fault_pkg::hold()) begin
         flip_state = xorshift(flip_state);
         flip_index = BitWidth'(flip_state % longint'(Width));
         if (flip_single && pending.exists(int'(rd_addr_i))) begin
@@ -164,7 +156,7 @@ module crw_ram_1r1w_model #(
           if (!pending.exists(int'(rd_addr_i))) pending[int'(rd_addr_i)] = '0;
           pending[int'(rd_addr_i)][flip_index] ^= 1'b1;
           flip_count++;
-          crw_ram_fault_pkg::count_flip(flip_kind, flip_slice);
+          crw_ram_fault_pkg::count_flip(ram_index, flip_kind, flip_slice);
         end
       end
       rd_data_o <= row;

@@ -213,7 +213,8 @@ def build(tree, unit):
     mdir = os.path.join(tree, "obj")
     os.makedirs(mdir, exist_ok=True)
     command = ["verilator", *run_tests.VERILATOR_FLAGS, "--top-module", top, "-f",
-               "dv/unit/%s/tb.f" % unit, "-Mdir", mdir, "--output-groups", "2"]
+               "dv/unit/%s/tb.f" % unit, *run_tests.model_sources(os.path.abspath(tree)),
+               "-Mdir", mdir, "--output-groups", "2"]
     make = ["make", "-j", "2", "-C", mdir, "-f", "V%s.mk" % top, *MAKE_OPTIONS, "V%s" % top]
     env = dict(os.environ)
     env.pop("MAKEFLAGS", None)

@@ -3,5 +3,4 @@
 +incdir+dv/env
 dv/env/crw_tb_if.sv
 dv/env/crw_tb_pkg.sv
-dv/env/crw_tb_ram_probe.sv
 dv/tb/tb_crw_hn.sv

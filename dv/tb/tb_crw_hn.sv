@@ -45,17 +45,6 @@ module tb_crw_hn;
   );
 `endif
 
-`ifndef CRW_TB_SELFTEST
-  bind crw_ram_sp_model crw_tb_ram_probe u_probe (
-      .flip_count(flip_count),
-      .read_count(read_count)
-  );
-  bind crw_ram_1r1w_model crw_tb_ram_probe u_probe (
-      .flip_count(flip_count),
-      .read_count(read_count)
-  );
-`endif
-
   initial begin
     crw_env   env;
     crw_tests tests;

@@ -1,0 +1,2 @@
+-f rtl/crw_hn.f
+-f dv/models/models.f
