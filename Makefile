@@ -17,7 +17,7 @@ VLT      := rtl/lint/waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
-.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top coverage-unit coverage-top \
+.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top \
         elab elab-full elab-small \
         coverage model formal mutants synth floorplan pnr gate-x clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
@@ -59,29 +59,22 @@ lint-layout-slang:
 # Tests and coverage
 # =============================================================================
 
-# The top-level model is the longest build, so it shares the machine with the unit builds
-# rather than waiting for them
+# Every test model is built with coverage, so that make coverage merges the files the tests
+# wrote and builds and runs nothing of its own. The top-level model is the longest build, so it
+# shares the machine with the unit builds rather than waiting for them.
 test: test-unit test-top
 
 test-unit:
-	python3 dv/run_unit.py --build $(BUILD) --jobs $(JOBS) --build-jobs $(JOBS)
+	python3 dv/run_unit.py --coverage --build $(BUILD) --jobs $(JOBS) --build-jobs $(JOBS)
 
 test-top:
-	python3 dv/run_tests.py --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
+	python3 dv/run_tests.py --coverage --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
 
-# RTL lines and branches of every test against 90%, and the cover points of the top-level
-# tests, from models built with coverage in their own folder (outside CI). A figure under its
-# target is a miss listed in dv/tests/known_issues.txt and does not fail the target. A test
-# that did not run, a missing coverage file, an unparsed line, a stale exclusion or an
-# unlisted miss fails it.
-coverage: coverage-unit coverage-top
-	python3 dv/run_coverage.py --top $(BUILD)/coverage/top --unit $(BUILD)/coverage/unit --out $(BUILD)/coverage/report
-
-coverage-unit:
-	python3 dv/run_unit.py --coverage --build $(BUILD)/coverage/unit --jobs $(JOBS) --build-jobs $(JOBS)
-
-coverage-top:
-	python3 dv/run_tests.py --coverage --build-dir $(BUILD)/coverage/top --jobs $(JOBS) --build-jobs $(JOBS)
+# RTL lines and branches of every test against 90%, and every cover point of the test plan.
+# A figure under its target, a test that did not run, a missing coverage file, an unparsed
+# line or a stale exclusion fails the target.
+coverage: test
+	python3 dv/run_coverage.py --top $(BUILD)/top --unit $(BUILD)/unit --out $(BUILD)/coverage
 
 # =============================================================================
 # Elaboration in Yosys

@@ -222,6 +222,21 @@ def excluded_by(entries, source, number):
 # Report
 # =============================================================================
 
+def spans(numbers):
+    """Line numbers written as ranges, 12-14, 20."""
+    parts, first, last = [], None, None
+    for number in numbers:
+        if last is not None and number == last + 1:
+            last = number
+            continue
+        if first is not None:
+            parts.append("%d-%d" % (first, last) if last > first else "%d" % first)
+        first = last = number
+    if first is not None:
+        parts.append("%d-%d" % (first, last) if last > first else "%d" % first)
+    return ", ".join(parts)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -315,6 +330,25 @@ def main():
             handle.write("%-17s %6.1f%%  target %-9s %s\n" %
                          (label, figures[name], goal, "met" if met else "MISSED"))
 
+        # Files ranked by their missed lines and branches, for the tests still to be written
+        handle.write("\nFiles by missed lines and branches\n")
+        handle.write("%-40s %7s %8s\n" % ("File", "Lines", "Branches"))
+        ranked = sorted(table, key=lambda source: (-(table[source][0] - table[source][1] +
+                                                     table[source][2] - table[source][3]),
+                                                   source))
+        for source in ranked:
+            row = table[source]
+            if row[0] > row[1] or row[2] > row[3]:
+                handle.write("%-40s %7d %8d\n" % (source, row[0] - row[1], row[2] - row[3]))
+
+        handle.write("\nRTL lines never hit\n")
+        for source in ranked:
+            numbers = sorted(number for (name, number), count in lines.items()
+                             if name == source and count == 0 and
+                             not excluded_by(entries, source, number))
+            if numbers:
+                handle.write("  %s: %s\n" % (source, spans(numbers)))
+
         # A module that no test builds has no points, so it is named here instead
         handle.write("\nRTL modules with no coverage point\n")
         for folder, _, names in sorted(os.walk(os.path.join(ROOT, "rtl"))):
@@ -342,7 +376,8 @@ def main():
         sys.stdout.write(handle.read())
     print("coverage report: %s, annotated sources in %s" % (report, os.path.join(out, "annotate")))
 
-    # A figure under its target is a listed miss and does not fail the target
+    # A figure under its target fails the target. Its known-issue line is still required, so
+    # that the miss is written down with the rest.
     errors = []
     if stale:
         errors.append("exclusions that match no point: %s" %
@@ -351,9 +386,11 @@ def main():
         errors.append("an excluded cover bin was hit, so its exclusion or the design is wrong")
     for name, issue in MISSES.items():
         missed = figures[name] < TARGET if name != "bins" else bins_hit < len(counted)
-        if missed and issue not in known:
-            errors.append("%s missed and not listed as %s in %s" %
-                          (name, issue, os.path.relpath(args.known, ROOT)))
+        if missed:
+            errors.append("%s at %.1f%%, under the target%s" %
+                          (name, figures[name], "" if issue in known else
+                           ", and not listed as %s in %s" %
+                           (issue, os.path.relpath(args.known, ROOT))))
         if not missed and issue in known:
             print("NOTE: %s is listed as a miss but met its target, so its line can go" % issue)
     for error in errors:

@@ -32,6 +32,18 @@ def read_list(path):
     return rows
 
 
+def source_bytes(file_list):
+    """Size of the sources a file list names, to start the largest builds first."""
+    total = 0
+    for line in read_list(ROOT / file_list):
+        words = line.split()
+        if words[0] == "-f" and len(words) > 1:
+            total += source_bytes(words[1])
+        elif not words[0].startswith(("+", "-")) and (ROOT / words[0]).exists():
+            total += (ROOT / words[0]).stat().st_size
+    return total
+
+
 def build(unit, build_root, jobs, coverage):
     mdir = build_root / unit
     log = build_root / f"{unit}.build.log"
@@ -81,15 +93,19 @@ def main():
     units = args.units or sorted(p.name for p in (ROOT / "dv/unit").iterdir()
                                  if (p / "tests.txt").exists())
     failures = 0
+    start, used = time.time(), run_tests.children_cpu()
 
-    # Every unit builds at once and the compiler jobs are split between them. Under make the
-    # builds draw on the make job server instead, so the split only matters standalone.
-    share = max(1, args.build_jobs // max(1, len(units)))
+    # At most one unit build per compiler job runs at a time, because every sub-make runs one
+    # compile of its own outside the make job server. The jobs are split between the builds
+    # that run together.
+    builders = max(1, min(len(units), args.build_jobs))
+    share = max(1, args.build_jobs // builders)
     futures = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(units)) as build_pool, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=builders) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as test_pool:
+        order = sorted(units, key=lambda unit: -source_bytes(f"dv/unit/{unit}/tb.f"))
         builds = {build_pool.submit(build, unit, build_root, share, args.coverage): unit
-                  for unit in units}
+                  for unit in order}
 
         # Each unit starts its tests as soon as its own build is done
         for done in concurrent.futures.as_completed(builds):
@@ -124,7 +140,8 @@ def main():
                     data = log.with_suffix(".dat") if args.coverage else "-"
                     summary.write(f"{tag} {unit} {name} {data}\n")
                     print(f"{tag:5s} {unit:8s} {name:32s} {seconds:6.1f} s", flush=True)
-    print(f"unit tests: {failures} unexpected failure(s)")
+    print(f"unit tests: {failures} unexpected failure(s), {time.time() - start:.0f} s wall, "
+          f"{run_tests.children_cpu() - used:.0f} s CPU for builds and tests")
     return 1 if failures else 0
 
 
