@@ -144,6 +144,9 @@ SLICE_LIB_FLAGS = ["--cc", "--timing", "--assert", "-Wno-lint", "-Wno-style", "-
                    "--x-assign", "unique", "--x-initial", "unique", "--lib-create", SLICE]
 SLICE_INPUTS = ["-f", "dv/tb/slice.f"]
 
+# The simulation loop writes coverage before the final processes, which delete the slice models
+TOP_MAIN = "dv/tb/tb_main.cpp"
+
 
 def build(file_list, mdir, jobs, extra=(), flat=False):
     """Builds the slice library and the top-level model that links it."""
@@ -160,9 +163,10 @@ def build(file_list, mdir, jobs, extra=(), flat=False):
     share = max(1, jobs // 2) if job_server() is None else jobs
     slice_make = ["make", "-C", slice_dir, "-f", "V%s.mk" % SLICE, *MAKE_OPTIONS]
     slice_env = make_env(share, slice_make)
-    top_flags = [*VERILATOR_FLAGS, *extra, "dv/tb/slice_lib.vlt"]
+    top_flags = [flag for flag in VERILATOR_FLAGS if flag != "--main"]
+    top_flags += [*extra, "dv/tb/slice_lib.vlt"]
     top_inputs = [os.path.join(slice_dir, SLICE + ".sv"), "-f", file_list,
-                  *model_sources(ROOT), slice_lib]
+                  *model_sources(ROOT), os.path.join(ROOT, TOP_MAIN), slice_lib]
     top_objects = ["make", "-C", mdir, "-f", "V%s.mk" % TOP, *MAKE_OPTIONS, "V%s__ALL.a" % TOP]
     top_env = make_env(max(1, jobs - share) if job_server() is None else jobs, top_objects)
     top_link = ["make", "-C", mdir, "-f", "V%s.mk" % TOP, *MAKE_OPTIONS, "V%s" % TOP]
