@@ -100,23 +100,22 @@ keeps each of its values.
 2.1 Method
 ==========
 
-``make coverage`` builds its own models with coverage, apart from those of
-``make test``. The top-level testbench and the unit testbenches are built with
-Verilator's ``--coverage-line`` on the RTL only (``dv/coverage/rtl_only.vlt``),
-and the top-level testbench also with its cover points (``CRW_COVERAGE`` and
-``--coverage-user``). A test passes or fails on these models by the same rules
-as in ``make test``, with assertions on. Each test writes its own coverage
-file, and each runner writes a results file that names every test, its result
-and its coverage file.
+Every test model of ``make test`` is built with coverage, so that
+``make coverage`` builds and runs nothing of its own. The unit testbenches and
+the top-level testbench are built with Verilator's ``--coverage-line`` on the
+RTL only (``dv/coverage/rtl_only.vlt``), and the top-level testbench also with
+its cover points (``CRW_COVERAGE`` and ``--coverage-user``). Each test writes
+its own coverage file, and each runner writes a results file that names every
+test, its result and its coverage file.
 
-``make coverage`` runs every test on those models and then
-``dv/run_coverage.py``, which merges
-the files of the passing tests with ``verilator_coverage`` and writes the
-report to ``BUILD/coverage/coverage.txt`` and annotated sources to
+``make coverage`` runs after ``make test`` and calls ``dv/run_coverage.py``,
+which merges the files of the passing tests with ``verilator_coverage`` and
+writes the report to ``BUILD/coverage/coverage.txt`` and annotated sources to
 ``BUILD/coverage/annotate``. A known failure is left out of the figures and
 named in the report, and so is every RTL module that no test builds, because
-it has no coverage point to count. The figures are defined in the following
-table.
+it has no coverage point to count. The report ranks the RTL files by their
+missed lines and branches and gives the line numbers never hit in each. The
+figures are defined in the following table.
 
 ==============  ================================================================
 Figure          Definition
@@ -131,13 +130,13 @@ Cover points    Bins of the covergroups of section 2.3, less the bins that the
 ==============  ================================================================
 
 The target is 90% of the RTL lines and 90% of the RTL branches, and every bin
-of the cover points. A figure under its target does not fail the target. It
-must then be listed in ``dv/tests/known_issues.txt`` (as
-``coverage_rtl_lines``, ``coverage_rtl_branches`` or ``coverage_cover_points``),
-and an unlisted miss fails it. The target also fails when a listed test did
-not run or failed outside the known issues, when a passing test wrote no
-coverage file, when a line of a results, coverage or lcov file cannot be
-parsed, when an exclusion matches no point, or when an excluded bin is hit.
+of the cover points. A figure under its target fails the target, and it is
+also listed in ``dv/tests/known_issues.txt`` (as ``coverage_rtl_lines``,
+``coverage_rtl_branches`` or ``coverage_cover_points``) with its figure. The
+target also fails when a listed test did not run or failed outside the known
+issues, when a passing test wrote no coverage file, when a line of a results,
+coverage or lcov file cannot be parsed, when an exclusion matches no point, or
+when an excluded bin is hit.
 
 RTL lines and branches are left out only through
 ``dv/coverage/exclusions.txt``, in which every entry gives a file, a line range
@@ -149,8 +148,16 @@ and its reason. Cover bins that the specification rules out are listed in
 ===========
 
 ``make coverage`` has not yet run to the end on this tree, so no line, branch
-or cover point figure is given. The three targets are listed in the known
-issues until it has.
+or cover point figure is given, and the three targets are listed in the known
+issues. The top-level model with coverage (section 6.3) builds, but its first
+runs showed every test crashing at its end while writing the coverage file,
+because the slice models had already been deleted. The simulation loop of
+``dv/tb/tb_main.cpp`` now writes the file first. It was checked by linking it
+with the objects of that build, on which ``io_apb_idle`` passed and wrote its
+coverage file, in 6.5 CPU seconds against 5.3 without coverage. A fresh build
+with it has not been run. Of the unit testbenches, five were built with
+coverage (pipe, datmem, io, trk and xbar) before the run was stopped, and
+their figures were not merged.
 
 2.3 Cover points
 ================
@@ -523,15 +530,16 @@ layout sizes has not been made either.
 6.1 Steps
 =========
 
-CI runs ``make lint test elab formal mutants`` through ``.ci/run``, with one
-make job per core. Make runs the independent steps side by side, and the C++
-compiles of every Verilator model draw on the make job server. The top-level
-test model is the longest build, and its tests can start only when it is
-done, so it is started at once. The unit builds, lint, elaboration, the proofs
-and the mutant builds run beside it. Each unit starts its tests as soon as its
-own build is done, and the top-level tests start with the longest.
-``make coverage`` is not yet in CI, because its top-level model with coverage
-has not been built and run to the end, and its cost is not known.
+CI runs ``make -k lint test elab coverage formal mutants`` through
+``.ci/run``, with one make job per core. Every step runs to its end, so that
+one failed check does not hide another, and any failure fails CI. Make runs
+the independent steps side by side, and the C++ compiles of every Verilator
+model draw on the make job server. The top-level model is the longest build,
+and its tests can start only when it is done, so it is started at once. The
+unit builds, lint, elaboration, the proofs and the mutant builds run beside
+it. Each unit starts its tests as soon as its own build is done, and the
+top-level tests start with the longest. ``make coverage`` waits for
+``make test`` and only merges and reports.
 
 6.2 Cost of the steps
 =====================
@@ -555,45 +563,84 @@ Top-level model, Verilator conversion        ``make test-top``                 1
 Top-level tests, 112 runs without coverage   ``make test-top``                 2,942     0.1
 ===========================================  ================================  ========  ===========
 
-The conversion figure is the one that Verilator reports for the build with
-coverage, which converted in 165 s of wall time on three threads. The test
-figure was measured on a model of this RTL built without coverage. Even the
-shortest top-level tests take 11 to 17 CPU seconds each, and the two
-200,000-cycle error injection runs are the longest single tests.
+The conversion figure is the one that Verilator reports for the single
+model with coverage, which converted in 165 s of wall time on three threads.
+The test figure was measured on a single model of this RTL built without
+coverage, in which even the shortest top-level tests took 11 to 17 CPU
+seconds each. Both rows were measured before the top-level build took the
+slice library of section 6.3.
 
-The following were not measured as a whole on this tree. The C++ compile of
-the top-level model with coverage did not finish on the shared machine. Its
-eight fast-path groups hold 17 MB to 25 MB of C++ each, compiled at ``-Os``,
-and those that were watched took from about 240 to more than 1,000 CPU
-seconds each under that load. The unit builds and tests with
-coverage, the proofs (``make formal``), the coverage merge, and the run time
-of the top-level tests on the model with coverage were not measured either.
+The top-level build before and after the slice library is compared in the
+following table. The builds were run by ``dv/run_tests.py`` on the shared
+machine with a load average of 35 to 45 on its eight cores, which stretches
+the wall times far more than the CPU times. The library build without
+coverage ran with four compiler jobs for each of its two models and the one
+with coverage with three jobs in all. The single model was converted by
+the ``make test`` run of the tree before the change, whose compile had not
+finished 27 minutes after it started, when the run was stopped.
 
-6.3 Size of the top-level model
-===============================
+==============================================  ==============  =============  ==============
+Step                                            Single model    Library        Library with
+                                                                               coverage
+==============================================  ==============  =============  ==============
+Generated C++, as Verilator reports it (MB)     229.5           23.3 + 44.6    25.5 + 52.2
+Conversion CPU, slice and top (s)               166.2           16.1 + 58.5    17.3 + 41.5
+Conversion memory, largest run (MB)             1,592           418            440
+Whole build, wall (s)                           not finished    1,351          2,760
+Whole build, CPU (s)                            not measured    999            1,195
+==============================================  ==============  =============  ==============
 
-The Verilator model of the top-level testbench is about 223 MB of C++, and
-241 MB with coverage. About 170 MB of it is the class of ``crw_slice``,
-because Verilator writes the evaluation functions of the slice
-once for each of its eight instances (about 21 MB each) rather than sharing
-them. Each copy names signals of its own instance, among them the sampled
-values that the concurrent assertions keep and the crossbar link and memory
-response signals that drive it, so no two copies are the same. Marking the inputs of ``crw_slice`` public
-(``public_flat_rw``) removed the link references but left the eight copies.
+Five top-level tests were run on the library model without coverage, and all
+five passed. Their CPU times, as the simulator reports them, are given in the
+following table. The rest of the list was not run on the library model, and
+on the model with coverage only the runs of section 2.2 were made, so neither
+the time of ``make test`` nor the cost of coverage in it has been measured.
 
-Within one copy, the largest blocks are the loops of ``crw_trk`` over its 48
-trackers (the successor wake-up, the completion vector, the victim line
-compare and the issue mux) and the RAM simulation models of the ingress
-buffer and of the memory read and write line buffers. The effect of the loop
-unrolling limit on the conversion is given in the following table. With
-either lower limit, Verilator reports a combinational loop (UNOPTFLAT) through
-the compaction logic of ``crw_xbar_snp_in`` and evaluates it by iteration.
-Neither model was compiled or run, so the default is kept.
+==============================  ========  =========
+Test                            Cycles    CPU (s)
+==============================  ========  =========
+read_shared_miss_hit            4,401     4.0
+io_apb_idle                     4,509     5.3
+random_sram_flips               24,650    37.5
+random_shared_reset             30,486    36.3
+random_private_reset            32,794    40.6
+==============================  ========  =========
 
-===================  ==========  ===================
-``--unroll-count``   C++ (MB)    Conversion CPU (s)
-===================  ==========  ===================
-64 (default)         223         156
-32                   146         104
-8                    114         79
-===================  ==========  ===================
+6.3 Top-level build
+===================
+
+The top-level model is built in two steps by ``dv/run_tests.py``. The slice is
+first verilated on its own as a Verilator library (``--lib-create crw_slice``)
+from the files of ``dv/tb/slice.f``, the RTL and the RAM models, at its default
+configuration (``CrwCfgFull``), which is the one the testbench instantiates.
+The wrapper that Verilator writes for the library is also named ``crw_slice``.
+It is read ahead of the RTL in the top-level build, so it takes the place of
+the RTL slice, and the top-level model links the library. The eight slices
+then run one compiled model each, from one copy of the code, and a coverage
+point of the slice adds up over the eight. ``dv/tb/slice_lib.vlt`` waives the
+duplicate module and the configuration parameter that the wrapper does not
+take. The top-level model has its own simulation loop (``dv/tb/tb_main.cpp``),
+which writes the coverage file before the final processes run, because the
+final process of each wrapper deletes its library model. ``--flat`` builds the
+old single model instead, as the self-test needs.
+
+This is the scheme of a Verilator hierarchical build (``hier_block``), done in
+two steps because the hierarchical build of Verilator 5.052 fails on this
+design in three ways. It verilates a parameterized hierarchy block again
+inside the top. It stops with an internal error on a struct type parameter of
+the block, which ``crw_slice`` has four of. And the block's own run reads every
+input file and rejects the delays of the testbench package.
+
+Nothing outside ``crw_slice`` may name a signal inside it, because the top
+sees only the wrapper's ports. A file bound into the slice must be listed in
+``dv/tb/slice.f``. The diagnostic plusarg ``no_design_asserts`` calls
+``$assertoff(0, dut)`` in the top-level model, which is not expected to reach
+the assertions of the slice library (this was not tried). Each
+model also holds its own copy of every package variable, so the state of the
+RAM fault package (the registry of RAM models, the queue of flip, snapshot and
+diff requests and the flip census) is kept once, in
+``dv/models/crw_ram_fault_dpi.cpp``, behind the DPI imports of
+``crw_ram_fault_pkg``. The RAM models register and count their own flips, so
+the testbench binds nothing into them.
+
+The size and cost of the two builds are given in section 6.2.
