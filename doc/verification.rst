@@ -159,6 +159,27 @@ with it has not been run. Of the unit testbenches, five were built with
 coverage (pipe, datmem, io, trk and xbar) before the run was stopped, and
 their figures were not merged.
 
+On that model, 39 short and middle-sized top-level tests were then started
+and 25 had passed when the run was stopped, with none failed. Their coverage
+files were merged by the functions of ``dv/run_coverage.py``, outside
+``make coverage``, to show where tests are most needed. This merge is not the
+target figure, because it holds no unit test and about a fifth of the
+top-level list. It gave 97.6% of 4,382 RTL lines, 95.2% of 1,547 RTL branches
+and 331 of 502 cover bins. The files with the most missed lines and branches
+in it are given in the following table.
+
+================================  ============  ===============
+File                              Lines missed  Branches missed
+================================  ============  ===============
+rtl/slice/crw_trk.sv              37 of 541     14 of 159
+rtl/slice/crw_mnt_cmd.sv          10 of 69      12 of 47
+rtl/slice/crw_mem_rd.sv           9 of 182      6 of 92
+rtl/slice/crw_pipe_dwq.sv         7 of 132      6 of 48
+rtl/slice/crw_mnt_scrub.sv        8 of 22       4 of 8
+rtl/slice/crw_mem_wr.sv           4 of 122      6 of 53
+rtl/ras/crw_ras.sv                1 of 253      7 of 101
+================================  ============  ===============
+
 2.3 Cover points
 ================
 
