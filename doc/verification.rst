@@ -160,8 +160,9 @@ coverage (pipe, datmem, io, trk and xbar) before the run was stopped, and
 their figures were not merged.
 
 On that model, 39 short and middle-sized top-level tests were then started
-and 25 had passed when the run was stopped, with none failed. Their coverage
-files were merged by the functions of ``dv/run_coverage.py``, outside
+and 26 had passed when the run was stopped, with none failed. The coverage
+files of the first 25 were merged by the functions of ``dv/run_coverage.py``,
+outside
 ``make coverage``, to show where tests are most needed. This merge is not the
 target figure, because it holds no unit test and about a fifth of the
 top-level list. It gave 97.6% of 4,382 RTL lines, 95.2% of 1,547 RTL branches
