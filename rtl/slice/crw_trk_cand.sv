@@ -1,0 +1,99 @@
+// =============================================================================
+// crw_trk_cand.sv : Round-robin pick held one cycle ahead
+// =============================================================================
+
+module crw_trk_cand #(
+    parameter  int unsigned N    = 4,
+    localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    // eligible entries, and the subset that goes first
+    input  logic [   N-1:0] req_i,
+    input  logic [   N-1:0] first_i,
+    // the candidate is taken in this cycle
+    input  logic            take_i,
+    // candidate picked in an earlier cycle, still eligible
+    output logic            cand_valid_o,
+    output logic [   N-1:0] cand_o,
+    output logic [IdxW-1:0] cand_idx_o
+);
+
+  typedef logic [N-1:0] vec_t;
+
+  logic            valid_q;
+  vec_t            cand_q;
+  logic [IdxW-1:0] cand_idx_q;
+  vec_t            pick_in;
+  vec_t            pick_vec;
+  logic [IdxW-1:0] pick_idx;
+  logic            pick_valid;
+  logic            hold;
+  logic            cand_first;
+
+  // ===========================================================================
+  // Next candidate
+  // ===========================================================================
+
+  // The registered candidate is left out, because it is either taken now, no
+  // longer eligible or held
+  always_comb begin
+    pick_in = req_i & ~cand_q;
+    if ((pick_in & first_i) != '0) begin
+      pick_in = pick_in & first_i;
+    end
+  end
+
+  crw_trk_pick #(
+      .N(N)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (pick_in),
+      .advance_i  (!hold && pick_valid),
+      .gnt_o      (pick_vec),
+      .gnt_idx_o  (pick_idx),
+      .gnt_valid_o(pick_valid)
+  );
+
+  // ===========================================================================
+  // Candidate register
+  // ===========================================================================
+
+  // A candidate that is not taken stays, unless an entry of the first group
+  // waits behind one that is not
+  assign cand_valid_o = valid_q && ((cand_q & req_i) != '0);
+  assign cand_first = (cand_q & first_i) != '0;
+  assign hold = cand_valid_o && !take_i && (cand_first || ((req_i & first_i) == '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q    <= 1'b0;
+      cand_q     <= '0;
+      cand_idx_q <= '0;
+    end else if (!hold) begin
+      valid_q    <= pick_valid;
+      cand_q     <= pick_valid ? pick_vec : '0;
+      cand_idx_q <= pick_idx;
+    end
+  end
+
+  assign cand_o     = cand_valid_o ? cand_q : '0;
+  assign cand_idx_o = cand_idx_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_cand_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cand_q));
+  a_cand_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q == (cand_q != '0));
+  a_cand_idx :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> cand_q[cand_idx_q]);
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) take_i |-> cand_valid_o);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
