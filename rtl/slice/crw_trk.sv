@@ -217,7 +217,6 @@ module crw_trk
   trk_vec_t                     lock_ok_vec;
   trk_vec_t                     dlv_ok_vec;
   trk_vec_t                     wdata_ok_vec;
-  trk_vec_t                     set_busy;
 
   // allocation
   logic                         acc_valid;
@@ -383,104 +382,90 @@ module crw_trk
   // Entries
   // ===========================================================================
 
-  for (genvar i = 0; i < NumTrk; i++) begin : g_entry
-    localparam bit Victim = (i >= VicBase) && (i < VicBase + NumVic);
-
-    line_addr_t vic_line_in;
-
-    if (Victim) begin : g_victim_line
-      assign vic_line_in = vic_alloc_line[i-VicBase];
-    end else begin : g_no_victim_line
-      assign vic_line_in = '0;
-    end
-
-    assign set_busy[i] = hits_busy(set_idx_t'(line_vec[i]), busy_valid_i, busy_idx[0], busy_idx[1]);
-
-    crw_trk_entry #(
-        .Cfg       (Cfg),
-        .req_t     (req_t),
-        .pass_res_t(pass_res_t),
-        .Victim    (Victim)
-    ) u_entry (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .disabled_i       (disabled_i),
-        .alloc_i          (alloc_vec[i]),
-        .alloc_req_i      (req_i),
-        .vic_alloc_i      (vic_alloc_vec[i]),
-        .mnt_alloc_i      (mnt_alloc_vec[i]),
-        .vic_line_i       (vic_line_in),
-        .resume_i         (resume_vec[i]),
-        .self_i           (self_vec[i]),
-        .link_spec_i      (link_spec),
-        .link_match_i     (link_match),
-        .link_wait_i      (link_wait),
-        .link_iss_i       (iss_fire && (iss_src == IssLink)),
-        .link_tail_i      (link_tail[i]),
-        .link_target_i    (link_target[i]),
-        .link_idx_i       (link_idx),
-        .wake_i           (wake_vec[i]),
-        .move_i           (move_vec[i]),
-        .set_busy_i       (set_busy[i]),
-        .blocked_i        (blocked_q[i]),
-        .vic_hold_i       (vic_hold_q[i]),
-        .vic_wait_i       (vic_wait_vec[i]),
-        .iss_i            (iss_vec[i]),
-        .res_i            (res_vec[i]),
-        .res_fields_i     (res_i),
-        .res_left_i       (res_left),
-        .mbuf_free_i      (mbuf_free_i),
-        .dbid_i           (dbid_vec[i]),
-        .comp_i           (comp_vec[i]),
-        .wdata_i          (wdata_vec[i]),
-        .wdata_cancel_i   (wdata_cancel_i),
-        .mbuf_done_i      (mbuf_done_vec[i]),
-        .snp_done_i       (snp_done_vec[i]),
-        .snp_done_fwded_i (snp_done_fwded_i),
-        .snp_done_data_i  (snp_done_data_i),
-        .snp_done_poison_i(snp_done_poison_i),
-        .dlv_i            (dlv_vec[i]),
-        .unlock_i         (unlock_vec[i]),
-        .ack_valid_i      (ack_valid_i),
-        .ack_src_i        (ack_src_i),
-        .ack_txn_i        (ack_txn_i),
-        .line_o           (line_vec[i]),
-        .op_o             (op_vec[i]),
-        .src_o            (src_vec[i]),
-        .txn_o            (txn_vec[i]),
-        .merge_o          (merge_vec[i]),
-        .phase_o          (phase_vec[i]),
-        .grant_o          (grant_vec[i]),
-        .replay_o         (replay_vec[i]),
-        .wdata_o          (wdata_flag[i]),
-        .cancel_o         (cancel_vec[i]),
-        .as_read_o        (as_read_vec[i]),
-        .poison_o         (poison_vec[i]),
-        .passed_o         (passed_vec[i]),
-        .dbid_sent_o      (dbid_sent_vec[i]),
-        .lock_o           (lock_vec[i]),
-        .lock_set_o       (lock_set_vec[i]),
-        .lock_way_o       (lock_way_vec[i]),
-        .has_succ_o       (has_succ_vec[i]),
-        .succ_o           (succ_vec[i]),
-        .busy_o           (busy_vec[i]),
-        .active_o         (active_vec[i]),
-        .ready_o          (ready_vec[i]),
-        .dbid_req_o       (dbid_req[i]),
-        .comp_req_o       (comp_req[i]),
-        .done_o           (done_vec[i]),
-        .move_cand_o      (move_cand[i]),
-        .ack_hit_o        (ack_trk_vec[i]),
-        .pass_o           (pass_vec[i]),
-        .link_state_o     (link_state_vec[i]),
-        .wait_o           (wait_vec[i]),
-        .snp_o            (snp_vec[i]),
-        .kill_pend_o      (kill_pend_vec[i]),
-        .lock_ok_o        (lock_ok_vec[i]),
-        .dlv_ok_o         (dlv_ok_vec[i]),
-        .wdata_ok_o       (wdata_ok_vec[i])
-    );
-  end
+  crw_trk_state #(
+      .Cfg       (Cfg),
+      .req_t     (req_t),
+      .pass_res_t(pass_res_t)
+  ) u_state (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .disabled_i       (disabled_i),
+      .alloc_i          (alloc_vec),
+      .alloc_req_i      (req_i),
+      .vic_alloc_i      (vic_alloc_vec),
+      .mnt_alloc_i      (mnt_alloc_vec),
+      .vic_line_i       (vic_alloc_line),
+      .resume_i         (resume_vec),
+      .self_i           (self_vec),
+      .link_spec_i      (link_spec),
+      .link_match_i     (link_match),
+      .link_wait_i      (link_wait),
+      .link_iss_i       (iss_fire && (iss_src == IssLink)),
+      .link_tail_i      (link_tail[NumTrk-1:0]),
+      .link_target_i    (link_target[NumTrk-1:0]),
+      .link_idx_i       (link_idx),
+      .wake_i           (wake_vec),
+      .move_i           (move_vec),
+      .busy_valid_i     (busy_valid_i),
+      .busy_set_i       (busy_idx),
+      .blocked_i        (blocked_q),
+      .vic_hold_i       (vic_hold_q),
+      .vic_wait_i       (vic_wait_vec),
+      .iss_i            (iss_vec),
+      .res_i            (res_vec),
+      .res_fields_i     (res_i),
+      .res_left_i       (res_left),
+      .mbuf_free_i      (mbuf_free_i),
+      .dbid_i           (dbid_vec),
+      .comp_i           (comp_vec),
+      .wdata_i          (wdata_vec),
+      .wdata_cancel_i   (wdata_cancel_i),
+      .mbuf_done_i      (mbuf_done_vec),
+      .snp_done_i       (snp_done_vec),
+      .snp_done_fwded_i (snp_done_fwded_i),
+      .snp_done_data_i  (snp_done_data_i),
+      .snp_done_poison_i(snp_done_poison_i),
+      .dlv_i            (dlv_vec),
+      .unlock_i         (unlock_vec),
+      .ack_valid_i      (ack_valid_i),
+      .ack_src_i        (ack_src_i),
+      .ack_txn_i        (ack_txn_i),
+      .line_o           (line_vec),
+      .op_o             (op_vec),
+      .src_o            (src_vec),
+      .txn_o            (txn_vec),
+      .merge_o          (merge_vec),
+      .phase_o          (phase_vec),
+      .grant_o          (grant_vec),
+      .replay_o         (replay_vec),
+      .wdata_o          (wdata_flag),
+      .cancel_o         (cancel_vec),
+      .as_read_o        (as_read_vec),
+      .poison_o         (poison_vec),
+      .passed_o         (passed_vec),
+      .dbid_sent_o      (dbid_sent_vec),
+      .lock_o           (lock_vec),
+      .lock_set_o       (lock_set_vec),
+      .lock_way_o       (lock_way_vec),
+      .has_succ_o       (has_succ_vec),
+      .succ_o           (succ_vec),
+      .busy_o           (busy_vec),
+      .active_o         (active_vec),
+      .ready_o          (ready_vec),
+      .dbid_req_o       (dbid_req),
+      .comp_req_o       (comp_req),
+      .done_o           (done_vec),
+      .move_cand_o      (move_cand),
+      .ack_hit_o        (ack_trk_vec),
+      .pass_o           (pass_vec),
+      .link_state_o     (link_state_vec),
+      .wait_o           (wait_vec),
+      .snp_o            (snp_vec),
+      .kill_pend_o      (kill_pend_vec),
+      .lock_ok_o        (lock_ok_vec),
+      .dlv_ok_o         (dlv_ok_vec),
+      .wdata_ok_o       (wdata_ok_vec)
+  );
 
   // ===========================================================================
   // Victim pool

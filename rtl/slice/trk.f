@@ -3,6 +3,7 @@ rtl/slice/crw_trk_cand.sv
 rtl/slice/crw_trk_alloc.sv
 rtl/slice/crw_trk_cam.sv
 rtl/slice/crw_trk_entry.sv
+rtl/slice/crw_trk_state.sv
 rtl/slice/crw_trk_vic.sv
 rtl/slice/crw_trk_ackw.sv
 rtl/slice/crw_trk.sv

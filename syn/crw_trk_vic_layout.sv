@@ -1,0 +1,108 @@
+// =============================================================================
+// crw_trk_vic_layout.sv : victim-pool trackers at layout array sizes
+// =============================================================================
+
+module crw_trk_vic_layout
+  import crw_pkg::*;
+#(
+    localparam int unsigned NumTrkLayout =
+        CrwCfgLayout.TrkGen + CrwCfgLayout.TrkWb + CrwCfgLayout.TrkIo + CrwCfgLayout.TrkVic,
+    localparam int unsigned NumAckLayout = CrwCfgLayout.AckWait,
+    localparam int unsigned NumNodeLayout = NumTrkLayout + NumAckLayout,
+    localparam int unsigned NumVicLayout = CrwCfgLayout.TrkVic,
+    localparam int unsigned VicIdxWLayout = $clog2(NumVicLayout)
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic       [ NumTrkLayout-1:0] busy_i,
+    input  logic       [ NumTrkLayout-1:0] pass_i,
+    input  logic       [ NumTrkLayout-1:0] passed_i,
+    input  logic       [ NumTrkLayout-1:0] dbid_sent_i,
+    input  logic       [ NumTrkLayout-1:0] done_i,
+    input  logic       [NumNodeLayout-1:0] node_live_i,
+    input  line_addr_t                     node_line_i  [NumNodeLayout],
+    input  logic       [ NumAckLayout-1:0] ackw_live_i,
+    input  logic                           iss_fire_i,
+    input  logic                           res_valid_i,
+    input  pass_res_t                      res_i,
+    input  addr_t                          vic_addr_i,
+    input  core_vec_t                      vic_targets_i,
+    input  sf_own_e                        vic_own_i,
+    input  core_idx_t                      vic_owner_i,
+    output logic                           vic_free_o,
+    output dbid_t                          vic_trk_o,
+    input  logic                           mnt_valid_i,
+    input  mnt_req_t                       mnt_req_i,
+    output logic                           mnt_ready_o,
+    output logic                           mnt_live_o,
+    output logic       [ NumTrkLayout-1:0] vic_alloc_o,
+    output logic       [ NumTrkLayout-1:0] mnt_alloc_o,
+    output line_addr_t                     alloc_line_o [ NumVicLayout],
+    output logic       [ NumTrkLayout-1:0] self_o,
+    output logic       [ NumTrkLayout-1:0] resume_o,
+    output mnt_pass_e                      res_kind_o,
+    output logic       [ NumTrkLayout-1:0] vic_wait_o,
+    output logic       [ NumTrkLayout-1:0] blocked_o,
+    output logic       [ NumTrkLayout-1:0] vic_hold_o,
+    output logic       [ NumVicLayout-1:0] vic_live_o,
+    output line_addr_t                     vic_line_o   [ NumVicLayout],
+    output logic       [ NumTrkLayout-1:0] vic_first_o,
+    input  logic       [VicIdxWLayout-1:0] sel_i,
+    output logic       [ LineOffWidth-1:0] sel_offset_o,
+    output core_vec_t                      sel_targets_o,
+    output sf_own_e                        sel_own_o,
+    output core_idx_t                      sel_owner_o,
+    output mnt_pass_e                      sel_kind_o,
+    output llc_way_t                       sel_way_o,
+    output logic                           claim_o
+);
+
+  crw_trk_vic #(
+      .Cfg(CrwCfgLayout)
+  ) u_vic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .busy_i(busy_i),
+      .pass_i(pass_i),
+      .passed_i(passed_i),
+      .dbid_sent_i(dbid_sent_i),
+      .done_i(done_i),
+      .node_live_i(node_live_i),
+      .node_line_i(node_line_i),
+      .ackw_live_i(ackw_live_i),
+      .iss_fire_i(iss_fire_i),
+      .res_valid_i(res_valid_i),
+      .res_i(res_i),
+      .vic_addr_i(vic_addr_i),
+      .vic_targets_i(vic_targets_i),
+      .vic_own_i(vic_own_i),
+      .vic_owner_i(vic_owner_i),
+      .vic_free_o(vic_free_o),
+      .vic_trk_o(vic_trk_o),
+      .mnt_valid_i(mnt_valid_i),
+      .mnt_req_i(mnt_req_i),
+      .mnt_ready_o(mnt_ready_o),
+      .mnt_live_o(mnt_live_o),
+      .vic_alloc_o(vic_alloc_o),
+      .mnt_alloc_o(mnt_alloc_o),
+      .alloc_line_o(alloc_line_o),
+      .self_o(self_o),
+      .resume_o(resume_o),
+      .res_kind_o(res_kind_o),
+      .vic_wait_o(vic_wait_o),
+      .blocked_o(blocked_o),
+      .vic_hold_o(vic_hold_o),
+      .vic_live_o(vic_live_o),
+      .vic_line_o(vic_line_o),
+      .vic_first_o(vic_first_o),
+      .sel_i(sel_i),
+      .sel_offset_o(sel_offset_o),
+      .sel_targets_o(sel_targets_o),
+      .sel_own_o(sel_own_o),
+      .sel_owner_o(sel_owner_o),
+      .sel_kind_o(sel_kind_o),
+      .sel_way_o(sel_way_o),
+      .claim_o(claim_o)
+  );
+
+endmodule
