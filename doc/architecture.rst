@@ -351,7 +351,9 @@ Signal             Dir  Type                      Description
 Every transaction holds a tracker from acceptance to completion. An entry
 holds the line address, the request, the protocol state, and an optional way
 lock (set, way) that keeps the LLC way from being replaced while the tracker
-has a data-array access or a deferred write outstanding. The 48 entries are
+has a data-array access or a deferred write outstanding. Only the fields that
+a decision reads in every cycle are kept in the entry's flops, and the rest of
+the request is held in a table read by tracker index. The 48 entries are
 indexed by ``dbid`` and split into fixed pools, as given in the following
 table.
 
@@ -442,9 +444,15 @@ has arrived.
 The tracker offers one pass to P0 per cycle. Stored ready entries go first,
 victim trackers ahead of the others, then the request that arrived in the
 previous cycle once its CAM result is known to be clean, and then the request
-arriving in this cycle, which is offered speculatively. The CAM result of a speculative pass is registered, and
-on a match the pass is killed in P1 and becomes an aborted pass that applies
-only its error actions.
+arriving in this cycle, which is offered speculatively. The CAM result of a
+speculative pass is registered, and on a match the pass is killed in P1 and
+becomes an aborted pass that applies only its error actions. A stored entry is
+picked one cycle before it is offered, so that its request is read from the
+table at a registered index (section 6.1). It is therefore offered one cycle
+after it becomes ready. The linked and speculative offers carry their own
+copy of the request and are not delayed, so the first pass of an unloaded
+read is not affected. DBID and tracker Comp responses are picked in the same
+way and leave one cycle after their entry asks for them.
 Each pass reads the 16-bit way-lock mask of its set from the trackers. A
 locked way is not replaced, and a pass that would read or write a locked way
 aborts and is replayed.
@@ -1068,9 +1076,59 @@ wdata_cancel, phase, victim, as_read, grant, poison, targets}. The outcome
 lock, lock_set, lock_way, exp_snp, place_wdata, comp, as_read, grant,
 vic_alloc, vic_trk}, where status is PassDone, PassAbort or PassKilled. A done
 tracker waits for every expected event, moves into a CompAck-wait entry when
-only the CompAck remains, and completes when nothing remains. The request
-array is a packed vector of flops, so that synthesis never infers it as a
-memory.
+only the CompAck remains, and completes when nothing remains.
+
+The tracker is built from the modules given in the following table.
+
+=================  ========  ===================================================
+Module             Copies    Contents
+=================  ========  ===================================================
+crw_trk_alloc      1         Pool selection, reservations and rejections
+crw_trk_cam        1         Line compare of a new request and its queue link
+crw_trk_entry      48        State, flags, line, requester, operation, way lock,
+                             successor link of one tracker
+crw_trk_state      1         The entries and their set interlock compare
+crw_trk_vic        1         Victim-pool ordering, maintenance intake, victim
+                             fields
+crw_trk_ackw       1         CompAck-wait entries
+crw_trk_cand       2         Candidate registers of the issue and RSP picks
+crw_ram_flop       1         Request table, 48 rows of 15 bits
+=================  ========  ===================================================
+
+An entry keeps the line address (for the CAM, the set interlock and the
+victim compare), the requester and transaction ID (for the CompAck match and
+the RSP target), the operation with its merge and home-write flags, and its
+state. The request table holds the line offset, ``granted``, the partition and
+the atomic operation and width. A row is written in the cycle its request is
+accepted and is never written again while the tracker is live. A victim
+tracker has no row, and its line offset is kept in crw_trk_vic.
+
+The table has two read ports, each addressed by a candidate register. The
+read timing is given in the following table, where cycle t is the cycle in
+which the picker chooses the entry and loads the candidate register.
+
+=============  ============================  ==========================================
+Reader         Cycle t                       Cycle t+1
+=============  ============================  ==========================================
+Issue          round-robin pick over ready   table read at the register, entry checked
+               entries, victims first        against its ready bit, pass offered to P0
+RSP egress     round-robin pick over DBID    table read at the register, entry checked
+               and Comp requests, Comp       against its request bit, response loaded
+               first                         and merge-buffer entry taken with the DBID
+=============  ============================  ==========================================
+
+The candidate is checked again in cycle t+1 with that cycle's ready or request
+bit, which includes the set interlock, a pending CAM kill, the victim holds
+and the merge-buffer space. A candidate that has lost its eligibility in
+between is not offered, and the picker chooses again from the other entries
+in the same cycle. A candidate that is offered and not taken is held, so that
+an entry waiting for an even cycle or for egress space keeps its turn, unless
+a victim tracker is waiting behind a candidate that is not one. Reset clears
+both candidate registers, so nothing is read from a stale index after reset.
+An aborted pass returns its entry to Ready, and the replay reads the same
+table row again, because the row is written only at acceptance. The table
+rows are not reset, because a row is read only through a candidate whose
+entry has been accepted since reset.
 
 6.2 crw_tag
 -----------
@@ -1434,9 +1492,44 @@ slice top              2,194
 and SDC. crw_pipe, crw_tag, the two memory engines, the egress FIFO and the
 ingress buffer are each under 30,000 cells and route in about an hour each.
 crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
-(40,287 cells) and crw_trk (74,986 cells, of which 66,296 in the tracker module
-itself) are past the limit as single modules, so they must be split in the RTL
-or built with fewer trackers at layout size before they can be routed.
+(40,287 cells) is past the limit as a single module, so it must be split in
+the RTL before it can be routed.
+
+The tracker is split into its entries (crw_trk_state), its victim pool
+(crw_trk_vic) and the rest of crw_trk, which holds the CAM, the allocation, the
+CompAck-wait entries, the request table and the issue and RSP stages. Each of
+the first two has a layout wrapper (``make pnr PNR_UNIT=trk_state`` and
+``PNR_UNIT=trk_vic``), and ``PNR_UNIT=trk`` builds the whole tracker. The
+tracker alone at layout sizes synthesizes to the cells given in the following
+table, measured with ``PNR_UNIT=trk bash syn/run_flow.sh sta`` (the command of
+``make synth``) on the tree before the entries were grouped into crw_trk_state,
+so the entries are given as their sum.
+
+=========================  =======
+Module                     Cells
+=========================  =======
+crw_trk, own logic         24,695
+crw_trk_cam                4,106
+crw_trk_ackw               2,316
+crw_trk_alloc              1,002
+Request table              5,192
+Two candidate pickers      1,404
+48 crw_trk_entry           33,916
+crw_trk_vic                23,123
+Total                      95,754
+=========================  =======
+
+The rest of crw_trk, with its CAM, allocation, CompAck-wait entries, request
+table and pickers, has 38,715 cells. The worst setup slack of the tracker is
++419 ps at WC after floorplan-stage sizing, with no failing endpoint, on the
+path from ``res_i`` through an entry's completion and the CAM's link result
+into an entry's state, with the flow's input and output delays of 500 ps. The
+slice synthesis of ``make synth SYNTH_TOP=layout``, which gave 91,574 cells for
+crw_trk (66,296 in the tracker module), stopped sizing at -943 ps on a path
+into the tracker state. The slice has not been synthesized again with this
+tracker, so its paths between the tracker and the pipe are not timed. The
+largest single part is the victim pool, which compares the lines of its four
+trackers with the 56 CAM nodes in every cycle.
 
 The egress FIFO holds 5,028 bits in flops because it must present its head in
 the cycle it is addressed. A fakeregfile behind it would need a prefetch

@@ -354,7 +354,9 @@ eight jobs beside the rest of CI. Every named test passed with no fault
 selected, and all 43 mutants were killed. None is proved equivalent or waived.
 The run took 522 s of wall-clock time and 1,376 s of CPU time summed over its
 processes. The results are given in the following table, where the location is
-under ``rtl`` and gives the line of the draw.
+under ``rtl`` and gives the line of the draw. Rows 25 and 37 to 40 give the
+lines that their faults followed when the tracker was split into its entries
+and victim pool.
 
 ====  ==================================  ========  ======================  ========================
 ID    Location                            Kind      Test                    Result
@@ -383,7 +385,7 @@ ID    Location                            Kind      Test                    Resu
 22    slice/crw_atom.sv:189               data      atom_mixed              killed
 23    slice/crw_mem_rd.sv:482             data      mem_basic               killed
 24    slice/crw_tag.sv:335                data      small_clean             killed
-25    slice/crw_trk.sv:1027               data      victim_fields           killed
+25    slice/crw_trk_vic.sv:342            data      victim_fields           killed
 26    slice/crw_pipe_coh.sv:58            data      coh_rows                killed
 27    slice/crw_pipe_coh_io.sv:43         data      coh_rows                killed
 28    ras/crw_ras_err.sv:210              data      saturation              killed
@@ -395,10 +397,10 @@ ID    Location                            Kind      Test                    Resu
 34    xbar/crw_xbar_retry.sv:340          data      drop_reserved           killed
 35    slice/crw_snp.sv:133                control   answers                 killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean             killed
-37    slice/crw_trk.sv:796                control   same_line_pileup        killed
-38    slice/crw_trk.sv:1119               data      same_line_pileup        killed
-39    slice/crw_trk.sv:646                control   victim_fields           killed
-40    slice/crw_trk.sv:737                data      victim_fields           killed
+37    slice/crw_trk_entry.sv:321          control   same_line_pileup        killed
+38    slice/crw_trk.sv:736                data      same_line_pileup        killed
+39    slice/crw_trk_vic.sv:185            control   victim_fields           killed
+40    slice/crw_trk_vic.sv:282            data      victim_fields           killed
 41    xbar/crw_xbar_pick.sv:46            control   smoke                   killed
 42    xbar/crw_xbar_port.sv:150           data      smoke                   killed
 43    xbar/crw_xbar_port.sv:99            control   smoke                   killed
