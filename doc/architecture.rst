@@ -1520,7 +1520,10 @@ Total                      95,754
 =========================  =======
 
 The rest of crw_trk, with its CAM, allocation, CompAck-wait entries, request
-table and pickers, has 38,715 cells. The worst setup slack of the tracker is
+table and pickers, has 38,715 cells. The entries synthesized alone as
+crw_trk_state (``PNR_UNIT=trk_state bash syn/run_flow.sh sta``) have 34,889
+cells, of which 1,171 are the set interlock compares of crw_trk_state itself,
+and +1,164 ps of worst setup slack at WC after sizing. The worst setup slack of the tracker is
 +419 ps at WC after floorplan-stage sizing, with no failing endpoint, on the
 path from ``res_i`` through an entry's completion and the CAM's link result
 into an entry's state, with the flow's input and output delays of 500 ps. The

@@ -356,7 +356,9 @@ The run took 522 s of wall-clock time and 1,376 s of CPU time summed over its
 processes. The results are given in the following table, where the location is
 under ``rtl`` and gives the line of the draw. Rows 25 and 37 to 40 give the
 lines that their faults followed when the tracker was split into its entries
-and victim pool.
+and victim pool. Those five rows were run again on the split tracker
+(``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40``), and each is
+killed by the test named.
 
 ====  ==================================  ========  ======================  ========================
 ID    Location                            Kind      Test                    Result
