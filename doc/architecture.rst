@@ -1497,13 +1497,14 @@ the RTL before it can be routed.
 
 The tracker is split into its entries (crw_trk_state), its victim pool
 (crw_trk_vic) and the rest of crw_trk, which holds the CAM, the allocation, the
-CompAck-wait entries, the request table and the issue and RSP stages. Each of
-the first two has a layout wrapper (``make pnr PNR_UNIT=trk_state`` and
-``PNR_UNIT=trk_vic``), and ``PNR_UNIT=trk`` builds the whole tracker. The
-tracker alone at layout sizes synthesizes to the cells given in the following
-table, measured with ``PNR_UNIT=trk bash syn/run_flow.sh sta`` (the command of
-``make synth``) on the tree before the entries were grouped into crw_trk_state,
-so the entries are given as their sum.
+CompAck-wait entries, the request table and the issue and RSP stages. The
+entries and the victim pool each have a layout wrapper (``PNR_UNIT=trk_state``
+and ``PNR_UNIT=trk_vic``), and ``PNR_UNIT=trk`` builds the whole tracker. None
+of them has been placed and routed. The tracker alone at layout sizes
+synthesizes to the cells given in the following table, measured with
+``PNR_UNIT=trk bash syn/run_flow.sh sta`` (the command of ``make synth``) on
+the tree before the entries were grouped into crw_trk_state, so the entries
+are given as their sum.
 
 =========================  =======
 Module                     Cells
@@ -1520,19 +1521,22 @@ Total                      95,754
 =========================  =======
 
 The rest of crw_trk, with its CAM, allocation, CompAck-wait entries, request
-table and pickers, has 38,715 cells. The entries synthesized alone as
-crw_trk_state (``PNR_UNIT=trk_state bash syn/run_flow.sh sta``) have 34,889
-cells, of which 1,171 are the set interlock compares of crw_trk_state itself,
-and +1,164 ps of worst setup slack at WC after sizing. The worst setup slack of the tracker is
-+419 ps at WC after floorplan-stage sizing, with no failing endpoint, on the
-path from ``res_i`` through an entry's completion and the CAM's link result
-into an entry's state, with the flow's input and output delays of 500 ps. The
-slice synthesis of ``make synth SYNTH_TOP=layout``, which gave 91,574 cells for
-crw_trk (66,296 in the tracker module), stopped sizing at -943 ps on a path
-into the tracker state. The slice has not been synthesized again with this
-tracker, so its paths between the tracker and the pipe are not timed. The
-largest single part is the victim pool, which compares the lines of its four
-trackers with the 56 CAM nodes in every cycle.
+table and pickers, has 38,715 cells, but it has no wrapper of its own, because
+the flow builds a unit with every module below it. The entries synthesized
+alone as crw_trk_state (``PNR_UNIT=trk_state bash syn/run_flow.sh sta``) have
+34,889 cells, of which 1,171 are the set interlock compares of crw_trk_state
+itself, with +1,164 ps of worst setup slack at WC after sizing.
+
+The worst setup slack of the whole tracker is +419 ps at WC after
+floorplan-stage sizing, with no failing endpoint, on the path from ``res_i``
+through an entry's completion and the CAM's link result into an entry's
+state. These figures use the flow's input and output delays of 500 ps. The
+slice synthesis of ``make synth SYNTH_TOP=layout``, which gave 91,574 cells
+for crw_trk (66,296 in the tracker module), stopped sizing at -943 ps on a
+path into the tracker state. The slice has not been synthesized again with
+this tracker, so its paths between the tracker and the pipe are not timed.
+The largest single part is the victim pool, which compares the lines of its
+four trackers with the 56 CAM nodes in every cycle.
 
 The egress FIFO holds 5,028 bits in flops because it must present its head in
 the cycle it is addressed. A fakeregfile behind it would need a prefetch
