@@ -1525,7 +1525,8 @@ table and pickers, has 38,715 cells, but it has no wrapper of its own, because
 the flow builds a unit with every module below it. The entries synthesized
 alone as crw_trk_state (``PNR_UNIT=trk_state bash syn/run_flow.sh sta``) have
 34,889 cells, of which 1,171 are the set interlock compares of crw_trk_state
-itself, with +1,164 ps of worst setup slack at WC after sizing.
+itself, with +1,164 ps of worst setup slack at WC after sizing. The victim
+pool synthesized alone (``PNR_UNIT=trk_vic``) has 23,266 cells and +1,062 ps.
 
 The worst setup slack of the whole tracker is +419 ps at WC after
 floorplan-stage sizing, with no failing endpoint, on the path from ``res_i``
