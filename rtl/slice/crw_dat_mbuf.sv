@@ -54,63 +54,15 @@ module crw_dat_mbuf
 );
 
   localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned WordBits = 64;
+  localparam int unsigned WriteBeatW = BeatWidth + BeatBytes;
+  localparam int unsigned WriteRowW = BeatsPerLine * WriteBeatW;
+  localparam int unsigned InFlight = 2;
+  localparam int unsigned InFlightW = $clog2(InFlight + 1);
 
   typedef logic [EntryWidth-1:0] entry_idx_t;
   typedef logic [Entries-1:0] entry_vec_t;
-
-  // ===========================================================================
-  // Entries
-  // ===========================================================================
-
-  entry_vec_t       valid_q;
-  entry_vec_t       old_valid_q;
-  entry_vec_t       busy_q;
-  entry_vec_t       done_q;
-  entry_vec_t       merge_q;
-  dbid_t            trk_q               [Entries];
-  atom_op_e         op_q                [Entries];
-  logic             dw_q                [Entries];
-  logic       [5:0] offset_q            [Entries];
-  node_id_t         src_q               [Entries];
-  txn_id_t          txn_q               [Entries];
-  line_t            wdata_q             [Entries];
-  line_be_t         be_q                [Entries];
-  logic       [1:0] wpoison_q           [Entries];
-  line_t            line_q              [Entries];
-  entry_vec_t       poison_q;
-  beat_t            old_q               [Entries];
-  beat_be_t         old_be_q            [Entries];
-  entry_vec_t       old_poison_q;
-
-  entry_vec_t       wr_hit;
-  entry_vec_t       old_hit;
-  entry_vec_t       rd_hit;
-  entry_vec_t       out_hit;
-  entry_vec_t       push_hit;
-  entry_vec_t       release_hit;
-  entry_vec_t       free_vec;
-  entry_idx_t       free_idx;
-  entry_vec_t       ready_vec;
-  entry_idx_t       ready_idx;
-  logic             ready_any;
-
-  logic             atom_in_valid;
-  logic             atom_in_ready;
-  logic             atom_in_fire;
-  logic             atom_out_valid;
-  logic             atom_out_ready;
-  logic             atom_out_fire;
-  logic             atom_out_merge;
-  dbid_t            atom_out_trk;
-  line_t            atom_out_line;
-  logic             atom_out_poison;
-  logic             atom_out_write;
-  beat_t            atom_out_old;
-  beat_be_t         atom_out_old_be;
-  logic             atom_out_old_poison;
-  logic             atom_out_misaligned;
-  logic             atom_out_bad_op;
-  entry_idx_t       push_idx;
+  typedef logic [WordBits-1:0] word_t;
 
   function automatic entry_idx_t first_of(entry_vec_t vec);
     entry_idx_t index;
@@ -130,14 +82,45 @@ module crw_dat_mbuf
     return index;
   endfunction
 
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  entry_vec_t       valid_q;
+  entry_vec_t       old_seen_q;
+  entry_vec_t       old_valid_q;
+  entry_vec_t       busy_q;
+  entry_vec_t       done_q;
+  entry_vec_t       merge_q;
+  entry_vec_t       poison_q;
+  entry_vec_t       old_poison_q;
+  dbid_t            trk_q        [Entries];
+  atom_op_e         op_q         [Entries];
+  entry_vec_t       dw_q;
+  logic       [5:0] offset_q     [Entries];
+  node_id_t         src_q        [Entries];
+  txn_id_t          txn_q        [Entries];
+  logic       [1:0] wbeat_q      [Entries];
+  logic       [1:0] wpoison_q    [Entries];
+  word_t            old_q        [Entries];
+
+  entry_vec_t       wr_hit;
+  entry_vec_t       old_hit;
+  entry_vec_t       rd_hit;
+  entry_vec_t       push_hit;
+  entry_vec_t       release_hit;
+  entry_vec_t       free_vec;
+  entry_idx_t       free_idx;
+  entry_vec_t       ready_vec;
+  entry_idx_t       push_idx;
+
   // Lookups by tracker
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       wr_hit[entry] = valid_q[entry] && (trk_q[entry] == wr_idx_i);
-      old_hit[entry]     = valid_q[entry] && !old_valid_q[entry] &&
+      old_hit[entry]     = valid_q[entry] && !old_seen_q[entry] &&
                            (trk_q[entry] == egr_line_i.hdr.dbid);
       rd_hit[entry] = valid_q[entry] && (trk_q[entry] == rd_idx_i);
-      out_hit[entry] = valid_q[entry] && (trk_q[entry] == atom_out_trk);
       push_hit[entry] = valid_q[entry] && (trk_q[entry] == push_trk_i);
       release_hit[entry] = valid_q[entry] && release_i[trk_q[entry]];
       free_vec[entry] = !valid_q[entry];
@@ -145,31 +128,62 @@ module crw_dat_mbuf
     end
   end
 
-  assign free_o     = |free_vec;
-  assign free_idx   = first_of(free_vec);
-  assign ready_any  = |ready_vec;
-  assign ready_idx  = first_of(ready_vec);
-  assign push_idx   = index_of(push_hit);
+  assign free_o = |free_vec;
+  assign free_idx = first_of(free_vec);
+  assign push_idx = index_of(push_hit);
 
   // WriteData of a merge never reaches the ingress line, which may hold the old line
   assign wr_claim_o = wr_valid_i && wr_wdata_i && (|wr_hit);
 
   // ===========================================================================
-  // Old line
+  // WriteData storage
+  // ===========================================================================
+
+  // One row per entry, each beat with its byte enables, written beat by beat
+  logic                       wram_rd_req;
+  entry_idx_t                 wram_rd_idx;
+  logic       [WriteRowW-1:0] wram_rd_row;
+  entry_idx_t                 wram_wr_idx;
+  logic       [WriteRowW-1:0] wram_wr_mask;
+
+  assign wram_wr_idx = index_of(wr_hit);
+  assign wram_wr_mask = wr_beat_i ? {{WriteBeatW{1'b1}}, {WriteBeatW{1'b0}}} :
+      {{WriteBeatW{1'b0}}, {WriteBeatW{1'b1}}};
+
+  crw_ram_rf #(
+      .Depth(Entries),
+      .Width(WriteRowW)
+  ) u_wram (
+      .clk      (clk),
+      .rd_req_i (wram_rd_req),
+      .rd_addr_i(wram_rd_idx),
+      .rd_data_o(wram_rd_row),
+      .wr_req_i (wr_claim_o),
+      .wr_addr_i(wram_wr_idx),
+      .wr_data_i({2{wr_be_i, wr_data_i}}),
+      .wr_mask_i(wram_wr_mask)
+  );
+
+  // ===========================================================================
+  // Old line arrival
   // ===========================================================================
 
   // The old line arrives as the CompData of the merge's read pass, or as the
   // ingress line read by that pass when a snoop collected it
-  logic       ibuf_rd_q     [2];
-  entry_vec_t ibuf_rd_hit_q [2];
-  logic       redirect_q    [2];
-  entry_idx_t redirect_idx_q[2];
+  logic       ibuf_rd_q       [2];
+  entry_vec_t ibuf_rd_hit_q   [2];
+  logic       redirect_q      [2];
+  entry_idx_t redirect_idx_q  [2];
   logic       ibuf_old;
   entry_vec_t ibuf_old_hit;
+  logic       egr_old_poison;
+  logic       ibuf_old_poison;
 
-  assign egr_claim_o  = egr_push_i && (|old_hit);
-  assign ibuf_old     = ibuf_rd_q[1] && ibuf_valid_i;
-  assign ibuf_old_hit = ibuf_rd_q[1] ? ibuf_rd_hit_q[1] : '0;
+  assign egr_claim_o     = egr_push_i && (|old_hit);
+  assign ibuf_old_hit    = (ibuf_rd_q[1] && ibuf_valid_i) ? (ibuf_rd_hit_q[1] & ~old_seen_q) : '0;
+  assign ibuf_old        = |ibuf_old_hit;
+  assign egr_old_poison  = egr_line_i.poison_lo || egr_line_i.poison_hi;
+  assign ibuf_old_poison = ibuf_poison_i || fetch_poison_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,7 +197,7 @@ module crw_dat_mbuf
       redirect_idx_q[1] <= '0;
     end else begin
       ibuf_rd_q[0]      <= rd_valid_i && rd_pass_o;
-      ibuf_rd_hit_q[0]  <= rd_hit & ~old_valid_q;
+      ibuf_rd_hit_q[0]  <= rd_hit & ~old_seen_q;
       ibuf_rd_q[1]      <= ibuf_rd_q[0];
       ibuf_rd_hit_q[1]  <= ibuf_rd_hit_q[0];
       redirect_q[0]     <= rd_valid_i && !rd_pass_o;
@@ -194,123 +208,175 @@ module crw_dat_mbuf
   end
 
   // ===========================================================================
-  // Entry state
+  // Line storage
   // ===========================================================================
+
+  // One row per entry holds the old line and then the result. The write port
+  // serves the egress claim first, then a held line, then an ingress line,
+  // then the unit's result. An ingress line that meets an egress claim waits
+  // in the hold register for the next cycle. The result waits in the unit.
+  logic       hold_q;
+  entry_idx_t hold_idx_q;
+  line_t      hold_line_q;
+  logic       hold_load;
+
+  logic       lram_wr_old;
+  logic       lram_wr_req;
+  entry_idx_t lram_wr_idx;
+  line_t      lram_wr_line;
+  logic       lram_rd_req;
+  entry_idx_t lram_rd_idx;
+  line_t      lram_rd_line;
+
+  logic       atom_out_valid;
+  logic       atom_out_ready;
+  logic       atom_out_fire;
+  logic       atom_out_merge;
+  dbid_t      atom_out_trk;
+  line_t      atom_out_line;
+  logic       atom_out_poison;
+  logic       atom_out_write;
+  beat_t      atom_out_old;
+  beat_be_t   atom_out_old_be;
+  logic       atom_out_old_poison;
+  logic       atom_out_misaligned;
+  logic       atom_out_bad_op;
+  entry_vec_t out_hit;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      out_hit[entry] = valid_q[entry] && (trk_q[entry] == atom_out_trk);
+    end
+  end
+
+  assign hold_load = ibuf_old && (egr_claim_o || hold_q);
+  assign atom_out_ready = !lram_wr_old;
+  assign atom_out_fire = atom_out_valid && atom_out_ready;
+
+  assign lram_wr_old = egr_claim_o || hold_q || ibuf_old;
+  assign lram_wr_req = lram_wr_old || atom_out_fire;
+
+  always_comb begin
+    if (egr_claim_o) begin
+      lram_wr_idx  = index_of(old_hit);
+      lram_wr_line = egr_line_i.data;
+    end else if (hold_q) begin
+      lram_wr_idx  = hold_idx_q;
+      lram_wr_line = hold_line_q;
+    end else if (ibuf_old) begin
+      lram_wr_idx  = index_of(ibuf_old_hit);
+      lram_wr_line = ibuf_data_i;
+    end else begin
+      lram_wr_idx  = index_of(out_hit);
+      lram_wr_line = atom_out_line;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q      <= '0;
-      old_valid_q  <= '0;
-      busy_q       <= '0;
-      done_q       <= '0;
-      merge_q      <= '0;
-      poison_q     <= '0;
-      old_poison_q <= '0;
-      for (int entry = 0; entry < Entries; entry++) begin
-        trk_q[entry]     <= '0;
-        op_q[entry]      <= AtomAdd;
-        dw_q[entry]      <= 1'b0;
-        offset_q[entry]  <= '0;
-        src_q[entry]     <= '0;
-        txn_q[entry]     <= '0;
-        be_q[entry]      <= '0;
-        wpoison_q[entry] <= '0;
-      end
+      hold_q     <= 1'b0;
+      hold_idx_q <= '0;
     end else begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (release_hit[entry]) begin
-          valid_q[entry] <= 1'b0;
-        end
-
-        if (alloc_i && (free_idx == entry_idx_t'(entry))) begin
-          valid_q[entry]     <= 1'b1;
-          old_valid_q[entry] <= 1'b0;
-          busy_q[entry]      <= 1'b0;
-          done_q[entry]      <= 1'b0;
-          merge_q[entry]     <= (alloc_req_i.op == ReqWriteUniquePtl);
-          poison_q[entry]    <= alloc_poison_i;
-          trk_q[entry]       <= alloc_trk_i;
-          op_q[entry]        <= alloc_req_i.atom_op;
-          dw_q[entry]        <= alloc_req_i.atom_dw;
-          offset_q[entry]    <= alloc_req_i.addr[5:0];
-          src_q[entry]       <= alloc_req_i.src;
-          txn_q[entry]       <= alloc_req_i.txn;
-          be_q[entry]        <= '0;
-          wpoison_q[entry]   <= '0;
-        end
-
-        if (wr_claim_o && wr_hit[entry]) begin
-          be_q[entry][wr_beat_i*BeatBytes+:BeatBytes] <= wr_be_i;
-          wpoison_q[entry][wr_beat_i]                 <= wr_poison_i;
-        end
-
-        // Poison already carried by the entry is kept
-        if ((egr_claim_o && old_hit[entry]) || (ibuf_old && ibuf_old_hit[entry])) begin
-          old_valid_q[entry] <= 1'b1;
-        end
-        if (egr_claim_o && old_hit[entry]) begin
-          poison_q[entry] <= poison_q[entry] || egr_line_i.poison_lo || egr_line_i.poison_hi;
-        end else if (ibuf_old && ibuf_old_hit[entry]) begin
-          poison_q[entry] <= poison_q[entry] || ibuf_poison_i || fetch_poison_i;
-        end
-
-        if (atom_in_fire && (ready_idx == entry_idx_t'(entry))) begin
-          busy_q[entry] <= 1'b1;
-        end
-        if (atom_out_fire && out_hit[entry]) begin
-          busy_q[entry]       <= 1'b0;
-          done_q[entry]       <= 1'b1;
-          poison_q[entry]     <= atom_out_poison;
-          old_poison_q[entry] <= atom_out_old_poison;
-        end
+      if (hold_load) begin
+        hold_q     <= 1'b1;
+        hold_idx_q <= index_of(ibuf_old_hit);
+      end else if (!egr_claim_o) begin
+        hold_q <= 1'b0;
       end
     end
   end
 
-  // Line storage, written whole by the egress and ingress claims and the result
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      if (wr_claim_o && wr_hit[entry]) begin
-        wdata_q[entry][wr_beat_i*BeatWidth+:BeatWidth] <= wr_data_i;
-      end
-      if (egr_claim_o && old_hit[entry]) begin
-        line_q[entry] <= egr_line_i.data;
-      end else if (ibuf_old && ibuf_old_hit[entry]) begin
-        line_q[entry] <= ibuf_data_i;
-      end else if (atom_out_fire && out_hit[entry]) begin
-        line_q[entry] <= atom_out_line;
-      end
-      if (atom_out_fire && out_hit[entry]) begin
-        old_q[entry]    <= atom_out_old;
-        old_be_q[entry] <= atom_out_old_be;
-      end
+    if (hold_load) begin
+      hold_line_q <= ibuf_data_i;
     end
   end
 
+  crw_ram_rf #(
+      .Depth(Entries),
+      .Width(LineWidth)
+  ) u_lram (
+      .clk      (clk),
+      .rd_req_i (lram_rd_req),
+      .rd_addr_i(lram_rd_idx),
+      .rd_data_o(lram_rd_line),
+      .wr_req_i (lram_wr_req),
+      .wr_addr_i(lram_wr_idx),
+      .wr_data_i(lram_wr_line),
+      .wr_mask_i('1)
+  );
+
   // ===========================================================================
-  // Atomic unit
+  // Operation issue
   // ===========================================================================
 
-  assign atom_in_valid = ready_any;
-  assign atom_in_fire  = atom_in_valid && atom_in_ready;
+  // The placement read takes the line port first. An operation reads both
+  // rows of a ready entry and meets the unit two cycles later. At most two
+  // are in flight, so a result held for the write port never blocks one.
+  logic                       redirect_rd;
+  logic                       issue;
+  entry_idx_t                 issue_idx;
+  logic                       issue_q       [2];
+  entry_idx_t                 issue_idx_q   [2];
+  logic       [InFlightW-1:0] in_flight_q;
+  logic                       atom_in_ready;
+  entry_idx_t                 in_idx;
+  line_t                      in_wdata;
+  line_be_t                   in_be;
+
+  assign redirect_rd = rd_valid_i && !rd_pass_o;
+  assign issue_idx   = first_of(ready_vec);
+  assign issue       = (|ready_vec) && !redirect_rd && (in_flight_q < InFlightW'(InFlight));
+
+  assign lram_rd_req = redirect_rd || issue;
+  assign lram_rd_idx = redirect_rd ? index_of(rd_hit) : issue_idx;
+  assign wram_rd_req = issue;
+  assign wram_rd_idx = issue_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q[0]     <= 1'b0;
+      issue_q[1]     <= 1'b0;
+      issue_idx_q[0] <= '0;
+      issue_idx_q[1] <= '0;
+      in_flight_q    <= '0;
+    end else begin
+      issue_q[0]     <= issue;
+      issue_q[1]     <= issue_q[0];
+      issue_idx_q[0] <= issue_idx;
+      issue_idx_q[1] <= issue_idx_q[0];
+      in_flight_q    <= in_flight_q + InFlightW'(issue) - InFlightW'(atom_out_fire);
+    end
+  end
+
+  assign in_idx = issue_idx_q[1];
+
+  // Enables of a beat that never arrived read as clear
+  always_comb begin
+    for (int beat = 0; beat < BeatsPerLine; beat++) begin
+      in_wdata[beat*BeatWidth+:BeatWidth] = wram_rd_row[beat*WriteBeatW+:BeatWidth];
+      in_be[beat*BeatBytes+:BeatBytes] = wbeat_q[in_idx][beat] ?
+          wram_rd_row[beat*WriteBeatW+BeatWidth+:BeatBytes] : '0;
+    end
+  end
 
   crw_atom #(
       .Cfg(Cfg)
   ) u_atom (
       .clk             (clk),
       .rst_n           (rst_n),
-      .in_valid_i      (atom_in_valid),
+      .in_valid_i      (issue_q[1]),
       .in_ready_o      (atom_in_ready),
-      .in_merge_i      (merge_q[ready_idx]),
-      .in_trk_i        (trk_q[ready_idx]),
-      .in_line_i       (line_q[ready_idx]),
-      .in_poison_i     (poison_q[ready_idx]),
-      .in_op_i         (op_q[ready_idx]),
-      .in_dw_i         (dw_q[ready_idx]),
-      .in_offset_i     (offset_q[ready_idx]),
-      .in_wdata_i      (wdata_q[ready_idx]),
-      .in_be_i         (be_q[ready_idx]),
-      .in_wpoison_i    (wpoison_q[ready_idx]),
+      .in_merge_i      (merge_q[in_idx]),
+      .in_trk_i        (trk_q[in_idx]),
+      .in_line_i       (lram_rd_line),
+      .in_poison_i     (poison_q[in_idx]),
+      .in_op_i         (op_q[in_idx]),
+      .in_dw_i         (dw_q[in_idx]),
+      .in_offset_i     (offset_q[in_idx]),
+      .in_wdata_i      (in_wdata),
+      .in_be_i         (in_be),
+      .in_wpoison_i    (wpoison_q[in_idx]),
       .out_valid_o     (atom_out_valid),
       .out_ready_i     (atom_out_ready),
       .out_merge_o     (atom_out_merge),
@@ -325,10 +391,97 @@ module crw_dat_mbuf
       .out_bad_op_o    (atom_out_bad_op)
   );
 
-  // The old value of an atomic stays in the entry until its placement pass sends it
-  assign atom_out_ready = 1'b1;
-  assign atom_out_fire  = atom_out_valid && atom_out_ready;
+  assign done_valid_o = atom_out_fire;
+  assign done_trk_o   = atom_out_trk;
 
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q      <= '0;
+      old_seen_q   <= '0;
+      old_valid_q  <= '0;
+      busy_q       <= '0;
+      done_q       <= '0;
+      merge_q      <= '0;
+      poison_q     <= '0;
+      old_poison_q <= '0;
+      dw_q         <= '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        trk_q[entry]     <= '0;
+        op_q[entry]      <= AtomAdd;
+        offset_q[entry]  <= '0;
+        src_q[entry]     <= '0;
+        txn_q[entry]     <= '0;
+        wbeat_q[entry]   <= '0;
+        wpoison_q[entry] <= '0;
+        old_q[entry]     <= '0;
+      end
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (release_hit[entry]) begin
+          valid_q[entry] <= 1'b0;
+        end
+
+        if (alloc_i && (free_idx == entry_idx_t'(entry))) begin
+          valid_q[entry]     <= 1'b1;
+          old_seen_q[entry]  <= 1'b0;
+          old_valid_q[entry] <= 1'b0;
+          busy_q[entry]      <= 1'b0;
+          done_q[entry]      <= 1'b0;
+          merge_q[entry]     <= (alloc_req_i.op == ReqWriteUniquePtl);
+          poison_q[entry]    <= alloc_poison_i;
+          trk_q[entry]       <= alloc_trk_i;
+          op_q[entry]        <= alloc_req_i.atom_op;
+          dw_q[entry]        <= alloc_req_i.atom_dw;
+          offset_q[entry]    <= alloc_req_i.addr[5:0];
+          src_q[entry]       <= alloc_req_i.src;
+          txn_q[entry]       <= alloc_req_i.txn;
+          wbeat_q[entry]     <= '0;
+          wpoison_q[entry]   <= '0;
+        end
+
+        if (wr_claim_o && wr_hit[entry]) begin
+          wbeat_q[entry][wr_beat_i]   <= 1'b1;
+          wpoison_q[entry][wr_beat_i] <= wr_poison_i;
+        end
+
+        // Poison already carried by the entry is kept
+        if (egr_claim_o && old_hit[entry]) begin
+          old_seen_q[entry] <= 1'b1;
+          poison_q[entry]   <= poison_q[entry] || egr_old_poison;
+        end else if (ibuf_old_hit[entry]) begin
+          old_seen_q[entry] <= 1'b1;
+          poison_q[entry]   <= poison_q[entry] || ibuf_old_poison;
+        end
+
+        // Ready once the line is in its row, from the cycle after the write
+        if (lram_wr_old && (lram_wr_idx == entry_idx_t'(entry))) begin
+          old_valid_q[entry] <= 1'b1;
+        end
+
+        if (issue && (issue_idx == entry_idx_t'(entry))) begin
+          busy_q[entry] <= 1'b1;
+        end
+        if (atom_out_fire && out_hit[entry]) begin
+          busy_q[entry]       <= 1'b0;
+          done_q[entry]       <= 1'b1;
+          poison_q[entry]     <= atom_out_poison;
+          old_poison_q[entry] <= atom_out_old_poison;
+          old_q[entry]        <= atom_out_old[WordBits-1:0];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Atomic CompData
+  // ===========================================================================
+
+  // The old value is 64 bits and leaves in the cycle its pass asks for it, so
+  // it is kept in flops
   always_comb begin
     push_line_o           = '0;
     push_line_o.hdr.op    = DatCompData;
@@ -340,22 +493,19 @@ module crw_dat_mbuf
     push_line_o.hdr.beat  = 1'b0;
     push_line_o.hdr.last  = 1'b1;
     push_line_o.hdr.err   = RespOk;
-    push_line_o.hdr.be    = old_be_q[push_idx];
+    push_line_o.hdr.be    = dw_q[push_idx] ? beat_be_t'(8'hFF) : beat_be_t'(4'hF);
     push_line_o.one_beat  = 1'b1;
     push_line_o.poison_lo = old_poison_q[push_idx];
     push_line_o.poison_hi = old_poison_q[push_idx];
     push_line_o.data      = line_t'(old_q[push_idx]);
   end
 
-  assign done_valid_o = atom_out_fire;
-  assign done_trk_o   = atom_out_trk;
-
   // ===========================================================================
   // Result reads
   // ===========================================================================
 
   // The placement pass reads the result here, and the ingress line is left idle
-  assign rd_pass_o    = !(|(rd_hit & done_q));
+  assign rd_pass_o = !(|(rd_hit & done_q));
 
   always_comb begin
     rd_valid_o  = ibuf_valid_i;
@@ -364,7 +514,7 @@ module crw_dat_mbuf
     rd_poison_o = ibuf_poison_i;
     if (redirect_q[1]) begin
       rd_valid_o  = 1'b1;
-      rd_data_o   = line_q[redirect_idx_q[1]];
+      rd_data_o   = lram_rd_line;
       rd_be_o     = '1;
       rd_poison_o = poison_q[redirect_idx_q[1]];
     end
@@ -385,7 +535,8 @@ module crw_dat_mbuf
   // Operation errors are answered in the filter pass and never reach the unit
   logic unused_out;
   assign unused_out = ^{atom_out_write, atom_out_misaligned, atom_out_bad_op, alloc_req_i,
-                        egr_line_i.one_beat, atom_out_merge};
+                        egr_line_i.one_beat, atom_out_merge, atom_out_old_be,
+                        atom_out_old[BeatWidth-1:WordBits]};
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_i |-> free_o);
@@ -399,12 +550,26 @@ module crw_dat_mbuf
   a_no_double_old :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(egr_claim_o && ibuf_old && ((old_hit & ibuf_old_hit) != '0)));
+  a_hold_one_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ibuf_old && egr_claim_o && hold_q));
+  a_unit_takes_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_q[1] |-> atom_in_ready);
+  a_issue_has_old :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> old_seen_q[issue_idx]);
   a_redirect_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(redirect_q[1] && ibuf_valid_i));
+  a_redirect_not_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(redirect_q[1] && issue_q[1]));
   a_push_done_atomic :
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> $onehot(
       push_hit
   ) && ((push_hit & done_q & ~merge_q) == push_hit));
+  a_out_old_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   atom_out_fire && !atom_out_merge |->
+                   atom_out_old_be == (dw_q[index_of(
+      out_hit
+  )] ? beat_be_t'(8'hFF) : beat_be_t'(4'hF)));
   a_no_error :
   assert property (@(posedge clk) disable iff (!rst_n)
                    atom_out_valid |-> !atom_out_misaligned && !atom_out_bad_op && atom_out_write);
