@@ -41,9 +41,9 @@ module crw_mem_wr
 );
 
   localparam int unsigned CountWidth = $clog2(Entries + 1);
-  localparam int unsigned BeatDepth = 4;
-  localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
-  localparam int unsigned OwedWidth = $clog2(BeatDepth + 3);
+  localparam int unsigned HeadDepth = 2;
+  localparam int unsigned HeadCountW = $clog2(HeadDepth + 1);
+  localparam int unsigned OwedWidth = $clog2(HeadDepth + 3);
   localparam int unsigned ErrDepth = 2;
   localparam int unsigned BufErrDepth = 4;
 
@@ -252,13 +252,17 @@ module crw_mem_wr
   logic   [           1:0] beat_valid_q;
   logic   [           1:0] beat_index_q;
   logic   [           1:0] beat_poison_q;
-  logic                    beat_fifo_empty;
-  logic   [BeatCountW-1:0] beat_fifo_count;
-  logic                    beat_push;
-  axi_w_t                  beat_push_data;
+  logic                    beat_arrive;
+  axi_w_t                  beat_arrive_data;
+  logic                    w_fire;
   logic   [ OwedWidth-1:0] beats_owed;
-  idx_t                    beat_entry_q    [2];
+  idx_t                    beat_entry_q     [        2];
   logic                    buf_err_empty;
+  axi_w_t                  head_q           [HeadDepth];
+  logic   [HeadCountW-1:0] head_count_q;
+  logic                    head_empty;
+  logic                    head_push;
+  logic                    head_pop;
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
   crw_fifo #(
@@ -277,11 +281,13 @@ module crw_mem_wr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Beats in the FIFO or still in the buffer read
-  assign beats_owed  = OwedWidth'(beat_fifo_count) + OwedWidth'($countones(beat_valid_q));
-  assign wbuf_rd_req = !order_empty && (beats_owed < OwedWidth'(BeatDepth)) && buf_err_empty;
+  // Beats held at the head or still in the buffer read. A beat leaving in
+  // this cycle frees its place, so reads follow one per cycle while W is ready.
+  assign beats_owed = OwedWidth'(head_count_q) + OwedWidth'($countones(beat_valid_q));
+  assign wbuf_rd_req = !order_empty && (beats_owed - OwedWidth'(w_fire) < OwedWidth'(HeadDepth)) &&
+                       buf_err_empty;
   assign wbuf_rd_idx = order_head;
-  assign order_pop   = wbuf_rd_req && rd_beat_q;
+  assign order_pop = wbuf_rd_req && rd_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +307,7 @@ module crw_mem_wr
     beat_entry_q  <= '{order_head, beat_entry_q[0]};
   end
 
-  assign beat_push = beat_valid_q[1];
+  assign beat_arrive = beat_valid_q[1];
 
   logic  [BeatCodeW-1:0] beat_code;
   beat_t                 beat_data;
@@ -319,31 +325,45 @@ module crw_mem_wr
   );
 
   always_comb begin
-    beat_push_data = '0;
-    beat_push_data.data = beat_data;
-    beat_push_data.strb = '1;
-    beat_push_data.last = beat_index_q[1];
-    beat_push_data.user = AxiUserWidth'(beat_poison_q[1] || beat_ue);
+    beat_arrive_data = '0;
+    beat_arrive_data.data = beat_data;
+    beat_arrive_data.strb = '1;
+    beat_arrive_data.last = beat_index_q[1];
+    beat_arrive_data.user = AxiUserWidth'(beat_poison_q[1] || beat_ue);
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-  crw_fifo #(
-      .data_t(axi_w_t),
-      .Depth (BeatDepth)
-  ) u_beats (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (beat_push),
-      .push_data_i(beat_push_data),
-      .full_o     (),
-      .pop_i      (w_valid_o && w_ready_i),
-      .pop_data_o (w_o),
-      .empty_o    (beat_fifo_empty),
-      .count_o    (beat_fifo_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // ===========================================================================
+  // W head
+  // ===========================================================================
 
-  assign w_valid_o = !beat_fifo_empty;
+  // The write buffer is the beat store. A beat leaves from the buffer read
+  // when nothing waits ahead of it, and otherwise from the two head
+  // registers, which the read credit above keeps from overflowing.
+  assign head_empty = (head_count_q == '0);
+  assign w_valid_o  = !head_empty || beat_arrive;
+  assign w_o        = head_empty ? beat_arrive_data : head_q[0];
+  assign w_fire     = w_valid_o && w_ready_i;
+  assign head_pop   = !head_empty && w_ready_i;
+  assign head_push  = beat_arrive && !(head_empty && w_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_count_q <= '0;
+    end else begin
+      head_count_q <= head_count_q + HeadCountW'(head_push) - HeadCountW'(head_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop) begin
+      head_q[0] <= (head_push && (head_count_q == HeadCountW'(1))) ? beat_arrive_data : head_q[1];
+    end else if (head_push && head_empty) begin
+      head_q[0] <= beat_arrive_data;
+    end
+    if (head_push && (head_count_q == HeadCountW'(head_pop ? 2 : 1))) begin
+      head_q[1] <= beat_arrive_data;
+    end
+  end
 
   // ===========================================================================
   // Write response
@@ -546,8 +566,11 @@ module crw_mem_wr
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid_i |-> (rsv_q != '0) || wr_rsv_i);
   a_reserve_available :
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsv_i |-> avail_q != '0);
-  a_beat_fifo_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) beats_owed <= OwedWidth'(BeatDepth));
+  a_beat_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_owed <= OwedWidth'(HeadDepth));
+  a_head_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_push |-> (head_count_q < HeadCountW'(HeadDepth)) || head_pop);
   a_buf_err_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
 
