@@ -54,9 +54,14 @@ module crw_mem_rd
 
   localparam int unsigned CountWidth = $clog2(Slots + 1);
   localparam int unsigned ErrDepth = 2;
+  localparam int unsigned ArDepth = 3;
+  localparam int unsigned ArCountW = $clog2(ArDepth + 1);
+  localparam int unsigned LineCheckW = crw_ecc_pkg::secded_check_bits(LineAddrWidth);
+  localparam int unsigned LineCodeW = LineAddrWidth + LineCheckW;
 
-  // ERR_SYND of a read buffer error: bit 6 marks a line buffer
+  // ERR_SYND of a read buffer error: bit 6 marks a line buffer, bit 3 the slot table
   localparam logic [7:0] SyndReadBuffer = 8'h40;
+  localparam logic [7:0] SyndSlotTable = 8'h48;
   localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
   localparam int unsigned BeatCodeW = (BeatWidth / WordWidth) * (WordWidth + CheckWidth);
   localparam int unsigned RbufWidth = BeatsPerLine * BeatCodeW;
@@ -66,6 +71,23 @@ module crw_mem_rd
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [WrIdxWidth-1:0] wr_idx_t;
+
+  typedef struct packed {
+    slot_t      slot;
+    line_addr_t line;
+  } ar_entry_t;
+
+  typedef struct packed {
+    slot_t     slot;
+    axi_resp_e resp;
+  } rsp_err_t;
+
+  typedef enum logic [1:0] {
+    LookNone,
+    LookBuf,
+    LookRsp,
+    LookAr
+  } look_e;
 
   typedef enum logic [2:0] {
     SlotFree,
@@ -78,15 +100,13 @@ module crw_mem_rd
     SlotDone
   } slot_state_e;
 
-  slot_state_e             state_q        [Slots];
-  wr_idx_t                 hold_idx_q     [Slots];
+  slot_state_e             state_q       [Slots];
+  wr_idx_t                 hold_idx_q    [Slots];
   logic        [Slots-1:0] beat_q;
-  axi_resp_e               resp_q         [Slots];
+  axi_resp_e               resp_q        [Slots];
   logic        [Slots-1:0] poison_lo_q;
   logic        [Slots-1:0] poison_hi_q;
-  line_addr_t              ar_slot_line;
-  line_addr_t              r_slot_line;
-  line_addr_t              rbuf_slot_line;
+  logic        [Slots-1:0] rsp_pend_q;
   dbid_t                   fill_slot_trk;
   dbid_t                   r_slot_trk;
   dbid_t                   in_slot_trk;
@@ -97,6 +117,12 @@ module crw_mem_rd
   slot_t                   alloc_slot;
   logic                    accept;
 
+  look_e                   look;
+  look_e                   look_q        [    2];
+  logic                    look_ar;
+  logic                    look_rsp;
+  line_addr_t              line_rd;
+
   // ===========================================================================
   // Slot allocation
   // ===========================================================================
@@ -105,7 +131,7 @@ module crw_mem_rd
     for (int slot = 0; slot < Slots; slot++) begin
       free_vec[slot]   = (state_q[slot] == SlotFree);
       ready_vec[slot]  = (state_q[slot] == SlotReady);
-      filled_vec[slot] = (state_q[slot] == SlotFilled);
+      filled_vec[slot] = (state_q[slot] == SlotFilled) && !rsp_pend_q[slot];
     end
   end
 
@@ -126,14 +152,22 @@ module crw_mem_rd
   // AR issue
   // ===========================================================================
 
-  logic       [Slots-1:0] ar_gnt;
-  slot_t                  ar_gnt_idx;
-  logic                   ar_gnt_valid;
-  logic                   ar_load;
-  logic                   ar_direct;
-  logic                   ar_fire;
-  slot_t                  ar_slot_q;
-  line_addr_t             ar_line_q;
+  logic       [   Slots-1:0] ar_gnt;
+  slot_t                     ar_gnt_idx;
+  logic                      ar_gnt_valid;
+  logic                      ar_load;
+  logic                      ar_direct;
+  logic                      ar_fire;
+  slot_t                     ar_slot_q;
+  line_addr_t                ar_line_q;
+  logic                      ar_look_ok;
+  logic       [ArCountW-1:0] ar_looks;
+  slot_t                     ar_slot_look_q     [2];
+  logic                      ar_queue_push;
+  ar_entry_t                 ar_queue_push_data;
+  ar_entry_t                 ar_queue_head;
+  logic                      ar_queue_empty;
+  logic       [ArCountW-1:0] ar_queue_count;
 
   crw_rr_arb #(
       .N(Slots)
@@ -141,17 +175,44 @@ module crw_mem_rd
       .clk        (clk),
       .rst_n      (rst_n),
       .req_i      (ready_vec),
-      .advance_i  (ar_load),
+      .advance_i  (look_ar),
       .gnt_o      (ar_gnt),
       .gnt_idx_o  (ar_gnt_idx),
       .gnt_valid_o(ar_gnt_valid)
   );
 
-  assign ar_fire   = ar_valid_o && ar_ready_i;
-  assign ar_load   = ar_gnt_valid && (!ar_valid_o || ar_ready_i);
+  // A waiting slot reads its line from the slot table, and the line waits in
+  // the AR queue, which the lookups in flight may not overfill
+  assign ar_looks = ArCountW'(look_q[0] == LookAr) + ArCountW'(look_q[1] == LookAr);
+  assign ar_look_ok = ar_gnt_valid && ((ar_queue_count + ar_looks) < ArCountW'(ArDepth));
 
-  // A read accepted with no hold and no waiting slot loads AR in the same cycle
-  assign ar_direct = accept && !hold_i && !ar_gnt_valid && (!ar_valid_o || ar_ready_i);
+  assign ar_queue_push = (look_q[1] == LookAr);
+  assign ar_queue_push_data.slot = ar_slot_look_q[1];
+  assign ar_queue_push_data.line = line_rd;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // full is covered by the lookup count
+  crw_fifo #(
+      .data_t(ar_entry_t),
+      .Depth (ArDepth)
+  ) u_ar_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (ar_queue_push),
+      .push_data_i(ar_queue_push_data),
+      .full_o     (),
+      .pop_i      (ar_load),
+      .pop_data_o (ar_queue_head),
+      .empty_o    (ar_queue_empty),
+      .count_o    (ar_queue_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign ar_fire = ar_valid_o && ar_ready_i;
+  assign ar_load = !ar_queue_empty && (!ar_valid_o || ar_ready_i);
+
+  // A read accepted with no hold and nothing waiting loads AR in the same cycle
+  assign ar_direct = accept && !hold_i && !ar_gnt_valid && ar_queue_empty && (ar_looks == '0) &&
+                     (!ar_valid_o || ar_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +220,7 @@ module crw_mem_rd
       ar_slot_q  <= '0;
     end else if (ar_load) begin
       ar_valid_o <= 1'b1;
-      ar_slot_q  <= ar_gnt_idx;
+      ar_slot_q  <= ar_queue_head.slot;
     end else if (ar_direct) begin
       ar_valid_o <= 1'b1;
       ar_slot_q  <= alloc_slot;
@@ -170,7 +231,7 @@ module crw_mem_rd
 
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      ar_line_q <= ar_slot_line;
+      ar_line_q <= ar_queue_head.line;
     end else if (ar_direct) begin
       ar_line_q <= rd_line_i;
     end
@@ -202,8 +263,8 @@ module crw_mem_rd
   logic                      r_last_in;
   slot_t                     r_in_slot;
   logic                      r_in_beat0_q;
+  logic                      r_in_err;
   logic                      r_in_poison;
-  logic      [RbufWidth-1:0] rbuf_wr_mask;
   logic      [BeatCodeW-1:0] rbuf_wr_code;
   logic      [RbufWidth-1:0] rbuf_rd_row;
   logic      [RbufWidth-1:0] rbuf_rd_code;
@@ -212,10 +273,9 @@ module crw_mem_rd
 
   logic                      err_fifo_empty;
   logic                      buf_err_empty;
-  err_evt_t                  rsp_err_head;
+  rsp_err_t                  rsp_err_head;
+  rsp_err_t                  rsp_err_push_data;
   logic                      err_push;
-  err_evt_t                  err_push_data;
-  addr_t                     r_addr;
 
   // Beats stop while an error event waits, so none is lost
   assign r_ready_o = err_fifo_empty;
@@ -249,9 +309,7 @@ module crw_mem_rd
   assign r_in_poison = (r_in_beat0_q ? (r_q.user[0] || r_q.resp[1]) :
                         (poison_lo_q[r_in_slot] || resp_q[r_in_slot][1])) ||
                        r_i.user[0] || r_i.resp[1];
-
-  assign rbuf_wr_mask = r_second ? {{BeatCodeW{1'b1}}, {BeatCodeW{1'b0}}} :
-      {{BeatCodeW{1'b0}}, {BeatCodeW{1'b1}}};
+  assign r_in_err = (r_in_beat0_q ? r_q.resp[1] : resp_q[r_in_slot][1]) || r_i.resp[1];
 
   // SECDED per word, corrected on read and poisoned per beat on a double-bit error
   crw_beat_enc u_rbuf_enc (
@@ -259,19 +317,22 @@ module crw_mem_rd
       .code_o(rbuf_wr_code)
   );
 
-  crw_ram_1r1w #(
-      .Depth(Slots),
-      .Width(RbufWidth)
-  ) u_rbuf (
-      .clk      (clk),
-      .rd_req_i (rbuf_rd_valid_i),
-      .rd_addr_i(slot_t'(rbuf_rd_slot_i)),
-      .rd_data_o(rbuf_rd_row),
-      .wr_req_i (r_q_valid),
-      .wr_addr_i(r_slot),
-      .wr_data_i({rbuf_wr_code, rbuf_wr_code}),
-      .wr_mask_i(rbuf_wr_mask)
-  );
+  // One RAM per beat, so that the beat selects a RAM and no write mask
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_rbuf
+    crw_ram_1r1w #(
+        .Depth(Slots),
+        .Width(BeatCodeW)
+    ) u_rbuf (
+        .clk      (clk),
+        .rd_req_i (rbuf_rd_valid_i),
+        .rd_addr_i(slot_t'(rbuf_rd_slot_i)),
+        .rd_data_o(rbuf_rd_row[beat*BeatCodeW+:BeatCodeW]),
+        .wr_req_i (r_q_valid && (r_second == 1'(beat))),
+        .wr_addr_i(r_slot),
+        .wr_data_i(rbuf_wr_code),
+        .wr_mask_i('1)
+    );
+  end
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_rbuf_dec
     crw_beat_dec u_dec (
@@ -313,30 +374,23 @@ module crw_mem_rd
   // Read error events
   // ===========================================================================
 
-  assign r_addr   = {r_slot_line, LineOffWidth'(0)};
-  assign err_push = r_done && r_line_err;
-
-  always_comb begin
-    err_push_data            = '0;
-    err_push_data.src        = ErrSrcMem;
-    err_push_data.sev        = SevContained;
-    err_push_data.addr_valid = 1'b1;
-    err_push_data.addr       = r_addr;
-    err_push_data.set        = err_set_t'(llc_set_of(r_addr));
-    err_push_data.syndrome   = 8'(r_line_resp);
-  end
+  // The event waits with its slot and takes the line address from the slot
+  // table. The line's fill is held back until that lookup.
+  assign err_push               = r_done && r_line_err;
+  assign rsp_err_push_data.slot = r_slot;
+  assign rsp_err_push_data.resp = r_line_resp;
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
   crw_fifo #(
-      .data_t(err_evt_t),
+      .data_t(rsp_err_t),
       .Depth (ErrDepth)
   ) u_err (
       .clk        (clk),
       .rst_n      (rst_n),
       .push_i     (err_push),
-      .push_data_i(err_push_data),
+      .push_data_i(rsp_err_push_data),
       .full_o     (),
-      .pop_i      (err_ready_i && buf_err_empty && !err_fifo_empty),
+      .pop_i      (look_rsp),
       .pop_data_o (rsp_err_head),
       .empty_o    (err_fifo_empty),
       .count_o    ()
@@ -374,9 +428,12 @@ module crw_mem_rd
 
   // A line whose last beat is taken at the port with nothing else waiting is
   // offered in the next cycle, while that beat is still being written. A line
-  // that could not go early is offered after its last beat is written.
-  assign fill_direct = r_done_late && !fill_gnt_valid && (!fill_valid_o || fill_ready_i);
-  assign fill_early  = r_last_in && !fill_gnt_valid && !fill_direct &&
+  // that could not go early is offered after its last beat is written. A line
+  // with an error response waits until its event has read the slot's line
+  // address, so that the slot cannot be freed and taken again before that.
+  assign fill_direct = r_done_late && !r_line_err && !fill_gnt_valid &&
+                       (!fill_valid_o || fill_ready_i);
+  assign fill_early  = r_last_in && !r_in_err && !fill_gnt_valid && !fill_direct &&
                        (!fill_valid_o || fill_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -436,19 +493,157 @@ module crw_mem_rd
   // Line and tracker of each slot
   // ===========================================================================
 
-  crw_ram_flop #(
-      .data_t   (line_addr_t),
-      .Depth    (Slots),
-      .ReadPorts(3)
+  // The tracker of a slot is needed in the cycle its last beat arrives, so it
+  // stays in flops. The line address is read two cycles ahead of its use: a
+  // read buffer read looks up its slot for the error address, then a waiting
+  // response error, then a waiting AR.
+  slot_t                      line_rd_slot;
+  logic      [ LineCodeW-1:0] line_wr_code;
+  logic      [ LineCodeW-1:0] line_rd_code;
+  /* verilator lint_off UNUSEDSIGNAL */  // the event carries its own syndrome
+  logic      [LineCheckW-1:0] line_rd_syndrome;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       line_rd_ce;
+  logic                       line_rd_ue;
+  axi_resp_e                  rsp_look_resp_q  [2];
+  logic                       rsp_busy;
+  logic                       rsp_evt_valid_q;
+  err_evt_t                   rsp_evt_q;
+  logic                       rsp_evt_pop;
+
+  assign rsp_busy = (look_q[0] == LookRsp) || (look_q[1] == LookRsp) || rsp_evt_valid_q;
+  assign look_rsp = !rbuf_rd_valid_i && !err_fifo_empty && !rsp_busy;
+  assign look_ar  = !rbuf_rd_valid_i && !look_rsp && ar_look_ok;
+
+  always_comb begin
+    look         = LookNone;
+    line_rd_slot = ar_gnt_idx;
+    if (rbuf_rd_valid_i) begin
+      look         = LookBuf;
+      line_rd_slot = slot_t'(rbuf_rd_slot_i);
+    end else if (look_rsp) begin
+      look         = LookRsp;
+      line_rd_slot = rsp_err_head.slot;
+    end else if (look_ar) begin
+      look = LookAr;
+    end
+  end
+
+  crw_secded_enc #(
+      .DataWidth(LineAddrWidth)
+  ) u_line_enc (
+      .data_i(rd_line_i),
+      .code_o(line_wr_code)
+  );
+
+  crw_ram_rf #(
+      .Depth(Slots),
+      .Width(LineCodeW)
   ) u_slot_line (
       .clk      (clk),
-      .rst_n    (rst_n),
-      .wr_en_i  (accept),
+      .rd_req_i (look != LookNone),
+      .rd_addr_i(line_rd_slot),
+      .rd_data_o(line_rd_code),
+      .wr_req_i (accept),
       .wr_addr_i(alloc_slot),
-      .wr_data_i(rd_line_i),
-      .rd_addr_i({slot_t'(rbuf_rd_slot_i), r_slot, ar_gnt_idx}),
-      .rd_data_o({rbuf_slot_line, r_slot_line, ar_slot_line})
+      .wr_data_i(line_wr_code),
+      .wr_mask_i('1)
   );
+
+  crw_secded_dec #(
+      .DataWidth(LineAddrWidth)
+  ) u_line_dec (
+      .code_i    (line_rd_code),
+      .data_o    (line_rd),
+      .syndrome_o(line_rd_syndrome),
+      .ce_o      (line_rd_ce),
+      .ue_o      (line_rd_ue)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_q[0]  <= LookNone;
+      look_q[1]  <= LookNone;
+      rsp_pend_q <= '0;
+    end else begin
+      look_q[0] <= look;
+      look_q[1] <= look_q[0];
+      if (err_push) begin
+        rsp_pend_q[r_slot] <= 1'b1;
+      end
+      if (look_rsp) begin
+        rsp_pend_q[rsp_err_head.slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ar_slot_look_q[0]  <= ar_gnt_idx;
+    ar_slot_look_q[1]  <= ar_slot_look_q[0];
+    rsp_look_resp_q[0] <= rsp_err_head.resp;
+    rsp_look_resp_q[1] <= rsp_look_resp_q[0];
+  end
+
+  // Response error event, complete once its line is read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_evt_valid_q <= 1'b0;
+    end else if (look_q[1] == LookRsp) begin
+      rsp_evt_valid_q <= 1'b1;
+    end else if (rsp_evt_pop) begin
+      rsp_evt_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_q[1] == LookRsp) begin
+      rsp_evt_q            <= '0;
+      rsp_evt_q.src        <= ErrSrcMem;
+      rsp_evt_q.sev        <= SevContained;
+      rsp_evt_q.addr_valid <= 1'b1;
+      rsp_evt_q.addr       <= {line_rd, LineOffWidth'(0)};
+      rsp_evt_q.set        <= err_set_t'(llc_set_of({line_rd, LineOffWidth'(0)}));
+      rsp_evt_q.syndrome   <= 8'(rsp_look_resp_q[1]);
+    end
+  end
+
+  // Slot table errors. A corrected address is logged with it, and a lost one
+  // is uncontained, because the read may go to another line.
+  logic     tab_err_push;
+  err_evt_t tab_err_push_data;
+  logic     tab_err_full;
+  logic     tab_err_empty;
+  logic     tab_err_pop;
+  err_evt_t tab_err_head;
+
+  assign tab_err_push = (look_q[1] != LookNone) && (line_rd_ce || line_rd_ue);
+
+  always_comb begin
+    tab_err_push_data            = '0;
+    tab_err_push_data.src        = ErrSrcMem;
+    tab_err_push_data.sev        = line_rd_ue ? SevUncontained : SevCorrected;
+    tab_err_push_data.addr_valid = !line_rd_ue;
+    tab_err_push_data.addr       = line_rd_ue ? '0 : {line_rd, LineOffWidth'(0)};
+    tab_err_push_data.set        = err_set_t'(llc_set_of({line_rd, LineOffWidth'(0)}));
+    tab_err_push_data.syndrome   = SyndSlotTable;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+  crw_fifo #(
+      .data_t(err_evt_t),
+      .Depth (ErrDepth)
+  ) u_tab_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (tab_err_push),
+      .push_data_i(tab_err_push_data),
+      .full_o     (tab_err_full),
+      .pop_i      (tab_err_pop),
+      .pop_data_o (tab_err_head),
+      .empty_o    (tab_err_empty),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   crw_ram_flop #(
       .data_t   (dbid_t),
@@ -468,13 +663,12 @@ module crw_mem_rd
   // Read buffer port
   // ===========================================================================
 
-  logic       [          1:0] rbuf_valid_q;
-  logic       [          1:0] rbuf_poison_q[2];
-  line_addr_t                 rbuf_line_q  [2];
-  logic                       fwd_hit;
-  logic       [          1:0] fwd_valid_q;
-  logic       [BeatCodeW-1:0] fwd_code_q   [2];
-  logic       [          1:0] rd_poison;
+  logic [          1:0] rbuf_valid_q;
+  logic [          1:0] rbuf_poison_q[2];
+  logic                 fwd_hit;
+  logic [          1:0] fwd_valid_q;
+  logic [BeatCodeW-1:0] fwd_code_q   [2];
+  logic [          1:0] rd_poison;
 
   // An early fill reads its slot while the last beat is written, and the
   // RAM returns the old half. That beat and its poison are forwarded.
@@ -509,8 +703,6 @@ module crw_mem_rd
   always_ff @(posedge clk) begin
     rbuf_poison_q[0] <= rd_poison;
     rbuf_poison_q[1] <= rbuf_poison_q[0];
-    rbuf_line_q[0]   <= rbuf_slot_line;
-    rbuf_line_q[1]   <= rbuf_line_q[0];
   end
 
   assign rbuf_rd_code = fwd_valid_q[1] ? {fwd_code_q[1], rbuf_rd_row[BeatCodeW-1:0]} : rbuf_rd_row;
@@ -533,8 +725,8 @@ module crw_mem_rd
   addr_t    rbuf_addr;
 
   // The slot can be freed and taken again before the read returns, so its
-  // line address travels with the read.
-  assign rbuf_addr    = {rbuf_line_q[1], LineOffWidth'(0)};
+  // line address is looked up with the read.
+  assign rbuf_addr    = {line_rd, LineOffWidth'(0)};
   assign buf_err_push = rbuf_valid_q[1] && (|rbuf_rd_ce || |rbuf_rd_ue);
 
   always_comb begin
@@ -564,9 +756,19 @@ module crw_mem_rd
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign err_valid_o = !buf_err_empty || !err_fifo_empty;
-  assign err_o       = !buf_err_empty ? buf_err_head : rsp_err_head;
+  assign err_valid_o = !buf_err_empty || !tab_err_empty || rsp_evt_valid_q;
   assign buf_err_pop = err_ready_i && !buf_err_empty;
+  assign tab_err_pop = err_ready_i && buf_err_empty && !tab_err_empty;
+  assign rsp_evt_pop = err_ready_i && buf_err_empty && tab_err_empty && rsp_evt_valid_q;
+
+  always_comb begin
+    err_o = rsp_evt_q;
+    if (!buf_err_empty) begin
+      err_o = buf_err_head;
+    end else if (!tab_err_empty) begin
+      err_o = tab_err_head;
+    end
+  end
 
   // ===========================================================================
   // Slot state
@@ -593,7 +795,7 @@ module crw_mem_rd
             end
           end
           SlotReady: begin
-            if (ar_load && ar_gnt[slot]) begin
+            if (look_ar && ar_gnt[slot]) begin
               state_q[slot] <= SlotArReg;
             end
           end
@@ -697,6 +899,15 @@ module crw_mem_rd
       state_q[slot_t'(rbuf_free_slot_i)] == SlotDone);
   a_buf_err_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
+  a_tab_err_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tab_err_push |-> !tab_err_full || tab_err_pop);
+  a_ar_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_queue_push |-> (ar_queue_count < ArCountW'(ArDepth)) || ar_load);
+  a_fill_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_o |-> !rsp_pend_q[fill_slot_q]);
+  a_one_rsp_error_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !rsp_pend_q[r_slot]);
   a_rbuf_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_rd_valid_i |-> int'(rbuf_rd_slot_i) < Slots &&
