@@ -139,30 +139,29 @@ module crw_dat_mbuf
   // WriteData storage
   // ===========================================================================
 
-  // One row per entry, each beat with its byte enables, written beat by beat
+  // One file per beat, so that the beat selects a file and no write mask
   logic                       wram_rd_req;
   entry_idx_t                 wram_rd_idx;
-  logic       [WriteRowW-1:0] wram_rd_row;
   entry_idx_t                 wram_wr_idx;
-  logic       [WriteRowW-1:0] wram_wr_mask;
+  logic       [WriteRowW-1:0] wram_rd_row;
 
   assign wram_wr_idx = index_of(wr_hit);
-  assign wram_wr_mask = wr_beat_i ? {{WriteBeatW{1'b1}}, {WriteBeatW{1'b0}}} :
-      {{WriteBeatW{1'b0}}, {WriteBeatW{1'b1}}};
 
-  crw_ram_rf #(
-      .Depth(Entries),
-      .Width(WriteRowW)
-  ) u_wram (
-      .clk      (clk),
-      .rd_req_i (wram_rd_req),
-      .rd_addr_i(wram_rd_idx),
-      .rd_data_o(wram_rd_row),
-      .wr_req_i (wr_claim_o),
-      .wr_addr_i(wram_wr_idx),
-      .wr_data_i({2{wr_be_i, wr_data_i}}),
-      .wr_mask_i(wram_wr_mask)
-  );
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_wram
+    crw_ram_rf #(
+        .Depth(Entries),
+        .Width(WriteBeatW)
+    ) u_wram (
+        .clk      (clk),
+        .rd_req_i (wram_rd_req),
+        .rd_addr_i(wram_rd_idx),
+        .rd_data_o(wram_rd_row[beat*WriteBeatW+:WriteBeatW]),
+        .wr_req_i (wr_claim_o && (wr_beat_i == 1'(beat))),
+        .wr_addr_i(wram_wr_idx),
+        .wr_data_i({wr_be_i, wr_data_i}),
+        .wr_mask_i('1)
+    );
+  end
 
   // ===========================================================================
   // Old line arrival
