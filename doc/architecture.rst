@@ -708,19 +708,24 @@ Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DA
                                                         including old data that a snoop collects
                                                         for a merge. Byte enables and beat poison
                                                         in flops.
-Merge buffer          4 entries   Flops                 WriteData, old line and result of an
+Merge buffer          4 entries   Register files        WriteData, old line and result of an
                                                         atomic or partial write, from its DBID
-                                                        until its tracker frees
+                                                        until its tracker frees (section 5.7)
 Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding memory read
+Memory slot table     32 slots    Register file,        Line address of each read slot
+                                  SECDED
 Memory write buffer   16 lines    1R1W, bit mask, CAM   Lines being written to memory, with an
                                                         address CAM for the read-after-write and
-                                                        write-after-write holds
+                                                        write-after-write holds. It also holds
+                                                        the beats waiting for W.
 Egress FIFO           6 lines     Flop RAM wrapper      CompData lines leaving at one beat per
                                                         cycle, bypassed when empty (HN-R12)
 ====================  ==========  ====================  ===========================================
 
 The memory read and write buffers store each beat as four SECDED(72,64) words,
-576 bits per line, and a beat is written whole. The ingress buffer is written
+576 bits per line, and a beat is written whole. The read buffer is built as
+one RAM per beat, so that an R beat selects its RAM rather than driving a
+576-bit write mask. The ingress buffer is written
 under byte enables, so each byte is its own SECDED(13,8) word, 832 bits per
 line, and only the enabled bytes are written. Its enables and beat poison are
 held in flops that reset to zero, and bytes outside the enables are ignored by
@@ -746,7 +751,36 @@ consecutive cycles, the fill is also offered with its line, formed from the R
 register and a copy of the first beat. That line is valid only while the R
 register still holds the last beat, which is the first cycle of the offer
 unless R stalls. A fill that cannot be offered at once is offered from the
-read buffer after its last beat is written, as before.
+read buffer after its last beat is written.
+
+The line address of each read slot is held under SECDED(49,42) in a 32 x 49
+register file (``crw_ram_rf``), which gives the address two cycles after it
+is asked for. The file has one read per cycle, given in this order: a
+read-buffer read looks up its slot, so that a buffer error carries the line
+address, then a response error waiting for its address, then a slot waiting
+for AR. A waiting slot's address goes into a three-entry AR queue, and a
+lookup is made only while the queue has room for it and for the lookups
+already in flight, so AR can issue one line per cycle from the queue. A read
+that arrives with no hold and nothing waiting still loads AR in the cycle it
+is accepted. A response error waits with its slot and response in a
+two-entry queue, and the line's fill is not offered until its address has
+been read, because a slot that is freed and taken again would give the new
+line. Such a line is offered through the fill arbiter, a few cycles after its
+last beat, and never early or with its line. A single-bit error in the table is corrected and logged as a corrected
+error with the line address. A double-bit error is logged as uncontained with
+no address, because the read may already have gone to another line. Both use
+syndrome 0x48. The tracker index of each slot stays in flops, because a fill
+can be offered in the cycle after its last beat for any of the 32 slots.
+
+The write buffer also holds the beats waiting for W. A beat is read two
+cycles before it can leave, decoded, and sent from the read itself when the
+two W head registers are empty, or else placed behind them. A read is made
+only while the beats in the head registers and in the RAM read, less a beat
+that leaves in that cycle, are fewer than two. W therefore carries one beat
+per cycle while WREADY is held, and a beat that arrives while WREADY is low
+always finds a head register free. A reset clears the head count and the
+reads in flight, so the beats of a read made before the reset are dropped
+with the rest of the write buffer.
 
 5.7 Atomics and merges
 ----------------------
@@ -792,6 +826,62 @@ Either pass clears the owed bit.
 Atomics and partial writes to different lines overlap in the pipeline, with at
 most four between DBID and placement in each slice. The line CAM orders those
 to one line.
+
+The merge is made in the merge buffer, not in the tracker's ingress line. An
+atomic's result depends on both the old line and the operand, so the two must
+be held apart until the unit has read them, and the ingress line can hold only
+one of them in each byte. A merge in place would also need a second write port
+on the ingress buffer for an old line that comes from an LLC hit or a memory
+fill. The merge buffer instead keeps its lines in two register files, which
+fit the cell and timing budgets (section 8.4). Four entries are kept, because
+an atomic makes three passes and so cannot reach the pass rate with any number
+of entries. The storage is given in the following table.
+
+==================  ===========  ===================  ==========================================
+Storage             Wrapper      Rows x bits          Contents
+==================  ===========  ===================  ==========================================
+WriteData files     crw_ram_rf   2 of 4 x 288         One file per WriteData beat, each row
+                                                      the beat with its 32 byte enables
+Line file           crw_ram_rf   4 x 512              Old line, then the result
+Hold register       flops        1 x 512              An ingress old line that meets an
+                                                      egress claim in the same cycle
+Entry fields        flops        per entry            Tracker, request fields, valid and state
+                                                      flags, beats received, poison, 64-bit
+                                                      CompData value
+==================  ===========  ===================  ==========================================
+
+An old line arrives in cycle a, as an egress claim or as the ingress line read
+two cycles earlier. The line file's write port serves the egress claim first,
+then the hold register, then an ingress line, then a result. An ingress line
+that meets an egress claim goes to the hold register and is written in cycle
+a + 1. Only one of the two can meet an egress claim per cycle, because
+ingress reads of old lines come from pass stage P3 and so are two cycles
+apart. The entry is ready from the cycle after its line is written. The files
+return a row two cycles after the read, and a read in the same cycle as a
+write of that row returns the old row, so a line is never read before the
+cycle after its write.
+
+A ready entry is issued in cycle i when the placement reads leave the line
+file's read port free. Both rows of the entry are read, and the unit takes
+them in cycle i + 2. Its result is written in cycle i + 4 unless an old line
+takes the write port, and then waits in the unit's second stage. At most two
+operations are in flight, so a waiting result never blocks an operation
+leaving the files. The entry reports done in the cycle its result is written,
+and its placement pass reads the line file in P3 with the data two cycles
+later, as from the ingress buffer. The CompData value is 64 bits and is taken
+in the cycle the placement pass pushes it, so it is kept in flops.
+
+The tracker makes the read pass only after the last WriteData beat has been
+written, so the old line always arrives after its operand, and the operand's
+rows have been written several cycles before the entry can issue. When the
+requester is snoop-disabled and no WriteData comes, the entry's beat flags
+stay clear, the unit sees no byte enables, and the tracker has poisoned the
+line. A read pass that aborts in P4 has already read the ingress line in P3,
+and that line is taken as the old line, which a replayed pass reads again
+unchanged and the buffer then ignores. A placement pass that aborts reads the
+result and leaves it in place for the replay. A reset clears every entry, the
+hold register, the operations in flight and the reads in flight. The files are
+not reset, and a row is read only after the entry's flags show it written.
 
 The unit is a two-stage pipeline with a valid and ready handshake at each
 end, and it accepts one request per cycle. The 64-bit add and compares are
@@ -1250,6 +1340,8 @@ crw_rst_sync        none                                  Reset synchronizer, tw
                                                           gated with the raw input
 crw_ram_sp          Depth, Width                          One-port RAM, two-cycle read
 crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask, two-cycle read
+crw_ram_rf          Depth, Width                          1R1W register file with bit mask on
+                                                          macros at any size, two-cycle read
 crw_ram_flop        data_t, Depth, ReadPorts              Flop RAM, one write port and ReadPorts
                                                           combinational reads
 ==================  ====================================  ==========================================
@@ -1258,18 +1350,22 @@ crw_ram_flop        data_t, Depth, ReadPorts              Flop RAM, one write po
 7 RAMs and macro tiling
 =======================
 
-Every array sits behind one of three wrappers. ``crw_ram_sp`` is one-port and
+Every array sits behind one of four wrappers. ``crw_ram_sp`` is one-port and
 maps onto ASAP7 fakeram7 macros (no write mask), and ``crw_ram_1r1w`` maps
 onto fakeregfile macros (one read and one write port, bit mask). An array of
-4,096 bits or fewer is built from flops in either wrapper. ``crw_ram_flop``
+4,096 bits or fewer is built from flops in either wrapper. ``crw_ram_rf`` has
+the ports and timing of ``crw_ram_1r1w`` but always maps onto
+fakeregfile_32x46 macros (fakeregfile_64x64 past 32 rows), for the shallow
+line stores of the merge buffer and the memory read slot table, whose flop
+build would be mostly read mux. ``crw_ram_flop``
 holds a shallow array that must be read in the cycle it is addressed. It keeps
 its entries in a packed array of flops with one write enable per entry, so the
 reader builds no memory and the flow's memory limit does not apply to it.
 Every ``crw_fifo`` stores its entries in it, which places the six-line egress
 FIFO, the data unit's correction queue, the error record queues and the memory
-write beat FIFO behind the wrapper. The memory read engine keeps the line
-address and tracker of each of its 32 slots in two of them, with three read
-ports each (AR issue, R beat and read buffer port). Otherwise the
+read engine's AR queue behind the wrapper. The memory read engine keeps the
+tracker of each of its 32 slots in one of them, with three read ports (R beat
+at the port, R register and fill arbiter). Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
 total footprint, counted with a 2 um placement halo, and pads the width to
 whole macros. The macro choice is made in the synthesis build only (the
@@ -1296,13 +1392,16 @@ Array                  Wrapper       Full size      Full macro           Tiles  
 LLC tags               crw_ram_sp    2048 x 736     fakeram7_256x256     24     fakeram7_256x256    4
 Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     fakeram7_256x256    12
 Ingress line buffer    crw_ram_1r1w  48 x 832       fakeregfile_64x64    13     fakeregfile_64x64   13
-Memory read buffer     crw_ram_1r1w  32 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
+Memory read buffer     crw_ram_1r1w  2 of 32 x 288  fakeregfile_32x46    14     fakeregfile_32x46   14
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
+Memory slot table      crw_ram_rf    32 x 49        fakeregfile_32x46    2      fakeregfile_32x46   2
+Merge WriteData, two   crw_ram_rf    4 x 288        fakeregfile_32x46    14     fakeregfile_32x46   14
+Merge lines            crw_ram_rf    4 x 512        fakeregfile_32x46    12     fakeregfile_32x46   12
 Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice therefore holds 314 SRAM macros and 39 register-file macros, and
-the layout slice holds 56 SRAM macros and 39 register-file macros. The fakeram7 macros give about
+A full slice therefore holds 314 SRAM macros and 68 register-file macros, and
+the layout slice holds 56 SRAM macros and 68 register-file macros. The fakeram7 macros give about
 220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.
@@ -1438,6 +1537,30 @@ crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
 itself) are past the limit as single modules, so they must be split in the RTL
 or built with fewer trackers at layout size before they can be routed.
 
+The memory master and the merge buffer were later synthesized on their own at
+layout size from their wrappers (``make synth PNR_UNIT=mem`` and
+``make synth PNR_UNIT=dat_mbuf``), once on the tree before their line stores
+moved into register files and once after. Their cells by unit are given in
+the following table, with each unit's own RAM wrappers, encoders and
+decoders counted in it.
+
+=========================  =======  =======  ==============================
+Unit                       Before   After    Macros after
+=========================  =======  =======  ==============================
+crw_mem read engine        27,483   18,172   16 fakeregfile_32x46
+crw_mem write engine       22,441   19,088   13 fakeregfile_32x46
+crw_mem with its top       50,115   37,451   29 fakeregfile_32x46
+crw_dat_mbuf without ALU   36,784   10,467   26 fakeregfile_32x46
+crw_atom                    9,192    9,083
+crw_dat_mbuf with ALU      45,976   19,550   26 fakeregfile_32x46
+=========================  =======  =======  ==============================
+
+After floorplan-stage gate sizing the memory master meets 2,500 ps at WC
+with 942.7 ps to spare (241.3 ps before), on the path from the W beat
+select through the write-buffer decoder to the W data port. The merge buffer
+meets it with 1,079.0 ps to spare (1,115.9 ps before), on the path from the
+CompData tracker input through the entry match to the CompData line.
+
 The egress FIFO holds 5,028 bits in flops because it must present its head in
 the cycle it is addressed. A fakeregfile behind it would need a prefetch
 register and would remove most of its cells.
@@ -1459,6 +1582,10 @@ tag        crw_tag_layout         crw_tag, its tag RAM (4 fakeram7_256x256),
                                   victim choice and error queue
 pipe       crw_pipe_layout        crw_pipe with its decoders, coherence
                                   logic, header store and write queue
+mem        crw_mem_layout         crw_mem, its read and write engines,
+                                  buffers, slot table and CAM
+dat_mbuf   crw_dat_mbuf_layout    crw_dat_mbuf with crw_atom and its two
+                                  register files
 =========  =====================  ========================================
 
 The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the

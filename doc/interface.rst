@@ -1476,6 +1476,9 @@ Memory read buffer double-bit      3    1    address, synd             The beat 
                                                                        is delivered and stored poisoned.
 Memory write buffer single-bit     3    0    address, synd             Corrected before the W beat leaves.
 Memory write buffer double-bit     3    1    address, synd             The W beat carries WUSER poison.
+Memory read slot table single-bit  3    0    address, synd             Corrected on the lookup.
+Memory read slot table double-bit  3    2    synd                      Logged only. The read may go to
+                                                                       another line.
 Snoop timeout                      4    1    address, synd             Section 8.3.
 Protocol error                     5    1    address where the         Error Comp where a requester waits, the
                                              message has one, synd     message dropped.
@@ -1509,7 +1512,7 @@ Data      The 8-bit SECDED(72,64) syndrome of the lowest failing 64-bit word,
           or 0 for an ingress buffer error
 Memory    Bit 7 set for a write, bits 1:0 the AXI response (2 SLVERR,
           3 DECERR). A line buffer error has bit 6 set and bits 1:0 zero
-          (0x40 read buffer, 0xC0 write buffer).
+          (0x40 read buffer, 0xC0 write buffer, 0x48 read slot table).
 Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,
