@@ -868,8 +868,11 @@ takes the write port, and then waits in the unit's second stage. At most two
 operations are in flight, so a waiting result never blocks an operation
 leaving the files. The entry reports done in the cycle its result is written,
 and its placement pass reads the line file in P3 with the data two cycles
-later, as from the ingress buffer. The CompData value is 64 bits and is taken
-in the cycle the placement pass pushes it, so it is kept in flops.
+later, as from the ingress buffer. With an old line that arrives in cycle a
+and meets no other write, the entry is done in cycle a + 5, two cycles later
+than when the entry was held in flops. Those two cycles are the register
+files' read. The CompData value is 64 bits and is taken in the cycle the
+placement pass pushes it, so it is kept in flops.
 
 The tracker makes the read pass only after the last WriteData beat has been
 written, so the old line always arrives after its operand, and the operand's
