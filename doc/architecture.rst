@@ -674,15 +674,17 @@ A disabled core's messages are dropped at the slice ingress and logged
 waiting for DBID or WriteData is placed poisoned, an EvictClean of it is
 treated as cancelled, and its CompAck-wait entries are released.
 
-Protocol errors of the REQ, RSP and DAT channels (``crw_snp_prot``) can
-arrive in one cycle, and one event per cycle goes to the error lane. Each
-channel counts its events not yet sent, up to 65,535, and keeps the details of
-the oldest. The channels are served in round-robin order. Every event is
-counted, but a channel with more than one event waiting sends the later ones
-with the details of the oldest, and a sustained rate above one error per cycle
-delays the events beyond the 32 cycles of section 7.8 of the interface
-specification. The snp unit test ``prot_merge`` drives bursts on all three
-channels at once and checks the count and details of every event.
+Protocol errors of the REQ, RSP and DAT channels can each arrive in every
+cycle, up to three per cycle in one slice. ``crw_snp_prot`` registers each
+channel's event on a lane of its own, which is protocol lane 5 for REQ and
+lanes 6 and 7 for RSP and DAT, so no event waits and each keeps its details.
+A request logs at most one event, with the lowest code that applies (the
+disabled-core or atomic code of the ingress, then code 5 from the allocator,
+then code 6 from the CompAck match). The snp unit tests ``prot_bursts`` and
+``prot_limit`` check that every event leaves on its lane in order, with its
+own details, within 29 cycles, the 32 of section 7.8 of the interface
+specification less the three stages of the register block, and
+``prot_limit`` does so with an event on every channel in every cycle.
 
 5.6 Data path
 -------------
@@ -973,12 +975,15 @@ is asserted in the fifth cycle counted from the setup phase, which leaves the
 limit of 16 cycles for later pipelining. Only one access is in flight, because
 APB4 has no overlap.
 
-Each slice presents six event lanes, one per source. ``crw_ras_err`` registers
-them at the slice edge, picks the record candidate in the next stage, and
-updates the record and counters in the third. Every lane has its own counter,
-so events of one cycle never compete for an adder. The CE compare adds one to
-the counter value after the register write of that cycle and compares it with
-the threshold, so a written value and a same-cycle error are judged together.
+Each slice presents eight event lanes, one per source and two more for the
+protocol source. ``crw_ras_err`` registers them at the slice edge, picks the
+record candidate (most severe, lowest lane) and sums the lanes of each source
+in the next stage, and updates the record and counters in the third. Every
+source has its own counter, and only the protocol counter can grow by more
+than one (up to three) in a cycle. The CE compare adds the cycle's increment
+to the counter value after the register write of that cycle and checks that
+the threshold lies within it, so a written value and a same-cycle error are
+judged together.
 The status pulses reach IRQ_STATUS one cycle later and ``irq_o`` one cycle
 after that, about six cycles from the slice output to the pin.
 

@@ -502,6 +502,16 @@ reused while a request with that value is outstanding. It becomes free after
 the request's completion (section 4.5), after the CompAck for a read, and
 after the WriteData for a request answered with DBID.
 
+The home matches a CompAck to its read by requester and ``txn``. A request
+that arrives while a read with the same requester and ``txn`` has made its
+pass and still waits at the home for its CompAck is a protocol error (code 6,
+section 8.2). It is logged when it is accepted and is otherwise served as
+usual. A CompAck with that requester and ``txn`` then ends every read that
+waits for it, so either read may be ended before the requester has its data.
+CompAck and REQ travel on different channels, so a requester must not reuse
+the ``txn`` of a read until that CompAck has reached the home, and a request
+that overtakes it in the crossbar is logged in the same way.
+
 Cores send ReadShared, ReadUnique, CleanUnique, WriteBack, EvictClean and
 Atomic. The I/O bridges send ReadOnce, WriteUniqueFull and WriteUniquePtl.
 ReadShared and ReadUnique are sent from state I, CleanUnique from S,
@@ -1044,8 +1054,11 @@ reservation. Every retried request must be resent, even when its purpose has
 gone (a retried WriteBack whose data a snoop took is resent and followed by
 cancelled WriteData). New requests without ``granted`` are accepted only into
 entries that are neither busy nor reserved. A request with ``granted`` set
-that finds no reservation for its pool is a protocol error. I/O requests are
-never retried, because each bridge sends at most two requests to each slice.
+that finds no reservation for its pool is a protocol error (code 5, section
+8.2). It is logged on arrival and then handled as a new request, so it is
+accepted into an entry that is neither busy nor reserved or is retried. I/O
+requests are never retried, because each bridge sends at most two requests to
+each slice.
 
 4.16 Decisions from the protocol model
 --------------------------------------
@@ -1387,10 +1400,12 @@ Writing 1 to VALID clears the whole record, OVERFLOW included. An error that
 arrives in the same cycle as the clearing write, or later, is logged as the
 new first error.
 
-Each source of a slice can report one error per cycle, so up to six can
-arrive in one cycle. Every one of them is counted. A free record takes the
-most severe of them, and of equally severe ones the one with the lowest source
-number, and OVERFLOW is set when more than one arrived.
+Each source of a slice can report one error per cycle, except the protocol
+source, which can report one per link channel (REQ, RSP and DAT), so up to
+eight can arrive in one cycle. Every one of them is counted, and each keeps
+its own details. A free record takes the most severe of them, and of equally
+severe ones the one with the lowest source number (protocol errors in channel
+order REQ, RSP, DAT), and OVERFLOW is set when more than one arrived.
 
 ======  ==========  ======  =====  ============================================
 Bits    Field       Access  Reset  Description
@@ -1514,8 +1529,13 @@ Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,
           4 message from a snoop-disabled core, 5 ``granted`` set with no
-          reservation
+          reservation, 6 ``txn`` of a read that waits for its CompAck
+          (section 4.3)
 ========  =====================================================================
+
+A request logs at most one protocol error on each arrival, with the lowest
+code that applies. An atomic with code 1 or 2 that is retried is logged when
+its resend is accepted.
 
 8.3 Snoop timeout and disabled cores
 ------------------------------------

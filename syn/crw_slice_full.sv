@@ -15,8 +15,8 @@ module crw_slice_full
     input  part_cfg_t               part_cfg_i   [NumPartsMax],
     input  ras_ctl_t                ras_ctl_i,
     output slice_sts_t              sts_o,
-    output logic [NumErrSrc-1:0]    err_valid_o,
-    output err_evt_t                err_evt_o    [NumErrSrc]
+    output logic [NumErrLanes-1:0]  err_valid_o,
+    output err_evt_t                err_evt_o    [NumErrLanes]
 );
 
   crw_slice #(

@@ -548,6 +548,16 @@ package crw_pkg;
 
   localparam int unsigned NumErrSrc = 6;
 
+  // One event lane per source, and two more for the protocol source, whose REQ, RSP and DAT
+  // channels can each report an error in one cycle
+  localparam int unsigned ErrLaneProtRsp = NumErrSrc;
+  localparam int unsigned ErrLaneProtDat = NumErrSrc + 1;
+  localparam int unsigned NumErrLanes = NumErrSrc + 2;
+
+  function automatic err_src_e err_lane_src(int unsigned lane);
+    return (lane >= NumErrSrc) ? ErrSrcProt : err_src_e'(lane);
+  endfunction
+
   // ===========================================================================
   // Partition configuration
   // ===========================================================================

@@ -19,8 +19,8 @@ module crw_ras
     output part_id_t                   io_part_o  [    Cfg.NumIo],
     output ras_ctl_t                   ras_ctl_o,
     input  slice_sts_t                 slice_sts_i[Cfg.NumSlices],
-    input  logic       [NumErrSrc-1:0] err_valid_i[Cfg.NumSlices],
-    input  err_evt_t                   err_evt_i  [Cfg.NumSlices][NumErrSrc]
+    input  logic       [NumErrLanes-1:0] err_valid_i[Cfg.NumSlices],
+    input  err_evt_t                     err_evt_i  [Cfg.NumSlices][NumErrLanes]
 );
 
   localparam int unsigned NumSlices = Cfg.NumSlices;

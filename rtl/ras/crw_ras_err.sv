@@ -6,27 +6,30 @@ module crw_ras_err
   import crw_pkg::*;
   import crw_ras_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    // events, one lane per source
-    input  logic      [NumErrSrc-1:0] err_valid_i,
-    input  err_evt_t                  err_evt_i  [NumErrSrc],
-    input  count_t                    ce_thresh_i[NumErrSrc],
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // events, one lane per source and two more for protocol errors
+    input  logic      [NumErrLanes-1:0] err_valid_i,
+    input  err_evt_t                    err_evt_i  [NumErrLanes],
+    input  count_t                      ce_thresh_i[  NumErrSrc],
     // register access in the execute stage
-    input  logic                      acc_valid_i,
-    input  logic                      acc_sel_i,
-    input  err_reg_e                  acc_reg_i,
-    input  logic                      acc_write_i,
-    input  reg_data_t                 acc_wdata_i,
-    input  reg_data_t                 acc_wmask_i,
-    output reg_data_t                 rdata_o,
+    input  logic                        acc_valid_i,
+    input  logic                        acc_sel_i,
+    input  err_reg_e                    acc_reg_i,
+    input  logic                        acc_write_i,
+    input  reg_data_t                   acc_wdata_i,
+    input  reg_data_t                   acc_wmask_i,
+    output reg_data_t                   rdata_o,
     // interrupt status set pulses
-    output logic                      ce_hit_o,
-    output logic                      uncorr_o,
-    output logic                      uncont_o
+    output logic                        ce_hit_o,
+    output logic                        uncorr_o,
+    output logic                        uncont_o
 );
 
   localparam count_t CountMax = '1;
+  localparam int unsigned IncWidth = 2;
+
+  typedef logic [IncWidth-1:0] inc_t;
 
   typedef struct packed {
     err_sev_e   sev;
@@ -45,8 +48,8 @@ module crw_ras_err
   // These flops are placed at the slice edge. Only the record choice lies
   // between them and the second stage, so the wire across the die has most of
   // a cycle.
-  logic     [NumErrSrc-1:0] in_valid_q;
-  err_evt_t                 in_evt_q   [NumErrSrc];
+  logic     [NumErrLanes-1:0] in_valid_q;
+  err_evt_t                   in_evt_q   [NumErrLanes];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,8 +60,8 @@ module crw_ras_err
   end
 
   always_ff @(posedge clk) begin
-    for (int src = 0; src < NumErrSrc; src++) begin
-      in_evt_q[src] <= err_evt_i[src];
+    for (int lane = 0; lane < NumErrLanes; lane++) begin
+      in_evt_q[lane] <= err_evt_i[lane];
     end
   end
 
@@ -67,66 +70,85 @@ module crw_ras_err
   // ===========================================================================
 
   // Of the events of one cycle the record takes the most severe, and of those
-  // the one with the lowest source number. The others set OVERFLOW.
-  logic    [NumErrSrc-1:0] lane_ce;
-  logic    [NumErrSrc-1:0] lane_ue;
-  logic    [NumErrSrc-1:0] lane_cont;
-  logic    [NumErrSrc-1:0] lane_uncont;
-  logic    [NumErrSrc-1:0] pick_set;
-  logic    [NumErrSrc-1:0] pick;
-  record_t                 pick_rec;
+  // the one with the lowest lane, which is the lowest source number. The others
+  // set OVERFLOW.
+  logic    [NumErrLanes-1:0] lane_ce;
+  logic    [NumErrLanes-1:0] lane_ue;
+  logic    [NumErrLanes-1:0] lane_cont;
+  logic    [NumErrLanes-1:0] lane_uncont;
+  logic    [NumErrLanes-1:0] pick_set;
+  logic    [NumErrLanes-1:0] pick;
+  record_t                   pick_rec;
+  inc_t                      src_ce      [NumErrSrc];
+  inc_t                      src_ue      [NumErrSrc];
 
   always_comb begin
-    for (int src = 0; src < NumErrSrc; src++) begin
-      lane_ce[src]     = in_valid_q[src] && (in_evt_q[src].sev == SevCorrected);
-      lane_cont[src]   = in_valid_q[src] && (in_evt_q[src].sev == SevContained);
-      lane_uncont[src] = in_valid_q[src] && !lane_ce[src] && !lane_cont[src];
-      lane_ue[src]     = lane_cont[src] || lane_uncont[src];
+    for (int lane = 0; lane < NumErrLanes; lane++) begin
+      lane_ce[lane]     = in_valid_q[lane] && (in_evt_q[lane].sev == SevCorrected);
+      lane_cont[lane]   = in_valid_q[lane] && (in_evt_q[lane].sev == SevContained);
+      lane_uncont[lane] = in_valid_q[lane] && !lane_ce[lane] && !lane_cont[lane];
+      lane_ue[lane]     = lane_cont[lane] || lane_uncont[lane];
     end
     pick_set = (|lane_uncont) ? lane_uncont : ((|lane_cont) ? lane_cont : lane_ce);
-    pick     = pick_set & ~(pick_set - NumErrSrc'(1));
+    pick     = pick_set & ~(pick_set - NumErrLanes'(1));
+  end
+
+  // Per source, the events of the cycle to be counted
+  always_comb begin
+    for (int src = 0; src < NumErrSrc; src++) begin
+      src_ce[src] = '0;
+      src_ue[src] = '0;
+      for (int lane = 0; lane < NumErrLanes; lane++) begin
+        if (err_lane_src(lane) == err_src_e'(src)) begin
+          src_ce[src] = src_ce[src] + inc_t'(lane_ce[lane]);
+          src_ue[src] = src_ue[src] + inc_t'(lane_ue[lane]);
+        end
+      end
+    end
   end
 
   always_comb begin
     pick_rec = '0;
-    for (int src = 0; src < NumErrSrc; src++) begin
-      if (pick[src]) begin
+    for (int lane = 0; lane < NumErrLanes; lane++) begin
+      if (pick[lane]) begin
         pick_rec = '{
-            sev: lane_ce[src] ? SevCorrected : (lane_cont[src] ? SevContained : SevUncontained),
-            src: err_src_e'(src),
-            addr_valid: in_evt_q[src].addr_valid,
-            addr: in_evt_q[src].addr_valid ? in_evt_q[src].addr : '0,
-            set: in_evt_q[src].set,
-            way: in_evt_q[src].way,
-            syndrome: in_evt_q[src].syndrome
+            sev: lane_ce[lane] ? SevCorrected : (lane_cont[lane] ? SevContained : SevUncontained),
+            src: err_lane_src(lane),
+            addr_valid: in_evt_q[lane].addr_valid,
+            addr: in_evt_q[lane].addr_valid ? in_evt_q[lane].addr : '0,
+            set: in_evt_q[lane].set,
+            way: in_evt_q[lane].way,
+            syndrome: in_evt_q[lane].syndrome
         };
       end
     end
   end
 
-  // Second stage: counts per lane and the chosen record
-  logic    [NumErrSrc-1:0] ev_ce_q;
-  logic    [NumErrSrc-1:0] ev_ue_q;
-  logic                    ev_any_q;
-  logic                    ev_many_q;
-  logic                    ev_cont_q;
-  logic                    ev_uncont_q;
-  record_t                 ev_rec_q;
+  // Second stage: counts per source and the chosen record
+  inc_t    ev_ce_q     [NumErrSrc];
+  inc_t    ev_ue_q     [NumErrSrc];
+  logic    ev_any_q;
+  logic    ev_many_q;
+  logic    ev_cont_q;
+  logic    ev_uncont_q;
+  record_t ev_rec_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_ce_q     <= '0;
-      ev_ue_q     <= '0;
+      for (int src = 0; src < NumErrSrc; src++) begin
+        ev_ce_q[src] <= '0;
+        ev_ue_q[src] <= '0;
+      end
       ev_any_q    <= 1'b0;
       ev_many_q   <= 1'b0;
       ev_cont_q   <= 1'b0;
       ev_uncont_q <= 1'b0;
       ev_rec_q    <= '0;
     end else begin
-      ev_ce_q     <= lane_ce;
-      ev_ue_q     <= lane_ue;
+      ev_ce_q     <= src_ce;
+      ev_ue_q     <= src_ue;
       ev_any_q    <= |in_valid_q;
-      ev_many_q   <= (in_valid_q & (in_valid_q - NumErrSrc'(1))) != '0;
+      ev_many_q   <= (in_valid_q & (in_valid_q - NumErrLanes'(1))) != '0;
       ev_cont_q   <= |lane_cont;
       ev_uncont_q <= |lane_uncont;
       if (|in_valid_q) begin
@@ -176,6 +198,8 @@ module crw_ras_err
   count_t                 ue_q       [NumErrSrc];
   count_t                 ce_base    [NumErrSrc];
   count_t                 ue_base    [NumErrSrc];
+  logic   [ CountWidth:0] ce_sum     [NumErrSrc];
+  logic   [ CountWidth:0] ue_sum     [NumErrSrc];
   logic                   count_write[NumErrSrc];
   logic   [NumErrSrc-1:0] ce_cross;
 
@@ -193,8 +217,13 @@ module crw_ras_err
         ue_base[src] = (ue_q[src] & ~acc_wmask_i[2*CountWidth-1:CountWidth]) |
             (acc_wdata_i[2*CountWidth-1:CountWidth] & acc_wmask_i[2*CountWidth-1:CountWidth]);
       end
-      ce_cross[src] = ev_ce_q[src] && (ce_base[src] != CountMax) && (ce_thresh_i[src] != '0) &&
-          ((ce_base[src] + count_t'(1)) == ce_thresh_i[src]);
+      // Protocol errors can add more than one in a cycle, so the threshold is crossed when it
+      // lies within the increment
+      ce_sum[src] = {1'b0, ce_base[src]} + (CountWidth + 1)'(ev_ce_q[src]);
+      ue_sum[src] = {1'b0, ue_base[src]} + (CountWidth + 1)'(ev_ue_q[src]);
+      ce_cross[src] = (ev_ce_q[src] != '0) && (ce_base[src] != CountMax) &&
+          (ce_thresh_i[src] != '0) && (ce_base[src] < ce_thresh_i[src]) &&
+          (ce_sum[src] >= {1'b0, ce_thresh_i[src]});
     end
   end
 
@@ -206,8 +235,8 @@ module crw_ras_err
       end
     end else begin
       for (int src = 0; src < NumErrSrc; src++) begin
-        ce_q[src] <= ce_base[src] + count_t'(ev_ce_q[src] && (ce_base[src] != CountMax));
-        ue_q[src] <= ue_base[src] + count_t'(ev_ue_q[src] && (ue_base[src] != CountMax));
+        ce_q[src] <= ce_sum[src][CountWidth] ? CountMax : ce_sum[src][CountWidth-1:0];
+        ue_q[src] <= ue_sum[src][CountWidth] ? CountMax : ue_sum[src][CountWidth-1:0];
       end
     end
   end
@@ -273,13 +302,15 @@ module crw_ras_err
   // Assertions
   // ===========================================================================
 
-  for (genvar src = 0; src < NumErrSrc; src++) begin : g_lane_check
+  for (genvar lane = 0; lane < NumErrLanes; lane++) begin : g_lane_check
     a_lane_source :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid_q[src] |-> in_evt_q[src].src == err_src_e'(src));
+        in_valid_q[lane] |-> in_evt_q[lane].src == err_lane_src(
+        lane
+    ));
     a_lane_severity :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid_q[src] |-> in_evt_q[src].sev inside {SevCorrected, SevContained, SevUncontained});
+        in_valid_q[lane] |-> in_evt_q[lane].sev inside {SevCorrected, SevContained, SevUncontained});
   end
 
   a_one_pick :

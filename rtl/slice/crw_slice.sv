@@ -21,8 +21,8 @@ module crw_slice
     input  part_cfg_t                     part_cfg_i   [NumPartsMax],
     input  ras_ctl_t                      ras_ctl_i,
     output slice_sts_t                    sts_o,
-    output logic       [   NumErrSrc-1:0] err_valid_o,
-    output err_evt_t                      err_evt_o    [  NumErrSrc]
+    output logic       [ NumErrLanes-1:0] err_valid_o,
+    output err_evt_t                      err_evt_o    [NumErrLanes]
 );
 
   // ===========================================================================
@@ -158,6 +158,8 @@ module crw_slice
 
   logic                             rej_valid;
   retry_rej_t                       rej;
+  logic                             grant_unres;
+  logic                             txn_reuse;
   logic         [NumRetryPools-1:0] reserve;
   logic                             iss_valid;
   pass_req_t                        iss;
@@ -215,6 +217,8 @@ module crw_slice
       .req_i            (req),
       .rej_valid_o      (rej_valid),
       .rej_o            (rej),
+      .grant_unres_o    (grant_unres),
+      .txn_reuse_o      (txn_reuse),
       .grant_pend_i     (link_i.grant_pend),
       .reserve_o        (reserve),
       .unreserve_i      (link_i.unreserve),
@@ -429,22 +433,31 @@ module crw_slice
   // ===========================================================================
 
   localparam logic [7:0] CodeUnexpected = 8'd3;
+  localparam logic [7:0] CodeUnreserved = 8'd5;
+  localparam logic [7:0] CodeTxnReuse = 8'd6;
 
   logic     [2:0] prot_any;
   logic     [2:0] prot_addr_valid;
   addr_t          prot_addr       [3];
   logic     [7:0] prot_event_code [3];
-  logic           prot_err_valid;
-  err_evt_t       prot_err;
+  logic     [2:0] prot_err_valid;
+  err_evt_t       prot_err        [3];
 
-  // A bad atomic that is retried is logged when its resend is accepted, so it is logged once
+  // A request is logged once, under the lowest code that applies. A bad atomic or a reused
+  // ID that is retried is logged when its resend is accepted.
+  logic req_prot;
+
+  assign req_prot = prot_valid[0] ? !(req_valid && rej_valid) :
+                                    (grant_unres || (txn_reuse && !rej_valid));
+
   always_comb begin
-    prot_any           = (prot_valid & {2'b11, !rej_valid}) | {snp_prot_dat, snp_prot_rsp, 1'b0};
+    prot_any           = {prot_valid[2:1], req_prot} | {snp_prot_dat, snp_prot_rsp, 1'b0};
     prot_addr_valid    = 3'b001;
     prot_addr[0]       = link_i.req.addr;
     prot_addr[1]       = '0;
     prot_addr[2]       = '0;
-    prot_event_code[0] = prot_code[0];
+    prot_event_code[0] = prot_valid[0] ? prot_code[0] :
+                         (grant_unres ? CodeUnreserved : CodeTxnReuse);
     prot_event_code[1] = prot_valid[1] ? prot_code[1] : CodeUnexpected;
     prot_event_code[2] = prot_valid[2] ? prot_code[2] : CodeUnexpected;
   end
@@ -846,8 +859,8 @@ module crw_slice
 
   always_comb begin
     err_valid_o = '0;
-    for (int src = 0; src < NumErrSrc; src++) begin
-      err_evt_o[src] = '0;
+    for (int lane = 0; lane < NumErrLanes; lane++) begin
+      err_evt_o[lane] = '0;
     end
     err_valid_o[ErrSrcTag]  = tag_err_valid;
     err_evt_o[ErrSrcTag]    = tag_err;
@@ -859,8 +872,12 @@ module crw_slice
     err_evt_o[ErrSrcSf]     = sf_err;
     err_valid_o[ErrSrcSnp]  = snp_err_valid;
     err_evt_o[ErrSrcSnp]    = snp_err;
-    err_valid_o[ErrSrcProt] = prot_err_valid;
-    err_evt_o[ErrSrcProt]   = prot_err;
+    err_valid_o[ErrSrcProt] = prot_err_valid[0];
+    err_evt_o[ErrSrcProt]   = prot_err[0];
+    err_valid_o[ErrLaneProtRsp] = prot_err_valid[1];
+    err_evt_o[ErrLaneProtRsp]   = prot_err[1];
+    err_valid_o[ErrLaneProtDat] = prot_err_valid[2];
+    err_evt_o[ErrLaneProtDat]   = prot_err[2];
   end
 
   // ===========================================================================

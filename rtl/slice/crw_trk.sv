@@ -22,6 +22,8 @@ module crw_trk
     // retry manager
     output logic                             rej_valid_o,
     output retry_rej_t                       rej_o,
+    output logic                             grant_unres_o,
+    output logic                             txn_reuse_o,
     input  logic         [NumRetryPools-1:0] grant_pend_i,
     output logic         [NumRetryPools-1:0] reserve_o,
     input  logic         [NumRetryPools-1:0] unreserve_i,
@@ -298,6 +300,8 @@ module crw_trk
   trk_vec_t                    unlock_vec;
   trk_vec_t                    wdata_vec;
   trk_vec_t                    ack_trk_vec;
+  trk_vec_t                    reuse_trk_vec;
+  logic                        ackw_reuse;
   logic                        res_left;
   trk_vec_t                    post_left;
   trk_vec_t                    res_done;
@@ -368,6 +372,7 @@ module crw_trk
       .acc_idx_o    (acc_idx),
       .rej_valid_o  (rej_valid_o),
       .rej_o        (rej_o),
+      .grant_unres_o(grant_unres_o),
       .grant_pend_i (grant_pend_i),
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i)
@@ -488,6 +493,10 @@ module crw_trk
       .ack_txn_i      (ack_txn_i),
       .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
+      .req_valid_i    (req_valid_i),
+      .req_src_i      (req_i.src),
+      .req_txn_i      (req_i.txn),
+      .reuse_o        (ackw_reuse),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx),
       .live_o         (ackw_live),
@@ -513,8 +522,13 @@ module crw_trk
       ack_trk_vec[i] = ack_valid_i && !(state_q[i] inside {TrkFree, TrkLink, TrkWait}) &&
                        exp_ack_q[i] && (req_q[i].src == ack_src_i) && (req_q[i].txn == ack_txn_i);
       ack_gone[i] = ack_trk_vec[i] || (exp_ack_q[i] && src_dis[i]);
+      reuse_trk_vec[i] = req_valid_i && !(state_q[i] inside {TrkFree, TrkLink, TrkWait}) &&
+                         exp_ack_q[i] && !ack_gone[i] && (req_q[i].src == req_i.src) &&
+                         (req_q[i].txn == req_i.txn);
     end
   end
+
+  assign txn_reuse_o = (|reuse_trk_vec) || ackw_reuse;
 
   // Fills are followed by the pipe, which releases the fill's way lock
   logic unused_exp_fill;
@@ -1390,8 +1404,6 @@ module crw_trk
   a_wdata_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     wdata_valid_i |-> wdata_ok_vec[trk_idx_t'(wdata_trk_i)]);
-  a_ack_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_trk_vec));
   a_victim_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) (vic_alloc_vec & busy_vec & ~res_vec) == '0);
   a_self_handoff_walk :

@@ -26,6 +26,11 @@ module crw_trk_ackw
     input  txn_id_t                  ack_txn_i,
     input  core_vec_t                disabled_i,
     output logic       [ NumAck-1:0] hit_o,
+    // new request with the IDs of an entry
+    input  logic                     req_valid_i,
+    input  node_id_t                 req_src_i,
+    input  txn_id_t                  req_txn_i,
+    output logic                     reuse_o,
     // line queue
     input  logic       [ NumAck-1:0] link_i,
     input  dbid_t                    link_succ_i,
@@ -44,6 +49,7 @@ module crw_trk_ackw
   logic       [NumAck-1:0] move_vec;
   logic       [NumAck-1:0] ack_hit;
   logic       [NumAck-1:0] src_dis;
+  logic       [NumAck-1:0] reuse;
 
   // ===========================================================================
   // Free entry and CompAck match
@@ -74,8 +80,12 @@ module crw_trk_ackw
                     disabled_i[src_q[k][CoreIdxWidth-1:0]];
       hit_o[k] = ack_hit[k] || src_dis[k];
       move_vec[k] = move_valid_i && (free_idx_o == AckIdxW'(k));
+      reuse[k] = req_valid_i && valid_q[k] && !hit_o[k] && (src_q[k] == req_src_i) &&
+                 (txn_q[k] == req_txn_i);
     end
   end
+
+  assign reuse_o = |reuse;
 
   // ===========================================================================
   // Entries
@@ -127,8 +137,6 @@ module crw_trk_ackw
   /* verilator lint_off SYNCASYNCNET */
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) move_valid_i |-> free_valid_o);
-  a_hit_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_hit));
   a_link_live_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     (link_i & ~(valid_q & ~has_succ_q & ~hit_o)) == '0);

@@ -24,6 +24,8 @@ module crw_trk_alloc
     // rejected request and grant reservations
     output logic                           rej_valid_o,
     output retry_rej_t                     rej_o,
+    // granted request that found no reservation of its pool
+    output logic                           grant_unres_o,
     input  logic       [NumRetryPools-1:0] grant_pend_i,
     output logic       [NumRetryPools-1:0] reserve_o,
     input  logic       [NumRetryPools-1:0] unreserve_i
@@ -185,6 +187,10 @@ module crw_trk_alloc
     end
   end
 
+  // A granted request without a reservation is logged and then taken as a new request
+  assign grant_unres_o = req_valid_i && req_granted_i && (req_pool != PoolIo) &&
+                         !held_ok[req_wb_pool];
+
   assign acc_valid_o = req_valid_i && accept;
   assign acc_idx_o   = dbid_t'(pick_idx);
   assign rej_valid_o = req_valid_i && !accept && (req_pool != PoolIo);
@@ -267,9 +273,9 @@ module crw_trk_alloc
   a_io_never_rejected :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid_i && (req_pool == PoolIo) |-> accept);
-  a_grant_has_reservation :
+  a_grant_unres_new :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid_i && req_granted_i && (req_pool != PoolIo) |-> held_ok[req_wb_pool]);
+    grant_unres_o && acc_valid_o |-> !take_rsv && !rsvd_q[pick_idx]);
   a_reserve_on_pending :
   assert property (@(posedge clk) disable iff (!rst_n) (reserve_o & ~grant_pend_i) == '0);
   a_unreserve_held :

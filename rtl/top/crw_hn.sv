@@ -125,8 +125,8 @@ module crw_hn
   ras_ctl_t   ras_ctl;
   slice_sts_t slice_sts[Cfg.NumSlices];
 
-  logic     [NumErrSrc-1:0] err_valid[Cfg.NumSlices];
-  err_evt_t                 err_evt  [Cfg.NumSlices] [NumErrSrc];
+  logic     [NumErrLanes-1:0] err_valid[Cfg.NumSlices];
+  err_evt_t                   err_evt  [Cfg.NumSlices] [NumErrLanes];
 
   for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : g_slice
     crw_slice #(

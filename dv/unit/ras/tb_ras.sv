@@ -27,8 +27,8 @@ module tb_ras;
   part_id_t   io_part    [  Cfg.NumIo];
   ras_ctl_t   ras_ctl;
   slice_sts_t slice_sts  [Cfg.NumSlices];
-  logic     [NumErrSrc-1:0] err_valid[Cfg.NumSlices];
-  err_evt_t                 err_evt  [Cfg.NumSlices] [NumErrSrc];
+  logic     [NumErrLanes-1:0] err_valid[Cfg.NumSlices];
+  err_evt_t                 err_evt  [Cfg.NumSlices] [NumErrLanes];
 
   ras_model   model;
 
@@ -177,7 +177,7 @@ module tb_ras;
     for (int n = 0; n < Cfg.NumSlices; n++) begin
       err_valid[n] = '0;
       slice_sts[n] = '0;
-      for (int e = 0; e < NumErrSrc; e++) err_evt[n][e] = '0;
+      for (int e = 0; e < NumErrLanes; e++) err_evt[n][e] = '0;
     end
   endtask
 
@@ -195,13 +195,24 @@ module tb_ras;
 
   // Drives one cycle of events. The model logs them at once, so checks wait
   // for the settling time.
-  task automatic drive_events(event_t lanes[Cfg.NumSlices][NumErrSrc], bit log = 1);
+  task automatic drive_events(event_t lanes[Cfg.NumSlices][NumErrLanes], bit log = 1);
+    apply_events(lanes, log);
     @(negedge clk);
     for (int n = 0; n < Cfg.NumSlices; n++) begin
-      for (int e = 0; e < NumErrSrc; e++) begin
+      err_valid[n] = '0;
+    end
+  endtask
+
+  // Events of one cycle, left on the lanes until the next call or clear
+  task automatic apply_events(event_t lanes[Cfg.NumSlices][NumErrLanes], bit log = 1);
+    @(negedge clk);
+    for (int n = 0; n < Cfg.NumSlices; n++) begin
+      for (int e = 0; e < NumErrLanes; e++) begin
+        // The extra protocol lanes carry contained errors only
+        if (e >= NumErrSrc) lanes[n][e].sev = 1;
         err_valid[n][e] = lanes[n][e].valid;
         err_evt[n][e] = '{
-            src: err_src_e'(e),
+            src: err_lane_src(e),
             sev: err_sev_e'(lanes[n][e].sev),
             addr_valid: lanes[n][e].addr_valid,
             addr: addr_t'(lanes[n][e].addr),
@@ -212,14 +223,10 @@ module tb_ras;
       end
       if (log) model.log_cycle(n, lanes[n]);
     end
-    @(negedge clk);
-    for (int n = 0; n < Cfg.NumSlices; n++) begin
-      err_valid[n] = '0;
-    end
   endtask
 
   task automatic one_event(int n, int e, event_t evt, bit log = 1);
-    event_t lanes[Cfg.NumSlices][NumErrSrc];
+    event_t lanes[Cfg.NumSlices][NumErrLanes];
     foreach (lanes[i, j]) lanes[i][j] = '{default: 0};
     lanes[n][e] = evt;
     drive_events(lanes, log);
@@ -376,7 +383,7 @@ module tb_ras;
 
   // Random events, several per cycle and slice, with clears between bursts
   task automatic test_events(int bursts, int per_burst, int density);
-    event_t lanes[Cfg.NumSlices][NumErrSrc];
+    event_t lanes[Cfg.NumSlices][NumErrLanes];
     for (int e = 0; e < 6; e++) reg_write(16'(16'h0300 + 4 * e), $urandom_range(12, 0));
     reg_write(16'h0014, 32'h01FF_FFFF);
     for (int burst = 0; burst < bursts; burst++) begin
@@ -453,7 +460,7 @@ module tb_ras;
       for (int e = 0; e < 6; e++) begin
         reg_write(16'(16'h1020 + 16'h100 * n + 4 * e), 32'hFFFC_FFFC);
         repeat (6) begin
-          event_t lanes[Cfg.NumSlices][NumErrSrc];
+          event_t lanes[Cfg.NumSlices][NumErrLanes];
           foreach (lanes[i, j]) lanes[i][j] = '{default: 0};
           lanes[n][e] = $urandom_range(1, 0) ? ce_evt : ue_evt;
           drive_events(lanes);
@@ -475,7 +482,7 @@ module tb_ras;
 
   // Several events in one cycle in one slice
   task automatic test_records();
-    event_t lanes[Cfg.NumSlices][NumErrSrc];
+    event_t lanes[Cfg.NumSlices][NumErrLanes];
     reg_write(16'h0014, 32'h01FF_FFFF);
     repeat (300) begin
       int n;
@@ -534,7 +541,7 @@ module tb_ras;
   // A negative offset places the event ahead of the write
   task automatic sweep_event_against_write(string kind, int offset, output bit coincident);
     event_t evt;
-    event_t one[NumErrSrc];
+    event_t one[NumErrLanes];
     logic [31:0] rdata;
     bit err;
     bit event_first;
@@ -608,6 +615,42 @@ module tb_ras;
       if (events_before == 0 || events_before == 16) fail($sformatf("%s: events on one side only", kinds[k]));
     end
     apb_gap_max = 2;
+  endtask
+
+  // Protocol errors on all three protocol lanes of one slice in every cycle, the most that a
+  // slice can report, with other sources beside them. After each stream the counters and
+  // the record are read 24 cycles after the last event, so that with the slice's own
+  // register stage every event is checked within 32 cycles of its detection. Each stream
+  // starts on a cleared record, which must hold the details of its own first event.
+  task automatic test_prot_lanes(int rounds);
+    event_t lanes[Cfg.NumSlices][NumErrLanes];
+    reg_write(16'h0014, 32'h01FF_FFFF);
+    for (int round = 0; round < rounds; round++) begin
+      int n;
+      int length;
+      n      = $urandom_range(7, 0);
+      length = $urandom_range(80, 8);
+      reg_write(16'(16'h1000 + 16'h100 * n), 32'h1);
+      if ($urandom_range(1, 0)) reg_write(16'(16'h1020 + 16'h100 * n + 4 * 5), 32'h0000_0000);
+      repeat (length) begin
+        foreach (lanes[i, j]) lanes[i][j] = '{default: 0};
+        for (int e = 0; e < NumErrLanes; e++) begin
+          lanes[n][e] = random_event(1);
+          lanes[n][e].valid = (e >= NumErrSrc - 1) || ($urandom_range(7, 0) == 0);
+          if (e >= NumErrSrc - 1) lanes[n][e].sev = 1;
+        end
+        apply_events(lanes);
+      end
+      @(negedge clk);
+      for (int i = 0; i < Cfg.NumSlices; i++) err_valid[i] = '0;
+      repeat (23) @(negedge clk);
+      reg_check(16'(16'h1020 + 16'h100 * n + 4 * 5));
+      for (int r = 0; r < 5; r++) reg_check(16'(16'h1000 + 16'h100 * n + 4 * r));
+      reg_check(16'h0010);
+    end
+    settle();
+    check_all();
+    check_outputs();
   endtask
 
   // SNP_DISABLE set by the slices and cleared by writing 1, set winning
@@ -720,7 +763,7 @@ module tb_ras;
   endtask
 
   task automatic test_random(int ops);
-    event_t lanes[Cfg.NumSlices][NumErrSrc];
+    event_t lanes[Cfg.NumSlices][NumErrLanes];
     repeat (ops) begin
       case ($urandom_range(5, 0))
         0, 1: reg_write(map_addrs[$urandom_range(map_addrs.size() - 1, 0)] & 16'hFFF0 | 16'($urandom_range(3, 0) * 4), $urandom, 4'($urandom));
@@ -780,6 +823,7 @@ module tb_ras;
       "snp_disable":  test_snp_disable();
       "mnt":          test_mnt();
       "random":       test_random(3000);
+      "prot_lanes":   test_prot_lanes(60);
       "reset_mid": begin
         test_events(2, 10, 30);
         reg_write(16'h0214, 32'h7);

@@ -8,6 +8,8 @@ package tb_ras_model;
 
   localparam int unsigned Slices  = 8;
   localparam int unsigned Sources = 6;
+  // Lanes 6 and 7 carry protocol errors beside lane 5
+  localparam int unsigned Lanes   = 8;
   localparam int unsigned Parts   = 8;
 
   typedef struct {
@@ -255,22 +257,24 @@ package tb_ras_model;
 
     // Events of one cycle in one slice. The record takes the most severe, and
     // of those the lowest source.
-    function void log_cycle(int unsigned n, event_t lanes[Sources]);
+    function void log_cycle(int unsigned n, event_t lanes[Lanes]);
       int count;
       int pick;
+      int src;
       count = 0;
       pick  = -1;
-      for (int e = 0; e < Sources; e++) begin
+      for (int e = 0; e < Lanes; e++) begin
         if (!lanes[e].valid) continue;
+        src = (e < Sources) ? e : Sources - 1;
         count++;
         if (pick < 0 || lanes[e].sev > lanes[pick].sev) pick = e;
         if (lanes[e].sev == 0) begin
-          if (ce[n][e] != 16'hFFFF) begin
-            ce[n][e]++;
-            if (ce_thresh[e] != 0 && ce[n][e] == ce_thresh[e]) irq_status[n] = 1;
+          if (ce[n][src] != 16'hFFFF) begin
+            ce[n][src]++;
+            if (ce_thresh[src] != 0 && ce[n][src] == ce_thresh[src]) irq_status[n] = 1;
           end
         end else begin
-          if (ue[n][e] != 16'hFFFF) ue[n][e]++;
+          if (ue[n][src] != 16'hFFFF) ue[n][src]++;
           if (lanes[e].sev == 1) irq_status[8+n] = 1;
           else irq_status[16+n] = 1;
         end
@@ -282,7 +286,7 @@ package tb_ras_model;
         rec[n] = '{
             valid: 1,
             overflow: count > 1,
-            src: pick,
+            src: (pick < Sources) ? pick : Sources - 1,
             sev: lanes[pick].sev,
             addr_valid: lanes[pick].addr_valid,
             addr: lanes[pick].addr_valid ? lanes[pick].addr : 0,

@@ -422,17 +422,19 @@ module tb_snp;
   end
 
   // ===========================================================================
-  // Protocol error merger
+  // Protocol error lanes
   // ===========================================================================
 
   localparam int ProtChannels = 3;
+  // The record and counters take three more cycles, within the 32 of the specification
+  localparam int ProtDelayMax = 29;
 
   logic     [ProtChannels-1:0] prot_valid;
   logic     [ProtChannels-1:0] prot_addr_valid;
   addr_t                       prot_addr      [ProtChannels];
   logic     [             7:0] prot_code      [ProtChannels];
-  logic                        prot_err_valid;
-  err_evt_t                    prot_err;
+  logic     [ProtChannels-1:0] prot_err_valid;
+  err_evt_t                    prot_err       [ProtChannels];
 
   crw_snp_prot u_prot (
       .clk         (clk),
@@ -445,17 +447,20 @@ module tb_snp;
       .err_o       (prot_err)
   );
 
-  // The model keeps, per channel, the events not yet logged and the details that the next
-  // one of them must carry: those of the oldest event that found the channel empty. The
-  // channel that an event leaves from is read from the merger's pick.
-  int       prot_pct = 0;
-  int       prot_sent = 0;
-  int       prot_logged = 0;
-  int       prot_burst = 0;
-  int       prot_wait  [ProtChannels];
-  err_evt_t prot_head  [ProtChannels];
-  err_evt_t prot_out_q [$];
-  bit       prot_on = 0;
+  // Every event must leave on its own channel's lane, in order, with its own details, and
+  // within ProtDelayMax cycles of arriving
+  typedef struct {
+    err_evt_t evt;
+    longint   born;
+  } prot_item_t;
+
+  int         prot_pct = 0;
+  int         prot_sent = 0;
+  int         prot_logged = 0;
+  int         prot_burst = 0;
+  int         prot_delay_max = 0;
+  prot_item_t prot_q     [ProtChannels] [$];
+  bit         prot_on = 0;
 
   function automatic err_evt_t prot_expect(logic addr_valid, addr_t addr, logic [7:0] code);
     err_evt_t evt;
@@ -471,38 +476,36 @@ module tb_snp;
   always @(posedge clk) begin
     if (!rst_n) begin
       prot_valid <= '0;
-      foreach (prot_wait[ch]) prot_wait[ch] = 0;
+      foreach (prot_q[ch]) prot_q[ch].delete();
     end else begin
-      // Logged event, chosen at the previous edge
-      if (prot_err_valid) begin
-        prot_logged++;
-        if (prot_out_q.size() == 0) begin
-          fail("protocol event logged with none waiting");
-        end else if (prot_err != prot_out_q[0]) begin
-          fail($sformatf("protocol event %p, expected %p", prot_err, prot_out_q[0]));
-        end
-        if (prot_out_q.size() != 0) void'(prot_out_q.pop_front());
-      end
-
-      // Event leaving now
+      // Lanes, registered at the previous edge
       for (int ch = 0; ch < ProtChannels; ch++) begin
-        if (u_prot.pick[ch]) begin
-          if (prot_wait[ch] == 0) begin
-            fail($sformatf("protocol channel %0d picked with no event waiting", ch));
+        if (prot_err_valid[ch]) begin
+          prot_logged++;
+          if (prot_q[ch].size() == 0) begin
+            fail($sformatf("protocol event on lane %0d with none waiting", ch));
           end else begin
-            prot_wait[ch]--;
-            prot_out_q.push_back(prot_head[ch]);
+            if (prot_err[ch] != prot_q[ch][0].evt) begin
+              fail($sformatf("protocol event %p on lane %0d, expected %p", prot_err[ch], ch,
+                             prot_q[ch][0].evt));
+            end
+            if (now - prot_q[ch][0].born > prot_delay_max) begin
+              prot_delay_max = int'(now - prot_q[ch][0].born);
+            end
+            if (now - prot_q[ch][0].born > ProtDelayMax) begin
+              fail($sformatf("protocol event on lane %0d left %0d cycles after it arrived", ch,
+                             now - prot_q[ch][0].born));
+            end
+            void'(prot_q[ch].pop_front());
           end
         end
       end
 
-      // Events driven last cycle reach the merger now
+      // Events driven last cycle reach the lanes now
       for (int ch = 0; ch < ProtChannels; ch++) begin
         if (prot_valid[ch]) begin
-          if (prot_wait[ch] == 0) begin
-            prot_head[ch] = prot_expect(prot_addr_valid[ch], prot_addr[ch], prot_code[ch]);
-          end
-          prot_wait[ch]++;
+          prot_q[ch].push_back('{evt: prot_expect(prot_addr_valid[ch], prot_addr[ch],
+                                                  prot_code[ch]), born: now});
           prot_sent++;
         end
       end
@@ -516,7 +519,7 @@ module tb_snp;
             prot_valid[ch]      <= 1'b1;
             prot_addr_valid[ch] <= chance(50);
             prot_addr[ch]       <= {42'($urandom()), 6'($urandom())};
-            prot_code[ch]       <= 8'(pick(1, 5));
+            prot_code[ch]       <= 8'(pick(1, 6));
           end
         end
         if (prot_burst > 0) prot_burst--;
@@ -528,7 +531,7 @@ module tb_snp;
     int idle;
     prot_on = 0;
     idle = 0;
-    while (prot_logged < prot_sent && idle < 4 * prot_sent + 16) begin
+    while (prot_logged < prot_sent && idle < ProtDelayMax + 16) begin
       @(posedge clk);
       idle++;
     end
@@ -537,7 +540,10 @@ module tb_snp;
       fail($sformatf("%0d of %0d protocol errors logged", prot_logged, prot_sent));
     end
     if (prot_sent == 0) fail("no protocol error was driven");
-    if (prot_err_valid || prot_out_q.size() != 0) fail("protocol event left after the last one expected");
+    if (prot_err_valid != '0) fail("protocol event left after the last one expected");
+    foreach (prot_q[ch]) begin
+      if (prot_q[ch].size() != 0) fail($sformatf("protocol events left on lane %0d", ch));
+    end
   endtask
 
   // ===========================================================================
@@ -591,8 +597,8 @@ module tb_snp;
     if (stray_pct > 0 && strays == 0) fail("no stray answer was sent");
     if (copy_pct > 0 && test == "data_copy" && sent_flits == 0) fail("no snoop was sent");
     if (errors == 0) begin
-      $display("TEST PASSED %s: %0d snoop sets, %0d flits, %0d timeouts, %0d stray answers, %0d protocol errors",
-               test, finished, sent_flits, timeouts, strays, prot_logged);
+      $display("TEST PASSED %s: %0d snoop sets, %0d flits, %0d timeouts, %0d stray answers, %0d protocol errors, %0d cycles at most",
+               test, finished, sent_flits, timeouts, strays, prot_logged, prot_delay_max);
     end
     $finish;
   end
