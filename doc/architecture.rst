@@ -611,11 +611,17 @@ owner unknown, good parity), even when its presence read as empty. A pass
 that finds a safe-form entry of another line, and takes no victim tracker
 for itself, clears that entry and hands its line to a free victim tracker,
 which invalidates it in every core. The entry may have been written in safe
-form by this pass or by an earlier one, because a pass of the entry's own
-line that does not snoop (a placement, a WriteBack or an EvictClean) leaves
-it in safe form. When no victim tracker is free the entry stays in its safe
-form, which a later pass into the set hands over or the next pass for that
-line serves with broadcast snoops. An entry whose line does not map to the
+form by this pass or by an earlier one. A pass of the entry's own line that
+does not snoop (a placement, a WriteBack or an EvictClean) hands that entry
+over in the same way (``handoff_own_i``), so the victim tracker follows the
+transaction in the line order. Such a pass aborts when no victim tracker is
+free, unless a victim tracker of its line is live (``line_vic_o`` of the
+tracker, registered into P4), because that tracker waits for this transaction
+and its own pass snoops every core. It cannot wait on a victim tracker, so the
+victim pool cannot deadlock. When no victim tracker is free for an entry of
+another line, that entry stays in its safe form, which a later pass into the
+set hands over or the next pass for that line serves with broadcast snoops. An
+entry whose line does not map to the
 slice was empty before the error and is never handed over. Each error leaves
 as one event on the filter source, lowest way first.
 
@@ -789,7 +795,8 @@ When the filter pass of an atomic or a WriteUniquePtl finds a possibly dirty
 tag double-bit error, the poison of that pass is owed to the old line. A read
 of the LLC or memory carries it in the delivery header, and an old line that
 a snoop collected takes it in P5 as the merge buffer reads the ingress line.
-Either pass clears the owed bit.
+Either pass clears the owed bit, and so does the tracker freeing, because a
+read whose data an owner forwards makes no later pass.
 
 Atomics and partial writes to different lines overlap in the pipeline, with at
 most four between DBID and placement in each slice. The line CAM orders those

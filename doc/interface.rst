@@ -790,9 +790,15 @@ Otherwise the home sends Comp with state I. In both cases the filter after is
 that an invalidating snoop has removed from *P* is therefore answered with
 Comp, and cancelled WriteData after a DBID leaves the LLC unchanged.
 
-A WriteBack or EvictClean whose filter entry is unknown sends no snoop and
-leaves the entry unknown. The entry is then invalidated by broadcast as in
-section 4.14.
+A WriteBack or EvictClean whose filter entry is unknown sends no snoop. Its
+pass hands the entry to a victim tracker, which invalidates it by broadcast as
+in section 4.14 after the transaction, and the line is left with no entry. A
+later pass that places data and finds its own entry unknown does the same.
+When no victim tracker is free such a pass aborts and is replayed, except when
+a victim tracker of the line is already live, because that tracker follows the
+transaction and its own pass then snoops every core. An unknown entry
+therefore never outlasts the transactions of its line that had passed when it
+was found.
 
 An Atomic carries the byte address of its operand, which must be aligned to 4
 bytes for a 32-bit operand and 8 bytes for a 64-bit one. A misaligned Atomic is
@@ -1670,7 +1676,8 @@ Filter eviction, live tracker   The back-invalidation follows every transaction 
 Parity error, live tracker      An entry that a live tracker holds is rewritten in safe
                                 form when the error is found. The live tracker completes
                                 as decided, and the broadcast invalidation follows it
-                                (HN-R4, HN-R5).
+                                (HN-R4, HN-R5). A pass of the entry's own line that sends
+                                no snoop hands it to a victim tracker (section 4.9).
 Maintenance walk, traffic       A line is acted on at one point in its order of
                                 transactions. Traffic before that point is cleaned or
                                 invalidated by it, and a line accessed after the walk

@@ -56,13 +56,17 @@ module crw_pipe
     input  logic                         sf_p3_ue_i,
     input  logic                         sf_p3_full_i,
     input  logic                         sf_p4_par_other_i,
+    input  logic                         sf_p4_par_own_i,
     input  logic                         sf_p4_more_i,
     output logic                         sf_lkp_walk_o,
     output logic                         sf_handoff_o,
+    output logic                         sf_handoff_own_o,
     output logic                         sf_upd_valid_o,
     output sf_upd_t                      sf_upd_o,
     // victim trackers and snoop engine
     input  logic                         vic_free_i,
+    input  dbid_vec_t                    trk_free_i,
+    input  dbid_vec_t                    trk_line_vic_i,
     input  dbid_t                        vic_trk_i,
     input  logic                         snp_ok_i,
     output logic                         snp_push_o,
@@ -198,6 +202,7 @@ module crw_pipe
     logic        sf_ue;
     mnt_pass_e   mnt;
     logic        hit_dirty;
+    logic        line_vic;
   } pass_t;
 
   // P5 work decided in P4
@@ -422,7 +427,8 @@ module crw_pipe
           evict_ok: 1'b0,
           sf_ue: 1'b0,
           mnt: iss_i.mnt,
-          hit_dirty: 1'b0
+          hit_dirty: 1'b0,
+          line_vic: 1'b0
       };
 
       // P1: line CAM result of a speculative pass
@@ -451,6 +457,7 @@ module crw_pipe
       stage_q[4].keep_hint <= coh_keep_hint;
       stage_q[4].evict_ok <= coh_evict_ok;
       stage_q[4].sf_ue <= sf_p3_ue_i;
+      stage_q[4].line_vic <= trk_line_vic_i[stage_q[3].trk];
     end
   end
 
@@ -611,14 +618,25 @@ module crw_pipe
     endcase
   end
 
+  // A pass of its own line that leaves a safe-form entry without a snoop (a WriteBack, an
+  // EvictClean, a placement) hands the entry to a victim tracker, and waits for a free one.
+  // It does not wait while a victim tracker of its line is live, because that tracker
+  // waits for this transaction and then sends the broadcast with its own pass.
+  logic p4_own_safe;
+
+  assign p4_own_safe = p4.valid && !p4.killed && !p4.victim && (p4.mnt == MntPassNone) &&
+                       !p4.snp_valid && sf_p4_par_own_i;
+
   // A new filter entry in a full set needs a victim tracker, and a snoop a queue slot
-  assign p4_coh_abort = (p4.need_victim && !vic_free_i) || (p4.snp_valid && !snp_ok_i);
+  assign p4_coh_abort = (p4.need_victim && !vic_free_i) || (p4.snp_valid && !snp_ok_i) ||
+                        (p4_own_safe && !p4.line_vic && !vic_free_i);
 
   crw_pipe_dec u_dec (
       .valid_i(p4.valid),
       .killed_i(p4.killed),
       .kind_read_i(p4_read_now),
       .kind_fetch_i(p4.kind_fetch),
+      .to_core_i(!p4.kind_fetch && (p4.op != ReqReadOnce)),
       .kind_place_i(p4.kind_place && !p4_mnt),
       .kind_evict_i(p4.kind_evict),
       .kind_victim_i(p4.kind_victim && !p4_mnt),
@@ -627,7 +645,7 @@ module crw_pipe
       .place_alloc_i(p4_place_alloc),
       .place_dirty_i((p4.op != ReqEvictClean) || p4.victim),
       .keep_hint_i     (p4.phase == PhDecide ? p4.keep_hint : (p4.place != PlaceBackInv) &&
-                        (p4.op != ReqEvictClean)),
+                        (p4.op != ReqEvictClean) && (p4.op != ReqReadOnce)),
       .evict_ok_i(p4.evict_ok),
       .coh_abort_i(p4_coh_abort && !p4_mnt),
       .alloc_i(part_cfg_i[p4.part].alloc),
@@ -748,8 +766,9 @@ module crw_pipe
   // line to a free victim tracker for its broadcast invalidation. A filter
   // walk pass with none free hands its entry to its own tracker.
   assign walk_self       = (p4.mnt == MntPassSfWalk) && !vic_free_i;
+  assign sf_handoff_own_o = p4_done && p4_own_safe && vic_free_i;
   assign sf_handoff_o    = p4_done && !p4.need_victim && sf_p4_par_other_i &&
-                           (vic_free_i || walk_self);
+                           (vic_free_i || walk_self) && !sf_handoff_own_o;
 
   // Outcome, registered out of P4
   always_ff @(posedge clk or negedge rst_n) begin
@@ -774,7 +793,7 @@ module crw_pipe
             comp: p4_done && (p4.phase == PhDecide) && p4.upgrade_now,
             as_read: p4.as_read_dec,
             grant: p4.grant_dec,
-            vic_alloc: (p4_done && p4.need_victim) || sf_handoff_o,
+            vic_alloc: (p4_done && p4.need_victim) || sf_handoff_o || sf_handoff_own_o,
             vic_trk: walk_self ? p4.trk : vic_trk_i,
             mnt_more: p4_done && mnt_more
         };
@@ -947,6 +966,7 @@ module crw_pipe
       .owed_set_i   (p4.valid && (p4.kind_read || (p4.kind_own && (p4.op != ReqWriteUniqueFull))) &&
                      (p4.ue_dirty || p4.sf_ue) && !(p4_done && p4_read_now)),
       .owed_clear_i((p4.kind_read && p4_done && p4_read_now) || (p4.fetch_buf && p4_done)),
+      .release_i(trk_free_i),
       .hit_trk_i(dat_rd_i.trk),
       .hit_tgt_o(hit_tgt),
       .hit_txn_o(hit_txn),

@@ -10,6 +10,7 @@ module crw_pipe_dec
     input  logic         killed_i,
     input  logic         kind_read_i,
     input  logic         kind_fetch_i,
+    input  logic         to_core_i,
     input  logic         kind_place_i,
     input  logic         kind_evict_i,
     input  logic         kind_victim_i,
@@ -151,9 +152,9 @@ module crw_pipe_dec
   always_comb begin
     upd_o = '{op: TagNone, way: '0, dirty: 1'b0, hint: 1'b0};
     if (read_hit) begin
-      upd_o = '{op: TagTouch, way: hit_way_i, dirty: 1'b0, hint: 1'b1};
+      upd_o = '{op: TagTouch, way: hit_way_i, dirty: 1'b0, hint: to_core_i};
     end else if (read_install) begin
-      upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b0, hint: 1'b1};
+      upd_o = '{op: TagInstall, way: vic_way_i, dirty: 1'b0, hint: to_core_i};
     end else if (place_hit && place_dirty_i) begin
       upd_o = '{
           op: keep_hint_i ? TagSetDirty : TagSetDirtyNoHint,

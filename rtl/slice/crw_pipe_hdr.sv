@@ -7,32 +7,33 @@ module crw_pipe_hdr
 #(
     parameter cfg_t Cfg = CrwCfgFull
 ) (
-    input  logic     clk,
-    input  logic     rst_n,
+    input  logic      clk,
+    input  logic      rst_n,
     // header of a read pass, written in P4
-    input  logic     wr_valid_i,
-    input  dbid_t    wr_trk_i,
-    input  node_id_t wr_tgt_i,
-    input  txn_id_t  wr_txn_i,
-    input  logic     wr_poison_i,
-    input  moesi_e   wr_state_i,
+    input  logic      wr_valid_i,
+    input  dbid_t     wr_trk_i,
+    input  node_id_t  wr_tgt_i,
+    input  txn_id_t   wr_txn_i,
+    input  logic      wr_poison_i,
+    input  moesi_e    wr_state_i,
     // poison owed to a request whose pass saw a possibly dirty tag error and did not complete
-    input  dbid_t    owed_trk_i,
-    output logic     owed_o,
-    input  logic     owed_set_i,
-    input  logic     owed_clear_i,
+    input  dbid_t     owed_trk_i,
+    output logic      owed_o,
+    input  logic      owed_set_i,
+    input  logic      owed_clear_i,
+    input  dbid_vec_t release_i,
     // hit delivery
-    input  dbid_t    hit_trk_i,
-    output node_id_t hit_tgt_o,
-    output txn_id_t  hit_txn_o,
-    output logic     hit_poison_o,
-    output moesi_e   hit_state_o,
+    input  dbid_t     hit_trk_i,
+    output node_id_t  hit_tgt_o,
+    output txn_id_t   hit_txn_o,
+    output logic      hit_poison_o,
+    output moesi_e    hit_state_o,
     // fill delivery
-    input  dbid_t    fill_trk_i,
-    output node_id_t fill_tgt_o,
-    output txn_id_t  fill_txn_o,
-    output logic     fill_poison_o,
-    output moesi_e   fill_state_o
+    input  dbid_t     fill_trk_i,
+    output node_id_t  fill_tgt_o,
+    output txn_id_t   fill_txn_o,
+    output logic      fill_poison_o,
+    output moesi_e    fill_state_o
 );
 
   localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
@@ -93,15 +94,31 @@ module crw_pipe_hdr
   // Owed poison
   // ===========================================================================
 
+  // A tracker that frees drops its owed poison, because a read that an owner forwarded
+  // makes no later pass that would clear it
+  logic [NumTrk-1:0] owed_next;
+
+  always_comb begin
+    owed_next = owed_q;
+    if (owed_set_i) begin
+      owed_next[owed_idx] = 1'b1;
+    end else if (owed_clear_i) begin
+      owed_next[owed_idx] = 1'b0;
+    end
+    owed_next = owed_next & ~release_i[NumTrk-1:0];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
-    end else if (owed_set_i) begin
-      owed_q[owed_idx] <= 1'b1;
-    end else if (owed_clear_i) begin
-      owed_q[owed_idx] <= 1'b0;
+    end else begin
+      owed_q <= owed_next;
     end
   end
+
+  // Entries above the tracker count never free
+  logic unused_release;
+  assign unused_release = ^release_i[$bits(dbid_vec_t)-1:NumTrk];
 
   assign owed_o = owed_q[owed_idx];
 

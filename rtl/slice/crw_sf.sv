@@ -27,10 +27,13 @@ module crw_sf
     output logic                         p3_unknown_o,
     output logic                         p3_ue_o,
     output logic                         p3_full_o,
-    // P4: a safe-form entry of another line, and its hand-off to a victim tracker
+    // P4: a safe-form entry of another line or of the pass's own line, and its hand-off
+    // to a victim tracker
     output logic                         p4_par_other_o,
+    output logic                         p4_par_own_o,
     output logic                         p4_more_o,
     input  logic                         handoff_i,
+    input  logic                         handoff_own_i,
     // P4 decision
     input  logic                         upd_valid_i,
     input  sf_upd_t                      upd_i,
@@ -303,9 +306,11 @@ module crw_sf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p4_par_other_o <= 1'b0;
+      p4_par_own_o   <= 1'b0;
       p4_more_o      <= 1'b0;
     end else if (p3_valid_q) begin
       p4_par_other_o <= |par_other;
+      p4_par_own_o   <= !p3_walk_q && |(p3_unknown_q & p3_hit_vec_q);
       p4_more_o      <= p3_walk_q && ((par_other & (par_other - way_vec_t'(1))) != '0);
     end
   end
@@ -324,6 +329,8 @@ module crw_sf
 
   logic p5_upd_valid_q;
   logic p5_handoff_q;
+  logic p5_handoff_own_q;
+  way_t p5_handoff_way;
   sf_upd_t p5_upd_q;
   way_t    p5_new_way_q;
   logic    p5_evict_q;
@@ -332,13 +339,17 @@ module crw_sf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p5_upd_valid_q <= 1'b0;
-      p5_handoff_q   <= 1'b0;
+      p5_upd_valid_q   <= 1'b0;
+      p5_handoff_q     <= 1'b0;
+      p5_handoff_own_q <= 1'b0;
     end else begin
-      p5_upd_valid_q <= upd_valid_i && p4_valid_q && (upd_i.op != SfNone);
-      p5_handoff_q   <= handoff_i && p4_valid_q;
+      p5_upd_valid_q   <= upd_valid_i && p4_valid_q && (upd_i.op != SfNone);
+      p5_handoff_q     <= (handoff_i || handoff_own_i) && p4_valid_q;
+      p5_handoff_own_q <= handoff_own_i && p4_valid_q;
     end
   end
+
+  assign p5_handoff_way = p5_handoff_own_q ? p4_hit_way_q : p4_par_way_q;
 
   always_ff @(posedge clk) begin
     if (p4_valid_q) begin
@@ -350,14 +361,11 @@ module crw_sf
 
   assign p5_way = (p5_upd_q.sel == SfSelHit) ? p4_hit_way_q : p5_new_way_q;
 
-  // Every pass writes back the repairs made in P2, with the decision on top
+  // Every pass writes back the repairs made in P2, with the decision on top. A
+  // safe-form entry handed to a victim tracker then leaves the row, even where the
+  // pass of its own line wrote it.
   always_comb begin
     wr_fields = p4_row_q;
-    // A safe-form entry handed to a victim tracker leaves the row
-    if (p5_handoff_q) begin
-      wr_fields[p4_par_way_q].valid = 1'b0;
-      wr_fields[p4_par_way_q].state = '{presence: '0, own: SfOwnNone, owner: '0};
-    end
     if (p5_upd_valid_q) begin
       for (int w = 0; w < Ways; w++) begin
         if (way_t'(w) == p5_way) begin
@@ -371,6 +379,10 @@ module crw_sf
           end
         end
       end
+    end
+    if (p5_handoff_q) begin
+      wr_fields[p5_handoff_way].valid = 1'b0;
+      wr_fields[p5_handoff_way].state = '{presence: '0, own: SfOwnNone, owner: '0};
     end
   end
 
@@ -397,7 +409,7 @@ module crw_sf
 
   assign p5_evicts        = p5_upd_valid_q && (p5_upd_q.op == SfWrite) &&
                             (p5_upd_q.sel == SfSelNew) && p5_evict_q;
-  assign p5_vic_way = p5_evicts ? p5_new_way_q : p4_par_way_q;
+  assign p5_vic_way = p5_evicts ? p5_new_way_q : p5_handoff_way;
   assign p5_vic_valid_o = p5_evicts || p5_handoff_q;
   assign p5_vic_addr_o = addr_t'({p4_row_q[p5_vic_way].tag, p4_set_q, LineOffWidth'(0)});
   assign p5_vic_targets_o = p4_row_q[p5_vic_way].state.presence;
@@ -466,6 +478,9 @@ module crw_sf
   assert property (@(posedge clk) disable iff (!rst_n) !(p5_evicts && p5_handoff_q));
   a_handoff_other :
   assert property (@(posedge clk) disable iff (!rst_n) handoff_i |-> p4_par_other_o);
+  a_handoff_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handoff_own_i |-> p4_par_own_o && !handoff_i);
   a_err_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !err_full);
   /* verilator lint_on SYNCASYNCNET */

@@ -200,6 +200,7 @@ module crw_slice
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
   dbid_vec_t                        trk_free;
+  dbid_vec_t                        trk_line_vic;
 
   crw_trk #(
       .Cfg       (Cfg),
@@ -266,6 +267,7 @@ module crw_slice
       .mbuf_done_valid_i  (mbuf_done_valid),
       .mbuf_done_trk_i    (mbuf_done_trk),
       .free_o             (trk_free),
+      .line_vic_o         (trk_line_vic),
       .rsp_valid_o      (trk_rsp_valid),
       .rsp_o            (trk_rsp),
       .rsp_ready_i      (trk_rsp_ready),
@@ -345,6 +347,8 @@ module crw_slice
   logic      sf_p4_more;
   logic      sf_lkp_walk;
   logic      sf_handoff;
+  logic      sf_p4_par_own;
+  logic      sf_handoff_own;
   logic      sf_upd_valid;
   sf_upd_t   sf_upd;
   logic      sf_err_valid;
@@ -367,8 +371,10 @@ module crw_slice
       .p3_ue_o         (sf_p3_ue),
       .p3_full_o       (sf_p3_full),
       .p4_par_other_o  (sf_p4_par_other),
+      .p4_par_own_o    (sf_p4_par_own),
       .p4_more_o       (sf_p4_more),
       .handoff_i       (sf_handoff),
+      .handoff_own_i   (sf_handoff_own),
       .upd_valid_i     (sf_upd_valid),
       .upd_i           (sf_upd),
       .p5_vic_valid_o  (sf_p5_vic_valid),
@@ -726,12 +732,16 @@ module crw_slice
       .sf_p3_ue_i             (sf_p3_ue),
       .sf_p3_full_i           (sf_p3_full),
       .sf_p4_par_other_i      (sf_p4_par_other),
+      .sf_p4_par_own_i        (sf_p4_par_own),
       .sf_p4_more_i           (sf_p4_more),
       .sf_lkp_walk_o          (sf_lkp_walk),
       .sf_handoff_o           (sf_handoff),
+      .sf_handoff_own_o       (sf_handoff_own),
       .sf_upd_valid_o         (sf_upd_valid),
       .sf_upd_o               (sf_upd),
       .vic_free_i             (vic_free),
+      .trk_free_i             (trk_free),
+      .trk_line_vic_i         (trk_line_vic),
       .vic_trk_i              (vic_trk),
       .snp_ok_i               (snp_ok),
       .snp_push_o             (snp_push),

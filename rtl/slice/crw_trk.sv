@@ -83,6 +83,7 @@ module crw_trk
     input  logic                             mbuf_done_valid_i,
     input  dbid_t                            mbuf_done_trk_i,
     output dbid_vec_t                        free_o,
+    output dbid_vec_t                        line_vic_o,
     // RSP egress
     output logic                             rsp_valid_o,
     output rsp_t                             rsp_o,
@@ -634,6 +635,16 @@ module crw_trk
         blocked[i] = blocked[i] | (vic_match[k][i] && !(vic_mnt_order[k] && dbid_q[i]));
       end
       blocked[i] = blocked[i] && !passed_q[i];
+    end
+  end
+
+  // Trackers with a live victim tracker of their line
+  always_comb begin
+    line_vic_o = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      for (int k = 0; k < NumVic; k++) begin
+        line_vic_o[i] = line_vic_o[i] | vic_match[k][i];
+      end
     end
   end
 

@@ -117,6 +117,7 @@ module tb_pipe;
   logic               egr_push;
   egr_line_t          egr_line;
   logic         [3:0] egr_free;
+  dbid_vec_t          trk_free;
 
   logic               mem_rd_valid;
   logic               mem_rd_ready;
@@ -235,12 +236,16 @@ module tb_pipe;
       .sf_p3_ue_i             (1'b0),
       .sf_p3_full_i           (1'b0),
       .sf_p4_par_other_i      (1'b0),
+      .sf_p4_par_own_i        (1'b0),
       .sf_p4_more_i           (1'b0),
       .sf_lkp_walk_o          (),
       .sf_handoff_o           (),
+      .sf_handoff_own_o       (),
       .sf_upd_valid_o         (sf_upd_valid),
       .sf_upd_o               (sf_upd),
       .vic_free_i             (1'b1),
+      .trk_free_i             (trk_free),
+      .trk_line_vic_i         ('0),
       .vic_trk_i              (dbid_t'(NumTrk - 1)),
       .snp_ok_i               (1'b1),
       .snp_push_o             (snp_push),
@@ -1291,6 +1296,7 @@ module tb_pipe;
           continue;
         end
         tk[trk].state = TkFree;
+        trk_free[trk] <= 1'b1;
         best_seq      = -1;
         best          = -1;
         for (int other = 0; other < NumTrk; other++) begin
@@ -1420,6 +1426,7 @@ module tb_pipe;
       now = 0;
       iss_valid <= 1'b0;
       kill_valid <= 1'b0;
+      trk_free <= '0;
       wdata_valid <= 1'b0;
       ibuf_wr_valid <= 1'b0;
       init_done <= 1'b0;
@@ -1432,6 +1439,7 @@ module tb_pipe;
       end
     end else begin
       kill_valid <= 1'b0;
+      trk_free   <= '0;
       check_issue();
       check_busy();
       stage_p3_p4();
