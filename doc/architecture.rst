@@ -264,8 +264,11 @@ A reservation is spare when the pool holds more reservations than retries
 still waiting. With the tracker's own count of uncovered rejections this only
 follows a disable, because a rejection reaches the manager before the
 reservation that covers it. Each pool counts the retries and Grants that
-disabled cores left behind, and gives back one spare per cycle while that
-count is not zero. A spare beyond it is kept for the next retried core, as
+disabled cores left behind, and gives back up to four spares per cycle
+(``UnreserveMax``) while that count is not zero. A core can hold a Grant for
+every entry of a pool, 32 in the general pool, so at one spare per cycle the
+last would leave after the 16 cycles that the specification allows. A spare
+beyond it is kept for the next retried core, as
 before. The tracker's count is not lowered by a disable, so after one it may
 reserve a few entries too many while ``grant_pend`` is set, and those come
 back as spares under the same count. Per core and pool the manager counts the
@@ -316,7 +319,8 @@ Field              Direction  Width  Description
 =================  =========  =====  ===========================================
 ``grant_pend``     to slice   2      A grant is pending in the general or
                                      writeback pool
-``unreserve``      to slice   2      A reservation of the pool is given back
+``unreserve``      to slice   2 x 3  Reservations of each pool given back, 0
+                                     to 4
 ``snp.targets``    to xbar    16     Target vector of the snoop
 ``rej_valid``      to xbar    1      A request was rejected
 ``rej``            to xbar    15     Rejected request {src, txn, pool}
@@ -374,10 +378,12 @@ asserted and that count is not zero. The count is needed because
 ``grant_pend_i`` reaches the tracker several cycles after each reservation,
 and without it one rejection would reserve several entries. A reservation
 takes the lowest free entry and a new request the highest, so the two collide
-only on the last entry, where the pending grant wins. A pulse of
-``unreserve_i`` frees the highest reserved entry of its pool, and a granted
-request takes the lowest, so the two never meet while the retry manager's
-count is right.
+only on the last entry, where the pending grant wins. The reservations given
+back by ``unreserve_i`` are added to a count per pool. The entries of a pool
+are interleaved over four release groups (entry index modulo 4), and while the
+count is not zero each group frees its highest reserved entry, lowest group
+first, leaving out the entry that a granted request takes in that cycle. A
+full general pool is therefore released in eight cycles.
 
 A new request compares its line with every live tracker and CompAck-wait
 entry. On a match it is queued behind the last entry for that line and starts
@@ -1028,7 +1034,7 @@ Signal                  Dir  Type                   Description
 ``rej_o``               out  retry_rej_t            {src, txn, pool} of the rejected request
 ``grant_pend_i``        in   logic [1:0]            Grants pending per retry pool
 ``reserve_o``           out  logic [1:0]            Entry reserved, one pulse per reservation
-``unreserve_i``         in   logic [1:0]            Reservation given back, free one entry
+``unreserve_i``         in   unreserve_t [1:0]      Reservations given back per pool, 0 to 4
 ``ack_valid_i``         in   logic                  CompAck received
 ``ack_src_i``           in   node_id_t              CompAck source
 ``ack_txn_i``           in   txn_id_t               CompAck transaction ID

@@ -1588,7 +1588,10 @@ Retry or Grant not yet sent  Not sent
 ===========================  ====================================================
 
 A reservation that is released while another core of the same slice and pool
-waits for a Grant is granted to that core instead of being freed. When
+waits for a Grant is granted to that core instead of being freed. It counts as
+released when it is assigned to that core, and its Grant then leaves with the
+other Retries and Grants of the slice, at most one message per cycle. A disabled
+core can hold a Grant for every entry of a pool. When
 software clears the bit, the core starts with no retry and no Grant counted at
 any slice, so a request that it sent before the disable is never answered,
 which is why the core must be reset first.

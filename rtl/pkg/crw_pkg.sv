@@ -258,6 +258,10 @@ package crw_pkg;
   } pool_e;
 
   localparam int unsigned NumRetryPools = 2;
+  // Spare reservations given back per pool and cycle
+  localparam int unsigned UnreserveMax = 4;
+  localparam int unsigned UnreserveWidth = $clog2(UnreserveMax + 1);
+  typedef logic [UnreserveWidth-1:0] unreserve_t;
 
   // ===========================================================================
   // Flits
@@ -396,7 +400,7 @@ package crw_pkg;
     logic                     rsp_credit;
     logic                     dat_credit;
     logic [NumRetryPools-1:0] grant_pend;
-    logic [NumRetryPools-1:0] unreserve;
+    unreserve_t [NumRetryPools-1:0] unreserve;
   } slice_in_t;
 
   // Slice to crossbar

@@ -26,7 +26,7 @@ module crw_trk
     output logic                             txn_reuse_o,
     input  logic         [NumRetryPools-1:0] grant_pend_i,
     output logic         [NumRetryPools-1:0] reserve_o,
-    input  logic         [NumRetryPools-1:0] unreserve_i,
+    input  unreserve_t   [NumRetryPools-1:0] unreserve_i,
     // CompAck from the RSP ingress
     input  logic                             ack_valid_i,
     input  node_id_t                         ack_src_i,

@@ -28,7 +28,7 @@ module crw_trk_alloc
     output logic                           grant_unres_o,
     input  logic       [NumRetryPools-1:0] grant_pend_i,
     output logic       [NumRetryPools-1:0] reserve_o,
-    input  logic       [NumRetryPools-1:0] unreserve_i
+    input  unreserve_t [NumRetryPools-1:0] unreserve_i
 );
 
   localparam int unsigned GenBase = 0;
@@ -37,6 +37,8 @@ module crw_trk_alloc
   localparam int unsigned IoHalf = Cfg.TrkIo / 2;
   localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1;
   localparam int unsigned OwedW = $clog2(MaxCores * (1 << TxnIdWidth) + 1);
+  localparam int unsigned RelGroups = UnreserveMax;
+  localparam int unsigned RelW = $clog2(NumTrk + UnreserveMax + 1);
 
   typedef logic [NumTrk-1:0] trk_vec_t;
   typedef logic [TrkIdxW-1:0] trk_idx_t;
@@ -91,6 +93,15 @@ module crw_trk_alloc
       range_mask(GenBase, Cfg.TrkGen),
       range_mask(WbBase, Cfg.TrkWb)
   };
+  // Entries interleaved over the release groups, each of which gives back one per cycle
+  function automatic trk_vec_t group_mask(int unsigned group);
+    trk_vec_t mask;
+    for (int unsigned i = 0; i < NumTrk; i++) begin
+      mask[i] = (i % RelGroups) == group;
+    end
+    return mask;
+  endfunction
+
   localparam trk_vec_t IoMask[MaxIo] = '{
       range_mask(IoBase, IoHalf),
       range_mask(IoBase + IoHalf, Cfg.TrkIo - IoHalf)
@@ -116,7 +127,13 @@ module crw_trk_alloc
   logic     [NumRetryPools-1:0] new_ok;
   trk_idx_t                     held_idx    [NumRetryPools];
   logic     [NumRetryPools-1:0] held_ok;
-  trk_idx_t                     drop_idx    [NumRetryPools];
+  logic     [         RelW-1:0] rel_q       [NumRetryPools];
+  logic     [         RelW-1:0] rel_total   [NumRetryPools];
+  logic     [         RelW-1:0] rel_freed   [NumRetryPools];
+  logic     [    RelGroups-1:0] grp_has     [NumRetryPools];
+  logic     [    RelGroups-1:0] grp_fire    [NumRetryPools];
+  trk_idx_t                     grp_idx     [NumRetryPools] [RelGroups];
+  trk_vec_t                     taken;
   trk_vec_t                     io_cand;
 
   logic                         accept;
@@ -161,7 +178,6 @@ module crw_trk_alloc
       new_ok[p]   = (|cand[p]) && !(rsv_fire[p] && (rsv_idx[p] == new_idx[p]));
       held_idx[p] = first_index(held[p]);
       held_ok[p]  = |held[p];
-      drop_idx[p] = last_index(held[p]);
     end
     io_cand = ~busy_i & IoMask[req_io_port];
   end
@@ -227,8 +243,40 @@ module crw_trk_alloc
     rej_o.pool = req_pool;
   end
 
-  // A reservation given back by the retry manager frees the highest reserved entry, and a
-  // granted request takes the lowest, so the two differ whenever both are owed.
+  // ===========================================================================
+  // Reservations given back
+  // ===========================================================================
+
+  // The retry manager gives back up to UnreserveMax spares per cycle. They are counted, and
+  // each release group frees its highest reserved entry in a cycle while the count allows,
+  // lowest group first. The entry that a granted request takes in the cycle is left out.
+  assign taken = (req_valid_i && take_rsv) ? (trk_vec_t'(1) << pick_idx) : '0;
+
+  always_comb begin
+    for (int p = 0; p < NumRetryPools; p++) begin
+      rel_total[p] = rel_q[p] + RelW'(unreserve_i[p]);
+      rel_freed[p] = '0;
+      for (int g = 0; g < RelGroups; g++) begin
+        grp_has[p][g] = |(held[p] & group_mask(g) & ~taken);
+        grp_idx[p][g] = last_index(held[p] & group_mask(g) & ~taken);
+        grp_fire[p][g] = grp_has[p][g] && (rel_freed[p] < rel_total[p]);
+        rel_freed[p] = rel_freed[p] + RelW'(grp_fire[p][g]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumRetryPools; p++) begin
+        rel_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NumRetryPools; p++) begin
+        rel_q[p] <= rel_total[p] - rel_freed[p];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsvd_q <= '0;
@@ -237,8 +285,10 @@ module crw_trk_alloc
         if (rsv_fire[p]) begin
           rsvd_q[rsv_idx[p]] <= 1'b1;
         end
-        if (unreserve_i[p] && held_ok[p]) begin
-          rsvd_q[drop_idx[p]] <= 1'b0;
+        for (int g = 0; g < RelGroups; g++) begin
+          if (grp_fire[p][g]) begin
+            rsvd_q[grp_idx[p][g]] <= 1'b0;
+          end
         end
       end
       if (req_valid_i && take_rsv) begin
@@ -280,13 +330,13 @@ module crw_trk_alloc
   assert property (@(posedge clk) disable iff (!rst_n) (reserve_o & ~grant_pend_i) == '0);
   a_unreserve_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    unreserve_i[0] |-> held_ok[0]);
+    (rel_total[0] != '0) |-> held_ok[0]);
   a_unreserve_held_wb :
   assert property (@(posedge clk) disable iff (!rst_n)
-    unreserve_i[1] |-> held_ok[1]);
-  a_unreserve_not_taken :
+    (rel_total[1] != '0) |-> held_ok[1]);
+  a_unreserve_within_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid_i && take_rsv && unreserve_i[req_wb_pool] |-> (drop_idx[req_wb_pool] != pick_idx));
+    (int'(rel_total[0]) <= $countones(held[0])) && (int'(rel_total[1]) <= $countones(held[1])));
   a_owed_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(&owed_q[0] && rej_pool[0]) && !(&owed_q[1] && rej_pool[1]));

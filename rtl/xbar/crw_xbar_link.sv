@@ -241,8 +241,8 @@ module crw_xbar_link
 
   logic [NumRetryPools-1:0] grant_pend;
   logic [NumRetryPools-1:0] grant_pend_q;
-  logic [NumRetryPools-1:0] unreserve;
-  logic [NumRetryPools-1:0] unreserve_q;
+  unreserve_t [NumRetryPools-1:0] unreserve;
+  unreserve_t [NumRetryPools-1:0] unreserve_q;
   logic                     req_valid;
   req_flit_t                req_flit;
   logic [  CreditWidth-1:0] req_credit_count;

@@ -18,7 +18,7 @@ module crw_xbar_retry
     input  retry_rej_t                     rej_i,
     input  logic       [NumRetryPools-1:0] reserve_i,
     output logic       [NumRetryPools-1:0] grant_pend_o,
-    output logic       [NumRetryPools-1:0] unreserve_o,
+    output unreserve_t [NumRetryPools-1:0] unreserve_o,
     // cores the slice treats as snoop-disabled, and the REQ it receives, in the same cycle
     input  logic       [ Cfg.NumCores-1:0] disabled_i,
     input  logic                           req_valid_i,
@@ -279,7 +279,9 @@ module crw_xbar_retry
   logic [NumRetryPools-1:0] dropped;
   logic [NumRetryPools-1:0] grant_left;
   logic [NumRetryPools-1:0] resent;
-  logic [NumRetryPools-1:0] spare;
+  unreserve_t               spare        [NumRetryPools];
+  logic [   TotalWidth-1:0] excess       [NumRetryPools];
+  logic [   TotalWidth-1:0] spare_limit  [NumRetryPools];
   logic [NumRetryPools-1:0] withdrawn;
   logic [   TotalWidth-1:0] sent_cleared [NumRetryPools];
   logic [   TotalWidth-1:0] out_reclaimed[NumRetryPools];
@@ -292,7 +294,11 @@ module crw_xbar_retry
       dropped[pool]    = discard && (int'(head.pool) == pool);
       grant_left[pool] = gnt_i && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
       resent[pool]     = resend_q && (int'(resend_pool_q) == pool);
-      spare[pool]      = (TotalWidth'(owed_q[pool]) > total_q[pool]) && (release_q[pool] != '0);
+      excess[pool]     = (TotalWidth'(owed_q[pool]) > total_q[pool]) ?
+                         (TotalWidth'(owed_q[pool]) - total_q[pool]) : '0;
+      spare_limit[pool] = (excess[pool] < release_q[pool]) ? excess[pool] : release_q[pool];
+      spare[pool]      = (spare_limit[pool] > TotalWidth'(UnreserveMax)) ?
+                         unreserve_t'(UnreserveMax) : unreserve_t'(spare_limit[pool]);
       withdrawn[pool]  = cancel && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
     end
   end
@@ -312,11 +318,15 @@ module crw_xbar_retry
     end
   end
 
-  // Reservations beyond the retries still waiting are handed back to the slice's pool, one per
-  // cycle, up to the number of retries and Grants that disabled cores left behind. The slice
-  // may still reserve for those retries later, because its own count of them is not lowered.
-  // A spare that no disable explains is kept for the next retried core.
-  assign unreserve_o = spare;
+  // Reservations beyond the retries still waiting are handed back to the slice's pool, up to
+  // UnreserveMax per cycle and up to the number of retries and Grants that disabled cores left
+  // behind. The slice may still reserve for those retries later, because its own count of them
+  // is not lowered. A spare that no disable explains is kept for the next retried core.
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      unreserve_o[pool] = spare[pool];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,7 +414,8 @@ module crw_xbar_retry
     a_release_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) release_q[pool] != '1);
     a_spare_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) spare[pool] |-> owed_q[pool] != '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     OwedWidth'(spare[pool]) <= owed_q[pool] - OwedWidth'(granted[pool]));
     a_reclaim_fits :
     assert property (@(posedge clk) disable iff (!rst_n)
                      out_reclaimed[pool] < TotalWidth'(2 ** OwedWidth - 1 - int'(owed_q[pool])));

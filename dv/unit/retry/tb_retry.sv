@@ -57,14 +57,14 @@ module tb_retry;
   retry_rej_t               rej;
   logic [NumRetryPools-1:0] reserve;
   logic [NumRetryPools-1:0] grant_pend_q;
-  logic [NumRetryPools-1:0] unreserve_q;
+  unreserve_t [NumRetryPools-1:0] unreserve_q;
 
   // Crossbar side, behind the link registers
   logic                     rej_valid_q;
   retry_rej_t               rej_q;
   logic [NumRetryPools-1:0] reserve_q;
   logic [NumRetryPools-1:0] grant_pend;
-  logic [NumRetryPools-1:0] unreserve;
+  unreserve_t [NumRetryPools-1:0] unreserve;
   logic                     room;
   logic [     NumPorts-1:0] offer;
   rsp_flit_t                offer_data;
@@ -251,7 +251,7 @@ module tb_retry;
 
     // Reservations made and given back, as the allocator sees them
     reserves += $countones(reserve);
-    releases += $countones(unreserve_q);
+    for (int pool = 0; pool < NumRetryPools; pool++) releases += int'(unreserve_q[pool]);
 
     // Tracker completions
     for (int trk = 0; trk < NumTrk; trk++) begin
@@ -460,6 +460,81 @@ module tb_retry;
     hold_max    = saved_max;
   endtask
 
+  // A core holds a Grant for every entry of both pools when it is disabled, the most that one
+  // slice can hold for it, and every reservation must be back within 16 cycles of the bit
+  task automatic release_limit(int core);
+    int fill_core;
+    int held;
+    int waited;
+    int saved_min;
+    int saved_max;
+    saved_min = hold_min;
+    saved_max = hold_max;
+    hold_min  = 300;
+    hold_max  = 300;
+
+    // Fill both pools from other cores
+    for (int entry = 0; entry < Cfg.TrkGen + Cfg.TrkWb; entry++) begin
+      fill_core = 1 + entry % 4;
+      open_count[fill_core]++;
+      requests++;
+      send_q.push_back('{due: now + 1, core: fill_core, pool: (entry >= Cfg.TrkGen),
+                         txn: txn_id_t'(next_txn[fill_core]), granted: 0});
+      next_txn[fill_core]++;
+    end
+    run_for(80);
+
+    // One rejection per entry, all of the same core
+    for (int entry = 0; entry < Cfg.TrkGen + Cfg.TrkWb; entry++) begin
+      open_count[core]++;
+      requests++;
+      send_q.push_back('{due: now + 1, core: core, pool: (entry >= Cfg.TrkGen),
+                         txn: txn_id_t'(next_txn[core]), granted: 0});
+      next_txn[core]++;
+    end
+    waited = 0;
+    while (retried[core].size() != Cfg.TrkGen + Cfg.TrkWb && waited < 2000) begin
+      run_for(1);
+      waited++;
+    end
+    if (retried[core].size() != Cfg.TrkGen + Cfg.TrkWb) begin
+      fail($sformatf("core %0d has %0d rejections, %0d wanted", core, retried[core].size(),
+                     Cfg.TrkGen + Cfg.TrkWb));
+    end
+
+    // The core keeps its Grants, one per entry of each pool
+    stalled[core] = 1;
+    waited = 0;
+    while ((grants_held[core][0] != Cfg.TrkGen || grants_held[core][1] != Cfg.TrkWb) &&
+           waited < 2000) begin
+      run_for(1);
+      waited++;
+    end
+    held = $countones(u_alloc.rsvd_q);
+    if (grants_held[core][0] != Cfg.TrkGen || grants_held[core][1] != Cfg.TrkWb ||
+        held != Cfg.TrkGen + Cfg.TrkWb) begin
+      fail($sformatf("core %0d holds %0d and %0d Grants and %0d reservations before the disable",
+                     core, grants_held[core][0], grants_held[core][1], held));
+    end
+
+    // Disabled: the bit reaches the manager in the first cycle below
+    disabled_next[core] = 1'b1;
+    waited = 0;
+    while ($countones(u_alloc.rsvd_q) != 0 && waited < 200) begin
+      run_for(1);
+      waited++;
+    end
+    $display("%s: %0d reservations released %0d cycles after the disable", test,
+             Cfg.TrkGen + Cfg.TrkWb, waited);
+    if (waited > 17) begin
+      fail($sformatf("reservations released %0d cycles after the disable, 16 allowed",
+                     waited - 1));
+    end
+
+    hold_min = saved_min;
+    hold_max = saved_max;
+  endtask
+
   // Software resets the core, so what it waited for is forgotten, and clears the bit
   task automatic enable_again(int core);
     retried[core].delete();
@@ -555,6 +630,15 @@ module tb_retry;
         traffic_on = 1;
         run_for(cycles);
         drain("after the dropped rejection");
+      end
+      // Every entry of both pools reserved for one core when it is disabled
+      "release_limit": begin
+        release_limit(10);
+        drain("after the release at the limit");
+        enable_again(10);
+        traffic_on = 1;
+        run_for(cycles);
+        drain("after the core is enabled again");
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
