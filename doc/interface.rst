@@ -835,6 +835,14 @@ that fails still writes the line, unchanged, because it may hold dirty data
 collected from a core. When the old line is poisoned, the result line is
 stored poisoned and the CompData beat is poisoned.
 
+An Atomic that misses the LLC sends its CompData once its result line has
+entered the slice's memory write buffer, which can be before the memory
+accepts the AW. No reader can see the old line in that time. Every later
+request to the line is served after the Atomic completes (section 10), and it
+then misses the LLC and reads memory, and a memory read of a line with a write
+in the write buffer is held until that write's B (section 6). A testbench that
+compares memory itself with the result must wait for that B.
+
 4.10 I/O flows
 --------------
 
@@ -1169,8 +1177,9 @@ may apply backpressure on every channel, may return responses of different IDs
 in any order, and may interleave R beats of different IDs. It must accept W
 beats before, with or after their AW, as AXI4 allows.
 
-A read of a line with a write in flight (AW sent, B not received) is held
-until that B arrives, and so is a second write of that line. A write is never
+A read of a line with a write in the write buffer (from the cycle the line
+enters it until its B is received) is held until that B arrives, and so is a
+second write of that line. A write is never
 issued while a read of the same line is outstanding. Other transactions have
 no order.
 
