@@ -530,6 +530,8 @@ module tb_snp;
   task automatic prot_finish();
     int idle;
     prot_on = 0;
+    // Events driven in the last cycle are counted as sent one edge later
+    repeat (2) @(posedge clk);
     idle = 0;
     while (prot_logged < prot_sent && idle < ProtDelayMax + 16) begin
       @(posedge clk);
