@@ -777,7 +777,12 @@ module tb_ras;
           settle();
         end
         4: begin
-          if (model.mnt_busy) slice_done($urandom_range(7, 0));
+          // A slice answers a command once, so only a slice still running it finishes
+          if (model.mnt_busy) begin
+            int n;
+            n = $urandom_range(7, 0);
+            if (!model.mnt_finished[n]) slice_done(n);
+          end
           settle();
         end
         default: begin
