@@ -1484,7 +1484,9 @@ Tag double-bit, shadow clean       0    1    set, way, synd            Way inval
                                                                        which is refetched when next used.
 Tag double-bit, possibly dirty     0    2    set, way, synd            Way invalidated in the detecting pass. A
                                                                        read or atomic in that pass that misses
-                                                                       the LLC is served poisoned.
+                                                                       the LLC is served poisoned, unless an
+                                                                       owner forwards the line to the
+                                                                       requester.
 Filter tag single-bit              1    0    address, set, way, synd   Corrected, row written back.
 Filter presence or owner parity    1    0    address, set, way         Entry rewritten in safe form (unknown).
                                                                        Broadcast invalidation (4.14), or the
