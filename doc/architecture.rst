@@ -264,8 +264,11 @@ A reservation is spare when the pool holds more reservations than retries
 still waiting. With the tracker's own count of uncovered rejections this only
 follows a disable, because a rejection reaches the manager before the
 reservation that covers it. Each pool counts the retries and Grants that
-disabled cores left behind, and gives back one spare per cycle while that
-count is not zero. A spare beyond it is kept for the next retried core, as
+disabled cores left behind, and gives back up to four spares per cycle
+(``UnreserveMax``) while that count is not zero. A core can hold a Grant for
+every entry of a pool, 32 in the general pool, so at one spare per cycle the
+last would leave after the 16 cycles that the specification allows. A spare
+beyond it is kept for the next retried core, as
 before. The tracker's count is not lowered by a disable, so after one it may
 reserve a few entries too many while ``grant_pend`` is set, and those come
 back as spares under the same count. Per core and pool the manager counts the
@@ -316,7 +319,8 @@ Field              Direction  Width  Description
 =================  =========  =====  ===========================================
 ``grant_pend``     to slice   2      A grant is pending in the general or
                                      writeback pool
-``unreserve``      to slice   2      A reservation of the pool is given back
+``unreserve``      to slice   2 x 3  Reservations of each pool given back, 0
+                                     to 4
 ``snp.targets``    to xbar    16     Target vector of the snoop
 ``rej_valid``      to xbar    1      A request was rejected
 ``rej``            to xbar    15     Rejected request {src, txn, pool}
@@ -376,10 +380,12 @@ asserted and that count is not zero. The count is needed because
 ``grant_pend_i`` reaches the tracker several cycles after each reservation,
 and without it one rejection would reserve several entries. A reservation
 takes the lowest free entry and a new request the highest, so the two collide
-only on the last entry, where the pending grant wins. A pulse of
-``unreserve_i`` frees the highest reserved entry of its pool, and a granted
-request takes the lowest, so the two never meet while the retry manager's
-count is right.
+only on the last entry, where the pending grant wins. The reservations given
+back by ``unreserve_i`` are added to a count per pool. The entries of a pool
+are interleaved over four release groups (entry index modulo 4), and while the
+count is not zero each group frees its highest reserved entry, lowest group
+first, leaving out the entry that a granted request takes in that cycle. A
+full general pool is therefore released in eight cycles.
 
 A new request compares its line with every live tracker and CompAck-wait
 entry. On a match it is queued behind the last entry for that line and starts
@@ -629,11 +635,17 @@ owner unknown, good parity), even when its presence read as empty. A pass
 that finds a safe-form entry of another line, and takes no victim tracker
 for itself, clears that entry and hands its line to a free victim tracker,
 which invalidates it in every core. The entry may have been written in safe
-form by this pass or by an earlier one, because a pass of the entry's own
-line that does not snoop (a placement, a WriteBack or an EvictClean) leaves
-it in safe form. When no victim tracker is free the entry stays in its safe
-form, which a later pass into the set hands over or the next pass for that
-line serves with broadcast snoops. An entry whose line does not map to the
+form by this pass or by an earlier one. A pass of the entry's own line that
+does not snoop (a placement, a WriteBack or an EvictClean) hands that entry
+over in the same way (``handoff_own_i``), so the victim tracker follows the
+transaction in the line order. Such a pass aborts when no victim tracker is
+free, unless a victim tracker of its line is live (``line_vic_o`` of the
+tracker, registered into P4), because that tracker waits for this transaction
+and its own pass snoops every core. It cannot wait on a victim tracker, so the
+victim pool cannot deadlock. When no victim tracker is free for an entry of
+another line, that entry stays in its safe form, which a later pass into the
+set hands over or the next pass for that line serves with broadcast snoops. An
+entry whose line does not map to the
 slice was empty before the error and is never handed over. Each error leaves
 as one event on the filter source, lowest way first.
 
@@ -692,15 +704,17 @@ A disabled core's messages are dropped at the slice ingress and logged
 waiting for DBID or WriteData is placed poisoned, an EvictClean of it is
 treated as cancelled, and its CompAck-wait entries are released.
 
-Protocol errors of the REQ, RSP and DAT channels (``crw_snp_prot``) can
-arrive in one cycle, and one event per cycle goes to the error lane. Each
-channel counts its events not yet sent, up to 65,535, and keeps the details of
-the oldest. The channels are served in round-robin order. Every event is
-counted, but a channel with more than one event waiting sends the later ones
-with the details of the oldest, and a sustained rate above one error per cycle
-delays the events beyond the 32 cycles of section 7.8 of the interface
-specification. The snp unit test ``prot_merge`` drives bursts on all three
-channels at once and checks the count and details of every event.
+Protocol errors of the REQ, RSP and DAT channels can each arrive in every
+cycle, up to three per cycle in one slice. ``crw_snp_prot`` registers each
+channel's event on a lane of its own, which is protocol lane 5 for REQ and
+lanes 6 and 7 for RSP and DAT, so no event waits and each keeps its details.
+A request logs at most one event, with the lowest code that applies (the
+disabled-core or atomic code of the ingress, then code 5 from the allocator,
+then code 6 from the CompAck match). The snp unit tests ``prot_bursts`` and
+``prot_limit`` check that every event leaves on its lane in order, with its
+own details, within 29 cycles, the 32 of section 7.8 of the interface
+specification less the three stages of the register block, and
+``prot_limit`` does so with an event on every channel in every cycle.
 
 5.6 Data path
 -------------
@@ -882,7 +896,8 @@ When the filter pass of an atomic or a WriteUniquePtl finds a possibly dirty
 tag double-bit error, the poison of that pass is owed to the old line. A read
 of the LLC or memory carries it in the delivery header, and an old line that
 a snoop collected takes it in P5 as the merge buffer reads the ingress line.
-Either pass clears the owed bit.
+Either pass clears the owed bit, and so does the tracker freeing, because a
+read whose data an owner forwards makes no later pass.
 
 Atomics and partial writes to different lines overlap in the pipeline, with at
 most four between DBID and placement in each slice. The line CAM orders those
@@ -1127,12 +1142,15 @@ is asserted in the fifth cycle counted from the setup phase, which leaves the
 limit of 16 cycles for later pipelining. Only one access is in flight, because
 APB4 has no overlap.
 
-Each slice presents six event lanes, one per source. ``crw_ras_err`` registers
-them at the slice edge, picks the record candidate in the next stage, and
-updates the record and counters in the third. Every lane has its own counter,
-so events of one cycle never compete for an adder. The CE compare adds one to
-the counter value after the register write of that cycle and compares it with
-the threshold, so a written value and a same-cycle error are judged together.
+Each slice presents eight event lanes, one per source and two more for the
+protocol source. ``crw_ras_err`` registers them at the slice edge, picks the
+record candidate (most severe, lowest lane) and sums the lanes of each source
+in the next stage, and updates the record and counters in the third. Every
+source has its own counter, and only the protocol counter can grow by more
+than one (up to three) in a cycle. The CE compare adds the cycle's increment
+to the counter value after the register write of that cycle and checks that
+the threshold lies within it, so a written value and a same-cycle error are
+judged together.
 The status pulses reach IRQ_STATUS one cycle later and ``irq_o`` one cycle
 after that, about six cycles from the slice output to the pin.
 
@@ -1170,7 +1188,7 @@ Signal                  Dir  Type                   Description
 ``rej_o``               out  retry_rej_t            {src, txn, pool} of the rejected request
 ``grant_pend_i``        in   logic [1:0]            Grants pending per retry pool
 ``reserve_o``           out  logic [1:0]            Entry reserved, one pulse per reservation
-``unreserve_i``         in   logic [1:0]            Reservation given back, free one entry
+``unreserve_i``         in   unreserve_t [1:0]      Reservations given back per pool, 0 to 4
 ``ack_valid_i``         in   logic                  CompAck received
 ``ack_src_i``           in   node_id_t              CompAck source
 ``ack_txn_i``           in   txn_id_t               CompAck transaction ID

@@ -502,6 +502,16 @@ reused while a request with that value is outstanding. It becomes free after
 the request's completion (section 4.5), after the CompAck for a read, and
 after the WriteData for a request answered with DBID.
 
+The home matches a CompAck to its read by requester and ``txn``. A request
+that arrives while a read with the same requester and ``txn`` has made its
+pass and still waits at the home for its CompAck is a protocol error (code 6,
+section 8.2). It is logged when it is accepted and is otherwise served as
+usual. A CompAck with that requester and ``txn`` then ends every read that
+waits for it, so either read may be ended before the requester has its data.
+CompAck and REQ travel on different channels, so a requester must not reuse
+the ``txn`` of a read until that CompAck has reached the home, and a request
+that overtakes it in the crossbar is logged in the same way.
+
 Cores send ReadShared, ReadUnique, CleanUnique, WriteBack, EvictClean and
 Atomic. The I/O bridges send ReadOnce, WriteUniqueFull and WriteUniquePtl.
 ReadShared and ReadUnique are sent from state I, CleanUnique from S,
@@ -780,9 +790,15 @@ Otherwise the home sends Comp with state I. In both cases the filter after is
 that an invalidating snoop has removed from *P* is therefore answered with
 Comp, and cancelled WriteData after a DBID leaves the LLC unchanged.
 
-A WriteBack or EvictClean whose filter entry is unknown sends no snoop and
-leaves the entry unknown. The entry is then invalidated by broadcast as in
-section 4.14.
+A WriteBack or EvictClean whose filter entry is unknown sends no snoop. Its
+pass hands the entry to a victim tracker, which invalidates it by broadcast as
+in section 4.14 after the transaction, and the line is left with no entry. A
+later pass that places data and finds its own entry unknown does the same.
+When no victim tracker is free such a pass aborts and is replayed, except when
+a victim tracker of the line is already live, because that tracker follows the
+transaction and its own pass then snoops every core. An unknown entry
+therefore never outlasts the transactions of its line that had passed when it
+was found.
 
 An Atomic carries the byte address of its operand, which must be aligned to 4
 bytes for a 32-bit operand and 8 bytes for a 64-bit one. A misaligned Atomic is
@@ -818,6 +834,14 @@ writes the operand. Every operation returns the old value. A compare-swap
 that fails still writes the line, unchanged, because it may hold dirty data
 collected from a core. When the old line is poisoned, the result line is
 stored poisoned and the CompData beat is poisoned.
+
+An Atomic that misses the LLC sends its CompData once its result line has
+entered the slice's memory write buffer, which can be before the memory
+accepts the AW. No reader can see the old line in that time. Every later
+request to the line is served after the Atomic completes (section 10), and it
+then misses the LLC and reads memory, and a memory read of a line with a write
+in the write buffer is held until that write's B (section 6). A testbench that
+compares memory itself with the result must wait for that B.
 
 4.10 I/O flows
 --------------
@@ -1044,8 +1068,11 @@ reservation. Every retried request must be resent, even when its purpose has
 gone (a retried WriteBack whose data a snoop took is resent and followed by
 cancelled WriteData). New requests without ``granted`` are accepted only into
 entries that are neither busy nor reserved. A request with ``granted`` set
-that finds no reservation for its pool is a protocol error. I/O requests are
-never retried, because each bridge sends at most two requests to each slice.
+that finds no reservation for its pool is a protocol error (code 5, section
+8.2). It is logged on arrival and then handled as a new request, so it is
+accepted into an entry that is neither busy nor reserved or is retried. I/O
+requests are never retried, because each bridge sends at most two requests to
+each slice.
 
 4.16 Decisions from the protocol model
 --------------------------------------
@@ -1150,8 +1177,9 @@ may apply backpressure on every channel, may return responses of different IDs
 in any order, and may interleave R beats of different IDs. It must accept W
 beats before, with or after their AW, as AXI4 allows.
 
-A read of a line with a write in flight (AW sent, B not received) is held
-until that B arrives, and so is a second write of that line. A write is never
+A read of a line with a write in the write buffer (from the cycle the line
+enters it until its B is received) is held until that B arrives, and so is a
+second write of that line. A write is never
 issued while a read of the same line is outstanding. Other transactions have
 no order.
 
@@ -1387,10 +1415,12 @@ Writing 1 to VALID clears the whole record, OVERFLOW included. An error that
 arrives in the same cycle as the clearing write, or later, is logged as the
 new first error.
 
-Each source of a slice can report one error per cycle, so up to six can
-arrive in one cycle. Every one of them is counted. A free record takes the
-most severe of them, and of equally severe ones the one with the lowest source
-number, and OVERFLOW is set when more than one arrived.
+Each source of a slice can report one error per cycle, except the protocol
+source, which can report one per link channel (REQ, RSP and DAT), so up to
+eight can arrive in one cycle. Every one of them is counted, and each keeps
+its own details. A free record takes the most severe of them, and of equally
+severe ones the one with the lowest source number (protocol errors in channel
+order REQ, RSP, DAT), and OVERFLOW is set when more than one arrived.
 
 ======  ==========  ======  =====  ============================================
 Bits    Field       Access  Reset  Description
@@ -1454,7 +1484,9 @@ Tag double-bit, shadow clean       0    1    set, way, synd            Way inval
                                                                        which is refetched when next used.
 Tag double-bit, possibly dirty     0    2    set, way, synd            Way invalidated in the detecting pass. A
                                                                        read or atomic in that pass that misses
-                                                                       the LLC is served poisoned.
+                                                                       the LLC is served poisoned, unless an
+                                                                       owner forwards the line to the
+                                                                       requester.
 Filter tag single-bit              1    0    address, set, way, synd   Corrected, row written back.
 Filter presence or owner parity    1    0    address, set, way         Entry rewritten in safe form (unknown).
                                                                        Broadcast invalidation (4.14), or the
@@ -1517,8 +1549,13 @@ Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,
           4 message from a snoop-disabled core, 5 ``granted`` set with no
-          reservation
+          reservation, 6 ``txn`` of a read that waits for its CompAck
+          (section 4.3)
 ========  =====================================================================
+
+A request logs at most one protocol error on each arrival, with the lowest
+code that applies. An atomic with code 1 or 2 that is retried is logged when
+its resend is accepted.
 
 8.3 Snoop timeout and disabled cores
 ------------------------------------
@@ -1565,7 +1602,10 @@ Retry or Grant not yet sent  Not sent
 ===========================  ====================================================
 
 A reservation that is released while another core of the same slice and pool
-waits for a Grant is granted to that core instead of being freed. When
+waits for a Grant is granted to that core instead of being freed. It counts as
+released when it is assigned to that core, and its Grant then leaves with the
+other Retries and Grants of the slice, at most one message per cycle. A disabled
+core can hold a Grant for every entry of a pool. When
 software clears the bit, the core starts with no retry and no Grant counted at
 any slice, so a request that it sent before the disable is never answered,
 which is why the core must be reset first.
@@ -1653,7 +1693,8 @@ Filter eviction, live tracker   The back-invalidation follows every transaction 
 Parity error, live tracker      An entry that a live tracker holds is rewritten in safe
                                 form when the error is found. The live tracker completes
                                 as decided, and the broadcast invalidation follows it
-                                (HN-R4, HN-R5).
+                                (HN-R4, HN-R5). A pass of the entry's own line that sends
+                                no snoop hands it to a victim tracker (section 4.9).
 Maintenance walk, traffic       A line is acted on at one point in its order of
                                 transactions. Traffic before that point is cleaned or
                                 invalidated by it, and a line accessed after the walk

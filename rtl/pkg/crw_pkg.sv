@@ -282,6 +282,10 @@ package crw_pkg;
   } pool_e;
 
   localparam int unsigned NumRetryPools = 2;
+  // Spare reservations given back per pool and cycle
+  localparam int unsigned UnreserveMax = 4;
+  localparam int unsigned UnreserveWidth = $clog2(UnreserveMax + 1);
+  typedef logic [UnreserveWidth-1:0] unreserve_t;
 
   // ===========================================================================
   // Flits
@@ -420,7 +424,7 @@ package crw_pkg;
     logic                     rsp_credit;
     logic                     dat_credit;
     logic [NumRetryPools-1:0] grant_pend;
-    logic [NumRetryPools-1:0] unreserve;
+    unreserve_t [NumRetryPools-1:0] unreserve;
   } slice_in_t;
 
   // Slice to crossbar
@@ -571,6 +575,16 @@ package crw_pkg;
   } err_evt_t;
 
   localparam int unsigned NumErrSrc = 6;
+
+  // One event lane per source, and two more for the protocol source, whose REQ, RSP and DAT
+  // channels can each report an error in one cycle
+  localparam int unsigned ErrLaneProtRsp = NumErrSrc;
+  localparam int unsigned ErrLaneProtDat = NumErrSrc + 1;
+  localparam int unsigned NumErrLanes = NumErrSrc + 2;
+
+  function automatic err_src_e err_lane_src(int unsigned lane);
+    return (lane >= NumErrSrc) ? ErrSrcProt : err_src_e'(lane);
+  endfunction
 
   // ===========================================================================
   // Partition configuration

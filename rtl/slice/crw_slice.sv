@@ -21,8 +21,8 @@ module crw_slice
     input  part_cfg_t                     part_cfg_i   [NumPartsMax],
     input  ras_ctl_t                      ras_ctl_i,
     output slice_sts_t                    sts_o,
-    output logic       [   NumErrSrc-1:0] err_valid_o,
-    output err_evt_t                      err_evt_o    [  NumErrSrc]
+    output logic       [ NumErrLanes-1:0] err_valid_o,
+    output err_evt_t                      err_evt_o    [NumErrLanes]
 );
 
   // ===========================================================================
@@ -158,6 +158,8 @@ module crw_slice
 
   logic                             rej_valid;
   retry_rej_t                       rej;
+  logic                             grant_unres;
+  logic                             txn_reuse;
   logic         [NumRetryPools-1:0] reserve;
   logic                             iss_valid;
   pass_req_t                        iss;
@@ -198,6 +200,7 @@ module crw_slice
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
   dbid_vec_t                        trk_free;
+  dbid_vec_t                        trk_line_vic;
 
   crw_trk #(
       .Cfg       (Cfg),
@@ -215,6 +218,8 @@ module crw_slice
       .req_i            (req),
       .rej_valid_o      (rej_valid),
       .rej_o            (rej),
+      .grant_unres_o    (grant_unres),
+      .txn_reuse_o      (txn_reuse),
       .grant_pend_i     (link_i.grant_pend),
       .reserve_o        (reserve),
       .unreserve_i      (link_i.unreserve),
@@ -262,6 +267,7 @@ module crw_slice
       .mbuf_done_valid_i  (mbuf_done_valid),
       .mbuf_done_trk_i    (mbuf_done_trk),
       .free_o             (trk_free),
+      .line_vic_o         (trk_line_vic),
       .rsp_valid_o      (trk_rsp_valid),
       .rsp_o            (trk_rsp),
       .rsp_ready_i      (trk_rsp_ready),
@@ -341,6 +347,8 @@ module crw_slice
   logic      sf_p4_more;
   logic      sf_lkp_walk;
   logic      sf_handoff;
+  logic      sf_p4_par_own;
+  logic      sf_handoff_own;
   logic      sf_upd_valid;
   sf_upd_t   sf_upd;
   logic      sf_err_valid;
@@ -363,8 +371,10 @@ module crw_slice
       .p3_ue_o         (sf_p3_ue),
       .p3_full_o       (sf_p3_full),
       .p4_par_other_o  (sf_p4_par_other),
+      .p4_par_own_o    (sf_p4_par_own),
       .p4_more_o       (sf_p4_more),
       .handoff_i       (sf_handoff),
+      .handoff_own_i   (sf_handoff_own),
       .upd_valid_i     (sf_upd_valid),
       .upd_i           (sf_upd),
       .p5_vic_valid_o  (sf_p5_vic_valid),
@@ -429,22 +439,31 @@ module crw_slice
   // ===========================================================================
 
   localparam logic [7:0] CodeUnexpected = 8'd3;
+  localparam logic [7:0] CodeUnreserved = 8'd5;
+  localparam logic [7:0] CodeTxnReuse = 8'd6;
 
   logic     [2:0] prot_any;
   logic     [2:0] prot_addr_valid;
   addr_t          prot_addr       [3];
   logic     [7:0] prot_event_code [3];
-  logic           prot_err_valid;
-  err_evt_t       prot_err;
+  logic     [2:0] prot_err_valid;
+  err_evt_t       prot_err        [3];
 
-  // A bad atomic that is retried is logged when its resend is accepted, so it is logged once
+  // A request is logged once, under the lowest code that applies. A bad atomic or a reused
+  // ID that is retried is logged when its resend is accepted.
+  logic req_prot;
+
+  assign req_prot = prot_valid[0] ? !(req_valid && rej_valid) :
+                                    (grant_unres || (txn_reuse && !rej_valid));
+
   always_comb begin
-    prot_any           = (prot_valid & {2'b11, !rej_valid}) | {snp_prot_dat, snp_prot_rsp, 1'b0};
+    prot_any           = {prot_valid[2:1], req_prot} | {snp_prot_dat, snp_prot_rsp, 1'b0};
     prot_addr_valid    = 3'b001;
     prot_addr[0]       = link_i.req.addr;
     prot_addr[1]       = '0;
     prot_addr[2]       = '0;
-    prot_event_code[0] = prot_code[0];
+    prot_event_code[0] = prot_valid[0] ? prot_code[0] :
+                         (grant_unres ? CodeUnreserved : CodeTxnReuse);
     prot_event_code[1] = prot_valid[1] ? prot_code[1] : CodeUnexpected;
     prot_event_code[2] = prot_valid[2] ? prot_code[2] : CodeUnexpected;
   end
@@ -713,12 +732,16 @@ module crw_slice
       .sf_p3_ue_i             (sf_p3_ue),
       .sf_p3_full_i           (sf_p3_full),
       .sf_p4_par_other_i      (sf_p4_par_other),
+      .sf_p4_par_own_i        (sf_p4_par_own),
       .sf_p4_more_i           (sf_p4_more),
       .sf_lkp_walk_o          (sf_lkp_walk),
       .sf_handoff_o           (sf_handoff),
+      .sf_handoff_own_o       (sf_handoff_own),
       .sf_upd_valid_o         (sf_upd_valid),
       .sf_upd_o               (sf_upd),
       .vic_free_i             (vic_free),
+      .trk_free_i             (trk_free),
+      .trk_line_vic_i         (trk_line_vic),
       .vic_trk_i              (vic_trk),
       .snp_ok_i               (snp_ok),
       .snp_push_o             (snp_push),
@@ -846,8 +869,8 @@ module crw_slice
 
   always_comb begin
     err_valid_o = '0;
-    for (int src = 0; src < NumErrSrc; src++) begin
-      err_evt_o[src] = '0;
+    for (int lane = 0; lane < NumErrLanes; lane++) begin
+      err_evt_o[lane] = '0;
     end
     err_valid_o[ErrSrcTag]  = tag_err_valid;
     err_evt_o[ErrSrcTag]    = tag_err;
@@ -859,8 +882,12 @@ module crw_slice
     err_evt_o[ErrSrcSf]     = sf_err;
     err_valid_o[ErrSrcSnp]  = snp_err_valid;
     err_evt_o[ErrSrcSnp]    = snp_err;
-    err_valid_o[ErrSrcProt] = prot_err_valid;
-    err_evt_o[ErrSrcProt]   = prot_err;
+    err_valid_o[ErrSrcProt] = prot_err_valid[0];
+    err_evt_o[ErrSrcProt]   = prot_err[0];
+    err_valid_o[ErrLaneProtRsp] = prot_err_valid[1];
+    err_evt_o[ErrLaneProtRsp]   = prot_err[1];
+    err_valid_o[ErrLaneProtDat] = prot_err_valid[2];
+    err_evt_o[ErrLaneProtDat]   = prot_err[2];
   end
 
   // ===========================================================================

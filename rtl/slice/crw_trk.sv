@@ -22,9 +22,11 @@ module crw_trk
     // retry manager
     output logic                             rej_valid_o,
     output retry_rej_t                       rej_o,
+    output logic                             grant_unres_o,
+    output logic                             txn_reuse_o,
     input  logic         [NumRetryPools-1:0] grant_pend_i,
     output logic         [NumRetryPools-1:0] reserve_o,
-    input  logic         [NumRetryPools-1:0] unreserve_i,
+    input  unreserve_t   [NumRetryPools-1:0] unreserve_i,
     // CompAck from the RSP ingress
     input  logic                             ack_valid_i,
     input  node_id_t                         ack_src_i,
@@ -81,6 +83,7 @@ module crw_trk
     input  logic                             mbuf_done_valid_i,
     input  dbid_t                            mbuf_done_trk_i,
     output dbid_vec_t                        free_o,
+    output dbid_vec_t                        line_vic_o,
     // RSP egress
     output logic                             rsp_valid_o,
     output rsp_t                             rsp_o,
@@ -209,6 +212,10 @@ module crw_trk
   trk_vec_t                     done_vec;
   trk_vec_t                     move_cand;
   trk_vec_t                     ack_trk_vec;
+  trk_vec_t                     ack_wait_vec;
+  trk_vec_t                     reuse_trk_vec;
+  logic                         ackw_reuse;
+  trk_vec_t                     vic_line_vec;
   trk_vec_t                     pass_vec;
   trk_vec_t                     link_state_vec;
   trk_vec_t                     wait_vec;
@@ -341,6 +348,7 @@ module crw_trk
       .acc_idx_o    (acc_idx),
       .rej_valid_o  (rej_valid_o),
       .rej_o        (rej_o),
+      .grant_unres_o(grant_unres_o),
       .grant_pend_i (grant_pend_i),
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i)
@@ -366,13 +374,29 @@ module crw_trk
   logic unused_exp_fill;
   assign unused_exp_fill = res_i.exp_fill;
 
+  // A CompAck may end two reads that reused one ID, so its hits need not be one-hot
+  logic unused_ack_hits;
+  assign unused_ack_hits = ^ack_trk_vec;
+
   assign res_left = res_i.exp_dlv || res_i.exp_wdata || res_i.exp_ack || res_i.lock;
 
   assign free_vec = done_vec | move_vec;
 
+  // Request that reuses the ID of a read still owed its CompAck
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      reuse_trk_vec[i] = req_valid_i && ack_wait_vec[i] && (src_vec[i] == req_i.src) &&
+          (txn_vec[i] == req_i.txn);
+    end
+  end
+
+  assign txn_reuse_o = (|reuse_trk_vec) || ackw_reuse;
+
   always_comb begin
     free_o = '0;
     free_o[NumTrk-1:0] = free_vec;
+    line_vic_o = '0;
+    line_vic_o[NumTrk-1:0] = vic_line_vec;
   end
 
   assign busy_idx[0] = set_idx_t'(busy_set_i[0]);
@@ -457,6 +481,7 @@ module crw_trk
       .done_o           (done_vec),
       .move_cand_o      (move_cand),
       .ack_hit_o        (ack_trk_vec),
+      .ack_wait_o       (ack_wait_vec),
       .pass_o           (pass_vec),
       .link_state_o     (link_state_vec),
       .wait_o           (wait_vec),
@@ -508,6 +533,7 @@ module crw_trk
       .vic_wait_o   (vic_wait_vec),
       .blocked_o    (blocked_q),
       .vic_hold_o   (vic_hold_q),
+      .line_vic_o   (vic_line_vec),
       .vic_live_o   (vic_live),
       .vic_line_o   (vic_line),
       .vic_first_o  (vic_first),
@@ -623,6 +649,10 @@ module crw_trk
       .ack_txn_i      (ack_txn_i),
       .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
+      .req_valid_i    (req_valid_i),
+      .req_src_i      (req_i.src),
+      .req_txn_i      (req_i.txn),
+      .reuse_o        (ackw_reuse),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx),
       .live_o         (ackw_live),
@@ -929,8 +959,6 @@ module crw_trk
   a_wdata_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     wdata_valid_i |-> wdata_ok_vec[trk_idx_t'(wdata_trk_i)]);
-  a_ack_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_trk_vec));
   a_victim_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
     res_valid_i && (res_i.status == PassDone) && res_i.vic_alloc |->

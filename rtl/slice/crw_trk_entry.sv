@@ -86,6 +86,7 @@ module crw_trk_entry
     output logic                      done_o,
     output logic                      move_cand_o,
     output logic                      ack_hit_o,
+    output logic                      ack_wait_o,
     output logic                      pass_o,
     output logic                      link_state_o,
     output logic                      wait_o,
@@ -221,6 +222,9 @@ module crw_trk_entry
   assign ack_hit_o = ack_valid_i && !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q &&
       (src_q == ack_src_i) && (txn_q == ack_txn_i);
   assign ack_gone = ack_hit_o || (exp_ack_q && src_dis);
+
+  // Passed read still owed its CompAck, for the transaction ID reuse check
+  assign ack_wait_o = !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q && !ack_gone;
 
   // An upgrade that snooped other holders, and a WriteUnique, are completed
   // after their placement pass

@@ -51,6 +51,7 @@ module crw_trk_vic
     output logic       [      NumTrk-1:0] vic_wait_o,
     output logic       [      NumTrk-1:0] blocked_o,
     output logic       [      NumTrk-1:0] vic_hold_o,
+    output logic       [      NumTrk-1:0] line_vic_o,
     output logic       [      NumVic-1:0] vic_live_o,
     output line_addr_t                    vic_line_o   [ NumVic],
     output logic       [      NumTrk-1:0] vic_first_o,
@@ -159,6 +160,16 @@ module crw_trk_vic
         blocked[i] = blocked[i] | (vic_match[k][i] && !(vic_mnt_order[k] && dbid_sent_i[i]));
       end
       blocked[i] = blocked[i] && !passed_i[i];
+    end
+  end
+
+  // Trackers with a live victim tracker of their line
+  always_comb begin
+    line_vic_o = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      for (int k = 0; k < NumVic; k++) begin
+        line_vic_o[i] = line_vic_o[i] | vic_match[k][i];
+      end
     end
   end
 
