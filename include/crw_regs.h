@@ -259,8 +259,12 @@
 #define CRW_ERR_SEV_CONTAINED              1u
 #define CRW_ERR_SEV_UNCONTAINED            2u
 
-/* ERR_SYND of an ingress buffer error, whose buffer line is ERR_LOC.SET */
+/* ERR_SYND of a data buffer error, whose buffer line or row is ERR_LOC.SET */
 #define CRW_ERR_SYND_DAT_INGRESS_BUFFER    0x00000000u
+#define CRW_ERR_SYND_DAT_EGRESS_BUFFER     0x00000040u
+
+/* ERR_SYND of a lost-error event of the tag, filter or data error queue */
+#define CRW_ERR_SYND_LOST                  0x00000080u
 
 /* ERR_SYND of a memory error */
 #define CRW_ERR_SYND_MEM_WRITE_MASK        0x00000080u

@@ -35,6 +35,9 @@ module crw_dat_egr
   localparam int unsigned BeatCodeW = BeatWidth / WordWidth * (WordWidth + CheckWidth);
   localparam int unsigned LineCodeW = BeatsPerLine * BeatCodeW;
 
+  // ERR_SYND of an egress buffer error, next to the ingress buffer's 0x00
+  localparam logic [7:0] SyndEgress = 8'h40;
+
   typedef logic [RowPtrWidth-1:0] row_ptr_t;
   typedef logic [WindowWidth-1:0] window_t;
   typedef logic [BeatsPerLine-1:0] beat_vec_t;
@@ -284,10 +287,11 @@ module crw_dat_egr
   // ===========================================================================
 
   always_comb begin
-    err_o     = '0;
-    err_o.src = ErrSrcDat;
-    err_o.sev = (|rd_ue) ? SevContained : SevCorrected;
-    err_o.set = err_set_t'(rd_row_q[1]);
+    err_o          = '0;
+    err_o.src      = ErrSrcDat;
+    err_o.sev      = (|rd_ue) ? SevContained : SevCorrected;
+    err_o.set      = err_set_t'(rd_row_q[1]);
+    err_o.syndrome = SyndEgress;
   end
 
   assign err_valid_o = rd_valid_q[1] && (|rd_ce || |rd_ue);

@@ -29,6 +29,9 @@ module crw_dat_err
 
   localparam lost_count_t LostMax = '1;
 
+  // ERR_SYND of a lost-error event
+  localparam logic [7:0] SyndLost = 8'h80;
+
   logic        queue_push;
   err_evt_t    queue_push_data;
   logic        queue_full;
@@ -89,6 +92,7 @@ module crw_dat_err
     lost_head.src        = ErrSrcDat;
     lost_head.sev        = (lost_ue_q != '0) ? SevContained : SevCorrected;
     lost_head.addr_valid = 1'b0;
+    lost_head.syndrome   = SyndLost;
   end
 
   assign lost_pop = !arr_valid_i && queue_empty && ((lost_ce_q != '0) || (lost_ue_q != '0));

@@ -5,11 +5,13 @@
 module crw_err_queue
   import crw_pkg::*;
 #(
-    parameter  type         data_t   = logic,
-    parameter  int unsigned Ways     = 16,
-    parameter  int unsigned Kinds    = 2,
-    parameter  int unsigned Depth    = 4,
-    localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1
+    parameter  type         data_t    = logic,
+    parameter  int unsigned Ways      = 16,
+    parameter  int unsigned Kinds     = 2,
+    parameter  int unsigned Depth     = 4,
+    parameter  err_src_e    Source    = ErrSrcTag,
+    parameter  int unsigned LostWidth = 16,
+    localparam int unsigned WayWidth  = (Ways > 1) ? $clog2(Ways) : 1
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -17,7 +19,7 @@ module crw_err_queue
     input  logic                               push_i,
     input  logic     [    Ways-1:0][Kinds-1:0] kind_i,
     input  data_t                              data_i,
-    output logic                               full_o,
+    input  err_sev_e                           push_sev_i,
     // head record and the event picked from it
     output data_t                              head_o,
     output logic     [WayWidth-1:0]            pick_way_o,
@@ -37,6 +39,13 @@ module crw_err_queue
   localparam int unsigned RowPtrWidth = $clog2(RamRows);
 
   typedef logic [RowPtrWidth-1:0] row_ptr_t;
+  typedef logic [LostWidth-1:0] lost_count_t;
+
+  localparam lost_count_t LostMax = '1;
+  localparam int unsigned Sevs = 3;
+
+  // ERR_SYND of a lost-error event, above the 7-bit tag syndromes
+  localparam logic [7:0] SyndLost = 8'h80;
 
   typedef struct packed {
     logic [Ways-1:0][Kinds-1:0] kind;
@@ -64,9 +73,12 @@ module crw_err_queue
   logic     [     Slots-1:0] pick;
   logic     [     Slots-1:0] rest;
   logic                      last_soon;
+  logic                      full;
+  logic                      accept;
 
   assign push_record = '{kind: kind_i, data: data_i};
-  assign full_o      = (count_q == CountWidth'(Depth));
+  assign full        = (count_q == CountWidth'(Depth));
+  assign accept      = push_i && !full;
 
   // ===========================================================================
   // Record array
@@ -101,8 +113,8 @@ module crw_err_queue
   assign rest       = pending & ~pick;
   assign last_soon  = (rest & (rest - Slots'(1))) == '0;
 
-  assign direct     = push_i && (stored_q == '0) && !rd_valid_q[0] && (!head_ready || pop);
-  assign ram_write  = push_i && !direct;
+  assign direct     = accept && (stored_q == '0) && !rd_valid_q[0] && (!head_ready || pop);
+  assign ram_write  = accept && !direct;
   assign ram_read   = (stored_q != '0) && !rd_valid_q[0] && (head_ready ? last_soon : !head_busy);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,7 +133,7 @@ module crw_err_queue
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       stored_q   <= stored_q + CountWidth'(ram_write) - CountWidth'(ram_read);
-      count_q    <= count_q + CountWidth'(push_i) - CountWidth'(pop);
+      count_q    <= count_q + CountWidth'(accept) - CountWidth'(pop);
       rd_valid_q <= {rd_valid_q[0], ram_read};
       if (direct) begin
         head_valid_q <= 1'b1;
@@ -167,6 +179,77 @@ module crw_err_queue
   // The record leaves with its last event
   assign pop = (pending != '0) && (pending == pick);
 
+  // ===========================================================================
+  // Lost records
+  // ===========================================================================
+
+  // A record that finds the queue full is kept as a count by its most severe
+  // error and leaves later as an event without location, so the record
+  // counts it and flags the overflow. A count held at its maximum stops.
+  lost_count_t            lost_q     [Sevs];
+  logic                   lost;
+  logic        [Sevs-1:0] lost_held;
+  logic        [Sevs-1:0] lost_send;
+  logic                   lost_valid;
+  err_evt_t               lost_event;
+
+  assign lost = push_i && full;
+
+  always_comb begin
+    for (int sev = 0; sev < Sevs; sev++) begin
+      lost_held[sev] = (lost_q[sev] != '0);
+    end
+  end
+
+  // Queued records go first, then the most severe count
+  assign lost_valid = (count_q == '0) && (lost_held != '0);
+
+  always_comb begin
+    lost_send = '0;
+    if (lost_valid) begin
+      if (lost_held[SevUncontained]) begin
+        lost_send[SevUncontained] = 1'b1;
+      end else if (lost_held[SevContained]) begin
+        lost_send[SevContained] = 1'b1;
+      end else begin
+        lost_send[SevCorrected] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    lost_event          = '0;
+    lost_event.src      = Source;
+    lost_event.syndrome = SyndLost;
+    if (lost_send[SevUncontained]) begin
+      lost_event.sev = SevUncontained;
+    end else if (lost_send[SevContained]) begin
+      lost_event.sev = SevContained;
+    end else begin
+      lost_event.sev = SevCorrected;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int sev = 0; sev < Sevs; sev++) begin
+        lost_q[sev] <= '0;
+      end
+    end else begin
+      for (int sev = 0; sev < Sevs; sev++) begin
+        if (lost && (int'(push_sev_i) == sev) && !lost_send[sev]) begin
+          lost_q[sev] <= (lost_q[sev] == LostMax) ? LostMax : lost_q[sev] + 1'b1;
+        end else if (lost_send[sev] && !(lost && (int'(push_sev_i) == sev))) begin
+          lost_q[sev] <= lost_q[sev] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lane
+  // ===========================================================================
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q      <= '0;
@@ -174,8 +257,8 @@ module crw_err_queue
       err_o       <= '0;
     end else begin
       done_q      <= pop ? '0 : (done_q | pick);
-      err_valid_o <= (pending != '0);
-      err_o       <= event_i;
+      err_valid_o <= (pending != '0) || lost_valid;
+      err_o       <= (pending != '0) ? event_i : lost_event;
     end
   end
 
@@ -185,8 +268,13 @@ module crw_err_queue
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
-  a_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> !full_o);
+  a_lost_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lost && (lost_q[push_sev_i] != LostMax) |=> lost_held != '0);
+  a_lane_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !((pending != '0) && lost_valid));
+  a_push_sev_known :
+  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> int'(push_sev_i) < Sevs);
   a_push_has_error :
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> kind_i != '0);
   a_pick_onehot :

@@ -411,7 +411,6 @@ module crw_sf
   logic [Ways-1:0][ErrKinds-1:0] err_kind;
   logic [Ways-1:0][TagWidth-1:0] err_tag;
   logic                          err_push;
-  logic                          err_full;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
@@ -431,13 +430,12 @@ module crw_sf
   ) u_err (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (err_push && !err_full),
+      .push_i     (err_push),
       .set_i      (p3_set_q),
       .tag_i      (err_tag),
       .kind_i     (err_kind),
       .ue_i       (p3_ue_q),
       .syndrome_i (p3_syndrome_q),
-      .full_o     (err_full),
       .err_valid_o(err_valid_o),
       .err_o      (err_o)
   );
@@ -466,8 +464,6 @@ module crw_sf
   assert property (@(posedge clk) disable iff (!rst_n) !(p5_evicts && p5_handoff_q));
   a_handoff_other :
   assert property (@(posedge clk) disable iff (!rst_n) handoff_i |-> p4_par_other_o);
-  a_err_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !err_full);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -21,7 +21,6 @@ module crw_sf_err
     input  logic     [    Ways-1:0][     Kinds-1:0] kind_i,
     input  logic     [    Ways-1:0]                 ue_i,
     input  logic     [    Ways-1:0][CheckWidth-1:0] syndrome_i,
-    output logic                                    full_o,
     // one event per cycle
     output logic                                    err_valid_o,
     output err_evt_t                                err_o
@@ -43,21 +42,26 @@ module crw_sf_err
   logic     [WayWidth-1:0] pick_way;
   logic     [   Kinds-1:0] pick_kind;
   err_evt_t                event_d;
+  err_sev_e                push_sev;
 
   assign push_record = '{set: set_i, tag: tag_i, ue: ue_i, syndrome: syndrome_i};
+
+  // A record is lost whole, so it is counted by its most severe error
+  assign push_sev = (ue_i != '0) ? SevUncontained : SevCorrected;
 
   crw_err_queue #(
       .data_t(record_t),
       .Ways  (Ways),
       .Kinds (Kinds),
-      .Depth (Depth)
+      .Depth (Depth),
+      .Source(ErrSrcSf)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
       .push_i     (push_i),
       .kind_i     (kind_i),
       .data_i     (push_record),
-      .full_o     (full_o),
+      .push_sev_i (push_sev),
       .head_o     (head),
       .pick_way_o (pick_way),
       .pick_kind_o(pick_kind),

@@ -456,7 +456,6 @@ module crw_tag
   logic [Ways-1:0][ErrKinds-1:0] err_kind;
   logic [Ways-1:0][TagWidth-1:0] err_tag;
   logic                          err_push;
-  logic                          err_full;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
@@ -465,8 +464,6 @@ module crw_tag
     end
   end
 
-  // A record that finds the queue full is dropped rather than pushed, which
-  // would corrupt the queue. The drop is an assertion failure below.
   assign err_push = p3_valid_q && (err_kind != '0);
 
   crw_tag_err #(
@@ -477,14 +474,13 @@ module crw_tag
   ) u_err (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (err_push && !err_full),
+      .push_i     (err_push),
       .set_i      (llc_set_t'(p3_set_q)),
       .tag_i      (err_tag),
       .kind_i     (err_kind),
       .ue_i       (p3_ue_q),
       .ue_dirty_i (p3_ue_dirty_q),
       .syndrome_i (p3_syndrome_q),
-      .full_o     (err_full),
       .err_valid_o(err_valid_o),
       .err_o      (err_o)
   );
@@ -530,7 +526,5 @@ module crw_tag
     a_lock_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) lk_mask_i[MaxLlcWays-1:Ways] == '0);
   end
-  a_err_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !err_full);
 
 endmodule

@@ -21,7 +21,6 @@ module crw_tag_err
     input  logic     [Ways-1:0]                 ue_i,
     input  logic     [Ways-1:0]                 ue_dirty_i,
     input  logic     [Ways-1:0][CheckWidth-1:0] syndrome_i,
-    output logic                                full_o,
     // one event per cycle
     output logic                                err_valid_o,
     output err_evt_t                            err_o
@@ -45,6 +44,7 @@ module crw_tag_err
   logic     [WayWidth-1:0] pick_way;
   logic     [   Kinds-1:0] pick_kind;
   err_evt_t                event_d;
+  err_sev_e                push_sev;
 
   assign push_record = '{
           set: set_i,
@@ -54,18 +54,30 @@ module crw_tag_err
           syndrome: syndrome_i
       };
 
+  // A record is lost whole, so it is counted by its most severe error
+  always_comb begin
+    if ((ue_i & ue_dirty_i) != '0) begin
+      push_sev = SevUncontained;
+    end else if (ue_i != '0) begin
+      push_sev = SevContained;
+    end else begin
+      push_sev = SevCorrected;
+    end
+  end
+
   crw_err_queue #(
       .data_t(record_t),
       .Ways  (Ways),
       .Kinds (Kinds),
-      .Depth (Depth)
+      .Depth (Depth),
+      .Source(ErrSrcTag)
   ) u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
       .push_i     (push_i),
       .kind_i     (kind_i),
       .data_i     (push_record),
-      .full_o     (full_o),
+      .push_sev_i (push_sev),
       .head_o     (head),
       .pick_way_o (pick_way),
       .pick_kind_o(pick_kind),

@@ -31,6 +31,16 @@ module tb_datmem_dat
   localparam int unsigned IbByteCodeW = 13;
   localparam int unsigned IbSlotWidth = BeatBytes * IbByteCodeW + 40;
 
+  // Egress row layout: per beat, four words of 72 bits as {check, data}
+  localparam int unsigned EgrRows = 8;
+  localparam int unsigned EgrWords = BeatWidth / WordWidth;
+  localparam int unsigned EgrBeatCodeW = EgrWords * CodeWidth;
+
+  // ERR_SYND codes of the data buffers (section 8.2)
+  localparam logic [7:0] SyndIngress = 8'h00;
+  localparam logic [7:0] SyndEgress = 8'h40;
+  localparam logic [7:0] SyndLost = 8'h80;
+
   typedef enum int {
     InjNone,
     InjDataBit,
@@ -66,6 +76,8 @@ module tb_datmem_dat
   int unsigned           ibuf_flip_pct = 0;
   int unsigned           min_buf_err = 0;
   int unsigned           min_lost = 0;
+  int unsigned           egr_flip_pct = 0;
+  int unsigned           min_egr_err = 0;
 
   // ===========================================================================
   // Device under test
@@ -206,9 +218,22 @@ module tb_datmem_dat
   typedef struct {
     egr_line_t line;
     bit        next_beat;
+    bit        flipped;
+    bit        ue;
+    bit        flip_beat;
   } egr_entry_t;
 
+  typedef struct {
+    int row;
+    bit ue;
+  } egr_err_t;
+
   egr_entry_t      egr_q            [$];
+  egr_err_t        egr_err_exp      [$];
+  int unsigned     egr_ce_injected;
+  int unsigned     egr_ue_injected;
+  int unsigned     egr_err_seen;
+  int unsigned     lost_events;
 
   longint unsigned now;
   bit              stopping;
@@ -356,12 +381,77 @@ module tb_datmem_dat
     end
   end
 
-  // Buffer errors reach the lane late or as lost-error events, so they are checked by count
-  task automatic buffer_event();
-    if (err.src != ErrSrcDat || err.addr_valid || err.sev != SevCorrected) begin
-      fail($sformatf("buffer event src %0d sev %0d addr_valid %0d", err.src, err.sev, err.addr_valid
-           ));
+  // Egress rows from the second stored line on are not read in this cycle
+  task automatic egress_flip();
+    int index;
+    int row;
+    int base;
+    int first;
+    int second;
+    bit ue;
+    bit beat;
+    index = int'(u_dut.u_egr.window_q) + 1;
+    row   = (int'(u_dut.u_egr.rd_ptr_q) + 1) % EgrRows;
+    if (egr_q[index].flipped) return;
+    ue    = chance(50);
+    beat  = $urandom_range(1);
+    base  = beat * EgrBeatCodeW + $urandom_range(EgrWords - 1) * CodeWidth;
+    first = $urandom_range(CodeWidth - 1);
+    u_dut.u_egr.u_ram.gen_model.u_model.flip_bit(row, base + first);
+    if (ue) begin
+      second = (first + 1 + $urandom_range(CodeWidth - 2)) % CodeWidth;
+      u_dut.u_egr.u_ram.gen_model.u_model.flip_bit(row, base + second);
+      egr_ue_injected++;
+    end else begin
+      egr_ce_injected++;
     end
+    egr_q[index].flipped   = 1;
+    egr_q[index].ue        = ue;
+    egr_q[index].flip_beat = beat;
+    egr_err_exp.push_back('{row: row, ue: ue});
+    buf_err_expected++;
+  endtask
+
+  // Buffer errors reach the lane late or as lost-error events, so ingress errors are checked by
+  // count. Egress errors leave the lane in the order of their reads.
+  task automatic buffer_event();
+    if (err.src != ErrSrcDat || err.addr_valid) begin
+      fail($sformatf("buffer event src %0d addr_valid %0d", err.src, err.addr_valid));
+    end
+    case (err.syndrome)
+      SyndIngress: begin
+        if (err.sev != SevCorrected) fail($sformatf("ingress event sev %0d", err.sev));
+      end
+      SyndEgress: begin
+        if (egr_err_exp.size() == 0) begin
+          fail("egress event without an egress error");
+        end else begin
+          egr_err_t exp;
+          exp = egr_err_exp.pop_front();
+          if (int'(err.set) != exp.row || err.way != '0 ||
+              err.sev != (exp.ue ? SevContained : SevCorrected)) begin
+            fail($sformatf(
+                 "egress event set %0d way %0d sev %0d, expected row %0d ue %0d",
+                 err.set,
+                 err.way,
+                 err.sev,
+                 exp.row,
+                 exp.ue
+                 ));
+          end
+          egr_err_seen++;
+        end
+      end
+      SyndLost: begin
+        if (err.set != '0 || err.way != '0 || err.sev == SevUncontained) begin
+          fail($sformatf("lost-error event set %0d way %0d sev %0d", err.set, err.way, err.sev));
+        end
+        lost_events++;
+      end
+      default: begin
+        fail($sformatf("buffer event with syndrome %h", err.syndrome));
+      end
+    endcase
     buf_err_seen++;
   endtask
 
@@ -398,6 +488,8 @@ module tb_datmem_dat
     if ($value$plusargs("ibuf_flip_pct=%d", value)) ibuf_flip_pct = value;
     if ($value$plusargs("min_buf_err=%d", value)) min_buf_err = value;
     if ($value$plusargs("min_lost=%d", value)) min_lost = value;
+    if ($value$plusargs("egr_flip_pct=%d", value)) egr_flip_pct = value;
+    if ($value$plusargs("min_egr_err=%d", value)) min_egr_err = value;
     for (int line = 0; line < IbufLines; line++) ib_flipped[line] = '0;
     ib_rd_line = -1;
     ib_wr_line = -1;
@@ -454,6 +546,11 @@ module tb_datmem_dat
       bypass_checked   = 0;
       buf_err_expected = 0;
       buf_err_seen     = 0;
+      egr_ce_injected  = 0;
+      egr_ue_injected  = 0;
+      egr_err_seen     = 0;
+      lost_events      = 0;
+      egr_err_exp.delete();
       rd_exp.delete();
       corr_exp.delete();
       ib_exp.delete();
@@ -653,9 +750,12 @@ module tb_datmem_dat
       if (egr_free != 4'(EgrDepth - egr_q.size())) begin
         fail($sformatf("egr_free %0d with %0d lines stored", egr_free, egr_q.size()));
       end
+      if (!stopping && egr_flip_pct != 0 && u_dut.u_egr.stored_q >= 2 && chance(egr_flip_pct)) begin
+        egress_flip();
+      end
       if (egr_push) begin
         if (egr_q.size() == 0 && egr_ready) bypass_checked++;
-        egr_q.push_back('{line: egr_line, next_beat: 0});
+        egr_q.push_back('{line: egr_line, next_beat: 0, flipped: 0, ue: 0, flip_beat: 0});
       end
       if (egr_ready && egr_q.size() != 0) begin
         egr_line_t line;
@@ -668,6 +768,12 @@ module tb_datmem_dat
         exp.last   = line.one_beat || index;
         exp.poison = index ? line.poison_hi : line.poison_lo;
         exp.data   = line.data[index*BeatWidth+:BeatWidth];
+
+        // A double flip poisons its beat, whose data is then not checked
+        if (egr_q[0].flipped && egr_q[0].ue && egr_q[0].flip_beat == index) begin
+          exp.poison = 1'b1;
+          exp.data   = egr_beat.data;
+        end
         if (!egr_valid) begin
           fail("egress beat held back while ready");
         end else begin
@@ -835,10 +941,25 @@ module tb_datmem_dat
           fail($sformatf("only %0d buffer errors", buf_err_expected));
         end
         if (lost_seen < min_lost) fail($sformatf("only %0d errors met a full queue", lost_seen));
+        if (lost_seen != 0 && lost_events == 0) fail("no lost-error event logged");
+        if (egr_err_exp.size() != 0) begin
+          fail($sformatf("%0d egress errors not logged", egr_err_exp.size()));
+        end
+        if (egr_err_seen != egr_ce_injected + egr_ue_injected) begin
+          fail($sformatf(
+               "%0d egress events for %0d egress errors",
+               egr_err_seen,
+               egr_ce_injected + egr_ue_injected
+               ));
+        end
+        if (egr_ce_injected < min_egr_err || egr_ue_injected < min_egr_err) begin
+          fail($sformatf(
+               "only %0d single and %0d double egress flips", egr_ce_injected, egr_ue_injected));
+        end
         $display(
-            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass, %0d buffer errors, %0d lost",
+            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass, %0d buffer errors, %0d lost, %0d lost events, %0d egress errors",
             reads_checked, ce_checked, ue_checked, poison_checked, ibuf_checked, egr_checked,
-            bypass_checked, buf_err_seen, lost_seen);
+            bypass_checked, buf_err_seen, lost_seen, lost_events, egr_err_seen);
         done_o <= 1'b1;
       end else if (now > cycles + DrainMax) begin
         fail("did not drain");

@@ -36,6 +36,10 @@ module tb_tag_bench
   localparam int OffReplFirst = CodeWidth + 2;
   localparam int HotSets = 4;
   localparam int PoolTags = Ways + Ways / 2;
+  localparam int Sevs = 3;
+
+  // ERR_SYND of a lost-error event (section 8.2)
+  localparam logic [7:0] SyndLost = 8'h80;
 
   typedef logic [TagWidth-1:0] tag_t;
 
@@ -62,6 +66,7 @@ module tb_tag_bench
     bit       addr_valid;
     bit       addr_known;
     addr_t    addr;
+    int       record;
   } event_t;
 
   typedef struct {
@@ -187,6 +192,16 @@ module tb_tag_bench
   int         ue_dirty_seen;
   int         flips_made;
 
+  // Queue-full runs: records missing from the event stream and lost-error events, by severity
+  bit         lost_allowed;
+  int         flip_burst;
+  int         min_lost;
+  int         record_count;
+  int         dropped       [   Sevs];
+  int         lost_events   [   Sevs];
+  err_evt_t   observed      [      $];
+  int         align_steps;
+
   function automatic void fail(string message);
     errors_o++;
     $display("TEST FAILED %s: cycle %0d: %s", name_o, cycle, message);
@@ -232,11 +247,13 @@ module tb_tag_bench
       if (flips.code.size() == 1) begin
         expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 1, addr_valid: 1,
                            addr_known: model[set][w].valid,
-                           addr: {model[set][w].tag, SetWidth'(set), LineOffWidth'(0)}});
+                           addr: {model[set][w].tag, SetWidth'(set), LineOffWidth'(0)},
+                           record: record_count});
       end else if (ue) begin
         bit dirty_possible = !(shadow_read == parity_read && !shadow_read);
         expected.push_back('{sev: dirty_possible ? SevUncontained : SevContained, set: set,
-                           way: w, tag_kind: 1, addr_valid: 0, addr_known: 0, addr: '0});
+                           way: w, tag_kind: 1, addr_valid: 0, addr_known: 0, addr: '0,
+                           record: record_count});
         ue_any = 1;
         ue_dirty_any |= dirty_possible;
         model[set][w].valid = 0;
@@ -244,16 +261,100 @@ module tb_tag_bench
       end
       if (flips.repl >= 0) begin
         expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 0, addr_valid: 0,
-                           addr_known: 0, addr: '0});
+                           addr_known: 0, addr: '0, record: record_count});
         model[set][w].rrpv = 2'd2;
         model[set][w].hint = 0;
       end
       if (flips.shadow >= 0 && !ue) begin
         expected.push_back('{sev: SevCorrected, set: set, way: w, tag_kind: 0, addr_valid: 0,
-                           addr_known: 0, addr: '0});
+                           addr_known: 0, addr: '0, record: record_count});
       end
     end
     pending.delete(set);
+    record_count++;
+  endfunction
+
+  function automatic bit event_differs(err_evt_t seen, event_t exp_event);
+    return seen.src !== ErrSrcTag || seen.sev !== exp_event.sev ||
+        int'(seen.set) != exp_event.set || int'(seen.way) != exp_event.way ||
+        (exp_event.tag_kind && seen.syndrome == 0) ||
+        (!exp_event.tag_kind && seen.syndrome != 0) ||
+        seen.addr_valid !== exp_event.addr_valid ||
+        (exp_event.addr_known && seen.addr !== exp_event.addr);
+  endfunction
+
+  // Finds the records that the queue had no room for: the events seen must be
+  // the model's records in order with whole records left out. Records are kept
+  // where they fit, and a failed choice is backtracked, so that a record whose
+  // events look like its neighbour's is not taken for it. Returns 0 when no
+  // such choice exists or the search runs past its step limit.
+  function automatic bit align_records();
+    int          first       [$];
+    int          length      [$];
+    int          worst       [$];
+    bit          kept        [$];
+    int          at          [$];
+    bit          failed      [longint];
+    int          records;
+    int          record;
+    int          seen_index;
+    bit          fits;
+
+    // Record boundaries in the model list
+    foreach (expected[i]) begin
+      if (i == 0 || expected[i].record != expected[i-1].record) begin
+        first.push_back(i);
+        length.push_back(0);
+        worst.push_back(0);
+      end
+      length[length.size()-1]++;
+      if (int'(expected[i].sev) > worst[worst.size()-1]) begin
+        worst[worst.size()-1] = int'(expected[i].sev);
+      end
+    end
+    records    = first.size();
+    record     = 0;
+    seen_index = 0;
+    while (!(record == records && seen_index == observed.size())) begin
+      align_steps++;
+      if (align_steps > 10_000_000) return 0;
+      fits = 0;
+      if (record < records && !failed.exists({32'(record), 32'(seen_index)})) begin
+        // Keep the record where its events come next
+        fits = (seen_index + length[record] <= observed.size());
+        for (int e = 0; fits && e < length[record]; e++) begin
+          if (event_differs(observed[seen_index+e], expected[first[record]+e])) fits = 0;
+        end
+        if (fits) begin
+          kept.push_back(1);
+          at.push_back(seen_index);
+          seen_index += length[record];
+          record++;
+        end else begin
+          kept.push_back(0);
+          at.push_back(seen_index);
+          record++;
+        end
+      end else begin
+        // Dead end: undo back to the last kept record and leave it out instead
+        if (record < records) failed[{32'(record), 32'(seen_index)}] = 1;
+        while (kept.size() != 0 && !kept[kept.size()-1]) begin
+          record--;
+          failed[{32'(record), 32'(at[at.size()-1])}] = 1;
+          void'(kept.pop_back());
+          void'(at.pop_back());
+        end
+        if (kept.size() == 0) return 0;
+        record--;
+        seen_index = at[at.size()-1];
+        kept[kept.size()-1] = 0;
+        record++;
+      end
+    end
+    foreach (kept[i]) begin
+      if (!kept[i]) dropped[worst[i]]++;
+    end
+    return 1;
   endfunction
 
   // Victim among candidates: invalid first, else largest effective RRPV
@@ -524,17 +625,21 @@ module tb_tag_bench
   always @(negedge clk) begin
     if (start_i && rst_n && err_valid) begin
       events_seen++;
-      if (expected.size() == 0) begin
+      if (err.syndrome == SyndLost) begin
+        if (err.src !== ErrSrcTag || err.addr_valid || err.set != '0 || err.way != '0) begin
+          fail($sformatf("lost-error event src %0d set %0d way %0d", err.src, err.set, err.way));
+        end
+        if (!lost_allowed) fail("lost-error event in a run whose queue never fills");
+        lost_events[err.sev]++;
+      end else if (lost_allowed) begin
+        observed.push_back(err);
+      end else if (expected.size() == 0) begin
         fail($sformatf("unexpected event set %0d way %0d sev %s", err.set, err.way, err.sev.name()
              ));
       end else begin
         event_t exp_event;
         exp_event = expected.pop_front();
-        if (err.src !== ErrSrcTag || err.sev !== exp_event.sev ||
-            int'(err.set) != exp_event.set || int'(err.way) != exp_event.way ||
-            (exp_event.tag_kind && err.syndrome == 0) || (!exp_event.tag_kind && err.syndrome != 0) ||
-            err.addr_valid !== exp_event.addr_valid ||
-            (exp_event.addr_known && err.addr !== exp_event.addr))
+        if (event_differs(err, exp_event))
           fail($sformatf(
                "event set %0d way %0d sev %s syndrome %h address %b %h, model set %0d way %0d sev %s %s address %b %h",
                err.set,
@@ -605,6 +710,14 @@ module tb_tag_bench
     ue_seen       = 0;
     ue_dirty_seen = 0;
     flips_made    = 0;
+    record_count  = 0;
+    lost_allowed  = $test$plusargs("lost_allowed");
+    if (!$value$plusargs("flip_burst=%d", flip_burst)) flip_burst = 1;
+    if (!$value$plusargs("min_lost=%d", min_lost)) min_lost = 0;
+    for (int sev = 0; sev < Sevs; sev++) begin
+      dropped[sev]     = 0;
+      lost_events[sev] = 0;
+    end
     for (int p = 0; p < NumPartsMax; p++) part_cfg[p] = PartCfgReset;
     wait (start_i);
 
@@ -626,7 +739,9 @@ module tb_tag_bench
       upd_valid = 1'b0;
       lk_mask   = llc_way_vec_t'(Ways'($urandom()));
 
-      if (cycle % 2 == 0 && $urandom_range(99) < flip_pct_i) inject_flips();
+      if (cycle % 2 == 0 && $urandom_range(99) < flip_pct_i) begin
+        repeat (flip_burst) inject_flips();
+      end
 
       foreach (flight[i]) begin
         pass_t pass;
@@ -666,6 +781,44 @@ module tb_tag_bench
 
     // Drain the event queue
     repeat (Ways * 3 * 6) @(negedge clk);
+
+    // Lost-error events leave one per cycle once the queue is empty
+    if (lost_allowed) begin
+      int quiet;
+      int waited;
+      quiet  = 0;
+      waited = 0;
+      while (quiet < 100 && waited < 100_000) begin
+        quiet = err_valid ? 0 : quiet + 1;
+        waited++;
+        @(negedge clk);
+      end
+      if (quiet < 100) fail("events still arriving 100,000 cycles after the last pass");
+    end
+    if (lost_allowed) begin
+      int lost_total;
+      lost_total  = 0;
+      align_steps = 0;
+      if (!align_records()) begin
+        fail($sformatf("%0d events seen do not follow the model's %0d records after %0d steps",
+                       observed.size(), record_count, align_steps));
+      end
+      expected.delete();
+      for (int sev = 0; sev < Sevs; sev++) begin
+        if (dropped[sev] != lost_events[sev]) begin
+          fail($sformatf(
+               "%0d records of severity %0d missing, %0d lost-error events",
+               dropped[sev],
+               sev,
+               lost_events[sev]
+               ));
+        end
+        lost_total += lost_events[sev];
+      end
+      $display("%s: %0d records, %0d lost (%0d corrected, %0d contained, %0d uncontained)", name_o,
+               record_count, lost_total, lost_events[0], lost_events[1], lost_events[2]);
+      if (lost_total < min_lost) fail($sformatf("only %0d records met a full queue", lost_total));
+    end
     if (expected.size() != 0) fail($sformatf("%0d events never reported", expected.size()));
     $display(
         "%s: %0d passes, %0d hits (%0d locked), %0d installs (%0d aged), %0d without candidate",
