@@ -204,13 +204,13 @@ yet covered. The table is updated as the tests land.
 |        | written poisoned although the LLC or     |          | entry's owner or the entry was |                                      |
 |        | memory holds its current data.           |          | unknown.                       |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R20 | A CompData line waits in row 0 of the    | low      | The error table gets rows for  | Planned: unit datmem                 |
-|        | egress array behind two lines in the     |          | the egress FIFO and for the    | dat_egress_error, which plants one   |
-|        | slots while the link is stalled, and row |          | lost-error event, and each     | flip in an egress array row with the |
-|        | 0 has a single-bit flip. Its read raises |          | gets an ERR_SYND code of its   | egress held full and checks the      |
-|        | an event of source data, severity 0, SET |          | own in section 8.2 (for        | event fields against the error       |
-|        | 0, SYND 0 and no address, which the      |          | example bit 6 set, as for the  | table, and one lost-error event with |
-|        | error table reads as an ingress buffer   |          | memory line buffers), set by   | the buffer error queue held full.    |
+| HN-R20 | A CompData line waits in row 0 of the    | low      | The error table gets rows for  | Unit datmem dat_egress_error         |
+|        | egress array behind two lines in the     |          | the egress FIFO and for the    | (egress flips under link             |
+|        | slots while the link is stalled, and row |          | lost-error event, and each     | backpressure, each event checked     |
+|        | 0 has a single-bit flip. Its read raises |          | gets an ERR_SYND code of its   | against its row and code 0x40) and   |
+|        | an event of source data, severity 0, SET |          | own in section 8.2 (for        | dat_err_overflow (lost-error events  |
+|        | 0, SYND 0 and no address, which the      |          | example bit 6 set, as for the  | with code 0x80).                     |
+|        | error table reads as an ingress buffer   |          | memory line buffers), set by   |                                      |
 |        | error in buffer line 0 of tracker 0,     |          | crw_dat_egr and crw_dat_err.   |                                      |
 |        | whose line was never read. A lost-error  |          |                                |                                      |
 |        | event of the data unit logs the same     |          |                                |                                      |
