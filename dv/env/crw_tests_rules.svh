@@ -91,11 +91,11 @@ class crw_tests_rules extends crw_tests_ras;
   function void rams_of(string kind, int slice, int unsigned depth, int unsigned width,
                         output int unsigned list[$]);
     list.delete();
-    foreach (crw_ram_fault_pkg::rams[index]) begin
-      if (crw_ram_fault_pkg::rams[index].kind == kind &&
-          crw_ram_fault_pkg::rams[index].slice == slice &&
-          crw_ram_fault_pkg::rams[index].depth == depth &&
-          (width == 0 || crw_ram_fault_pkg::rams[index].width == width))
+    for (int unsigned index = 0; index < crw_ram_fault_pkg::ram_count(); index++) begin
+      crw_ram_fault_pkg::ram_info_t info;
+      info = crw_ram_fault_pkg::ram_info(index);
+      if (info.kind == kind && info.slice == slice && info.depth == depth &&
+          (width == 0 || info.width == width))
         list.push_back(index);
     end
   endfunction
@@ -149,7 +149,7 @@ class crw_tests_rules extends crw_tests_ras;
       sb.fail("test", $sformatf(
               "%0d rows of %s were written within %0d cycles, expected %0d",
               rows.size(),
-              crw_ram_fault_pkg::rams[ram].path,
+              crw_ram_fault_pkg::ram_info(ram).path,
               limit,
               required
               ));
