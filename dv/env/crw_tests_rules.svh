@@ -175,7 +175,8 @@ class crw_tests_rules extends crw_tests_ras;
   // ===========================================================================
 
   // A possibly dirty tag double-bit error is found by the filter pass of a
-  // ReadUnique whose data the owner forwards. That read is served poisoned.
+  // ReadUnique whose data the owner forwards. The owner's copy is current, so
+  // that read is served unpoisoned (interface section 8.1).
   // Reads of other lines of the slice then reuse every general tracker, and
   // none of them may be delivered poisoned.
   task owed_poison_two_requests();
@@ -225,9 +226,9 @@ class crw_tests_rules extends crw_tests_ras;
           "test", $sformatf(
           "the ReadUnique was served by node %0d, not forwarded by core %0d", done.data_src, Owner
           ));
-    if (done.poison == 2'b00)
+    if (done.poison != 2'b00)
       sb.fail("test",
-              "the forwarded read in the pass that found the tag error was served unpoisoned");
+              "the read that the owner forwarded in the erroring pass was served poisoned");
     regs.log_error(Slice, ErrSrcTag, SevUncontained, 1'b0, '0, 1'b1, Set, 0, 1'b0, 8'h00);
     settle_after_event(sb.cycle);
     env.wait_cycles(40);
