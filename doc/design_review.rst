@@ -216,14 +216,14 @@ yet covered. The table is updated as the tests land.
 |        | event of the data unit logs the same     |          |                                |                                      |
 |        | fields.                                  |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R21 | A memory read of line L is accepted into | medium   | A lookup for AR that finds a   | Planned: unit datmem                 |
-|        | slot 5 while AR is stalled, so the slot  |          | double-bit error sets a poison | mem_slot_table_ue, which flips two   |
-|        | waits for its table lookup. Two          |          | flag of the slot, cleared at   | bits of a waiting slot's table row   |
-|        | low-order bits of the line address in    |          | accept, which poisons both     | and checks that the fill is poisoned |
-|        | row 5 of the slot table flip. The lookup |          | beats of the fill. The tracker | and that one severity 1 event is     |
-|        | decodes a double-bit error and returns L |          | knows its line, so the error   | logged.                              |
-|        | with both bits flipped, the AR goes to   |          | becomes severity 1 and the     |                                      |
-|        | that line, and memory answers OKAY. The  |          | table row is changed to poison |                                      |
+| HN-R21 | A memory read of line L is accepted into | medium   | A lookup for AR that finds a   | Unit datmem mem_slot_table_ue, which |
+|        | slot 5 while AR is stalled, so the slot  |          | double-bit error sets a poison | flips two bits of a waiting slot's   |
+|        | waits for its table lookup. Two          |          | flag of the slot, cleared at   | table row and checks that both beats |
+|        | low-order bits of the line address in    |          | accept, which poisons both     | of the fill are poisoned and that    |
+|        | row 5 of the slot table flip. The lookup |          | beats of the fill. The tracker | one severity 1 event is logged, and  |
+|        | decodes a double-bit error and returns L |          | knows its line, so the error   | mem_slot_table_ce, which flips one   |
+|        | with both bits flipped, the AR goes to   |          | becomes severity 1 and the     | bit and checks the AR line and the   |
+|        | that line, and memory answers OKAY. The  |          | table row is changed to poison | corrected events.                    |
 |        | slot holds no poison, so the line is     |          | the line.                      |                                      |
 |        | filled to the tracker unpoisoned and     |          |                                |                                      |
 |        | reaches the requester and the LLC as L.  |          |                                |                                      |

@@ -1477,8 +1477,12 @@ Memory read buffer double-bit      3    1    address, synd             The beat 
 Memory write buffer single-bit     3    0    address, synd             Corrected before the W beat leaves.
 Memory write buffer double-bit     3    1    address, synd             The W beat carries WUSER poison.
 Memory read slot table single-bit  3    0    address, synd             Corrected on the lookup.
-Memory read slot table double-bit  3    2    synd                      Logged only. The read may go to
-                                                                       another line.
+Memory read slot table double-bit  3    1    synd                      Found by the lookup for AR, the line is
+                                                                       delivered poisoned and stored poisoned
+                                                                       where allocated, and later lookups of
+                                                                       that read log nothing. A memory read or
+                                                                       read buffer error whose lookup fails is
+                                                                       logged without address.
 Snoop timeout                      4    1    address, synd             Section 8.3.
 Protocol error                     5    1    address where the         Error Comp where a requester waits, the
                                              message has one, synd     message dropped.

@@ -107,6 +107,7 @@ module crw_mem_rd
   logic        [Slots-1:0] poison_lo_q;
   logic        [Slots-1:0] poison_hi_q;
   logic        [Slots-1:0] rsp_pend_q;
+  logic        [Slots-1:0] tab_poison_q;
   dbid_t                   fill_slot_trk;
   dbid_t                   r_slot_trk;
   dbid_t                   in_slot_trk;
@@ -308,7 +309,7 @@ module crw_mem_rd
   assign r_in_beat0_q = r_q_valid && !r_second && (r_slot == r_in_slot);
   assign r_in_poison = (r_in_beat0_q ? (r_q.user[0] || r_q.resp[1]) :
                         (poison_lo_q[r_in_slot] || resp_q[r_in_slot][1])) ||
-                       r_i.user[0] || r_i.resp[1];
+                       r_i.user[0] || r_i.resp[1] || tab_poison_q[r_in_slot];
   assign r_in_err = (r_in_beat0_q ? r_q.resp[1] : resp_q[r_in_slot][1]) || r_i.resp[1];
 
   // SECDED per word, corrected on read and poisoned per beat on a double-bit error
@@ -410,6 +411,7 @@ module crw_mem_rd
   logic              fill_early;
   logic              fill_fire;
   slot_t             fill_slot_q;
+  logic  [Slots-1:0] line_poison;
 
   crw_rr_arb #(
       .N(Slots)
@@ -424,6 +426,7 @@ module crw_mem_rd
   );
 
   assign fill_fire = fill_valid_o && fill_ready_i;
+  assign line_poison = poison_lo_q | poison_hi_q | tab_poison_q;
   assign fill_load = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
 
   // A line whose last beat is taken at the port with nothing else waiting is
@@ -446,12 +449,12 @@ module crw_mem_rd
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= fill_gnt_idx;
       fill_trk_o    <= fill_slot_trk;
-      fill_poison_o <= poison_lo_q[fill_gnt_idx] || poison_hi_q[fill_gnt_idx];
+      fill_poison_o <= line_poison[fill_gnt_idx];
     end else if (fill_direct) begin
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= r_slot;
       fill_trk_o    <= r_slot_trk;
-      fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0];
+      fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0] || tab_poison_q[r_slot];
     end else if (fill_early) begin
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= r_in_slot;
@@ -506,6 +509,7 @@ module crw_mem_rd
   logic                       line_rd_ce;
   logic                       line_rd_ue;
   axi_resp_e                  rsp_look_resp_q  [2];
+  logic      [           1:0] look_poison_q;
   logic                       rsp_busy;
   logic                       rsp_evt_valid_q;
   err_evt_t                   rsp_evt_q;
@@ -582,6 +586,23 @@ module crw_mem_rd
     ar_slot_look_q[1]  <= ar_slot_look_q[0];
     rsp_look_resp_q[0] <= rsp_err_head.resp;
     rsp_look_resp_q[1] <= rsp_look_resp_q[0];
+    look_poison_q      <= {look_poison_q[0], tab_poison_q[line_rd_slot]};
+  end
+
+  // A double-bit error in the line read for AR sends AR to an unknown line,
+  // so the slot's fill and read-buffer reads are poisoned until the slot is
+  // taken again. A lookup made before AR is the only one that steers data.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tab_poison_q <= '0;
+    end else begin
+      if ((look_q[1] == LookAr) && line_rd_ue) begin
+        tab_poison_q[ar_slot_look_q[1]] <= 1'b1;
+      end
+      if (accept) begin
+        tab_poison_q[alloc_slot] <= 1'b0;
+      end
+    end
   end
 
   // Response error event, complete once its line is read
@@ -600,15 +621,16 @@ module crw_mem_rd
       rsp_evt_q            <= '0;
       rsp_evt_q.src        <= ErrSrcMem;
       rsp_evt_q.sev        <= SevContained;
-      rsp_evt_q.addr_valid <= 1'b1;
-      rsp_evt_q.addr       <= {line_rd, LineOffWidth'(0)};
+      rsp_evt_q.addr_valid <= !line_rd_ue;
+      rsp_evt_q.addr       <= line_rd_ue ? '0 : {line_rd, LineOffWidth'(0)};
       rsp_evt_q.set        <= err_set_t'(llc_set_of({line_rd, LineOffWidth'(0)}));
       rsp_evt_q.syndrome   <= 8'(rsp_look_resp_q[1]);
     end
   end
 
-  // Slot table errors. A corrected address is logged with it, and a lost one
-  // is uncontained, because the read may go to another line.
+  // Slot table errors. A corrected address is logged with it. A lost one is
+  // contained, because the line read for AR is poisoned, and a poisoned slot
+  // does not log it again on its later lookups.
   logic     tab_err_push;
   err_evt_t tab_err_push_data;
   logic     tab_err_full;
@@ -616,12 +638,13 @@ module crw_mem_rd
   logic     tab_err_pop;
   err_evt_t tab_err_head;
 
-  assign tab_err_push = (look_q[1] != LookNone) && (line_rd_ce || line_rd_ue);
+  assign tab_err_push = (look_q[1] != LookNone) &&
+                        (line_rd_ce || (line_rd_ue && !look_poison_q[1]));
 
   always_comb begin
     tab_err_push_data            = '0;
     tab_err_push_data.src        = ErrSrcMem;
-    tab_err_push_data.sev        = line_rd_ue ? SevUncontained : SevCorrected;
+    tab_err_push_data.sev        = line_rd_ue ? SevContained : SevCorrected;
     tab_err_push_data.addr_valid = !line_rd_ue;
     tab_err_push_data.addr       = line_rd_ue ? '0 : {line_rd, LineOffWidth'(0)};
     tab_err_push_data.set        = err_set_t'(llc_set_of({line_rd, LineOffWidth'(0)}));
@@ -679,6 +702,7 @@ module crw_mem_rd
     if (fwd_hit) begin
       rd_poison = {r_q.user[0] || r_line_err, poison_lo_q[r_slot] || r_line_err};
     end
+    rd_poison = rd_poison | {2{tab_poison_q[slot_t'(rbuf_rd_slot_i)]}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -725,15 +749,16 @@ module crw_mem_rd
   addr_t    rbuf_addr;
 
   // The slot can be freed and taken again before the read returns, so its
-  // line address is looked up with the read.
-  assign rbuf_addr    = {line_rd, LineOffWidth'(0)};
+  // line address is looked up with the read. A lookup with a double-bit error
+  // gives no address.
+  assign rbuf_addr    = line_rd_ue ? '0 : {line_rd, LineOffWidth'(0)};
   assign buf_err_push = rbuf_valid_q[1] && (|rbuf_rd_ce || |rbuf_rd_ue);
 
   always_comb begin
     buf_err_push_data            = '0;
     buf_err_push_data.src        = ErrSrcMem;
     buf_err_push_data.sev        = (|rbuf_rd_ue) ? SevContained : SevCorrected;
-    buf_err_push_data.addr_valid = 1'b1;
+    buf_err_push_data.addr_valid = !line_rd_ue;
     buf_err_push_data.addr       = rbuf_addr;
     buf_err_push_data.set        = err_set_t'(llc_set_of(rbuf_addr));
     buf_err_push_data.syndrome   = SyndReadBuffer;
@@ -908,6 +933,9 @@ module crw_mem_rd
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid_o |-> !rsp_pend_q[fill_slot_q]);
   a_one_rsp_error_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !rsp_pend_q[r_slot]);
+  a_table_poison_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid_o && tab_poison_q[fill_slot_q] |-> fill_poison_o);
   a_rbuf_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_rd_valid_i |-> int'(rbuf_rd_slot_i) < Slots &&

@@ -29,6 +29,7 @@ module tb_datmem_axi
   bit              first_beats = 0;
   int unsigned     stall_pct = 0;
   int unsigned     stall_len = 0;
+  bit              ar_hold = 0;
   longint unsigned pattern_seed = 64'h5eed_0000_da7a_0001;
 
   // ===========================================================================
@@ -398,7 +399,7 @@ module tb_datmem_axi
         end
       end
 
-      next.ar_ready = chance(ar_ready_pct);
+      next.ar_ready = !ar_hold && chance(ar_ready_pct);
       next.aw_ready = chance(aw_ready_pct);
       next.w_ready  = chance(w_ready_pct);
       rsp_o <= next;

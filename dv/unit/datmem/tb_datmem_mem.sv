@@ -17,6 +17,7 @@ module tb_datmem_mem
   localparam int unsigned Entries = Cfg.MemWr;
   localparam int unsigned MaxLines = 256;
   localparam int unsigned DrainMax = 20000;
+  localparam logic [7:0] SyndSlotTable = 8'h48;
 
   // ===========================================================================
   // Knobs
@@ -41,6 +42,9 @@ module tb_datmem_mem
   int unsigned           min_rbuf_now = 0;
   int unsigned           min_direct = 0;
   bit                    expect_full = 0;
+  int unsigned           table_bits = 0;
+  int unsigned           table_slot = 5;
+  int unsigned           table_hold = 8;
 
   // ===========================================================================
   // Device under test and memory model
@@ -135,28 +139,29 @@ module tb_datmem_mem
     longint unsigned due;
   } action_t;
 
-  line_addr_t      pool        [   MaxLines];
-  line_t           ref_data    [line_addr_t];
-  logic            ref_poison  [line_addr_t];
-  int              rd_pending  [line_addr_t];
-  int              wr_inflight [line_addr_t];
-  line_addr_t      aw_line     [    Entries];
+  line_addr_t      pool          [   MaxLines];
+  line_t           ref_data      [line_addr_t];
+  logic            ref_poison    [line_addr_t];
+  int              rd_pending    [line_addr_t];
+  int              wr_inflight   [line_addr_t];
+  line_addr_t      aw_line       [    Entries];
 
-  bit              slot_busy   [      Slots];
-  bit              slot_filled [      Slots];
-  line_addr_t      slot_line   [      Slots];
-  dbid_t           slot_trk    [      Slots];
-  line_t           slot_data   [      Slots];
-  logic            slot_poison [      Slots];
-  logic            slot_error  [      Slots];
+  bit              slot_busy     [      Slots];
+  bit              slot_filled   [      Slots];
+  line_addr_t      slot_line     [      Slots];
+  dbid_t           slot_trk      [      Slots];
+  line_t           slot_data     [      Slots];
+  logic            slot_poison   [      Slots];
+  logic            slot_error    [      Slots];
+  bit              slot_table    [      Slots];
 
   line_addr_t      cur_line;
   line_t           cur_data;
   logic            cur_poison;
 
-  action_t         rbuf_reads  [          $];
-  action_t         rbuf_checks [          $];
-  action_t         frees       [          $];
+  action_t         rbuf_reads    [          $];
+  action_t         rbuf_checks   [          $];
+  action_t         frees         [          $];
 
   longint unsigned now;
   int unsigned     rsv_held;
@@ -172,6 +177,16 @@ module tb_datmem_mem
   int unsigned     line_fills;
   int unsigned     errors = 0;
 
+  // Slot table flips planted in one slot's row while AR is stalled
+  string           bench_path;
+  bit              planted;
+  line_addr_t      table_line;
+  longint unsigned table_release;
+  int unsigned     table_reads;
+  int unsigned     table_ars;
+  int unsigned     table_fills;
+  int unsigned     table_events;
+
   task automatic fail(string message);
     errors++;
     $display("TEST FAILED: mem: %s", message);
@@ -181,6 +196,46 @@ module tb_datmem_mem
   function automatic bit chance(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
+
+  // Flips in the low bits of the line address, bits 0 and 1 of the row
+  task automatic plant_table(int unsigned slot);
+    if (!axi_req.ar_valid || axi_rsp.ar_ready) begin
+      fail($sformatf("slot %0d accepted while AR is not stalled", slot));
+    end
+    crw_ram_fault_pkg::plant("buf", -1, {bench_path, ".u_dut.u_rd.u_slot_line."}, slot, 0, 1,
+                             table_bits);
+    planted       = 1;
+    table_line    = cur_line;
+    table_release = now + table_hold;
+  endtask
+
+  // A single flip is corrected and logged with the line on every lookup. A
+  // double flip poisons the line and is logged once, without address.
+  task automatic check_table_event();
+    table_events++;
+    if (!planted || err.src != ErrSrcMem) begin
+      fail($sformatf("slot table event src %0d with no flip planted", err.src));
+    end else if (table_bits == 1) begin
+      if (err.sev != SevCorrected || !err.addr_valid ||
+          err.addr != {table_line, LineOffWidth'(0)} || err.set != llc_set_of(
+              err.addr
+          )) begin
+        fail($sformatf(
+             "slot table event sev %0d addr_valid %0d addr %h, expected line %h",
+             err.sev,
+             err.addr_valid,
+             err.addr,
+             table_line
+             ));
+      end
+    end else if (err.sev != SevContained || err.addr_valid) begin
+      fail($sformatf(
+           "slot table event sev %0d addr_valid %0d, expected sev 1 without address",
+           err.sev,
+           err.addr_valid
+           ));
+    end
+  endtask
 
   function automatic line_t random_line();
     line_t value;
@@ -193,6 +248,9 @@ module tb_datmem_mem
   // ===========================================================================
   // Setup
   // ===========================================================================
+
+  // A block with declarations adds a scope to %m, so the path is taken here
+  initial bench_path = $sformatf("%m");
 
   initial begin
     int unsigned value;
@@ -216,6 +274,9 @@ module tb_datmem_mem
     if ($value$plusargs("min_rbuf_now=%d", value)) min_rbuf_now = value;
     if ($value$plusargs("min_direct=%d", value)) min_direct = value;
     if ($test$plusargs("expect_full")) expect_full = 1;
+    if ($value$plusargs("table_bits=%d", value)) table_bits = value;
+    if ($value$plusargs("table_slot=%d", value)) table_slot = value;
+    if ($value$plusargs("table_hold=%d", value)) table_hold = value;
     if ($value$plusargs("mem_latency=%d", value)) u_axi.latency = value;
     if ($value$plusargs("mem_jitter=%d", value)) u_axi.jitter = value;
     if ($value$plusargs("mem_ready_pct=%d", value)) begin
@@ -271,21 +332,28 @@ module tb_datmem_mem
       wr_data        <= '0;
       wr_poison      <= 1'b0;
       done_o         <= 1'b0;
-      now         = 0;
-      rsv_held    = 0;
-      busy_slots  = 0;
-      stopping    = 0;
-      saw_full    = 0;
-      reads_done  = 0;
-      writes_done = 0;
-      raw_hazards = 0;
-      waw_hazards = 0;
-      events_seen = 0;
-      now_reads   = 0;
-      line_fills  = 0;
+      now           = 0;
+      rsv_held      = 0;
+      busy_slots    = 0;
+      stopping      = 0;
+      saw_full      = 0;
+      reads_done    = 0;
+      writes_done   = 0;
+      raw_hazards   = 0;
+      waw_hazards   = 0;
+      events_seen   = 0;
+      now_reads     = 0;
+      line_fills    = 0;
+      planted       = 0;
+      table_reads   = 0;
+      table_ars     = 0;
+      table_fills   = 0;
+      table_events  = 0;
+      u_axi.ar_hold = (table_bits != 0);
       for (int slot = 0; slot < Slots; slot++) begin
         slot_busy[slot]   = 0;
         slot_filled[slot] = 0;
+        slot_table[slot]  = 0;
       end
       rbuf_reads.delete();
       rbuf_checks.delete();
@@ -310,6 +378,17 @@ module tb_datmem_mem
       end
       if (busy_slots == Slots) saw_full = 1;
 
+      // Flip requests are served at the falling edge after the plant
+      if (planted && (now == table_release - table_hold + 1) &&
+          (crw_ram_fault_pkg::pending() != 0)) begin
+        fail($sformatf("slot table flips reached no RAM model under %s", bench_path));
+      end
+
+      // Read buffer reads of a flipped row, each a lookup of the table
+      if (rbuf_rd_valid_in && int'(rbuf_rd_slot_in) < Slots && slot_table[rbuf_rd_slot_in]) begin
+        table_reads++;
+      end
+
       // Read accepted
       rd_taken = rd_valid && rd_ready;
       if (rd_taken) begin
@@ -322,7 +401,12 @@ module tb_datmem_mem
           slot_trk[rd_slot]    = rd_trk;
           slot_data[rd_slot]   = cur_data;
           slot_poison[rd_slot] = cur_poison;
+          slot_table[rd_slot]  = 0;
           busy_slots++;
+          if (table_bits != 0 && !planted && int'(rd_slot) == int'(table_slot)) begin
+            plant_table(rd_slot);
+            slot_table[rd_slot] = 1;
+          end
         end
       end
 
@@ -333,6 +417,10 @@ module tb_datmem_mem
         end else begin
           slot_filled[fill_slot] = 1;
           slot_error[fill_slot]  = u_axi.rd_resp_lo[fill_slot][1] || u_axi.rd_resp_hi[fill_slot][1];
+          if (slot_table[fill_slot]) table_fills++;
+
+          // A double flip in the row loses the line, which is then read from elsewhere
+          if (slot_table[fill_slot] && table_bits >= 2) slot_error[fill_slot] = 1;
           if (fill_trk != slot_trk[fill_slot]) begin
             fail($sformatf(
                  "fill slot %0d trk %0d, expected %0d", fill_slot, fill_trk, slot_trk[fill_slot]));
@@ -390,6 +478,20 @@ module tb_datmem_mem
         busy_slots--;
       end
 
+      // AR of the slot with the flipped row, which a single flip leaves on its line
+      if (axi_req.ar_valid && axi_rsp.ar_ready && int'(axi_req.ar.id) < Slots &&
+          slot_table[axi_req.ar.id]) begin
+        table_ars++;
+        if (table_bits == 1 && axi_req.ar.addr[AddrWidth-1:LineOffWidth] != table_line) begin
+          fail($sformatf(
+               "slot %0d AR to %h, expected line %h",
+               axi_req.ar.id,
+               axi_req.ar.addr[AddrWidth-1:LineOffWidth],
+               table_line
+               ));
+        end
+      end
+
       // Write monitor on the bus
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
         aw_line[int'(axi_req.aw.id)%Entries] = axi_req.aw.addr[AddrWidth-1:LineOffWidth];
@@ -403,13 +505,17 @@ module tb_datmem_mem
         logic [49:0] key;
         events_seen++;
         key = {err.sev, err.addr};
-        if (err.src != ErrSrcMem || !err.addr_valid || err.set != llc_set_of(err.addr)) begin
-          fail($sformatf("malformed event src %0d addr_valid %0d", err.src, err.addr_valid));
-        end
-        if (!u_axi.exp_events.exists(key) || u_axi.exp_events[key] == 0) begin
-          fail($sformatf("unexpected event sev %0d addr %h", err.sev, err.addr));
+        if (err.syndrome == SyndSlotTable) begin
+          check_table_event();
         end else begin
-          u_axi.exp_events[key]--;
+          if (err.src != ErrSrcMem || !err.addr_valid || err.set != llc_set_of(err.addr)) begin
+            fail($sformatf("malformed event src %0d addr_valid %0d", err.src, err.addr_valid));
+          end
+          if (!u_axi.exp_events.exists(key) || u_axi.exp_events[key] == 0) begin
+            fail($sformatf("unexpected event sev %0d addr %h", err.sev, err.addr));
+          end else begin
+            u_axi.exp_events[key]--;
+          end
         end
       end
 
@@ -418,6 +524,9 @@ module tb_datmem_mem
       // -----------------------------------------------------------------------
 
       stopping = (now >= cycles);
+
+      // AR stays stalled until some cycles after the flips are planted
+      u_axi.ar_hold = (table_bits != 0) && (!planted || now < table_release);
 
       // Reservation, ignoring releases that the pipe cannot see yet
       if (wr_rsv) rsv_held++;
@@ -509,6 +618,22 @@ module tb_datmem_mem
           fail($sformatf("at most %0d reads in flight", u_axi.rd_out_max));
         end
         if (u_axi.errors != 0) fail("memory model saw protocol errors");
+        if (table_bits != 0) begin
+          int unsigned expected;
+          expected = (table_bits == 1) ? 1 + table_reads : 1;
+          if (!planted) fail("slot table flips never planted");
+          if (table_ars != 1 || table_fills != 1 || table_reads == 0) begin
+            fail($sformatf(
+                 "flipped slot saw %0d AR, %0d fills and %0d buffer reads",
+                 table_ars,
+                 table_fills,
+                 table_reads
+                 ));
+          end
+          if (table_events != expected) begin
+            fail($sformatf("%0d slot table events, expected %0d", table_events, expected));
+          end
+        end
         $display("mem: %0d reads, %0d writes, %0d raw, %0d waw, %0d events, max %0d/%0d in flight",
                  reads_done, writes_done, raw_hazards, waw_hazards, events_seen, u_axi.rd_out_max,
                  u_axi.wr_out_max);
