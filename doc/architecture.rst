@@ -841,10 +841,13 @@ is accepted. A response error waits with its slot and response in a
 two-entry queue, and the line's fill is not offered until its address has
 been read, because a slot that is freed and taken again would give the new
 line. Such a line is offered through the fill arbiter, a few cycles after its
-last beat, and never early or with its line. A single-bit error in the table is corrected and logged as a corrected
-error with the line address. A double-bit error is logged as uncontained with
-no address, because the read may already have gone to another line. Both use
-syndrome 0x48. The tracker index of each slot stays in flops, because a fill
+last beat, and never early or with its line. A single-bit error in the table
+is corrected and logged as a corrected error with the line address. A
+double-bit error found by the lookup for AR sets a poison flag of the slot,
+because the AR may go to another line, so the fill is delivered poisoned on
+both beats and the error is logged once as contained, with no address. A
+double-bit error found by another lookup leaves the data alone and drops the
+address from the event it serves. Both use syndrome 0x48. The tracker index of each slot stays in flops, because a fill
 can be offered in the cycle after its last beat for any of the 32 slots.
 
 The write buffer also holds the beats waiting for W. A beat is read two
