@@ -470,13 +470,10 @@ have not been written. The slice abstraction leaves out the following:
 
 The line-queue half of property 1 is also the RTL's own assertion
 ``a_one_active_per_line`` in ``crw_trk``, which the top-level tests run.
-``dv/env/crw_slice_props.sv`` states the victim order of property 1 and the
-completion checks of property 3 as concurrent SVA, with a ``bind`` into every
-``crw_slice``. It is not yet in the top-level file list. It has been linted
-with that list in Verilator, but no top-level test has run with it. Property 2
-and the bound of property 4 have no top-level form, because the holders are
-known only to the core models and the top-level memory model has no stated
-bound.
+The victim order of property 1, property 2, the completion checks of
+property 3 and the bound of property 4 have no concurrent form bound into the
+slices of the top-level model yet. The tracker keeps whole requests only in
+its request table, and the holders are known only to the core models.
 
 ===========
 4 Mutants

@@ -118,8 +118,8 @@ module fv_slice
   part_cfg_t                  part_cfg  [NumPartsMax];
   ras_ctl_t                   ras_ctl;
   slice_sts_t                 sts;
-  logic       [NumErrSrc-1:0] err_valid;
-  err_evt_t                   err_evt   [  NumErrSrc];
+  logic       [NumErrLanes-1:0] err_valid;
+  err_evt_t                     err_evt   [  NumErrLanes];
 
   always_comb begin
     for (int part = 0; part < NumPartsMax; part++) begin
@@ -871,16 +871,20 @@ module fv_slice
 
   // Victim trackers that have issued their pass
   logic [Cfg.TrkVic-1:0] vic_issued_q;
+  logic [           3:0] vic_state    [Cfg.TrkVic];
+
+  for (genvar k = 0; k < Cfg.TrkVic; k++) begin : g_vic_state
+    assign vic_state[k] = u_slice.u_trk.u_state.g_entry[VicBase+k].u_entry.state_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vic_issued_q <= '0;
     end else begin
       for (int k = 0; k < Cfg.TrkVic; k++) begin
-        if (u_slice.u_trk.state_q[VicBase+k] == 4'd6) begin
+        if (vic_state[k] == 4'd6) begin
           vic_issued_q[k] <= 1'b1;
-        end else if ((u_slice.u_trk.state_q[VicBase+k] == 4'd0) ||
-                     (u_slice.u_trk.state_q[VicBase+k] == 4'd9)) begin
+        end else if ((vic_state[k] == 4'd0) || (vic_state[k] == 4'd9)) begin
           vic_issued_q[k] <= 1'b0;
         end
       end
@@ -910,12 +914,12 @@ module fv_slice
       victim          = 1'b0;
       for (int i = 0; i < NumTrk; i++) begin
         if (u_slice.u_trk.busy_vec[i] &&
-            (u_slice.u_trk.trk_line[i] == LineAddr[l][AddrWidth-1:LineOffWidth])) begin
+            (u_slice.u_trk.line_vec[i] == LineAddr[l][AddrWidth-1:LineOffWidth])) begin
           if (i >= VicBase) begin
             victim = victim || vic_issued_q[i-VicBase];
           end else begin
-            passed = passed || u_slice.u_trk.passed_q[i];
-            if (!(u_slice.u_trk.state_q[i] inside {4'd0, 4'd1, 4'd2})) begin
+            passed = passed || u_slice.u_trk.passed_vec[i];
+            if (u_slice.u_trk.active_vec[i]) begin
               active_count[l] = active_count[l] + 1'b1;
             end
           end
@@ -945,9 +949,9 @@ module fv_slice
                   (sf_state.presence[c] || (sf_state.own == SfOwnUnknown));
         for (int k = 0; k < Cfg.TrkVic; k++) begin
           covered = covered || (u_slice.u_trk.busy_vec[VicBase+k] &&
-                                (u_slice.u_trk.trk_line[VicBase+k] ==
+                                (u_slice.u_trk.line_vec[VicBase+k] ==
                                  LineAddr[l][AddrWidth-1:LineOffWidth]) &&
-                                u_slice.u_trk.vic_tgt_q[k][c]);
+                                u_slice.u_trk.u_vic.vic_tgt_q[k][c]);
         end
         for (int t = 0; t < NumTrk; t++) begin
           covered = covered || (u_slice.u_snp.active_q[t] && u_slice.u_snp.pend_q[t][c] &&

@@ -35,19 +35,19 @@ The following features are in the RTL and run at the top level.
 
 | Unit | Function |
 |---|---|
-| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants, and the snoops, Retries, Grants and reservations of a snoop-disabled core released |
-| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, victim trackers ordered after passed and ahead of unpassed trackers of their line |
+| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants, and the snoops, Retries, Grants and reservations of a snoop-disabled core released, up to four spare reservations per pool and cycle |
+| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, transaction ID reuse before CompAck detected |
 | crw_pipe | one pass every two cycles, LLC and filter set interlocks, slots A and B with corrections first, abort and replay with error actions, the read, upgrade, WriteBack, EvictClean, ReadOnce, WriteUnique, Atomic and maintenance flows with snoops, fills offered in the cycle after their last beat |
 | crw_tag | 2,048 x 16 tags under SECDED, RRPV and hint under parity, dirty shadow, 2-bit RRIP with the private-resident hint following filter presence, 8 partition way masks and allocation policies from the registers |
 | crw_sf | 4,096 x 16 entries per slice, presence and owner under parity, tag under SECDED, safe form after a parity error, fewest-sharers victim with back-invalidation through the victim pool |
 | crw_snp | one multicast snoop per pass, answers and dirty data collected per tracker, direct forwarding with the copy rule, crossings with WriteBack and EvictClean, 4,096-cycle timeout with snoop-disable, unexpected and disabled-core messages logged and dropped, every protocol error counted |
-| crw_dat | four one-port banks of SECDED(72,64) rows with majority-read poison, correct-and-write-back, ingress line buffer, six-line CompData egress |
-| crw_mem | AXI4 master, two-beat INCR bursts, one ID per transaction, read-after-write and write-after-write holds, poison in WUSER and RUSER, read errors turned into poison |
-| Line buffers | SECDED on the ingress, memory read and memory write buffers, with their errors logged |
-| Error records | one error queue (crw_err_queue) shared by the tag and filter sources, tag and data-array errors logged with their address |
+| crw_dat | four one-port banks of SECDED(72,64) rows with majority-read poison, correct-and-write-back through a correction queue in a register file, ingress line buffer with its byte enables and poison in a register file and per-line valid bits, six-line CompData egress with its lines in a register file behind two prefetched line registers |
+| crw_mem | AXI4 master, two-beat INCR bursts, one ID per transaction, read-after-write and write-after-write holds, poison in WUSER and RUSER, read errors turned into poison, slot line addresses in a SECDED register file, write beats sent from the write buffer through a two-beat W head |
+| Line buffers | SECDED on the ingress, egress, memory read and memory write buffers and the slot table, with their errors logged and a full error queue counted as a lost-error event |
+| Error records | tag and filter error records in register-file rings behind a head register, one protocol error lane per channel, tag and data-array errors logged with their address |
 | crw_ras | APB4 register map, per-slice error records and counters, thresholds, interrupt, SNP_DISABLE, partition and I/O partition registers, maintenance command registers |
-| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, two requests per slice, read reorder buffer, same-ID write order |
-| crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the atomic's CompData sent from its placement pass |
+| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues with a round-robin pick of the slice, two requests per slice, write lines and FIXED beats issued in burst order, read reorder buffer, same-ID write order |
+| crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the merge buffer's WriteData and lines in register files and the atomic's CompData sent from its placement pass |
 | crw_mnt | clean, invalidate and clean-and-invalidate by range and by set and way, a flush that walks the filter and then the LLC, and a patrol scrubber at the SCRUB_INTERVAL rate, all through the victim pool |
 
 The protocol, ports, registers and errors are specified in
@@ -58,19 +58,21 @@ The register map for software is include/crw_regs.h.
 
 ## Use
 
-The test command is `make lint test elab formal mutants`, which `.ci/run` runs
-after installing what it uses.
+The test command is `make lint test elab coverage formal mutants`, which
+`.ci/run` runs with `make -k` after installing what it uses, so every check
+runs to its end and any failure fails the run.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the simulation, synthesis and slice layout builds |
-| `make test` | unit testbenches (dv/unit) and top-level tests (dv/tests) |
+| `make test` | unit testbenches (dv/unit) and top-level tests (dv/tests), every model built with coverage; the top-level model links one Verilator library model of crw_slice for all eight slices |
 | `make elab` | Yosys (read_slang) elaborates the full and small builds and fails on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, and Verilator runs of the same properties |
+| `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
+| `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 20, and Verilator runs of the common properties |
+| `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
 | `make mutants` | 43 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
-| `make coverage` | RTL line and branch coverage of every test against 90% and the cover points of the top-level tests, on models built with coverage (outside CI) |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
-| `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar |
+| `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
 
 ## Results
