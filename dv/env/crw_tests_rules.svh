@@ -5,10 +5,6 @@
 class crw_tests_rules extends crw_tests_ras;
   typedef crw_ram_fault_pkg::change_t change_t;
 
-  // Tag entry of 46 bits per way, SECDED word at the low end, then RRPV,
-  // hint and parity (Crewel-HN Microarchitecture, section 5.3)
-  localparam int unsigned TagEntryHint = 42;
-
   // Line buffers of a slice, as rows x bits of their RAM models
   localparam int unsigned IbufLines    = 48;
   localparam int unsigned IbufWidth    = 832;
@@ -27,6 +23,12 @@ class crw_tests_rules extends crw_tests_ras;
 
   // Partition that allocates on private eviction only
   localparam int unsigned ForwardPart  = 2;
+
+  // Partitions of the hint and stream steps, and the core that probes the LLC
+  localparam int unsigned HintPart     = 4;
+  localparam int unsigned ProbePart    = 5;
+  localparam int unsigned StreamPart   = 6;
+  localparam int unsigned HintProbe    = 9;
 
   crw_tests_coh    coh;
   bit              monitor_on;
@@ -333,60 +335,70 @@ class crw_tests_rules extends crw_tests_ras;
   // ReadOnce and the private-resident hint
   // ===========================================================================
 
-  // Bits of one way's tag entry changed in a diff of the tag RAM
-  function void entry_changes(ref change_t found[$], input int unsigned set, int unsigned way,
-                              output bit offsets[int unsigned]);
-    offsets.delete();
-    foreach (found[index]) begin
-      if (found[index].row != set || found[index].bit_index / tag_entry_width != way) continue;
-      offsets[found[index].bit_index%tag_entry_width] = 1;
-    end
-  endfunction
+  // Ways 0 to 2 of one set are the only ones that HintPart allocates into.
+  // Way 0 holds the line under test, way 1 a line hit and then evicted by its
+  // core, so its hint is clear, and way 2 a line installed last and kept by a
+  // core. Both hits leave RRPV 0, so the next install replaces way 2 and ages
+  // ways 0 and 1 alike. The install after it then finds them with the same
+  // RRPV and takes way 0 on the tie, unless the hint of way 0 is set, which
+  // sends it to way 1. Steps wait for the slice to go idle, so no way is
+  // locked when a victim is chosen.
+  task hint_victim(int unsigned slice, int unsigned set, bit by_core, string what);
+    line_addr_t      lines[$];
+    line_addr_t      fresh;
+    longint unsigned reads;
+    fill_set(0, slice, set, 2, 1'b0, lines);
 
-  // Two dirty lines of one LLC set with no holder, so both hints are clear.
-  // A core's ReadShared hit of the first must set the hint bit of its way,
-  // which confirms the entry layout. A ReadOnce hit of the second must not.
+    // way 2 installed and kept
+    fresh = env.line_in_set(slice, set);
+    issue(env.cores[1].read_shared(fresh) >= 0, "ReadShared");
+    wait_core(1);
+
+    // hits of ways 1 and 0
+    reads = mem_reads();
+    issue(env.cores[2].read_shared(lines[1]) >= 0, "ReadShared");
+    wait_core(2);
+    issue(env.cores[2].evict_clean(lines[1]) >= 0, "EvictClean");
+    wait_core(2);
+    if (by_core) begin
+      issue(env.cores[3].read_shared(lines[0]) >= 0, "ReadShared");
+      wait_core(3);
+    end else begin
+      io_read_line(0, lines[0]);
+    end
+    env.wait_cycles(20);
+    expect_eq(mem_reads() - reads, 0, $sformatf("%s: memory reads of the two hits", what));
+
+    // aging install, then the install that the hint decides
+    for (int core = 4; core < 6; core++) begin
+      fresh = env.line_in_set(slice, set);
+      issue(env.cores[core].read_shared(fresh) >= 0, "ReadShared");
+      wait_core(core);
+      env.wait_cycles(20);
+    end
+
+    // The core that holds the way 0 line gives it up first, because a read
+    // of a held line can be served by its holder whether or not the LLC has it
+    if (by_core) begin
+      issue(env.cores[3].evict_clean(lines[0]) >= 0, "EvictClean");
+      wait_core(3);
+      env.wait_cycles(20);
+    end
+    part_read(HintProbe, lines[0], by_core ? 0 : 1, $sformatf("%s: read of the way 0 line", what));
+    part_read(HintProbe, lines[1], by_core ? 1 : 0, $sformatf("%s: read of the way 1 line", what));
+  endtask
+
+  // A core's hit sets the hint and moves the victim to way 1, and a ReadOnce
+  // hit must leave it clear, so the victim stays in way 0
   task readonce_hint();
     localparam int unsigned Slice = 1;
-    localparam int unsigned Set = 1500;
-    line_addr_t      lines   [$];
-    int unsigned     tag_rams[$];
-    change_t         found   [$];
-    bit              offsets [int unsigned];
-    longint unsigned reads;
     start();
-    fill_set(0, Slice, Set, 2, 1'b1, lines);
-    rams_of("tag", Slice, CrwCfgFull.LlcSets, 0, tag_rams);
-    if (tag_rams.size() != 1)
-      sb.fail("test", $sformatf(
-              "%0d tag RAM models in slice %0d, expected 1", tag_rams.size(), Slice));
-
-    coh.snapshot_rams(tag_rams);
-    reads = mem_reads();
-    issue(env.cores[1].read_shared(lines[0]) >= 0, "ReadShared");
-    wait_core(1);
-    env.wait_cycles(20);
-    expect_eq(mem_reads(), reads, "memory reads of the ReadShared hit");
-    coh.diff_rams(tag_rams, found);
-    entry_changes(found, Set, 0, offsets);
-    if (!offsets.exists(TagEntryHint))
-      sb.fail("test", $sformatf(
-              "a core's ReadShared hit did not change entry bit %0d (the hint) of way 0 (%0d bits changed)",
-              TagEntryHint,
-              offsets.num()
-              ));
-
-    coh.snapshot_rams(tag_rams);
-    reads = mem_reads();
-    io_read_line(0, lines[1]);
-    env.wait_cycles(20);
-    expect_eq(mem_reads(), reads, "memory reads of the ReadOnce hit");
-    coh.diff_rams(tag_rams, found);
-    entry_changes(found, Set, 1, offsets);
-    if (offsets.num() == 0)
-      sb.fail("test", "the ReadOnce hit left the tag entry of its way unchanged");
-    if (offsets.exists(TagEntryHint))
-      sb.fail("test", "the ReadOnce hit set the private-resident hint of its way");
+    part_set(HintPart, 32'h0001_0007);
+    part_set(ProbePart, 32'h0000_FFFF);
+    for (int core = 0; core < 6; core++) env.cores[core].part = 3'(HintPart);
+    env.cores[HintProbe].part = 3'(ProbePart);
+    hint_victim(Slice, 1501, 1'b1, "core hit");
+    hint_victim(Slice, 1500, 1'b0, "ReadOnce hit");
     env.drain();
     env.readback();
   endtask
@@ -890,36 +902,54 @@ class crw_tests_rules extends crw_tests_ras;
     regs.settle(crw_ref_regs::err_count(slice, ErrSrcDat), value, '1);
   endtask
 
-  // Eight WriteBacks stop after their first beat, every ingress line gets a
-  // single-bit flip, and the second beats are then released together, so
-  // the eight placement passes find their errors back to back
+  // WriteBacks of a partition that allocates nowhere go to memory, which
+  // takes no AW or W. Sixteen fill the write buffer, and the last eight keep
+  // their data in the ingress lines of the writeback trackers while their
+  // passes find no write-buffer entry. Each of those lines gets a single-bit
+  // flip, and once memory is released the eight passes read them back to back.
   task ingress_stream(int unsigned slice);
-    line_addr_t  lines   [$];
+    line_addr_t  lines  [$];
     int          ram;
-    int unsigned rows    [$];
-    int unsigned lowest  [$];
-    int unsigned list    [$];
+    int unsigned rows   [$];
+    int unsigned lowest [$];
+    int unsigned list   [$];
     reg_data_t   counted;
     reg_data_t   value;
     reg_data_t   status;
+    part_set(StreamPart, 32'h0000_FFFF);
+    for (int core = 0; core < CrwCfgFull.TrkWb; core++) env.cores[core].part = 3'(StreamPart);
     read_reg(crw_ref_regs::err_count(slice, ErrSrcDat), counted);
-    for (int core = 0; core < CrwCfgFull.TrkWb; core++) begin
+    for (int index = 0; index < WbufLines + CrwCfgFull.TrkWb; index++) begin
       lines.push_back(env.line_in_slice(slice));
-      issue(env.cores[core].read_unique(lines[core], 1'b1) >= 0, "ReadUnique");
+      issue(env.cores[index%CrwCfgFull.TrkWb].read_unique(lines[index], 1'b1) >= 0, "ReadUnique");
     end
     env.wait_idle();
     ram = buffer_ram(slice, IbufLines, IbufWidth, "ingress stream");
     if (ram < 0) return;
     list.push_back(ram);
     coh.snapshot_rams(list);
+    env.mems[slice].hold_aw = 1;
+    env.mems[slice].hold_w  = 1;
     regs.expect_event(slice);
-    foreach (lines[core]) begin
-      env.cores[core].split_dat = 1;
-      issue(env.cores[core].write_back(lines[core]) >= 0, "WriteBack");
-    end
-    wait_rows(ram, lines.size(), lines.size(), 600, rows, lowest);
+    foreach (lines[index])
+      issue(env.cores[index%CrwCfgFull.TrkWb].write_back(lines[index]) >= 0, "WriteBack");
+
+    // every WriteData sent, so only the waiting trackers hold ingress lines
+    for (int core = 0; core < CrwCfgFull.TrkWb; core++)
+      wait_core_limit(core, 4000, "ingress stream WriteBacks");
+    env.wait_cycles(40);
+    wait_rows(ram, CrwCfgFull.TrkWb, CrwCfgFull.TrkWb, 4, rows, lowest);
+    if (rows.size() != CrwCfgFull.TrkWb)
+      sb.fail("test", $sformatf(
+              "ingress stream: %0d ingress lines written, expected one per writeback tracker (%0d)",
+              rows.size(),
+              CrwCfgFull.TrkWb
+              ));
     foreach (rows[index]) plant_buffer(ram, rows[index], lowest[index], 13, 1'b0);
-    foreach (lines[core]) env.cores[core].split_dat = 0;
+    env.wait_cycles(100);
+
+    env.mems[slice].hold_aw = 0;
+    env.mems[slice].hold_w  = 0;
     env.wait_idle();
     env.wait_cycles(100);
     read_reg(crw_ref_regs::err_count(slice, ErrSrcDat), value);
@@ -940,6 +970,7 @@ class crw_tests_rules extends crw_tests_ras;
     if (!status[0] || !status[1] || status[6:4] != 3'(ErrSrcDat))
       sb.fail("test", $sformatf(
               "ingress stream: ERR_STATUS %h, expected a data error with OVERFLOW", status));
+    for (int core = 0; core < CrwCfgFull.TrkWb; core++) env.cores[core].part = '0;
   endtask
 
   task linebuf_ingress_errors();
@@ -1005,21 +1036,39 @@ class crw_tests_rules extends crw_tests_ras;
     env.readback();
   endtask
 
-  // Lines of a partition that allocates nowhere go from WriteBack to memory.
-  // Memory takes no AW and no W while the flips are made in the write buffer.
-  task write_buffer_case(int unsigned slice, int unsigned core, bit twice);
+  // Reads of flipped rows in the line buffers of a slice
+  function int unsigned rereads_of(int unsigned slice);
+    if (crw_ram_fault_pkg::rereads.exists("buf") && crw_ram_fault_pkg::rereads["buf"].exists(slice))
+      return crw_ram_fault_pkg::rereads["buf"][slice];
+    return 0;
+  endfunction
+
+  // Lines of a partition that allocates nowhere go from WriteBack to memory,
+  // which takes no AW and no W. The write buffer reads at most two beats
+  // ahead of W, so with several lines queued the row of the last one waits
+  // unread until memory is released, and the flip is made there.
+  task write_buffer_case(int unsigned slice, bit twice);
+    localparam int unsigned Queued = 4;
+    line_addr_t  lines  [$];
     line_addr_t  line;
     int          ram;
-    int unsigned rows  [$];
-    int unsigned lowest[$];
-    int unsigned list  [$];
+    int unsigned rows   [$];
+    int unsigned lowest [$];
+    int unsigned list   [$];
+    int unsigned row;
+    int unsigned written;
+    int unsigned reread;
+    bit          known  [int unsigned];
     reg_data_t   value;
     string       what;
     what = twice ? "memory write buffer double-bit" : "memory write buffer single-bit";
-    line = env.line_in_slice(slice);
-    issue(env.cores[core].read_unique(line, 1'b1) >= 0, "ReadUnique");
-    wait_core(core);
-    ram = buffer_ram(slice, WbufLines, MemBufWidth, what);
+    for (int index = 0; index < Queued; index++) begin
+      lines.push_back(env.line_in_slice(slice));
+      issue(env.cores[1+index].read_unique(lines[index], 1'b1) >= 0, "ReadUnique");
+    end
+    env.wait_idle();
+    line = lines[Queued-1];
+    ram  = buffer_ram(slice, WbufLines, MemBufWidth, what);
     if (ram < 0) return;
     list.push_back(ram);
     coh.snapshot_rams(list);
@@ -1027,15 +1076,30 @@ class crw_tests_rules extends crw_tests_ras;
     env.mems[slice].hold_w  = 1;
     if (twice) env.ref_model.lost_line(line, 1'b0);
     regs.expect_event(slice);
-    issue(env.cores[core].write_back(line) >= 0, "WriteBack");
-    wait_core(core);
-    wait_rows(ram, 1, 1, 400, rows, lowest);
+
+    // one WriteBack at a time, so the last new row is the last line's
+    row = 0;
+    written = 0;
+    foreach (lines[index]) begin
+      issue(env.cores[1+index].write_back(lines[index]) >= 0, "WriteBack");
+      wait_core(1 + index);
+      wait_rows(ram, index + 1, index + 1, 400, rows, lowest);
+      foreach (rows[entry]) begin
+        if (known.exists(rows[entry])) continue;
+        known[rows[entry]] = 1;
+        row = rows[entry];
+        written = lowest[entry];
+      end
+    end
     env.wait_cycles(20);
-    if (rows.size() > 0) plant_buffer(ram, rows[0], lowest[0], 72, twice);
+    reread = rereads_of(slice);
+    if (known.num() == Queued) plant_buffer(ram, row, written, 72, twice);
     env.mems[slice].hold_aw = 0;
     env.mems[slice].hold_w  = 0;
     env.wait_idle();
     env.wait_cycles(60);
+    if (rereads_of(slice) == reread)
+      sb.fail("test", $sformatf("%s: row %0d was not read after the flip", what, row));
     if (twice && env.mems[slice].peek_poison(line) == 2'b00)
       sb.fail("test", $sformatf("%s: memory took the line without WUSER poison", what));
     if (!twice && env.mems[slice].peek(line) !== env.ref_model.value_of(line))
@@ -1050,15 +1114,17 @@ class crw_tests_rules extends crw_tests_ras;
     regs.settle(crw_ref_regs::err_count(slice, ErrSrcMem), value, '1);
   endtask
 
-  // Sixteen WriteBacks fill the write buffer while memory takes no AW or W.
-  // Both beats of every line get a single-bit flip, and the W beats then
-  // leave at one per cycle, each with an error.
+  // Sixteen WriteBacks fill the write buffer while memory takes no AW or W,
+  // and both beats of every row get a single-bit flip. Two beats at most
+  // were read ahead of W, so every other beat leaves with its error once W
+  // runs at one beat per cycle.
   task write_buffer_stream(int unsigned slice);
     line_addr_t  lines   [$];
     int          ram;
     int unsigned rows    [$];
     int unsigned lowest  [$];
     int unsigned list    [$];
+    int unsigned expected;
     reg_data_t   counted;
     reg_data_t   value;
     reg_data_t   status;
@@ -1082,6 +1148,7 @@ class crw_tests_rules extends crw_tests_ras;
       coh.flip_ram(ram, rows[index], 0);
       coh.flip_ram(ram, rows[index], MemBeatBits);
     end
+    expected = (rows.size() > 0) ? 2 * rows.size() - 2 : 0;
     env.mems[slice].hold_aw = 0;
     env.mems[slice].hold_w  = 0;
     env.wait_idle();
@@ -1100,10 +1167,11 @@ class crw_tests_rules extends crw_tests_ras;
             value[15:0],
             status
             ));
-    if (value[15:0] - counted[15:0] < 2 * rows.size())
+    if (value[15:0] - counted[15:0] < expected)
       sb.fail("test", $sformatf(
-              "write buffer stream: %0d of %0d single-bit errors counted",
+              "write buffer stream: %0d single-bit errors counted, expected at least %0d of %0d",
               value[15:0] - counted[15:0],
+              expected,
               2 * rows.size()
               ));
     if (!status[0] || !status[1] || status[6:4] != 3'(ErrSrcMem))
@@ -1117,8 +1185,8 @@ class crw_tests_rules extends crw_tests_ras;
     start();
     part_set(Part, 32'h0000_FFFF);
     for (int core = 0; core < 8; core++) env.cores[core].part = 3'(Part);
-    write_buffer_case(Slice, 1, 1'b0);
-    write_buffer_case(Slice, 2, 1'b1);
+    write_buffer_case(Slice, 1'b0);
+    write_buffer_case(Slice, 1'b1);
     write_buffer_stream(Slice);
     env.drain();
     env.readback();
