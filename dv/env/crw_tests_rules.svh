@@ -1039,9 +1039,7 @@ class crw_tests_rules extends crw_tests_ras;
 
   // Reads of flipped rows in the line buffers of a slice
   function int unsigned rereads_of(int unsigned slice);
-    if (crw_ram_fault_pkg::rereads.exists("buf") && crw_ram_fault_pkg::rereads["buf"].exists(slice))
-      return crw_ram_fault_pkg::rereads["buf"][slice];
-    return 0;
+    return crw_ram_fault_pkg::rereads_of("buf", int'(slice));
   endfunction
 
   // Lines of a partition that allocates nowhere go from WriteBack to memory,
