@@ -404,10 +404,18 @@ class crw_tests;
     foreach (lines[index]) issue(env.cores[6].read_shared(lines[index]) >= 0, "ReadShared");
     env.wait_idle();
     for (int round = 0; round < 2; round++) begin
-      for (int index = 0; index < 8; index++) begin
+      // Lines of different slices may complete in any order, so each
+      // completion is matched to its line
+      for (int count = 0; count < 8; count++) begin
         crw_core_bfm::done_t done;
-        done = env.cores[6].done_q.pop_front();
-        if (index < 4 && done.poison != 2'b11) begin
+        int index;
+        done  = env.cores[6].done_q.pop_front();
+        index = -1;
+        foreach (lines[candidate]) if (lines[candidate] == done.line) index = candidate;
+        if (index < 0) begin
+          sb.fail("test", $sformatf("completion of line %h, which was not read", done.line));
+        end
+        if (index >= 0 && index < 4 && done.poison != 2'b11) begin
           sb.fail("test", $sformatf(
                   "line %h after a read error delivered with poison %b, round %0d",
                   done.line,
