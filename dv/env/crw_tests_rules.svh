@@ -5,9 +5,11 @@
 class crw_tests_rules extends crw_tests_ras;
   typedef crw_ram_fault_pkg::change_t change_t;
 
-  // Line buffers of a slice, as rows x bits of their RAM models
+  // Line buffers of a slice, as rows x bits of their RAM models. The ingress
+  // row holds 64 SECDED(13,8) bytes and one SECDED(40,33) word of enables and
+  // poison per beat, and the read buffer is one RAM per beat.
   localparam int unsigned IbufLines    = 48;
-  localparam int unsigned IbufWidth    = 832;
+  localparam int unsigned IbufWidth    = 912;
   localparam int unsigned RbufLines    = 32;
   localparam int unsigned WbufLines    = 16;
   localparam int unsigned MemBufWidth  = 576;
@@ -109,6 +111,24 @@ class crw_tests_rules extends crw_tests_ras;
     if (list.size() != 1) begin
       sb.fail("test", $sformatf(
               "%s: %0d RAM models of %0d x %0d in slice %0d, expected 1",
+              what,
+              list.size(),
+              depth,
+              width,
+              slice
+              ));
+      return -1;
+    end
+    return int'(list[0]);
+  endfunction
+
+  // The first of the two beat RAMs of a buffer built one RAM per beat, or -1
+  function int beat_ram(int unsigned slice, int unsigned depth, int unsigned width, string what);
+    int unsigned list[$];
+    rams_of("buf", slice, depth, width, list);
+    if (list.size() != 2) begin
+      sb.fail("test", $sformatf(
+              "%s: %0d RAM models of %0d x %0d in slice %0d, expected 2",
               what,
               list.size(),
               depth,
@@ -997,7 +1017,7 @@ class crw_tests_rules extends crw_tests_ras;
     string               what;
     what = twice ? "memory read buffer double-bit" : "memory read buffer single-bit";
     line = env.line_in_slice(slice);
-    ram  = buffer_ram(slice, RbufLines, MemBufWidth, what);
+    ram  = beat_ram(slice, RbufLines, MemBeatBits, what);
     if (ram < 0) return;
     list.push_back(ram);
     coh.snapshot_rams(list);

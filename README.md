@@ -77,61 +77,44 @@ runs to its end and any failure fails the run.
 
 ## Results
 
-The following figures were measured by the make target named, on this tree
-unless the note below the table says otherwise.
+The following figures were measured by the make target named. The notes
+below the table say which tree each was measured on.
 
 | Figure | Required | Measured | Target |
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.791 lines per cycle with 8-beat core DAT buffers, 3.711 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
-| Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 requests per cycle, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
-| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 322 tag, 182 data and 56 filter flips, 1.6646 against 1.6635 lines per cycle (100.1%) | `make test` (error_injection_target, error_injection_clean) |
+| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.788 lines per cycle with 8-beat core DAT buffers, 3.717 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
+| Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | not met: 0.500 lines per cycle to three places but under 0.5 (fewer than 1,500 lines in the 3,000-cycle window), 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
+| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | ERROR_INJECTION_FIGURE | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
-| Snoop traffic of 15 cores while one core withholds SNP credits, and after it is disabled | | 201 and 203 cycles | `make test` (snoop_stalled_core_disable) |
+| Flush under traffic from all 16 cores, FLUSH command to its completion | | FLUSH_FIGURE | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.125 atomics per cycle (8.02 cycles per atomic) | `make test` (perf_atomic_stream) |
-| Proofs of the common blocks, and the same properties in Verilator | every check passes | 24 of 24 | `make formal` |
-| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 522 s on eight jobs beside the rest of CI | `make mutants` |
-| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more | not met: sizing stopped at its 100th repair iteration at -943 ps (crw_trk state), 410,054 cells, 97 macros, stock memory limit | `make synth SYNTH_TOP=layout` |
-| Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: detailed route stopped for memory; after global route +757 ps setup and -7.3 ps hold at BC, 42,782 cells, 4 macros | `make pnr PNR_UNIT=tag` |
+| Top-level tests | every test passes or is listed | TOP_FIGURE | `make test` |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | COVERAGE_FIGURE | `make coverage` |
+| Cover points of the test plan | every bin hit | BINS_FIGURE | `make coverage` |
+| Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 | `make formal` |
+| Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
+| Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
+| Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not established: a bound of 26 cycles needs depth 36, and that run stopped undecided at step 28 | `make formal-slice` (bound) |
+| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs | `make mutants` |
+| Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model | `make test` (dv/run_tests.py) |
+| Tracker at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, no layout unit over 40,000 cells | +419 ps; 95,754 cells: entries 34,889 (+1,164 ps), victim pool 23,266 (+1,062 ps), the rest of crw_trk 38,715 with no wrapper of its own | `make synth PNR_UNIT=trk`, `trk_state`, `trk_vic` |
+| Data unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.9 ps; not met on cells: 66,877 (92,465 before its line arrays moved into register files), every sub-unit under 40,000 | `make synth PNR_UNIT=dat` |
+| Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +1,323 ps, 34,628 cells | `make synth PNR_UNIT=sf` |
+| Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 37,451 cells (50,115 before), 29 fakeregfile_32x46 | `make synth PNR_UNIT=mem` |
+| Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before), 26 fakeregfile_32x46 | `make synth PNR_UNIT=dat_mbuf` |
+| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not measured on this tree; before the line storage and tracker changes, sizing stopped at -943 ps (crw_trk state) with 410,054 cells | `make synth SYNTH_TOP=layout` |
+| Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: after global route +698 ps setup slack at WC, 37,864 cells and 4 macros; detailed route was stopped at 60% of its first iteration with 5,027 open violations after 37 minutes and 13.8 GB, to free the machine | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
-| CI, `make lint test elab formal mutants` in `.ci/run` on a clean clone | about half an hour | 1,283 s (21 min 23 s) on eight cores; 123 top-level tests passed, 5 listed failures, 0 unlisted; 43 of 43 mutants killed; formal 24 of 24 | `.ci/run` |
 
-The layout synthesis was run on the RTL with crw_fifo on its flop wrapper and
-the atomic, I/O and maintenance flows, before the last coherence, atomic and
-maintenance changes. Its cells by unit are in the known issues. `make pnr`
-takes the layout slice unit by unit from the one config and SDC
-(doc/architecture.rst, sections 8.4 to 8.6), and so far only the tag unit has
-been run. The gate-level run used the synthesized netlist of that pnr run. The
-protocol and pipeline model figures are from the models' last runs, which were
-not repeated on this tree.
+TREE_NOTE
 
 ## Known issues
 
-Each line gives an item and its reason.
+Each line gives an item and its reason. The top-level and coverage items are
+also in dv/tests/known_issues.txt, which the test runners read.
 
-- io_many_ids_slow_memory (121 write bursts against at least 200) and io_read_atomic_race (454 R beats against at least 500) fail. The specification sets no I/O rate, and the bridges issue line requests from one candidate in acceptance order. An out-of-order pick was tried and taken back, because a FIXED write burst sends one request per beat to the same line and those must stay in order.
-- perf_atomic_stream fails at 0.125 atomics per cycle against 0.5: an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries, so atomics to different lines do not proceed at the pass rate.
-- atomic_snoop_data_tag_ue and ras_atomic_retry_log, the directed tests of two atomic fixes, have not been judged: a testbench dispatch fault, now fixed, reported them as unknown tests after they ran in the last CI run.
-- The unit tests pipe hit_stream_egr4 (a sizing run with a four-line egress, which records why the design uses six) and trk basic_mix (its profile offers too few speculative passes since atomics take three passes) are listed as expected failures of their units.
-- The full-size synthesis of crw_hn has not completed. A run on an earlier state of this tree mapped 261 modules in ABC in 3 h 16 min, one slice shared by all eight and then the crossbar's ports, and was stopped while mapping the crossbar's retry managers, to free the machine. There is no full-size cell count or slack, and the restructured crossbar has not been timed.
-- The layout slice on the tree with the atomic, I/O and maintenance flows synthesizes to 410,054 cells with 97 macros (56 fakeram7_256x256, 15 fakeregfile_64x64, 26 fakeregfile_32x46), and its gate sizing did not finish: at its 100th repair iteration the worst setup slack was -943 ps on a path into the tracker state (crw_trk state_q), against +269 ps before those flows (`make synth SYNTH_TOP=layout`). The failing paths have not been pipelined.
-- By unit that synthesis gives crw_trk 91,574, crw_dat 75,635 (egress FIFO 26,145, correction queue 11,281), crw_sf 42,546, crw_snp 39,818, crw_dat_mbuf 39,270, crw_tag 37,828, crw_pipe 28,239, the memory read engine 27,790 and the memory write engine 22,392 cells. crw_trk, crw_dat and crw_sf are past the 40,000-cell limit of one layout run and must be split in the RTL or reduced at layout size before `make pnr` can take them.
-- `make pnr PNR_UNIT=tag` did not finish: detailed route was stopped at 40% of its first pass with 2,405 open violations, because it held 12.2 GB while other work needed the memory. After global route the tag unit had +757 ps setup slack and -7.3 ps hold slack at BC (11 endpoints at the tag RAM write-data pins, whose clock arrives late on one leaf net), 42,782 cells and 4 macros. No unit is closed, and the routed-design checks have not run on a routed database.
-- No top-level test has been run on a netlist. One unit's netlist cannot stand in for its RTL in the top-level testbench, and a netlist of all of crw_hn has not been made. `make gate-x PNR_UNIT=tag` runs only the tag unit's reset-from-X check.
-- The fill path reaches the tracker's CompAck-wait move and the DAT link in the cycle of the pipe's fill decision, and the retry manager has 16-way sums. Neither has been timed at full size.
-- The egress FIFO, the correction queue, the error record queues, the memory write beat FIFO and the memory read engine's line and slot tables are flops behind crw_ram_flop, because each is read in the cycle it is addressed and is under the 4,096-bit register-file limit. The ingress buffer's byte enables and poison are reset flops outside any wrapper, because its tests read lines never written since reset.
-- CI took 21 min 23 s, within the half hour that CI with coverage, formal and mutants aims at, but without coverage. The top-level Verilator model is still about 230 MB of C++, of which about 170 MB is eight copies of the crw_slice class. `--unroll-count 8` halves it but raises a combinational-loop warning at crw_xbar_snp_in.sv and has not been validated, and a hierarchical build of crw_slice is blocked by the testbench's binds into the RAM models.
-- make coverage is outside CI and has not run to the end on this tree, so RTL line and branch coverage and the cover points are not measured against their targets (listed as coverage_rtl_lines, coverage_rtl_branches and coverage_cover_points).
-- The mutants cover the RTL that a unit testbench builds. crw_sf and its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no unit testbench of their own, so their share of the mutants is still to come.
-- crw_trk and crw_pipe are past the split guideline of about 600 lines of logic, and crw_sf repeats the row read and write-back shape of crw_tag.
-- A flush under traffic from all 16 cores took about 70,000 cycles, measured before the filter walk could take its own entry, and has not been measured since. A one-tracker victim pool no longer blocks the flush, but no testbench builds CrwCfgSmall with maintenance traffic. A safe-form filter entry left by a pass of its own line is broadcast only at the next pass into its filter set.
-- A read whose filter pass finds a possibly dirty tag error and that is then forwarded leaves its tracker's owed poison bit set, so the next request on that tracker could be delivered poisoned (found by reasoning). An atomic that misses the LLC sends its CompData from the placement pass, and nothing orders that CompData after the memory write, so a reader of memory could briefly see the old line (found by reasoning).
-- A ReadOnce that hits the LLC sets the private-resident hint although no core receives the line (found by reading).
-- The io unit testbench passed a bridge that reordered the one-line requests of a FIXED burst, which only the top level caught.
-- Protocol errors that arrive faster than one per cycle in one slice are all counted but reach the registers later than the 32 cycles of section 7.8. A disabled core's spare reservations are given back one per cycle, so more than about 14 Grants of one pool at one slice are released later than the 16 cycles of section 8.3. A request with `granted` set that finds no reservation is not logged as protocol error code 5 (found by reading).
-- The I/O reference keeps the other orders of commuting atomics and I/O writes that a delivery shows applied (atomic_commuting_race saw 48 batches with several orders, 55 settled on another order by a CompData), but it takes the first set of operations its search finds and keeps only orders that end in the same line value.
-- A CompAck is matched by requester and transaction ID, so a CompAck delayed behind a reuse of the same ID could match the newer request. The requester rules forbid the reuse before CompAck is sent, and no test exercises a violation.
-- The line-buffer error queues cover the slice's read pattern only, and a faster error stream would overflow them (caught by a simulation assertion). No test injects line-buffer errors.
+KNOWN_ISSUES
