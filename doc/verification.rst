@@ -147,17 +147,25 @@ and its reason. Cover bins that the specification rules out are listed in
 2.2 Results
 ===========
 
-``make coverage`` has not yet run to the end on this tree, so no line, branch
-or cover point figure is given, and the three targets are listed in the known
-issues. The top-level model with coverage (section 6.3) builds, but its first
-runs showed every test crashing at its end while writing the coverage file,
-because the slice models had already been deleted. The simulation loop of
-``dv/tb/tb_main.cpp`` now writes the file first. It was checked by linking it
-with the objects of that build, on which ``io_apb_idle`` passed and wrote its
-coverage file, in 6.5 CPU seconds against 5.3 without coverage. A fresh build
-with it has not been run. Of the unit testbenches, five were built with
-coverage (pipe, datmem, io, trk and xbar) before the run was stopped, and
-their figures were not merged.
+The figures of one ``make test`` with coverage on the integrated tree,
+merged by ``dv/run_coverage.py`` over the 131 top-level and 129 unit tests
+that passed, are given in the following table. Five top-level tests had
+failed in that run (two by the wall-clock limit, three through faults of the
+tests that were then fixed), so ``make coverage`` itself stopped, and the
+merge was run on its own with those tests left out.
+
+===================  ==========  =========  ========
+Figure               Counted     Hit        Share
+===================  ==========  =========  ========
+RTL lines            4,731       4,671      98.7%
+RTL branches         1,738       1,710      98.4%
+Cover bins           502         414        82.5%
+===================  ==========  =========  ========
+
+The 71 excluded bins are not counted in the last row. The files with the
+most missed lines are crw_mnt_cmd (10 of 69 lines, 11 of 47 branches), the
+tracker entries and victim pool, and the RAM wrappers, whose macro branches
+are built only for synthesis.
 
 On that model, 39 short and middle-sized top-level tests were then started
 and 26 had passed when the run was stopped, with none failed. The coverage

@@ -270,7 +270,7 @@ def main():
         "CRW_TB_BUILD", os.path.join(tempfile.gettempdir(), "crw_hn_tb")))
     parser.add_argument("--jobs", type=int, default=2, help="tests run in parallel")
     parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per test, seconds")
+    parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit per test, seconds")
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
     parser.add_argument("--file-list", default="dv/tb/tb.f")

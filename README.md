@@ -86,13 +86,13 @@ below the table say which tree each was measured on.
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
 | 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.788 lines per cycle with 8-beat core DAT buffers, 3.717 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | not met: 0.500 lines per cycle to three places but under 0.5 (fewer than 1,500 lines in the 3,000-cycle window), 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
-| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | ERROR_INJECTION_FIGURE | `make test` (error_injection_target, error_injection_clean) |
+| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | not measured on this tree: both runs reached the runner's 1,200 s wall-clock limit on a loaded machine; before the line storage and tracker changes it passed with 322 tag, 182 data and 56 filter flips at 100.1% of the clean run | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
-| Flush under traffic from all 16 cores, FLUSH command to its completion | | FLUSH_FIGURE | `make test` (flush_under_traffic) |
+| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.125 atomics per cycle (8.02 cycles per atomic) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | TOP_FIGURE | `make test` |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | COVERAGE_FIGURE | `make coverage` |
-| Cover points of the test plan | every bin hit | BINS_FIGURE | `make coverage` |
+| Top-level tests | every test passes or is listed | 123 passed and 8 listed tests passed; 6 listed tests failed, and 5 unlisted tests failed (two by time-out, three by faults of the tests, since fixed and listed until they run) | `make test` |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,731 lines and 98.4% of 1,738 branches, 22 points excluded | `make coverage` |
+| Cover points of the test plan | every bin hit | not met: 414 of 502 bins hit, 71 excluded | `make coverage` |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
@@ -110,11 +110,44 @@ below the table say which tree each was measured on.
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
-TREE_NOTE
+The top-level, unit and coverage figures come from one `make test` with
+coverage on the integrated tree before its last test fixes, on a machine
+loaded about 25 deep (unit tests 3,242 s wall, top-level tests 1,931 s wall).
+The coverage figures merge the 131 top-level and 129 unit tests that passed
+there, through dv/run_coverage.py, because `make coverage` stops when a test
+has failed. The lint, elaboration, proof and mutant figures were measured on
+the integrated tree. The unit synthesis figures were each measured on the
+tree of their own unit's change, before the units were merged, and the slice
+has not been synthesized whole since. `.ci/run` has not been run on the final
+tree. The protocol and pipeline model figures are from the models' last runs,
+which were not repeated.
 
 ## Known issues
 
 Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
-KNOWN_ISSUES
+- error_injection_clean and error_injection_target have not run to their end on this tree: on a machine loaded about 25 deep both reached the runner's wall-clock limit of 1,200 s with about 270 s of CPU. The limit is now 2,400 s. The error-injection target is therefore not measured on this tree.
+- mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors, linebuf_mem_write_errors, owed_poison_two_requests and readonce_hint were changed after their last run and have not been run in their present form. The first two failed through the tests' own faults (completions taken in issue order across slices, and a RAM shape of the old read buffer), the line-buffer tests now wait in windows that the ports allow, owed_poison_two_requests expects the unpoisoned forward that section 8.1 now states, and readonce_hint reads the hint through victim choice. Each is listed in dv/tests/known_issues.txt until it passes.
+- Not every cover bin of the test plan is hit: 414 of 502, with 71 excluded.
+- perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
+- io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
+- perf_atomic_stream fails by construction at 0.125 atomics per cycle against 0.5: an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
+- The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. Alone at layout sizes the tracker is 95,754 cells (its entries and victim pool have wrappers of 34,889 and 23,266 cells, and the remaining 38,715 cells of crw_trk have none), and crw_dat is 66,877 cells, of which its four bank wrappers take 20,184. Both are over the 40,000 cells of one layout run. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
+- The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
+- `make pnr PNR_UNIT=tag` has not finished. Its run on this tree passed global route with +698 ps setup slack at WC and was stopped in detailed route, at 60% of the first iteration with 5,027 open violations, to free the machine. The previous run was stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
+- No top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X.
+- The slice proofs are bounded (depth 30 in `make formal-slice`, 20 in `make formal`). A k-induction run at k = 4 ended undecided, because the invariants that tie the harness to the tracker and filter state are not written. The dirty forward and the back-invalidation crossing a WriteBack are first reached at steps 33 and 34, beyond the safety depth. The completion bound is not established and the run at the bound minus one was not made. The `make formal` task checks only about ten cycles of traffic after reset.
+- `make formal-slice` fails on a loaded machine, because its cover and bound tasks run near or past the runner's one-hour limit.
+- The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
+- The victim order of property 1, property 2, the completion checks of property 3 and the bound of property 4 have no concurrent form bound into the slices of the top-level model.
+- The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane, line queue and tracker table code has no rows.
+- The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f, and the no_design_asserts plusarg is not expected to reach the slices' assertions.
+- The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
+- The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
+- A tag or filter pass whose errors find the error queue full is counted as one error of its most severe kind, however many it holds, and a lost record or a queued data-buffer error can reach the registers later than the 32 cycles of section 7.8 under a sustained error stream (found by reasoning). No filter testbench fills its error queue.
+- A request that reuses the `txn` of a read still waiting at the home for its CompAck is logged as protocol error 6. Because REQ can overtake RSP in the crossbar, a legal reuse right after a CompAck can be logged the same way, and a CompAck that matches two waiting reads ends both (found by reasoning).
+- The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
+- The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
+- flush_one_victim_tracker: no testbench builds CrwCfgSmall with maintenance traffic, so a flush with one victim tracker has not been simulated.
+- crw_trk is 995 lines and crw_pipe 1,288, both past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
