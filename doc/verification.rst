@@ -162,10 +162,9 @@ RTL branches         1,738       1,710      98.4%
 Cover bins           502         414        82.5%
 ===================  ==========  =========  ========
 
-The 71 excluded bins are not counted in the last row. The files with the
-most missed lines are crw_mnt_cmd (10 of 69 lines, 11 of 47 branches), the
-tracker entries and victim pool, and the RAM wrappers, whose macro branches
-are built only for synthesis.
+The merge also reported 71 excluded bins. The files with the most missed
+lines are crw_ram_1r1w and crw_ram_sp (10 of 18 lines each), crw_mnt_cmd (10
+of 69 lines, 11 of 47 branches) and the tracker entries and victim pool.
 
 On that model, 39 short and middle-sized top-level tests were then started
 and 26 had passed when the run was stopped, with none failed. The coverage
