@@ -86,11 +86,11 @@ below the table say which tree each was measured on.
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
 | 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.788 lines per cycle with 8-beat core DAT buffers, 3.717 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | not met: 0.500 lines per cycle to three places but under 0.5 (fewer than 1,500 lines in the 3,000-cycle window), 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
-| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | not measured on this tree: both runs reached the runner's 1,200 s wall-clock limit on a loaded machine; before the line storage and tracker changes it passed with 322 tag, 182 data and 56 filter flips at 100.1% of the clean run | `make test` (error_injection_target, error_injection_clean) |
+| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 306 tag, 163 data and 60 filter flips, 1.6561 against 1.6577 lines per cycle (99.9%) | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
-| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
-| Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.125 atomics per cycle (8.02 cycles per atomic) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | 123 passed and 8 listed tests passed; 6 listed tests failed, and 5 unlisted tests failed (two by time-out, three by faults of the tests, since fixed and listed until they run) | `make test` |
+| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, in the earlier run | `make test` (flush_under_traffic) |
+| Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
+| Top-level tests | every test passes or is listed | 142 run; every test passed but mem_read_error_poison, linebuf_mem_read_errors and linebuf_ingress_errors (faults of the tests, since fixed and listed until they run), perf_miss_stream, and the listed io_many_ids_slow_memory and perf_atomic_stream | `make test` |
 | RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,731 lines and 98.4% of 1,738 branches, 22 points excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | not met: 414 of 502 bins hit, 71 excluded | `make coverage` |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 | `make formal` |
@@ -110,12 +110,14 @@ below the table say which tree each was measured on.
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
-The top-level, unit and coverage figures come from one `make test` with
-coverage on the integrated tree before its last test fixes, on a machine
-loaded about 25 deep (unit tests 3,242 s wall, top-level tests 1,931 s wall).
-The coverage figures merge the 131 top-level and 129 unit tests that passed
-there, through dv/run_coverage.py, because `make coverage` stops when a test
-has failed. The lint, elaboration, proof and mutant figures were measured on
+The top-level figures come from `make test` with coverage on the integrated
+tree before its last three test fixes, on a machine loaded about 20 deep. The
+unit tests and the coverage figures come from an earlier run of the same
+kind, a few test and RTL commits older (unit tests 3,242 s wall, top-level
+tests 1,931 s wall, in which both error-injection runs reached the runner's
+1,200 s limit under a heavier load). The coverage figures merge the 131
+top-level and 129 unit tests that passed there, through dv/run_coverage.py,
+because `make coverage` stops when a test has failed. The lint, elaboration, proof and mutant figures were measured on
 the integrated tree. The unit synthesis figures were each measured on the
 tree of their own unit's change, before the units were merged, and the slice
 has not been synthesized whole since. `.ci/run` has not been run on the final
@@ -127,12 +129,11 @@ which were not repeated.
 Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
-- error_injection_clean and error_injection_target have not run to their end on this tree: on a machine loaded about 25 deep both reached the runner's wall-clock limit of 1,200 s with about 270 s of CPU. The limit is now 2,400 s. The error-injection target is therefore not measured on this tree.
-- mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors, linebuf_mem_write_errors, owed_poison_two_requests and readonce_hint were changed after their last run and have not been run in their present form. The first two failed through the tests' own faults (completions taken in issue order across slices, and a RAM shape of the old read buffer), the line-buffer tests now wait in windows that the ports allow, owed_poison_two_requests expects the unpoisoned forward that section 8.1 now states, and readonce_hint reads the hint through victim choice. Each is listed in dv/tests/known_issues.txt until it passes.
+- mem_read_error_poison, linebuf_mem_read_errors and linebuf_ingress_errors were changed after their last run and have not been run in their present form. They failed through the tests' own faults (completions taken in issue order across slices, and the RAM shapes of the old read and ingress buffers), and each is listed in dv/tests/known_issues.txt until it passes.
 - Not every cover bin of the test plan is hit: 414 of 502, with 71 excluded.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
 - io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
-- perf_atomic_stream fails by construction at 0.125 atomics per cycle against 0.5: an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
+- perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. Alone at layout sizes the tracker is 95,754 cells (its entries and victim pool have wrappers of 34,889 and 23,266 cells, and the remaining 38,715 cells of crw_trk have none), and crw_dat is 66,877 cells, of which its four bank wrappers take 20,184. Both are over the 40,000 cells of one layout run. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
 - `make pnr PNR_UNIT=tag` has not finished. Its run on this tree passed global route with +698 ps setup slack at WC and was stopped in detailed route, at 60% of the first iteration with 5,027 open violations, to free the machine. The previous run was stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
