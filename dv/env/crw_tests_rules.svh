@@ -122,10 +122,14 @@ class crw_tests_rules extends crw_tests_ras;
     return int'(list[0]);
   endfunction
 
-  // The first of the two beat RAMs of a buffer built one RAM per beat, or -1
+  // The beat 0 RAM of a buffer built one RAM per beat, whose instance path
+  // sorts first, or -1
   function int beat_ram(int unsigned slice, int unsigned depth, int unsigned width, string what);
     int unsigned list[$];
     rams_of("buf", slice, depth, width, list);
+    if (list.size() == 2 && crw_ram_fault_pkg::ram_info(list[1]).path <
+                            crw_ram_fault_pkg::ram_info(list[0]).path)
+      list.reverse();
     if (list.size() != 2) begin
       sb.fail("test", $sformatf(
               "%s: %0d RAM models of %0d x %0d in slice %0d, expected 2",
