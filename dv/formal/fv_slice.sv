@@ -926,8 +926,8 @@ module fv_slice
         end
       end
       for (int k = 0; k < Cfg.AckWait; k++) begin
-        if (u_slice.u_trk.u_ackw.valid_q[k] &&
-            (u_slice.u_trk.u_ackw.line_q[k] == LineAddr[l][AddrWidth-1:LineOffWidth])) begin
+        if (u_slice.u_trk.u_queue.u_ackw.valid_q[k] &&
+            (u_slice.u_trk.u_queue.u_ackw.line_q[k] == LineAddr[l][AddrWidth-1:LineOffWidth])) begin
           active_count[l] = active_count[l] + 1'b1;
           passed          = 1'b1;
         end

@@ -1,0 +1,422 @@
+// =============================================================================
+// crw_trk_issue.sv : Tracker request table, pass issue and DBID responses
+// =============================================================================
+
+module crw_trk_issue
+  import crw_pkg::*;
+#(
+    parameter  cfg_t        Cfg        = CrwCfgFull,
+    parameter  type         req_t      = crw_pkg::req_flit_t,
+    parameter  type         rsp_t      = crw_pkg::rsp_flit_t,
+    parameter  type         pass_req_t = crw_pkg::pass_req_t,
+    localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
+    localparam int unsigned NumVic     = Cfg.TrkVic,
+    localparam int unsigned VicIdxW    = (NumVic > 1) ? $clog2(NumVic) : 1,
+    localparam int unsigned SetW       = $clog2(Cfg.LlcSets)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic         [SliceIdWidth-1:0] slice_id_i,
+    // request arriving now, and its entry
+    input  req_t                            req_i,
+    input  logic                            acc_valid_i,
+    input  dbid_t                           acc_idx_i,
+    // request accepted in the previous cycle
+    input  logic                            link_valid_i,
+    input  dbid_t                           link_idx_i,
+    input  req_t                            link_req_i,
+    input  logic                            link_spec_i,
+    input  logic                            link_match_i,
+    // LLC sets of passes that have not written their row
+    input  logic         [             1:0] busy_valid_i,
+    input  logic         [        SetW-1:0] busy_set_i      [     2],
+    // entry fields and state
+    input  logic         [      NumTrk-1:0] busy_i,
+    input  logic         [      NumTrk-1:0] ready_i,
+    input  line_addr_t                      line_i          [NumTrk],
+    input  req_op_e                         op_i            [NumTrk],
+    input  node_id_t                        src_i           [NumTrk],
+    input  txn_id_t                         txn_i           [NumTrk],
+    input  pass_phase_e                     phase_i         [NumTrk],
+    input  moesi_e                          grant_i         [NumTrk],
+    input  logic         [      NumTrk-1:0] merge_i,
+    input  logic         [      NumTrk-1:0] replay_i,
+    input  logic         [      NumTrk-1:0] wdata_i,
+    input  logic         [      NumTrk-1:0] cancel_i,
+    input  logic         [      NumTrk-1:0] as_read_i,
+    input  logic         [      NumTrk-1:0] poison_i,
+    input  logic         [      NumTrk-1:0] dbid_req_i,
+    input  logic         [      NumTrk-1:0] comp_req_i,
+    input  logic         [      NumTrk-1:0] lock_i,
+    input  logic         [        SetW-1:0] lock_set_i      [NumTrk],
+    input  llc_way_t                        lock_way_i      [NumTrk],
+    // victim pool: live lines, issue order and the candidate's fields
+    input  logic         [      NumVic-1:0] vic_live_i,
+    input  line_addr_t                      vic_line_i      [NumVic],
+    input  logic         [      NumTrk-1:0] vic_first_i,
+    output logic         [     VicIdxW-1:0] vic_sel_o,
+    input  logic         [LineOffWidth-1:0] vic_offset_i,
+    input  core_vec_t                       vic_targets_i,
+    input  sf_own_e                         vic_own_i,
+    input  core_idx_t                       vic_owner_i,
+    input  mnt_pass_e                       vic_kind_i,
+    input  llc_way_t                        vic_way_i,
+    // issue candidate to P0, and the source that was taken
+    output logic                            iss_valid_o,
+    output pass_req_t                       iss_o,
+    input  logic                            iss_ack_i,
+    output logic                            iss_fire_o,
+    output logic                            link_iss_o,
+    output logic                            spec_iss_o,
+    output logic         [      NumTrk-1:0] stored_iss_o,
+    // DBID and upgrade Comp responses
+    output logic         [      NumTrk-1:0] dbid_o,
+    output logic         [      NumTrk-1:0] comp_o,
+    output logic                            mbuf_alloc_o,
+    output dbid_t                           mbuf_alloc_trk_o,
+    output req_t                            mbuf_alloc_req_o,
+    output logic                            mbuf_poison_o,
+    output logic                            rsp_valid_o,
+    output rsp_t                            rsp_o,
+    input  logic                            rsp_ready_i,
+    // way-lock mask of one set
+    input  llc_set_t                        lk_set_i,
+    output llc_way_vec_t                    lk_mask_o,
+    // occupancy
+    output logic         [             7:0] live_count_o
+);
+
+  localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1;
+  localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
+
+  typedef logic [NumTrk-1:0] trk_vec_t;
+  typedef logic [SetW-1:0] set_idx_t;
+  typedef logic [TrkIdxW-1:0] trk_idx_t;
+  typedef logic [LineOffWidth-1:0] line_off_t;
+
+  // Request fields that no per-cycle decision reads
+  typedef struct packed {
+    line_off_t offset;
+    logic      granted;
+    part_id_t  part;
+    atom_op_e  atom_op;
+    logic      atom_dw;
+  } req_rest_t;
+
+  localparam int unsigned TableIss = 0;
+  localparam int unsigned TableRsp = 1;
+  localparam int unsigned TableReads = 2;
+
+  typedef enum logic [1:0] {
+    IssStored = 2'd0,
+    IssLink   = 2'd1,
+    IssSpec   = 2'd2
+  } iss_src_e;
+
+  localparam trk_vec_t VicMask = ((trk_vec_t'(1) << NumVic) - trk_vec_t'(1)) << VicBase;
+
+  function automatic set_idx_t set_of(addr_t addr);
+    return set_idx_t'(llc_set_of(addr));
+  endfunction
+
+  function automatic logic hits_busy(set_idx_t set, logic [1:0] valid, set_idx_t busy0,
+                                     set_idx_t busy1);
+    return (valid[0] && (set == busy0)) || (valid[1] && (set == busy1));
+  endfunction
+
+  function automatic logic victim_line(line_addr_t line, logic [NumVic-1:0] live,
+                                       line_addr_t lines[NumVic]);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < NumVic; k++) begin
+      hit = hit | (live[k] && (lines[k] == line));
+    end
+    return hit;
+  endfunction
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+
+  // issue
+  trk_vec_t                   pick_vec;
+  trk_idx_t                   pick_idx;
+  logic                       pick_valid;
+  req_t                       pick_req;
+  logic                       link_busy;
+  logic                       spec_busy;
+  logic                       link_offer;
+  logic                       spec_offer;
+  iss_src_e                   iss_src;
+
+  // request table
+  req_rest_t                  table_wr;
+  trk_idx_t  [TableReads-1:0] table_rd_idx;
+  req_rest_t [TableReads-1:0] table_rd;
+
+  // DBID and Comp responses
+  trk_vec_t                   rsp_req;
+  trk_vec_t                   rsp_cand;
+  trk_idx_t                   rsp_idx;
+  logic                       rsp_any;
+  logic                       rsp_load;
+  logic                       rsp_comp;
+  logic                       comp_load;
+  logic                       dbid_load;
+  dbid_t                      dbid_trk;
+  logic                       rsp_valid_q;
+  rsp_t                       rsp_q;
+
+  // ===========================================================================
+  // Request table
+  // ===========================================================================
+
+  // The line, the requester and the operation stay in the entries for the
+  // line CAM, the CompAck match and the entry state. The other fields are
+  // written here at acceptance and read only at the registered index of a
+  // candidate, one cycle after it was picked.
+  assign table_wr = '{
+          offset: req_i.addr[LineOffWidth-1:0],
+          granted: req_i.granted,
+          part: req_i.part,
+          atom_op: req_i.atom_op,
+          atom_dw: req_i.atom_dw
+      };
+
+  crw_ram_flop #(
+      .data_t   (req_rest_t),
+      .Depth    (NumTrk),
+      .ReadPorts(TableReads)
+  ) u_req_table (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_en_i  (acc_valid_i),
+      .wr_addr_i(trk_idx_t'(acc_idx_i)),
+      .wr_data_i(table_wr),
+      .rd_addr_i(table_rd_idx),
+      .rd_data_o(table_rd)
+  );
+
+  assign table_rd_idx[TableIss] = pick_idx;
+  assign table_rd_idx[TableRsp] = rsp_idx;
+
+  // Request of a tracker, from its entry and one table read. A victim tracker
+  // has no table row, and only its line offset is kept.
+  function automatic req_t req_of(trk_idx_t idx, req_rest_t rest, line_off_t vic_off);
+    req_t flit;
+    flit     = '0;
+    flit.op  = op_i[idx];
+    flit.src = src_i[idx];
+    flit.txn = txn_i[idx];
+    if (VicMask[idx]) begin
+      flit.addr = {line_i[idx], vic_off};
+    end else begin
+      flit.addr    = {line_i[idx], rest.offset};
+      flit.granted = rest.granted;
+      flit.part    = rest.part;
+      flit.atom_op = rest.atom_op;
+      flit.atom_dw = rest.atom_dw;
+    end
+    return flit;
+  endfunction
+
+  // ===========================================================================
+  // Issue
+  // ===========================================================================
+
+  // The candidate is picked a cycle ahead, so that its request is read from
+  // the table at a registered index. It is checked against ready_i again in
+  // the cycle it is offered.
+  crw_trk_cand #(
+      .N(NumTrk)
+  ) u_iss_cand (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_i       (ready_i),
+      .first_i     (vic_first_i),
+      .take_i      (iss_fire_o && (iss_src == IssStored)),
+      .cand_valid_o(pick_valid),
+      .cand_o      (pick_vec),
+      .cand_idx_o  (pick_idx)
+  );
+
+  assign vic_sel_o = VicIdxW'(pick_idx - trk_idx_t'(VicBase));
+  assign pick_req = req_of(pick_idx, table_rd[TableIss], vic_offset_i);
+
+  assign link_busy = hits_busy(set_of(link_req_i.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign link_offer = link_valid_i && !link_spec_i && !link_match_i &&
+      (link_req_i.op != ReqWriteBack) && !link_busy && !victim_line(
+      link_req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
+  );
+
+  assign spec_busy = hits_busy(set_of(req_i.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign spec_offer = acc_valid_i && (req_i.op != ReqWriteBack) && !spec_busy && !victim_line(
+      req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
+  );
+
+  // Stored entries go first, then the request that arrived last cycle once
+  // its CAM result is known clean, then the request arriving now.
+  always_comb begin
+    iss_o = '0;
+    if (pick_valid) begin
+      iss_src            = IssStored;
+      iss_o.trk          = dbid_t'(pick_idx);
+      iss_o.req          = pick_req;
+      iss_o.replay       = replay_i[pick_idx];
+      iss_o.wdata_valid  = wdata_i[pick_idx];
+      iss_o.wdata_cancel = cancel_i[pick_idx];
+      iss_o.phase        = phase_i[pick_idx];
+      iss_o.victim       = VicMask[pick_idx];
+      iss_o.as_read      = as_read_i[pick_idx];
+      iss_o.grant        = grant_i[pick_idx];
+      iss_o.poison       = poison_i[pick_idx];
+      if (VicMask[pick_idx]) begin
+        iss_o.targets   = vic_targets_i;
+        iss_o.vic_own   = vic_own_i;
+        iss_o.vic_owner = vic_owner_i;
+        iss_o.mnt       = vic_kind_i;
+        iss_o.mnt_way   = vic_way_i;
+      end
+    end else if (link_offer) begin
+      iss_src   = IssLink;
+      iss_o.trk = link_idx_i;
+      iss_o.req = link_req_i;
+    end else begin
+      iss_src    = IssSpec;
+      iss_o.trk  = acc_idx_i;
+      iss_o.req  = req_i;
+      iss_o.spec = 1'b1;
+    end
+  end
+
+  assign iss_valid_o = pick_valid || link_offer || spec_offer;
+  assign iss_fire_o = iss_valid_o && iss_ack_i;
+  assign link_iss_o = iss_fire_o && (iss_src == IssLink);
+  assign spec_iss_o = iss_fire_o && (iss_src == IssSpec);
+  assign stored_iss_o = (iss_fire_o && (iss_src == IssStored)) ? pick_vec : '0;
+
+  // ===========================================================================
+  // DBID and upgrade Comp responses
+  // ===========================================================================
+
+  // Upgrade completions go ahead of DBIDs. The response is picked a cycle
+  // ahead and loaded while the candidate is still eligible, so that its fields
+  // and the merge buffer's request are read at a registered index.
+  assign rsp_req = dbid_req_i | comp_req_i;
+
+  crw_trk_cand #(
+      .N(NumTrk)
+  ) u_rsp_cand (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_i       (rsp_req),
+      .first_i     (comp_req_i),
+      .take_i      (rsp_load),
+      .cand_valid_o(rsp_any),
+      .cand_o      (rsp_cand),
+      .cand_idx_o  (rsp_idx)
+  );
+
+  assign rsp_load         = rsp_any && (!rsp_valid_q || rsp_ready_i);
+  assign rsp_comp         = comp_req_i[rsp_idx];
+  assign comp_load        = rsp_load && rsp_comp;
+  assign dbid_load        = rsp_load && !rsp_comp;
+  assign dbid_trk         = dbid_t'(rsp_idx);
+  assign dbid_o           = dbid_load ? rsp_cand : '0;
+  assign comp_o           = comp_load ? rsp_cand : '0;
+
+  // A merge takes its buffer entry with the DBID
+  assign mbuf_alloc_o     = dbid_load && merge_i[rsp_idx];
+  assign mbuf_alloc_trk_o = dbid_trk;
+  assign mbuf_alloc_req_o = req_of(rsp_idx, table_rd[TableRsp], '0);
+  assign mbuf_poison_o    = poison_i[rsp_idx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else if (rsp_load) begin
+      rsp_valid_q <= 1'b1;
+    end else if (rsp_ready_i) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_load) begin
+      rsp_q      <= '0;
+      rsp_q.src  <= slice_node(slice_id_i);
+      rsp_q.tgt  <= src_i[rsp_idx];
+      rsp_q.txn  <= txn_i[rsp_idx];
+      rsp_q.dbid <= dbid_trk;
+      if (rsp_comp) begin
+        rsp_q.op    <= RspComp;
+        rsp_q.state <= (op_i[rsp_idx] == ReqCleanUnique) ? StE : StI;
+        rsp_q.pool  <= PoolGen;
+      end else begin
+        rsp_q.op   <= RspDbid;
+        rsp_q.pool <= PoolWb;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+  // ===========================================================================
+  // Way locks
+  // ===========================================================================
+
+  always_comb begin
+    lk_mask_o = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      if (lock_i[i] && (lock_set_i[i] == set_idx_t'(lk_set_i))) begin
+        lk_mask_o[lock_way_i[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Reduced builds compare fewer set bits than the port carries
+  logic unused_lk_set;
+  assign unused_lk_set = ^lk_set_i;
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  // Balanced adder tree over 64 leaves
+  always_comb begin
+    logic [63:0] leaves;
+    logic [ 7:0] sum    [64];
+    leaves = 64'(busy_i);
+    for (int i = 0; i < 64; i++) begin
+      sum[i] = 8'(leaves[i]);
+    end
+    for (int width = 32; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        sum[i] = sum[2*i] + sum[2*i+1];
+      end
+    end
+    live_count_o = sum[0];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic iss_busy;
+
+  assign iss_busy = hits_busy(set_of(iss_o.req.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_iss_ack_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_i |-> iss_valid_o);
+  a_iss_set_free :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_o |-> !iss_busy);
+  a_rsp_hold_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid_o && !rsp_ready_i |-> !dbid_load && !comp_load);
+  a_rsp_hold_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o && !rsp_ready_i |=> rsp_valid_o);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,106 @@
+// =============================================================================
+// crw_trk_queue_layout.sv : tracker allocation and line queue at layout array sizes
+// =============================================================================
+
+module crw_trk_queue_layout
+  import crw_pkg::*;
+#(
+    localparam int unsigned NumTrkLayout =
+        CrwCfgLayout.TrkGen + CrwCfgLayout.TrkWb + CrwCfgLayout.TrkIo + CrwCfgLayout.TrkVic,
+    localparam int unsigned NumAckLayout = CrwCfgLayout.AckWait,
+    localparam int unsigned NumNodeLayout = NumTrkLayout + NumAckLayout
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  core_vec_t                      disabled_i,
+    input  logic                           req_valid_i,
+    input  req_flit_t                      req_i,
+    output logic                           rej_valid_o,
+    output retry_rej_t                     rej_o,
+    output logic                           grant_unres_o,
+    output logic                           txn_reuse_o,
+    input  logic       [NumRetryPools-1:0] grant_pend_i,
+    output logic       [NumRetryPools-1:0] reserve_o,
+    input  unreserve_t [NumRetryPools-1:0] unreserve_i,
+    input  logic                           ack_valid_i,
+    input  node_id_t                       ack_src_i,
+    input  txn_id_t                        ack_txn_i,
+    input  logic       [ NumTrkLayout-1:0] busy_i,
+    input  line_addr_t                     line_i       [ NumTrkLayout],
+    input  node_id_t                       src_i        [ NumTrkLayout],
+    input  txn_id_t                        txn_i        [ NumTrkLayout],
+    input  logic       [ NumTrkLayout-1:0] has_succ_i,
+    input  dbid_t                          succ_i       [ NumTrkLayout],
+    input  logic       [ NumTrkLayout-1:0] done_i,
+    input  logic       [ NumTrkLayout-1:0] move_cand_i,
+    input  logic       [ NumTrkLayout-1:0] ack_wait_i,
+    input  logic                           spec_iss_i,
+    output logic                           acc_valid_o,
+    output dbid_t                          acc_idx_o,
+    output logic       [ NumTrkLayout-1:0] alloc_o,
+    output logic                           link_valid_o,
+    output dbid_t                          link_idx_o,
+    output req_flit_t                      link_req_o,
+    output logic                           link_spec_o,
+    output logic                           link_match_o,
+    output logic                           link_wait_o,
+    output logic       [ NumTrkLayout-1:0] link_tail_o,
+    output logic       [ NumTrkLayout-1:0] link_target_o,
+    output logic                           kill_valid_o,
+    output dbid_t                          kill_trk_o,
+    output logic       [ NumTrkLayout-1:0] wake_o,
+    output logic       [ NumTrkLayout-1:0] move_o,
+    output logic       [NumNodeLayout-1:0] node_live_o,
+    output line_addr_t                     node_line_o  [NumNodeLayout],
+    output logic       [ NumAckLayout-1:0] ackw_live_o
+);
+
+  crw_trk_queue #(
+      .Cfg(CrwCfgLayout)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .disabled_i(disabled_i),
+      .req_valid_i(req_valid_i),
+      .req_i(req_i),
+      .rej_valid_o(rej_valid_o),
+      .rej_o(rej_o),
+      .grant_unres_o(grant_unres_o),
+      .txn_reuse_o(txn_reuse_o),
+      .grant_pend_i(grant_pend_i),
+      .reserve_o(reserve_o),
+      .unreserve_i(unreserve_i),
+      .ack_valid_i(ack_valid_i),
+      .ack_src_i(ack_src_i),
+      .ack_txn_i(ack_txn_i),
+      .busy_i(busy_i),
+      .line_i(line_i),
+      .src_i(src_i),
+      .txn_i(txn_i),
+      .has_succ_i(has_succ_i),
+      .succ_i(succ_i),
+      .done_i(done_i),
+      .move_cand_i(move_cand_i),
+      .ack_wait_i(ack_wait_i),
+      .spec_iss_i(spec_iss_i),
+      .acc_valid_o(acc_valid_o),
+      .acc_idx_o(acc_idx_o),
+      .alloc_o(alloc_o),
+      .link_valid_o(link_valid_o),
+      .link_idx_o(link_idx_o),
+      .link_req_o(link_req_o),
+      .link_spec_o(link_spec_o),
+      .link_match_o(link_match_o),
+      .link_wait_o(link_wait_o),
+      .link_tail_o(link_tail_o),
+      .link_target_o(link_target_o),
+      .kill_valid_o(kill_valid_o),
+      .kill_trk_o(kill_trk_o),
+      .wake_o(wake_o),
+      .move_o(move_o),
+      .node_live_o(node_live_o),
+      .node_line_o(node_line_o),
+      .ackw_live_o(ackw_live_o)
+  );
+
+endmodule
