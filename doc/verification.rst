@@ -540,7 +540,7 @@ draw were taken.
 Each unit's share of 30 follows its number of candidate lines, rounded by
 largest remainder. The first draw left the shares to chance, so rows 31 to 43
 bring the units that drew fewer rows than their share up to it, and no row of
-the first draw is removed or redrawn. The table therefore holds 43 rows rather
+the first draw is removed or redrawn. The shares therefore give 43 rows rather
 than 30, of which 22 are control and 21 data. A short unit takes its next lines
 in draw order, first the lines of the first draw that were not taken and then
 the lines of the same command run without ``-n``, which orders every candidate
@@ -555,6 +555,16 @@ the rule.
 Three lines that the first draw passed over as reset values clear state outside
 reset (``crw_ras_err.sv`` line 163 and ``crw_trk.sv`` lines 796 and 967). They
 count as untaken lines of the first draw, and the first two are rows 33 and 37.
+
+The tracker's request table code has rows 44 and 45, one control and one
+data line, which are not counted in the table below. Its lines carry no
+operator, so ``candidates.py`` lists none of them, and by the share rule its
+fifteen lines would round to no row. The fifteen lines (the row write with its
+enable and address, the two read addresses, the victim select of a read and
+the five read fields) were listed in the form of ``candidates.py`` and drawn
+once with the same ``shuf`` command, and the first control and the first data
+line of the draw were taken. The control line has its condition inverted and
+the data line has its value replaced by a constant.
 
 The shares are given in the following table.
 
@@ -585,16 +595,19 @@ still to come, because a top-level build takes 12 to 25 minutes per mutant, and
 4.3 Results
 ===========
 
-``make mutants`` was run by ``.ci/run`` on a clean clone of this tree, with
-eight jobs beside the rest of CI. Every named test passed with no fault
-selected, and all 43 mutants were killed. None is proved equivalent or waived.
+``make mutants`` was run by ``.ci/run`` on a clean clone of the tree before
+the request table's rows were added, with eight jobs beside the rest of CI.
+Every named test passed with no fault selected, and all 43 mutants were
+killed. None is proved equivalent or waived.
 The run took 522 s of wall-clock time and 1,376 s of CPU time summed over its
 processes. The results are given in the following table, where the location is
 under ``rtl`` and gives the line of the draw. Rows 25 and 37 to 40 give the
 lines that their faults followed when the tracker was split into its entries
-and victim pool. Those five rows were run again on the split tracker
-(``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40``), and each is
-killed by the test named.
+and victim pool. Those five rows follow their lines again into the tracker's
+four units, and rows 44 and 45 are the request table's draw (section 4.2).
+The seven tracker rows were run on the tree of that split
+(``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40 44 45``, 119 s of
+wall-clock time), and each is killed by the test named.
 
 ====  ==================================  ========  ======================  ========================
 ID    Location                            Kind      Test                    Result
@@ -623,7 +636,7 @@ ID    Location                            Kind      Test                    Resu
 22    slice/crw_atom.sv:189               data      atom_mixed              killed
 23    slice/crw_mem_rd.sv:482             data      mem_basic               killed
 24    slice/crw_tag.sv:335                data      small_clean             killed
-25    slice/crw_trk_vic.sv:342            data      victim_fields           killed
+25    slice/crw_trk_vic.sv:353            data      victim_fields           killed
 26    slice/crw_pipe_coh.sv:58            data      coh_rows                killed
 27    slice/crw_pipe_coh_io.sv:43         data      coh_rows                killed
 28    ras/crw_ras_err.sv:210              data      saturation              killed
@@ -635,13 +648,15 @@ ID    Location                            Kind      Test                    Resu
 34    xbar/crw_xbar_retry.sv:340          data      drop_reserved           killed
 35    slice/crw_snp.sv:133                control   answers                 killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean             killed
-37    slice/crw_trk_entry.sv:321          control   same_line_pileup        killed
-38    slice/crw_trk.sv:736                data      same_line_pileup        killed
-39    slice/crw_trk_vic.sv:185            control   victim_fields           killed
-40    slice/crw_trk_vic.sv:282            data      victim_fields           killed
+37    slice/crw_trk_entry.sv:325          control   same_line_pileup        killed
+38    slice/crw_trk_issue.sv:272          data      same_line_pileup        killed
+39    slice/crw_trk_vic.sv:196            control   victim_fields           killed
+40    slice/crw_trk_vic.sv:293            data      victim_fields           killed
 41    xbar/crw_xbar_pick.sv:46            control   smoke                   killed
 42    xbar/crw_xbar_port.sv:150           data      smoke                   killed
 43    xbar/crw_xbar_port.sv:99            control   smoke                   killed
+44    slice/crw_trk_issue.sv:211          control   same_line_pileup        killed
+45    slice/crw_trk_issue.sv:216          data      same_line_pileup        killed
 ====  ==================================  ========  ======================  ========================
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
