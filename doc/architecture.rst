@@ -1245,21 +1245,27 @@ vic_alloc, vic_trk}, where status is PassDone, PassAbort or PassKilled. A done
 tracker waits for every expected event, moves into a CompAck-wait entry when
 only the CompAck remains, and completes when nothing remains.
 
-The tracker is built from the modules given in the following table.
+crw_trk itself holds only the event decoders and the assertions that span its
+units. It is built from the four units and the modules below them given in
+the following table.
 
 =================  ========  ===================================================
 Module             Copies    Contents
 =================  ========  ===================================================
-crw_trk_alloc      1         Pool selection, reservations and rejections
-crw_trk_cam        1         Line compare of a new request and its queue link
-crw_trk_entry      48        State, flags, line, requester, operation, way lock,
-                             successor link of one tracker
+crw_trk_queue      1         Allocation, line queue, CompAck-wait entries,
+                             transaction ID reuse
+  crw_trk_alloc    1         Pool selection, reservations and rejections
+  crw_trk_cam      1         Line compare of a new request and its queue link
+  crw_trk_ackw     1         CompAck-wait entries
 crw_trk_state      1         The entries and their set interlock compare
+  crw_trk_entry    48        State, flags, line, requester, operation, way lock,
+                             successor link of one tracker
 crw_trk_vic        1         Victim-pool ordering, maintenance intake, victim
                              fields
-crw_trk_ackw       1         CompAck-wait entries
-crw_trk_cand       2         Candidate registers of the issue and RSP picks
-crw_ram_flop       1         Request table, 48 rows of 15 bits
+crw_trk_issue      1         Request table, issue select, DBID and Comp
+                             responses, way-lock mask, occupancy
+  crw_ram_flop     1         Request table, 48 rows of 15 bits
+  crw_trk_cand     2         Candidate registers of the issue and RSP picks
 =================  ========  ===================================================
 
 An entry keeps the line address (for the CAM, the set interlock and the
@@ -1715,52 +1721,64 @@ crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
 (40,287 cells) is past the limit as a single module, so it must be split in
 the RTL before it can be routed.
 
-The tracker is split into its entries (crw_trk_state), its victim pool
-(crw_trk_vic) and the rest of crw_trk, which holds the CAM, the allocation, the
-CompAck-wait entries, the request table and the issue and RSP stages. The
-entries and the victim pool each have a layout wrapper (``PNR_UNIT=trk_state``
-and ``PNR_UNIT=trk_vic``), and ``PNR_UNIT=trk`` builds the whole tracker. None
-of them has been placed and routed. The tracker alone at layout sizes
-synthesizes to the cells given in the following table, measured with
-``PNR_UNIT=trk bash syn/run_flow.sh sta`` (the command of ``make synth``) on
-the tree before the entries were grouped into crw_trk_state, so the entries
-are given as their sum.
+The tracker is laid out as four units, and ``make pnr`` takes these parts,
+never the whole tracker. crw_trk_queue holds the allocation, the line CAM and
+queue, the CompAck-wait entries and the transaction ID reuse check.
+crw_trk_state holds the 48 entries and crw_trk_vic the victim pool.
+crw_trk_issue holds the request table, the two candidate registers, the issue
+select, the DBID and Comp responses, the way-lock mask and the occupancy
+count. crw_trk itself keeps only the event decoders and the OR of the freed
+trackers.
 
-=========================  =======
-Module                     Cells
-=========================  =======
-crw_trk, own logic         24,695
-crw_trk_cam                4,106
-crw_trk_ackw               2,316
-crw_trk_alloc              1,002
-Request table              5,192
-Two candidate pickers      1,404
-48 crw_trk_entry           33,916
-crw_trk_vic                23,123
-Total                      95,754
-=========================  =======
+Each unit was synthesized alone from its wrapper with
+``make synth PNR_UNIT=<unit>``. Its cells and its worst setup slack at WC
+after floorplan-stage sizing are given in the following table. None of the
+units has been placed and routed.
 
-The rest of crw_trk, with its CAM, allocation, CompAck-wait entries, request
-table and pickers, has 38,715 cells, but it has no wrapper of its own, because
-the flow builds a unit with every module below it. The entries synthesized
-alone as crw_trk_state (``PNR_UNIT=trk_state bash syn/run_flow.sh sta``) have
-34,889 cells, of which 1,171 are the set interlock compares of crw_trk_state
-itself, with +1,164 ps of worst setup slack at WC after sizing. The victim
-pool synthesized alone (``PNR_UNIT=trk_vic``) has 23,266 cells and +1,062 ps.
+==========  =======  ============  ================================================
+Unit        Cells    WC slack      Worst path
+==========  =======  ============  ================================================
+trk_queue    17,880  +775.8 ps     ``busy_i`` through the pool selection of
+                                   crw_trk_alloc to ``alloc_o``, 16 levels
+trk_state    34,791  +1,163.6 ps   ``disabled_i`` through entry 0 to
+                                   ``dbid_req_o``, 8 levels
+trk_vic      23,138  +1,042.1 ps   ``node_line_i`` through the line compare to
+                                   ``vic_wait_o``, 10 levels
+trk_issue    23,399  +829.8 ps     ``busy_i`` through the occupancy adder tree to
+                                   ``live_count_o``, 15 levels
+==========  =======  ============  ================================================
 
-The worst setup slack of the whole tracker is +419 ps at WC after
-floorplan-stage sizing, with no failing endpoint, on the path from ``res_i``
-through an entry's completion and the CAM's link result into an entry's
-state. These figures use the flow's input and output delays of 500 ps. The
+Of these cells, crw_trk_queue gives 4,106 to crw_trk_cam, 2,454 to
+crw_trk_ackw and 1,278 to crw_trk_alloc, and crw_trk_issue gives 5,194 to the
+request table and 1,456 to the two candidate pickers. The entries take 1,171
+cells for the set interlock compares of crw_trk_state itself and about 700 for
+each crw_trk_entry.
+
+These runs give every port an input or output delay of 500 ps, so a path
+that enters and leaves a unit in one cycle has 1,500 ps, and a path through
+two units is timed only in parts. ``make synth PNR_UNIT=trk`` synthesizes the
+whole tracker as a check of the paths between its units and is never laid
+out. It gives 99,993 cells, of which 605 are crw_trk's own, and +160.9 ps of
+worst setup slack at WC after sizing with no failing endpoint. The worst path
+starts at a match register of crw_trk_cam, runs through the issue select of
+crw_trk_issue and ends at the state of entry 45, in 15 levels. The path from
+``res_i`` through an entry's completion and the CAM into another entry's
+state follows at +170.1 ps. Each unit keeps its own module in synthesis, so
+no logic is shared across a unit boundary. The 605 cells of crw_trk
+are placed at the slice level.
+
+Before the split the whole tracker was 95,754 cells at +419 ps, of which
+38,715 cells were outside the entries and the victim pool and had no wrapper.
+The wrappers of the entries and the victim pool then left ``ack_wait_o`` and
+``line_vic_o`` open, so the logic behind those outputs was not counted. The
 slice synthesis of ``make synth SYNTH_TOP=layout``, which gave 91,574 cells
-for crw_trk (66,296 in the tracker module), stopped sizing at -943 ps on a
-path into the tracker state. The slice has not been synthesized again with
-this tracker, so its paths between the tracker and the pipe are not timed.
-The largest single part is the victim pool, which compares the lines of its
-four trackers with the 56 CAM nodes in every cycle.
+for crw_trk on an older tree, stopped sizing at -943 ps on a path into the
+tracker state. The slice has not been synthesized again with this tracker,
+so its paths between the tracker and the pipe are not timed.
 
-The table above predates the data unit's line arrays (section 5.6). Section
-8.7 gives the data unit alone before and after them.
+The slice table at the start of this section predates the data unit's line
+arrays (section 5.6). Section 8.7 gives the data unit alone before and after
+them.
 
 The memory master and the merge buffer were later synthesized on their own at
 layout size from their wrappers (``make synth PNR_UNIT=mem`` and
@@ -1811,9 +1829,14 @@ mem        crw_mem_layout         crw_mem, its read and write engines,
                                   buffers, slot table and CAM
 dat_mbuf   crw_dat_mbuf_layout    crw_dat_mbuf with crw_atom and its two
                                   register files
-trk        crw_trk_layout         the whole tracker
+trk_queue  crw_trk_queue_layout   the tracker's allocation, line queue and
+                                  CompAck-wait entries
 trk_state  crw_trk_state_layout   the 48 tracker entries
 trk_vic    crw_trk_vic_layout     the victim pool and maintenance intake
+trk_issue  crw_trk_issue_layout   the tracker's request table, issue and
+                                  responses
+trk        crw_trk_layout         the whole tracker, a synthesis check of the
+                                  paths between its units, never laid out
 =========  =====================  ========================================
 
 The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the
