@@ -137,7 +137,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
 - io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
-- The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. crw_dat alone at layout sizes is 66,877 cells, over the 40,000 cells of one layout run, and its four bank wrappers take 20,184 of them. The tracker is laid out as its four units, the largest of which (the entries) has 34,791 cells. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
+- The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. crw_dat alone at layout sizes is 66,877 cells, over the 40,000 cells of one layout run, and its four bank wrappers take 20,184 of them. The tracker is laid out as its four units, the largest of which (the entries) has 34,791 cells. Its paths between those units are timed only in the whole-tracker check, at +160.9 ps with 500 ps port delays, and not yet in the slice. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
 - `make pnr PNR_UNIT=tag` has not finished. Its run on this tree passed global route with +698 ps setup slack at WC and was stopped in detailed route, at 60% of the first iteration with 5,027 open violations, to free the machine. The previous run was stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - No top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X.
