@@ -9,4 +9,3 @@ rtl/common/crw_rr_arb.sv
 rtl/common/crw_rst_sync.sv
 rtl/common/crw_ram_sp.sv
 rtl/common/crw_ram_1r1w.sv
-rtl/common/crw_ram_rf.sv

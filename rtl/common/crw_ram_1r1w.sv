@@ -3,9 +3,14 @@
 // =============================================================================
 
 module crw_ram_1r1w #(
-    parameter  int unsigned Depth     = 64,
-    parameter  int unsigned Width     = 32,
-    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth       = 64,
+    parameter  int unsigned Width       = 32,
+    // register-file macros at any size, for a shallow wide store whose flop
+    // build would be mostly read mux (synthesis build only)
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          ForceMacros = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned AddrWidth   = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk,
     input  logic                 rd_req_i,
@@ -61,7 +66,7 @@ module crw_ram_1r1w #(
     return best;
   endfunction
 
-  if (Depth * Width <= FlopLimit) begin : gen_flops
+  if (!ForceMacros && (Depth * Width <= FlopLimit)) begin : gen_flops
     logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk) begin

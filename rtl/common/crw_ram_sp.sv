@@ -1,10 +1,13 @@
 // =============================================================================
-// crw_ram_sp.sv : One-port RAM wrapper, two-cycle read
+// crw_ram_sp.sv : One-port RAM wrapper, one- or two-cycle read
 // =============================================================================
 
 module crw_ram_sp #(
     parameter  int unsigned Depth     = 64,
     parameter  int unsigned Width     = 32,
+    // without it the read is one cycle, from the macro's own output register
+    // through the row mux
+    parameter  bit          OutputReg = 1'b1,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk,
@@ -16,7 +19,6 @@ module crw_ram_sp #(
 );
 
   logic [Width-1:0] array_rdata;
-  logic [Width-1:0] rdata_q;
 
 `ifdef SYNTHESIS
 
@@ -93,25 +95,33 @@ module crw_ram_sp #(
     logic [           Rows-1:0][Cols*MacroWidth-1:0] rdata_rows;
     logic [ MacroAddrWidth-1:0]                      macro_addr;
     logic [       RowWidth-1:0]                      row;
-    logic [       RowWidth-1:0]                      row_q;
 
     assign wdata_pad  = (Cols * MacroWidth)'(wdata_i);
     assign macro_addr = MacroAddrWidth'(addr_i);
 
     if (Rows > 1) begin : gen_row
+      logic [Rows-1:0] row_sel_q;
+
       assign row = addr_i[AddrWidth-1:MacroAddrWidth];
-    end else begin : gen_one_row
-      assign row = '0;
-    end
 
-    // Row of the last read, for the output mux
-    always_ff @(posedge clk) begin
-      if (req_i && !we_i) begin
-        row_q <= row;
+      // Row of the last read, one-hot, so the output mux maps to and-or cells
+      // rather than to a binary mux per bit
+      always_ff @(posedge clk) begin
+        if (req_i && !we_i) begin
+          row_sel_q <= Rows'(1) << row;
+        end
       end
-    end
 
-    assign array_rdata = Width'(rdata_rows[row_q]);
+      always_comb begin
+        array_rdata = '0;
+        for (int unsigned r = 0; r < Rows; r++) begin
+          array_rdata |= Width'(rdata_rows[r]) & {Width{row_sel_q[r]}};
+        end
+      end
+    end else begin : gen_one_row
+      assign row         = '0;
+      assign array_rdata = Width'(rdata_rows[0]);
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : gen_r
       logic ce;
@@ -242,10 +252,16 @@ module crw_ram_sp #(
 `endif
 
   // Output register, data path
-  always_ff @(posedge clk) begin
-    rdata_q <= array_rdata;
-  end
+  if (OutputReg) begin : gen_out_reg
+    logic [Width-1:0] rdata_q;
 
-  assign rdata_o = rdata_q;
+    always_ff @(posedge clk) begin
+      rdata_q <= array_rdata;
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : gen_no_out_reg
+    assign rdata_o = array_rdata;
+  end
 
 endmodule

@@ -25,9 +25,8 @@ module crw_dat_corr
 );
 
   // Rows wait encoded, so a bit flipped here is caught by the next read of
-  // the array row. The ring has eight rows, so that it maps to register-file
-  // macros, and never holds more than Depth minus the head.
-  localparam int unsigned RamRows = 8;
+  // the array row. The ring never holds more than Depth minus the head.
+  localparam int unsigned RamRows = 2 ** $clog2(Depth - 1);
   localparam int unsigned RowPtrWidth = $clog2(RamRows);
 
   typedef logic [RowPtrWidth-1:0] row_ptr_t;
@@ -63,8 +62,9 @@ module crw_dat_corr
   logic     [  RowWidth-1:0] ram_row;
 
   crw_ram_1r1w #(
-      .Depth(RamRows),
-      .Width(RowWidth)
+      .Depth      (RamRows),
+      .Width      (RowWidth),
+      .ForceMacros(1'b1)
   ) u_ram (
       .clk      (clk),
       .rd_req_i (ram_read),

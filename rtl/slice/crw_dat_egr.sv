@@ -24,10 +24,9 @@ module crw_dat_egr
 );
 
   // Two data slots ahead of the array cover its two-cycle read at one line
-  // per cycle. The ring has eight rows, so that it maps to register-file
-  // macros, and never holds more than Depth minus the slots.
+  // per cycle, so the ring never holds more than Depth minus the slots
   localparam int unsigned Slots = 2;
-  localparam int unsigned RamRows = 8;
+  localparam int unsigned RamRows = 2 ** $clog2(Depth - Slots);
   localparam int unsigned RowPtrWidth = $clog2(RamRows);
   localparam int unsigned WindowWidth = $clog2(Slots + 1);
   localparam int unsigned HdrWidth = $bits(dat_flit_t) - BeatWidth;
@@ -119,8 +118,9 @@ module crw_dat_egr
   end
 
   crw_ram_1r1w #(
-      .Depth(RamRows),
-      .Width(LineCodeW)
+      .Depth      (RamRows),
+      .Width      (LineCodeW),
+      .ForceMacros(1'b1)
   ) u_ram (
       .clk      (clk),
       .rd_req_i (ram_read),

@@ -148,9 +148,10 @@ module crw_dat_mbuf
   assign wram_wr_idx = index_of(wr_hit);
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_wram
-    crw_ram_rf #(
-        .Depth(Entries),
-        .Width(WriteBeatW)
+    crw_ram_1r1w #(
+        .Depth      (Entries),
+        .Width      (WriteBeatW),
+        .ForceMacros(1'b1)
     ) u_wram (
         .clk      (clk),
         .rd_req_i (wram_rd_req),
@@ -291,9 +292,10 @@ module crw_dat_mbuf
     end
   end
 
-  crw_ram_rf #(
-      .Depth(Entries),
-      .Width(LineWidth)
+  crw_ram_1r1w #(
+      .Depth      (Entries),
+      .Width      (LineWidth),
+      .ForceMacros(1'b1)
   ) u_lram (
       .clk      (clk),
       .rd_req_i (lram_rd_req),

@@ -540,9 +540,10 @@ module crw_mem_rd
       .code_o(line_wr_code)
   );
 
-  crw_ram_rf #(
-      .Depth(Slots),
-      .Width(LineCodeW)
+  crw_ram_1r1w #(
+      .Depth      (Slots),
+      .Width      (LineCodeW),
+      .ForceMacros(1'b1)
   ) u_slot_line (
       .clk      (clk),
       .rd_req_i (look != LookNone),

@@ -32,7 +32,7 @@ module tb_datmem_dat
   localparam int unsigned IbSlotWidth = BeatBytes * IbByteCodeW + 40;
 
   // Egress row layout: per beat, four words of 72 bits as {check, data}
-  localparam int unsigned EgrRows = 8;
+  localparam int unsigned EgrRows = 4;
   localparam int unsigned EgrWords = BeatWidth / WordWidth;
   localparam int unsigned EgrBeatCodeW = EgrWords * CodeWidth;
 
