@@ -761,7 +761,7 @@ class crw_tests;
     string logged_kinds[$];
     int unsigned total;
     int unsigned by_array[string];
-    logged_kinds = '{"u_dat.g_bank", "u_tag.", "u_sf."};
+    logged_kinds = '{"u_dat.u_arr.g_bank", "u_tag.", "u_sf."};
     total = 0;
     crw_ram_fault_pkg::flips_by_array(by_array);
     foreach (by_array[kind]) begin

@@ -127,7 +127,7 @@ package crw_ram_fault_pkg;
   function automatic string kind_of(string path);
     if (has(path, ".u_tag.")) return "tag";
     if (has(path, ".u_sf.")) return "sf";
-    if (has(path, ".u_dat.g_bank")) return "dat";
+    if (has(path, ".u_dat.u_arr.g_bank")) return "dat";
     return "buf";
   endfunction
 

@@ -306,10 +306,10 @@ module tb_datmem_dat
     case (bank_of(
         row
     ))
-      0: u_dut.g_bank[0].u_ram.gen_model.u_model.flip_bit(address, bit_index);
-      1: u_dut.g_bank[1].u_ram.gen_model.u_model.flip_bit(address, bit_index);
-      2: u_dut.g_bank[2].u_ram.gen_model.u_model.flip_bit(address, bit_index);
-      default: u_dut.g_bank[3].u_ram.gen_model.u_model.flip_bit(address, bit_index);
+      0: u_dut.u_arr.g_bank[0].u_ram.gen_model.u_model.flip_bit(address, bit_index);
+      1: u_dut.u_arr.g_bank[1].u_ram.gen_model.u_model.flip_bit(address, bit_index);
+      2: u_dut.u_arr.g_bank[2].u_ram.gen_model.u_model.flip_bit(address, bit_index);
+      default: u_dut.u_arr.g_bank[3].u_ram.gen_model.u_model.flip_bit(address, bit_index);
     endcase
   endtask
 
@@ -372,7 +372,7 @@ module tb_datmem_dat
       byte_index = $urandom_range(2 * BeatBytes - 1);
       if (line != ib_rd_line && line != ib_wr_line && ib_be[line][byte_index] &&
           !ib_flipped[line][byte_index]) begin
-        u_dut.u_ibuf.u_ram.gen_model.u_model.flip_bit(line,
+        u_dut.u_buf.u_ibuf.u_ram.gen_model.u_model.flip_bit(line,
                                                       (byte_index / BeatBytes) * IbSlotWidth + (byte_index % BeatBytes) * IbByteCodeW +
             $urandom_range(
                                                       IbByteCodeW - 1));
@@ -390,17 +390,17 @@ module tb_datmem_dat
     int second;
     bit ue;
     bit beat;
-    index = int'(u_dut.u_egr.window_q) + 1;
-    row   = (int'(u_dut.u_egr.rd_ptr_q) + 1) % EgrRows;
+    index = int'(u_dut.u_buf.u_egr.window_q) + 1;
+    row   = (int'(u_dut.u_buf.u_egr.rd_ptr_q) + 1) % EgrRows;
     if (egr_q[index].flipped) return;
     ue    = chance(50);
     beat  = $urandom_range(1);
     base  = beat * EgrBeatCodeW + $urandom_range(EgrWords - 1) * CodeWidth;
     first = $urandom_range(CodeWidth - 1);
-    u_dut.u_egr.u_ram.gen_model.u_model.flip_bit(row, base + first);
+    u_dut.u_buf.u_egr.u_ram.gen_model.u_model.flip_bit(row, base + first);
     if (ue) begin
       second = (first + 1 + $urandom_range(CodeWidth - 2)) % CodeWidth;
-      u_dut.u_egr.u_ram.gen_model.u_model.flip_bit(row, base + second);
+      u_dut.u_buf.u_egr.u_ram.gen_model.u_model.flip_bit(row, base + second);
       egr_ue_injected++;
     end else begin
       egr_ce_injected++;
@@ -456,7 +456,7 @@ module tb_datmem_dat
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && run_i && !done_o && u_dut.u_err.lost_o) lost_seen++;
+    if (rst_n && run_i && !done_o && u_dut.u_buf.u_err.lost_o) lost_seen++;
   end
 
   // ===========================================================================
@@ -750,7 +750,7 @@ module tb_datmem_dat
       if (egr_free != 4'(EgrDepth - egr_q.size())) begin
         fail($sformatf("egr_free %0d with %0d lines stored", egr_free, egr_q.size()));
       end
-      if (!stopping && egr_flip_pct != 0 && u_dut.u_egr.stored_q >= 2 && chance(egr_flip_pct)) begin
+      if (!stopping && egr_flip_pct != 0 && u_dut.u_buf.u_egr.stored_q >= 2 && chance(egr_flip_pct)) begin
         egress_flip();
       end
       if (egr_push) begin

@@ -1,20 +1,12 @@
 // =============================================================================
-// crw_dat_layout.sv : LLC data unit at layout array sizes
+// crw_dat_buf_layout.sv : Data unit line buffers at layout sizes
 // =============================================================================
 
-module crw_dat_layout
+module crw_dat_buf_layout
   import crw_pkg::*;
 (
     input  logic            clk,
     input  logic            rst_n,
-    input  logic            acc_valid_i,
-    input  dat_acc_t        acc_i,
-    output logic            rd_valid_o,
-    output dat_rd_t         rd_o,
-    output logic            corr_req_o,
-    input  logic            corr_gnt_i,
-    output logic            corr_done_o,
-    output dbid_t           corr_done_trk_o,
     input  logic            ibuf_wr_valid_i,
     input  dbid_t           ibuf_wr_idx_i,
     input  logic            ibuf_wr_beat_i,
@@ -35,23 +27,17 @@ module crw_dat_layout
     input  logic            egr_ready_i,
     output logic            egr_last_o,
     output dbid_t           egr_last_trk_o,
+    input  logic            arr_err_valid_i,
+    input  err_evt_t        arr_err_i,
     output logic            err_valid_o,
     output err_evt_t        err_o
 );
 
-  crw_dat #(
+  crw_dat_buf #(
       .Cfg(CrwCfgLayout)
-  ) u_dat (
+  ) u_dat_buf (
       .clk             (clk),
       .rst_n           (rst_n),
-      .acc_valid_i     (acc_valid_i),
-      .acc_i           (acc_i),
-      .rd_valid_o      (rd_valid_o),
-      .rd_o            (rd_o),
-      .corr_req_o      (corr_req_o),
-      .corr_gnt_i      (corr_gnt_i),
-      .corr_done_o     (corr_done_o),
-      .corr_done_trk_o (corr_done_trk_o),
       .ibuf_wr_valid_i (ibuf_wr_valid_i),
       .ibuf_wr_idx_i   (ibuf_wr_idx_i),
       .ibuf_wr_beat_i  (ibuf_wr_beat_i),
@@ -72,6 +58,8 @@ module crw_dat_layout
       .egr_ready_i     (egr_ready_i),
       .egr_last_o      (egr_last_o),
       .egr_last_trk_o  (egr_last_trk_o),
+      .arr_err_valid_i (arr_err_valid_i),
+      .arr_err_i       (arr_err_i),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o)
   );
