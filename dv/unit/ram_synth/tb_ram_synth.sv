@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_ram_synth.sv : RAM wrappers in their synthesized flop form
+// tb_ram_synth.sv : RAM wrappers in their synthesized form
 // =============================================================================
 
 module tb_ram_synth;
@@ -10,7 +10,10 @@ module tb_ram_synth;
   localparam int unsigned SpWidth = 45;
   localparam int unsigned RfDepth = 20;
   localparam int unsigned RfWidth = 61;
+  localparam int unsigned BankDepth = 1024;
+  localparam int unsigned BankWidth = 579;
   localparam int unsigned SpAddrWidth = $clog2(SpDepth);
+  localparam int unsigned BankAddrWidth = $clog2(BankDepth);
   localparam int unsigned RfAddrWidth = $clog2(RfDepth);
 
   logic  clk = 1'b0;
@@ -66,6 +69,26 @@ module tb_ram_synth;
       .addr_i (sp_addr),
       .wdata_i(sp_wdata),
       .rdata_o(sp_rdata)
+  );
+
+  // Data bank shape at layout size, 12 fakeram7_256x256 without the output register
+  logic                     bank_req;
+  logic                     bank_we;
+  logic [BankAddrWidth-1:0] bank_addr;
+  logic [    BankWidth-1:0] bank_wdata;
+  logic [    BankWidth-1:0] bank_rdata;
+
+  crw_ram_sp #(
+      .Depth    (BankDepth),
+      .Width    (BankWidth),
+      .OutputReg(1'b0)
+  ) u_ram_bank (
+      .clk    (clk),
+      .req_i  (bank_req),
+      .we_i   (bank_we),
+      .addr_i (bank_addr),
+      .wdata_i(bank_wdata),
+      .rdata_o(bank_rdata)
   );
 
   crw_ram_1r1w #(
@@ -125,6 +148,43 @@ module tb_ram_synth;
   endtask
 
   // ===========================================================================
+  // One-port RAM on macros, one-cycle read
+  // ===========================================================================
+
+  // Reads spread over every macro row, and each is compared right after its
+  // clock edge through the row mux
+  task automatic run_ram_sp_macros();
+    logic        [BankWidth-1:0] model      [int unsigned];
+    int unsigned                 reads = 0;
+    int unsigned                 rows_read  [4] = '{default: 0};
+    int                          addr;
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+      addr       = $urandom_range(63) + 256 * $urandom_range(3);
+      bank_req   = ($urandom_range(99) < 70);
+      bank_we    = !model.exists(addr) || ($urandom_range(99) < 40);
+      bank_addr  = BankAddrWidth'(addr);
+      bank_wdata = BankWidth'({random_bits(), random_bits(), random_bits(), random_bits(),
+                               random_bits()});
+      @(posedge clk);
+      #1;
+      if (bank_req && !bank_we) begin
+        reads++;
+        rows_read[addr/256]++;
+        if (bank_rdata !== model[addr])
+          fail($sformatf("bank read %h, model %h", bank_rdata, model[addr]));
+      end
+      if (bank_req && bank_we) model[addr] = bank_wdata;
+    end
+    bank_req = 1'b0;
+    if (reads < Cycles / 8) fail($sformatf("bank ran %0d reads", reads));
+    foreach (rows_read[row]) begin
+      if (rows_read[row] == 0) fail($sformatf("bank read nothing from macro row %0d", row));
+    end
+    $display("ram_sp bank: %0d reads checked", reads);
+  endtask
+
+  // ===========================================================================
   // 1R1W RAM
   // ===========================================================================
 
@@ -174,6 +234,7 @@ module tb_ram_synth;
   initial begin
     sp_req    = 1'b0;
     sp_we     = 1'b0;
+    bank_req  = 1'b0;
     rf_rd_req = 1'b0;
     rf_wr_req = 1'b0;
     rst_n     = 1'b0;
@@ -182,6 +243,7 @@ module tb_ram_synth;
     rst_n = 1'b1;
     case (test)
       "ram_sp_flops":   run_ram_sp();
+      "ram_sp_macros":  run_ram_sp_macros();
       "ram_1r1w_flops": run_ram_1r1w();
       default:          fail($sformatf("unknown test %s", test));
     endcase
