@@ -725,7 +725,10 @@ copies read by majority, 579 bits in all. A correctable error is corrected on
 delivery and the corrected line is written back through slot B. An
 uncorrectable error poisons the delivered data and writes the line back
 poisoned, so it is logged once. The read result leaves the array three cycles
-after the access (RAM, output register, correction). Every slot A read
+after the access (RAM, output register, correction). The banks are built
+without the output register of their wrapper, so the macro's own output
+register gives the first cycle, and one output register after the bank mux
+serves all four banks. Every slot A read
 carries the line address with it (``dat_acc_t.line``), which is the pass
 address for a hit and the tag unit's victim address for a victim, set/way,
 flush or scrub read, so the error event holds the address as well as the set
@@ -829,7 +832,7 @@ unless R stalls. A fill that cannot be offered at once is offered from the
 read buffer after its last beat is written.
 
 The line address of each read slot is held under SECDED(49,42) in a 32 x 49
-register file (``crw_ram_rf``), which gives the address two cycles after it
+register file (``crw_ram_1r1w`` held on macros), which gives the address two cycles after it
 is asked for. The file has one read per cycle, given in this order: a
 read-buffer read looks up its slot, so that a buffer error carries the line
 address, then a response error waiting for its address, then a slot waiting
@@ -1374,6 +1377,13 @@ Signal                  Dir  Type           Description
 ``err_o``               out  err_evt_t      Error event record
 ======================  ===  =============  =================================================
 
+The unit is built from two parts that are placed and routed apart. The
+array part (``crw_dat_arr``) holds the four banks, the row encoders and
+decoder, the correction queue and the array error event. The buffer part
+(``crw_dat_buf``) holds the ingress buffer, the egress FIFO and the error
+lane, which takes the array's registered event. ``crw_dat`` only connects the
+two, and its ports are those of the parts.
+
 A write of beat 0 of a new WriteData clears the byte enables of the other
 beat of that buffer line. A push into an empty egress FIFO presents its first
 beat in the same cycle.
@@ -1509,10 +1519,10 @@ crw_ecc_pkg         none                                  Check width and column
 crw_rst_sync        none                                  Reset synchronizer, two flops,
                                                           asynchronous assertion, output
                                                           gated with the raw input
-crw_ram_sp          Depth, Width                          One-port RAM, two-cycle read
-crw_ram_1r1w        Depth, Width                          1R1W RAM with bit mask, two-cycle read
-crw_ram_rf          Depth, Width                          1R1W register file with bit mask on
-                                                          macros at any size, two-cycle read
+crw_ram_sp          Depth, Width, OutputReg               One-port RAM, two-cycle read, or one
+                                                          cycle without the output register
+crw_ram_1r1w        Depth, Width, ForceMacros             1R1W RAM with bit mask, two-cycle read,
+                                                          on macros at any size with ForceMacros
 crw_ram_flop        data_t, Depth, ReadPorts              Flop RAM, one write port and ReadPorts
                                                           combinational reads
 ==================  ====================================  ==========================================
@@ -1521,14 +1531,17 @@ crw_ram_flop        data_t, Depth, ReadPorts              Flop RAM, one write po
 7 RAMs and macro tiling
 =======================
 
-Every array sits behind one of four wrappers. ``crw_ram_sp`` is one-port and
+Every array sits behind one of three wrappers. ``crw_ram_sp`` is one-port and
 maps onto ASAP7 fakeram7 macros (no write mask), and ``crw_ram_1r1w`` maps
 onto fakeregfile macros (one read and one write port, bit mask). An array of
-4,096 bits or fewer is built from flops in either wrapper. ``crw_ram_rf`` has
-the ports and timing of ``crw_ram_1r1w`` but always maps onto
-fakeregfile_32x46 macros (fakeregfile_64x64 past 32 rows), for the shallow
-line stores of the merge buffer and the memory read slot table, whose flop
-build would be mostly read mux. ``crw_ram_flop``
+4,096 bits or fewer is built from flops in either wrapper. ``ForceMacros``
+keeps a ``crw_ram_1r1w`` array on macros at any size. It is set for the
+shallow line stores of the merge buffer, the egress FIFO and the correction
+queue and for the memory read slot table, whose flop build would be mostly
+read mux. ``OutputReg`` cleared leaves out the output register of a
+``crw_ram_sp``, so the read is one cycle, taken from the register inside the
+macro through the row mux. The data banks are built this way and share one
+output register after the bank mux. ``crw_ram_flop``
 holds a shallow array that must be read in the cycle it is addressed. It keeps
 its entries in a packed array of flops with one write enable per entry, so the
 reader builds no memory and the flow's memory limit does not apply to it.
@@ -1563,24 +1576,24 @@ Array                  Wrapper       Full size      Full macro           Tiles  
 LLC tags               crw_ram_sp    2048 x 736     fakeram7_256x256     24     fakeram7_256x256    4
 Data, each of 4 banks  crw_ram_sp    8192 x 579     fakeram7_2048x39     60     fakeram7_256x256    12
 Ingress line buffer    crw_ram_1r1w  48 x 912       fakeregfile_64x64    15     fakeregfile_64x64   15
-Egress FIFO            crw_ram_1r1w  8 x 576        fakeregfile_32x46    13     fakeregfile_32x46   13
-Correction queue       crw_ram_1r1w  8 x 579        fakeregfile_32x46    13     fakeregfile_32x46   13
+Egress FIFO            crw_ram_1r1w  4 x 576        fakeregfile_32x46    13     fakeregfile_32x46   13
+Correction queue       crw_ram_1r1w  4 x 579        fakeregfile_32x46    13     fakeregfile_32x46   13
 Tag error queue        crw_ram_1r1w  8 x 699        fakeregfile_32x46    16     fakeregfile_32x46   17
 Filter error queue     crw_ram_1r1w  8 x 652        fakeregfile_32x46    15     fakeregfile_32x46   16
 Memory read buffer     crw_ram_1r1w  2 of 32 x 288  fakeregfile_32x46    14     fakeregfile_32x46   14
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
-Memory slot table      crw_ram_rf    32 x 49        fakeregfile_32x46    2      fakeregfile_32x46   2
-Merge WriteData, two   crw_ram_rf    4 x 288        fakeregfile_32x46    14     fakeregfile_32x46   14
-Merge lines            crw_ram_rf    4 x 512        fakeregfile_32x46    12     fakeregfile_32x46   12
+Memory slot table      crw_ram_1r1w  32 x 49        fakeregfile_64x64    1      fakeregfile_64x64   1
+Merge WriteData, two   crw_ram_1r1w  4 x 288        fakeregfile_32x46    14     fakeregfile_32x46   14
+Merge lines            crw_ram_1r1w  4 x 512        fakeregfile_32x46    12     fakeregfile_32x46   12
 Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice therefore holds 314 SRAM macros and 127 register-file macros, and
-the layout slice holds 56 SRAM macros and 129 register-file macros. At layout
-size a tag error record is 747 bits and a filter record 712. The egress,
-correction and error record arrays have eight rows although they never hold
-more than four, because an array of 4,096 bits or fewer would be built from
-flops. The fakeram7 macros give about
+A full slice therefore holds 314 SRAM macros and 126 register-file macros, and
+the layout slice holds 56 SRAM macros and 128 register-file macros. At layout
+size a tag error record is 747 bits and a filter record 712. The error record
+arrays have eight rows although they never hold more than four, because they
+are not built with ``ForceMacros`` and an array of 4,096 bits or fewer would
+be built from flops. The fakeram7 macros give about
 220 ps access and a 157 ps minimum period in their timing models, so one
 operation per cycle leaves most of the 2,500 ps cycle to the output register
 and the logic behind it.
@@ -1759,8 +1772,8 @@ this tracker, so its paths between the tracker and the pipe are not timed.
 The largest single part is the victim pool, which compares the lines of its
 four trackers with the 56 CAM nodes in every cycle.
 
-The table above predates the data unit's line arrays (section 5.6). Section
-8.7 gives the data unit alone before and after them.
+The table above predates the data unit's line arrays (section 5.6) and its
+split into two layout units. Section 8.7 gives those units alone.
 
 The memory master and the merge buffer were later synthesized on their own at
 layout size from their wrappers (``make synth PNR_UNIT=mem`` and
@@ -1786,6 +1799,15 @@ select through the write-buffer decoder to the W data port. The merge buffer
 meets it with 1,079.0 ps to spare (1,115.9 ps before), on the path from the
 CompData tracker input through the entry match to the CompData line.
 
+Both were synthesized again after their register files moved from
+``crw_ram_rf`` to ``crw_ram_1r1w`` with ``ForceMacros``, with the same make
+targets. The merge buffer gave the same 19,550 cells, 26 fakeregfile_32x46
+and 1,079.0 ps. The memory master gave 38,226 cells and 942.7 ps on the same
+path, with 27 fakeregfile_32x46 and one fakeregfile_64x64, because the slot
+table now takes the one macro of the smallest footprint. That tree also holds
+the memory master changes made after the figures above, so the cell counts
+are not compared.
+
 8.5 Place and route of one unit
 -------------------------------
 
@@ -1803,8 +1825,11 @@ tag        crw_tag_layout         crw_tag, its tag RAM (4 fakeram7_256x256),
                                   victim choice and error queue
 pipe       crw_pipe_layout        crw_pipe with its decoders, coherence
                                   logic, header store and write queue
-dat        crw_dat_layout         crw_dat with its four banks (48
-                                  fakeram7_256x256) and line buffers
+dat_arr    crw_dat_arr_layout     crw_dat_arr, the four data banks (48
+                                  fakeram7_256x256), row codecs and
+                                  correction queue
+dat_buf    crw_dat_buf_layout     crw_dat_buf, the ingress buffer, egress
+                                  FIFO and data error lane
 sf         crw_sf_layout          crw_sf, its filter RAM (4
                                   fakeram7_256x256) and error queue
 mem        crw_mem_layout         crw_mem, its read and write engines,
@@ -1879,6 +1904,12 @@ The tag unit synthesizes to 37,444 cells on its own, against the 24,482 of the
 slice run in section 8.4, which was made on an older tree. It is under the
 40,000-cell limit of one run.
 
+On the tree of the data unit split, ``make synth PNR_UNIT=tag`` gives 29,913
+cells, 8,668 of them in the error queue, with 4 fakeram7_256x256 and 17
+fakeregfile_32x46. The unit meets 2,500 ps at WC before placement with
+921.8 ps to spare, on a path inside the error queue from its read pipeline to
+its row count.
+
 The worst hold path runs from a P4 register into ``wd_in`` of the tag RAM,
 and every endpoint that the hold repair listed was a RAM write-data pin. The
 macros' clock pins sit on a leaf net with a 550 ps slew at BC, so
@@ -1890,34 +1921,47 @@ incremental reroute.
 8.7 Data unit synthesis
 -----------------------
 
-The data unit was synthesized alone at layout sizes and timed before
-placement with ``PNR_UNIT=dat NUM_CORES=2 bash syn/run_flow.sh sta <folder>``
-(no make target runs this step for a unit), once on the tree before the line
-arrays and once after. Both netlists meet 2,500 ps at WC with no failing
-endpoint, as written and after floorplan-stage sizing. The worst path of both
-runs goes from the input ``corr_gnt_i`` to the address pins of the bank
-macros, whose input delay is 20% of the period. Worst slack is 233 ps before
-and 275 ps after. The cells by sub-unit are given in the following table.
+The data unit is laid out as two units, the array part ``crw_dat_arr`` and the
+buffer part ``crw_dat_buf`` (section 6.3). Each was synthesized alone at layout
+sizes and timed before placement with ``make synth PNR_UNIT=dat_arr`` and
+``make synth PNR_UNIT=dat_buf`` (``NUM_CORES=2``). The results are given in the
+following table. Both meet 2,500 ps at WC with no failing endpoint, as written
+and after floorplan-stage sizing, with the same worst slack.
 
-=======================  =======  =======  ==========================================
-Sub-unit                 Before   After    Macros after
-=======================  =======  =======  ==========================================
-Egress FIFO              26,023   18,406   13 fakeregfile_32x46
-Ingress buffer           23,759    7,179   15 fakeregfile_64x64 (13 before)
-Correction queue         11,281    5,629   13 fakeregfile_32x46
-Correction encoder       --        1,618
-Error lane               --        2,455
-Four banks               20,184   20,184   48 fakeram7_256x256
-Array encoder             1,610    1,618
-Array decoder             3,519    3,568
-Unit top                  6,089    6,220
-Total                    92,465   66,877   48 fakeram7_256x256, 41 fakeregfile
-=======================  =======  =======  ==========================================
+========  =======  ======================================  ==========  ==================================
+Unit      Cells    Macros                                  WC slack    Worst path
+========  =======  ======================================  ==========  ==================================
+dat_arr   22,171   48 fakeram7_256x256, 13                 +274.6 ps   ``corr_gnt_i`` to the address
+                   fakeregfile_32x46                                   pins of the bank macros
+dat_buf   27,646   15 fakeregfile_64x64, 13                +839.9 ps   ``ibuf_wr_beat_i`` to the write
+                   fakeregfile_32x46                                   mask pins of the ingress RAM
+========  =======  ======================================  ==========  ==================================
 
-Every sub-unit is under the 40,000 cells of section 8.4, but the unit as a
-whole is not. The four bank wrappers keep an output register and a row mux
-of 579 bits each, and the egress still holds its two line slots, its
-decoders and its header FIFO in logic (10,587 cells in the module itself).
+Both worst paths start at an input port, whose delay is 20% of the period.
+The cells by sub-unit are given in the following table, against the data unit
+synthesized whole before the split (``PNR_UNIT=dat``, 66,877 cells).
+
+=======================  =======  =======
+Sub-unit                 Whole    Split
+=======================  =======  =======
+Four banks               20,184    5,792
+Array encoder             1,618    1,613
+Array decoder             3,568    3,688
+Correction encoder        1,618    1,613
+Correction queue          5,629    5,101
+Array part, own logic     --       4,364
+Egress FIFO              18,406   18,074
+Ingress buffer            7,179    7,085
+Error lane                2,455    2,487
+Unit top                  6,220    --
+Total                    66,877   49,817
+=======================  =======  =======
+
+The banks were cut from 5,046 to 1,448 cells each. Each bank wrapper used to
+register its 579-bit row after a binary row mux, although the macro's own
+output is already registered. The banks now leave out that register and share
+one after the bank mux, and both muxes take one-hot selects, so they map to
+and-or cells.
 
 The filter unit was synthesized alone in the same way, after its error queue
 moved into a register-file ring, on a tree that differed from the final one
@@ -1926,6 +1970,13 @@ register. It takes 34,628 cells, 26,100 of them in crw_sf itself and 7,500 in
 the error queue (16 fakeregfile_32x46), against 41,808 and 16,227 in the older
 slice run of section 8.4. It meets 2,500 ps at WC with 1,323 ps to spare, on a
 path from the P5 update register to the victim outputs.
+
+With ``make synth PNR_UNIT=sf`` on the tree of the data unit split, after the
+wrapper took the two hand-off ports that crw_sf had gained, the filter unit
+takes 32,882 cells, 24,389 of them in crw_sf itself and 7,465 in the error
+queue, with 4 fakeram7_256x256 and 16 fakeregfile_32x46. It meets 2,500 ps at
+WC with 941.8 ps to spare, on a path inside the error queue from its read
+pipeline to its row count.
 
 ==============
 9 I/O bridges
