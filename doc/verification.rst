@@ -595,6 +595,10 @@ lines that their faults followed when the tracker was split into its entries
 and victim pool. Those five rows were run again on the split tracker
 (``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40``), and each is
 killed by the test named.
+The ten rows on the data unit, the memory master and the RAM wrappers (4, 7,
+8, 10, 13, 18, 20, 23, 29 and 30) were run again in the same way after the
+data unit split and the RAM wrapper merge, with rows 13, 18, 20 and 23 on the
+lines their text moved to, and each is killed by the test named.
 
 ====  ==================================  ========  ======================  ========================
 ID    Location                            Kind      Test                    Result
