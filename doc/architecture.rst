@@ -919,18 +919,18 @@ fit the cell and timing budgets (section 8.4). Four entries are kept, because
 an atomic makes three passes and so cannot reach the pass rate with any number
 of entries. The storage is given in the following table.
 
-==================  ===========  ===================  ==========================================
-Storage             Wrapper      Rows x bits          Contents
-==================  ===========  ===================  ==========================================
-WriteData files     crw_ram_rf   2 of 4 x 288         One file per WriteData beat, each row
-                                                      the beat with its 32 byte enables
-Line file           crw_ram_rf   4 x 512              Old line, then the result
-Hold register       flops        1 x 512              An ingress old line that meets an
-                                                      egress claim in the same cycle
-Entry fields        flops        per entry            Tracker, request fields, valid and state
-                                                      flags, beats received, poison, 64-bit
-                                                      CompData value
-==================  ===========  ===================  ==========================================
+==================  ============  ===================  ==========================================
+Storage             Wrapper       Rows x bits          Contents
+==================  ============  ===================  ==========================================
+WriteData files     crw_ram_1r1w  2 of 4 x 288         One file per WriteData beat, each row
+                                                       the beat with its 32 byte enables
+Line file           crw_ram_1r1w  4 x 512              Old line, then the result
+Hold register       flops         1 x 512              An ingress old line that meets an
+                                                       egress claim in the same cycle
+Entry fields        flops         per entry            Tracker, request fields, valid and state
+                                                       flags, beats received, poison, 64-bit
+                                                       CompData value
+==================  ============  ===================  ==========================================
 
 An old line arrives in cycle a, as an egress claim or as the ingress line read
 two cycles earlier. The line file's write port serves the egress claim first,
