@@ -1472,22 +1472,22 @@ The maintenance unit holds the reset-time walk, which takes
 scrubber. It has the type parameter ``mnt_req_t``. Its ports are given in the
 following table.
 
-======================  ===  ==========  =============================================
-Signal                  Dir  Type        Description
-======================  ===  ==========  =============================================
-``slice_id_i``          in   logic [2:0] Slice number
-``ras_ctl_i``           in   ras_ctl_t   Command, range, set/way and scrubber fields
-``init_valid_o``        out  logic       Walk writes one filter set this cycle
-``init_tag_valid_o``    out  logic       The same set is an LLC set and is written
-``init_set_o``          out  sf_set_t    Set being written
-``init_done_o``         out  logic       Walk complete, held until reset
-``req_valid_o``         out  logic       A victim-pool tracker is wanted
-``req_o``               out  mnt_req_t   {kind, addr, way} of its pass
-``req_ready_i``         in   logic       The tracker is allocated this cycle
-``live_i``              in   logic       A tracker of the command is live
-``busy_o``              out  logic       A command is running in this slice
-``done_o``              out  logic       The command has ended, one pulse
-======================  ===  ==========  =============================================
+======================  ===  ============  =============================================
+Signal                  Dir  Type          Description
+======================  ===  ============  =============================================
+``slice_id_i``          in   logic [2:0]   Slice number
+``ras_ctl_i``           in   ras_ctl_t     Command, range, set/way and scrubber fields
+``init_valid_o``        out  logic         Walk writes one filter set this cycle
+``init_tag_valid_o``    out  logic         The same set is an LLC set and is written
+``init_set_o``          out  sf_set_t      Set being written
+``init_done_o``         out  logic         Walk complete, held until reset
+``req_valid_o``         out  logic         A victim-pool tracker is wanted
+``req_o``               out  mnt_req_t     {kind, addr, way} of its pass
+``req_ready_i``         in   logic         The tracker is allocated this cycle
+``live_i``              in   logic         A tracker of the command is live
+``busy_o``              out  logic         A command is running in this slice
+``done_o``              out  logic         The command has ended, one pulse
+======================  ===  ============  =============================================
 
 The tracker gains the matching ports ``mnt_valid_i``, ``mnt_req_i``,
 ``mnt_ready_o`` and ``mnt_live_o``. The tag unit takes a forced way
