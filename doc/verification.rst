@@ -309,9 +309,12 @@ SnpTimeout          64     Longer than the proof depths, so no snoop times out a
 ==================  =====  ================================================================
 
 Every RAM wrapper is read with ``SYNTHESIS`` defined, which builds arrays of at
-most 4,096 bits in flops inside the wrapper. The ingress line buffer (six lines
-of two coded beats) is larger and maps to 19 ``fakeregfile_32x46`` macros,
-which the proofs read as the flop model ``fv_fakeregfile_32x46.sv``. The
+most 4,096 bits in flops inside the wrapper unless ``ForceMacros`` is set. The
+ingress line buffer (six lines of two coded beats) is larger and maps to
+``fakeregfile_32x46`` macros, and so do the egress FIFO, the correction queue
+and the merge buffer files, which are held on macros. The memory slot table
+maps to one ``fakeregfile_64x64``. The proofs read the macros as the flop
+models ``fv_fakeregfile_32x46.sv`` and ``fv_fakeregfile_64x64.sv``. The
 harness drives ``part_cfg_i`` at reset values (every way, allocation on fill
 and on eviction) and ``ras_ctl_i`` at 0, so the scrubber and the maintenance
 commands are off.
