@@ -1841,9 +1841,9 @@ trk_state  crw_trk_state_layout   the 48 tracker entries
 trk_vic    crw_trk_vic_layout     the victim pool and maintenance intake
 =========  =====================  ========================================
 
-The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the
-reset-from-X step. Its ports add up to 5,738 bits, against 386 for the tag
-unit, and the flow has not been run on it, so whether the pins fit the edge
+Only the tag unit has a gate-level testbench, so ``make pnr`` of any other
+unit fails at the reset-from-X step. The pipe's ports add up to 5,738 bits,
+against 386 for the tag unit, and the flow has not been run on it, so whether the pins fit the edge
 of a die at the config's utilization is not known.
 
 After the flow, ``syn/pnr_check.tcl`` loads the final database with the
