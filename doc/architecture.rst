@@ -1728,6 +1728,11 @@ crw_sf splits into its error queue (16,227 cells) and the rest (25,581). crw_snp
 (40,287 cells) is past the limit as a single module, so it must be split in
 the RTL before it can be routed.
 
+The data unit is taken as two units, the array part (``PNR_UNIT=dat_arr``,
+the banks, row codecs and correction queue) and the buffer part
+(``PNR_UNIT=dat_buf``, the ingress buffer, egress FIFO and error lane), which
+section 8.7 gives at 22,171 and 27,646 cells.
+
 The tracker is split into its entries (crw_trk_state), its victim pool
 (crw_trk_vic) and the rest of crw_trk, which holds the CAM, the allocation, the
 CompAck-wait entries, the request table and the issue and RSP stages. The
