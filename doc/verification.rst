@@ -309,9 +309,12 @@ SnpTimeout          64     Longer than the proof depths, so no snoop times out a
 ==================  =====  ================================================================
 
 Every RAM wrapper is read with ``SYNTHESIS`` defined, which builds arrays of at
-most 4,096 bits in flops inside the wrapper. The ingress line buffer (six lines
-of two coded beats) is larger and maps to 19 ``fakeregfile_32x46`` macros,
-which the proofs read as the flop model ``fv_fakeregfile_32x46.sv``. The
+most 4,096 bits in flops inside the wrapper unless ``ForceMacros`` is set. The
+ingress line buffer (six lines of two coded beats) is larger and maps to
+``fakeregfile_32x46`` macros, and so do the egress FIFO, the correction queue
+and the merge buffer files, which are held on macros. The memory slot table
+maps to one ``fakeregfile_64x64``. The proofs read the macros as the flop
+models ``fv_fakeregfile_32x46.sv`` and ``fv_fakeregfile_64x64.sv``. The
 harness drives ``part_cfg_i`` at reset values (every way, allocation on fill
 and on eviction) and ``ras_ctl_i`` at 0, so the scrubber and the maintenance
 commands are off.
@@ -608,6 +611,10 @@ four units, and rows 44 and 45 are the request table's draw (section 4.2).
 The seven tracker rows were run on the tree of that split
 (``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40 44 45``, 119 s of
 wall-clock time), and each is killed by the test named.
+The ten rows on the data unit, the memory master and the RAM wrappers (4, 7,
+8, 10, 13, 18, 20, 23, 29 and 30) were run again in the same way after the
+data unit split and the RAM wrapper merge, with rows 13, 18, 20 and 23 on the
+lines their text moved to, and each is killed by the test named.
 
 ====  ==================================  ========  ======================  ========================
 ID    Location                            Kind      Test                    Result
