@@ -25,11 +25,8 @@ module crw_io
   localparam int unsigned PerSlice = Cfg.TrkIo / Cfg.NumIo;
   localparam int unsigned IssueSlots = Cfg.NumSlices * PerSlice;
   localparam int unsigned IssueWidth = $clog2(IssueSlots);
-  localparam int unsigned EntryWidth = $clog2(IssueSlots);
-  localparam int unsigned SlotWidth = $clog2(IssueSlots);
   localparam int unsigned AxDepth = 8;
   localparam int unsigned BurstWidth = $clog2(AxDepth);
-  localparam int unsigned CtxWidth = (EntryWidth > SlotWidth) ? EntryWidth : SlotWidth;
   localparam int unsigned CreditWidth = 5;
   localparam int unsigned RspDepth = 4;
   localparam int unsigned DatDepth = 8;
@@ -38,7 +35,8 @@ module crw_io
 
   typedef logic [IssueWidth-1:0] issue_t;
   typedef logic [$clog2(Cfg.NumSlices)-1:0] slice_t;
-  typedef logic [CtxWidth-1:0] ctx_t;
+  typedef logic [IssueWidth-1:0] entry_t;
+  typedef logic [BurstWidth-1:0] burst_idx_t;
 
   issue_t                         rsp_slot;
   issue_t                         dat_slot;
@@ -52,33 +50,36 @@ module crw_io
   // Read and write halves
   // ===========================================================================
 
-  logic       [Cfg.NumSlices-1:0] rd_head_valid;
-  line_addr_t                     rd_head_line     [Cfg.NumSlices];
-  logic       [   EntryWidth-1:0] rd_head_entry    [Cfg.NumSlices];
+  logic                           rd_push;
+  entry_t                         rd_push_entry;
+  line_addr_t                     rd_push_line;
+  line_addr_t                     rd_entry_line    [IssueSlots];
   logic                           rd_take;
   logic                           fill_valid;
   logic                           fail_valid;
-  logic       [   EntryWidth-1:0] fill_entry;
-  logic       [   EntryWidth-1:0] fail_entry;
+  entry_t                         fill_entry;
+  entry_t                         fail_entry;
 
-  logic       [Cfg.NumSlices-1:0] wr_head_ready;
-  line_addr_t                     wr_head_line     [Cfg.NumSlices];
-  logic       [    SlotWidth-1:0] wr_head_slot     [Cfg.NumSlices];
-  logic       [   BurstWidth-1:0] wr_head_burst    [Cfg.NumSlices];
-  logic       [Cfg.NumSlices-1:0] wr_head_full;
+  logic                           wr_push;
+  entry_t                         wr_push_slot;
+  line_addr_t                     wr_push_line;
+  line_addr_t                     wr_slot_line     [IssueSlots];
+  burst_idx_t                     wr_slot_burst    [IssueSlots];
+  logic       [   IssueSlots-1:0] wr_slot_full;
+  logic       [   IssueSlots-1:0] wr_slot_hold;
   logic                           wr_take;
   logic                           comp_valid;
-  logic       [   BurstWidth-1:0] comp_burst;
+  burst_idx_t                     comp_burst;
   logic                           comp_err;
   logic                           drop_valid;
   logic                           dbid_valid;
-  logic       [    SlotWidth-1:0] dbid_slot;
+  entry_t                         dbid_slot;
   logic                           dat_credit_avail;
   logic                           dat_take;
   logic                           wdata_valid;
   dat_flit_t                      wdata;
-  slice_t                         rd_slice;
-  slice_t                         wr_slice;
+  entry_t                         rd_entry;
+  entry_t                         wr_entry;
 
   crw_io_rd #(
       .Cfg     (Cfg),
@@ -93,11 +94,12 @@ module crw_io
       .r_valid_o    (axi_rsp_o.r_valid),
       .r_o          (axi_rsp_o.r),
       .r_ready_i    (axi_req_i.r_ready),
-      .head_valid_o (rd_head_valid),
-      .head_line_o  (rd_head_line),
-      .head_entry_o (rd_head_entry),
+      .push_valid_o (rd_push),
+      .push_entry_o (rd_push_entry),
+      .push_line_o  (rd_push_line),
+      .entry_line_o (rd_entry_line),
       .take_valid_i (rd_take),
-      .take_slice_i (rd_slice),
+      .take_entry_i (rd_entry),
       .fill_valid_i (fill_valid),
       .fill_entry_i (fill_entry),
       .fill_beat_i  (port_i.dat.beat),
@@ -124,13 +126,15 @@ module crw_io
       .b_valid_o   (axi_rsp_o.b_valid),
       .b_o         (axi_rsp_o.b),
       .b_ready_i   (axi_req_i.b_ready),
-      .head_ready_o(wr_head_ready),
-      .head_line_o (wr_head_line),
-      .head_slot_o (wr_head_slot),
-      .head_burst_o(wr_head_burst),
-      .head_full_o (wr_head_full),
+      .push_valid_o(wr_push),
+      .push_slot_o (wr_push_slot),
+      .push_line_o (wr_push_line),
+      .slot_line_o (wr_slot_line),
+      .slot_burst_o(wr_slot_burst),
+      .slot_full_o (wr_slot_full),
+      .slot_hold_o (wr_slot_hold),
       .take_valid_i(wr_take),
-      .take_slice_i(wr_slice),
+      .take_slot_i (wr_entry),
       .comp_valid_i(comp_valid),
       .comp_burst_i(comp_burst),
       .comp_err_i  (comp_err),
@@ -159,53 +163,126 @@ module crw_io
   logic       [   IssueSlots-1:0] slot_dbid_q;
   logic       [   IssueSlots-1:0] slot_fwd_data_q;
   logic       [   IssueSlots-1:0] slot_fwd_comp_q;
-  ctx_t                           slot_ctx_q       [IssueSlots];
-  logic       [   BurstWidth-1:0] slot_burst_q     [IssueSlots];
+  entry_t                         slot_ctx_q       [IssueSlots];
+  burst_idx_t                     slot_burst_q     [IssueSlots];
   logic       [   IssueSlots-1:0] slot_free_set;
 
   logic       [Cfg.NumSlices-1:0] slice_room;
   logic       [Cfg.NumSlices-1:0] slice_pick;
-  logic       [Cfg.NumSlices-1:0] rd_clash;
-  logic       [Cfg.NumSlices-1:0] wr_clash;
+  logic       [Cfg.NumSlices-1:0] rd_ready;
+  logic       [Cfg.NumSlices-1:0] wr_ready;
+  entry_t                         rd_pick          [Cfg.NumSlices];
+  entry_t                         wr_pick          [Cfg.NumSlices];
   logic       [Cfg.NumSlices-1:0] rd_open;
   logic       [Cfg.NumSlices-1:0] wr_open;
   logic       [Cfg.NumSlices-1:0] rd_grant_unused;
   logic       [Cfg.NumSlices-1:0] wr_grant_unused;
+  logic                           rd_push_wait;
+  logic                           wr_push_wait;
+  issue_t                         rd_push_wait_slot;
+  issue_t                         wr_push_wait_slot;
   logic                           rd_any;
   logic                           wr_any;
   logic                           req_credit_avail;
   logic                           rd_first_q;
   logic                           issue;
   logic                           issue_read;
+  slice_t                         rd_slice;
+  slice_t                         wr_slice;
   slice_t                         issue_slice;
   issue_t                         issue_slot;
   line_addr_t                     issue_line;
 
-  // Room and line clashes of each slice's oldest read and write line
+  // A pushed line waits when its slice already has a request for it that is not ending now
+  function automatic logic line_busy(line_addr_t line, logic [IssueSlots-1:0] valid,
+                                     line_addr_t lines[IssueSlots], output issue_t slot);
+    slice_t slice;
+    logic   busy;
+    slice = slice_t'(slice_hash({line, LineOffWidth'(0)}));
+    busy  = 1'b0;
+    slot  = '0;
+    for (int index = 0; index < PerSlice; index++) begin
+      issue_t candidate;
+      candidate = issue_t'(slice * PerSlice + index);
+      if (valid[candidate] && (lines[candidate] == line)) begin
+        busy = 1'b1;
+        slot = candidate;
+      end
+    end
+    return busy;
+  endfunction
+
+  always_comb begin
+    rd_push_wait = line_busy(rd_push_line, slot_valid_q & ~slot_free_set, slot_line_q,
+                             rd_push_wait_slot);
+    wr_push_wait = line_busy(wr_push_line, slot_valid_q & ~slot_free_set, slot_line_q,
+                             wr_push_wait_slot);
+  end
+
+  crw_io_queue #(
+      .Entries(IssueSlots),
+      .Queues (Cfg.NumSlices),
+      .Slots  (IssueSlots)
+  ) u_rd_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid_i    (rd_push),
+      .push_queue_i    (slice_t'(slice_hash({rd_push_line, LineOffWidth'(0)}))),
+      .push_entry_i    (rd_push_entry),
+      .push_line_i     (rd_push_line),
+      .push_wait_i     (rd_push_wait),
+      .push_wait_slot_i(rd_push_wait_slot),
+      .entry_line_i    (rd_entry_line),
+      .hold_i          ('0),
+      .issue_valid_i   (issue),
+      .issue_line_i    (issue_line),
+      .issue_slot_i    (issue_slot),
+      .free_i          (slot_free_set),
+      .pick_valid_o    (rd_ready),
+      .pick_entry_o    (rd_pick),
+      .pop_valid_i     (rd_take),
+      .pop_queue_i     (rd_slice)
+  );
+
+  crw_io_queue #(
+      .Entries(IssueSlots),
+      .Queues (Cfg.NumSlices),
+      .Slots  (IssueSlots)
+  ) u_wr_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push_valid_i    (wr_push),
+      .push_queue_i    (slice_t'(slice_hash({wr_push_line, LineOffWidth'(0)}))),
+      .push_entry_i    (wr_push_slot),
+      .push_line_i     (wr_push_line),
+      .push_wait_i     (wr_push_wait),
+      .push_wait_slot_i(wr_push_wait_slot),
+      .entry_line_i    (wr_slot_line),
+      .hold_i          (wr_slot_hold),
+      .issue_valid_i   (issue),
+      .issue_line_i    (issue_line),
+      .issue_slot_i    (issue_slot),
+      .free_i          (slot_free_set),
+      .pick_valid_o    (wr_ready),
+      .pick_entry_o    (wr_pick),
+      .pop_valid_i     (wr_take),
+      .pop_queue_i     (wr_slice)
+  );
+
+  // Free slot of each slice
   always_comb begin
     for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
       slice_room[slice] = 1'b0;
       slice_pick[slice] = 1'b0;
-      rd_clash[slice]   = 1'b0;
-      wr_clash[slice]   = 1'b0;
       for (int index = PerSlice - 1; index >= 0; index--) begin
-        issue_t slot;
-        slot = issue_t'(slice * PerSlice + index);
-        if (!slot_valid_q[slot]) begin
+        if (!slot_valid_q[slice*PerSlice+index]) begin
           slice_room[slice] = 1'b1;
           slice_pick[slice] = index[0];
-        end else begin
-          if (slot_line_q[slot] == rd_head_line[slice]) begin
-            rd_clash[slice] = 1'b1;
-          end
-          if (slot_line_q[slot] == wr_head_line[slice]) begin
-            wr_clash[slice] = 1'b1;
-          end
         end
       end
     end
-    rd_open = rd_head_valid & slice_room & ~rd_clash;
-    wr_open = wr_head_ready & slice_room & ~wr_clash;
+    rd_open = rd_ready & slice_room;
+    wr_open = wr_ready & slice_room;
   end
 
   // Round robin over the slices on each side
@@ -234,13 +311,15 @@ module crw_io
   );
 
   // Reads and writes alternate when both can go
+  assign rd_entry    = rd_pick[rd_slice];
+  assign wr_entry    = wr_pick[wr_slice];
   assign issue_read  = rd_any && (!wr_any || rd_first_q);
   assign issue       = req_credit_avail && (rd_any || wr_any);
   assign rd_take     = issue && issue_read;
   assign wr_take     = issue && !issue_read;
   assign issue_slice = issue_read ? rd_slice : wr_slice;
   assign issue_slot  = {issue_slice, slice_pick[issue_slice]};
-  assign issue_line  = issue_read ? rd_head_line[rd_slice] : wr_head_line[wr_slice];
+  assign issue_line  = issue_read ? rd_entry_line[rd_entry] : wr_slot_line[wr_entry];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,11 +353,10 @@ module crw_io
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      slot_line_q[issue_slot] <= issue_line;
+      slot_line_q[issue_slot]  <= issue_line;
       slot_write_q[issue_slot] <= !issue_read;
-      slot_ctx_q[issue_slot]   <= issue_read ? ctx_t'(rd_head_entry[rd_slice]) :
-          ctx_t'(wr_head_slot[wr_slice]);
-      slot_burst_q[issue_slot] <= wr_head_burst[wr_slice];
+      slot_ctx_q[issue_slot]   <= issue_read ? rd_entry : wr_entry;
+      slot_burst_q[issue_slot] <= wr_slot_burst[wr_entry];
     end
   end
 
@@ -300,7 +378,7 @@ module crw_io
   always_ff @(posedge clk) begin
     if (issue) begin
       req_q.op      <= issue_read ? ReqReadOnce :
-          (wr_head_full[wr_slice] ? ReqWriteUniqueFull : ReqWriteUniquePtl);
+          (wr_slot_full[wr_entry] ? ReqWriteUniqueFull : ReqWriteUniquePtl);
       req_q.src <= Node;
       req_q.txn <= txn_id_t'(issue_slot);
       req_q.addr <= {issue_line, LineOffWidth'(0)};
@@ -354,16 +432,16 @@ module crw_io
 
   // An error completion may come without a DBID, and then no WriteData frees the data slot
   assign drop_valid = comp_valid && !slot_dbid_q[rsp_slot];
-  assign dbid_slot  = SlotWidth'(slot_ctx_q[rsp_slot]);
+  assign dbid_slot  = slot_ctx_q[rsp_slot];
 
   // A read whose data a core forwarded also gets a Comp from the home, which
   // may arrive before or after the data. An error Comp ends a read alone.
   assign fail_valid = rsp_comp && !slot_write_q[rsp_slot] && comp_err;
   assign rd_comp    = rsp_comp && !slot_write_q[rsp_slot] && !comp_err;
   assign fwd_last   = dat_fill && port_i.dat.last && (port_i.dat.src < node_id_t'(NodeIoBase));
-  assign fail_entry = EntryWidth'(slot_ctx_q[rsp_slot]);
+  assign fail_entry = slot_ctx_q[rsp_slot];
   assign fill_valid = dat_fill;
-  assign fill_entry = EntryWidth'(slot_ctx_q[dat_slot]);
+  assign fill_entry = slot_ctx_q[dat_slot];
 
   always_comb begin
     slot_free_set = '0;

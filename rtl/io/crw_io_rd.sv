@@ -9,8 +9,7 @@ module crw_io_rd
     parameter  cfg_t        Cfg        = CrwCfgFull,
     parameter  int unsigned RobLines   = Cfg.NumSlices * Cfg.TrkIo / Cfg.NumIo,
     parameter  int unsigned ArDepth    = 8,
-    localparam int unsigned EntryWidth = $clog2(RobLines),
-    localparam int unsigned SliceWidth = $clog2(Cfg.NumSlices)
+    localparam int unsigned EntryWidth = $clog2(RobLines)
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -21,12 +20,13 @@ module crw_io_rd
     output logic                           r_valid_o,
     output axi_r_t                         r_o,
     input  logic                           r_ready_i,
-    // oldest line request of each slice
-    output logic       [Cfg.NumSlices-1:0] head_valid_o,
-    output line_addr_t                     head_line_o  [Cfg.NumSlices],
-    output logic       [   EntryWidth-1:0] head_entry_o [Cfg.NumSlices],
+    // lines pushed into the slice queues
+    output logic                           push_valid_o,
+    output logic       [   EntryWidth-1:0] push_entry_o,
+    output line_addr_t                     push_line_o,
+    output line_addr_t                     entry_line_o [RobLines],
     input  logic                           take_valid_i,
-    input  logic       [   SliceWidth-1:0] take_slice_i,
+    input  logic       [   EntryWidth-1:0] take_entry_i,
     // CompData beats and error completions
     input  logic                           fill_valid_i,
     input  logic       [   EntryWidth-1:0] fill_entry_i,
@@ -169,33 +169,10 @@ module crw_io_rd
     end
   end
 
-  // ===========================================================================
-  // Line queues, one per slice
-  // ===========================================================================
-
-  // Lines of one slice are requested in walk order, and those of different slices in any
-  // order, so a slice without a free tracker holds back only its own lines
-  entry_t pop_next_entry;
-
-  crw_io_queue #(
-      .data_t (line_addr_t),
-      .Entries(RobLines),
-      .Queues (Cfg.NumSlices)
-  ) u_queue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push_valid_i    (walk_emit),
-      .push_queue_i    (SliceWidth'(slice_hash({walk_line_q, LineOffWidth'(0)}))),
-      .push_entry_i    (alloc_ptr_q),
-      .push_data_i     (walk_line_q),
-      .pop_valid_i     (take_valid_i),
-      .pop_queue_i     (take_slice_i),
-      .pop_next_entry_o(pop_next_entry),
-      .pop_next_data_i (entry_line_q[pop_next_entry]),
-      .head_valid_o    (head_valid_o),
-      .head_entry_o    (head_entry_o),
-      .head_data_o     (head_line_o)
-  );
+  assign push_valid_o = walk_emit;
+  assign push_entry_o = alloc_ptr_q;
+  assign push_line_o  = walk_line_q;
+  assign entry_line_o = entry_line_q;
 
   // ===========================================================================
   // Reorder buffer
@@ -383,12 +360,10 @@ module crw_io_rd
       r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       r_o
   ));
-  a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid_i |-> head_valid_o[take_slice_i]);
   a_take_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_valid_i |-> UsedWidth'(entry_t'(head_entry_o[take_slice_i] - head_ptr_q)) < used_q &&
-      entry_line_q[head_entry_o[take_slice_i]] == head_line_o[take_slice_i]);
+      take_valid_i |-> UsedWidth'(entry_t'(take_entry_i - head_ptr_q)) < used_q &&
+      !beat_valid_q[0][take_entry_i] && !beat_valid_q[1][take_entry_i]);
   a_r_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) side_valid_q[1] |-> !r_full);
   a_fill_expected :

@@ -10,8 +10,7 @@ module crw_io_wr
     parameter  int unsigned WrSlots    = Cfg.NumSlices * Cfg.TrkIo / Cfg.NumIo,
     parameter  int unsigned AwDepth    = 8,
     localparam int unsigned SlotWidth  = $clog2(WrSlots),
-    localparam int unsigned BurstWidth = $clog2(AwDepth),
-    localparam int unsigned SliceWidth = $clog2(Cfg.NumSlices)
+    localparam int unsigned BurstWidth = $clog2(AwDepth)
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -26,14 +25,16 @@ module crw_io_wr
     output logic                           b_valid_o,
     output axi_b_t                         b_o,
     input  logic                           b_ready_i,
-    // oldest line request of each slice, ready when its burst may issue it
-    output logic       [Cfg.NumSlices-1:0] head_ready_o,
-    output line_addr_t                     head_line_o [Cfg.NumSlices],
-    output logic       [    SlotWidth-1:0] head_slot_o [Cfg.NumSlices],
-    output logic       [   BurstWidth-1:0] head_burst_o[Cfg.NumSlices],
-    output logic       [Cfg.NumSlices-1:0] head_full_o,
+    // lines pushed into the slice queues, and their slot state
+    output logic                           push_valid_o,
+    output logic       [    SlotWidth-1:0] push_slot_o,
+    output line_addr_t                     push_line_o,
+    output line_addr_t                     slot_line_o [WrSlots],
+    output logic       [   BurstWidth-1:0] slot_burst_o[WrSlots],
+    output logic       [      WrSlots-1:0] slot_full_o,
+    output logic       [      WrSlots-1:0] slot_hold_o,
     input  logic                           take_valid_i,
-    input  logic       [   SliceWidth-1:0] take_slice_i,
+    input  logic       [    SlotWidth-1:0] take_slot_i,
     // completions
     input  logic                           comp_valid_i,
     input  logic       [   BurstWidth-1:0] comp_burst_i,
@@ -57,6 +58,7 @@ module crw_io_wr
   localparam int unsigned RowWidth = SlotWidth + 1;
 
   typedef logic [BurstWidth-1:0] burst_idx_t;
+  typedef logic [AwDepth-1:0] burst_vec_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [WrSlots-1:0] slot_vec_t;
 
@@ -72,60 +74,88 @@ module crw_io_wr
   // Burst table
   // ===========================================================================
 
-  io_burst_t                    burst_q       [AwDepth];
-  line_count_t                  pending_q     [AwDepth];
-  logic        [   AwDepth-1:0] assembled_q;
-  logic        [   AwDepth-1:0] err_q;
-  burst_idx_t                   wr_ptr_q;
-  burst_idx_t                   asm_ptr_q;
-  burst_idx_t                   b_ptr_q;
-  logic        [CountWidth-1:0] count_q;
-  logic        [CountWidth-1:0] unassembled_q;
-  logic        [   AwDepth-1:0] live;
-  logic        [   AwDepth-1:0] complete;
+  // An entry is live from its AW to its B. Each entry records the live entries of its ID that
+  // were accepted before it, which gives the per-ID order of issue and of B.
+  io_burst_t                   burst_q       [AwDepth];
+  line_count_t                 pending_q     [AwDepth];
+  burst_vec_t                  assembled_q;
+  burst_vec_t                  err_q;
+  burst_vec_t                  live_q;
+  burst_vec_t                  before_q      [AwDepth];
+  burst_vec_t                  complete;
+  burst_vec_t                  same_id;
+  burst_vec_t                  alloc_here;
+  burst_vec_t                  b_here;
+  burst_idx_t                  alloc_burst;
+  burst_idx_t                  asm_ptr;
+  logic                        asm_empty;
+  logic        [CountWidth-1:0] asm_count_unused;
+  logic                        asm_full_unused;
 
-  logic                         aw_fire;
-  logic                         asm_start;
-  logic                         asm_end;
-  logic                         b_load;
-
-  assign aw_ready_o = (count_q != CountWidth'(AwDepth));
-  assign aw_fire    = aw_valid_i && aw_ready_o;
+  logic                        aw_fire;
+  logic                        asm_start;
+  logic                        asm_end;
+  logic                        b_load;
+  burst_idx_t                  b_burst;
 
   always_comb begin
+    alloc_burst = '0;
+    for (int entry = AwDepth - 1; entry >= 0; entry--) begin
+      if (!live_q[entry]) begin
+        alloc_burst = burst_idx_t'(entry);
+      end
+    end
     for (int entry = 0; entry < AwDepth; entry++) begin
-      live[entry]     = CountWidth'(burst_idx_t'(burst_idx_t'(entry) - b_ptr_q)) < count_q;
-      complete[entry] = live[entry] && assembled_q[entry] && (pending_q[entry] == '0);
+      complete[entry] = live_q[entry] && assembled_q[entry] && (pending_q[entry] == '0);
+      same_id[entry]  = live_q[entry] && (burst_q[entry].id == aw_i.id);
     end
   end
+
+  assign aw_ready_o = !(&live_q);
+  assign aw_fire    = aw_valid_i && aw_ready_o;
+  assign alloc_here = aw_fire ? (burst_vec_t'(1) << alloc_burst) : '0;
+  assign b_here     = b_load ? (burst_vec_t'(1) << b_burst) : '0;
 
   always_ff @(posedge clk) begin
     if (aw_fire) begin
-      burst_q[wr_ptr_q] <= burst_decode(aw_i);
+      burst_q[alloc_burst] <= burst_decode(aw_i);
     end
   end
 
+  // A reused entry is younger than every live entry, so its column is cleared
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q      <= '0;
-      asm_ptr_q     <= '0;
-      b_ptr_q       <= '0;
-      count_q       <= '0;
-      unassembled_q <= '0;
+      live_q <= '0;
+      for (int entry = 0; entry < AwDepth; entry++) begin
+        before_q[entry] <= '0;
+      end
     end else begin
-      if (aw_fire) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+      live_q <= (live_q & ~b_here) | alloc_here;
+      for (int entry = 0; entry < AwDepth; entry++) begin
+        if (alloc_here[entry]) begin
+          before_q[entry] <= same_id & ~b_here;
+        end else begin
+          before_q[entry] <= before_q[entry] & ~alloc_here;
+        end
       end
-      if (asm_end) begin
-        asm_ptr_q <= asm_ptr_q + 1'b1;
-      end
-      if (b_load) begin
-        b_ptr_q <= b_ptr_q + 1'b1;
-      end
-      count_q       <= count_q + CountWidth'(aw_fire) - CountWidth'(b_load);
-      unassembled_q <= unassembled_q + CountWidth'(aw_fire) - CountWidth'(asm_end);
     end
   end
+
+  // W beats follow AW order
+  crw_fifo #(
+      .data_t(burst_idx_t),
+      .Depth (AwDepth)
+  ) u_asm_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (aw_fire),
+      .push_data_i(alloc_burst),
+      .full_o     (asm_full_unused),
+      .pop_i      (asm_end),
+      .pop_data_o (asm_ptr),
+      .empty_o    (asm_empty),
+      .count_o    (asm_count_unused)
+  );
 
   // ===========================================================================
   // Line assembly, beat stage
@@ -159,8 +189,8 @@ module crw_io_wr
   burst_idx_t               slot_burst_q     [WrSlots];
   logic       [WrSlots-1:0] slot_full_q;
 
-  assign asm_burst = burst_q[asm_ptr_q];
-  assign asm_start = !asm_active_q && (unassembled_q != '0);
+  assign asm_burst = burst_q[asm_ptr];
+  assign asm_start = !asm_active_q && !asm_empty;
   assign asm_next_addr = beat_next(asm_addr_q, asm_burst);
   assign asm_last = (asm_beat_q == asm_burst.len);
 
@@ -230,7 +260,7 @@ module crw_io_wr
     end
     if (w_fire && need_slot) begin
       slot_line_q[alloc_slot]  <= asm_addr_q[AddrWidth-1:LineOffWidth];
-      slot_burst_q[alloc_slot] <= asm_ptr_q;
+      slot_burst_q[alloc_slot] <= asm_ptr;
     end
   end
 
@@ -281,7 +311,7 @@ module crw_io_wr
       mrg_last_q      <= asm_last;
       mrg_err_q       <= asm_burst.malformed || (w_i.last != asm_last);
       mrg_malformed_q <= asm_burst.malformed;
-      mrg_burst_q     <= asm_ptr_q;
+      mrg_burst_q     <= asm_ptr;
       mrg_line_q      <= asm_addr_q[AddrWidth-1:LineOffWidth];
     end
   end
@@ -345,8 +375,8 @@ module crw_io_wr
             line_count_t'(comp_valid_i && (comp_burst_i == burst_idx_t'(entry)));
       end
       if (aw_fire) begin
-        assembled_q[wr_ptr_q] <= 1'b0;
-        err_q[wr_ptr_q]       <= 1'b0;
+        assembled_q[alloc_burst] <= 1'b0;
+        err_q[alloc_burst]       <= 1'b0;
       end
       if (mrg_valid_q && mrg_last_q) begin
         assembled_q[mrg_burst_q] <= 1'b1;
@@ -361,109 +391,18 @@ module crw_io_wr
   end
 
   // ===========================================================================
-  // Line queues, one per slice
+  // Issue hold
   // ===========================================================================
 
-  typedef struct packed {
-    line_addr_t  line;
-    burst_idx_t  burst;
-    line_count_t ordinal;
-    logic        full;
-  } head_t;
-
-  line_count_t                     slot_ordinal_q[      WrSlots];
-  line_count_t                     pushed_q      [      AwDepth];
-  line_count_t                     issued_q      [      AwDepth];
-  logic        [      AwDepth-1:0] held;
-  logic        [      AwDepth-1:0] held_q;
-  logic        [Cfg.NumSlices-1:0] head_valid;
-  slot_t                           head_slot     [Cfg.NumSlices];
-  head_t                           head          [Cfg.NumSlices];
-  slot_t                           pop_next_slot;
-  head_t                           push_head;
-  burst_idx_t                      take_burst;
-
-  assign push_head = '{
-          line: mrg_line_q,
-          burst: mrg_burst_q,
-          ordinal: pushed_q[mrg_burst_q],
-          full: &mrg_be_total
-      };
-
-  crw_io_queue #(
-      .data_t (head_t),
-      .Entries(WrSlots),
-      .Queues (Cfg.NumSlices)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid_i(mrg_push),
-      .push_queue_i(SliceWidth'(slice_hash({mrg_line_q, LineOffWidth'(0)}))),
-      .push_entry_i(mrg_slot_q),
-      .push_data_i(push_head),
-      .pop_valid_i(take_valid_i),
-      .pop_queue_i(take_slice_i),
-      .pop_next_entry_o(pop_next_slot),
-      .pop_next_data_i(
-      '{
-          line: slot_line_q[pop_next_slot],
-          burst: slot_burst_q[pop_next_slot],
-          ordinal: slot_ordinal_q[pop_next_slot],
-          full: slot_full_q[pop_next_slot]
-      }
-      ),
-      .head_valid_o(head_valid),
-      .head_entry_o(head_slot),
-      .head_data_o(head)
-  );
-
-  always_ff @(posedge clk) begin
-    if (mrg_push) begin
-      slot_ordinal_q[mrg_slot_q] <= pushed_q[mrg_burst_q];
-    end
-  end
-
-  // Line order of each burst
-  assign take_burst = head[take_slice_i].burst;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < AwDepth; entry++) begin
-        pushed_q[entry] <= '0;
-        issued_q[entry] <= '0;
-      end
-    end else begin
-      for (int entry = 0; entry < AwDepth; entry++) begin
-        if (aw_fire && (wr_ptr_q == burst_idx_t'(entry))) begin
-          pushed_q[entry] <= '0;
-          issued_q[entry] <= '0;
-        end else begin
-          if (mrg_push && (mrg_burst_q == burst_idx_t'(entry))) begin
-            pushed_q[entry] <= pushed_q[entry] + 1'b1;
-          end
-          if (take_valid_i && (take_burst == burst_idx_t'(entry))) begin
-            issued_q[entry] <= issued_q[entry] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // A burst is held while an older burst with its ID has not completed. The hold is
+  // A burst is held while an older burst with its ID has a line without its Comp. The hold is
   // registered one cycle late, which is safe because an older burst only moves towards
   // completion and a new burst has no line in a queue before the fourth cycle after its AW.
+  burst_vec_t held;
+  burst_vec_t held_q;
+
   always_comb begin
     for (int entry = 0; entry < AwDepth; entry++) begin
-      burst_idx_t age;
-      age         = burst_idx_t'(entry) - b_ptr_q;
-      held[entry] = 1'b0;
-      for (int older = 0; older < AwDepth; older++) begin
-        if (live[older] && !complete[older] &&
-            (burst_idx_t'(burst_idx_t'(older) - b_ptr_q) < age) &&
-            (burst_q[older].id == burst_q[entry].id)) begin
-          held[entry] = 1'b1;
-        end
-      end
+      held[entry] = (before_q[entry] & live_q & ~complete) != '0;
     end
   end
 
@@ -476,24 +415,47 @@ module crw_io_wr
   end
 
   always_comb begin
-    for (int slice = 0; slice < Cfg.NumSlices; slice++) begin
-      head_ready_o[slice] = head_valid[slice] && !held_q[head[slice].burst] &&
-          (head[slice].ordinal == issued_q[head[slice].burst]);
-      head_line_o[slice] = head[slice].line;
-      head_slot_o[slice] = head_slot[slice];
-      head_burst_o[slice] = head[slice].burst;
-      head_full_o[slice] = head[slice].full;
+    for (int slot = 0; slot < WrSlots; slot++) begin
+      slot_hold_o[slot] = held_q[slot_burst_q[slot]];
     end
   end
 
+  assign push_valid_o = mrg_push;
+  assign push_slot_o  = mrg_slot_q;
+  assign push_line_o  = mrg_line_q;
+  assign slot_line_o  = slot_line_q;
+  assign slot_burst_o = slot_burst_q;
+  assign slot_full_o  = slot_full_q;
+
   // ===========================================================================
-  // B responses, in acceptance order
+  // B responses, in order within each ID
   // ===========================================================================
 
-  logic   b_valid_q;
-  axi_b_t b_q;
+  burst_vec_t b_ready;
+  burst_vec_t b_grant_unused;
+  logic       b_any;
+  logic       b_valid_q;
+  axi_b_t     b_q;
 
-  assign b_load = complete[b_ptr_q] && (!b_valid_q || b_ready_i);
+  always_comb begin
+    for (int entry = 0; entry < AwDepth; entry++) begin
+      b_ready[entry] = complete[entry] && ((before_q[entry] & live_q) == '0);
+    end
+  end
+
+  crw_rr_arb #(
+      .N(AwDepth)
+  ) u_b_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (b_ready),
+      .advance_i  (b_load),
+      .gnt_o      (b_grant_unused),
+      .gnt_idx_o  (b_burst),
+      .gnt_valid_o(b_any)
+  );
+
+  assign b_load = b_any && (!b_valid_q || b_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,8 +469,8 @@ module crw_io_wr
 
   always_ff @(posedge clk) begin
     if (b_load) begin
-      b_q.id   <= burst_q[b_ptr_q].id;
-      b_q.resp <= err_q[b_ptr_q] ? AxiRespSlvErr : AxiRespOkay;
+      b_q.id   <= burst_q[b_burst].id;
+      b_q.resp <= err_q[b_burst] ? AxiRespSlvErr : AxiRespOkay;
     end
   end
 
@@ -576,17 +538,10 @@ module crw_io_wr
       b_valid_o && !b_ready_i |=> b_valid_o && $stable(
       b_o
   ));
-  a_take_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take_valid_i |-> head_ready_o[take_slice_i] && !held[take_burst] && live[take_burst]);
   a_take_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_valid_i |-> !free_q[head_slot[take_slice_i]] &&
-      slot_line_q[head_slot[take_slice_i]] == head[take_slice_i].line &&
-      slot_burst_q[head_slot[take_slice_i]] == take_burst);
-  a_issued_behind_pushed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take_valid_i |-> issued_q[take_burst] < pushed_q[take_burst]);
+      take_valid_i |-> !free_q[take_slot_i] && !slot_hold_o[take_slot_i] &&
+      live_q[slot_burst_q[take_slot_i]]);
   a_merge_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       mrg_push |-> slot_line_q[mrg_slot_q] == mrg_line_q);
@@ -596,14 +551,15 @@ module crw_io_wr
   assert property (@(posedge clk) disable iff (!rst_n) (free_q & free_set) == '0);
   a_comp_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      comp_valid_i |-> live[comp_burst_i] && pending_q[comp_burst_i] != '0);
+      comp_valid_i |-> live_q[comp_burst_i] && pending_q[comp_burst_i] != '0);
   a_pending_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) mrg_push |-> pending_q[mrg_burst_q] != '1);
-  a_table_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      count_q <= CountWidth'(AwDepth) && unassembled_q <= count_q);
+  a_b_in_id_order :
+  assert property (@(posedge clk) disable iff (!rst_n) b_load |-> !held[b_burst]);
+  a_asm_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !asm_empty |-> live_q[asm_ptr]);
   a_w_burst_live :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> live[asm_ptr_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> live_q[asm_ptr]);
 
   if (WrSlots != 2 ** SlotWidth || AwDepth != 2 ** BurstWidth) begin : g_bad_depth
     $error("crw_io_wr: slot and burst counts must be powers of two");
