@@ -38,48 +38,48 @@ module crw_io
   typedef logic [IssueWidth-1:0] entry_t;
   typedef logic [BurstWidth-1:0] burst_idx_t;
 
-  issue_t                         rsp_slot;
-  issue_t                         dat_slot;
-  logic                           rsp_comp;
-  logic                           rsp_dbid;
-  logic                           dat_fill;
-  logic                           rd_comp;
-  logic                           fwd_last;
+  issue_t                      rsp_slot;
+  issue_t                      dat_slot;
+  logic                        rsp_comp;
+  logic                        rsp_dbid;
+  logic                        dat_fill;
+  logic                        rd_comp;
+  logic                        fwd_last;
 
   // ===========================================================================
   // Read and write halves
   // ===========================================================================
 
-  logic                           rd_push;
-  entry_t                         rd_push_entry;
-  line_addr_t                     rd_push_line;
-  line_addr_t                     rd_entry_line    [IssueSlots];
-  logic                           rd_take;
-  logic                           fill_valid;
-  logic                           fail_valid;
-  entry_t                         fill_entry;
-  entry_t                         fail_entry;
+  logic                        rd_push;
+  entry_t                      rd_push_entry;
+  line_addr_t                  rd_push_line;
+  line_addr_t                  rd_entry_line    [IssueSlots];
+  logic                        rd_take;
+  logic                        fill_valid;
+  logic                        fail_valid;
+  entry_t                      fill_entry;
+  entry_t                      fail_entry;
 
-  logic                           wr_push;
-  entry_t                         wr_push_slot;
-  line_addr_t                     wr_push_line;
-  line_addr_t                     wr_slot_line     [IssueSlots];
-  burst_idx_t                     wr_slot_burst    [IssueSlots];
-  logic       [   IssueSlots-1:0] wr_slot_full;
-  logic       [   IssueSlots-1:0] wr_slot_hold;
-  logic                           wr_take;
-  logic                           comp_valid;
-  burst_idx_t                     comp_burst;
-  logic                           comp_err;
-  logic                           drop_valid;
-  logic                           dbid_valid;
-  entry_t                         dbid_slot;
-  logic                           dat_credit_avail;
-  logic                           dat_take;
-  logic                           wdata_valid;
-  dat_flit_t                      wdata;
-  entry_t                         rd_entry;
-  entry_t                         wr_entry;
+  logic                        wr_push;
+  entry_t                      wr_push_slot;
+  line_addr_t                  wr_push_line;
+  line_addr_t                  wr_slot_line     [IssueSlots];
+  burst_idx_t                  wr_slot_burst    [IssueSlots];
+  logic       [IssueSlots-1:0] wr_slot_full;
+  logic       [IssueSlots-1:0] wr_slot_hold;
+  logic                        wr_take;
+  logic                        comp_valid;
+  burst_idx_t                  comp_burst;
+  logic                        comp_err;
+  logic                        drop_valid;
+  logic                        dbid_valid;
+  entry_t                      dbid_slot;
+  logic                        dat_credit_avail;
+  logic                        dat_take;
+  logic                        wdata_valid;
+  dat_flit_t                   wdata;
+  entry_t                      rd_entry;
+  entry_t                      wr_entry;
 
   crw_io_rd #(
       .Cfg     (Cfg),
@@ -158,21 +158,21 @@ module crw_io
   // Each slice holds two I/O trackers for this bridge. A request takes one of its slice's
   // slots, and a line already in a slot waits, so the bridge has one request per line.
   logic       [   IssueSlots-1:0] slot_valid_q;
-  line_addr_t                     slot_line_q      [IssueSlots];
+  line_addr_t                     slot_line_q       [   IssueSlots];
   logic       [   IssueSlots-1:0] slot_write_q;
   logic       [   IssueSlots-1:0] slot_dbid_q;
   logic       [   IssueSlots-1:0] slot_fwd_data_q;
   logic       [   IssueSlots-1:0] slot_fwd_comp_q;
-  entry_t                         slot_ctx_q       [IssueSlots];
-  burst_idx_t                     slot_burst_q     [IssueSlots];
+  entry_t                         slot_ctx_q        [   IssueSlots];
+  burst_idx_t                     slot_burst_q      [   IssueSlots];
   logic       [   IssueSlots-1:0] slot_free_set;
 
   logic       [Cfg.NumSlices-1:0] slice_room;
   logic       [Cfg.NumSlices-1:0] slice_pick;
   logic       [Cfg.NumSlices-1:0] rd_ready;
   logic       [Cfg.NumSlices-1:0] wr_ready;
-  entry_t                         rd_pick          [Cfg.NumSlices];
-  entry_t                         wr_pick          [Cfg.NumSlices];
+  entry_t                         rd_pick           [Cfg.NumSlices];
+  entry_t                         wr_pick           [Cfg.NumSlices];
   logic       [Cfg.NumSlices-1:0] rd_open;
   logic       [Cfg.NumSlices-1:0] wr_open;
   logic       [Cfg.NumSlices-1:0] rd_grant_unused;
@@ -213,10 +213,10 @@ module crw_io
   endfunction
 
   always_comb begin
-    rd_push_wait = line_busy(rd_push_line, slot_valid_q & ~slot_free_set, slot_line_q,
-                             rd_push_wait_slot);
-    wr_push_wait = line_busy(wr_push_line, slot_valid_q & ~slot_free_set, slot_line_q,
-                             wr_push_wait_slot);
+    rd_push_wait =
+        line_busy(rd_push_line, slot_valid_q & ~slot_free_set, slot_line_q, rd_push_wait_slot);
+    wr_push_wait =
+        line_busy(wr_push_line, slot_valid_q & ~slot_free_set, slot_line_q, wr_push_wait_slot);
   end
 
   crw_io_queue #(

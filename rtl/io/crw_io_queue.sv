@@ -12,38 +12,38 @@ module crw_io_queue
     localparam int unsigned QueueWidth = $clog2(Queues),
     localparam int unsigned SlotWidth  = $clog2(Slots)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // push, one entry per cycle
-    input  logic                       push_valid_i,
-    input  logic      [QueueWidth-1:0] push_queue_i,
-    input  logic      [EntryWidth-1:0] push_entry_i,
-    input  line_addr_t                 push_line_i,
-    input  logic                       push_wait_i,
-    input  logic      [ SlotWidth-1:0] push_wait_slot_i,
+    input  logic                        push_valid_i,
+    input  logic       [QueueWidth-1:0] push_queue_i,
+    input  logic       [EntryWidth-1:0] push_entry_i,
+    input  line_addr_t                  push_line_i,
+    input  logic                        push_wait_i,
+    input  logic       [ SlotWidth-1:0] push_wait_slot_i,
     // lines of queued entries and entries held back by their owner
-    input  line_addr_t                 entry_line_i     [Entries],
-    input  logic      [   Entries-1:0] hold_i,
+    input  line_addr_t                  entry_line_i    [Entries],
+    input  logic       [   Entries-1:0] hold_i,
     // requests issued from either side, and slots freed
-    input  logic                       issue_valid_i,
-    input  line_addr_t                 issue_line_i,
-    input  logic      [ SlotWidth-1:0] issue_slot_i,
-    input  logic      [     Slots-1:0] free_i,
+    input  logic                        issue_valid_i,
+    input  line_addr_t                  issue_line_i,
+    input  logic       [ SlotWidth-1:0] issue_slot_i,
+    input  logic       [     Slots-1:0] free_i,
     // oldest entry of each queue that may issue, and its pop
-    output logic      [    Queues-1:0] pick_valid_o,
-    output logic      [EntryWidth-1:0] pick_entry_o     [ Queues],
-    input  logic                       pop_valid_i,
-    input  logic      [QueueWidth-1:0] pop_queue_i
+    output logic       [    Queues-1:0] pick_valid_o,
+    output logic       [EntryWidth-1:0] pick_entry_o    [ Queues],
+    input  logic                        pop_valid_i,
+    input  logic       [QueueWidth-1:0] pop_queue_i
 );
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [Entries-1:0] entry_vec_t;
 
   entry_vec_t                  queued_q;
-  logic       [QueueWidth-1:0] queue_q       [Entries];
-  entry_vec_t                  ahead_q       [Entries];
+  logic       [QueueWidth-1:0] queue_q     [Entries];
+  entry_vec_t                  ahead_q     [Entries];
   entry_vec_t                  wait_q;
-  logic       [ SlotWidth-1:0] wait_slot_q   [Entries];
+  logic       [ SlotWidth-1:0] wait_slot_q [Entries];
 
   entry_vec_t                  push_here;
   entry_vec_t                  pop_here;
@@ -157,8 +157,7 @@ module crw_io_queue
   a_pop_picked :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid_i |-> pick_valid_o[pop_queue_i]);
   a_push_new :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid_i |-> !queued_q[push_entry_i]);
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid_i |-> !queued_q[push_entry_i]);
   a_push_one_wait :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid_i |-> !(push_wait_i && push_issued));
   a_range :

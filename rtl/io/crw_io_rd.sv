@@ -11,35 +11,34 @@ module crw_io_rd
     parameter  int unsigned ArDepth    = 8,
     localparam int unsigned EntryWidth = $clog2(RobLines)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // AXI read channels
-    input  logic                           ar_valid_i,
-    input  axi_ax_t                        ar_i,
-    output logic                           ar_ready_o,
-    output logic                           r_valid_o,
-    output axi_r_t                         r_o,
-    input  logic                           r_ready_i,
+    input  logic                        ar_valid_i,
+    input  axi_ax_t                     ar_i,
+    output logic                        ar_ready_o,
+    output logic                        r_valid_o,
+    output axi_r_t                      r_o,
+    input  logic                        r_ready_i,
     // lines pushed into the slice queues
-    output logic                           push_valid_o,
-    output logic       [   EntryWidth-1:0] push_entry_o,
-    output line_addr_t                     push_line_o,
-    output line_addr_t                     entry_line_o [RobLines],
-    input  logic                           take_valid_i,
-    input  logic       [   EntryWidth-1:0] take_entry_i,
+    output logic                        push_valid_o,
+    output logic       [EntryWidth-1:0] push_entry_o,
+    output line_addr_t                  push_line_o,
+    output line_addr_t                  entry_line_o [RobLines],
+    input  logic                        take_valid_i,
+    input  logic       [EntryWidth-1:0] take_entry_i,
     // CompData beats and error completions
-    input  logic                           fill_valid_i,
-    input  logic       [   EntryWidth-1:0] fill_entry_i,
-    input  logic                           fill_beat_i,
-    input  beat_t                          fill_data_i,
-    input  logic                           fill_poison_i,
-    input  logic                           fail_valid_i,
-    input  logic       [   EntryWidth-1:0] fail_entry_i
+    input  logic                        fill_valid_i,
+    input  logic       [EntryWidth-1:0] fill_entry_i,
+    input  logic                        fill_beat_i,
+    input  beat_t                       fill_data_i,
+    input  logic                        fill_poison_i,
+    input  logic                        fail_valid_i,
+    input  logic       [EntryWidth-1:0] fail_entry_i
 );
 
   localparam int unsigned PtrWidth = $clog2(ArDepth);
-  localparam int unsigned ArCountWidth = $clog2(ArDepth + 1);
-  localparam int unsigned UsedWidth = $clog2(RobLines + 1);
+  localparam int unsigned CountWidth = $clog2(ArDepth + 1);
   localparam int unsigned RowWidth = EntryWidth + 1;
   localparam int unsigned RobRows = 2 * RobLines;
   localparam int unsigned RamWidth = BeatWidth + 1;
@@ -48,6 +47,8 @@ module crw_io_rd
 
   typedef logic [PtrWidth-1:0] ptr_t;
   typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [ArDepth-1:0] burst_vec_t;
+  typedef logic [RobLines-1:0] entry_vec_t;
 
   typedef struct packed {
     axi_id_t id;
@@ -60,117 +61,172 @@ module crw_io_rd
   // Burst table
   // ===========================================================================
 
-  io_burst_t                    burst_q    [ArDepth];
-  entry_t                       base_q     [ArDepth];
-  logic      [     ArDepth-1:0] based_q;
-  ptr_t                         wr_ptr_q;
-  ptr_t                         req_ptr_q;
-  ptr_t                         rsp_ptr_q;
-  logic      [ArCountWidth-1:0] count_q;
-  logic      [ArCountWidth-1:0] unwalked_q;
+  // An entry is live from its AR to its last R beat. Each entry records the live entries
+  // accepted before it, of any ID and of its own ID.
+  io_burst_t                   burst_q           [ArDepth];
+  burst_vec_t                  live_q;
+  burst_vec_t                  walked_q;
+  burst_vec_t                  older_q           [ArDepth];
+  burst_vec_t                  same_q            [ArDepth];
+  burst_vec_t                  same_id;
+  burst_vec_t                  alloc_here;
+  burst_vec_t                  done_here;
+  ptr_t                        alloc_burst;
+  ptr_t                        walk_ptr;
+  ptr_t                        rsp_ptr_q;
+  logic                        walk_empty;
+  logic                        walk_full_unused;
+  logic       [CountWidth-1:0] walk_count_unused;
 
-  logic                         ar_fire;
-  logic                         walk_start;
-  logic                         walk_done;
-  logic                         rsp_done;
+  logic                        ar_fire;
+  logic                        walk_start;
+  logic                        walk_done;
+  logic                        rsp_done;
 
-  assign ar_ready_o = (count_q != ArCountWidth'(ArDepth));
+  always_comb begin
+    alloc_burst = '0;
+    for (int entry = ArDepth - 1; entry >= 0; entry--) begin
+      if (!live_q[entry]) begin
+        alloc_burst = ptr_t'(entry);
+      end
+    end
+    for (int entry = 0; entry < ArDepth; entry++) begin
+      same_id[entry] = live_q[entry] && (burst_q[entry].id == ar_i.id);
+    end
+  end
+
+  assign ar_ready_o = !(&live_q);
   assign ar_fire    = ar_valid_i && ar_ready_o;
+  assign alloc_here = ar_fire ? (burst_vec_t'(1) << alloc_burst) : '0;
+  assign done_here  = rsp_done ? (burst_vec_t'(1) << rsp_ptr_q) : '0;
 
   always_ff @(posedge clk) begin
     if (ar_fire) begin
-      burst_q[wr_ptr_q] <= burst_decode(ar_i);
+      burst_q[alloc_burst] <= burst_decode(ar_i);
     end
   end
 
+  // A reused entry is younger than every live entry, so its column is cleared
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q   <= '0;
-      req_ptr_q  <= '0;
-      rsp_ptr_q  <= '0;
-      count_q    <= '0;
-      unwalked_q <= '0;
+      live_q   <= '0;
+      walked_q <= '0;
+      for (int entry = 0; entry < ArDepth; entry++) begin
+        older_q[entry] <= '0;
+        same_q[entry]  <= '0;
+      end
     end else begin
+      live_q <= (live_q & ~done_here) | alloc_here;
       if (ar_fire) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        walked_q[alloc_burst] <= 1'b0;
       end
       if (walk_done) begin
-        req_ptr_q <= req_ptr_q + 1'b1;
+        walked_q[walk_ptr] <= 1'b1;
       end
-      if (rsp_done) begin
-        rsp_ptr_q <= rsp_ptr_q + 1'b1;
+      for (int entry = 0; entry < ArDepth; entry++) begin
+        if (alloc_here[entry]) begin
+          older_q[entry] <= live_q & ~done_here;
+          same_q[entry]  <= same_id & ~done_here;
+        end else begin
+          older_q[entry] <= older_q[entry] & ~alloc_here;
+          same_q[entry]  <= same_q[entry] & ~alloc_here;
+        end
       end
-      count_q    <= count_q + ArCountWidth'(ar_fire) - ArCountWidth'(rsp_done);
-      unwalked_q <= unwalked_q + ArCountWidth'(ar_fire) - ArCountWidth'(walk_done);
     end
   end
+
+  // Lines are walked in AR order
+  crw_fifo #(
+      .data_t(ptr_t),
+      .Depth (ArDepth)
+  ) u_walk_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (ar_fire),
+      .push_data_i(alloc_burst),
+      .full_o     (walk_full_unused),
+      .pop_i      (walk_done),
+      .pop_data_o (walk_ptr),
+      .empty_o    (walk_empty),
+      .count_o    (walk_count_unused)
+  );
 
   // ===========================================================================
   // Line walker
   // ===========================================================================
 
-  logic                        walk_active_q;
-  line_addr_t                  walk_line_q;
-  line_count_t                 walk_left_q;
-  io_burst_t                   walk_burst;
-  logic                        walk_emit;
-  line_addr_t                  entry_line_q  [RobLines];
-  entry_t                      alloc_ptr_q;
-  entry_t                      head_ptr_q;
-  logic        [UsedWidth-1:0] used_q;
-  logic        [UsedWidth-1:0] release_count;
+  logic        walk_active_q;
+  line_addr_t  walk_line_q;
+  line_count_t walk_left_q;
+  line_count_t walk_ordinal_q;
+  io_burst_t   walk_burst;
+  logic        walk_emit;
+  entry_vec_t  entry_valid_q;
+  line_addr_t  entry_line_q   [RobLines];
+  ptr_t        entry_burst_q  [RobLines];
+  line_count_t entry_ordinal_q[RobLines];
+  entry_t      alloc_entry;
+  entry_vec_t  release_mask;
 
-  assign walk_burst = burst_q[req_ptr_q];
-  assign walk_start = !walk_active_q && (unwalked_q != '0);
-  assign walk_emit = walk_active_q && (used_q != UsedWidth'(RobLines));
+  always_comb begin
+    alloc_entry = '0;
+    for (int entry = RobLines - 1; entry >= 0; entry--) begin
+      if (!entry_valid_q[entry]) begin
+        alloc_entry = entry_t'(entry);
+      end
+    end
+  end
+
+  assign walk_burst = burst_q[walk_ptr];
+  assign walk_start = !walk_active_q && !walk_empty;
+  assign walk_emit = walk_active_q && !(&entry_valid_q);
   assign walk_done  = (walk_start && (walk_burst.lines == '0)) ||
       (walk_emit && (walk_left_q == line_count_t'(1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_active_q <= 1'b0;
-      walk_left_q   <= '0;
-      based_q       <= '0;
-      alloc_ptr_q   <= '0;
-      head_ptr_q    <= '0;
-      used_q        <= '0;
+      walk_active_q  <= 1'b0;
+      walk_left_q    <= '0;
+      walk_ordinal_q <= '0;
+      entry_valid_q  <= '0;
+      for (int entry = 0; entry < RobLines; entry++) begin
+        entry_burst_q[entry]   <= '0;
+        entry_ordinal_q[entry] <= '0;
+      end
     end else begin
       if (walk_start) begin
-        walk_active_q      <= (walk_burst.lines != '0);
-        walk_left_q        <= walk_burst.lines;
-        based_q[req_ptr_q] <= 1'b1;
+        walk_active_q  <= (walk_burst.lines != '0);
+        walk_left_q    <= walk_burst.lines;
+        walk_ordinal_q <= '0;
       end else if (walk_emit) begin
-        walk_left_q <= walk_left_q - 1'b1;
+        walk_left_q    <= walk_left_q - 1'b1;
+        walk_ordinal_q <= walk_ordinal_q + 1'b1;
         if (walk_left_q == line_count_t'(1)) begin
           walk_active_q <= 1'b0;
         end
       end
-      if (rsp_done) begin
-        based_q[rsp_ptr_q] <= 1'b0;
-      end
-
+      entry_valid_q <= (entry_valid_q & ~release_mask) |
+          (walk_emit ? (entry_vec_t'(1) << alloc_entry) : '0);
       if (walk_emit) begin
-        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+        entry_burst_q[alloc_entry]   <= walk_ptr;
+        entry_ordinal_q[alloc_entry] <= walk_ordinal_q;
       end
-      head_ptr_q <= head_ptr_q + entry_t'(release_count);
-      used_q     <= used_q + UsedWidth'(walk_emit) - release_count;
     end
   end
 
   always_ff @(posedge clk) begin
     if (walk_start) begin
-      walk_line_q       <= walk_burst.addr[AddrWidth-1:LineOffWidth];
-      base_q[req_ptr_q] <= alloc_ptr_q;
+      walk_line_q <= walk_burst.addr[AddrWidth-1:LineOffWidth];
     end else if (walk_emit) begin
       walk_line_q <= line_next(walk_line_q, walk_burst);
     end
     if (walk_emit) begin
-      entry_line_q[alloc_ptr_q] <= walk_line_q;
+      entry_line_q[alloc_entry] <= walk_line_q;
     end
   end
 
   assign push_valid_o = walk_emit;
-  assign push_entry_o = alloc_ptr_q;
+  assign push_entry_o = alloc_entry;
   assign push_line_o  = walk_line_q;
   assign entry_line_o = entry_line_q;
 
@@ -188,9 +244,9 @@ module crw_io_rd
       failed_q        <= '0;
     end else begin
       if (walk_emit) begin
-        beat_valid_q[0][alloc_ptr_q] <= 1'b0;
-        beat_valid_q[1][alloc_ptr_q] <= 1'b0;
-        failed_q[alloc_ptr_q]        <= 1'b0;
+        beat_valid_q[0][alloc_entry] <= 1'b0;
+        beat_valid_q[1][alloc_entry] <= 1'b0;
+        failed_q[alloc_entry]        <= 1'b0;
       end
       if (fill_valid_i) begin
         beat_valid_q[fill_beat_i][fill_entry_i] <= 1'b1;
@@ -222,19 +278,66 @@ module crw_io_rd
   );
 
   // ===========================================================================
+  // Burst choice
+  // ===========================================================================
+
+  // A burst may start once its first line has both beats and no older burst of its ID is
+  // live. It must also be fully walked or the oldest live burst, because a burst that still
+  // needs buffer entries could otherwise wait on entries that only younger bursts release.
+  entry_vec_t entry_done;
+  burst_vec_t first_ready;
+  burst_vec_t start_ready;
+  burst_vec_t start_grant_unused;
+  ptr_t       start_burst;
+  logic       start_any;
+  logic       rsp_active_q;
+  logic       rsp_start;
+
+  assign entry_done = entry_valid_q & beat_valid_q[0] & beat_valid_q[1];
+
+  always_comb begin
+    for (int burst = 0; burst < ArDepth; burst++) begin
+      first_ready[burst] = 1'b0;
+      for (int entry = 0; entry < RobLines; entry++) begin
+        if (entry_done[entry] && (entry_burst_q[entry] == ptr_t'(burst)) &&
+            (entry_ordinal_q[entry] == '0)) begin
+          first_ready[burst] = 1'b1;
+        end
+      end
+      start_ready[burst] = live_q[burst] && ((same_q[burst] & live_q) == '0) &&
+          (walked_q[burst] || ((older_q[burst] & live_q) == '0)) &&
+          (burst_q[burst].malformed ? walked_q[burst] : first_ready[burst]);
+    end
+  end
+
+  crw_rr_arb #(
+      .N(ArDepth)
+  ) u_start_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_i      (start_ready),
+      .advance_i  (rsp_start),
+      .gnt_o      (start_grant_unused),
+      .gnt_idx_o  (start_burst),
+      .gnt_valid_o(start_any)
+  );
+
+  assign rsp_start = !rsp_active_q && start_any;
+
+  // ===========================================================================
   // Response walker
   // ===========================================================================
 
-  logic                          rsp_active_q;
   addr_t                         rsp_addr_q;
   logic        [            7:0] rsp_beat_q;
   io_burst_t                     rsp_burst;
   line_count_t                   rsp_ordinal;
   line_count_t                   next_ordinal;
   addr_t                         next_addr;
+  entry_vec_t                    rsp_of_burst;
+  entry_vec_t                    rsp_hit;
   entry_t                        rsp_entry;
   logic                          rsp_last;
-  logic                          rsp_start;
   logic                          rsp_step;
   logic                          rsp_allocated;
   logic                          row_ready;
@@ -249,16 +352,22 @@ module crw_io_rd
   assign rsp_ordinal = line_ordinal(rsp_addr_q, rsp_burst, rsp_beat_q);
   assign next_addr = beat_next(rsp_addr_q, rsp_burst);
   assign next_ordinal = line_ordinal(next_addr, rsp_burst, rsp_beat_q + 1'b1);
-  assign rsp_entry = base_q[rsp_ptr_q] + entry_t'(rsp_ordinal);
   assign rsp_last = (rsp_beat_q == rsp_burst.len);
 
-  // Beat flags of a line not yet requested are left over from its previous use
-  assign rsp_allocated = UsedWidth'(entry_t'(rsp_entry - head_ptr_q)) < used_q;
-  assign rsp_start = !rsp_active_q && based_q[rsp_ptr_q];
+  // Buffer entry of the current line, found by its burst and ordinal
+  always_comb begin
+    rsp_entry = '0;
+    for (int entry = 0; entry < RobLines; entry++) begin
+      rsp_of_burst[entry] = entry_valid_q[entry] && (entry_burst_q[entry] == rsp_ptr_q);
+      rsp_hit[entry]      = rsp_of_burst[entry] && (entry_ordinal_q[entry] == rsp_ordinal);
+      rsp_entry |= rsp_hit[entry] ? entry_t'(entry) : '0;
+    end
+  end
+
   // A line leaves the buffer only after both of its beats have arrived, even when the burst
   // reads one half, so no late beat lands in a reused entry
-  assign row_ready    = rsp_burst.malformed ||
-      (beat_valid_q[0][rsp_entry] && beat_valid_q[1][rsp_entry] && rsp_allocated);
+  assign rsp_allocated = |rsp_hit;
+  assign row_ready = rsp_burst.malformed || (|(rsp_hit & entry_done));
   assign r_room       = (RCountWidth'(r_count) + RCountWidth'(side_valid_q[0]) +
                          RCountWidth'(side_valid_q[1])) < RCountWidth'(RDepth);
   assign rsp_step = rsp_active_q && row_ready && r_room;
@@ -266,16 +375,15 @@ module crw_io_rd
   assign rob_rd = rsp_step && !rsp_burst.malformed;
   assign rob_rd_row = {rsp_entry, rsp_addr_q[LineOffWidth-1]};
 
-  // Lines leave the buffer in order. A wrapping burst may come back to its first line, so it
-  // keeps every line until its last beat.
+  // A wrapping burst may come back to its first line, so it keeps every line until its last
+  // beat
   always_comb begin
-    release_count = '0;
+    release_mask = '0;
     if (rsp_step && !rsp_burst.malformed) begin
       if (rsp_last) begin
-        release_count = (rsp_burst.burst == AxiBurstWrap) ? UsedWidth'(rsp_burst.lines) :
-            UsedWidth'(1);
+        release_mask = (rsp_burst.burst == AxiBurstWrap) ? rsp_of_burst : rsp_hit;
       end else if ((rsp_burst.burst != AxiBurstWrap) && (next_ordinal != rsp_ordinal)) begin
-        release_count = UsedWidth'(1);
+        release_mask = rsp_hit;
       end
     end
   end
@@ -284,12 +392,14 @@ module crw_io_rd
     if (!rst_n) begin
       rsp_active_q    <= 1'b0;
       rsp_beat_q      <= '0;
+      rsp_ptr_q       <= '0;
       side_valid_q[0] <= 1'b0;
       side_valid_q[1] <= 1'b0;
     end else begin
       if (rsp_start) begin
         rsp_active_q <= 1'b1;
         rsp_beat_q   <= '0;
+        rsp_ptr_q    <= start_burst;
       end else if (rsp_step) begin
         rsp_beat_q <= rsp_beat_q + 1'b1;
         if (rsp_last) begin
@@ -303,7 +413,7 @@ module crw_io_rd
 
   always_ff @(posedge clk) begin
     if (rsp_start) begin
-      rsp_addr_q <= rsp_burst.addr;
+      rsp_addr_q <= burst_q[start_burst].addr;
     end else if (rsp_step) begin
       rsp_addr_q <= next_addr;
     end
@@ -362,24 +472,28 @@ module crw_io_rd
   ));
   a_take_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_valid_i |-> UsedWidth'(entry_t'(take_entry_i - head_ptr_q)) < used_q &&
-      !beat_valid_q[0][take_entry_i] && !beat_valid_q[1][take_entry_i]);
+      take_valid_i |-> entry_valid_q[take_entry_i] && !beat_valid_q[0][take_entry_i] &&
+      !beat_valid_q[1][take_entry_i]);
   a_r_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) side_valid_q[1] |-> !r_full);
   a_fill_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid_i |-> !beat_valid_q[fill_beat_i][fill_entry_i] &&
-      UsedWidth'(entry_t'(fill_entry_i - head_ptr_q)) < used_q);
+      fill_valid_i |-> !beat_valid_q[fill_beat_i][fill_entry_i] && entry_valid_q[fill_entry_i]);
   a_fail_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fail_valid_i |-> !beat_valid_q[0][fail_entry_i] && !beat_valid_q[1][fail_entry_i]);
-  a_used_range :
-  assert property (@(posedge clk) disable iff (!rst_n) used_q <= UsedWidth'(RobLines));
-  a_release_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) release_count <= used_q);
-  a_table_range :
+      fail_valid_i |-> !beat_valid_q[0][fail_entry_i] && !beat_valid_q[1][fail_entry_i] &&
+      entry_valid_q[fail_entry_i]);
+  a_one_line_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_active_q |-> $onehot0(rsp_hit));
+  a_release_own :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_mask & ~entry_valid_q) == '0);
+  a_walk_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_empty |-> live_q[walk_ptr]);
+  a_rsp_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_active_q |-> live_q[rsp_ptr_q]);
+  a_r_in_id_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count_q <= ArCountWidth'(ArDepth) && unwalked_q <= count_q);
+      rsp_start |-> (same_q[start_burst] & live_q) == '0);
   a_read_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) rob_rd |-> rsp_allocated);
 

@@ -12,45 +12,45 @@ module crw_io_wr
     localparam int unsigned SlotWidth  = $clog2(WrSlots),
     localparam int unsigned BurstWidth = $clog2(AwDepth)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  node_id_t                       node_i,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  node_id_t                    node_i,
     // AXI write channels
-    input  logic                           aw_valid_i,
-    input  axi_ax_t                        aw_i,
-    output logic                           aw_ready_o,
-    input  logic                           w_valid_i,
-    input  axi_w_t                         w_i,
-    output logic                           w_ready_o,
-    output logic                           b_valid_o,
-    output axi_b_t                         b_o,
-    input  logic                           b_ready_i,
+    input  logic                        aw_valid_i,
+    input  axi_ax_t                     aw_i,
+    output logic                        aw_ready_o,
+    input  logic                        w_valid_i,
+    input  axi_w_t                      w_i,
+    output logic                        w_ready_o,
+    output logic                        b_valid_o,
+    output axi_b_t                      b_o,
+    input  logic                        b_ready_i,
     // lines pushed into the slice queues, and their slot state
-    output logic                           push_valid_o,
-    output logic       [    SlotWidth-1:0] push_slot_o,
-    output line_addr_t                     push_line_o,
-    output line_addr_t                     slot_line_o [WrSlots],
-    output logic       [   BurstWidth-1:0] slot_burst_o[WrSlots],
-    output logic       [      WrSlots-1:0] slot_full_o,
-    output logic       [      WrSlots-1:0] slot_hold_o,
-    input  logic                           take_valid_i,
-    input  logic       [    SlotWidth-1:0] take_slot_i,
+    output logic                        push_valid_o,
+    output logic       [ SlotWidth-1:0] push_slot_o,
+    output line_addr_t                  push_line_o,
+    output line_addr_t                  slot_line_o [WrSlots],
+    output logic       [BurstWidth-1:0] slot_burst_o[WrSlots],
+    output logic       [   WrSlots-1:0] slot_full_o,
+    output logic       [   WrSlots-1:0] slot_hold_o,
+    input  logic                        take_valid_i,
+    input  logic       [ SlotWidth-1:0] take_slot_i,
     // completions
-    input  logic                           comp_valid_i,
-    input  logic       [   BurstWidth-1:0] comp_burst_i,
-    input  logic                           comp_err_i,
-    input  logic                           drop_valid_i,
-    input  logic       [    SlotWidth-1:0] drop_slot_i,
+    input  logic                        comp_valid_i,
+    input  logic       [BurstWidth-1:0] comp_burst_i,
+    input  logic                        comp_err_i,
+    input  logic                        drop_valid_i,
+    input  logic       [ SlotWidth-1:0] drop_slot_i,
     // DBID and WriteData
-    input  logic                           dbid_valid_i,
-    input  logic       [    SlotWidth-1:0] dbid_slot_i,
-    input  dbid_t                          dbid_i,
-    input  node_id_t                       dbid_src_i,
-    input  txn_id_t                        dbid_txn_i,
-    input  logic                           dat_credit_i,
-    output logic                           dat_take_o,
-    output logic                           dat_valid_o,
-    output dat_flit_t                      dat_o
+    input  logic                        dbid_valid_i,
+    input  logic       [ SlotWidth-1:0] dbid_slot_i,
+    input  dbid_t                       dbid_i,
+    input  node_id_t                    dbid_src_i,
+    input  txn_id_t                     dbid_txn_i,
+    input  logic                        dat_credit_i,
+    output logic                        dat_take_o,
+    output logic                        dat_valid_o,
+    output dat_flit_t                   dat_o
 );
 
   localparam int unsigned CountWidth = $clog2(AwDepth + 1);
@@ -76,27 +76,27 @@ module crw_io_wr
 
   // An entry is live from its AW to its B. Each entry records the live entries of its ID that
   // were accepted before it, which gives the per-ID order of issue and of B.
-  io_burst_t                   burst_q       [AwDepth];
-  line_count_t                 pending_q     [AwDepth];
-  burst_vec_t                  assembled_q;
-  burst_vec_t                  err_q;
-  burst_vec_t                  live_q;
-  burst_vec_t                  before_q      [AwDepth];
-  burst_vec_t                  complete;
-  burst_vec_t                  same_id;
-  burst_vec_t                  alloc_here;
-  burst_vec_t                  b_here;
-  burst_idx_t                  alloc_burst;
-  burst_idx_t                  asm_ptr;
-  logic                        asm_empty;
+  io_burst_t                    burst_q          [AwDepth];
+  line_count_t                  pending_q        [AwDepth];
+  burst_vec_t                   assembled_q;
+  burst_vec_t                   err_q;
+  burst_vec_t                   live_q;
+  burst_vec_t                   before_q         [AwDepth];
+  burst_vec_t                   complete;
+  burst_vec_t                   same_id;
+  burst_vec_t                   alloc_here;
+  burst_vec_t                   b_here;
+  burst_idx_t                   alloc_burst;
+  burst_idx_t                   asm_ptr;
+  logic                         asm_empty;
   logic        [CountWidth-1:0] asm_count_unused;
-  logic                        asm_full_unused;
+  logic                         asm_full_unused;
 
-  logic                        aw_fire;
-  logic                        asm_start;
-  logic                        asm_end;
-  logic                        b_load;
-  burst_idx_t                  b_burst;
+  logic                         aw_fire;
+  logic                         asm_start;
+  logic                         asm_end;
+  logic                         b_load;
+  burst_idx_t                   b_burst;
 
   always_comb begin
     alloc_burst = '0;

@@ -62,6 +62,10 @@ module tb_io;
   int unsigned id_count;
   int unsigned kind_mask;
   int unsigned min_fixed_waiting;
+  int unsigned stall_lat;
+  int unsigned stall_pct;
+  int unsigned min_b_overtakes;
+  int unsigned min_r_overtakes;
   longint unsigned reset_at;
 
   function automatic void fail(string what);
@@ -206,6 +210,15 @@ module tb_io;
   int unsigned w_accepted[int unsigned];
   int unsigned fixed_checked;
   int unsigned fixed_waiting;
+  int unsigned b_overtakes;
+  int unsigned r_overtakes;
+
+  // A response of another ID that passes an older ID 0 burst still waiting for its own
+  function automatic bit passes_id0(burst_t waiting[logic [5:0]][$], burst_t b);
+    if (b.id == 0 || !waiting.exists(6'd0)) return 0;
+    foreach (waiting[6'd0][k]) if (waiting[6'd0][k].accepted < b.accepted) return 1;
+    return 0;
+  endfunction
 
   function automatic void expect_burst(burst_t b);
     line_write_t acc;
@@ -309,6 +322,20 @@ module tb_io;
     endcase
     b.addr = region_base + 48'($urandom_range(0, lines_span * 64 - 1));
     if (b.burst == 2) b.addr = (b.addr >> b.size) << b.size;
+    // Stall runs: ID 0 reads and writes the one slow line, every other ID stays off the first
+    // eight lines, which a WRAP window starting higher never reaches
+    if (stall_lat != 0) begin
+      if ($urandom_range(0, 99) < stall_pct) begin
+        b.id    = 6'd0;
+        b.burst = 1;
+        b.size  = 5;
+        b.len   = $urandom_range(0, 1);
+        b.addr  = region_base;
+      end else begin
+        b.id   = 6'($urandom_range(1, id_count - 1));
+        b.addr = b.addr + 48'(8 * 64);
+      end
+    end
     if ($urandom_range(0, 99) < bad_pct) begin
       case ($urandom_range(0, 4))
         0: b.burst = 3;
@@ -512,6 +539,7 @@ module tb_io;
         if (r.resp == AxiRespSlvErr) slverr_beats++;
         rd_beat[r.id] = i + 1;
         if (i == b.len) begin
+          if (passes_id0(rd_wait, b)) r_overtakes++;
           void'(rd_wait[r.id].pop_front());
           rd_beat[r.id] = 0;
           bursts_done++;
@@ -529,6 +557,7 @@ module tb_io;
         burst_t b;
         bit err;
         b = b_wait[bresp.id].pop_front();
+        if (passes_id0(b_wait, b)) b_overtakes++;
         err = bursts[b.seq].err;
         foreach (expect_writes[k]) begin
           if (expect_writes[k].seq == b.seq && !expect_writes[k].matched &&
@@ -590,7 +619,8 @@ module tb_io;
   int unsigned     bridge_dat_credits;
   int unsigned     home_outstanding;
 
-  function automatic int unsigned latency();
+  function automatic int unsigned latency(longint unsigned line);
+    if (stall_lat != 0 && line == (region_base >> 6)) return stall_lat;
     return $urandom_range(1, lat_max);
   endfunction
 
@@ -635,7 +665,7 @@ module tb_io;
     if (slice_count[t.slice] > PerSlice) fail($sformatf("slice %0d has %0d I/O requests", t.slice, slice_count[t.slice]));
     home[req.txn] = t;
     home_outstanding++;
-    due = cycle + latency();
+    due = cycle + latency(line);
     if (req.op == ReqReadOnce) begin
       if (!seen_reads.exists(line)) seen_reads[line] = 0;
       seen_reads[line]++;
@@ -774,7 +804,7 @@ module tb_io;
         bursts[expect_writes[found].seq].err = 1;
       end
       begin
-        schedule_rsp(RspComp, t, err ? RespErr : RespOk, cycle + latency());
+        schedule_rsp(RspComp, t, err ? RespErr : RespOk, cycle + latency(line));
       end
     end
   endfunction
@@ -925,6 +955,8 @@ module tb_io;
     nodata_taken = 0;
     fixed_checked = 0;
     fixed_waiting = 0;
+    b_overtakes = 0;
+    r_overtakes = 0;
     kinds_seen = '{0, 0, 0};
     home_outstanding = 0;
     part        = 3'd5;
@@ -949,6 +981,10 @@ module tb_io;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("min_fixed_waiting=%d", min_fixed_waiting)) min_fixed_waiting = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
+    if (!$value$plusargs("stall_lat=%d", stall_lat)) stall_lat = 0;
+    if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 10;
+    if (!$value$plusargs("min_b_overtakes=%d", min_b_overtakes)) min_b_overtakes = 0;
+    if (!$value$plusargs("min_r_overtakes=%d", min_r_overtakes)) min_r_overtakes = 0;
 
     for (int unsigned n = 0; n < num_bursts; n++) begin
       burst_t b;
@@ -1061,6 +1097,10 @@ module tb_io;
     if (fixed_waiting < min_fixed_waiting)
       fail($sformatf("only %0d FIXED line writes had a later beat waiting, %0d needed",
                      fixed_waiting, min_fixed_waiting));
+    $display("B %0d and R bursts %0d that passed an older ID 0 burst", b_overtakes, r_overtakes);
+    if (b_overtakes < min_b_overtakes || r_overtakes < min_r_overtakes)
+      fail($sformatf("%0d B and %0d R bursts passed a stalled ID, %0d and %0d needed", b_overtakes,
+                     r_overtakes, min_b_overtakes, min_r_overtakes));
     if (bursts_done != total) fail("not every burst completed");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
