@@ -193,30 +193,38 @@ module crw_io
   issue_t                         issue_slot;
   line_addr_t                     issue_line;
 
-  // A pushed line waits when its slice already has a request for it that is not ending now
-  function automatic logic line_busy(line_addr_t line, logic [IssueSlots-1:0] valid,
-                                     line_addr_t lines[IssueSlots], output issue_t slot);
-    slice_t slice;
-    logic   busy;
+  // A pushed line waits on the slot of its slice that holds a request for it, unless that
+  // request ends in this cycle
+  function automatic logic [IssueSlots-1:0] line_slot(line_addr_t line, logic [IssueSlots-1:0] busy,
+                                                      line_addr_t lines[IssueSlots]);
+    slice_t                  slice;
+    logic   [IssueSlots-1:0] match;
     slice = slice_t'(slice_hash({line, LineOffWidth'(0)}));
-    busy  = 1'b0;
-    slot  = '0;
+    match = '0;
     for (int index = 0; index < PerSlice; index++) begin
       issue_t candidate;
-      candidate = issue_t'(slice * PerSlice + index);
-      if (valid[candidate] && (lines[candidate] == line)) begin
-        busy = 1'b1;
-        slot = candidate;
-      end
+      candidate        = issue_t'(slice * PerSlice + index);
+      match[candidate] = busy[candidate] && (lines[candidate] == line);
     end
-    return busy;
+    return match;
   endfunction
 
+  logic [IssueSlots-1:0] slot_busy;
+  logic [IssueSlots-1:0] rd_push_match;
+  logic [IssueSlots-1:0] wr_push_match;
+
   always_comb begin
-    rd_push_wait =
-        line_busy(rd_push_line, slot_valid_q & ~slot_free_set, slot_line_q, rd_push_wait_slot);
-    wr_push_wait =
-        line_busy(wr_push_line, slot_valid_q & ~slot_free_set, slot_line_q, wr_push_wait_slot);
+    slot_busy         = slot_valid_q & ~slot_free_set;
+    rd_push_match     = line_slot(rd_push_line, slot_busy, slot_line_q);
+    wr_push_match     = line_slot(wr_push_line, slot_busy, slot_line_q);
+    rd_push_wait      = |rd_push_match;
+    wr_push_wait      = |wr_push_match;
+    rd_push_wait_slot = '0;
+    wr_push_wait_slot = '0;
+    for (int slot = 0; slot < IssueSlots; slot++) begin
+      rd_push_wait_slot |= rd_push_match[slot] ? issue_t'(slot) : '0;
+      wr_push_wait_slot |= wr_push_match[slot] ? issue_t'(slot) : '0;
+    end
   end
 
   crw_io_queue #(
