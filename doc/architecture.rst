@@ -1947,20 +1947,33 @@ finds its slot directly. A read frees its slot at the last CompData beat and a
 write at its Comp.
 
 Line requests wait in queues by slice, eight for reads and eight for writes
-(``crw_io_queue``). A queue is linked through the entries it holds, reorder
-buffer entries for reads and write slots for writes, so it needs one next
-pointer per entry. Its head entry and the head's line are kept in registers. A
-head can go when its slice has a free slot and no slot of the slice holds its
-line, which keeps one request per line. A round-robin arbiter
-(``crw_rr_arb``) picks one slice among the open read heads and another among
-the open write heads, and the read and write picks take turns when both can
-go. One request goes out per cycle. The lines of one slice leave in queue
-order, so a slice whose two trackers are busy holds back only its own lines.
+(``crw_io_queue``, one instance for each direction). The entries of the read
+queues are reorder buffer entries and those of the write queues are write
+slots, 16 of each. Every entry records its queue and, in a 16 x 16 age matrix,
+the entries of its queue that were pushed before it. An entry may go when it
+does not wait for its line and its owner does not hold it back, and each queue
+offers the oldest such entry. A later line of a slice therefore passes a line
+that waits, and the only order kept within a queue is that of entries that
+become ready together.
 
-The open vectors are formed from registers only (queue heads, slots and the
-write holds of section 9.3). The selection path is 16 line compares, the
-arbiter and an 8:1 multiplexer of the head fields, and it ends in the REQ
-register, the slot table and the queue heads.
+An entry waits while a slot holds a request for its line. The wait is set at
+the push from the two slots of the line's slice, or later by a compare of
+each issued line with every queued entry, and it is cleared when that slot is
+freed. An issue in the cycle of a push is compared with the pushed line as
+well, so there is never a second request for a line. Only one request goes
+out per cycle, so the wait of every entry is current when the next one is
+picked.
+
+A round-robin arbiter (``crw_rr_arb``) picks one slice among the queues that
+offer an entry and have a free slot, one for reads and one for writes, and
+the read and write picks take turns when both can go. The chosen entry gives
+the line, the context and, for a write, the burst and the request opcode.
+
+The offers are formed from registers only (membership, age, waits and the
+write holds of section 9.3). The selection path is the age matrix, an 8:1
+multiplexer of the offered entry, a 16:1 multiplexer of its line and the line
+compares for the waits, and it ends in the REQ register, the slot table and
+the wait flags.
 
 REQ and WriteData are sent against credit counters for the crossbar port
 buffers, and RSP and DAT from the home are always sunk, with their credits
@@ -1969,51 +1982,60 @@ returned as they arrive.
 9.2 Reads
 ---------
 
-Accepted AR bursts wait in an eight-entry table. A line walker steps through
-the lines of the oldest burst not yet walked, one line per cycle, gives each
-line the next entry of a 16-line reorder buffer and pushes the entry into the
-read queue of its slice. CompData beats are written into the buffer (a 32 x
-257 ``crw_ram_1r1w``, data and poison) at the row of their line and beat. A
-response walker steps through the beats of the oldest burst, waits until both
-beats of the line it needs have arrived, reads the row and pushes the R beat
-into a four-entry output FIFO. Buffer reads are issued only while the FIFO
-and the two read cycles in flight leave room, so R backpressure stalls the
-walker and never drops a beat.
+Accepted AR bursts take a free entry of an eight-entry table, and a FIFO of
+entry numbers keeps their AR order for the line walker. The walker steps
+through the lines of the oldest burst not yet walked, one line per cycle,
+gives each line a free entry of a 16-line reorder buffer tagged with its burst
+and its position in the burst, and pushes the entry into the read queue of
+its slice. CompData beats are written into the buffer (a 32 x 257
+``crw_ram_1r1w``, data and poison) at the row of their line and beat.
 
-R beats leave in AR acceptance order over all IDs, whatever the order in which
-their lines were requested, which meets the per-ID order. Lines leave the buffer in order as the response walker passes
-them. A wrapping burst keeps all its lines (at most eight) until its last
-beat, because it can come back to its first line.
+A response walker returns one burst at a time. It starts a burst once both
+beats of the burst's first line have arrived and no older burst of the same
+ARID is live, so bursts of different IDs return in the order their data comes
+and those of one ID in AR order. The walker finds the buffer entry of each
+line by its burst and position, waits until both beats of that line have
+arrived, reads the row and pushes the R beat into a four-entry output FIFO.
+Buffer reads are issued only while the FIFO and the two read cycles in flight
+leave room, so R backpressure stalls the walker and never drops a beat.
+
+A burst is started only when all its lines hold buffer entries or it is the
+oldest live burst. A burst that still needs entries could otherwise wait on
+entries that only the bursts behind it would release, and those cannot
+return while the walker is committed. A line leaves the buffer when the
+response walker passes it. A wrapping burst keeps all its lines (at most
+eight) until its last beat, because it can come back to its first line.
 
 9.3 Writes
 ----------
 
-Accepted AW bursts wait in an eight-entry table that also holds, for each
-burst, the count of its lines not yet completed and its error flag. W beats
-are accepted for the oldest burst that has not been assembled. Each beat is
-masked to its byte lanes and merged into a line slot of a 32 x 256
-``crw_ram_1r1w`` by its strobes, while the byte enables and beat poison of the
-16 slots are held in flops. A slot is closed when the burst leaves its line,
-and a closed slot joins the write queue of its slice, or is freed at once when
-no strobe was set. The first line of a wrapping burst that starts inside a
-line stays open until the burst returns to it. The full byte mask chooses
-WriteUniqueFull over WriteUniquePtl.
+Accepted AW bursts take a free entry of an eight-entry table that also holds,
+for each burst, the count of its lines not yet completed, its error flag and
+the live entries of its AWID that were accepted before it. A FIFO of entry
+numbers keeps the AW order, and W beats are accepted for its oldest burst.
+Each beat is masked to its byte lanes and merged into a line slot of a 32 x
+256 ``crw_ram_1r1w`` by its strobes, while the byte enables and beat poison of
+the 16 slots are held in flops. A slot is closed when the burst leaves its
+line, and a closed slot joins the write queue of its slice, or is freed at
+once when no strobe was set. The first line of a wrapping burst that starts
+inside a line stays open until the burst returns to it. The full byte mask
+chooses WriteUniqueFull over WriteUniquePtl.
 
-A write head is held while an older burst with the same AWID has lines
+A write slot is held while an older burst with the same AWID has lines
 without Comp, so a burst starts only after the previous one with its ID has
 completed. The hold of each burst is registered from the burst table, one
 cycle late. This is safe because an older burst only moves towards
 completion, and a new burst has no line in a queue before the fourth cycle
-after its AW is accepted. A head is also held until every earlier line of its own burst has been
-issued, by a count of issued lines per burst against the line's position,
-taken when it was closed. The lines of a burst therefore go out in the order
-they were closed. A FIXED burst makes one request per beat to one line, and
-those requests sit in one queue in beat order and leave in beat order.
+after its AW is accepted. The lines of one burst are not ordered among
+themselves, so each goes as soon as its slice has room. A FIXED burst makes
+one request per beat to one line. Its beats share a queue, a wait and a hold,
+so they always become ready together and leave oldest first, in beat order.
 
 A DBID is queued, and its two WriteData beats are read from the slot and sent
-against the DAT credit (``crw_io_wdata``). The slot is then free. A B response
-is sent, in AW acceptance order, once a burst is assembled and every line has
-its Comp.
+against the DAT credit (``crw_io_wdata``). The slot is then free. A burst may
+send its B once it is assembled, every line has its Comp and no older burst of
+its AWID is still live. A round-robin arbiter picks among such bursts, so B
+responses of different IDs leave in the order their bursts complete.
 
 The bridge RAMs tile into fakeregfile_32x46 macros, six for each RAM and 24
 for the two bridges. This count was worked out from the wrapper's tiling rule
@@ -2028,16 +2050,14 @@ given in the following table.
 ==================================  =============================================
 Choice                              Effect
 ==================================  =============================================
-Reads return in acceptance order    A slow line holds back the R beats of later
-                                    bursts of every ID.
-One queue per slice and direction   A head that waits for its line, its ID or
-                                    an earlier line of its burst holds back the
-                                    later lines of its slice.
-Write lines in burst order          A line whose slice is busy holds back the
-                                    later lines of its burst, which the
-                                    interface would let go in any order.
-B in acceptance order               A slow burst holds back the B of later bursts
-                                    of every ID.
+One R burst at a time               A burst whose later line is slow holds back
+                                    the R beats of every other burst, because
+                                    beats of different IDs are not interleaved.
+Start rule of the response walker   A burst that is neither fully walked nor the
+                                    oldest waits, so a slow oldest burst and a
+                                    full reorder buffer hold back later reads.
+Two slots per slice                 A slice whose two trackers are busy holds
+                                    back every line of that slice.
 Eight bursts per direction          At most eight reads and eight writes are
                                     accepted and not yet answered.
 ==================================  =============================================

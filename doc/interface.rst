@@ -1147,13 +1147,15 @@ accepted. Reads with different IDs may return in any order, and their beats
 may interleave.
 
 WUSER[0] marks a beat's data as poisoned, and the bytes it writes are stored
-poisoned. The lines of one write burst are issued together and may become
-visible in any order among themselves. A write burst is issued only after
-every line of the previous burst with the same ID has its Comp, so writes with
-one ID become visible in order. The B response is sent after every line of the
-burst has its Comp, with BRESP OKAY, or SLVERR when a line got an error
-completion or the burst is malformed, and B responses with one ID are in
-order. A burst whose strobes are all clear issues no request and is answered
+poisoned. The lines of one write burst may be issued and may become visible
+in any order among themselves, except the requests of a FIXED burst, which
+are issued in beat order (section 5.1) and so become visible in that order. A
+write burst is issued only after every line of the previous burst with the
+same ID has its Comp, so writes with one ID become visible in order. The B
+response is sent after every line of the burst has its Comp, with BRESP OKAY,
+or SLVERR when a line got an error completion or the burst is malformed. B
+responses with one ID are in order, and those of different IDs may be sent in
+any order. A burst whose strobes are all clear issues no request and is answered
 OKAY once its W beats have been accepted. WUSER[0] on a beat whose strobes
 are all clear poisons nothing. Writes with different
 IDs, and reads against writes, have no order, as in AXI4. A read accepted

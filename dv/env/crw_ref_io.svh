@@ -63,6 +63,7 @@
   logic            [63:0] atomic_reply;
   longint unsigned        io_commits;
   longint unsigned        io_commits_early;
+  longint unsigned        io_writes_open;
   longint unsigned        io_atomics;
 
   // Orders of one batch of commits that the ports have not told apart yet.
@@ -309,11 +310,29 @@
     return io_add(op);
   endfunction
 
-  // At the B: earlier writes of the stream to the line come first
+  // A write of another ID to the line that has not been shown applied
+  function bit io_other_stream_pending(line_addr_t line, longint stream);
+    if (!io_pending.exists(line)) return 0;
+    foreach (io_pending[line][index]) begin
+      io_op_t other;
+      other = io_ops[io_pending[line][index]];
+      if (!other.atomic && other.stream != stream) return 1;
+    end
+    return 0;
+  endfunction
+
+  // At the B: earlier writes of the stream to the line come first. Writes of different IDs to
+  // one line have no order (Interface Specification, section 5.2), so while another ID has a
+  // write of the line pending, this one may have been applied before or after it. It then stays
+  // pending, and the delivery, read or later B that tells them apart commits it.
   function void io_write_end(int unsigned handle);
     io_op_t op;
     if (!io_ops.exists(handle)) return;
     op = io_ops[handle];
+    if (!op.committed && io_other_stream_pending(op.line, op.stream)) begin
+      io_writes_open++;
+      return;
+    end
     if (!op.committed) begin
       while (io_pending.exists(
           op.line

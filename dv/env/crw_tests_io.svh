@@ -159,10 +159,11 @@
               ));
     end
     sb.info($sformatf(
-            "I/O reference: %0d writes and atomics applied, %0d placed by a delivery, %0d atomics",
+            "I/O reference: %0d writes and atomics applied, %0d placed by a delivery, %0d atomics, %0d writes left open at their B",
             env.ref_model.io_commits,
             env.ref_model.io_commits_early,
-            env.ref_model.io_atomics
+            env.ref_model.io_atomics,
+            env.ref_model.io_writes_open
             ));
     sb.info($sformatf(
             "I/O reference: %0d batches with several orders, %0d settled on another order by a CompData",
