@@ -1814,6 +1814,8 @@ dat_mbuf   crw_dat_mbuf_layout    crw_dat_mbuf with crw_atom and its two
 trk        crw_trk_layout         the whole tracker
 trk_state  crw_trk_state_layout   the 48 tracker entries
 trk_vic    crw_trk_vic_layout     the victim pool and maintenance intake
+io         crw_io_layout          one I/O bridge with its line queues,
+                                  reorder buffer and write slots
 =========  =====================  ========================================
 
 The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the
@@ -2066,3 +2068,26 @@ A ReadOnce slot is freed at the last CompData beat from the slice. When a
 core forwards the data, the slot is freed once both the last beat and the
 home's Comp have arrived (interface specification, section 4.10), so the I/O
 tracker of the forwarded read is free before the slot is used again.
+
+9.5 Synthesis
+-------------
+
+``make synth PNR_UNIT=io NUM_CORES=2`` synthesizes one bridge from its
+wrapper ``crw_io_layout`` and times the netlist at WC before placement. The
+cells by unit are given in the following table.
+
+===================  =======  ======================
+Unit                 Cells    Macros
+===================  =======  ======================
+crw_io (own logic)     8,613
+Read line queue        3,764
+Write line queue       3,760
+crw_io_rd             16,064  6 fakeregfile_32x46
+crw_io_wr             19,603  6 fakeregfile_32x46
+Total                 51,804  12 fakeregfile_32x46
+===================  =======  ======================
+
+The netlist meets 2,500 ps at WC with 248.3 ps to spare, as written and after
+the gate sizing pass. The worst path starts at the registered write hold,
+passes through the oldest-ready pick, the slice arbiter and the issued line,
+and ends in the line compare that sets the wait slot of a write queue entry.

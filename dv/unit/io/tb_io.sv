@@ -63,6 +63,7 @@ module tb_io;
   int unsigned kind_mask;
   int unsigned min_fixed_waiting;
   int unsigned stall_lat;
+  int unsigned stall_limit;
   int unsigned stall_pct;
   int unsigned min_b_overtakes;
   int unsigned min_r_overtakes;
@@ -981,6 +982,7 @@ module tb_io;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("min_fixed_waiting=%d", min_fixed_waiting)) min_fixed_waiting = 0;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2000000;
+    if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 20000;
     if (!$value$plusargs("stall_lat=%d", stall_lat)) stall_lat = 0;
     if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 10;
     if (!$value$plusargs("min_b_overtakes=%d", min_b_overtakes)) min_b_overtakes = 0;
@@ -1042,7 +1044,25 @@ module tb_io;
       #2 rst_n = 1'b1;
     end
 
-    while (bursts_done < total && cycle < watchdog) @(posedge clk);
+    // The run ends at the first error, and the stall watchdog ends a run in which no burst
+    // has completed for stall_limit cycles
+    begin
+      int unsigned     done_before;
+      longint unsigned progress;
+      done_before = bursts_done;
+      progress    = cycle;
+      while (bursts_done < total && cycle < watchdog && cycle - progress < stall_limit &&
+             errors == 0) begin
+        @(posedge clk);
+        if (bursts_done != done_before) begin
+          done_before = bursts_done;
+          progress    = cycle;
+        end
+      end
+      if (errors == 0 && bursts_done < total && cycle - progress >= stall_limit)
+        fail($sformatf("stall watchdog: no burst completed in %0d cycles, %0d of %0d done, %0d home requests open",
+                       stall_limit, bursts_done, total, home_outstanding));
+    end
     repeat (50) @(posedge clk);
 
     if (cycle >= watchdog) fail($sformatf("watchdog: %0d of %0d bursts done, %0d home requests open", bursts_done, total, home_outstanding));

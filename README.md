@@ -46,7 +46,7 @@ The following features are in the RTL and run at the top level.
 | Line buffers | SECDED on the ingress, egress, memory read and memory write buffers and the slot table, with their errors logged and a full error queue counted as a lost-error event |
 | Error records | tag and filter error records in register-file rings behind a head register, one protocol error lane per channel, tag and data-array errors logged with their address |
 | crw_ras | APB4 register map, per-slice error records and counters, thresholds, interrupt, SNP_DISABLE, partition and I/O partition registers, maintenance command registers |
-| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues with a round-robin pick of the slice, two requests per slice, write lines and FIXED beats issued in burst order, read reorder buffer, same-ID write order |
+| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues that offer their oldest ready line, a round-robin pick of the slice, two requests per slice, FIXED beats in beat order, read reorder buffer with R in order per ID and across IDs as data arrives, same-ID write order, B in order per ID and across IDs as bursts complete |
 | crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the merge buffer's WriteData and lines in register files and the atomic's CompData sent from its placement pass |
 | crw_mnt | clean, invalidate and clean-and-invalidate by range and by set and way, a flush that walks the filter and then the LLC, and a patrol scrubber at the SCRUB_INTERVAL rate, all through the victim pool |
 
