@@ -556,6 +556,17 @@ Three lines that the first draw passed over as reset values clear state outside
 reset (``crw_ras_err.sv`` line 163 and ``crw_trk.sv`` lines 796 and 967). They
 count as untaken lines of the first draw, and the first two are rows 33 and 37.
 
+The bridge files ``crw_io_queue.sv``, ``crw_io_wdata.sv`` and ``crw_io_rd.sv``
+were rewritten after the draw and had no row. By the rule above their share
+is under one row (the first two together have 48 of the 2,864 candidate lines
+of this tree, or 0.5 of a row), and the io unit already holds more than its
+share. Each of them is still given one row, so that every file of the bridge
+has a fault. Rows 44 to 46 take, in that order, the first control line of
+``crw_io_queue.sv``, the first data line of ``crw_io_wdata.sv`` and the first
+control line of ``crw_io_rd.sv`` in the order of the command without ``-n`` on
+this tree, with the faults of the rule above. The table holds 46 rows, of
+which 24 are control and 22 data.
+
 The shares are given in the following table.
 
 ========  ===============  =====  ==========  ==========
@@ -596,30 +607,40 @@ and victim pool. Those five rows were run again on the split tracker
 (``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40``), and each is
 killed by the test named.
 
+The bridge's line queues, burst tables and response walker were then
+rewritten. Rows 3, 16 and 21 keep their text on the lines it moved to, row 9
+follows the read clash to the wait of a pushed read line, and rows 44 to 46
+were added (section 4.2). These seven rows were run on that tree with
+``python3 dv/mutants/run_mutants.py --only 3 9 16 21 44 45 46`` on two jobs.
+Every named test passed with no fault selected, and all seven were killed by
+the tests named in the table, row 9 by the assertion ``a_push_one_wait`` and
+rows 21 and 46 by the bridge testbench's stall watchdog. The run took 445 s of
+wall-clock time. Their locations below give the lines of that tree.
+
 ====  ==================================  ========  ======================  ========================
 ID    Location                            Kind      Test                    Result
 ====  ==================================  ========  ======================  ========================
 1     common/crw_fifo.sv:40               control   dat_egress              killed
 2     slice/crw_pipe.sv:588               control   slot_sched              killed
-3     io/crw_io_wr.sv:295                 control   io_mixed                killed
+3     io/crw_io_wr.sv:310                 control   io_mixed                killed
 4     slice/crw_mem_rd.sv:449             data      mem_basic               killed
 5     slice/crw_pipe_coh.sv:180           control   coh_rows                killed
 6     common/crw_rr_arb.sv:37             control   rr_arb                  killed
 7     slice/crw_mem_rd.sv:117             control   mem_basic               killed
 8     slice/crw_dat_ibuf.sv:205           data      dat_correct             killed
-9     io/crw_io.sv:182                    control   io_mixed                killed
+9     io/crw_io.sv:220                    control   io_mixed                killed
 10    slice/crw_mem_rd.sv:246             control   mem_basic               killed
 11    slice/crw_atom.sv:202               data      atom_mixed              killed
 12    common/crw_secded_enc.sv:36         data      secded64                killed
 13    slice/crw_mem_rd.sv:594             control   mem_hazard              killed
 14    slice/crw_atom.sv:133               control   atom_merge_fields       killed
 15    slice/crw_pipe_dwq.sv:161           control   interlock               killed
-16    io/crw_io_wr.sv:303                 control   io_errors               killed
+16    io/crw_io_wr.sv:319                 control   io_errors               killed
 17    xbar/crw_xbar_port.sv:343           control   forward_disabled        killed
 18    common/crw_ram_sp.sv:79             data      ram_synth/ram_sp_flops  killed
 19    slice/crw_atom.sv:95                data      atom_mixed              killed
 20    common/crw_ram_sp.sv:72             control   ram_synth/ram_sp_flops  killed
-21    io/crw_io.sv:227                    control   io_mixed                killed
+21    io/crw_io.sv:344                    control   io_mixed                killed
 22    slice/crw_atom.sv:189               data      atom_mixed              killed
 23    slice/crw_mem_rd.sv:482             data      mem_basic               killed
 24    slice/crw_tag.sv:335                data      small_clean             killed
@@ -642,6 +663,9 @@ ID    Location                            Kind      Test                    Resu
 41    xbar/crw_xbar_pick.sv:46            control   smoke                   killed
 42    xbar/crw_xbar_port.sv:150           data      smoke                   killed
 43    xbar/crw_xbar_port.sv:99            control   smoke                   killed
+44    io/crw_io_queue.sv:105              control   io_mixed                killed
+45    io/crw_io_wdata.sv:110              data      io_mixed                killed
+46    io/crw_io_rd.sv:128                 control   io_mixed                killed
 ====  ==================================  ========  ======================  ========================
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26

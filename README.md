@@ -70,7 +70,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 20, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 43 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
+| `make mutants` | 46 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
@@ -97,7 +97,7 @@ below the table say which tree each was measured on.
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not established: a bound of 26 cycles needs depth 36, and that run stopped undecided at step 28 | `make formal-slice` (bound) |
-| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs | `make mutants` |
+| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs. The seven bridge rows (3, 9, 16, 21 and the added 44 to 46) were then run on the rewritten bridge and killed, 445 s on two jobs | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model | `make test` (dv/run_tests.py) |
 | Tracker at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, no layout unit over 40,000 cells | +419 ps; 95,754 cells: entries 34,889 (+1,164 ps), victim pool 23,266 (+1,062 ps), the rest of crw_trk 38,715 with no wrapper of its own | `make synth PNR_UNIT=trk`, `trk_state`, `trk_vic` |
 | Data unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.9 ps; not met on cells: 66,877 (92,465 before its line arrays moved into register files), every sub-unit under 40,000 | `make synth PNR_UNIT=dat` |
@@ -133,7 +133,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
 - io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
-- The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. Alone at layout sizes the tracker is 95,754 cells (its entries and victim pool have wrappers of 34,889 and 23,266 cells, and the remaining 38,715 cells of crw_trk have none), and crw_dat is 66,877 cells, of which its four bank wrappers take 20,184. Both are over the 40,000 cells of one layout run. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
+- The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. Alone at layout sizes the tracker is 95,754 cells (its entries and victim pool have wrappers of 34,889 and 23,266 cells, and the remaining 38,715 cells of crw_trk have none), and crw_dat is 66,877 cells, of which its four bank wrappers take 20,184. Both are over the 40,000 cells of one layout run. The I/O bridge alone (`make synth PNR_UNIT=io`) is 51,804 cells and 12 fakeregfile_32x46 macros, also over the 40,000 cells of one layout run, and meets 2,500 ps at WC with 248.3 ps to spare. In generic Yosys cells (`synth -top crw_io_layout`, a run outside any make target) it went from 37,154 to 38,521 cells when its queues began to offer their oldest ready line and B and R began to leave by ID.
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
 - `make pnr PNR_UNIT=tag` has not finished. Its run on this tree passed global route with +698 ps setup slack at WC and was stopped in detailed route, at 60% of the first iteration with 5,027 open violations, to free the machine. The previous run was stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - No top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X.
@@ -141,7 +141,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `make formal-slice` fails on a loaded machine, because its cover and bound tasks run near or past the runner's one-hour limit.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
 - The victim order of property 1, property 2, the completion checks of property 3 and the bound of property 4 have no concurrent form bound into the slices of the top-level model.
-- The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane, line queue and tracker table code has no rows.
+- The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane and tracker table code has no rows.
 - The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f, and the no_design_asserts plusarg is not expected to reach the slices' assertions.
 - The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
 - The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
@@ -149,5 +149,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - A request that reuses the `txn` of a read still waiting at the home for its CompAck is logged as protocol error 6. Because REQ can overtake RSP in the crossbar, a legal reuse right after a CompAck can be logged the same way, and a CompAck that matches two waiting reads ends both (found by reasoning).
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
+- An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery, a read or a later B of its ID places it, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
+- The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - flush_one_victim_tracker: no testbench builds CrwCfgSmall with maintenance traffic, so a flush with one victim tracker has not been simulated.
 - crw_trk is 995 lines and crw_pipe 1,288, both past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
