@@ -131,7 +131,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 
 - Not every cover bin of the test plan is hit: 414 of 502, with 71 excluded.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
-- io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
+- io_many_ids_slow_memory failed with 171 write bursts complete against at least 200 (121 with the old in-order issue), because a write line whose slice was busy held back the later lines of its burst and B and R left in acceptance order. The bridges now issue the oldest ready line of each slice and send B and R by ID, but the top-level tests have not been run on that change. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. Alone at layout sizes the tracker is 95,754 cells (its entries and victim pool have wrappers of 34,889 and 23,266 cells, and the remaining 38,715 cells of crw_trk have none), and crw_dat is 66,877 cells, of which its four bank wrappers take 20,184. Both are over the 40,000 cells of one layout run. The I/O bridge alone (`make synth PNR_UNIT=io`) is 51,804 cells and 12 fakeregfile_32x46 macros, also over the 40,000 cells of one layout run, and meets 2,500 ps at WC with 248.3 ps to spare. In generic Yosys cells (`synth -top crw_io_layout`, a run outside any make target) it went from 37,154 to 38,521 cells when its queues began to offer their oldest ready line and B and R began to leave by ID.
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
