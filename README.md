@@ -90,7 +90,7 @@ below the table say which tree each was measured on.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, in the earlier run | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form | `make test` |
+| Top-level tests | every test passes or is listed | 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form. io_many_ids_slow_memory then passed on the reworked bridge with 243 write bursts complete, in a run of the 22 top-level tests that drive the I/O ports, all of which passed | `make test` |
 | RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,731 lines and 98.4% of 1,738 branches, 22 points excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | not met: 414 of 502 bins hit, 71 excluded | `make coverage` |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 | `make formal` |
@@ -131,7 +131,6 @@ also in dv/tests/known_issues.txt, which the test runners read.
 
 - Not every cover bin of the test plan is hit: 414 of 502, with 71 excluded.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
-- io_many_ids_slow_memory failed with 171 write bursts complete against at least 200 (121 with the old in-order issue), because a write line whose slice was busy held back the later lines of its burst and B and R left in acceptance order. The bridges now issue the oldest ready line of each slice and send B and R by ID, but the top-level tests have not been run on that change. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. Alone at layout sizes the tracker is 95,754 cells (its entries and victim pool have wrappers of 34,889 and 23,266 cells, and the remaining 38,715 cells of crw_trk have none), and crw_dat is 66,877 cells, of which its four bank wrappers take 20,184. Both are over the 40,000 cells of one layout run. The I/O bridge alone (`make synth PNR_UNIT=io`) is 51,804 cells and 12 fakeregfile_32x46 macros, also over the 40,000 cells of one layout run, and meets 2,500 ps at WC with 248.3 ps to spare. In generic Yosys cells (`synth -top crw_io_layout`, a run outside any make target) it went from 37,154 to 38,521 cells when its queues began to offer their oldest ready line and B and R began to leave by ID.
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
