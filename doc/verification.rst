@@ -63,6 +63,14 @@ write that holds its result or by its completion (B or CompData). A delivery
 is checked against every order of the pending operations of its line, with
 the writes of one AXI ID kept in order.
 
+Writes of different AXI IDs to one line have no order (Interface
+Specification, section 5.2), and the bridge may complete them in either order
+and send their B responses in another. A write whose B arrives while a write
+of another ID to its line is still pending is therefore not committed at its
+B. It stays pending until a delivery, a read or a later B of its own ID
+places it, and the end-of-test summary of the I/O tests counts these writes.
+Until then a read that does not yet show the write is accepted.
+
 An atomic is recorded under its requester's node ID and transaction ID, and
 its CompData is paired with that record. A delivery that shows several
 pending operations applied, and an atomic CompData that shows others applied
