@@ -67,9 +67,10 @@ Writes of different AXI IDs to one line have no order (Interface
 Specification, section 5.2), and the bridge may complete them in either order
 and send their B responses in another. A write whose B arrives while a write
 of another ID to its line is still pending is therefore not committed at its
-B. It stays pending until a delivery, a read or a later B of its own ID
-places it, and the end-of-test summary of the I/O tests counts these writes.
-Until then a read that does not yet show the write is accepted.
+B. It stays pending until a delivery or a read places it, or until a later B
+of its own ID finds no such write, and the end-of-test summary of the I/O
+tests counts these writes. Until then a read that does not yet show the write
+is accepted.
 
 An atomic is recorded under its requester's node ID and transaction ID, and
 its CompData is paired with that record. A delivery that shows several
