@@ -46,7 +46,7 @@ The following features are in the RTL and run at the top level.
 | Line buffers | SECDED on the ingress, egress, memory read and memory write buffers and the slot table, with their errors logged and a full error queue counted as a lost-error event |
 | Error records | tag and filter error records in register-file rings behind a head register, one protocol error lane per channel, tag and data-array errors logged with their address |
 | crw_ras | APB4 register map, per-slice error records and counters, thresholds, interrupt, SNP_DISABLE, partition and I/O partition registers, maintenance command registers |
-| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues with a round-robin pick of the slice, two requests per slice, write lines and FIXED beats issued in burst order, read reorder buffer, same-ID write order |
+| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues that offer their oldest ready line, a round-robin pick of the slice, two requests per slice, FIXED beats in beat order, read reorder buffer with R in order per ID and across IDs as data arrives, same-ID write order, B in order per ID and across IDs as bursts complete |
 | crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the merge buffer's WriteData and lines in register files and the atomic's CompData sent from its placement pass |
 | crw_mnt | clean, invalidate and clean-and-invalidate by range and by set and way, a flush that walks the filter and then the LLC, and a patrol scrubber at the SCRUB_INTERVAL rate, all through the victim pool |
 
@@ -70,7 +70,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 20, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 43 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
+| `make mutants` | 46 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
@@ -90,14 +90,14 @@ below the table say which tree each was measured on.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, in the earlier run | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form | `make test` |
+| Top-level tests | every test passes or is listed | 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form. io_many_ids_slow_memory then passed on the reworked bridge with 243 write bursts complete, in a run of the 22 top-level tests that drive the I/O ports, all of which passed | `make test` |
 | RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,731 lines and 98.4% of 1,738 branches, 22 points excluded | `make coverage` |
 | Cover points of the test plan | every bin hit | not met: 414 of 502 bins hit, 71 excluded | `make coverage` |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not established: a bound of 26 cycles needs depth 36, and that run stopped undecided at step 28 | `make formal-slice` (bound) |
-| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs, before rows 44 and 45 of the request table were added; the seven tracker rows with those two killed in a run of their own (119 s) | `make mutants`, `python3 dv/mutants/run_mutants.py --only 25 37 38 39 40 44 45` |
+| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs, before the request table rows 44 and 45 and the bridge rows 46 to 48 were added. The seven tracker rows (25, 37 to 40, 44 and 45) were then run on the split tracker and killed (119 s), and the seven bridge rows (3, 9, 16, 21 and 46 to 48) on the rewritten bridge (445 s on two jobs) | `make mutants`, `python3 dv/mutants/run_mutants.py --only <rows>` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,163.6 ps, 34,791 cells (disabled_i through entry 0 to dbid_req_o) | `make synth PNR_UNIT=trk_state` |
@@ -139,7 +139,6 @@ also in dv/tests/known_issues.txt, which the test runners read.
 
 - Not every cover bin of the test plan is hit: 414 of 502, with 71 excluded.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
-- io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. The tracker is laid out as its four units, the largest of which (the entries) has 34,791 cells. Its paths between those units are timed only in the whole-tracker check, at +160.9 ps with 500 ps port delays, and not yet in the slice. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
@@ -149,7 +148,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `make formal-slice` fails on a loaded machine, because its cover and bound tasks run near or past the runner's one-hour limit.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
 - The victim order of property 1, property 2, the completion checks of property 3 and the bound of property 4 have no concurrent form bound into the slices of the top-level model.
-- The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane and line queue code has no rows.
+- The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane code has no rows.
 - The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f, and the no_design_asserts plusarg is not expected to reach the slices' assertions.
 - The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
 - The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
@@ -157,6 +156,8 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - A request that reuses the `txn` of a read still waiting at the home for its CompAck is logged as protocol error 6. Because REQ can overtake RSP in the crossbar, a legal reuse right after a CompAck can be logged the same way, and a CompAck that matches two waiting reads ends both (found by reasoning).
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
+- An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
+- The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - flush_one_victim_tracker: no testbench builds CrwCfgSmall with maintenance traffic, so a flush with one victim tracker has not been simulated.
 - The layout wrapper of the pipe lacks ports that crw_pipe gained later (`sf_p4_par_own_i`, `sf_handoff_own_o` and `trk_free_i`), so `make synth PNR_UNIT=pipe` leaves inputs undriven and outputs open and the flow may remove or tie logic behind them. `make lint` checks only the slice wrapper (found by linting each wrapper alone).
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
