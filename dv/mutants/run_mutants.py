@@ -3,11 +3,12 @@
 # run_mutants.py : Apply each listed RTL fault to a copy and run its test
 # =============================================================================
 """Every row of mutants.tsv names one line of the RTL, its text, the faulty
-text and the unit test that catches it. The faults of one unit testbench are
-applied together to one copy of rtl/ and dv/ in the build folder, never to the
-tree itself, each behind a select that the +mutant=<id> plusarg sets, so one
-build serves every mutant of that testbench and each run has exactly one fault
-active. Each named test is first run with no fault selected, where it must pass.
+text and the unit or top-level test that catches it. The faults of one
+testbench are applied together to one copy of rtl/ and dv/ in the build folder,
+never to the tree itself, each behind a select that the +mutant=<id> plusarg
+sets, so one build serves every mutant of that testbench and each run has
+exactly one fault active. Tests named top/<test> run in the top-level
+testbench, whose build runs under --top-wrapper when one is given. Each named test is first run with no fault selected, where it must pass.
 A mutant is killed only when its test then fails (a TEST FAILED line, an
 assertion, a non-zero exit or the testbench's own cycle watchdog). A build
 error, a fault that cannot be applied or a wall-clock time-out counts as no
@@ -35,6 +36,7 @@ import run_tests  # noqa: E402  (shared Verilator options)
 MAX_WAIVERS = 2
 RUNS_PER_BENCH = 4
 SELECT = "mutant_select"
+TOP = "top"
 
 # Each mutant runs one short test, so the generated code is compiled for build time
 MAKE_OPTIONS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
@@ -53,7 +55,20 @@ def read_table(path):
 
 
 def read_tests(unit):
-    """Tests and plusargs of a unit, without those its known_issues.txt lists."""
+    """Tests and plusargs of a unit, without those its known_issues.txt lists. The bench
+    top is the top-level testbench, whose tests take +test and +seed as its runner gives
+    them."""
+    if unit == TOP:
+        tests = []
+        known = run_tests.read_known(os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
+        for name, args in run_tests.read_list(os.path.join(ROOT, "dv", "tests", "tests.txt")):
+            if name in known:
+                continue
+            if not any(arg.startswith("+test=") for arg in args):
+                args = ["+test=" + name] + args
+            seed = next((arg[6:] for arg in args if arg.startswith("+seed=")), "1")
+            tests.append((name, ["+verilator+seed+" + seed] + args))
+        return tests
     folder = os.path.join(ROOT, "dv", "unit", unit)
     known = set()
     known_path = os.path.join(folder, "known_issues.txt")
@@ -207,8 +222,26 @@ def apply_plain(tree, row):
 # Builds, runs and proofs
 # =============================================================================
 
-def build(tree, unit):
+def build_top(tree, wrapper):
+    """Builds the top-level testbench in a copy with the copy's own runner, through the
+    wrapper command when one is given, and returns its binary, or None."""
+    mdir = os.path.join(tree, "obj")
+    script = ("import sys; sys.path.insert(0, 'dv'); import run_tests; "
+              "sys.exit(0 if run_tests.build('dv/tb/tb.f', %r, 2) else 1)" % mdir)
+    env = dict(os.environ)
+    env.pop("MAKEFLAGS", None)
+    env.pop("MFLAGS", None)
+    with open(os.path.join(tree, "build.log"), "w") as handle:
+        if subprocess.run([*wrapper, sys.executable, "-c", script], cwd=tree, stdout=handle,
+                          stderr=subprocess.STDOUT, env=env).returncode:
+            return None
+    return os.path.join(mdir, "V%s" % run_tests.TOP)
+
+
+def build(tree, unit, wrapper=()):
     """Builds the unit testbench in a copy and returns its binary, or None."""
+    if unit == TOP:
+        return build_top(tree, wrapper)
     top = "tb_%s" % unit
     mdir = os.path.join(tree, "obj")
     os.makedirs(mdir, exist_ok=True)
@@ -286,6 +319,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--top-wrapper", default=os.environ.get("CRW_TOP_WRAPPER", ""),
+                        help="command that the top-level build runs under, such as a lock")
     parser.add_argument("--find", action="store_true",
                         help="run every test of the unit in list order and report the first "
                              "to fail, to fill the test column")
@@ -307,7 +342,7 @@ def main():
         tree = os.path.join(build_root, bench)
         make_copy(tree)
         problems = apply_selected(tree, bench_rows)
-        binary = build(tree, bench)
+        binary = build(tree, bench, args.top_wrapper.split())
         tests = sorted({name for row in bench_rows for name in names_of(bench, bench_of(row)[1])})
 
         def baseline(name):
@@ -351,7 +386,7 @@ def main():
     # Per mutant
     counts = {}
     totals = dict.fromkeys(("killed", "proved", "waived", "survived", "not run"), 0)
-    print("%-4s %-8s %-7s %-36s %s" % ("id", "unit", "kind", "location", "result"))
+    print("%-4s %-10s %-7s %-36s %s" % ("id", "unit", "kind", "location", "result"))
     for row, outcome in results:
         bench, test = bench_of(row)
         base = [bases.get((bench, name), "not run") for name in names_of(bench, test)]
@@ -374,15 +409,15 @@ def main():
             verdict, bucket = "not run: " + outcome, "not run"
         totals[bucket] += 1
         counts.setdefault(row["unit"], dict.fromkeys(totals, 0))[bucket] += 1
-        print("%-4s %-8s %-7s %-36s %s" % (row["id"], row["unit"], row["kind"],
+        print("%-4s %-10s %-7s %-36s %s" % (row["id"], row["unit"], row["kind"],
                                            "%s:%s" % (row["file"][4:], row["line"]), verdict))
 
     # Per unit and in all
     print()
-    print("%-8s %7s %7s %7s %9s %8s" % ("unit", "killed", "proved", "waived", "survived",
+    print("%-10s %7s %7s %7s %9s %8s" % ("unit", "killed", "proved", "waived", "survived",
                                          "not run"))
     for unit in sorted(counts):
-        print("%-8s %7d %7d %7d %9d %8d" % (unit, *counts[unit].values()))
+        print("%-10s %7d %7d %7d %9d %8d" % (unit, *counts[unit].values()))
     print("mutants: %d killed, %d proved, %d waived, %d survived, %d not run, of %d" %
           (*totals.values(), len(results)))
 
@@ -390,7 +425,12 @@ def main():
     waived_rows = sum(1 for row in table if (row.get("waiver") or "").strip())
     missing = candidates.uncovered()
     if missing:
-        print("share still to come, no unit testbench of their own: " + " ".join(missing))
+        print("share still to come, no testbench of their unit: " + " ".join(missing))
+    short = ["%s (%d of %d)" % (unit, sum(row["unit"] == unit for row in table), due)
+             for unit, (_, _, due) in sorted(candidates.shares().items())
+             if sum(row["unit"] == unit for row in table) < due]
+    if short:
+        print("share still to come, fewer rows than the share: " + " ".join(short))
     failed_units = sorted({bench for (bench, _), state in bases.items() if state != "passed"})
     if failed_units:
         print("share still to come, unmutated tests fail: " + " ".join(failed_units))
