@@ -1180,6 +1180,23 @@ class crw_tests_ras;
       mnt_wait($sformatf("%s under traffic", ops[pick].name()));
       foreach (lines[index]) begin
         bit seen;
+
+        // Snoops reach the recorded holder alone
+        for (int core = 12; core < 16; core++) begin
+          if (core == holder[index]) continue;
+          foreach (env.cores[core].snoop_log[entry]) begin
+            if (env.cores[core].snoop_log[entry].line == lines[index] &&
+                env.cores[core].snoop_log[entry].cycle > mark)
+              sb.fail("test", $sformatf(
+                      "%s: core %0d holds no copy of line %h and was sent %s",
+                      ops[pick].name(),
+                      core,
+                      lines[index],
+                      env.cores[core].snoop_log[entry].op.name()
+                      ));
+          end
+        end
+
         if (holder[index] >= MaxCores) continue;
         seen = 0;
         foreach (env.cores[holder[index]].snoop_log[entry]) begin
