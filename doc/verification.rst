@@ -501,6 +501,14 @@ between the whole old and new right-hand side or condition of the line, or
 between the old and new term where the statement continues on the next line,
 so each choice parses as the plain faulty line does.
 
+A row whose test is named ``top/<test>`` runs in the top-level testbench, for
+RTL that no unit testbench builds or whose line no unit test drives. Its
+faults go into one copy of the top-level model, slice library included, which
+is built by the copy's own ``dv/run_tests.py`` and takes its tests and
+plusargs from ``dv/tests/tests.txt``. That build runs under the command given
+by ``--top-wrapper`` or ``CRW_TOP_WRAPPER``, if any, so that a shared machine
+can hold it to its limit of top-level builds.
+
 Every named test is first run with no fault selected, where it must pass. A
 mutant is killed when its test then fails (a TEST FAILED line, an assertion, a
 non-zero exit or the testbench's cycle watchdog). The fault is applied on the
@@ -522,15 +530,17 @@ The mutant builds compile the generated code at -O0, because each mutant runs
 one short test, and the builds and runs go side by side, one per job.
 ``make mutants`` prints one line per mutant, the counts by unit and in all
 (killed, proved, waived, survived and not run), the wall-clock time and the CPU
-time summed over its processes. It also lists the RTL files that no unit
-testbench of their own builds, whose share is still to come, and any testbench
-whose unmutated runs fail.
+time summed over its processes. It also lists any RTL file that the testbench
+of its unit does not build, any unit that holds fewer rows than are due to it,
+and any testbench whose unmutated runs fail.
 
 4.2 Draw and shares
 ===================
 
-The candidate lines are the logic lines of every RTL file that its own unit
-testbench builds, as listed by ``dv/mutants/candidates.py``. Declarations,
+The candidate lines are the logic lines of every RTL file that the testbench
+of its unit builds, as listed by ``dv/mutants/candidates.py``, which also
+gives the unit and testbench of each file. RTL that no unit testbench builds
+belongs to the top-level testbench. Declarations,
 comments and the assertion section of each module are left out. Rows 1 to 30
 are the first draw, made once over all units together with the command in the
 banner of ``candidates.py``. Reset values and loop headers were passed over,
@@ -540,8 +550,8 @@ draw were taken.
 Each unit's share of 30 follows its number of candidate lines, rounded by
 largest remainder. The first draw left the shares to chance, so rows 31 to 43
 bring the units that drew fewer rows than their share up to it, and no row of
-the first draw is removed or redrawn. The table therefore holds 43 rows rather
-than 30, of which 22 are control and 21 data. A short unit takes its next lines
+the first draw is removed or redrawn, so rows 1 to 43 hold 22 control and 21
+data lines. A short unit takes its next lines
 in draw order, first the lines of the first draw that were not taken and then
 the lines of the same command run without ``-n``, which orders every candidate
 line. The units are taken in alphabetical order, and the added rows alternate
@@ -556,31 +566,63 @@ Three lines that the first draw passed over as reset values clear state outside
 reset (``crw_ras_err.sv`` line 163 and ``crw_trk.sv`` lines 796 and 967). They
 count as untaken lines of the first draw, and the first two are rows 33 and 37.
 
-The shares are given in the following table.
+Rows 44 to 52 give a share to the units that had none. These are the files
+that only the top-level testbench builds (crw_sf with its entry decoder, victim
+and error files, crw_dat_mbuf, crw_slice with its ingress and egress, and
+crw_hn), crw_mnt_dec, which the pipe testbench builds but never drives, and
+the files added after the first draw (crw_dat_egr, crw_dat_corr, crw_err_queue
+and the protocol error lanes of crw_snp_prot). Each added file is a unit of
+its own, so that its share is not taken by the rows that its testbench
+already holds. The shares were recomputed over the candidate lines of every
+unit on this tree (``python3 dv/mutants/candidates.py --shares``), and a unit
+whose share rounds to zero is still due one row. Each new unit is due one
+row. The rows were drawn once, over the lines of the new units alone, with
+the following command.
 
-========  ===============  =====  ==========  ==========
-Unit      Candidate lines  Share  First draw  Rows added
-========  ===============  =====  ==========  ==========
-atom      70               1      4           0
-common    90               1      4           0
-datmem    332              4      9           0
-io        284              3      4           0
-mnt       90               1      0           1
-pipe      330              4      5           0
-ras       232              3      1           2
-retry     80               1      0           1
-snp       119              1      0           1
-tag       140              2      1           1
-trk       456              5      1           4
-xbar      339              4      1           3
-Total     2,562            30     30          13
-========  ===============  =====  ==========  ==========
+.. code-block:: sh
 
-RTL that no unit testbench of its own builds has no candidate lines and no
-share yet: crw_sf with its entry decoder, victim and error files, crw_mnt_dec,
-crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn. Their share is
-still to come, because a top-level build takes 12 to 25 minutes per mutant, and
-``make mutants`` lists these files on every run.
+   python3 dv/mutants/candidates.py --units dat_corr dat_egr dat_mbuf \
+       err_queue hn mnt_dec sf slice snp_prot | shuf --random-source=<(yes crewel)
+
+They were taken by the rule of rows 31 to 43, one per unit in alphabetical
+order, alternating between control and data and starting with control, so
+five are control and four data. The table holds 52 rows, of which 27 are
+control and 25 data. Rows 46 and 48 to 51 are run against top-level tests,
+each the shortest directed test that runs its line, because the list order
+of the top-level tests is not a search that a mutant run can afford.
+
+The shares on this tree are given in the following table. Rows 31 to 43 were
+added against the counts at the time of the first draw (2,562 lines), and
+every unit still holds at least the rows due to it.
+
+==========  ===============  =====  ========  ==========  ==========
+Unit        Candidate lines  Share  Rows due  First draw  Rows added
+==========  ===============  =====  ========  ==========  ==========
+atom        70               1      1         4           0
+common      102              1      1         4           0
+dat_corr    22               0      1         0           1
+dat_egr     52               0      1         0           1
+dat_mbuf    129              1      1         0           1
+datmem      380              4      4         9           0
+err_queue   55               1      1         0           1
+hn          16               0      1         0           1
+io          310              3      3         4           0
+mnt         85               1      1         0           1
+mnt_dec     45               0      1         0           1
+pipe        352              3      3         5           0
+ras         240              2      2         1           2
+retry       83               1      1         0           1
+sf          113              1      1         0           1
+slice       58               1      1         0           1
+snp         96               1      1         0           1
+snp_prot    9                0      1         0           1
+tag         127              1      1         1           1
+trk         522              5      5         1           4
+xbar        339              3      3         1           3
+Total       3,205            30     35        30          22
+==========  ===============  =====  ========  ==========  ==========
+
+Every RTL file of the block now belongs to a unit whose testbench builds it.
 
 4.3 Results
 ===========
@@ -594,67 +636,79 @@ under ``rtl`` and gives the line of the draw. Rows 25 and 37 to 40 give the
 lines that their faults followed when the tracker was split into its entries
 and victim pool. Those five rows were run again on the split tracker
 (``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40``), and each is
-killed by the test named.
+killed by the test named. Rows 44 to 52 were run on the tree that added them,
+with two jobs on the shared machine. The unit rows were run with ``--find``,
+which names the first test of the list to fail, and the top-level rows with
+``--top-wrapper`` against the tests chosen for them. Each is killed by the
+test named, row 49 only after the check of section 4.4 was added.
 
-====  ==================================  ========  ======================  ========================
-ID    Location                            Kind      Test                    Result
-====  ==================================  ========  ======================  ========================
-1     common/crw_fifo.sv:40               control   dat_egress              killed
-2     slice/crw_pipe.sv:588               control   slot_sched              killed
-3     io/crw_io_wr.sv:295                 control   io_mixed                killed
-4     slice/crw_mem_rd.sv:449             data      mem_basic               killed
-5     slice/crw_pipe_coh.sv:180           control   coh_rows                killed
-6     common/crw_rr_arb.sv:37             control   rr_arb                  killed
-7     slice/crw_mem_rd.sv:117             control   mem_basic               killed
-8     slice/crw_dat_ibuf.sv:205           data      dat_correct             killed
-9     io/crw_io.sv:182                    control   io_mixed                killed
-10    slice/crw_mem_rd.sv:246             control   mem_basic               killed
-11    slice/crw_atom.sv:202               data      atom_mixed              killed
-12    common/crw_secded_enc.sv:36         data      secded64                killed
-13    slice/crw_mem_rd.sv:594             control   mem_hazard              killed
-14    slice/crw_atom.sv:133               control   atom_merge_fields       killed
-15    slice/crw_pipe_dwq.sv:161           control   interlock               killed
-16    io/crw_io_wr.sv:303                 control   io_errors               killed
-17    xbar/crw_xbar_port.sv:343           control   forward_disabled        killed
-18    common/crw_ram_sp.sv:79             data      ram_synth/ram_sp_flops  killed
-19    slice/crw_atom.sv:95                data      atom_mixed              killed
-20    common/crw_ram_sp.sv:72             control   ram_synth/ram_sp_flops  killed
-21    io/crw_io.sv:227                    control   io_mixed                killed
-22    slice/crw_atom.sv:189               data      atom_mixed              killed
-23    slice/crw_mem_rd.sv:482             data      mem_basic               killed
-24    slice/crw_tag.sv:335                data      small_clean             killed
-25    slice/crw_trk_vic.sv:342            data      victim_fields           killed
-26    slice/crw_pipe_coh.sv:58            data      coh_rows                killed
-27    slice/crw_pipe_coh_io.sv:43         data      coh_rows                killed
-28    ras/crw_ras_err.sv:210              data      saturation              killed
-29    slice/crw_mem_wr.sv:370             data      mem_basic               killed
-30    slice/crw_dat_row_dec.sv:43         data      dat_roundtrip           killed
-31    slice/crw_mnt_scrub.sv:62           control   scrub                   killed
-32    ras/crw_ras_err.sv:126              data      events                  killed
-33    ras/crw_ras_err.sv:163              control   access_types            killed
-34    xbar/crw_xbar_retry.sv:340          data      drop_reserved           killed
-35    slice/crw_snp.sv:133                control   answers                 killed
-36    slice/crw_tag_entry_dec.sv:58       data      small_clean             killed
-37    slice/crw_trk_entry.sv:321          control   same_line_pileup        killed
-38    slice/crw_trk.sv:736                data      same_line_pileup        killed
-39    slice/crw_trk_vic.sv:185            control   victim_fields           killed
-40    slice/crw_trk_vic.sv:282            data      victim_fields           killed
-41    xbar/crw_xbar_pick.sv:46            control   smoke                   killed
-42    xbar/crw_xbar_port.sv:150           data      smoke                   killed
-43    xbar/crw_xbar_port.sv:99            control   smoke                   killed
-====  ==================================  ========  ======================  ========================
+====  ==================================  ========  ============================  ========================
+ID    Location                            Kind      Test                          Result
+====  ==================================  ========  ============================  ========================
+1     common/crw_fifo.sv:40               control   dat_egress                    killed
+2     slice/crw_pipe.sv:588               control   slot_sched                    killed
+3     io/crw_io_wr.sv:295                 control   io_mixed                      killed
+4     slice/crw_mem_rd.sv:449             data      mem_basic                     killed
+5     slice/crw_pipe_coh.sv:180           control   coh_rows                      killed
+6     common/crw_rr_arb.sv:37             control   rr_arb                        killed
+7     slice/crw_mem_rd.sv:117             control   mem_basic                     killed
+8     slice/crw_dat_ibuf.sv:205           data      dat_correct                   killed
+9     io/crw_io.sv:182                    control   io_mixed                      killed
+10    slice/crw_mem_rd.sv:246             control   mem_basic                     killed
+11    slice/crw_atom.sv:202               data      atom_mixed                    killed
+12    common/crw_secded_enc.sv:36         data      secded64                      killed
+13    slice/crw_mem_rd.sv:594             control   mem_hazard                    killed
+14    slice/crw_atom.sv:133               control   atom_merge_fields             killed
+15    slice/crw_pipe_dwq.sv:161           control   interlock                     killed
+16    io/crw_io_wr.sv:303                 control   io_errors                     killed
+17    xbar/crw_xbar_port.sv:343           control   forward_disabled              killed
+18    common/crw_ram_sp.sv:79             data      ram_synth/ram_sp_flops        killed
+19    slice/crw_atom.sv:95                data      atom_mixed                    killed
+20    common/crw_ram_sp.sv:72             control   ram_synth/ram_sp_flops        killed
+21    io/crw_io.sv:227                    control   io_mixed                      killed
+22    slice/crw_atom.sv:189               data      atom_mixed                    killed
+23    slice/crw_mem_rd.sv:482             data      mem_basic                     killed
+24    slice/crw_tag.sv:335                data      small_clean                   killed
+25    slice/crw_trk_vic.sv:342            data      victim_fields                 killed
+26    slice/crw_pipe_coh.sv:58            data      coh_rows                      killed
+27    slice/crw_pipe_coh_io.sv:43         data      coh_rows                      killed
+28    ras/crw_ras_err.sv:210              data      saturation                    killed
+29    slice/crw_mem_wr.sv:370             data      mem_basic                     killed
+30    slice/crw_dat_row_dec.sv:43         data      dat_roundtrip                 killed
+31    slice/crw_mnt_scrub.sv:62           control   scrub                         killed
+32    ras/crw_ras_err.sv:126              data      events                        killed
+33    ras/crw_ras_err.sv:163              control   access_types                  killed
+34    xbar/crw_xbar_retry.sv:340          data      drop_reserved                 killed
+35    slice/crw_snp.sv:133                control   answers                       killed
+36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
+37    slice/crw_trk_entry.sv:321          control   same_line_pileup              killed
+38    slice/crw_trk.sv:736                data      same_line_pileup              killed
+39    slice/crw_trk_vic.sv:185            control   victim_fields                 killed
+40    slice/crw_trk_vic.sv:282            data      victim_fields                 killed
+41    xbar/crw_xbar_pick.sv:46            control   smoke                         killed
+42    xbar/crw_xbar_port.sv:150           data      smoke                         killed
+43    xbar/crw_xbar_port.sv:99            control   smoke                         killed
+44    slice/crw_dat_corr.sv:119           control   datmem/dat_correct            killed
+45    slice/crw_dat_egr.sv:280            data      datmem/dat_egress             killed
+46    slice/crw_dat_mbuf.sv:427           control   top/atomic_ops                killed
+47    slice/crw_err_queue.sv:152          data      tag/small_errors              killed
+48    top/crw_hn.sv:86                    control   top/snoop_read_shared_owner   killed
+49    slice/crw_mnt_dec.sv:109            data      top/mnt_range_traffic         killed
+50    slice/crw_sf.sv:144                 control   top/read_shared_miss_hit      killed
+51    slice/crw_slice_egress.sv:63        data      top/read_shared_miss_hit      killed
+52    slice/crw_snp_prot.sv:48            control   snp/prot_bursts               killed
+====  ==================================  ========  ============================  ========================
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
-and 27) and row 34 are killed by the tests of section 4.4, which were written
-for them. RTL that no unit testbench of its own builds (crw_sf and its
-entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice
-with its ingress and egress, and crw_hn) has no share yet.
+and 27), row 34 and row 49 are killed by the tests of section 4.4, which were
+written or strengthened for them. Row 49 survived ``mnt_range_traffic`` until
+its snoop check was added.
 
 4.4 Tests for the survivors
 ===========================
 
-Each survivor of the first run was read against its fault, and none is
-equivalent at the ports of its unit, so each has a new test rather than a
+Each survivor was read against its fault, and none is equivalent at the
+ports of its unit, so each has a new test or a stronger check rather than a
 proof. The new tests are given in the following table. Every one of them
 passes on the unmodified RTL and kills its rows (section 4.3).
 
@@ -694,6 +748,13 @@ Rows        Test                What the testbench lacked, and what the test add
                                 the allocator within 16 cycles (Interface Specification,
                                 section 8.3). Traffic then resumes, and the pools are checked
                                 whole.
+49          top                 The test checked that each holder was sent its snoop, but not
+            mnt_range_traffic   that no other core was. With the fault, a CLEAN_RANGE pass on a
+                                line with a recorded owner snoops every core, where the
+                                Interface Specification, section 9, sends SnpClean to the owner
+                                alone. The test now fails when any of the four cores that take
+                                part holds no copy of a line of the range and is sent a snoop
+                                for it after the command starts.
 ==========  ==================  ================================================================
 
 Two weaknesses were found by reading the tracker testbench for the added rows,

@@ -70,7 +70,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 20, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 43 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
+| `make mutants` | 52 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
@@ -117,8 +117,9 @@ kind, a few test and RTL commits older (unit tests 3,242 s wall, top-level
 tests 1,931 s wall, in which both error-injection runs reached the runner's
 1,200 s limit under a heavier load). The coverage figures merge the 131
 top-level and 129 unit tests that passed there, through dv/run_coverage.py,
-because `make coverage` stops when a test has failed. The lint, elaboration, proof and mutant figures were measured on
-the integrated tree. The unit synthesis figures were each measured on the
+because `make coverage` stops when a test has failed. The lint, elaboration and proof figures were measured on
+the integrated tree, and the mutant figure on the tree of the change that added
+rows 44 to 52, on the shared machine with two jobs. The unit synthesis figures were each measured on the
 tree of their own unit's change, before the units were merged, and the slice
 has not been synthesized whole since. `.ci/run` has not been run on the final
 tree. The protocol and pipeline model figures are from the models' last runs,
@@ -141,7 +142,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `make formal-slice` fails on a loaded machine, because its cover and bound tasks run near or past the runner's one-hour limit.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
 - The victim order of property 1, property 2, the completion checks of property 3 and the bound of property 4 have no concurrent form bound into the slices of the top-level model.
-- The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane, line queue and tracker table code has no rows.
+- The units added to the mutant table in rows 44 to 52 (crw_sf, crw_dat_mbuf, crw_slice, crw_hn, crw_mnt_dec, the CompData egress, the correction queue, the error queue and the protocol error lanes) are due one row each and hold exactly one, so each is tested by a single fault. Their top-level rows name the shortest test that runs the line, not the first of the list to fail. No row has been drawn on the tracker's line queue and table code since it was added.
 - The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f, and the no_design_asserts plusarg is not expected to reach the slices' assertions.
 - The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
 - The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
