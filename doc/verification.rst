@@ -627,20 +627,18 @@ Every RTL file of the block now belongs to a unit whose testbench builds it.
 4.3 Results
 ===========
 
-``make mutants`` was run by ``.ci/run`` on a clean clone of this tree, with
-eight jobs beside the rest of CI. Every named test passed with no fault
-selected, and all 43 mutants were killed. None is proved equivalent or waived.
-The run took 522 s of wall-clock time and 1,376 s of CPU time summed over its
-processes. The results are given in the following table, where the location is
-under ``rtl`` and gives the line of the draw. Rows 25 and 37 to 40 give the
-lines that their faults followed when the tracker was split into its entries
-and victim pool. Those five rows were run again on the split tracker
-(``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40``), and each is
-killed by the test named. Rows 44 to 52 were run on the tree that added them,
-with two jobs on the shared machine. The unit rows were run with ``--find``,
-which names the first test of the list to fail, and the top-level rows with
-``--top-wrapper`` against the tests chosen for them. Each is killed by the
-test named, row 49 only after the check of section 4.4 was added.
+``make mutants`` was run on the tree that added rows 44 to 52, with two jobs
+on the shared machine and the top-level build held to the machine's limit of
+top-level builds through ``CRW_TOP_WRAPPER``. Every named test passed with no
+fault selected, and all 52 mutants were killed. None is proved equivalent or
+waived, and no file or unit was listed as short of its share. The run took
+3,843 s of wall-clock time, of which 1,938 s went to waiting for a top-level
+build slot and 605 s to the top-level build, and 2,255 s of CPU time summed
+over its processes. The results are given in the following table, where the
+location is under ``rtl`` and gives the line of the draw. Rows 25 and 37 to 40
+give the lines that their faults followed when the tracker was split into its
+entries and victim pool, and the run applied them on the lines that now hold
+their text. Row 49 was killed only after the check of section 4.4 was added.
 
 ====  ==================================  ========  ============================  ========================
 ID    Location                            Kind      Test                          Result
@@ -831,7 +829,8 @@ the independent steps side by side, and the C++ compiles of every Verilator
 model draw on the make job server. The top-level model is the longest build,
 and its tests can start only when it is done, so it is started at once. The
 unit builds, lint, elaboration, the proofs and the mutant builds run beside
-it. Each unit starts its tests as soon as its own build is done, and the
+it, and the mutants of the top-level rows need a second top-level model of
+their own. Each unit starts its tests as soon as its own build is done, and the
 top-level tests start with the longest. ``make coverage`` waits for
 ``make test`` and only merges and reports.
 
