@@ -588,8 +588,8 @@ They were taken by the rule of rows 31 to 43, one per unit in alphabetical
 order, alternating between control and data and starting with control, so
 five are control and four data. The table holds 52 rows, of which 27 are
 control and 25 data. Rows 46 and 48 to 51 are run against top-level tests,
-each the shortest directed test that runs its line, because the list order
-of the top-level tests is not a search that a mutant run can afford.
+each a short directed test that was read to run its line, because the list
+order of the top-level tests is not a search that a mutant run can afford.
 
 The shares on this tree are given in the following table. Rows 31 to 43 were
 added against the counts at the time of the first draw (2,562 lines), and
