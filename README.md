@@ -70,7 +70,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 20, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 46 one-line RTL faults, each behind a select in a copy of the unit testbench that covers its file and run against its named test |
+| `make mutants` | 57 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
@@ -97,7 +97,7 @@ below the table say which tree each was measured on.
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not established: a bound of 26 cycles needs depth 36, and that run stopped undecided at step 28 | `make formal-slice` (bound) |
-| One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs, before the request table rows 44 and 45 and the bridge rows 46 to 48 were added. The seven tracker rows (25, 37 to 40, 44 and 45) were then run on the split tracker and killed (119 s), and the seven bridge rows (3, 9, 16, 21 and 46 to 48) on the rewritten bridge (445 s on two jobs) | `make mutants`, `python3 dv/mutants/run_mutants.py --only <rows>` |
+| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 52 of 52 killed (rows 1 to 43 and 49 to 57), none waived, 3,843 s on two jobs, of which 1,938 s waited for a top-level build slot; the tracker rows 25, 37 to 40, 44 and 45 killed on the split tracker (119 s) and the bridge rows 3, 9, 16, 21 and 46 to 48 on the rewritten bridge (445 s), each in a run of its own rows | `make mutants`, `python3 dv/mutants/run_mutants.py --only <rows>` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,163.6 ps, 34,791 cells (disabled_i through entry 0 to dbid_req_o) | `make synth PNR_UNIT=trk_state` |
@@ -148,7 +148,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `make formal-slice` fails on a loaded machine, because its cover and bound tasks run near or past the runner's one-hour limit.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
 - The victim order of property 1, property 2, the completion checks of property 3 and the bound of property 4 have no concurrent form bound into the slices of the top-level model.
-- The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane code has no rows.
+- The units added to the mutant table in rows 49 to 57 (crw_sf, crw_dat_mbuf, crw_slice, crw_hn, crw_mnt_dec, the CompData egress, the correction queue, the error queue and the protocol error lanes) are due one row each and hold exactly one, so each is tested by a single fault. Their top-level rows name a short directed test that was read to run the line, not the first of the list to fail, and no other top-level test was tried. 
 - The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f, and the no_design_asserts plusarg is not expected to reach the slices' assertions.
 - The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
 - The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
