@@ -21,7 +21,7 @@ SLANG          := slang --quiet --error-limit=50
         elab elab-full elab-small \
         coverage model formal formal-slice mutants synth floorplan pnr gate-x clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
-        lint-layout-verilator lint-layout-slang
+        lint-layout-verilator lint-layout-slang lint-units
 
 all: lint test elab
 
@@ -29,7 +29,7 @@ all: lint test elab
 # Lint: simulation build, synthesis build and the layout build of one slice
 # =============================================================================
 
-lint: lint-sim lint-syn lint-layout
+lint: lint-sim lint-syn lint-layout lint-units
 
 lint-sim: lint-sim-verilator lint-sim-slang
 
@@ -54,6 +54,15 @@ lint-layout-verilator:
 
 lint-layout-slang:
 	$(SLANG) -DSYNTHESIS --top crw_slice_layout -f $(RTL_F) $(MACROS) syn/crw_slice_layout.sv
+
+# Every unit wrapper of make synth and make pnr, so that a port added to a unit
+# cannot be left open in its wrapper
+UNIT_WRAPPERS := $(filter-out crw_slice_layout,$(basename $(notdir $(wildcard syn/crw_*_layout.sv))))
+
+lint-units: $(addprefix lint-unit-,$(UNIT_WRAPPERS))
+
+$(addprefix lint-unit-,$(UNIT_WRAPPERS)): lint-unit-%:
+	$(VERILATOR_LINT) -DSYNTHESIS --top-module $* -f $(RTL_F) $(MACROS) syn/$*.sv
 
 # =============================================================================
 # Tests and coverage

@@ -64,7 +64,7 @@ runs to its end and any failure fails the run.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the simulation, synthesis and slice layout builds |
+| `make lint` | Verilator -Wall and slang on the simulation, synthesis and slice layout builds, and Verilator -Wall on every unit wrapper of `make synth` and `make pnr` |
 | `make test` | unit testbenches (dv/unit) and top-level tests (dv/tests), every model built with coverage; the top-level model links one Verilator library model of crw_slice for all eight slices |
 | `make elab` | Yosys (read_slang) elaborates the full and small builds and fails on latches, loops, undriven or multiply driven nets |
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
@@ -159,5 +159,4 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - flush_one_victim_tracker: no testbench builds CrwCfgSmall with maintenance traffic, so a flush with one victim tracker has not been simulated.
-- The layout wrapper of the pipe lacks ports that crw_pipe gained later (`sf_p4_par_own_i`, `sf_handoff_own_o` and `trk_free_i`), so `make synth PNR_UNIT=pipe` leaves inputs undriven and outputs open and the flow may remove or tie logic behind them. `make lint` checks only the slice wrapper (found by linting each wrapper alone).
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
