@@ -10,6 +10,11 @@ module fv_slice
     parameter  bit          Prompt      = 1'b0,
     parameter  int unsigned CoreBound   = 2,
     parameter  int unsigned MemBound    = 2,
+    // Cores and lines that send requests, from core 0 and line 0
+    parameter  int unsigned ReqCores    = 2,
+    parameter  int unsigned ReqLines    = 2,
+    // Cover point checked as never reached (0 for none), so that its trace fails
+    parameter  int unsigned Reach       = 0,
     localparam cfg_t        Cfg         = CrwCfgFormal,
     localparam int unsigned Cores       = 2,
     localparam int unsigned Lines       = 2,
@@ -111,15 +116,15 @@ module fv_slice
   // Slice under test
   // ===========================================================================
 
-  slice_in_t                  link_in;
-  slice_out_t                 link_out;
-  axi_req_t                   mem_req;
-  axi_rsp_t                   mem_rsp;
-  part_cfg_t                  part_cfg  [NumPartsMax];
-  ras_ctl_t                   ras_ctl;
-  slice_sts_t                 sts;
+  slice_in_t                    link_in;
+  slice_out_t                   link_out;
+  axi_req_t                     mem_req;
+  axi_rsp_t                     mem_rsp;
+  part_cfg_t                    part_cfg  [NumPartsMax];
+  ras_ctl_t                     ras_ctl;
+  slice_sts_t                   sts;
   logic       [NumErrLanes-1:0] err_valid;
-  err_evt_t                     err_evt   [  NumErrLanes];
+  err_evt_t                     err_evt   [NumErrLanes];
 
   always_comb begin
     for (int part = 0; part < NumPartsMax; part++) begin
@@ -250,7 +255,8 @@ module fv_slice
         default:                      req_legal = (state == StE) || (state == StS);
       endcase
     end
-    req_send         = req_go && (int'(req_core) < Cores) && (req_cred_q != '0) &&
+    req_send         = req_go && (int'(req_core) < ReqCores) && (int'(req_line) < ReqLines) &&
+                       (req_cred_q != '0) &&
                        (req_legal || req_resend);
     req_flit = '0;
     req_flit.op = req_resend ? op_q[req_core[0]][req_line] : new_op;
@@ -1057,6 +1063,20 @@ module fv_slice
 
   assign cover_retry_grant = req_send && req_resend;
 
+  // The BMC engine takes no cover, so each cover point has a task of its own in
+  // which it is checked as never reached and its failure is the trace.
+  logic reach_hit;
+
+  always_comb begin
+    case (Reach)
+      1:       reach_hit = cover_fill;
+      2:       reach_hit = cover_retry_grant;
+      3:       reach_hit = cover_dirty_fwd;
+      4:       reach_hit = cover_backinv_wb;
+      default: reach_hit = 1'b0;
+    endcase
+  end
+
   fv_assume u_env_prompt (
       .clk   (clk),
       .enable(rst_n && Prompt),
@@ -1123,6 +1143,11 @@ module fv_slice
       .clk   (clk),
       .enable(rst_n),
       .ok    (ok_snp)
+  );
+  fv_check u_reach (
+      .clk   (clk),
+      .enable(rst_n && (Reach != 0)),
+      .ok    (!reach_hit)
   );
   fv_check u_bound (
       .clk   (clk),

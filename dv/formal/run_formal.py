@@ -34,11 +34,18 @@ CYCLES = 20000
 # Harnesses proved only, without a Verilator run of their own
 PROOF_ONLY = ["fv_slice"]
 
-# Tasks that must fail, and the check that must fail them
-EXPECT_FAIL = {("fv_slice", "bound_tight"): "fv_slice.u_bound"}
+# Tasks that must fail, and the check that must fail them with a trace
+EXPECT_FAIL = {
+    ("fv_slice", "reach_fill"): "u_reach",
+    ("fv_slice", "reach_retry"): "u_reach",
+    ("fv_slice", "reach_fwd"): "u_reach",
+    ("fv_slice", "reach_backinv"): "u_reach",
+    ("fv_slice", "bound_tight"): "u_bound",
+}
 
 # Slice tasks that take longer than CI allows, run by make formal-slice
-LONG_TASKS = {"fv_slice": ["safety", "cover", "bound", "bound_tight"]}
+LONG_TASKS = {"fv_slice": ["safety", "reach_fill", "reach_retry", "reach_fwd", "reach_backinv",
+                           "bound", "bound_tight"]}
 
 # A proof that runs past this is stopped and fails
 PROOF_LIMIT = 3600
@@ -74,10 +81,16 @@ def prove(name, task, build):
     expected = EXPECT_FAIL.get((name, task))
     if expected is None:
         return (label, status == "PASS", "%s in %.0f s" % (status, seconds))
-    failed = sorted(set(re.findall(r"Assert failed in (\S+):", output)))
-    passed = (status == "FAIL") and (failed == [expected])
-    return (label, passed, "%s as expected by %s in %.0f s" % (status, ", ".join(failed) or "none",
-                                                             seconds))
+    # Every failed check of the summary, with its step, and the trace it names
+    failed = sorted(set(re.findall(r"failed assertion \S*assert_flatten_(\w+?)__assert\S* .*step (\d+)",
+                                   output)))
+    traces = re.findall(r"summary: counterexample trace: (\S+)", output)
+    traced = bool(traces) and all(os.path.isfile(os.path.join(HERE, path)) for path in traces)
+    names = sorted(set(check for check, _ in failed))
+    passed = (status == "FAIL") and (names == [expected]) and traced
+    steps = ", ".join("%s in step %s" % item for item in failed) or "no check"
+    return (label, passed, "%s by %s%s in %.0f s" % (status, steps, "" if traced else ", no trace",
+                                                    seconds))
 
 
 def simulate(name, value, build, jobs):
@@ -109,6 +122,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=[], metavar="HARNESS")
+    parser.add_argument("--tasks", nargs="*", default=[], metavar="TASK",
+                        help="run only these tasks of the selected harnesses")
     parser.add_argument("--long", action="store_true",
                         help="run the long slice tasks instead of the CI task")
     args = parser.parse_args()
@@ -123,9 +138,11 @@ def main():
             for task in tasks_of(os.path.join(HERE, "%s.sby" % name)):
                 if (task in LONG_TASKS.get(name, [])) != args.long:
                     continue
+                if args.tasks and task not in args.tasks:
+                    continue
                 work.append(pool.submit(prove, name, task, build))
             for value in values:
-                if name not in PROOF_ONLY and not args.long:
+                if name not in PROOF_ONLY and not args.long and not args.tasks:
                     work.append(pool.submit(simulate, name, value, build, 2))
         results = [item.result() for item in work]
 
