@@ -237,14 +237,14 @@ in its first cycle only. A value that must stay fixed over a run, such as the
 serial number of the item watched in a FIFO, is sampled while reset is
 asserted, so the proof covers every choice. The slice harness states its
 properties as immediate checks only, and its concurrent form is described in
-section 3.5.
+section 3.6.
 
 ``make formal`` runs every task of every ``.sby`` file, except the long tasks
 of the slice harness, and then simulates each harness of ``rtl/common`` for
 three seeds of 20,000 cycles in Verilator with assertions on. ``make
 formal-slice`` runs the long slice tasks. A task passes only when sby reports
 PASS, or, for a task that must fail, when sby reports FAIL at the named check
-alone. A simulation passes only when it finishes its cycles with no failed
+alone and the counterexample trace that it names is on disk. A simulation passes only when it finishes its cycles with no failed
 assertion. A task that runs past one hour is stopped. Every other outcome fails
 the target.
 
@@ -345,13 +345,22 @@ and chooses its delay freely.
 
 The proofs read the design after ``memory_map`` and ``zinit``, so every flop
 and RAM bit starts at 0, and every data field and memory beat that the harness
-sends is 0. Constant data lets Yosys remove about a third of the state
-bits (about 50,000 remain), and no array read can raise an ECC error. The
-safety run then reached step 25 in 4 minutes, against 18 minutes from a free
-initial state. The reset walk then takes 8 cycles, and the first request can enter in
-cycle 10. After ``memory_map`` the read of the header table of ``crw_pipe_hdr``
-at indexes past its depth is left undriven, and the proofs read those bits as
-free values.
+sends is 0. Constant data lets Yosys remove about a third of the state bits,
+and no array read can raise an ECC error. The AIGER model of the safety task
+has 47,580 flops, 2,790 inputs and about 330,000 AND gates. The reset walk
+takes 8 cycles, and the first request can enter in cycle 10.
+
+Undriven bits and constant x bits are read as free inputs (``setundef
+-anyseq``), because the AIGER writer takes no x. Among them is the read of the
+header table of ``crw_pipe_hdr`` at indexes past its depth, which
+``memory_map`` leaves undriven. A free value can only add traces, so a check
+that passes holds for the design as built, but a failing trace must be read
+with this in mind before it is taken as a fault of the RTL.
+
+Three parameters narrow the harness for single tasks. ``ReqCores`` and
+``ReqLines`` limit the requests to the first cores and lines (the other core
+still answers snoops), and ``Reach`` selects one cover point to be checked as
+never reached.
 
 3.4 Slice properties
 ====================
@@ -384,6 +393,8 @@ Check                  Property
                        that line pending at its targets
 ``u_bound``            4. With the bounded environment, no accepted request stays
                        outstanding for ``Bound`` cycles
+``u_reach``            The cover point chosen by ``Reach`` is never reached, a check that
+                       must fail
 =====================  ==================================================================
 
 The first safety run failed ``u_rej`` at step 13. The harness had matched a
@@ -402,44 +413,45 @@ and WriteData is sent within K = 2 cycles of becoming owed, and every memory
 read is answered within M = 2 cycles of reaching the head of the memory queue.
 These are assumptions (``fv_assume``), so a trace in which the cores could not
 keep them is not explored. A message that has waited K cycles takes its
-channel before any other.
+channel before any other. A request is outstanding from the cycle after it is
+sent until its Comp, CompData, DBID or Retry arrives, so a retried request
+starts again when it is resent with ``granted``, and the wait for the Grant is
+not bounded.
+
+3.5 Slice runs
+==============
+
+Every slice task runs the ``abc bmc3`` engine on the AIGER model. The safety
+task reaches depth 37 in 1,219 s, where ``smtbmc`` with yices had needed
+2,103 s for depth 30 at a similar load. sby replays each failing trace through
+``smtbmc`` with yices on the SMT2 model of the same design, so every failure
+is confirmed by a second solver. The engine takes no cover statement, so each cover point is
+checked by a task of its own in which ``u_reach`` must fail, and the step of
+the failure is the first step at which the point is reached.
 
 The runs and their results are given in the following table. Every run is
 bounded. ``make formal`` runs the ``ci`` task, and ``make formal-slice`` runs
-the others, three at a time (outside CI).
+the others, three at a time (outside CI). The times are wall-clock times of
+one sby run each, measured by ``dv/formal/run_formal.py`` on the eight-core
+machine while it was running other builds, at the load average given.
 
-============  ======  =====  ============================  ======================  =========
-Task          Depth   Bound  Checks                        Result                  Time
-============  ======  =====  ============================  ======================  =========
-ci            20             All but ``u_bound``           Passed                  276 s
-safety        30             All but ``u_bound``           Passed                  2,103 s
-cover         45             The four cover points         Passed, all reached     2,418 s
-bound         36      26     All, ``Prompt`` set           Stopped undecided in    2,100 s
-                                                           step 28
-bound_tight   36      25     All, ``Prompt`` set, must     Not run
-                             fail at ``u_bound``
-============  ======  =====  ============================  ======================  =========
+===============  =====  =====  ======================  ==============================  ===========
+Task             Depth  Bound  Requests                Result                          Time (load)
+===============  =====  =====  ======================  ==============================  ===========
+ci               35            2 cores, 2 lines        Passed                          506 s (20)
+safety           37            2 cores, 2 lines        Passed                          1,219 s (28)
+reach_fill       36            2 cores, 2 lines        Failed as required, step 22     683 s (28)
+reach_retry      36            2 cores, 2 lines        Failed as required, step 27     600 s (18)
+reach_fwd        36            2 cores, 2 lines        Failed as required, step 33     1,204 s (25)
+reach_backinv    36            2 cores, 2 lines        Failed as required, step 34     1,425 s (25)
+bound            38     13     core 0, line 0          Passed                          354 s (20)
+bound_tight      40     12     core 0, line 0          Failed as required, step 24     630 s (21)
+===============  =====  =====  ======================  ==============================  ===========
 
-The completion bound is not established. Because the first request enters in
-cycle 10, the bound task can only fail from step 10 + B, so B = 26 needs a
-depth of 36, and the run was stopped undecided at step 28. Its passed steps
-show nothing about the bound. A bound that fails within a reachable depth
-would be set by the depth rather than by the design, so no smaller B was
-tried. In the fill trace of the cover task, with the memory answering in two
-cycles, a miss takes 11 cycles from REQ to the last CompData beat, and a
-request queued behind another of its line also waits for that one's CompAck.
-
-The ``ci`` task ends before the first fill (step 22), so it reaches no cover
-point and checks only the first ten cycles of traffic.
-
-The times are wall-clock times of one sby run each on the eight-core machine
-while it was also running other builds, with a load average near 35, so they
-are several times the process time (725 s for the safety task).
-
-The cover points, and the first step at which the cover task reached each,
-are given in the following table. The dirty forward and the back-invalidation
-crossing a WriteBack are first reached beyond the safety depth of 30, so that
-depth does not include them.
+The safety checks (every check but ``u_bound`` and ``u_reach``) pass to depth
+37, so they hold in every state of the cover traces below, the last of which
+ends at step 34. The ``ci`` task reaches step 34 as well. The cover points, and the step at which each was
+first reached, are given in the following table.
 
 =========================  ==========================================================  ========
 Cover point                Event                                                       Step
@@ -452,23 +464,56 @@ Cover point                Event                                                
                            that line is outstanding
 =========================  ==========================================================  ========
 
-3.5 What the proofs leave out
+The completion bound is decided only for a request that finds the slice idle.
+With core 0 the only requester, line 0 the only line requested and K = M = 2,
+the ``bound`` task passes with B = 13 to depth 38, and ``bound_tight`` fails
+with B = 12 in step 24. The check fails when a request is still outstanding B
+cycles after it became outstanding, which is the cycle after its REQ. In the
+trace of ``bound_tight`` the first request, a ReadShared sent in cycle 10,
+misses, and its last CompData beat arrives in cycle 23, 13 cycles after the
+REQ. Depth 38 checks every request sent by cycle 22 to its bound. Core 0
+cannot send a second request before the CompAck of its first, which came in
+cycle 22 at the earliest in the traces read, so in effect the bound of 13
+cycles is shown, and is tight, for the first request after reset only.
+
+No bound is established for any other request. The runs behind the following
+figures were made outside the make targets, with a copy of the harness that
+checked every bound from 10 to 43 cycles at once (``bmc3 -a``). For one core
+on one line, a second request (an EvictClean sent in cycle 23) waited four
+cycles in Ready for its pass and was still outstanding 15 cycles after it
+became outstanding when the run stopped at step 40. For two cores on one line,
+a ReadShared queued behind the other core's miss had waited 20 cycles at step
+33. With two lines the longest wait had reached 16 cycles at step 29 with one
+core and 22 cycles at step 35 with two. In the trace read for two cores on two
+lines, a ReadShared that needed the filter way of the other line waited for
+that line's request to end and then for the victim tracker and its
+back-invalidation. In every one of these runs the longest wait grew by about
+one cycle with each step reached, so the runs give lower limits on the bound
+and not the bound itself. Deeper runs would take more than the hour that the
+runner allows, because each further step of the BMC took 1.2 to 1.5 times as
+long as the one before.
+
+3.6 What the proofs leave out
 =============================
 
 The proofs of ``rtl/common`` cover the FIFO, arbiter, credit and ECC blocks.
-The slice proofs are bounded, so they show nothing about a state that the depth
-does not reach. A k-induction run of the safety checks with k = 4 (smtbmc with
-yices, outside the make targets) ended undecided, because its induction step
-starts from unreachable states that fail ``u_comp_rsp`` and ``u_superset``. The
-invariants that would tie the harness state to the tracker and filter state
-have not been written. The slice abstraction leaves out the following:
+The slice proofs are bounded, so they show nothing about a state that needs
+more than 27 cycles of traffic after reset. No unbounded proof of properties
+1 to 3 has been made. A k-induction run with k = 4 on the earlier harness
+(``smtbmc`` with yices, outside the make targets) ended undecided, because
+its induction step starts from unreachable states that fail ``u_comp_rsp``
+and ``u_superset``. The invariants that would exclude them, relating each
+abstract core's request and line state to the tracker entries, the line CAM
+and the filter entry, have not been written, and no ``abc pdr`` run has been
+made on the slice model.
+
+The slice abstraction leaves out the following:
 
 - Atomic, ReadOnce, WriteUniqueFull and WriteUniquePtl requests, the I/O
   trackers, maintenance commands, the scrubber and snoop-disabled cores.
 - More than two cores and two lines, and other sets and slices.
 - Data values, poison, ECC errors and error events, because every data field is
-  0 and every array starts at 0. A start from free array contents was run to
-  step 26 only.
+  0 and every array starts at 0.
 - Interleaved DAT beats of different messages from the cores, forwarded
   CompData that reaches the requester before or after the owner's SnpResp, and
   crossbar credits returned later than the next cycle.

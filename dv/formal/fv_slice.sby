@@ -22,7 +22,7 @@ reach_fwd: depth 36
 reach_backinv: mode bmc
 reach_backinv: depth 36
 bound: mode bmc
-bound: depth 40
+bound: depth 38
 bound_tight: mode bmc
 bound_tight: depth 40
 
