@@ -422,7 +422,7 @@ not bounded.
 ==============
 
 Every slice task runs the ``abc bmc3`` engine on the AIGER model. The safety
-task reaches depth 37 in 1,219 s, where ``smtbmc`` with yices had needed
+task reaches depth 37 in 1,057 s, where ``smtbmc`` with yices had needed
 2,103 s for depth 30 at a similar load. sby replays each failing trace through
 ``smtbmc`` with yices on the SMT2 model of the same design, so every failure
 is confirmed by a second solver. The engine takes no cover statement, so each cover point is
@@ -433,20 +433,23 @@ The runs and their results are given in the following table. Every run is
 bounded. ``make formal`` runs the ``ci`` task, and ``make formal-slice`` runs
 the others, three at a time (outside CI). The times are wall-clock times of
 one sby run each, measured by ``dv/formal/run_formal.py`` on the eight-core
-machine while it was running other builds, at the load average given.
+machine while it was running other builds, at the load average given. The
+``reach_fill``, ``reach_retry`` and ``reach_fwd`` rows were measured before
+the ``ReqCores`` parameter was added, which leaves the logic unchanged at its
+default.
 
-===============  =====  =====  ======================  ==============================  ===========
+===============  =====  =====  ======================  ==============================  ============
 Task             Depth  Bound  Requests                Result                          Time (load)
-===============  =====  =====  ======================  ==============================  ===========
+===============  =====  =====  ======================  ==============================  ============
 ci               35            2 cores, 2 lines        Passed                          506 s (20)
-safety           37            2 cores, 2 lines        Passed                          1,219 s (28)
+safety           37            2 cores, 2 lines        Passed                          1,057 s (20)
 reach_fill       36            2 cores, 2 lines        Failed as required, step 22     683 s (28)
 reach_retry      36            2 cores, 2 lines        Failed as required, step 27     600 s (18)
 reach_fwd        36            2 cores, 2 lines        Failed as required, step 33     1,204 s (25)
-reach_backinv    36            2 cores, 2 lines        Failed as required, step 34     1,425 s (25)
+reach_backinv    36            2 cores, 2 lines        Failed as required, step 34     882 s (20)
 bound            38     13     core 0, line 0          Passed                          354 s (20)
 bound_tight      40     12     core 0, line 0          Failed as required, step 24     630 s (21)
-===============  =====  =====  ======================  ==============================  ===========
+===============  =====  =====  ======================  ==============================  ============
 
 The safety checks (every check but ``u_bound`` and ``u_reach``) pass to depth
 37, so they hold in every state of the cover traces below, the last of which
@@ -504,8 +507,10 @@ more than 27 cycles of traffic after reset. No unbounded proof of properties
 its induction step starts from unreachable states that fail ``u_comp_rsp``
 and ``u_superset``. The invariants that would exclude them, relating each
 abstract core's request and line state to the tracker entries, the line CAM
-and the filter entry, have not been written, and no ``abc pdr`` run has been
-made on the slice model.
+and the filter entry, have not been written. Without them an ``abc pdr`` run
+of the safety checks on the AIGER model of the safety task (``yosys-abc``,
+outside the make targets) reached frame 18 and stopped undecided at its limit
+of 1,200 s.
 
 The slice abstraction leaves out the following:
 
