@@ -455,10 +455,16 @@ speculative pass is registered, and on a match the pass is killed in P1 and
 becomes an aborted pass that applies only its error actions. A stored entry is
 picked one cycle before it is offered, so that its request is read from the
 table at a registered index (section 6.1). It is therefore offered one cycle
-after it becomes ready. The linked and speculative offers carry their own
-copy of the request and are not delayed, so the first pass of an unloaded
-read is not affected. DBID and tracker Comp responses are picked in the same
-way and leave one cycle after their entry asks for them.
+after it becomes ready, with one exception. When no entry is ready, the
+request in its link cycle is picked, because an offer that the pipe does not
+take leaves it ready in the next cycle, and it is then offered in that cycle.
+Without this, a request that was linked in an odd cycle would not yet be a
+candidate in the next even cycle, and that slot would go unused whenever the
+request arriving then cannot be offered speculatively (its set is busy, for
+example). The linked and speculative offers carry their own copy of the
+request and are not delayed, so the first pass of an unloaded read is not
+affected. DBID and tracker Comp responses are picked in the same way and
+leave one cycle after their entry asks for them.
 Each pass reads the 16-bit way-lock mask of its set from the trackers. A
 locked way is not replaced, and a pass that would read or write a locked way
 aborts and is replayed.
@@ -1278,7 +1284,9 @@ which the picker chooses the entry and loads the candidate register.
 Reader         Cycle t                       Cycle t+1
 =============  ============================  ==========================================
 Issue          round-robin pick over ready   table read at the register, entry checked
-               entries, victims first        against its ready bit, pass offered to P0
+               entries, victims first, or    against its ready bit, pass offered to P0
+               the linked request when
+               none is ready
 RSP egress     round-robin pick over DBID    table read at the register, entry checked
                and Comp requests, Comp       against its request bit, response loaded
                first                         and merge-buffer entry taken with the DBID

@@ -720,7 +720,16 @@ module crw_trk
 
   // The candidate is picked a cycle ahead, so that its request is read from
   // the table at a registered index. It is checked against ready_vec again
-  // in the cycle it is offered.
+  // in the cycle it is offered. A request whose link offer the pipe does not
+  // take becomes ready in the next cycle, so it is picked while in its link
+  // stage. Picked from ready_vec alone it would be offered a cycle later, and
+  // in a miss stream that cycle is the pipe's next slot.
+  logic     link_ready;
+  trk_vec_t link_next;
+
+  assign link_ready = link_valid && !link_spec && !link_match && (link_req.op != ReqWriteBack);
+  assign link_next  = link_ready ? onehot(link_idx) : '0;
+
   crw_trk_cand #(
       .N(NumTrk)
   ) u_iss_cand (
@@ -728,6 +737,7 @@ module crw_trk
       .rst_n       (rst_n),
       .req_i       (ready_vec),
       .first_i     (vic_first),
+      .next_i      (link_next),
       .take_i      (iss_fire && (iss_src == IssStored)),
       .cand_valid_o(pick_valid),
       .cand_o      (pick_vec),
@@ -803,6 +813,7 @@ module crw_trk
       .rst_n       (rst_n),
       .req_i       (rsp_req),
       .first_i     (comp_req),
+      .next_i      ('0),
       .take_i      (rsp_load),
       .cand_valid_o(rsp_any),
       .cand_o      (rsp_cand),

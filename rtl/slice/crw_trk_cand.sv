@@ -11,6 +11,8 @@ module crw_trk_cand #(
     // eligible entries, and the subset that goes first
     input  logic [   N-1:0] req_i,
     input  logic [   N-1:0] first_i,
+    // entries expected to become eligible in the next cycle
+    input  logic [   N-1:0] next_i,
     // the candidate is taken in this cycle
     input  logic            take_i,
     // candidate picked in an earlier cycle, still eligible
@@ -36,9 +38,14 @@ module crw_trk_cand #(
   // ===========================================================================
 
   // The registered candidate is left out, because it is either taken now, no
-  // longer eligible or held
+  // longer eligible or held. An entry of next_i is picked only when no entry is
+  // eligible now. It is then offered in the first cycle it is eligible, instead
+  // of one cycle later, and is dropped if it does not become eligible.
   always_comb begin
     pick_in = req_i & ~cand_q;
+    if (pick_in == '0) begin
+      pick_in = next_i & ~cand_q;
+    end
     if ((pick_in & first_i) != '0) begin
       pick_in = pick_in & first_i;
     end
