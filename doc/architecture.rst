@@ -441,7 +441,11 @@ reaches the home.
 A read whose last data beat has left the slice moves its line into a
 CompAck-wait entry, which stays in the line CAM until the CompAck arrives, and
 frees its tracker. When no CompAck-wait entry is free the tracker waits for
-the CompAck itself. A read that ends with a placement pass (a forward whose
+the CompAck itself. A request that arrives while older reads of its
+requester and ``txn`` wait for their CompAcks counts them, up to three, and
+lets that many CompAcks with its IDs pass before it takes one. The count
+moves with the read into its CompAck-wait entry. A CompAck therefore ends
+only the oldest of those reads, which is the one it was sent for. A read that ends with a placement pass (a forward whose
 copy came to the home) also waits for its CompAck after that pass, because
 the line must stay in the CAM until the CompAck arrives. A WriteBack sends
 DBID when it becomes active and is offered for its pass after its WriteData
@@ -716,7 +720,7 @@ channel's event on a lane of its own, which is protocol lane 5 for REQ and
 lanes 6 and 7 for RSP and DAT, so no event waits and each keeps its details.
 A request logs at most one event, with the lowest code that applies (the
 disabled-core or atomic code of the ingress, then code 5 from the allocator,
-then code 6 from the CompAck match). The snp unit tests ``prot_bursts`` and
+then code 6 from the tracker entries). The snp unit tests ``prot_bursts`` and
 ``prot_limit`` check that every event leaves on its lane in order, with its
 own details, within 29 cycles, the 32 of section 7.8 of the interface
 specification less the three stages of the register block, and

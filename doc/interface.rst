@@ -502,15 +502,21 @@ reused while a request with that value is outstanding. It becomes free after
 the request's completion (section 4.5), after the CompAck for a read, and
 after the WriteData for a request answered with DBID.
 
-The home matches a CompAck to its read by requester and ``txn``. A request
-that arrives while a read with the same requester and ``txn`` has made its
-pass and still waits at the home for its CompAck is a protocol error (code 6,
-section 8.2). It is logged when it is accepted and is otherwise served as
-usual. A CompAck with that requester and ``txn`` then ends every read that
-waits for it, so either read may be ended before the requester has its data.
-CompAck and REQ travel on different channels, so a requester must not reuse
-the ``txn`` of a read until that CompAck has reached the home, and a request
-that overtakes it in the crossbar is logged in the same way.
+The home matches a CompAck to its read by requester and ``txn``. CompAck and
+REQ travel on different channels, so a request that reuses the ``txn`` of a
+read after its CompAck was sent can reach the home ahead of that CompAck, and
+the home then holds two reads with the same requester and ``txn``. The
+requester sends their CompAcks in the order of the reads, so a CompAck ends
+only the oldest read of its requester and ``txn`` that waits for one. This
+order is kept for up to three older reads of one requester and ``txn``.
+
+A request that arrives with the requester and ``txn`` of a read whose
+CompData the home is still sending, from the pass that sends it until its
+last beat has left the slice, is a protocol error (code 6, section 8.2),
+because the CompAck of that read cannot have been sent. It is logged when it
+is accepted and is otherwise served as usual. A reuse of the ``txn`` of a
+read whose CompData has left, or that an owner was asked to forward, cannot
+be told from a legal one and is not logged.
 
 Cores send ReadShared, ReadUnique, CleanUnique, WriteBack, EvictClean and
 Atomic. The I/O bridges send ReadOnce, WriteUniqueFull and WriteUniquePtl.
@@ -1574,8 +1580,8 @@ Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,
           4 message from a snoop-disabled core, 5 ``granted`` set with no
-          reservation, 6 ``txn`` of a read that waits for its CompAck
-          (section 4.3)
+          reservation, 6 ``txn`` of a read whose CompData is still
+          being sent (section 4.3)
 ========  =====================================================================
 
 A request logs at most one protocol error on each arrival, with the lowest

@@ -54,6 +54,7 @@ class crw_tests_rules extends crw_tests_ras;
       "retry_release_rate":                retry_release_rate();
       "sf_safe_form_own_pass":             sf_safe_form_own_pass();
       "compack_id_reuse":                  compack_id_reuse();
+      "compack_reuse_ahead":               compack_reuse_ahead();
       "linebuf_ingress_errors":            linebuf_ingress_errors();
       "linebuf_mem_read_errors":           linebuf_mem_read_errors();
       "linebuf_mem_write_errors":          linebuf_mem_write_errors();
@@ -833,41 +834,96 @@ class crw_tests_rules extends crw_tests_ras;
   // Transaction ID reused before CompAck
   // ===========================================================================
 
-  // Core 11 holds the CompAck of a ReadShared and sends a ReadShared of
-  // another line of the same slice with the same txn. The requester rules
-  // forbid this, so the slice must log a protocol error.
+  // Core 11 sends a ReadShared of another line of the same slice with the txn
+  // of a ReadShared whose data is still on its way. That CompAck cannot have
+  // been sent, so the slice must log a protocol error.
   task compack_id_reuse();
     localparam int unsigned Slice = 7;
     localparam int unsigned Core = 11;
-    line_addr_t first;
-    line_addr_t second;
-    int         held;
-    int         reused;
-    reg_data_t  value;
-    reg_data_t  status;
+    line_addr_t      first;
+    line_addr_t      second;
+    int              held;
+    int              reused;
+    longint unsigned reads;
+    reg_data_t       value;
+    reg_data_t       status;
     start();
     regs.expect_event(Slice);
     first = env.line_in_slice(Slice);
     second = env.line_in_slice(Slice);
-    env.cores[Core].ack_extra = 400;
+    reads = env.mems[Slice].reads_accepted;
     held = env.cores[Core].read_shared(first);
     issue(held >= 0, "ReadShared");
-    while (env.cores[Core].txns[held].phase != crw_core_bfm::TxAckWait) @(posedge env.vif.clk);
-    env.cores[Core].ack_extra = 0;
+
+    // The first read has made its pass once its memory read is accepted, and
+    // its CompData leaves the slice about 50 cycles later
+    while (env.mems[Slice].reads_accepted == reads) @(posedge env.vif.clk);
     reused = env.cores[Core].read_shared(second);
     issue(reused >= 0, "ReadShared");
     env.cores[Core].txn_alias[reused] = held;
-    sb.info($sformatf("core%0d sends txn %0d again while its CompAck is held", Core, held));
+    sb.info($sformatf("core%0d sends txn %0d again before the data of its read", Core, held));
     wait_core_limit(Core, 3000, "reads with one txn");
     env.wait_cycles(2 * LogLatency);
     read_reg(crw_ref_regs::err_count(Slice, ErrSrcProt), value);
     read_reg(crw_ref_regs::err_reg(Slice, crw_ref_regs::ErrStatusOff), status);
     sb.info($sformatf("slice %0d: ERR_STATUS %h, protocol ERR_COUNT %h", Slice, status, value));
     if (value[31:16] == 0)
-      sb.fail("test", "the reuse of a txn before its CompAck was not counted as a protocol error");
+      sb.fail("test", "the reuse of a txn before its read's data was not counted as a protocol error");
     if (!status[0] || status[6:4] != 3'(ErrSrcProt))
       sb.fail("test", $sformatf("ERR_STATUS %h holds no protocol error", status));
     if (!env.cores[Core].idle()) env.cores[Core].abandon();
+    env.drain();
+    env.readback();
+  endtask
+
+  // The CompAck of a read is held at the core, as the crossbar may hold it,
+  // while a second read with the same txn is sent, so the home holds both
+  // reads when the first CompAck arrives. That CompAck must end the older read
+  // alone. The newer one keeps its line until its own CompAck, so a ReadUnique
+  // of another core snoops the requester only after it, and nothing is logged.
+  task compack_reuse_ahead();
+    localparam int unsigned Slice = 7;
+    localparam int unsigned Core = 11;
+    localparam int unsigned Other = 12;
+    localparam int unsigned AckHold = 300;
+    line_addr_t first;
+    line_addr_t second;
+    int         held;
+    int         reused;
+    reg_data_t  count_before;
+    reg_data_t  count_after;
+    start();
+    first = env.line_in_slice(Slice);
+    second = env.line_in_slice(Slice);
+    read_reg(crw_ref_regs::err_count(Slice, ErrSrcProt), count_before);
+    env.cores[Core].ack_extra = AckHold;
+    held = env.cores[Core].read_shared(first);
+    issue(held >= 0, "ReadShared");
+    while (env.cores[Core].txns[held].phase != crw_core_bfm::TxAckWait) @(posedge env.vif.clk);
+
+    // Second read with the same txn, whose CompAck is held longer
+    env.cores[Core].ack_extra = 2 * AckHold;
+    reused = env.cores[Core].read_shared(second);
+    issue(reused >= 0, "ReadShared");
+    env.cores[Core].txn_alias[reused] = held;
+    sb.info($sformatf("core%0d sends txn %0d again ahead of its CompAck", Core, held));
+    while (env.cores[Core].txns[reused].phase != crw_core_bfm::TxAckWait) @(posedge env.vif.clk);
+    if (env.cores[Core].txns[held].phase != crw_core_bfm::TxAckWait)
+      sb.fail("test", "the first CompAck left before the second read had its data");
+
+    // Another core asks for the second line once the first CompAck is home
+    while (env.cores[Core].txns[held].phase == crw_core_bfm::TxAckWait) @(posedge env.vif.clk);
+    env.wait_cycles(Transit);
+    issue(env.cores[Other].read_unique(second, 1'b0) >= 0, "ReadUnique");
+    wait_core_limit(Other, 3000, "ReadUnique behind the reused txn");
+    wait_core_limit(Core, 3000, "reads with one txn");
+    env.cores[Core].ack_extra = 0;
+    env.wait_cycles(2 * LogLatency);
+    read_reg(crw_ref_regs::err_count(Slice, ErrSrcProt), count_after);
+    sb.info($sformatf("slice %0d: protocol ERR_COUNT %h before, %h after", Slice, count_before,
+                      count_after));
+    if (count_after != count_before)
+      sb.fail("test", "a legal reuse of a txn was logged as a protocol error");
     env.drain();
     env.readback();
   endtask

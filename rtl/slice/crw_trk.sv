@@ -212,9 +212,9 @@ module crw_trk
   trk_vec_t                     done_vec;
   trk_vec_t                     move_cand;
   trk_vec_t                     ack_trk_vec;
-  trk_vec_t                     ack_wait_vec;
-  trk_vec_t                     reuse_trk_vec;
-  logic                         ackw_reuse;
+  ack_skip_t                    skip_vec        [ NumTrk];
+  logic                         trk_reuse;
+  ack_skip_t                    ackw_elders;
   trk_vec_t                     vic_line_vec;
   trk_vec_t                     pass_vec;
   trk_vec_t                     link_state_vec;
@@ -267,6 +267,7 @@ module crw_trk
   txn_id_t                      move_txn;
   logic                         move_has_succ;
   dbid_t                        move_succ;
+  ack_skip_t                    move_skip;
   trk_vec_t                     move_first;
   trk_vec_t                     move_vec;
   logic                         ackw_free_valid;
@@ -374,7 +375,7 @@ module crw_trk
   logic unused_exp_fill;
   assign unused_exp_fill = res_i.exp_fill;
 
-  // A CompAck may end two reads that reused one ID, so its hits need not be one-hot
+  // CompAck hits are taken in the entries
   logic unused_ack_hits;
   assign unused_ack_hits = ^ack_trk_vec;
 
@@ -382,15 +383,8 @@ module crw_trk
 
   assign free_vec = done_vec | move_vec;
 
-  // Request that reuses the ID of a read still owed its CompAck
-  always_comb begin
-    for (int i = 0; i < NumTrk; i++) begin
-      reuse_trk_vec[i] = req_valid_i && ack_wait_vec[i] && (src_vec[i] == req_i.src) &&
-          (txn_vec[i] == req_i.txn);
-    end
-  end
-
-  assign txn_reuse_o = (|reuse_trk_vec) || ackw_reuse;
+  // Request that reuses the IDs of a read whose CompData is still leaving
+  assign txn_reuse_o = req_valid_i && trk_reuse;
 
   always_comb begin
     free_o = '0;
@@ -416,6 +410,8 @@ module crw_trk
       .disabled_i       (disabled_i),
       .alloc_i          (alloc_vec),
       .alloc_req_i      (req_i),
+      .ackw_elders_i    (ackw_elders),
+      .reuse_o          (trk_reuse),
       .vic_alloc_i      (vic_alloc_vec),
       .mnt_alloc_i      (mnt_alloc_vec),
       .vic_line_i       (vic_alloc_line),
@@ -481,7 +477,7 @@ module crw_trk
       .done_o           (done_vec),
       .move_cand_o      (move_cand),
       .ack_hit_o        (ack_trk_vec),
-      .ack_wait_o       (ack_wait_vec),
+      .ack_skip_o       (skip_vec),
       .pass_o           (pass_vec),
       .link_state_o     (link_state_vec),
       .wait_o           (wait_vec),
@@ -620,12 +616,14 @@ module crw_trk
     move_txn      = '0;
     move_has_succ = 1'b0;
     move_succ     = '0;
+    move_skip     = '0;
     for (int i = 0; i < NumTrk; i++) begin
       move_line     = move_line | (move_first[i] ? line_vec[i] : '0);
       move_node     = move_node | (move_first[i] ? src_vec[i] : '0);
       move_txn      = move_txn | (move_first[i] ? txn_vec[i] : '0);
       move_has_succ = move_has_succ | (move_first[i] && has_succ_vec[i]);
       move_succ     = move_succ | (move_first[i] ? succ_vec[i] : '0);
+      move_skip     = move_skip | (move_first[i] ? skip_vec[i] : '0);
     end
   end
   assign move_valid = (|move_cand) && ackw_free_valid;
@@ -642,6 +640,7 @@ module crw_trk
       .move_txn_i     (move_txn),
       .move_has_succ_i(move_has_succ),
       .move_succ_i    (move_succ),
+      .move_skip_i    (move_skip),
       .free_valid_o   (ackw_free_valid),
       .free_idx_o     (ackw_free_idx),
       .ack_valid_i    (ack_valid_i),
@@ -649,10 +648,9 @@ module crw_trk
       .ack_txn_i      (ack_txn_i),
       .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
-      .req_valid_i    (req_valid_i),
       .req_src_i      (req_i.src),
       .req_txn_i      (req_i.txn),
-      .reuse_o        (ackw_reuse),
+      .elders_o       (ackw_elders),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx),
       .live_o         (ackw_live),

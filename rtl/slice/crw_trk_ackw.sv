@@ -18,6 +18,7 @@ module crw_trk_ackw
     input  txn_id_t                  move_txn_i,
     input  logic                     move_has_succ_i,
     input  dbid_t                    move_succ_i,
+    input  ack_skip_t                move_skip_i,
     output logic                     free_valid_o,
     output logic       [AckIdxW-1:0] free_idx_o,
     // CompAck from the RSP ingress
@@ -26,11 +27,10 @@ module crw_trk_ackw
     input  txn_id_t                  ack_txn_i,
     input  core_vec_t                disabled_i,
     output logic       [ NumAck-1:0] hit_o,
-    // new request with the IDs of an entry
-    input  logic                     req_valid_i,
+    // entries that a new request's CompAck must wait for
     input  node_id_t                 req_src_i,
     input  txn_id_t                  req_txn_i,
-    output logic                     reuse_o,
+    output ack_skip_t                elders_o,
     // line queue
     input  logic       [ NumAck-1:0] link_i,
     input  dbid_t                    link_succ_i,
@@ -40,16 +40,20 @@ module crw_trk_ackw
     output dbid_t                    succ_o         [NumAck]
 );
 
+  localparam int unsigned Leaves = 1 << $clog2(NumAck);
+
   logic       [NumAck-1:0] valid_q;
   line_addr_t              line_q     [NumAck];
   node_id_t                src_q      [NumAck];
   txn_id_t                 txn_q      [NumAck];
   logic       [NumAck-1:0] has_succ_q;
   dbid_t                   succ_q     [NumAck];
+  ack_skip_t               skip_q     [NumAck];
   logic       [NumAck-1:0] move_vec;
+  logic       [NumAck-1:0] ack_id;
   logic       [NumAck-1:0] ack_hit;
   logic       [NumAck-1:0] src_dis;
-  logic       [NumAck-1:0] reuse;
+  logic       [NumAck-1:0] elder;
 
   // ===========================================================================
   // Free entry and CompAck match
@@ -72,20 +76,33 @@ module crw_trk_ackw
 
   assign free_valid_o = !(&valid_q);
 
+  // An entry with older reads of its IDs lets their CompAcks pass first
   always_comb begin
     for (int k = 0; k < NumAck; k++) begin
-      ack_hit[k] = ack_valid_i && valid_q[k] && (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
+      ack_id[k] = ack_valid_i && valid_q[k] && (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
+      ack_hit[k] = ack_id[k] && (skip_q[k] == '0);
       // A snoop-disabled core never sends its CompAck, so its entries end at once
       src_dis[k]  = valid_q[k] && (src_q[k] < node_id_t'(MaxCores)) &&
                     disabled_i[src_q[k][CoreIdxWidth-1:0]];
       hit_o[k] = ack_hit[k] || src_dis[k];
       move_vec[k] = move_valid_i && (free_idx_o == AckIdxW'(k));
-      reuse[k] = req_valid_i && valid_q[k] && !hit_o[k] && (src_q[k] == req_src_i) &&
-                 (txn_q[k] == req_txn_i);
+      elder[k] = valid_q[k] && !hit_o[k] && (src_q[k] == req_src_i) && (txn_q[k] == req_txn_i);
     end
   end
 
-  assign reuse_o = |reuse;
+  // Saturating count over a balanced tree
+  always_comb begin
+    ack_skip_t sum[Leaves];
+    for (int k = 0; k < Leaves; k++) begin
+      sum[k] = (k < NumAck) ? ack_skip_t'(elder[k]) : '0;
+    end
+    for (int width = Leaves / 2; width >= 1; width = width >> 1) begin
+      for (int k = 0; k < width; k++) begin
+        sum[k] = ack_skip_add(sum[2*k], sum[2*k+1]);
+      end
+    end
+    elders_o = sum[0];
+  end
 
   // ===========================================================================
   // Entries
@@ -97,9 +114,15 @@ module crw_trk_ackw
       has_succ_q <= '0;
       for (int k = 0; k < NumAck; k++) begin
         succ_q[k] <= '0;
+        skip_q[k] <= '0;
       end
     end else begin
       for (int k = 0; k < NumAck; k++) begin
+        if (move_vec[k]) begin
+          skip_q[k] <= move_skip_i;
+        end else if (ack_id[k] && (skip_q[k] != '0)) begin
+          skip_q[k] <= skip_q[k] - 1'b1;
+        end
         if (move_vec[k]) begin
           valid_q[k]    <= 1'b1;
           has_succ_q[k] <= move_has_succ_i;
@@ -142,6 +165,8 @@ module crw_trk_ackw
     (link_i & ~(valid_q & ~has_succ_q & ~hit_o)) == '0);
   a_link_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_i));
+  a_elders_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(elder) <= int'(ack_skip_t'('1)));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

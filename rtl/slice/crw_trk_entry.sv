@@ -17,6 +17,7 @@ module crw_trk_entry
     // allocation, and the line of a victim-pool tracker
     input  logic                      alloc_i,
     input  req_t                      alloc_req_i,
+    input  ack_skip_t                 alloc_skip_i,
     input  logic                      vic_alloc_i,
     input  logic                      mnt_alloc_i,
     input  line_addr_t                vic_line_i,
@@ -87,6 +88,7 @@ module crw_trk_entry
     output logic                      move_cand_o,
     output logic                      ack_hit_o,
     output logic                      ack_wait_o,
+    output ack_skip_t                 ack_skip_o,
     output logic                      pass_o,
     output logic                      link_state_o,
     output logic                      wait_o,
@@ -155,8 +157,10 @@ module crw_trk_entry
   logic                      poison_q;
   logic                      fwded_q;
   logic                      dbid_q;
+  ack_skip_t                 skip_q;
 
   logic                      src_dis;
+  logic                      ack_id;
   logic                      ack_gone;
   logic                      next_left;
   logic                      post_left;
@@ -218,10 +222,13 @@ module crw_trk_entry
   assign res_abort = res_i && (res_fields_i.status == PassAbort);
   assign res_killed = res_i && (res_fields_i.status == PassKilled);
 
-  // A CompAck may overtake the snoop answers when the owner forwards
-  assign ack_hit_o = ack_valid_i && !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q &&
-      (src_q == ack_src_i) && (txn_q == ack_txn_i);
+  // A CompAck may overtake the snoop answers when the owner forwards. One
+  // that an older read of the same IDs is owed ends that read and is skipped.
+  assign ack_id = ack_valid_i && (src_q == ack_src_i) && (txn_q == ack_txn_i);
+  assign ack_hit_o = ack_id && !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q &&
+      (skip_q == '0);
   assign ack_gone = ack_hit_o || (exp_ack_q && src_dis);
+  assign ack_skip_o = skip_q - ack_skip_t'(ack_id && (skip_q != '0));
 
   // Passed read still owed its CompAck, for the transaction ID reuse check
   assign ack_wait_o = !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q && !ack_gone;
@@ -309,10 +316,12 @@ module crw_trk_entry
       poison_q     <= 1'b0;
       fwded_q      <= 1'b0;
       dbid_q       <= 1'b0;
+      skip_q       <= '0;
     end else begin
       if (unlock_i) begin
         lock_q <= 1'b0;
       end
+      skip_q <= ack_skip_o;
 
       unique case (state_q)
         TrkFree: begin
@@ -332,6 +341,7 @@ module crw_trk_entry
             poison_q    <= 1'b0;
             fwded_q     <= 1'b0;
             phase_q     <= PhDecide;
+            skip_q      <= alloc_i ? alloc_skip_i : '0;
           end
         end
         TrkLink: begin

@@ -17,6 +17,8 @@ module crw_trk_state
     input  core_vec_t                disabled_i,
     input  logic        [NumTrk-1:0] alloc_i,
     input  req_t                     alloc_req_i,
+    input  ack_skip_t                ackw_elders_i,
+    output logic                     reuse_o,
     input  logic        [NumTrk-1:0] vic_alloc_i,
     input  logic        [NumTrk-1:0] mnt_alloc_i,
     input  line_addr_t               vic_line_i       [NumVic],
@@ -82,7 +84,7 @@ module crw_trk_state
     output logic        [NumTrk-1:0] done_o,
     output logic        [NumTrk-1:0] move_cand_o,
     output logic        [NumTrk-1:0] ack_hit_o,
-    output logic        [NumTrk-1:0] ack_wait_o,
+    output ack_skip_t                ack_skip_o       [NumTrk],
     output logic        [NumTrk-1:0] pass_o,
     output logic        [NumTrk-1:0] link_state_o,
     output logic        [NumTrk-1:0] wait_o,
@@ -102,7 +104,47 @@ module crw_trk_state
     return (valid[0] && (set == busy0)) || (valid[1] && (set == busy1));
   endfunction
 
-  logic [NumTrk-1:0] set_busy;
+  localparam int unsigned Leaves = 1 << $clog2(NumTrk);
+
+  logic      [NumTrk-1:0] set_busy;
+  logic      [NumTrk-1:0] ack_wait;
+  logic      [NumTrk-1:0] elder;
+  ack_skip_t              alloc_skip;
+
+  // ===========================================================================
+  // Older reads of a new request's IDs
+  // ===========================================================================
+
+  // A CompAck cannot be sent for a read before its CompData arrives, so each
+  // older read of the same requester and txn still waiting at the home is
+  // owed a CompAck that arrives first. A read whose CompData is still leaving
+  // cannot have been acknowledged, so its IDs are not yet free.
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      elder[i] = ack_wait[i] && (src_o[i] == alloc_req_i.src) && (txn_o[i] == alloc_req_i.txn);
+    end
+  end
+
+  assign reuse_o = |(elder & dlv_ok_o);
+
+  // Saturating count over a balanced tree
+  always_comb begin
+    ack_skip_t sum[Leaves];
+    for (int i = 0; i < Leaves; i++) begin
+      sum[i] = (i < NumTrk) ? ack_skip_t'(elder[i]) : '0;
+    end
+    for (int width = Leaves / 2; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        sum[i] = ack_skip_add(sum[2*i], sum[2*i+1]);
+      end
+    end
+    alloc_skip = ack_skip_add(sum[0], ackw_elders_i);
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
 
   for (genvar i = 0; i < NumTrk; i++) begin : g_entry
     localparam bit Victim = (i >= VicBase) && (i < VicBase + NumVic);
@@ -130,6 +172,7 @@ module crw_trk_state
         .disabled_i       (disabled_i),
         .alloc_i          (alloc_i[i]),
         .alloc_req_i      (alloc_req_i),
+        .alloc_skip_i     (alloc_skip),
         .vic_alloc_i      (vic_alloc_i[i]),
         .mnt_alloc_i      (mnt_alloc_i[i]),
         .vic_line_i       (vic_line_in),
@@ -194,7 +237,8 @@ module crw_trk_state
         .done_o           (done_o[i]),
         .move_cand_o      (move_cand_o[i]),
         .ack_hit_o        (ack_hit_o[i]),
-        .ack_wait_o       (ack_wait_o[i]),
+        .ack_wait_o       (ack_wait[i]),
+        .ack_skip_o       (ack_skip_o[i]),
         .pass_o           (pass_o[i]),
         .link_state_o     (link_state_o[i]),
         .wait_o           (wait_o[i]),
@@ -206,5 +250,17 @@ module crw_trk_state
     );
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  int unsigned elder_count;
+
+  assign elder_count = $countones(elder) + int'(ackw_elders_i);
+
+  /* verilator lint_off SYNCASYNCNET */
+  a_elders_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) (|alloc_i) |-> (elder_count <= 3));
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
