@@ -84,8 +84,8 @@ below the table say which tree each was measured on.
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.788 lines per cycle with 8-beat core DAT buffers, 3.717 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
-| Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | not met: 0.500 lines per cycle to three places but under 0.5 (fewer than 1,500 lines in the 3,000-cycle window), 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
+| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.822 lines per cycle with 8-beat core DAT buffers, 3.732 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
+| Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 lines per cycle, at least 1,500 lines in the 3,000-cycle window, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
 | Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 306 tag, 163 data and 60 filter flips, 1.6561 against 1.6577 lines per cycle (99.9%) | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, in the earlier run | `make test` (flush_under_traffic) |
@@ -99,7 +99,7 @@ below the table say which tree each was measured on.
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not established: a bound of 26 cycles needs depth 36, and that run stopped undecided at step 28 | `make formal-slice` (bound) |
 | One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model | `make test` (dv/run_tests.py) |
-| Tracker at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, no layout unit over 40,000 cells | +419 ps; 95,754 cells: entries 34,889 (+1,164 ps), victim pool 23,266 (+1,062 ps), the rest of crw_trk 38,715 with no wrapper of its own | `make synth PNR_UNIT=trk`, `trk_state`, `trk_vic` |
+| Tracker at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, no layout unit over 40,000 cells | +180.4 ps and 98,776 cells for the whole tracker, the worst path from the pass outcome into an entry's state (the tree before the issue candidate and CompAck changes gave +48.8 ps and 96,126 cells in a run of the same day); from earlier runs of the wrappers, entries 34,889 cells (+1,164 ps), victim pool 23,266 (+1,062 ps), the rest of crw_trk 38,715 with no wrapper of its own | `make synth PNR_UNIT=trk`, `trk_state`, `trk_vic` |
 | Data unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.9 ps; not met on cells: 66,877 (92,465 before its line arrays moved into register files), every sub-unit under 40,000 | `make synth PNR_UNIT=dat` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +1,323 ps, 34,628 cells | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 37,451 cells (50,115 before), 29 fakeregfile_32x46 | `make synth PNR_UNIT=mem` |
@@ -112,6 +112,10 @@ below the table say which tree each was measured on.
 
 The top-level figures come from `make test` with coverage on the integrated
 tree before its last three test fixes, on a machine loaded about 20 deep. The
+hit latency, dirty forward, hit throughput and miss streaming rows and the
+tracker synthesis row were measured again on the tree of the issue candidate
+and CompAck changes, the top-level ones without coverage through
+`dv/run_tests.py --only`. The
 unit tests and the coverage figures come from an earlier run of the same
 kind, a few test and RTL commits older (unit tests 3,242 s wall, top-level
 tests 1,931 s wall, in which both error-injection runs reached the runner's
@@ -130,7 +134,6 @@ Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
 - Not every cover bin of the test plan is hit: 414 of 502, with 71 excluded.
-- perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
 - io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. Alone at layout sizes the tracker is 95,754 cells (its entries and victim pool have wrappers of 34,889 and 23,266 cells, and the remaining 38,715 cells of crw_trk have none), and crw_dat is 66,877 cells, of which its four bank wrappers take 20,184. Both are over the 40,000 cells of one layout run. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
@@ -146,7 +149,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
 - The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
 - A tag or filter pass whose errors find the error queue full is counted as one error of its most severe kind, however many it holds, and a lost record or a queued data-buffer error can reach the registers later than the 32 cycles of section 7.8 under a sustained error stream (found by reasoning). No filter testbench fills its error queue.
-- A request that reuses the `txn` of a read still waiting at the home for its CompAck is logged as protocol error 6. Because REQ can overtake RSP in the crossbar, a legal reuse right after a CompAck can be logged the same way, and a CompAck that matches two waiting reads ends both (found by reasoning).
+- A read counts at most three older reads of its requester and `txn` that wait for their CompAcks, so with four or more a CompAck meant for an older read would end it (found by reasoning, a simulation assertion checks the count). An older read that has not made its first pass is not counted. A reuse of the `txn` of a read whose CompData pass has not been made yet breaks the requester rules too, but only a reuse while the CompData is being sent is logged as code 6.
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
 - flush_one_victim_tracker: no testbench builds CrwCfgSmall with maintenance traffic, so a flush with one victim tracker has not been simulated.
