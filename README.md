@@ -36,7 +36,7 @@ The following features are in the RTL and run at the top level.
 | Unit | Function |
 |---|---|
 | crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants, and the snoops, Retries, Grants and reservations of a snoop-disabled core released, up to four spare reservations per pool and cycle |
-| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, transaction ID reuse before CompAck detected |
+| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, a CompAck matched to the oldest waiting read of its requester and transaction ID, and a reuse of that ID while the read's CompData is being sent logged |
 | crw_pipe | one pass every two cycles, LLC and filter set interlocks, slots A and B with corrections first, abort and replay with error actions, the read, upgrade, WriteBack, EvictClean, ReadOnce, WriteUnique, Atomic and maintenance flows with snoops, fills offered in the cycle after their last beat |
 | crw_tag | 2,048 x 16 tags under SECDED, RRPV and hint under parity, dirty shadow, 2-bit RRIP with the private-resident hint following filter presence, 8 partition way masks and allocation policies from the registers |
 | crw_sf | 4,096 x 16 entries per slice, presence and owner under parity, tag under SECDED, safe form after a parity error, fewest-sharers victim with back-invalidation through the victim pool |
