@@ -441,7 +441,11 @@ reaches the home.
 A read whose last data beat has left the slice moves its line into a
 CompAck-wait entry, which stays in the line CAM until the CompAck arrives, and
 frees its tracker. When no CompAck-wait entry is free the tracker waits for
-the CompAck itself. A read that ends with a placement pass (a forward whose
+the CompAck itself. A request that arrives while older reads of its
+requester and ``txn`` wait for their CompAcks counts them, up to three, and
+lets that many CompAcks with its IDs pass before it takes one. The count
+moves with the read into its CompAck-wait entry. A CompAck therefore ends
+only the oldest of those reads, which is the one it was sent for. A read that ends with a placement pass (a forward whose
 copy came to the home) also waits for its CompAck after that pass, because
 the line must stay in the CAM until the CompAck arrives. A WriteBack sends
 DBID when it becomes active and is offered for its pass after its WriteData
@@ -455,10 +459,16 @@ speculative pass is registered, and on a match the pass is killed in P1 and
 becomes an aborted pass that applies only its error actions. A stored entry is
 picked one cycle before it is offered, so that its request is read from the
 table at a registered index (section 6.1). It is therefore offered one cycle
-after it becomes ready. The linked and speculative offers carry their own
-copy of the request and are not delayed, so the first pass of an unloaded
-read is not affected. DBID and tracker Comp responses are picked in the same
-way and leave one cycle after their entry asks for them.
+after it becomes ready, with one exception. When no entry is ready, the
+request in its link cycle is picked, because an offer that the pipe does not
+take leaves it ready in the next cycle, and it is then offered in that cycle.
+Without this, a request that was linked in an odd cycle would not yet be a
+candidate in the next even cycle, and that slot would go unused whenever the
+request arriving then cannot be offered speculatively (its set is busy, for
+example). The linked and speculative offers carry their own copy of the
+request and are not delayed, so the first pass of an unloaded read is not
+affected. DBID and tracker Comp responses are picked in the same way and
+leave one cycle after their entry asks for them.
 Each pass reads the 16-bit way-lock mask of its set from the trackers. A
 locked way is not replaced, and a pass that would read or write a locked way
 aborts and is replayed.
@@ -710,7 +720,7 @@ channel's event on a lane of its own, which is protocol lane 5 for REQ and
 lanes 6 and 7 for RSP and DAT, so no event waits and each keeps its details.
 A request logs at most one event, with the lowest code that applies (the
 disabled-core or atomic code of the ingress, then code 5 from the allocator,
-then code 6 from the CompAck match). The snp unit tests ``prot_bursts`` and
+then code 6 from the tracker entries). The snp unit tests ``prot_bursts`` and
 ``prot_limit`` check that every event leaves on its lane in order, with its
 own details, within 29 cycles, the 32 of section 7.8 of the interface
 specification less the three stages of the register block, and
@@ -1287,7 +1297,9 @@ which the picker chooses the entry and loads the candidate register.
 Reader         Cycle t                       Cycle t+1
 =============  ============================  ==========================================
 Issue          round-robin pick over ready   table read at the register, entry checked
-               entries, victims first        against its ready bit, pass offered to P0
+               entries, victims first, or    against its ready bit, pass offered to P0
+               the linked request when
+               none is ready
 RSP egress     round-robin pick over DBID    table read at the register, entry checked
                and Comp requests, Comp       against its request bit, response loaded
                first                         and merge-buffer entry taken with the DBID

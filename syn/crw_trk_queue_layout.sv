@@ -18,7 +18,6 @@ module crw_trk_queue_layout
     output logic                           rej_valid_o,
     output retry_rej_t                     rej_o,
     output logic                           grant_unres_o,
-    output logic                           txn_reuse_o,
     input  logic       [NumRetryPools-1:0] grant_pend_i,
     output logic       [NumRetryPools-1:0] reserve_o,
     input  unreserve_t [NumRetryPools-1:0] unreserve_i,
@@ -33,7 +32,7 @@ module crw_trk_queue_layout
     input  dbid_t                          succ_i       [ NumTrkLayout],
     input  logic       [ NumTrkLayout-1:0] done_i,
     input  logic       [ NumTrkLayout-1:0] move_cand_i,
-    input  logic       [ NumTrkLayout-1:0] ack_wait_i,
+    input  ack_skip_t                      skip_i       [ NumTrkLayout],
     input  logic                           spec_iss_i,
     output logic                           acc_valid_o,
     output dbid_t                          acc_idx_o,
@@ -52,7 +51,8 @@ module crw_trk_queue_layout
     output logic       [ NumTrkLayout-1:0] move_o,
     output logic       [NumNodeLayout-1:0] node_live_o,
     output line_addr_t                     node_line_o  [NumNodeLayout],
-    output logic       [ NumAckLayout-1:0] ackw_live_o
+    output logic       [ NumAckLayout-1:0] ackw_live_o,
+    output ack_skip_t                      ackw_elders_o
 );
 
   crw_trk_queue #(
@@ -66,7 +66,6 @@ module crw_trk_queue_layout
       .rej_valid_o(rej_valid_o),
       .rej_o(rej_o),
       .grant_unres_o(grant_unres_o),
-      .txn_reuse_o(txn_reuse_o),
       .grant_pend_i(grant_pend_i),
       .reserve_o(reserve_o),
       .unreserve_i(unreserve_i),
@@ -81,7 +80,7 @@ module crw_trk_queue_layout
       .succ_i(succ_i),
       .done_i(done_i),
       .move_cand_i(move_cand_i),
-      .ack_wait_i(ack_wait_i),
+      .skip_i(skip_i),
       .spec_iss_i(spec_iss_i),
       .acc_valid_o(acc_valid_o),
       .acc_idx_o(acc_idx_o),
@@ -100,7 +99,8 @@ module crw_trk_queue_layout
       .move_o(move_o),
       .node_live_o(node_live_o),
       .node_line_o(node_line_o),
-      .ackw_live_o(ackw_live_o)
+      .ackw_live_o(ackw_live_o),
+      .ackw_elders_o(ackw_elders_o)
   );
 
 endmodule

@@ -154,7 +154,9 @@ module crw_trk
   trk_vec_t                       done_vec;
   trk_vec_t                       move_cand;
   trk_vec_t                       ack_trk_vec;
-  trk_vec_t                       ack_wait_vec;
+  ack_skip_t                      skip_vec       [ NumTrk];
+  logic                           trk_reuse;
+  ack_skip_t                      ackw_elders;
   trk_vec_t                       vic_line_vec;
   trk_vec_t                       pass_vec;
   trk_vec_t                       link_state_vec;
@@ -242,7 +244,7 @@ module crw_trk
   logic unused_exp_fill;
   assign unused_exp_fill = res_i.exp_fill;
 
-  // A CompAck may end two reads that reused one ID, so its hits need not be one-hot
+  // CompAck hits are taken in the entries
   logic unused_ack_hits;
   assign unused_ack_hits = ^ack_trk_vec;
 
@@ -276,7 +278,6 @@ module crw_trk
       .rej_valid_o  (rej_valid_o),
       .rej_o        (rej_o),
       .grant_unres_o(grant_unres_o),
-      .txn_reuse_o  (txn_reuse_o),
       .grant_pend_i (grant_pend_i),
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i),
@@ -291,7 +292,7 @@ module crw_trk
       .succ_i       (succ_vec),
       .done_i       (done_vec),
       .move_cand_i  (move_cand),
-      .ack_wait_i   (ack_wait_vec),
+      .skip_i       (skip_vec),
       .spec_iss_i   (spec_iss),
       .acc_valid_o  (acc_valid),
       .acc_idx_o    (acc_idx),
@@ -310,8 +311,12 @@ module crw_trk
       .move_o       (move_vec),
       .node_live_o  (node_live),
       .node_line_o  (node_line),
-      .ackw_live_o  (ackw_live)
+      .ackw_live_o  (ackw_live),
+      .ackw_elders_o(ackw_elders)
   );
+
+  // Request that reuses the IDs of a read whose CompData is still leaving
+  assign txn_reuse_o = req_valid_i && trk_reuse;
 
   // ===========================================================================
   // Entries
@@ -327,6 +332,8 @@ module crw_trk
       .disabled_i       (disabled_i),
       .alloc_i          (alloc_vec),
       .alloc_req_i      (req_i),
+      .ackw_elders_i    (ackw_elders),
+      .reuse_o          (trk_reuse),
       .vic_alloc_i      (vic_alloc_vec),
       .mnt_alloc_i      (mnt_alloc_vec),
       .vic_line_i       (vic_alloc_line),
@@ -392,7 +399,7 @@ module crw_trk
       .done_o           (done_vec),
       .move_cand_o      (move_cand),
       .ack_hit_o        (ack_trk_vec),
-      .ack_wait_o       (ack_wait_vec),
+      .ack_skip_o       (skip_vec),
       .pass_o           (pass_vec),
       .link_state_o     (link_state_vec),
       .wait_o           (wait_vec),

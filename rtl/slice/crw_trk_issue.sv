@@ -146,6 +146,8 @@ module crw_trk_issue
   logic                       link_busy;
   logic                       spec_busy;
   logic                       link_offer;
+  logic                       link_ready;
+  trk_vec_t                   link_next;
   logic                       spec_offer;
   iss_src_e                   iss_src;
 
@@ -226,7 +228,14 @@ module crw_trk_issue
 
   // The candidate is picked a cycle ahead, so that its request is read from
   // the table at a registered index. It is checked against ready_i again in
-  // the cycle it is offered.
+  // the cycle it is offered. A request whose link offer the pipe does not
+  // take becomes ready in the next cycle, so it is picked while in its link
+  // stage. Picked from ready_i alone it would be offered a cycle later, and
+  // in a miss stream that cycle is the pipe's next slot.
+  assign link_ready = link_valid_i && !link_spec_i && !link_match_i &&
+      (link_req_i.op != ReqWriteBack);
+  assign link_next = link_ready ? (trk_vec_t'(1) << link_idx_i) : '0;
+
   crw_trk_cand #(
       .N(NumTrk)
   ) u_iss_cand (
@@ -234,6 +243,7 @@ module crw_trk_issue
       .rst_n       (rst_n),
       .req_i       (ready_i),
       .first_i     (vic_first_i),
+      .next_i      (link_next),
       .take_i      (iss_fire_o && (iss_src == IssStored)),
       .cand_valid_o(pick_valid),
       .cand_o      (pick_vec),
@@ -311,6 +321,7 @@ module crw_trk_issue
       .rst_n       (rst_n),
       .req_i       (rsp_req),
       .first_i     (comp_req_i),
+      .next_i      ('0),
       .take_i      (rsp_load),
       .cand_valid_o(rsp_any),
       .cand_o      (rsp_cand),

@@ -21,7 +21,6 @@ module crw_trk_queue
     output logic                           rej_valid_o,
     output retry_rej_t                     rej_o,
     output logic                           grant_unres_o,
-    output logic                           txn_reuse_o,
     input  logic       [NumRetryPools-1:0] grant_pend_i,
     output logic       [NumRetryPools-1:0] reserve_o,
     input  unreserve_t [NumRetryPools-1:0] unreserve_i,
@@ -38,7 +37,7 @@ module crw_trk_queue
     input  dbid_t                          succ_i       [ NumTrk],
     input  logic       [       NumTrk-1:0] done_i,
     input  logic       [       NumTrk-1:0] move_cand_i,
-    input  logic       [       NumTrk-1:0] ack_wait_i,
+    input  ack_skip_t                      skip_i       [ NumTrk],
     // the request accepted now was issued speculatively
     input  logic                           spec_iss_i,
     // accepted request and its entry
@@ -63,7 +62,9 @@ module crw_trk_queue
     // line queue nodes: trackers, then CompAck-wait entries
     output logic       [      NumNode-1:0] node_live_o,
     output line_addr_t                     node_line_o  [NumNode],
-    output logic       [       NumAck-1:0] ackw_live_o
+    output logic       [       NumAck-1:0] ackw_live_o,
+    // older reads of the arriving request's IDs still owed a CompAck
+    output ack_skip_t                      ackw_elders_o
 );
 
   localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1;
@@ -101,8 +102,6 @@ module crw_trk_queue
   logic       [NumNode-1:0] link_target;
   logic       [NumNode-1:0] node_has_succ;
   logic       [NumNode-1:0] node_done;
-  trk_vec_t                 reuse_trk_vec;
-  logic                     ackw_reuse;
 
   // CompAck-wait entries
   logic                     move_valid;
@@ -111,6 +110,7 @@ module crw_trk_queue
   txn_id_t                  move_txn;
   logic                     move_has_succ;
   dbid_t                    move_succ;
+  ack_skip_t                move_skip;
   trk_vec_t                 move_first;
   logic                     ackw_free_valid;
   logic       [AckIdxW-1:0] ackw_free_idx;
@@ -145,16 +145,6 @@ module crw_trk_queue
   );
 
   assign alloc_o = acc_valid_o ? onehot(acc_idx_o) : '0;
-
-  // Request that reuses the ID of a read still owed its CompAck
-  always_comb begin
-    for (int i = 0; i < NumTrk; i++) begin
-      reuse_trk_vec[i] = req_valid_i && ack_wait_i[i] && (src_i[i] == req_i.src) &&
-          (txn_i[i] == req_i.txn);
-    end
-  end
-
-  assign txn_reuse_o = (|reuse_trk_vec) || ackw_reuse;
 
   // ===========================================================================
   // Line CAM and queue
@@ -232,12 +222,14 @@ module crw_trk_queue
     move_txn      = '0;
     move_has_succ = 1'b0;
     move_succ     = '0;
+    move_skip     = '0;
     for (int i = 0; i < NumTrk; i++) begin
       move_line     = move_line | (move_first[i] ? line_i[i] : '0);
       move_node     = move_node | (move_first[i] ? src_i[i] : '0);
       move_txn      = move_txn | (move_first[i] ? txn_i[i] : '0);
       move_has_succ = move_has_succ | (move_first[i] && has_succ_i[i]);
       move_succ     = move_succ | (move_first[i] ? succ_i[i] : '0);
+      move_skip     = move_skip | (move_first[i] ? skip_i[i] : '0);
     end
   end
   assign move_valid = (|move_cand_i) && ackw_free_valid;
@@ -254,6 +246,7 @@ module crw_trk_queue
       .move_txn_i     (move_txn),
       .move_has_succ_i(move_has_succ),
       .move_succ_i    (move_succ),
+      .move_skip_i    (move_skip),
       .free_valid_o   (ackw_free_valid),
       .free_idx_o     (ackw_free_idx),
       .ack_valid_i    (ack_valid_i),
@@ -261,10 +254,9 @@ module crw_trk_queue
       .ack_txn_i      (ack_txn_i),
       .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
-      .req_valid_i    (req_valid_i),
       .req_src_i      (req_i.src),
       .req_txn_i      (req_i.txn),
-      .reuse_o        (ackw_reuse),
+      .elders_o       (ackw_elders_o),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx_o),
       .live_o         (ackw_live_o),
