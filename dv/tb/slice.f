@@ -1,2 +1,3 @@
 -f rtl/crw_hn.f
 -f dv/models/models.f
+dv/tb/crw_slice_props.sv
