@@ -17,7 +17,7 @@ VLT      := rtl/lint/waivers.vlt
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(VLT)
 SLANG          := slang --quiet --error-limit=50
 
-.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top \
+.PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top test-small \
         elab elab-full elab-small \
         coverage model formal formal-slice mutants synth floorplan pnr gate-x clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
@@ -69,6 +69,11 @@ test-unit:
 
 test-top:
 	python3 dv/run_tests.py --coverage --build-dir $(BUILD)/top --jobs $(JOBS) --build-jobs $(JOBS)
+
+# Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice (outside make test)
+test-small:
+	python3 dv/run_tests.py --cfg CrwCfgSmall --list dv/tests/small.txt --build-dir $(BUILD)/small \
+	  --jobs $(JOBS) --build-jobs $(JOBS)
 
 # RTL lines and branches of every test against 90%, and every cover point of the test plan.
 # A figure under its target, a test that did not run, a missing coverage file, an unparsed

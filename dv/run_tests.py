@@ -41,6 +41,24 @@ class TimeOut(Exception):
     pass
 
 
+def config_value(name):
+    """Packed value of one configuration of crw_pkg, for the -G option of the slice library."""
+    with open(os.path.join(ROOT, "rtl", "pkg", "crw_pkg.sv")) as handle:
+        text = handle.read()
+    fields = re.findall(r"int unsigned (\w+);",
+                        re.search(r"typedef struct packed \{(.*?)\} cfg_t;", text, re.S).group(1))
+    body = re.search(r"localparam cfg_t %s = '\{(.*?)\};" % name, text, re.S)
+    if not body:
+        raise SystemExit("no configuration %s in crw_pkg" % name)
+    values = dict(re.findall(r"(\w+)\s*:\s*(\d+)", body.group(1)))
+    if sorted(values) != sorted(fields):
+        raise SystemExit("configuration %s does not set every field of cfg_t" % name)
+    packed = 0
+    for field in fields:
+        packed = (packed << 32) | int(values[field])
+    return "%d'h%x" % (32 * len(fields), packed)
+
+
 def read_list(path):
     entries = []
     with open(path) as handle:
@@ -148,8 +166,14 @@ SLICE_INPUTS = ["-f", "dv/tb/slice.f"]
 TOP_MAIN = "dv/tb/tb_main.cpp"
 
 
-def build(file_list, mdir, jobs, extra=(), flat=False):
+def build(file_list, mdir, jobs, extra=(), flat=False, cfg=None):
     """Builds the slice library and the top-level model that links it."""
+    # Another configuration reaches the testbench through a define and the slice library,
+    # whose wrapper takes no parameters, through -G
+    slice_extra = list(extra)
+    if cfg:
+        extra = [*extra, "+define+CRW_TB_CFG=%s" % cfg]
+        slice_extra = [*extra, "-GCfg=%s" % config_value(cfg)]
     log = os.path.join(mdir, "build.log")
     if flat:
         ok = verilate_and_compile(TOP, file_list, mdir, log, jobs, extra)
@@ -174,7 +198,7 @@ def build(file_list, mdir, jobs, extra=(), flat=False):
 
     # The library compiles while the top is verilated and compiled, and the top links last
     ok = run_steps([verilator_command(SLICE, SLICE_INPUTS, slice_dir, jobs,
-                                      [*SLICE_LIB_FLAGS, *extra])], log, slice_env)
+                                      [*SLICE_LIB_FLAGS, *slice_extra])], log, slice_env)
     if ok:
         slice_log = os.path.join(slice_dir, "build.log")
         with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
@@ -278,6 +302,8 @@ def main():
     parser.add_argument("--flat", action="store_true",
                         help="one model with every slice inlined, as for the self-test")
     parser.add_argument("--extra", default="", help="plusargs added to every test, for diagnosis")
+    parser.add_argument("--cfg", default=None, metavar="NAME",
+                        help="configuration of crw_pkg to build, CrwCfgFull when not given")
     parser.add_argument("--coverage", action="store_true",
                         help="build with coverage and write <test>.dat beside each log")
     parser.add_argument("--only", nargs="+", default=[], metavar="TEST", help="run only these tests")
@@ -289,7 +315,7 @@ def main():
     extra = COVERAGE_FLAGS if args.coverage else []
     if not args.no_build:
         start, used = time.time(), children_cpu()
-        if not build(args.file_list, mdir, args.build_jobs, extra, args.flat):
+        if not build(args.file_list, mdir, args.build_jobs, extra, args.flat, args.cfg):
             return 1
         print("build: %.0f s wall, %.0f s CPU" % (time.time() - start, children_cpu() - used),
               flush=True)

@@ -2,6 +2,11 @@
 // tb_crw_hn.sv : Crewel-HN top-level testbench
 // =============================================================================
 
+// Configuration of the block under test, set by the --cfg option of dv/run_tests.py
+`ifndef CRW_TB_CFG
+`define CRW_TB_CFG CrwCfgFull
+`endif
+
 module tb_crw_hn;
   import crw_pkg::*;
   import crw_tb_pkg::*;
@@ -29,7 +34,7 @@ module tb_crw_hn;
   );
 `else
   crw_hn #(
-      .Cfg(CrwCfgFull)
+      .Cfg(`CRW_TB_CFG)
   ) dut (
       .clk          (clk),
       .rst_n        (bus.rst_n),
