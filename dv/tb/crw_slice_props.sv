@@ -827,8 +827,11 @@ module crw_slice_props
         maint   = mnt_order(vic_kind[k]);
         if (trk_vic_alloc[vic] || trk_mnt_alloc[vic]) begin
           for (int i = 0; i < VicBase; i++) begin
-            ahead_pass[k][i] = trk_busy[i] && trk_line[i] == vic_new[k] && trk_passed[i];
-            ahead_dbid[k][i] = trk_busy[i] && trk_line[i] == vic_new[k] && trk_dbid[i];
+            // A pass outcome or a DBID in the cycle of the allocation is ahead of the victim
+            ahead_pass[k][i] = trk_busy[i] && trk_line[i] == vic_new[k] &&
+                (trk_passed[i] || u_trk.res_vec[i]);
+            ahead_dbid[k][i] = trk_busy[i] && trk_line[i] == vic_new[k] &&
+                (trk_dbid[i] || u_trk.dbid_vec[i]);
           end
           vic_issued[k] = 1'b0;
         end else if (ordered) begin
