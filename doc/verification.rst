@@ -237,7 +237,7 @@ in its first cycle only. A value that must stay fixed over a run, such as the
 serial number of the item watched in a FIFO, is sampled while reset is
 asserted, so the proof covers every choice. The slice harness states its
 properties as immediate checks only, and its concurrent form is described in
-section 3.5.
+section 3.6.
 
 ``make formal`` runs every task of every ``.sby`` file, except the long tasks
 of the slice harness, and then simulates each harness of ``rtl/common`` for
@@ -476,11 +476,179 @@ have not been written. The slice abstraction leaves out the following:
   reservations to retried requests stands in for.
 
 The line-queue half of property 1 is also the RTL's own assertion
-``a_one_active_per_line`` in ``crw_trk``, which the top-level tests run.
-The victim order of property 1, property 2, the completion checks of
-property 3 and the bound of property 4 have no concurrent form bound into the
-slices of the top-level model yet. The tracker keeps whole requests only in
-its request table, and the holders are known only to the core models.
+``a_one_active_per_line`` in ``crw_trk``. All four properties are checked as
+concurrent assertions in every slice of the top-level model (section 3.6).
+
+3.6 Slice properties in the top-level model
+===========================================
+
+``dv/tb/crw_slice_props.sv`` holds the module ``crw_slice_props`` and the bind
+statement that places it in every ``crw_slice`` at the slice's own
+configuration. The file is listed in ``dv/tb/slice.f``, so it is compiled into
+the slice library of section 6.3, and every top-level test runs it. Its
+records are kept from the messages at the slice's own ports: the link to the
+crossbar, the memory master and the status to the register block. The tracker
+entry states and lines, the CompAck-wait entries, the victim pool, the snoop
+engine's pending answers and the filter row writes are not carried by the
+ports, and they are read through hierarchical references into the slice.
+
+The records are given in the following table.
+
+============  ==================================================================
+Record        Contents and updates
+============  ==================================================================
+Requests      One per requester and ``txn``: opcode, line, state (waiting for
+              its completion, retried, owing its CompAck or WriteData) and
+              whether DBID, WriteData, CompAck and a forward were seen. Updated
+              by REQ, Retry, Comp, DBID, CompData, CompAck and WriteData.
+Snoops        Per tracker index, the line, opcode and forward target of the
+              last snoop sent, from which a SnpResp finds its line.
+Holders       Per line, the cores that may hold it. Set by CompData and an
+              upgrade Comp to a core and by a forward (the owner's SnpResp
+              with ``fwded``), unless the core has sent an EvictClean or
+              WriteBack of the line since its request. Set to the final state
+              of every SnpResp. Cleared by an EvictClean and by the DBID of a
+              WriteBack.
+Filter rows   Every row as pass stage P5 wrote it.
+Memory        The line of every read and write ID in flight, from AR and AW.
+============  ==================================================================
+
+The assertions are given in the following table.
+
+==============================  ==============================================================
+Assertion                       Property
+==============================  ==============================================================
+``a_one_active_per_line``       1. When a tracker becomes active (any state but Free, Link and
+                                Wait) or a CompAck-wait entry is written, no other active
+                                tracker or CompAck-wait entry holds its line.
+``a_victim_after_passed``       1. From the first pass of a victim tracker that has a place in
+                                its line's order (a back-invalidation, a range line or a flush
+                                victim) until it frees, no tracker of its line has passed and
+                                no CompAck-wait entry holds the line. For a maintenance tracker
+                                a WriteBack or EvictClean that was sent DBID counts as passed.
+``a_victim_ahead_of_unpassed``  1. While such a victim tracker is live, no tracker of its line
+                                that had not passed when the victim was allocated makes its
+                                pass, and none is sent DBID while a maintenance tracker of the
+                                line is live.
+``a_filter_superset``           2. Every holder of a line is recorded in the line's filter
+                                entry, or the entry is in its safe form, or a live victim
+                                tracker of the line has the core among its targets, or the
+                                snoop engine awaits the core's answer to a snoop of the line.
+``a_req_taken``                 3. A request from a core that is not disabled is accepted into
+                                a tracker or retried in the cycle it arrives.
+``a_retry_names_request``       3. A Retry names the request of its cycle, in the pool of its
+                                opcode.
+``a_one_completion``            3. Every completion names a request that waits for one and that
+                                the message completes (next table), so a second completion, a
+                                completion of a retried request and one of a request never
+                                made all fail.
+``a_txn_free``                  3. No request arrives with the ``txn`` of a request of the same
+                                requester that still waits for its completion.
+``a_completion_bound``          4. Every accepted request gets its completion within the bound
+                                after the last event of its line.
+==============================  ==============================================================
+
+The completion of each opcode, as section 4.5 of the Interface Specification
+defines it, is given in the following table. A forward is seen at the home as
+the owner's SnpResp with ``fwded`` set, for a snoop whose ``fwd_tgt`` and
+``fwd_txn`` name the request. A Comp with ``err`` = RespErr ends any request.
+
+===============================  ===============================================
+Request                          Completion
+===============================  ===============================================
+ReadShared, ReadUnique           CompData from the home, or a forward
+CleanUnique                      Comp in state E, CompData or a forward
+WriteBack                        DBID
+EvictClean                       DBID or Comp
+Atomic                           CompData
+ReadOnce                         CompData from the home, or a forward and Comp
+WriteUniqueFull, WriteUniquePtl  Comp after DBID and WriteData
+===============================  ===============================================
+
+At full size property 2 is checked on the lines whose filter entry or holders
+change, one cycle after the change, when the snoop engine and the victim pool
+hold the targets of the pass. These are the old and the new line of every way
+that a row write changes, every line granted to a core (CompData, upgrade
+Comp or forward), every line whose snoop answer leaves a core holding
+it and the line of every victim tracker that frees. Nothing else changes the
+coverage of a line, so the other lines are not checked again.
+
+Three things leave the holders unchecked. A core that is disabled (SNP_DISABLE
+or the slice's own snoop timeout) is dropped from the holders and from the
+requests, because the specification treats it as holding nothing and answers
+none of its requests (section 8.3). A pass that finds a double-bit filter tag
+error drops that entry (section 8.1), so the holders of every line of that set
+are dropped. A bit flip that no pass has read yet is not seen, because the rows
+are taken from the writes.
+
+The wait of a request for property 4 restarts at every event of its line at
+the slice's ports: its acceptance, a SnpResp or last SnpRespData beat for a
+snoop of the line, an AR, AW, last R beat or B of the line, and a CompAck or
+last WriteData beat of a request of the line. A change of the disabled cores
+restarts every wait. The bound is ``Cfg.SnpTimeout`` + 2,000 cycles (6,096 at
+``CrwCfgFull``, 2,064 at ``CrwCfgSmall``) and the plusarg ``slice_bound``
+overrides it. The snoop timeout is included because a request can wait for a
+free victim tracker while the victim of another line waits for a core that
+does not answer. At the end of a test each slice prints the longest wait that
+ended in a completion. The plusarg ``slice_props_trace=<slice>`` prints the
+events of one slice.
+
+As a check that an assertion inside the slice library stops a top-level test,
+a deliberate test bug was planted in a copy of the tree outside the repository:
+the filter entry that a pass writes never records core 0. Its slice library
+was linked with the top-level objects of this tree, and read_shared_miss_hit
+and snoop_read_shared_owner both failed at ``a_filter_superset`` in cycle
+4,169.
+
+The first runs found four faults of the property module, each fixed in the
+module. A tracker can be reused before its Comp leaves the egress, so waits are
+kept per request rather than per tracker. A CompAck that reached the home after
+the requester's EvictClean of the line was taken as a new holder. A DBID or
+pass outcome in the cycle of a victim's allocation was taken as behind the
+victim, where the tracker orders it ahead. A request that reused a ``txn``
+after its WriteData was sent, but before that WriteData arrived, was reported.
+
+The runs on this tree are given in the following table. They were made with
+``dv/run_tests.py --no-build --only`` on the model of ``make test`` without
+coverage. The other tests of ``dv/tests/tests.txt`` were not run with the
+properties.
+
+===================================  ===========================================================
+Tests                                Result
+===================================  ===========================================================
+read_shared_miss_hit,                Passed, on the property module before its last fix (the
+read_unique_writeback,               DBID and pass outcome in the allocation cycle), which only
+clean_unique_upgrade,                accepts more. The longest wait for a completion was 1,734
+evict_clean_hit,                     cycles (mnt_range_traffic), against the bound of 6,096.
+retry_grant_writeback,
+snoop_read_unique_forward,
+backinv_cross_writeback, atomic_ops,
+ras_snp_disable, io_read_dirty_owner,
+sf_parity_live_tracker,
+sf_evict_unpassed,
+model_evictclean_comp_in_flight,
+model_readonce_forward_completion,
+mnt_clean_behind_writeback,
+compack_id_reuse, random_shared,
+random_private_ack_delay,
+mnt_range_traffic, mnt_flush_traffic
+flush_under_traffic,                 Passed on the final property module. The flush took 51,707
+mnt_flush_traffic                    cycles from the MNT_CMD write to ``irq_o``. In the run
+                                     before the last fix flush_under_traffic failed at
+                                     ``a_victim_ahead_of_unpassed`` on a DBID sent in the
+                                     allocation cycle of a flush victim.
+``make test-small``:                 Passed, on the property module before its last fix, and
+flush_one_victim_partition,          flush_one_victim_atomic before its last two fixes, which
+flush_one_victim_atomic,             only accept more
+random_shared_one_victim
+``make test-small``:                 Failed, a fault of the RTL (known issue
+flush_one_victim_tracker             flush_one_victim_tracker). Slice 2 completes no request
+                                     after about cycle 8,000, ``a_completion_bound`` fires in
+                                     cycle 8,186 for a request of core 2 to line 0x3fdb6fe, and
+                                     with the bound lifted the flush is not done after 400,000
+                                     cycles. Three general and 45 writeback Retries of slice 2
+                                     are never granted.
+===================================  ===========================================================
 
 ===========
 4 Mutants
@@ -857,6 +1025,13 @@ which writes the coverage file before the final processes run, because the
 final process of each wrapper deletes its library model. ``--flat`` builds the
 old single model instead, as the self-test needs.
 
+``--cfg <name>`` builds another configuration of ``crw_pkg``. The testbench
+takes it through the define ``CRW_TB_CFG``, and the library through
+``-GCfg`` with the packed value of the configuration, which
+``dv/run_tests.py`` reads from ``crw_pkg``. ``make test-small`` builds
+``CrwCfgSmall`` this way, with one victim tracker per slice, and runs the
+tests of ``dv/tests/small.txt``. It is not part of ``make test``.
+
 This is the scheme of a Verilator hierarchical build (``hier_block``), done in
 two steps because the hierarchical build of Verilator 5.052 fails on this
 design in three ways. It verilates a parameterized hierarchy block again
@@ -867,8 +1042,10 @@ input file and rejects the delays of the testbench package.
 Nothing outside ``crw_slice`` may name a signal inside it, because the top
 sees only the wrapper's ports. A file bound into the slice must be listed in
 ``dv/tb/slice.f``. The diagnostic plusarg ``no_design_asserts`` calls
-``$assertoff(0, dut)`` in the top-level model, which is not expected to reach
-the assertions of the slice library (this was not tried). Each
+``$assertoff(0, dut)`` in the top-level model, and it reaches the assertions of
+the slice library too: with the planted filter fault of section 3.6,
+read_shared_miss_hit failed at ``a_filter_superset`` without it and passed
+with it. Each
 model also holds its own copy of every package variable, so the state of the
 RAM fault package (the registry of RAM models, the queue of flip, snapshot and
 diff requests and the flip census) is kept once, in

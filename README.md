@@ -67,6 +67,7 @@ runs to its end and any failure fails the run.
 | `make lint` | Verilator -Wall and slang on the simulation, synthesis and slice layout builds |
 | `make test` | unit testbenches (dv/unit) and top-level tests (dv/tests), every model built with coverage; the top-level model links one Verilator library model of crw_slice for all eight slices |
 | `make elab` | Yosys (read_slang) elaborates the full and small builds and fails on latches, loops, undriven or multiply driven nets |
+| `make test-small` | the top-level model at CrwCfgSmall (one victim tracker per slice) and the tests of dv/tests/small.txt (outside CI) |
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 20, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
@@ -88,7 +89,7 @@ below the table say which tree each was measured on.
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | not met: 0.500 lines per cycle to three places but under 0.5 (fewer than 1,500 lines in the 3,000-cycle window), 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
 | Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 306 tag, 163 data and 60 filter flips, 1.6561 against 1.6577 lines per cycle (99.9%) | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
-| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, in the earlier run | `make test` (flush_under_traffic) |
+| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, measured again with the slice properties bound | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
 | Top-level tests | every test passes or is listed | 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form | `make test` |
 | RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,731 lines and 98.4% of 1,738 branches, 22 points excluded | `make coverage` |
@@ -97,6 +98,8 @@ below the table say which tree each was measured on.
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not established: a bound of 26 cycles needs depth 36, and that run stopped undecided at step 28 | `make formal-slice` (bound) |
+| Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | 21 top-level tests run, all passed (flush_under_traffic after the last fix of the property module, the other 20 on the module before it); longest wait for a completion 1,734 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset; the other 121 tests were not run | `make test` (dv/tests/tests.txt) |
+| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic never completes (slice 2 stops about cycle 8,000); mnt_flush_traffic, mnt_flush_atomic and random_shared pass | `make test-small` |
 | One-line RTL mutants against the unit testbenches | every mutant killed or proved, at most two waived | 43 of 43 killed, none waived, 882 s on four jobs | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model | `make test` (dv/run_tests.py) |
 | Tracker at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, no layout unit over 40,000 cells | +419 ps; 95,754 cells: entries 34,889 (+1,164 ps), victim pool 23,266 (+1,062 ps), the rest of crw_trk 38,715 with no wrapper of its own | `make synth PNR_UNIT=trk`, `trk_state`, `trk_vic` |
@@ -140,14 +143,15 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The slice proofs are bounded (depth 30 in `make formal-slice`, 20 in `make formal`). A k-induction run at k = 4 ended undecided, because the invariants that tie the harness to the tracker and filter state are not written. The dirty forward and the back-invalidation crossing a WriteBack are first reached at steps 33 and 34, beyond the safety depth. The completion bound is not established and the run at the bound minus one was not made. The `make formal` task checks only about ten cycles of traffic after reset.
 - `make formal-slice` fails on a loaded machine, because its cover and bound tasks run near or past the runner's one-hour limit.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
-- The victim order of property 1, property 2, the completion checks of property 3 and the bound of property 4 have no concurrent form bound into the slices of the top-level model.
+- The slice properties bound into the top-level slices (doc/verification.rst, section 3.6) check the filter superset only on the lines whose entry or holders change, take the filter rows from the pipeline's writes (so a bit flip is seen only once a pass has read it), and drop the holders of a set whose entry was lost to a double-bit tag error. Their completion bound is the snoop timeout plus 2,000 cycles after the last event of a request's line, which leaves room for waits on other lines' resources but is not a tight bound. They ran on a subset of the top-level tests only.
+- The slice library of that run was rebuilt with the final property file and linked with the top-level objects of a build a few minutes older, whose wrapper has the same ports and interface hash. The whole top-level list has not been run with the properties, and `make test` has not been run on this tree.
 - The mutants cover the RTL that a unit testbench builds. crw_sf with its entry decoder, victim and error files, crw_mnt_dec, crw_dat_mbuf, crw_slice with its ingress and egress, and crw_hn have no mutants yet, and the new egress, correction queue, error lane, line queue and tracker table code has no rows.
-- The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f, and the no_design_asserts plusarg is not expected to reach the slices' assertions.
+- The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f. The no_design_asserts plusarg does reach the slices' assertions (a run with a planted filter fault passed with it).
 - The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
 - The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
 - A tag or filter pass whose errors find the error queue full is counted as one error of its most severe kind, however many it holds, and a lost record or a queued data-buffer error can reach the registers later than the 32 cycles of section 7.8 under a sustained error stream (found by reasoning). No filter testbench fills its error queue.
 - A request that reuses the `txn` of a read still waiting at the home for its CompAck is logged as protocol error 6. Because REQ can overtake RSP in the crossbar, a legal reuse right after a CompAck can be logged the same way, and a CompAck that matches two waiting reads ends both (found by reasoning).
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
-- flush_one_victim_tracker: no testbench builds CrwCfgSmall with maintenance traffic, so a flush with one victim tracker has not been simulated.
+- flush_one_victim_tracker fails: at CrwCfgSmall, one victim tracker per slice, flush_under_traffic never completes (`make test-small`). Slice 2 stops completing requests about 8,000 cycles into the test, where a_completion_bound fires for a request of core 2 to line 0x3fdb6fe, the flush is not done after 400,000 cycles, and 3 general and 45 writeback Retries of slice 2 are never granted. The cause has not been found. `make test-small` is not part of `make test`.
 - crw_trk is 995 lines and crw_pipe 1,288, both past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
