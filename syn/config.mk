@@ -109,9 +109,11 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
-export MACRO_PLACE_HALO  = 2 2
+export MACRO_PLACE_HALO  = 6 6
 
-# Rows stop 3 um short of each macro, so the 4 um channel between two halos
-# holds no cells. The power grid cannot strap rows that narrow (PDN-0179).
+# Rows stop 3 um short of each macro. Between two halos a channel is then at
+# least 12 um wide and holds 6 um of rows, which the power grid can strap. With
+# the small register-file macros of the error rings a 2 um halo left channels
+# too narrow to strap (PDN-0179).
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
