@@ -23,13 +23,25 @@ EXCLUDED = [
      "copy is set only on SnpShared (section 2.3)"),
     (r"cg_crossing\.x_op_cross\.(shared|unique_|once)_x_after_dbid",
      "a snoop after the DBID comes only from a victim tracker (section 4.13)"),
+    (r"cg_crossing\.x_op_cross\.(make_invalid|clean)_x_after_dbid",
+     "only maintenance sends these from a victim tracker, and it counts a WriteBack sent DBID as "
+     "passed, so its snoop follows the WriteData (section 4.14)"),
     (r"cg_snoop\.x_op_held_data\..*_x_(i|s)_x_auto_1",
      "a core holding the line in I or S has no data to send"),
+    (r"cg_snoop\.x_op_held_data\.(unique_|once|make_invalid)_x_(e|o|m)_x_auto_1",
+     "SnpUnique and SnpOnce forward and SnpMakeInvalid discards, so none sends data to the home "
+     "(section 4.7)"),
+    (r"cg_snoop\.x_op_held_data\.(invalidate|clean)_x_(o|m)_x_auto_0",
+     "SnpInvalidate and SnpClean always take dirty data to the home (section 4.7)"),
+    (r"cg_snoop\.x_op_held_data\.(invalidate|clean)_x_e_x_auto_1",
+     "an E line sends no data on SnpInvalidate or SnpClean (section 4.7)"),
     (r"cg_request\.x_op_own\.(read_shared|read_unique)_x_(s|e|o|m)",
      "ReadShared and ReadUnique are sent from I (section 4.3)"),
     (r"cg_request\.x_op_own\.clean_unique_x_(i|e|o|m)", "CleanUnique is sent from S (section 4.3)"),
     (r"cg_request\.x_op_own\.write_back_x_(i|s|e)", "WriteBack is sent from M or O (section 4.3)"),
     (r"cg_request\.x_op_own\.evict_clean_x_(i|o|m)", "EvictClean is sent from E or S (section 4.3)"),
+    (r"cg_request\.x_op_others_source\.write_back_x_owner_x_none",
+     "WriteBack is sent from M or O, and no other core then holds M, O or E (section 4.6)"),
     (r"cg_request\.x_op_others_source\.(write_back|evict_clean)_x_\w+_x_(hit|miss|forward)",
      "WriteBack and EvictClean return no data (section 4.5)"),
     (r"cg_request\.x_op_others_source\.(read_shared|read_unique)_x_\w+_x_none",
@@ -72,6 +84,12 @@ def fields_of(key):
     return fields
 
 
+def covergroups():
+    """Covergroups declared in the top-level testbench, each of which must reach the merge."""
+    with open(os.path.join(ROOT, "dv", "env", "crw_coverage.svh")) as handle:
+        return re.findall(r"^\s*covergroup\s+(\w+)\s*;", handle.read(), re.M)
+
+
 def bin_excluded(name):
     for pattern, reason in EXCLUDED:
         if re.fullmatch(pattern, name):
@@ -83,17 +101,23 @@ def bin_excluded(name):
 # Test results and coverage files
 # =============================================================================
 
-def passing_files(results_path, expected, label):
-    """Coverage files of the passing tests, after checking that every expected test ran."""
+def passing_files(results_paths, expected, label):
+    """Coverage files of the passing tests, after checking that every expected test ran.
+
+    A test that several results files name takes its result from the last of them, so the
+    tests of a later run can be merged over an earlier full run."""
     if not expected:
         raise Failure("no %s tests listed" % label)
-    if not os.path.exists(results_path):
-        raise Failure("%s results missing: %s" % (label, results_path))
     results = {}
-    for row in read_rows(results_path):
-        if len(row) != len(expected[0]) + 2:
-            raise Failure("unparsed line in %s: %s" % (results_path, " ".join(row)))
-        results[tuple(row[1:-1])] = (row[0], row[-1])
+    for results_path in results_paths:
+        if not os.path.exists(results_path):
+            raise Failure("%s results missing: %s" % (label, results_path))
+        for row in read_rows(results_path):
+            if len(row) != len(expected[0]) + 2:
+                raise Failure("unparsed line in %s: %s" % (results_path, " ".join(row)))
+            if row[0] not in ("PASS", "FAIL", "XFAIL", "XPASS"):
+                raise Failure("unknown result in %s: %s" % (results_path, " ".join(row)))
+            results[tuple(row[1:-1])] = (row[0], row[-1])
     files, left_out = [], []
     for test in expected:
         if test not in results:
@@ -157,15 +181,19 @@ def read_points(merged):
             count = int(match.group(2))
             kind = fields.get("t")
             if kind == "covergroup":
-                hier = fields.get("h", "")
-                group, point = hier.split(".")[:2] if hier.count(".") >= 2 else (hier, "")
-                group = group.replace("__vlAnonCG_", "")
-                name = "%s.%s.%s" % (group, point, fields.get("bin", ""))
+                # A bin record is <group>.<point>.<bin> in its hierarchy and names its bin
+                hier = fields.get("h", "").split(".")
+                if len(hier) < 3 or "*" in fields.get("h", "") or not fields.get("bin"):
+                    raise Failure("unreadable cover bin record in %s: %r" % (merged, line[:120]))
+                group = hier[0].replace("__vlAnonCG_", "")
+                name = "%s.%s.%s" % (group, hier[1], fields["bin"])
                 bins[name] = bins.get(name, 0) + count
             elif kind in ("line", "branch"):
                 # A block point covers its lines, and every other point is one arm of a decision
                 if fields.get("o") == "block" or not fields.get("f", "").startswith("rtl/"):
                     continue
+                if not fields.get("l", "").isdigit():
+                    raise Failure("unparsed line in %s: %r" % (merged, line[:120]))
                 key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
                 branches[key] = branches.get(key, 0) + count
             else:
@@ -183,9 +211,11 @@ def read_lines(info):
             if tag == "SF":
                 source = value
             elif tag == "DA":
-                number, count = value.split(",")[:2]
+                fields = value.split(",")
+                if source is None or len(fields) < 2 or not all(f.isdigit() for f in fields[:2]):
+                    raise Failure("unparsed line in %s: %r" % (info, line[:120]))
                 if source.startswith("rtl/"):
-                    lines[(source, int(number))] = int(count)
+                    lines[(source, int(fields[0]))] = int(fields[1])
             elif tag in ("TN", "BRDA", "BRF", "BRH", "LF", "LH", "end_of_record") or not line:
                 continue
             else:
@@ -243,7 +273,9 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description="RTL line, branch and cover point coverage")
-    parser.add_argument("--top", required=True, help="build folder of the top-level tests")
+    parser.add_argument("--top", required=True, action="append",
+                        help="build folder of the top-level tests; given more than once, a "
+                        "test's result comes from the last folder that ran it")
     parser.add_argument("--unit", required=True, help="build folder of the unit tests")
     parser.add_argument("--out", required=True)
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.txt"))
@@ -255,9 +287,9 @@ def main():
     os.makedirs(out, exist_ok=True)
 
     try:
-        top_files, top_out = passing_files(os.path.join(args.top, "results.txt"),
+        top_files, top_out = passing_files([os.path.join(top, "results.txt") for top in args.top],
                                            [(row[0],) for row in read_rows(args.list)], "top-level")
-        unit_files, unit_out = passing_files(os.path.join(args.unit, "results.txt"),
+        unit_files, unit_out = passing_files([os.path.join(args.unit, "results.txt")],
                                              unit_tests(), "unit")
         merged, info = merge(top_files + unit_files, out)
         branches, bins = read_points(merged)
@@ -268,6 +300,10 @@ def main():
         return 1
     if not lines or not branches or not bins:
         print("COVERAGE FAILED: the merged file holds no RTL line, branch or cover point")
+        return 1
+    absent = sorted(set(covergroups()) - set(name.split(".")[0] for name in bins))
+    if absent:
+        print("COVERAGE FAILED: covergroups with no bin in the merged file: %s" % " ".join(absent))
         return 1
 
     # Lines and branches by file
@@ -291,6 +327,8 @@ def main():
         row[2] += 1
         row[3] += count > 0
     stale = [entry for entry in entries if entry[4] == 0]
+    stale_bins = [pattern for pattern, _ in EXCLUDED
+                  if not any(re.fullmatch(pattern, name) for name in bins)]
 
     # Cover point bins
     counted = {name: count for name, count in bins.items() if bin_excluded(name) is None}
@@ -383,6 +421,8 @@ def main():
     if stale:
         errors.append("exclusions that match no point: %s" %
                       " ".join("%s:%d" % (entry[0], entry[1]) for entry in stale))
+    if stale_bins:
+        errors.append("bin exclusions that match no bin: %s" % " ".join(stale_bins))
     if any(waived.values()):
         errors.append("an excluded cover bin was hit, so its exclusion or the design is wrong")
     for name, issue in MISSES.items():
