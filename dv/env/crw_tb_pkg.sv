@@ -27,5 +27,6 @@ package crw_tb_pkg;
   `include "crw_tests_atomio.svh"
   `include "crw_tests_mnt.svh"
   `include "crw_tests_rules.svh"
+  `include "crw_tests_cover.svh"
 
 endpackage

@@ -7,6 +7,7 @@ typedef class crw_tests_xdis;
 typedef class crw_tests_atomio;
 typedef class crw_tests_mnt;
 typedef class crw_tests_rules;
+typedef class crw_tests_cover;
 
 class crw_tests;
   crw_env        env;
@@ -66,6 +67,7 @@ class crw_tests;
         crw_tests_atomio atomio;
         crw_tests_mnt mnt;
         crw_tests_rules rules;
+        crw_tests_cover cover_tests;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -92,6 +94,10 @@ class crw_tests;
         if (!found) begin
           rules = new(env, this);
           rules.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          cover_tests = new(env);
+          cover_tests.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
