@@ -29,6 +29,7 @@ class crw_tests_cover extends crw_tests_coh;
       "cover_flow_waits":     cover_flow_waits();
       "cover_atomic_sweep":   cover_atomic_sweep();
       "cover_io_shapes":      cover_io_shapes();
+      "cover_filter_tag_ue":  cover_filter_tag_ue();
       default:                found = 0;
     endcase
   endtask
@@ -764,6 +765,72 @@ class crw_tests_cover extends crw_tests_coh;
         end
       end
     end
+    env.drain();
+    env.readback();
+  endtask
+
+  // ===========================================================================
+  // Filter tag double-bit error
+  // ===========================================================================
+
+  // Two flips in the tag word of a filter entry, found by the scrubber, are
+  // logged uncontained with set and way, and the entry is invalidated
+  // (section 8.1). The holder drops its clean line first, so the entry only
+  // over-reports and its loss leaves no core unrecorded.
+  task cover_filter_tag_ue();
+    localparam int unsigned Slice = 6;
+    localparam int unsigned Set = 93;
+    line_addr_t                 line;
+    int                         ram;
+    int unsigned                bits [$];
+    int unsigned                list [$];
+    crw_ram_fault_pkg::change_t found[$];
+    crw_tests_ras::xfer_t       xfer;
+    cover_start();
+    line = env.line_in_sf_set(Slice, Set);
+
+    // the two lowest bits that the new entry sets lie in the SECDED word of its tag
+    rams_of_depth(CrwCfgFull.SfSets, list);
+    snapshot_rams(list);
+    go(1, env.cores[1].read_shared(line), line, "ReadShared");
+    env.wait_idle();
+    diff_rams(list, found);
+    ram = -1;
+    foreach (found[index]) begin
+      if (found[index].row != Set || (ram >= 0 && found[index].ram != ram)) continue;
+      ram = found[index].ram;
+      bits.push_back(found[index].bit_index);
+    end
+    bits.sort();
+    if (ram < 0 || bits.size() < 2) begin
+      sb.fail("test", $sformatf(
+              "filter row %0d changed in %0d bits for the new entry", Set, bits.size()));
+      return;
+    end
+    issue(env.cores[1].silent_drop(line), "silent drop");
+    ras.regs.expect_event(Slice);
+    flip_ram(ram, Set, bits[0]);
+    flip_ram(ram, Set, bits[1]);
+
+    ras.write(crw_ref_regs::ScrubInterval, 32'd16, "SCRUB_INTERVAL");
+    ras.write(crw_ref_regs::ScrubCtrl, 32'd1, "scrubber on");
+    env.wait_cycles(16 * (Set + 8) + 200);
+    ras.write(crw_ref_regs::ScrubCtrl, 32'd0, "scrubber off");
+    env.wait_idle();
+    ras.regs.log_error(Slice, ErrSrcSf, SevUncontained, 1'b0, '0, 1'b0, 0, 0, 1'b0, 8'h00);
+    ras.settle_after_event(sb.cycle);
+    env.wait_cycles(40);
+    ras.check_errors(Slice, "filter tag double-bit error found by the scrubber");
+    ras.apb_read(crw_ref_regs::err_reg(Slice, crw_ref_regs::ErrLocOff), xfer);
+    if (xfer.data[11:0] != 12'(Set))
+      sb.fail("test", $sformatf("ERR_LOC set %0d, expected filter set %0d", xfer.data[11:0], Set));
+    ras.apb_read(crw_ref_regs::err_reg(Slice, crw_ref_regs::ErrSyndOff), xfer);
+    if (xfer.data[7:0] == 8'h00) sb.fail("test", "ERR_SYND 0 for a filter tag double-bit error");
+
+    // the line is served again from the LLC or memory
+    go(2, env.cores[2].read_unique(line, 1'b1), line, "ReadUnique");
+    ras.write(crw_ref_regs::err_reg(Slice, crw_ref_regs::ErrStatusOff), 32'h1, "record cleared");
+    ras.write(crw_ref_regs::IrqStatus, 32'hFFFF_FFFF, "IRQ_STATUS cleared");
     env.drain();
     env.readback();
   endtask
