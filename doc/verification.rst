@@ -135,7 +135,8 @@ also listed in ``dv/tests/known_issues.txt`` (as ``coverage_rtl_lines``,
 ``coverage_rtl_branches`` or ``coverage_cover_points``) with its figure. The
 target also fails when a listed test did not run or failed outside the known
 issues, when a passing test wrote no coverage file, when a line of a results,
-coverage or lcov file cannot be parsed, when an exclusion matches no point, or
+coverage or lcov file cannot be parsed, when a covergroup of the testbench has
+no bin in the merged file, when an exclusion matches no point or no bin, or
 when an excluded bin is hit.
 
 RTL lines and branches are left out only through
@@ -144,49 +145,39 @@ and its reason. Cover bins that the specification rules out are listed in
 ``dv/run_coverage.py`` with their reasons, because Verilator ignores
 ``binsof``.
 
+``dv/run_coverage.py`` takes ``--top`` more than once, so that a run of a few
+top-level tests (``dv/run_tests.py --only``, which writes a results file of
+its own) can be merged over a full run. A test that several folders name takes
+its result and coverage file from the last of them.
+
 2.2 Results
 ===========
 
-The figures of one ``make test`` with coverage on the integrated tree,
-merged by ``dv/run_coverage.py`` over the 131 top-level and 129 unit tests
-that passed, are given in the following table. Five top-level tests had
-failed in that run (two by the wall-clock limit, three through faults of the
-tests that were then fixed), so ``make coverage`` itself stopped, and the
-merge was run on its own with those tests left out.
+The figures of the following table were merged by ``dv/run_coverage.py`` from
+one ``make test`` with coverage on the tree before the ``cover_*`` tests, and
+the seven ``cover_*`` tests run on their own on this tree
+(``dv/run_tests.py --coverage --only``). That run of ``make test`` had
+finished its unit tests and 140 of its 142 top-level tests when the merge was
+made, so the merge was given a test list without the two still running
+(flush_under_traffic and linebuf_mem_write_errors). It holds 144 top-level
+and 131 unit tests that passed, and leaves out the five listed failures.
+``make coverage`` itself has not been run to its end on this tree.
 
 ===================  ==========  =========  ========
 Figure               Counted     Hit        Share
 ===================  ==========  =========  ========
-RTL lines            4,731       4,671      98.7%
-RTL branches         1,738       1,710      98.4%
-Cover bins           502         414        82.5%
+RTL lines            4,742       4,682      98.7%
+RTL branches         1,748       1,720      98.4%
+Cover bins           484         483        99.8%
 ===================  ==========  =========  ========
 
-The merge also reported 71 excluded bins. The files with the most missed
-lines are crw_ram_1r1w and crw_ram_sp (10 of 18 lines each), crw_mnt_cmd (10
-of 69 lines, 11 of 47 branches) and the tracker entries and victim pool.
-
-On that model, 39 short and middle-sized top-level tests were then started
-and 26 had passed when the run was stopped, with none failed. The coverage
-files of the first 25 were merged by the functions of ``dv/run_coverage.py``,
-outside
-``make coverage``, to show where tests are most needed. This merge is not the
-target figure, because it holds no unit test and about a fifth of the
-top-level list. It gave 97.6% of 4,382 RTL lines, 95.2% of 1,547 RTL branches
-and 331 of 502 cover bins. The files with the most missed lines and branches
-in it are given in the following table.
-
-================================  ============  ===============
-File                              Lines missed  Branches missed
-================================  ============  ===============
-rtl/slice/crw_trk.sv              37 of 541     14 of 159
-rtl/slice/crw_mnt_cmd.sv          10 of 69      12 of 47
-rtl/slice/crw_mem_rd.sv           9 of 182      6 of 92
-rtl/slice/crw_pipe_dwq.sv         7 of 132      6 of 48
-rtl/slice/crw_mnt_scrub.sv        8 of 22       4 of 8
-rtl/slice/crw_mem_wr.sv           4 of 122      6 of 53
-rtl/ras/crw_ras.sv                1 of 253      7 of 101
-================================  ============  ===============
+The merge also reported 89 excluded bins, none of them hit, and 22 excluded
+RTL points. The one bin missed is ``cg_error.x_src_sev.tag_x_contained``. A
+tag double-bit error on a clean way is logged by ``scrub_errors``, but after a
+tag single-bit error of the same scrub, so the record read back names the
+corrected error and the bin is never sampled. The files with the most missed
+lines are crw_mnt_cmd (10 of 69 lines, 11 of 47 branches) and crw_ram_1r1w
+and crw_ram_sp (10 of 18 lines each).
 
 2.3 Cover points
 ================
@@ -220,6 +211,60 @@ cg_axi        AR and AW at the I/O ports          Direction by burst by size, di
                                                   burst by length, lock, alignment
 cg_axi_resp   R beats and B at the I/O ports      Direction by OKAY or SLVERR
 ============  ==================================  ==========================================
+
+The groups hold 573 bins, of which 89 are excluded in ``dv/run_coverage.py``
+because the specification rules them out. Each exclusion names its section:
+the requester states of section 4.3, the completions of section 4.5, the owner
+rule of section 4.6 (no other core holds M, O or E beside a WriteBack), the
+answer table of section 4.7 (which snoops send data to the home from each
+state), the victim trackers of sections 4.13 and 4.14 (only a
+back-invalidation can reach a core between the DBID of its WriteBack and its
+WriteData, because maintenance counts such a WriteBack as passed) and the
+error table of section 8.1.
+
+Many bins need two requests that meet on one line in a given order, which
+random traffic reaches rarely. The directed tests of the following table set
+those meetings up, and the last one logs an error that no other test leaves
+first in its record. A read or upgrade that must find the holders of one moment
+and be served after a later change is either held in its core until the
+change has completed, or sent while the snoop of the earlier request waits
+unanswered in its core, so the home serializes it behind that request.
+
+=====================  ==========================================================
+Test                   Stimulus
+=====================  ==========================================================
+cover_request_matrix   Reads made while another core's ReadUnique is in flight,
+                       so the new owner forwards although no core or only
+                       sharers held the line. Reads held back while the owner
+                       writes back, served from the LLC or memory. CleanUnique
+                       with no other holder, with sharers and beside an owner,
+                       plain (CU1, CU2) and invalidated behind a ReadUnique or a
+                       WriteUniqueFull (CU3, forwarded, LLC or memory).
+                       EvictClean and WriteBack beside other holders. Atomics
+                       against each kind of holder from the LLC and from
+                       memory, misaligned ones, and atomics from a core that
+                       holds the line in S, E, O or M.
+cover_snoop_states     Every snoop opcode sent to a recorded owner in M, O, E,
+                       S (an E owner forwarded without a copy) and I (an E
+                       line dropped silently), with the final state checked
+                       against section 4.7.
+cover_crossings        Every snoop opcode answered from the writeback buffer,
+                       the WriteBack being sent after the snoop arrived, and a
+                       back-invalidation between a DBID and its held WriteData.
+cover_flow_waits       ReadShared, ReadUnique, CleanUnique and Atomic retried
+                       in the general pool and WriteBack and EvictClean in the
+                       writeback pool. Three extra reads from each of the 16
+                       cores make the last Grants wait more than 16 Grants.
+cover_atomic_sweep     Every operation at both widths, with operands that
+                       change and keep the old value, on an LLC line and on a
+                       line held only by memory.
+cover_io_shapes        Every AxBURST at every AxSIZE and at every length group
+                       of ``cp_beats``, written and then read, with the
+                       malformed shapes of section 5.1 answered SLVERR.
+cover_filter_tag_ue    Two flips in the tag word of a filter entry whose holder
+                       has dropped its clean line, found by the scrubber and
+                       logged uncontained with its set and a nonzero syndrome.
+=====================  ==========================================================
 
 ==========
 3 Proofs
