@@ -157,10 +157,10 @@ The figures of the following table were merged by ``dv/run_coverage.py`` from
 one ``make test`` with coverage on the tree before the ``cover_*`` tests, and
 the seven ``cover_*`` tests run on their own on this tree
 (``dv/run_tests.py --coverage --only``). That run of ``make test`` had
-finished its unit tests and 140 of its 142 top-level tests when the merge was
-made, so the merge was given a test list without the two still running
-(flush_under_traffic and linebuf_mem_write_errors). It holds 144 top-level
-and 131 unit tests that passed, and leaves out the five listed failures.
+finished its unit tests and 141 of its 142 top-level tests when the merge was
+made, so the merge was given a test list without the one still running
+(flush_under_traffic). It holds 145 top-level and 131 unit tests that passed,
+and leaves out the five listed failures.
 ``make coverage`` itself has not been run to its end on this tree.
 
 ===================  ==========  =========  ========

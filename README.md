@@ -91,8 +91,8 @@ below the table say which tree each was measured on.
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, in the earlier run | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
 | Top-level tests | every test passes or is listed | the seven cover_* tests pass when run on their own; 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form | `make test` |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,742 lines and 98.4% of 1,748 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over 144 top-level and 131 unit tests) |
-| Cover points of the test plan | every bin hit | not met: 483 of 484 bins hit, 89 excluded; cg_error.x_src_sev.tag_x_contained is missed | `make coverage` (dv/run_coverage.py over 144 top-level and 131 unit tests) |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,742 lines and 98.4% of 1,748 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over 145 top-level and 131 unit tests) |
+| Cover points of the test plan | every bin hit | not met: 483 of 484 bins hit, 89 excluded; cg_error.x_src_sev.tag_x_contained is missed | `make coverage` (dv/run_coverage.py over 145 top-level and 131 unit tests) |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
@@ -114,7 +114,7 @@ The top-level figures come from `make test` with coverage on the integrated
 tree before its last three test fixes, on a machine loaded about 20 deep. The
 coverage figures are a merge by dv/run_coverage.py of a later run of the same
 kind (unit tests 5,356 s wall), taken when it had finished its unit tests and
-140 of its 142 top-level tests, with the seven cover_* tests run on their own
+141 of its 142 top-level tests, with the seven cover_* tests run on their own
 on this tree, as section 2.2 of the Crewel-HN Verification document states.
 `make coverage` has not been run to its end on this tree. The lint, elaboration, proof and mutant figures were measured on
 the integrated tree. The unit synthesis figures were each measured on the
