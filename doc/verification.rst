@@ -155,29 +155,26 @@ its result and coverage file from the last of them.
 
 The figures of the following table were merged by ``dv/run_coverage.py`` from
 one ``make test`` with coverage on the tree before the ``cover_*`` tests, and
-the seven ``cover_*`` tests run on their own on this tree
+the eight ``cover_*`` tests run on their own on this tree
 (``dv/run_tests.py --coverage --only``). That run of ``make test`` had
 finished its unit tests and 141 of its 142 top-level tests when the merge was
 made, so the merge was given a test list without the one still running
-(flush_under_traffic). It holds 145 top-level and 131 unit tests that passed,
-and leaves out the five listed failures.
-``make coverage`` itself has not been run to its end on this tree.
+(flush_under_traffic). It holds 146 top-level and 131 unit tests that passed,
+and leaves out the five listed failures. ``make coverage`` itself has not been
+run to its end on this tree.
 
 ===================  ==========  =========  ========
 Figure               Counted     Hit        Share
 ===================  ==========  =========  ========
 RTL lines            4,742       4,682      98.7%
 RTL branches         1,748       1,720      98.4%
-Cover bins           484         483        99.8%
+Cover bins           484         484        100.0%
 ===================  ==========  =========  ========
 
 The merge also reported 89 excluded bins, none of them hit, and 22 excluded
-RTL points. The one bin missed is ``cg_error.x_src_sev.tag_x_contained``. A
-tag double-bit error on a clean way is logged by ``scrub_errors``, but after a
-tag single-bit error of the same scrub, so the record read back names the
-corrected error and the bin is never sampled. The files with the most missed
-lines are crw_mnt_cmd (10 of 69 lines, 11 of 47 branches) and crw_ram_1r1w
-and crw_ram_sp (10 of 18 lines each).
+RTL points. The files with the most missed lines are crw_mnt_cmd (10 of 69
+lines, 11 of 47 branches) and crw_ram_1r1w and crw_ram_sp (10 of 18 lines
+each).
 
 2.3 Cover points
 ================
@@ -224,8 +221,8 @@ error table of section 8.1.
 
 Many bins need two requests that meet on one line in a given order, which
 random traffic reaches rarely. The directed tests of the following table set
-those meetings up, and the last one logs an error that no other test leaves
-first in its record. A read or upgrade that must find the holders of one moment
+those meetings up, and the last two log errors that no other test leaves
+first in their records. A read or upgrade that must find the holders of one moment
 and be served after a later change is either held in its core until the
 change has completed, or sent while the snoop of the earlier request waits
 unanswered in its core, so the home serializes it behind that request.
@@ -264,6 +261,9 @@ cover_io_shapes        Every AxBURST at every AxSIZE and at every length group
 cover_filter_tag_ue    Two flips in the tag word of a filter entry whose holder
                        has dropped its clean line, found by the scrubber and
                        logged uncontained with its set and a nonzero syndrome.
+cover_tag_ue_clean     A tag double-bit error on a clean way alone in its
+                       record, found by the scrubber and logged contained, and
+                       the line read again from memory.
 =====================  ==========================================================
 
 ==========

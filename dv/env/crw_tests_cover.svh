@@ -30,6 +30,7 @@ class crw_tests_cover extends crw_tests_coh;
       "cover_atomic_sweep":   cover_atomic_sweep();
       "cover_io_shapes":      cover_io_shapes();
       "cover_filter_tag_ue":  cover_filter_tag_ue();
+      "cover_tag_ue_clean":   cover_tag_ue_clean();
       default:                found = 0;
     endcase
   endtask
@@ -829,6 +830,33 @@ class crw_tests_cover extends crw_tests_coh;
 
     // the line is served again from the LLC or memory
     go(2, env.cores[2].read_unique(line, 1'b1), line, "ReadUnique");
+    ras.write(crw_ref_regs::err_reg(Slice, crw_ref_regs::ErrStatusOff), 32'h1, "record cleared");
+    ras.write(crw_ref_regs::IrqStatus, 32'hFFFF_FFFF, "IRQ_STATUS cleared");
+    env.drain();
+    env.readback();
+  endtask
+
+  // A tag double-bit error on a clean way, alone in its record: the
+  // scrubber invalidates the way, logs it contained with set and way, and
+  // the line is read again from memory (section 8.1)
+  task cover_tag_ue_clean();
+    localparam int unsigned Slice = 3;
+    localparam int unsigned Set = 120;
+    line_addr_t lines[$];
+    ras.start();
+    ras.fill_set(0, Slice, Set, 1, 1'b0, lines);
+    ras.regs.expect_event(Slice);
+    ras.plant_tag(Slice, Set, 0, 3, 4, 2);
+    ras.write(crw_ref_regs::ScrubInterval, 32'd16, "SCRUB_INTERVAL");
+    ras.write(crw_ref_regs::ScrubCtrl, 32'd1, "scrubber on");
+    env.wait_cycles(16 * (Set + 8) + 200);
+    ras.write(crw_ref_regs::ScrubCtrl, 32'd0, "scrubber off");
+    env.wait_idle();
+    ras.regs.log_error(Slice, ErrSrcTag, SevContained, 1'b0, '0, 1'b1, Set, 0, 1'b0, 8'h00);
+    ras.settle_after_event(sb.cycle);
+    env.wait_cycles(40);
+    ras.check_errors(Slice, "tag double-bit error on a clean way found by the scrubber");
+    ras.part_read(1, lines[0], 1, "line whose way the scrubber invalidated");
     ras.write(crw_ref_regs::err_reg(Slice, crw_ref_regs::ErrStatusOff), 32'h1, "record cleared");
     ras.write(crw_ref_regs::IrqStatus, 32'hFFFF_FFFF, "IRQ_STATUS cleared");
     env.drain();

@@ -90,9 +90,9 @@ below the table say which tree each was measured on.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, in the earlier run | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | the seven cover_* tests pass when run on their own; 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form | `make test` |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,742 lines and 98.4% of 1,748 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over 145 top-level and 131 unit tests) |
-| Cover points of the test plan | every bin hit | not met: 483 of 484 bins hit, 89 excluded; cg_error.x_src_sev.tag_x_contained is missed | `make coverage` (dv/run_coverage.py over 145 top-level and 131 unit tests) |
+| Top-level tests | every test passes or is listed | the eight cover_* tests pass when run on their own; 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form | `make test` |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,742 lines and 98.4% of 1,748 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over 146 top-level and 131 unit tests) |
+| Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over 146 top-level and 131 unit tests) |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 30 (2,103 s on a loaded machine); depth 20 in `make formal` (128 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34 (2,418 s) | `make formal-slice` (cover) |
@@ -114,7 +114,7 @@ The top-level figures come from `make test` with coverage on the integrated
 tree before its last three test fixes, on a machine loaded about 20 deep. The
 coverage figures are a merge by dv/run_coverage.py of a later run of the same
 kind (unit tests 5,356 s wall), taken when it had finished its unit tests and
-141 of its 142 top-level tests, with the seven cover_* tests run on their own
+141 of its 142 top-level tests, with the eight cover_* tests run on their own
 on this tree, as section 2.2 of the Crewel-HN Verification document states.
 `make coverage` has not been run to its end on this tree. The lint, elaboration, proof and mutant figures were measured on
 the integrated tree. The unit synthesis figures were each measured on the
@@ -128,7 +128,6 @@ which were not repeated.
 Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
-- Not every cover bin of the test plan is hit: 483 of 484, with 89 excluded. The bin missed is a clean-shadow tag double-bit error (contained) as the first error of a record read back, because scrub_errors logs it behind a tag single-bit error.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
 - io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
