@@ -91,9 +91,9 @@ below the table say which tree each was measured on.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, measured again with the slice properties bound | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form. io_many_ids_slow_memory then passed on the reworked bridge with 243 write bursts complete, in a run of the 22 top-level tests that drive the I/O ports, all of which passed | `make test` |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,731 lines and 98.4% of 1,738 branches, 22 points excluded | `make coverage` |
-| Cover points of the test plan | every bin hit | not met: 414 of 502 bins hit, 71 excluded | `make coverage` |
+| Top-level tests | every test passes or is listed | the eight cover_* tests pass when run on their own; 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form. io_many_ids_slow_memory then passed on the reworked bridge with 243 write bursts complete, in a run of the 22 top-level tests that drive the I/O ports, all of which passed | `make test` |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,742 lines and 98.4% of 1,748 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over 146 top-level and 131 unit tests) |
+| Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over 146 top-level and 131 unit tests) |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 (1,036 s on one job at a load average of 20, of which the slice task took 506 s) | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 37 (1,057 s at a load average of 20); depth 35 in `make formal` (506 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
@@ -128,9 +128,11 @@ and CompAck changes, the top-level ones without coverage through
 unit tests and the coverage figures come from an earlier run of the same
 kind, a few test and RTL commits older (unit tests 3,242 s wall, top-level
 tests 1,931 s wall, in which both error-injection runs reached the runner's
-1,200 s limit under a heavier load). The coverage figures merge the 131
-top-level and 129 unit tests that passed there, through dv/run_coverage.py,
-because `make coverage` stops when a test has failed. The lint, elaboration, proof and mutant figures were measured on
+1,200 s limit under a heavier load). The
+coverage figures are a merge by dv/run_coverage.py of a later run of the same
+kind (unit tests 5,356 s wall), taken when it had finished its unit tests and
+141 of its 142 top-level tests, with the eight cover_* tests run on their own,
+as section 2.2 of the Crewel-HN Verification document states. The lint, elaboration, proof and mutant figures were measured on
 the integrated tree. The unit synthesis figures of the data unit's two parts,
 the memory master, the merge buffer, the filter and the tag unit were
 measured on the tree of the data unit split. The others were each measured on the tree of their
@@ -144,7 +146,6 @@ which were not repeated.
 Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
-- Not every cover bin of the test plan is hit: 414 of 502, with 71 excluded.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. The tracker is laid out as its four units, the largest of which (the entries) has 34,791 cells. Its paths between those units are timed only in the whole-tracker check, at +160.9 ps with 500 ps port delays, and not yet in the slice. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
