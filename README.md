@@ -112,7 +112,7 @@ below the table say which tree each was measured on.
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,226 cells (37,451 on the tree of its register-file change, 50,115 before it), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
 | Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before its register files), 26 fakeregfile_32x46, the same after they moved to crw_ram_1r1w | `make synth PNR_UNIT=dat_mbuf` |
-| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 359,018 cells (tracker 97,075, data unit 66,782, snoop engine 40,358, filter 34,391, tag 30,035, pipe 28,916, memory master 37,979, merge buffer 19,715) and 185 macros (52 fakeram7_256x256, 118 fakeregfile_32x46, 15 fakeregfile_64x64); -661.0 ps as written with 1,121 failing endpoints, -44.0 ps with 48 after floorplan-stage sizing, on the path from the egress free count through the pipe's acknowledge and the merge buffer into the tracker entries' state; measured before the tracker, data unit and bridge changes of the tables above (410,054 cells and -943 ps before the line storage changes) | `make synth SYNTH_TOP=layout` |
+| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 359,018 cells (tracker 97,075, data unit 66,782, snoop engine 40,358, filter 34,391, tag 30,035, pipe 28,916, memory master 37,979, merge buffer 19,715) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -661.0 ps as written with 1,121 failing endpoints, -44.0 ps with 48 after floorplan-stage sizing, on the path from the egress free count through the pipe's acknowledge and the merge buffer into the tracker entries' state; measured before the tracker, data unit and bridge changes of the tables above (410,054 cells and -943 ps before the line storage changes) | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: after global route +698 ps setup slack at WC, 37,864 cells and 4 macros; detailed route was stopped at 60% of its first iteration with 5,027 open violations after 37 minutes and 13.8 GB, to free the machine | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
