@@ -784,6 +784,60 @@ package crw_pkg;
     llc_way_t    mnt_way;
   } pass_req_t;
 
+  // Kinds of a pass, decoded at P0. The tracker decodes the same kinds to
+  // check that a pass fits the pipe's published resources before it offers it.
+  typedef struct packed {
+    logic read;
+    logic place;
+    logic evict;
+    logic victim;
+    logic other;
+    logic own;
+    logic fetch;
+    logic fetch_buf;
+    logic atom_dlv;
+    logic egr;
+    logic rsp;
+  } pass_kind_t;
+
+  function automatic pass_kind_t pass_kind_of(pass_req_t pass);
+    pass_kind_t kind;
+    logic       read_op;
+    logic       decide;
+    read_op = (pass.req.op == ReqReadShared) || (pass.req.op == ReqReadUnique) ||
+              (pass.req.op == ReqCleanUnique) || (pass.req.op == ReqReadOnce);
+    decide = (pass.phase == PhDecide);
+
+    // A placement pass writes data held in the tracker's ingress line, the
+    // WriteBack's own pass included. The read pass of an atomic or a partial
+    // write fetches its old line, or takes snooped data from the ingress line.
+    kind.fetch = !pass.victim && merge_op(pass.req) && (pass.phase == PhRead);
+    kind.fetch_buf = kind.fetch && pass.wdata_valid && !pass.wdata_cancel;
+    kind.read = !pass.victim && ((read_op && (decide || (pass.phase == PhRead))) ||
+                                 (kind.fetch && !kind.fetch_buf));
+    kind.place = (pass.phase == PhPlace) ||
+                 (!pass.victim && decide && (pass.req.op == ReqWriteBack));
+    kind.evict = !pass.victim && decide && (pass.req.op == ReqEvictClean);
+    kind.victim = pass.victim && decide;
+    kind.own = !pass.victim && decide && home_write_op(pass.req);
+    kind.other = !pass.victim && decide && !read_op && (pass.req.op != ReqWriteBack) &&
+                 (pass.req.op != ReqEvictClean) && !home_write_op(pass.req);
+
+    // The placement pass of an atomic sends its CompData in P8, the slot that
+    // a hit of the same pass would use, so it takes an egress line like a read
+    kind.atom_dlv = !pass.victim && (pass.phase == PhPlace) && (pass.req.op == ReqAtomic);
+    kind.egr = kind.read || kind.atom_dlv;
+    kind.rsp = kind.evict || kind.other;
+    return kind;
+  endfunction
+
+  // A pass fits the pipe when it finds the egress line or response slot it takes
+  function automatic logic pass_fits(pass_req_t pass, logic egr_ok, logic rsp_ok);
+    pass_kind_t kind;
+    kind = pass_kind_of(pass);
+    return (!kind.egr || egr_ok) && (!kind.rsp || rsp_ok);
+  endfunction
+
   typedef enum logic [1:0] {
     PassDone   = 2'd0,
     PassAbort  = 2'd1,

@@ -18,7 +18,9 @@ module crw_pipe
     // tracker
     input  logic                         iss_valid_i,
     input  pass_req_t                    iss_i,
-    output logic                         iss_ack_o,
+    output logic                         iss_ready_o,
+    output logic                         iss_egr_ok_o,
+    output logic                         iss_rsp_ok_o,
     output logic      [             1:0] busy_valid_o,
     output llc_set_t                     busy_set_o             [          2],
     input  logic                         kill_valid_i,
@@ -248,60 +250,20 @@ module crw_pipe
   // P0 issue
   // ===========================================================================
 
-  pass_t                   stage_q        [1:NumStages-1];
-  llc_set_t                iss_set;
-  sf_set_t                 iss_sf_set;
-  req_op_e                 iss_op;
-  logic                    iss_read_op;
-  logic                    iss_decide;
-  logic                    iss_read;
-  logic                    iss_place;
-  logic                    iss_evict;
-  logic                    iss_victim;
-  logic                    iss_other;
-  logic                    iss_own_op;
-  logic                    iss_own;
-  logic                    iss_fetch;
-  logic                    iss_fetch_buf;
-  logic                    iss_atom_dlv;
-  logic                    iss_egr;
-  logic                    iss_rsp;
-  place_e                  iss_place_kind;
-  logic                    busy_hit;
-  logic                    egr_ok_pass;
-  logic                    egr_ok_fill;
-  logic                    res_ok;
-  logic     [EgrWidth-1:0] egr_rsv_q;
+  pass_t                     stage_q        [1:NumStages-1];
+  llc_set_t                  iss_set;
+  sf_set_t                   iss_sf_set;
+  req_op_e                   iss_op;
+  pass_kind_t                iss_kind;
+  place_e                    iss_place_kind;
+  logic                      egr_ok_pass;
+  logic                      egr_ok_fill;
+  logic       [EgrWidth-1:0] egr_rsv_q;
 
-  assign iss_set = llc_set_t'(iss_i.req.addr[LineOffWidth+:SetWidth]);
+  assign iss_set    = llc_set_t'(iss_i.req.addr[LineOffWidth+:SetWidth]);
   assign iss_sf_set = sf_set_t'(iss_i.req.addr[LineOffWidth+:SfSetWidth]);
-  assign iss_op = iss_i.req.op;
-  assign iss_read_op = (iss_op == ReqReadShared) || (iss_op == ReqReadUnique) ||
-                       (iss_op == ReqCleanUnique) || (iss_op == ReqReadOnce);
-  assign iss_own_op = home_write_op(iss_i.req);
-  assign iss_decide = (iss_i.phase == PhDecide);
-
-  // Pass kinds. A placement pass writes data held in the tracker's ingress
-  // line, the WriteBack's own pass included.
-  // The read pass of an atomic or a partial write fetches its old line for the
-  // home. Data collected from a snoop is taken from the ingress line instead.
-  assign iss_fetch = !iss_i.victim && merge_op(iss_i.req) && (iss_i.phase == PhRead);
-  assign iss_fetch_buf = iss_fetch && iss_i.wdata_valid && !iss_i.wdata_cancel;
-  assign iss_read = !iss_i.victim && ((iss_read_op && (iss_decide || (iss_i.phase == PhRead))) ||
-                                      (iss_fetch && !iss_fetch_buf));
-  assign iss_place = (iss_i.phase == PhPlace) ||
-                     (!iss_i.victim && iss_decide && (iss_op == ReqWriteBack));
-  assign iss_evict = !iss_i.victim && iss_decide && (iss_op == ReqEvictClean);
-  assign iss_victim = iss_i.victim && iss_decide;
-  assign iss_own = !iss_i.victim && iss_decide && iss_own_op;
-  assign iss_other = !iss_i.victim && iss_decide && !iss_read_op && (iss_op != ReqWriteBack) &&
-                     (iss_op != ReqEvictClean) && !iss_own_op;
-  assign iss_rsp = iss_evict || iss_other;
-
-  // The placement pass of an atomic sends its CompData in P8, the slot that a
-  // hit of the same pass would use, so it takes an egress line like a read
-  assign iss_atom_dlv = !iss_i.victim && (iss_i.phase == PhPlace) && (iss_op == ReqAtomic);
-  assign iss_egr = iss_read || iss_atom_dlv;
+  assign iss_op     = iss_i.req.op;
+  assign iss_kind   = pass_kind_of(iss_i);
 
   always_comb begin
     if (iss_i.victim || home_write_op(iss_i.req)) begin
@@ -314,28 +276,21 @@ module crw_pipe
     end
   end
 
-  // Set interlocks against the passes that have not yet written their rows.
-  // The filter set holds every LLC set bit in every build, so its compare
-  // never blocks a pass that the LLC compare lets through.
-  always_comb begin
-    busy_hit = 1'b0;
-    for (int stage = 1; stage < NumStages; stage++) begin
-      busy_hit |= stage_q[stage].valid && ((stage_q[stage].set == iss_set) ||
-                                           (stage_q[stage].sf_set == iss_sf_set));
-    end
-  end
-
   // A waiting fill keeps one egress line, so hits cannot starve memory data.
-  assign egr_ok_pass     = EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(mem_fill_valid_i);
-  assign egr_ok_fill     = EgrWidth'(egr_free_i) > egr_rsv_q;
+  assign egr_ok_pass = EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(mem_fill_valid_i);
+  assign egr_ok_fill = EgrWidth'(egr_free_i) > egr_rsv_q;
 
-  assign res_ok          = (!iss_egr || egr_ok_pass) && (!iss_rsp || rsp_rsv_ok_i);
-  assign iss_ack_o       = init_done_i && !phase_odd_q && iss_valid_i && !busy_hit && res_ok;
+  // The tracker offers a pass only when it fits what is published here, so
+  // every offer is taken. Nothing here depends on the offer, which keeps the
+  // tracker's select out of a loop through the pipe.
+  assign iss_ready_o     = init_done_i && !phase_odd_q;
+  assign iss_egr_ok_o    = egr_ok_pass;
+  assign iss_rsp_ok_o    = rsp_rsv_ok_i;
 
-  assign tag_lkp_valid_o = iss_ack_o;
+  assign tag_lkp_valid_o = iss_valid_i;
   assign tag_lkp_addr_o  = iss_i.req.addr;
   assign tag_lkp_part_o  = iss_i.req.part;
-  assign rsp_rsv_o       = iss_ack_o && iss_rsp;
+  assign rsp_rsv_o       = iss_valid_i && iss_kind.rsp;
 
   // Set/way and scrub passes name their way, the flush walks name a set
   assign tag_lkp_way_valid_o = iss_i.mnt inside {MntPassWayClean, MntPassWayInv,
@@ -378,7 +333,7 @@ module crw_pipe
       end
     end else begin
       stage_q[1] <= '{
-          valid: iss_ack_o,
+          valid: iss_valid_i,
           trk: iss_i.trk,
           op: iss_op,
           src: iss_i.req.src,
@@ -397,18 +352,18 @@ module crw_pipe
           targets: iss_i.targets,
           vic_own: iss_i.vic_own,
           vic_owner: iss_i.vic_owner,
-          kind_read: iss_read,
-          kind_place: iss_place,
-          kind_evict: iss_evict,
-          kind_victim: iss_victim,
-          kind_other: iss_other,
-          kind_own: iss_own,
-          kind_fetch: iss_fetch,
-          fetch_buf: iss_fetch_buf,
-          atom_dlv: iss_atom_dlv,
+          kind_read: iss_kind.read,
+          kind_place: iss_kind.place,
+          kind_evict: iss_kind.evict,
+          kind_victim: iss_kind.victim,
+          kind_other: iss_kind.other,
+          kind_own: iss_kind.own,
+          kind_fetch: iss_kind.fetch,
+          fetch_buf: iss_kind.fetch_buf,
+          atom_dlv: iss_kind.atom_dlv,
           place: iss_place_kind,
           cancel: iss_i.wdata_cancel,
-          rsp_rsv: iss_rsp,
+          rsp_rsv: iss_kind.rsp,
           hit: 1'b0,
           hit_way: '0,
           hit_locked: 1'b0,
@@ -1181,7 +1136,7 @@ module crw_pipe
   // A read keeps its line only when P3 shows an unlocked hit that it serves
   // now, the one case that delivers in P8. A pass that then aborts in P4
   // gives the line back.
-  assign egr_take_pass = iss_ack_o && iss_egr;
+  assign egr_take_pass = iss_valid_i && iss_kind.egr;
   assign egr_drop_pass = stage_q[3].valid && stage_q[3].kind_read &&
                          !(tag_p3_hit_i && !tag_p3_hit_locked_i && !stage_q[3].killed &&
                            ((stage_q[3].phase == PhRead) || coh_read_now));
@@ -1207,15 +1162,31 @@ module crw_pipe
                            tag_p4_vic_addr_i[LineOffWidth-1:0], p4.as_read, p4.targets,
                            p4.vic_own, p4.vic_owner, p4.sf_set, p4.fetch_buf};
 
+  // Set interlock of the tracker's offer against the passes that have not yet
+  // written their rows. The filter set holds every LLC set bit in every build,
+  // so its compare never blocks a pass that the LLC compare lets through.
+  logic busy_hit;
+
+  always_comb begin
+    busy_hit = 1'b0;
+    for (int stage = 1; stage < NumStages; stage++) begin
+      busy_hit |= stage_q[stage].valid && ((stage_q[stage].set == iss_set) ||
+                                           (stage_q[stage].sf_set == iss_sf_set));
+    end
+  end
+
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
 
+  a_issue_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   iss_valid_i |-> iss_ready_o && pass_fits(iss_i, egr_ok_pass, rsp_rsv_ok_i));
   a_issue_even :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |-> !phase_odd_q);
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_i |-> !phase_odd_q);
   a_issue_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |=> !iss_ack_o);
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_i |=> !iss_valid_i);
   a_issue_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |-> init_done_i);
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_i |-> init_done_i);
   a_p2_p4_sets :
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_q[2].valid && stage_q[4].valid |-> stage_q[2].set != stage_q[4].set);
@@ -1223,10 +1194,10 @@ module crw_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_q[1].valid && stage_q[3].valid |-> stage_q[1].set != stage_q[3].set);
   a_issue_sets :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_o |-> !busy_hit);
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_i |-> !busy_hit);
   a_pass_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   iss_ack_o |-> ##5 res_valid_o && (res_o.trk == $past(
+                   iss_valid_i |-> ##5 res_valid_o && (res_o.trk == $past(
       iss_i.trk, 5
   )));
   a_result_has_pass :
@@ -1266,7 +1237,7 @@ module crw_pipe
   assert property (@(posedge clk) disable iff (!rst_n) (dec_egr_keep || atom_keep) |-> p4.egr_kept);
   a_place_has_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   iss_ack_o && iss_place |-> iss_i.wdata_valid || iss_i.wdata_cancel);
+                   iss_valid_i && iss_kind.place |-> iss_i.wdata_valid || iss_i.wdata_cancel);
   a_victim_needs_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) p4_done && p4.need_victim |-> vic_free_i);
   a_snoop_needs_room :

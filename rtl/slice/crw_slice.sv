@@ -163,7 +163,9 @@ module crw_slice
   logic         [NumRetryPools-1:0] reserve;
   logic                             iss_valid;
   pass_req_t                        iss;
-  logic                             iss_ack;
+  logic                             iss_ready;
+  logic                             iss_egr_ok;
+  logic                             iss_rsp_ok;
   logic         [              1:0] busy_valid;
   llc_set_t                         busy_set          [2];
   logic                             kill_valid;
@@ -231,7 +233,9 @@ module crw_slice
       .wdata_cancel_i   (wdata_cancel),
       .iss_valid_o      (iss_valid),
       .iss_o            (iss),
-      .iss_ack_i        (iss_ack),
+      .iss_ready_i      (iss_ready),
+      .iss_egr_ok_i     (iss_egr_ok),
+      .iss_rsp_ok_i     (iss_rsp_ok),
       .busy_valid_i     (busy_valid),
       .busy_set_i       (busy_set),
       .kill_valid_o     (kill_valid),
@@ -696,7 +700,9 @@ module crw_slice
       .part_cfg_i             (part_cfg_i),
       .iss_valid_i            (iss_valid),
       .iss_i                  (iss),
-      .iss_ack_o              (iss_ack),
+      .iss_ready_o            (iss_ready),
+      .iss_egr_ok_o           (iss_egr_ok),
+      .iss_rsp_ok_o           (iss_rsp_ok),
       .busy_valid_o           (busy_valid),
       .busy_set_o             (busy_set),
       .kill_valid_i           (kill_valid),

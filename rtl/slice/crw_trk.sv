@@ -35,10 +35,12 @@ module crw_trk
     input  logic                             wdata_valid_i,
     input  dbid_t                            wdata_trk_i,
     input  logic                             wdata_cancel_i,
-    // issue candidate to P0
+    // pass to P0 and the resources it must fit
     output logic                             iss_valid_o,
     output pass_req_t                        iss_o,
-    input  logic                             iss_ack_i,
+    input  logic                             iss_ready_i,
+    input  logic                             iss_egr_ok_i,
+    input  logic                             iss_rsp_ok_i,
     // LLC sets of passes that have not written their row
     input  logic         [              1:0] busy_valid_i,
     input  llc_set_t                         busy_set_i       [2],
@@ -512,7 +514,9 @@ module crw_trk
       .vic_way_i       (pick_way),
       .iss_valid_o     (iss_valid_o),
       .iss_o           (iss_o),
-      .iss_ack_i       (iss_ack_i),
+      .iss_ready_i     (iss_ready_i),
+      .iss_egr_ok_i    (iss_egr_ok_i),
+      .iss_rsp_ok_i    (iss_rsp_ok_i),
       .iss_fire_o      (iss_fire),
       .link_iss_o      (link_iss),
       .spec_iss_o      (spec_iss),

@@ -64,7 +64,9 @@ module crw_trk_issue
     // issue candidate to P0, and the source that was taken
     output logic                            iss_valid_o,
     output pass_req_t                       iss_o,
-    input  logic                            iss_ack_i,
+    input  logic                            iss_ready_i,
+    input  logic                            iss_egr_ok_i,
+    input  logic                            iss_rsp_ok_i,
     output logic                            iss_fire_o,
     output logic                            link_iss_o,
     output logic                            spec_iss_o,
@@ -147,6 +149,13 @@ module crw_trk_issue
   logic                       spec_busy;
   logic                       link_offer;
   logic                       spec_offer;
+  pass_req_t                  pick_pass;
+  pass_req_t                  link_pass;
+  pass_req_t                  spec_pass;
+  logic                       pick_fits;
+  logic                       link_fits;
+  logic                       spec_fits;
+  logic                       iss_fit;
   iss_src_e                   iss_src;
 
   // request table
@@ -254,43 +263,69 @@ module crw_trk_issue
       req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
   );
 
-  // Stored entries go first, then the request that arrived last cycle once
-  // its CAM result is known clean, then the request arriving now.
+  // Pass of each source
   always_comb begin
-    iss_o = '0;
-    if (pick_valid) begin
-      iss_src            = IssStored;
-      iss_o.trk          = dbid_t'(pick_idx);
-      iss_o.req          = pick_req;
-      iss_o.replay       = replay_i[pick_idx];
-      iss_o.wdata_valid  = wdata_i[pick_idx];
-      iss_o.wdata_cancel = cancel_i[pick_idx];
-      iss_o.phase        = phase_i[pick_idx];
-      iss_o.victim       = VicMask[pick_idx];
-      iss_o.as_read      = as_read_i[pick_idx];
-      iss_o.grant        = grant_i[pick_idx];
-      iss_o.poison       = poison_i[pick_idx];
-      if (VicMask[pick_idx]) begin
-        iss_o.targets   = vic_targets_i;
-        iss_o.vic_own   = vic_own_i;
-        iss_o.vic_owner = vic_owner_i;
-        iss_o.mnt       = vic_kind_i;
-        iss_o.mnt_way   = vic_way_i;
-      end
-    end else if (link_offer) begin
-      iss_src   = IssLink;
-      iss_o.trk = link_idx_i;
-      iss_o.req = link_req_i;
-    end else begin
-      iss_src    = IssSpec;
-      iss_o.trk  = acc_idx_i;
-      iss_o.req  = req_i;
-      iss_o.spec = 1'b1;
+    pick_pass              = '0;
+    pick_pass.trk          = dbid_t'(pick_idx);
+    pick_pass.req          = pick_req;
+    pick_pass.replay       = replay_i[pick_idx];
+    pick_pass.wdata_valid  = wdata_i[pick_idx];
+    pick_pass.wdata_cancel = cancel_i[pick_idx];
+    pick_pass.phase        = phase_i[pick_idx];
+    pick_pass.victim       = VicMask[pick_idx];
+    pick_pass.as_read      = as_read_i[pick_idx];
+    pick_pass.grant        = grant_i[pick_idx];
+    pick_pass.poison       = poison_i[pick_idx];
+    if (VicMask[pick_idx]) begin
+      pick_pass.targets   = vic_targets_i;
+      pick_pass.vic_own   = vic_own_i;
+      pick_pass.vic_owner = vic_owner_i;
+      pick_pass.mnt       = vic_kind_i;
+      pick_pass.mnt_way   = vic_way_i;
     end
   end
 
-  assign iss_valid_o = pick_valid || link_offer || spec_offer;
-  assign iss_fire_o = iss_valid_o && iss_ack_i;
+  always_comb begin
+    link_pass     = '0;
+    link_pass.trk = link_idx_i;
+    link_pass.req = link_req_i;
+  end
+
+  always_comb begin
+    spec_pass      = '0;
+    spec_pass.trk  = acc_idx_i;
+    spec_pass.req  = req_i;
+    spec_pass.spec = 1'b1;
+  end
+
+  // Each source is checked against the pipe's resources before the select, so
+  // the acknowledge of the selected pass is not decoded after the select.
+  assign pick_fits = pass_fits(pick_pass, iss_egr_ok_i, iss_rsp_ok_i);
+  assign link_fits = pass_fits(link_pass, iss_egr_ok_i, iss_rsp_ok_i);
+  assign spec_fits = pass_fits(spec_pass, iss_egr_ok_i, iss_rsp_ok_i);
+
+  // Stored entries go first, then the request that arrived last cycle once
+  // its CAM result is known clean, then the request arriving now. A source
+  // that does not fit holds back the ones below it.
+  always_comb begin
+    if (pick_valid) begin
+      iss_src = IssStored;
+      iss_o   = pick_pass;
+      iss_fit = pick_fits;
+    end else if (link_offer) begin
+      iss_src = IssLink;
+      iss_o   = link_pass;
+      iss_fit = link_fits;
+    end else begin
+      iss_src = IssSpec;
+      iss_o   = spec_pass;
+      iss_fit = spec_offer && spec_fits;
+    end
+  end
+
+  // An offer is made only when the pipe takes it
+  assign iss_fire_o = iss_ready_i && iss_fit;
+  assign iss_valid_o = iss_fire_o;
   assign link_iss_o = iss_fire_o && (iss_src == IssLink);
   assign spec_iss_o = iss_fire_o && (iss_src == IssSpec);
   assign stored_iss_o = (iss_fire_o && (iss_src == IssStored)) ? pick_vec : '0;
@@ -408,10 +443,9 @@ module crw_trk_issue
   assign iss_busy = hits_busy(set_of(iss_o.req.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
 
   /* verilator lint_off SYNCASYNCNET */
-  a_iss_ack_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_ack_i |-> iss_valid_o);
   a_iss_set_free :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_o |-> !iss_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_valid || link_offer || spec_offer |-> !iss_busy);
   a_rsp_hold_data :
   assert property (@(posedge clk) disable iff (!rst_n)
     rsp_valid_o && !rsp_ready_i |-> !dbid_load && !comp_load);

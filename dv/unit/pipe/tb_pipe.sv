@@ -51,9 +51,13 @@ module tb_pipe;
 
   part_cfg_t          part_cfg              [NumPartsMax];
   logic               init_done;
+  logic               offer_valid;
   logic               iss_valid;
   pass_req_t          iss;
   logic               iss_ack;
+  logic               iss_ready;
+  logic               iss_egr_ok;
+  logic               iss_rsp_ok;
   logic         [1:0] busy_valid;
   llc_set_t           busy_set              [          2];
   logic               kill_valid;
@@ -200,7 +204,9 @@ module tb_pipe;
       .part_cfg_i             (part_cfg),
       .iss_valid_i            (iss_valid),
       .iss_i                  (iss),
-      .iss_ack_o              (iss_ack),
+      .iss_ready_o            (iss_ready),
+      .iss_egr_ok_o           (iss_egr_ok),
+      .iss_rsp_ok_o           (iss_rsp_ok),
       .busy_valid_o           (busy_valid),
       .busy_set_o             (busy_set),
       .kill_valid_i           (kill_valid),
@@ -750,6 +756,19 @@ module tb_pipe;
   // Cycle model
   // ===========================================================================
 
+  // Tracker side of the handshake. The offer is held back when it meets a
+  // busy set or does not fit the published resources, so every pass put on
+  // iss_valid is taken, and check_issue compares that against the model.
+  function automatic bit busy_met(pass_req_t pass, logic [1:0] valid, llc_set_t sets[2]);
+    llc_set_t set;
+    set = set_of_line(pass.req.addr[AddrWidth-1:LineOffWidth]);
+    return (valid[0] && (sets[0] == set)) || (valid[1] && (sets[1] == set));
+  endfunction
+
+  assign iss_valid = offer_valid && iss_ready && pass_fits(iss, iss_egr_ok, iss_rsp_ok) &&
+                     !busy_met(iss, busy_valid, busy_set);
+  assign iss_ack = iss_valid;
+
   function automatic bit busy_conflict(llc_set_t set);
     foreach (passes[index]) begin
       if (now - passes[index].t >= 1 && now - passes[index].t <= 4 && passes[index].set == set) begin
@@ -773,8 +792,8 @@ module tb_pipe;
     logic   expected;
     logic   resources;
     llc_set_t set;
-    if (!iss_valid) begin
-      if (iss_ack) fail("ack without an offer");
+    if (!offer_valid) begin
+      if (iss_ack) fail("pass taken without an offer");
       return;
     end
     e   = tk[iss.trk];
@@ -1389,7 +1408,7 @@ module tb_pipe;
     for (int trk = 0; trk < NumTrk; trk++) begin
       if (tk[trk].state == TkReady && (pick < 0 || tk[trk].seq < tk[pick].seq)) pick = trk;
     end
-    iss_valid <= 1'b0;
+    offer_valid <= 1'b0;
     inj_ue <= 1'b0;
     inj_ue_hit <= 1'b0;
     inj_ue_dirty <= 1'b0;
@@ -1410,8 +1429,8 @@ module tb_pipe;
       offer.wdata_valid  = (rq.op == ReqWriteBack) || tk[pick].place;
       offer.phase        = tk[pick].place ? PhPlace : PhDecide;
       offer.wdata_cancel = rq.cancel;
-      iss_valid <= 1'b1;
-      iss       <= offer;
+      offer_valid <= 1'b1;
+      iss         <= offer;
       if (tk[pick].first) begin
         inj_ue       <= rq.inj_ue;
         inj_ue_hit   <= rq.inj_ue_hit;
@@ -1424,7 +1443,7 @@ module tb_pipe;
   always @(posedge clk) begin
     if (!rst_n) begin
       now = 0;
-      iss_valid <= 1'b0;
+      offer_valid <= 1'b0;
       kill_valid <= 1'b0;
       trk_free <= '0;
       wdata_valid <= 1'b0;

@@ -111,6 +111,9 @@ module tb_trk_env
 
   logic                             ack_en_q;
   logic                             even_q;
+  logic                             egr_ok_q;
+  logic                             rsp_ok_q;
+  logic                             iss_ready;
 
   crw_trk #(
       .Cfg(Cfg)
@@ -134,7 +137,9 @@ module tb_trk_env
       .wdata_cancel_i(wdata_cancel),
       .iss_valid_o   (iss_valid),
       .iss_o         (iss),
-      .iss_ack_i     (iss_ack),
+      .iss_ready_i   (iss_ready),
+      .iss_egr_ok_i  (egr_ok_q),
+      .iss_rsp_ok_i  (rsp_ok_q),
       .busy_valid_i  (busy_valid),
       .busy_set_i    (busy_set),
       .kill_valid_o  (kill_valid),
@@ -176,8 +181,9 @@ module tb_trk_env
       .live_count_o  (live_count)
   );
 
-  // The pipe takes a pass on even cycles only
-  assign iss_ack = iss_valid && ack_en_q && even_q;
+  // The pipe takes a pass on even cycles only, and every pass offered is taken
+  assign iss_ready = ack_en_q && even_q;
+  assign iss_ack   = iss_valid;
 
   // ===========================================================================
   // Test profile
@@ -193,6 +199,7 @@ module tb_trk_env
   int io_pct;
   int abort_pct;
   int ack_en_pct;
+  int fit_pct;
   int rsp_ready_pct;
   int busy_inj_pct;
   int lock_pct;
@@ -230,6 +237,7 @@ module tb_trk_env
     io_pct         = 8;
     abort_pct      = 10;
     ack_en_pct     = 90;
+    fit_pct        = 90;
     rsp_ready_pct  = 80;
     busy_inj_pct   = 20;
     lock_pct       = 30;
@@ -638,6 +646,8 @@ module tb_trk_env
     vic_owner     <= '0;
     ack_en_q      <= 1'b0;
     even_q        <= 1'b0;
+    egr_ok_q      <= 1'b0;
+    rsp_ok_q      <= 1'b0;
   endtask
 
   // ===========================================================================
@@ -989,6 +999,8 @@ module tb_trk_env
     pass_t pass;
     if (!iss_ack) return;
     n_iss++;
+    if (!iss_ready || !pass_fits(iss, egr_ok_q, rsp_ok_q))
+      fail("pass offered that the pipe cannot take");
     if (iss.victim) begin
       check_victim_issue(c);
       return;
@@ -1538,6 +1550,8 @@ module tb_trk_env
 
     ack_en_q  <= chance(ack_en_pct);
     even_q    <= (nc % 2) == 0;
+    egr_ok_q  <= chance(fit_pct);
+    rsp_ok_q  <= chance(fit_pct);
     rsp_ready <= chance(rsp_ready_pct);
   endtask
 
@@ -1628,6 +1642,8 @@ module tb_trk_env
     end
     if (!$value$plusargs("test=%s", test)) test = "basic_mix";
     set_profile();
+    // Share of cycles in which the pipe has an egress line, and a response slot
+    void'($value$plusargs("fit_pct=%d", fit_pct));
     for (int s = 0; s < num_sets; s++) sets.push_back($urandom_range(Cfg.LlcSets - 1));
     for (int l = 0; l < num_lines; l++) begin
       line_addr_t line;
