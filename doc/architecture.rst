@@ -459,6 +459,15 @@ after it becomes ready. The linked and speculative offers carry their own
 copy of the request and are not delayed, so the first pass of an unloaded
 read is not affected. DBID and tracker Comp responses are picked in the same
 way and leave one cycle after their entry asks for them.
+
+The tracker offers a pass only when the pipe can take it, and every offer is
+taken in the cycle it is made. The pipe publishes three signals that do not
+depend on the offer (section 5.2), and the tracker decodes the pass kinds of
+each of its three sources with the package function ``pass_kind_of`` and
+checks them against those signals before the select. A source that does not
+fit holds back the sources below it, so no pass is taken out of its order. The select's output therefore goes to the
+pipe only, and the entries are updated from a path that stays inside the
+tracker.
 Each pass reads the 16-bit way-lock mask of its set from the trackers. A
 locked way is not replaced, and a pass that would read or write a locked way
 aborts and is replayed.
@@ -497,6 +506,25 @@ to the same LLC set or the same filter set is in P1 to P4, which means
 checking the two older passes, and there is no bypass. The filter set index
 holds every LLC set bit in every build, so the filter compare never blocks a
 pass that the LLC compare allows, and the tracker checks the LLC sets only.
+The interlock is applied by the tracker against ``busy_set_o``, and P0
+asserts that no pass it takes meets a busy LLC or filter set.
+
+P0 takes every pass that the tracker puts on ``iss_valid_i``. The tracker
+decides from the signals in the following table, none of which depends on the
+pass offered, so the decision is not looped through the pipe's decode of the
+offer.
+
+==================  ===========================================================
+Signal              Meaning
+==================  ===========================================================
+``iss_ready_o``     Initialization done and an even cycle
+``iss_egr_ok_o``    A CompData egress line is free for a read or an atomic's
+                    placement pass
+``iss_rsp_ok_o``    A response slot is free for an EvictClean or another pass
+                    that completes in the pipe
+``busy_valid_o``,   LLC sets of the passes in P1 to P4
+``busy_set_o``
+==================  ===========================================================
 
 The data array is one-port as well. Slot A (odd) belongs to the pass in P5.
 Slot B (even) serves a pending correction write-back first, and then fills and
@@ -1733,7 +1761,9 @@ trackers.
 Each unit was synthesized alone from its wrapper with
 ``make synth PNR_UNIT=<unit>``. Its cells and its worst setup slack at WC
 after floorplan-stage sizing are given in the following table. None of the
-units has been placed and routed.
+units has been placed and routed. These runs and the whole-tracker check below
+were made before the tracker decided its issue against the pipe's published
+resources (section 5.1), and have not been repeated since.
 
 ==========  =======  ============  ================================================
 Unit        Cells    WC slack      Worst path
@@ -1773,8 +1803,36 @@ The wrappers of the entries and the victim pool then left ``ack_wait_o`` and
 ``line_vic_o`` open, so the logic behind those outputs was not counted. The
 slice synthesis of ``make synth SYNTH_TOP=layout``, which gave 91,574 cells
 for crw_trk on an older tree, stopped sizing at -943 ps on a path into the
-tracker state. The slice has not been synthesized again with this tracker,
-so its paths between the tracker and the pipe are not timed.
+tracker state. The slice has not been synthesized again with this tracker.
+
+``make synth PNR_UNIT=trk_pipe`` synthesizes the tracker and the pipe
+together from ``crw_trk_pipe_layout`` as a check of the paths between them,
+with the same 500 ps port delays, and is never laid out. It gives 127,876
+cells, 162 failing endpoints of 19,287 in the netlist as written and none
+after floorplan-stage sizing. Its paths at WC are given in the following
+table. The second and third rows were taken from the same netlist with a path
+query run outside the make target, the sized figure after the target's own
+sizing step.
+
+============================================  ==========  ============  ======
+Path                                          As written  After sizing  Levels
+============================================  ==========  ============  ======
+``res_o`` register of crw_pipe through an     -214.5 ps   +10.4 ps      17
+entry's completion and the line CAM into
+another entry's state (worst path)
+``link_spec_o`` of crw_trk_cam through the    -203.5 ps   +490.6 ps     17
+issue select into the state of entry 45
+Pipe's published resources into an entry's    +427.9 ps   not taken     26
+state (from ``egr_free_i``)
+============================================  ==========  ============  ======
+
+No path runs from the issue select through the pipe back into the entries.
+In the netlist as written the select's path is dominated by two unbuffered
+nets, the inverted ``link_spec_o`` with 282 loads (1,183 ps) and the stored
+issue strobe with 92 loads (486 ps). With the pipe decoding the selected
+offer for its acknowledge, the same check had given -252.4 ps as written on
+that loop from ``link_spec_o`` through ``iss_ack`` into entry 45, in 24
+levels of which 7 were in the pipe, and +20.8 ps worst slack after sizing.
 
 The slice table at the start of this section predates the data unit's line
 arrays (section 5.6). Section 8.7 gives the data unit alone before and after
@@ -1837,6 +1895,9 @@ trk_issue  crw_trk_issue_layout   the tracker's request table, issue and
                                   responses
 trk        crw_trk_layout         the whole tracker, a synthesis check of the
                                   paths between its units, never laid out
+trk_pipe   crw_trk_pipe_layout    the tracker with the pipe, a synthesis
+                                  check of the paths between them, never
+                                  laid out
 =========  =====================  ========================================
 
 The pipe has no gate-level testbench yet, so its ``make pnr`` fails at the

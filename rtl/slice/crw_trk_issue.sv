@@ -61,7 +61,7 @@ module crw_trk_issue
     input  core_idx_t                       vic_owner_i,
     input  mnt_pass_e                       vic_kind_i,
     input  llc_way_t                        vic_way_i,
-    // issue candidate to P0, and the source that was taken
+    // pass to P0, the pipe's resources, and the source that was taken
     output logic                            iss_valid_o,
     output pass_req_t                       iss_o,
     input  logic                            iss_ready_i,
@@ -298,8 +298,8 @@ module crw_trk_issue
     spec_pass.spec = 1'b1;
   end
 
-  // Each source is checked against the pipe's resources before the select, so
-  // the acknowledge of the selected pass is not decoded after the select.
+  // Each source is checked against the pipe's resources ahead of the select,
+  // so that no pass decode follows the select on the way to the entries.
   assign pick_fits = pass_fits(pick_pass, iss_egr_ok_i, iss_rsp_ok_i);
   assign link_fits = pass_fits(link_pass, iss_egr_ok_i, iss_rsp_ok_i);
   assign spec_fits = pass_fits(spec_pass, iss_egr_ok_i, iss_rsp_ok_i);
