@@ -1761,9 +1761,9 @@ trackers.
 Each unit was synthesized alone from its wrapper with
 ``make synth PNR_UNIT=<unit>``. Its cells and its worst setup slack at WC
 after floorplan-stage sizing are given in the following table. None of the
-units has been placed and routed. These runs and the whole-tracker check below
-were made before the tracker decided its issue against the pipe's published
-resources (section 5.1), and have not been repeated since.
+units has been placed and routed. These unit runs were made before the
+tracker decided its issue against the pipe's published resources (section
+5.1), and have not been repeated since.
 
 ==========  =======  ============  ================================================
 Unit        Cells    WC slack      Worst path
@@ -1788,12 +1788,14 @@ These runs give every port an input or output delay of 500 ps, so a path
 that enters and leaves a unit in one cycle has 1,500 ps, and a path through
 two units is timed only in parts. ``make synth PNR_UNIT=trk`` synthesizes the
 whole tracker as a check of the paths between its units and is never laid
-out. It gives 99,993 cells, of which 605 are crw_trk's own, and +160.9 ps of
+out. It gives 99,855 cells, of which 605 are crw_trk's own, and +166.9 ps of
 worst setup slack at WC after sizing with no failing endpoint. The worst path
+starts at ``res_i`` and runs through an entry's completion and the CAM into
+another entry's state, in 16 levels. In the netlist as written the worst path
 starts at a match register of crw_trk_cam, runs through the issue select of
-crw_trk_issue and ends at the state of entry 45, in 15 levels. The path from
-``res_i`` through an entry's completion and the CAM into another entry's
-state follows at +170.1 ps. Each unit keeps its own module in synthesis, so
+crw_trk_issue, which decodes the pass kinds of its sources, and ends at the
+state of entry 0, in 19 levels at -86.8 ps. After sizing it is not among the
+20 worst paths. Each unit keeps its own module in synthesis, so
 no logic is shared across a unit boundary. The 605 cells of crw_trk
 are placed at the slice level.
 

@@ -103,7 +103,7 @@ below the table say which tree each was measured on.
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,163.6 ps, 34,791 cells (disabled_i through entry 0 to dbid_req_o) | `make synth PNR_UNIT=trk_state` |
 | Tracker victim pool at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,042.1 ps, 23,138 cells (node_line_i to vic_wait_o) | `make synth PNR_UNIT=trk_vic` |
 | Tracker request table, issue and responses at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +829.8 ps, 23,399 cells (busy_i through the occupancy count to live_count_o); measured before the issue was decided against the pipe's published resources, not rerun since | `make synth PNR_UNIT=trk_issue` |
-| Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +160.9 ps, 99,993 cells, 605 of them in crw_trk's own decoders (crw_trk_cam match register through the issue select of crw_trk_issue to an entry's state); measured before the issue was decided against the pipe's published resources, not rerun since | `make synth PNR_UNIT=trk` |
+| Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +166.9 ps, 99,855 cells, 605 of them in crw_trk's own decoders (`res_i` through an entry's completion and the CAM into another entry's state); the issue select, which now decodes the pass kinds against the pipe's published resources, is -86.8 ps as written from a crw_trk_cam match register to an entry's state in 19 levels, and is not among the 20 worst paths after sizing (+160.9 ps as written and sized before that change) | `make synth PNR_UNIT=trk` |
 | Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +10.4 ps, 127,876 cells, no failing endpoint (-214.5 ps as written), worst path a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state. No path runs from the issue select through the pipe back into the entries. The select's path from crw_trk_cam's `link_spec_o` into an entry's state is -203.5 ps as written and +490.6 ps after sizing (a path query on the same netlist), against -252.4 ps as written through the pipe's acknowledge before the issue was decided against the pipe's published resources | `make synth PNR_UNIT=trk_pipe` |
 | Data unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.9 ps; not met on cells: 66,877 (92,465 before its line arrays moved into register files), every sub-unit under 40,000 | `make synth PNR_UNIT=dat` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +1,323 ps, 34,628 cells | `make synth PNR_UNIT=sf` |
@@ -138,7 +138,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - perf_miss_stream fails: the streaming rate reads 0.500 lines per cycle to three places, but fewer than 1,500 lines leave slice 2 in the test's 3,000-cycle window, so the rate is under the 0.5 that the test requires. It passed at 0.500 before the tracker's registered candidates (a stored pass is offered one cycle after its tracker is ready) and the memory master's register-file stores, and the cycle that was lost has not been found.
 - io_many_ids_slow_memory fails with 171 write bursts complete against at least 200 (121 with the old in-order issue). The bridges now issue from per-slice line queues, but a write line whose slice is busy still holds back the later lines of its burst, and B and R leave in acceptance order. The specification sets no I/O rate.
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
-- The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. crw_dat alone at layout sizes is 66,877 cells, over the 40,000 cells of one layout run, and its four bank wrappers take 20,184 of them. The tracker is laid out as its four units, the largest of which (the entries) has 34,791 cells. Its paths between those units are timed only in the whole-tracker check, at +160.9 ps with 500 ps port delays, and its paths to and from the pipe only in the tracker-with-pipe check, not yet in the slice. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
+- The slice at layout sizes has not been synthesized again since its line storage moved into register files and the tracker split, so there is no slice cell count or slack for this tree, and the paths between the units are not timed. crw_dat alone at layout sizes is 66,877 cells, over the 40,000 cells of one layout run, and its four bank wrappers take 20,184 of them. The tracker is laid out as its four units, the largest of which (the entries) has 34,791 cells. Its paths between those units are timed only in the whole-tracker check, at +166.9 ps with 500 ps port delays, and its paths to and from the pipe only in the tracker-with-pipe check, not yet in the slice. The I/O bridge grew from 24,254 to 34,834 generic cells with its line queues (a Yosys run outside any make target).
 - The tracker-with-pipe check (`make synth PNR_UNIT=trk_pipe`) meets 2,500 ps after sizing by only +10.4 ps, on the path from a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state (-214.5 ps as written, 17 levels). That path is not part of the issue handshake and has not been restructured.
 - The tracker unit test abort_replay_fit60 fails: with the egress line and the response slot each refused in 40% of cycles on top of the profile's 60% acknowledge and busy-set injection, a stored request stays ready past the testbench's 2,000-cycle limit. The cause has not been traced, and nothing in the tracker bounds the wait of a ready entry.
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
