@@ -247,8 +247,12 @@ module crw_slice_props
   int unsigned gap_max;
   int unsigned bound;
   int          trace_slice;
+  bit          txn_check;
 
+  // A test that reuses a txn on purpose, to see the home log it, turns the
+  // requester-side reuse check off with +slice_props_reuse_ok.
   initial begin
+    txn_check = !$test$plusargs("slice_props_reuse_ok");
     bound = Bound;
     void'($value$plusargs("slice_bound=%d", bound));
     trace_slice = -1;
@@ -927,7 +931,7 @@ module crw_slice_props
   else
     $error("slice %0d line %h: %s (node %0d)", slice_id_i, fail_line_q, fail_text_q, fail_core_q);
   a_txn_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !fail_txn_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !(fail_txn_q && txn_check))
   else
     $error("slice %0d line %h: %s (node %0d)", slice_id_i, fail_line_q, fail_text_q, fail_core_q);
   a_completion_bound :
