@@ -1911,7 +1911,15 @@ the stock ASAP7 flow through detailed route and the final report, with the
 config and SDC of every other top. The unit is built from its wrapper
 ``syn/crw_<unit>_layout.sv``, which instantiates it at ``CrwCfgLayout`` with
 its own ports as the top ports, so the SDC gives every port but the clock a
-delay of 20% of the period. The wrappers are given in the following table.
+delay of 20% of the period (500 ps) on input and on output. The split is
+taken because a path between two units leaves a register in one and reaches a
+register in the other, so the two budgets together leave 60% of the cycle for
+the logic that each side adds, and the whole path is timed again in the slice
+synthesis (section 8.4). Macros are placed with a 6 um halo, and rows stop
+3 um short of each macro, so every channel between two macros keeps at least
+6 um of rows that the power grid can strap. With a 2 um halo the tag unit's
+register files of its error ring left channels too narrow to strap (PDN-0179).
+The wrappers are given in the following table.
 
 =========  =====================  ========================================
 Unit       Wrapper                Contents
