@@ -698,9 +698,10 @@ overrides it. The snoop timeout is included because a request can wait for a
 free victim tracker while the victim of another line waits for a core that
 does not answer. At the end of a test each slice prints the longest wait that
 ended in a completion. The plusarg ``slice_props_trace=<slice>`` prints the
-events of one slice. The txn reuse check of property 3 checks the requesters,
-not the home, so ``compack_id_reuse``, which reuses a txn on purpose to see
-the home log protocol error 6, turns it off with ``slice_props_reuse_ok``.
+events of one slice. The checks of property 3 are kept per requester and
+txn, so ``compack_id_reuse``, which reuses a txn on purpose to see the home
+log protocol error 6, turns off its txn reuse and one-completion checks with
+``slice_props_reuse_ok``, because two of its requests share one key.
 
 As a check that an assertion inside the slice library stops a top-level test,
 a deliberate test bug was planted in a copy of the tree outside the repository:

@@ -249,8 +249,9 @@ module crw_slice_props
   int          trace_slice;
   bit          txn_check;
 
-  // A test that reuses a txn on purpose, to see the home log it, turns the
-  // requester-side reuse check off with +slice_props_reuse_ok.
+  // A test that reuses a txn on purpose, to see the home log it, turns off the
+  // checks keyed by requester and txn (reuse and one completion per request)
+  // with +slice_props_reuse_ok, because two requests then share one key.
   initial begin
     txn_check = !$test$plusargs("slice_props_reuse_ok");
     bound = Bound;
@@ -927,7 +928,7 @@ module crw_slice_props
         link_out_i.rej.txn
     );
   a_one_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) !fail_comp_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !(fail_comp_q && txn_check))
   else
     $error("slice %0d line %h: %s (node %0d)", slice_id_i, fail_line_q, fail_text_q, fail_core_q);
   a_txn_free :
