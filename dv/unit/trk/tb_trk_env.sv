@@ -109,6 +109,7 @@ module tb_trk_env
   sf_own_e                          vic_own;
   core_idx_t                        vic_owner;
 
+  core_vec_t                        disabled = '0;
   logic                             ack_en_q;
   logic                             even_q;
   logic                             egr_ok_q;
@@ -121,7 +122,7 @@ module tb_trk_env
       .clk           (clk),
       .rst_n         (rst_n),
       .slice_id_i    (SliceId),
-      .disabled_i    ('0),
+      .disabled_i    (disabled),
       .req_valid_i   (req_valid),
       .req_i         (req),
       .rej_valid_o   (rej_valid),
@@ -1571,6 +1572,199 @@ module tb_trk_env
   endtask
 
   // ===========================================================================
+  // Directed case: CompAck count across a disabled requester
+  // ===========================================================================
+
+  // Core 1's read of line A has its pass and waits for its CompAck. Core 1
+  // reuses the txn for a read of line B, which counts the read of A, and the
+  // pipe takes no pass while B waits. Core 1 is disabled, which ends the read
+  // of A without its CompAck, and is enabled again. The read of B then makes
+  // its pass, and its one CompAck must end it, so that core 2's read of line B,
+  // which waits behind it in the line CAM, can issue.
+  bit directed = 1'b0;
+  bit pipe_on = 1'b0;
+
+  typedef struct {
+    dbid_t      trk;
+    line_addr_t line;
+    int         due;
+    bit         killed;
+  } directed_pass_t;
+
+  directed_pass_t directed_passes[$];
+  line_addr_t     issued_lines   [$];
+
+  // inputs set by the directed tasks and driven at the next clock edge
+  logic      stage_req_valid = 1'b0;
+  req_flit_t stage_req       = '0;
+  logic      stage_ack_valid = 1'b0;
+  node_id_t  stage_ack_src   = '0;
+  txn_id_t   stage_ack_txn   = '0;
+
+  // Every pass is answered five cycles after its issue as a read that
+  // expects its CompAck, and a speculative pass killed in the next cycle
+  // is answered as killed
+  task automatic directed_drive();
+    pass_res_t result;
+    bit        answer;
+    if (!rst_n) begin
+      drive_idle();
+      return;
+    end
+    req_valid <= stage_req_valid;
+    req       <= stage_req;
+    ack_valid <= stage_ack_valid;
+    ack_src   <= stage_ack_src;
+    ack_txn   <= stage_ack_txn;
+    rsp_ready <= 1'b1;
+    mbuf_free <= 1'b1;
+    egr_ok_q  <= 1'b1;
+    rsp_ok_q  <= 1'b1;
+    even_q    <= !even_q;
+    ack_en_q  <= pipe_on;
+
+    if (kill_valid) begin
+      foreach (directed_passes[k]) begin
+        if (directed_passes[k].trk == kill_trk && directed_passes[k].due == cyc + 3)
+          directed_passes[k].killed = 1'b1;
+      end
+    end
+    if (iss_valid) begin
+      directed_passes.push_back('{trk: iss.trk, line: line_of(iss.req.addr), due: cyc + 4,
+                                  killed: 1'b0});
+    end
+    result = '0;
+    answer = directed_passes.size() != 0 && directed_passes[0].due == cyc;
+    if (answer) begin
+      result.trk = directed_passes[0].trk;
+      if (directed_passes[0].killed) begin
+        result.status = PassKilled;
+      end else begin
+        result.status  = PassDone;
+        result.exp_ack = 1'b1;
+        result.grant   = StS;
+        issued_lines.push_back(directed_passes[0].line);
+      end
+      void'(directed_passes.pop_front());
+    end
+    res_valid <= answer;
+    res       <= result;
+  endtask
+
+  function automatic int passes_of(line_addr_t line);
+    int count = 0;
+    foreach (issued_lines[k]) if (issued_lines[k] == line) count++;
+    return count;
+  endfunction
+
+  task automatic send_read(node_id_t src, txn_id_t txn, line_addr_t line);
+    req_flit_t flit;
+    flit      = '0;
+    flit.op   = ReqReadShared;
+    flit.src  = src;
+    flit.txn  = txn;
+    flit.addr = addr_t'({line, LineOffWidth'(0)});
+    @(negedge clk);
+    stage_req_valid = 1'b1;
+    stage_req       = flit;
+    @(negedge clk);
+    stage_req_valid = 1'b0;
+    stage_req       = '0;
+    repeat (3) begin
+      @(posedge clk);
+      if (rej_valid && rej.src == src && rej.txn == txn)
+        fail($sformatf("read of src %0d txn %0d rejected", src, txn));
+    end
+  endtask
+
+  task automatic send_ack(node_id_t src, txn_id_t txn);
+    @(negedge clk);
+    stage_ack_valid = 1'b1;
+    stage_ack_src   = src;
+    stage_ack_txn   = txn;
+    @(negedge clk);
+    stage_ack_valid = 1'b0;
+    stage_ack_src   = '0;
+    stage_ack_txn   = '0;
+  endtask
+
+  // Wait until a line has had the given number of passes and their results
+  task automatic wait_passes(line_addr_t line, int count, int limit, output bit found);
+    found = 1'b0;
+    for (int cycle = 0; cycle < limit && !found; cycle++) begin
+      @(negedge clk);
+      found = passes_of(line) >= count;
+    end
+    if (found) repeat (4) @(negedge clk);
+  endtask
+
+  task automatic compack_skip_disable();
+    localparam node_id_t Core = node_id_t'(1);
+    localparam node_id_t Other = node_id_t'(2);
+    localparam txn_id_t Txn = txn_id_t'(5);
+    line_addr_t first_line;
+    line_addr_t second_line;
+    bit         found;
+
+    first_line            = line_addr_t'({$urandom, $urandom});
+    first_line[SetW-1:0]  = SetW'(3);
+    second_line           = line_addr_t'({$urandom, $urandom});
+    second_line[SetW-1:0] = SetW'(9);
+
+    // reset with every input idle, then the pipe's resources free
+    directed = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // first read, CompAck held
+    pipe_on = 1'b1;
+    send_read(Core, Txn, first_line);
+    wait_passes(first_line, 1, 40, found);
+    if (!found) fail("the read of line A was never issued");
+    repeat (10) @(negedge clk);
+
+    // second read of the same txn, held out of the pipe
+    pipe_on = 1'b0;
+    repeat (2) @(negedge clk);
+    send_read(Core, Txn, second_line);
+    repeat (10) @(negedge clk);
+
+    // core 1 disabled and enabled again, or in the control case the read of
+    // A ended by its own CompAck
+    if (test == "compack_skip_control") begin
+      send_ack(Core, Txn);
+      repeat (39) @(negedge clk);
+    end else begin
+      disabled[1] <= 1'b1;
+      repeat (20) @(negedge clk);
+      disabled[1] <= 1'b0;
+      repeat (20) @(negedge clk);
+    end
+
+    // the second read makes its pass and gets its one CompAck
+    pipe_on = 1'b1;
+    wait_passes(second_line, 1, 40, found);
+    if (!found) fail("the read of line B was never issued");
+    repeat (10) @(negedge clk);
+    send_ack(Core, Txn);
+    repeat (10) @(negedge clk);
+
+    // core 2's read of line B waits for that CompAck only
+    send_read(Other, txn_id_t'(9), second_line);
+    wait_passes(second_line, 2, 500, found);
+    if (!found)
+      fail({"core 2's read of line B never issued: the CompAck of core 1's read of B was taken ",
+            "for the read of A, which had ended when core 1 was disabled"});
+    repeat (10) @(negedge clk);
+    send_ack(Other, txn_id_t'(9));
+    repeat (40) @(negedge clk);
+    if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
+    $display("TEST PASSED %s", test);
+    $finish;
+  endtask
+
+  // ===========================================================================
   // Cycle loop
   // ===========================================================================
 
@@ -1579,7 +1773,10 @@ module tb_trk_env
   int quiet = 0;
 
   always @(posedge clk) begin
-    if (!started) begin
+    if (directed) begin
+      directed_drive();
+      cyc++;
+    end else if (!started) begin
     end else if (!rst_n) begin
       if (running) model_reset();
       drive_idle();
@@ -1641,6 +1838,10 @@ module tb_trk_env
       wait (1'b0);
     end
     if (!$value$plusargs("test=%s", test)) test = "basic_mix";
+    if (test inside {"compack_skip_disable", "compack_skip_control"}) begin
+      compack_skip_disable();
+      wait (1'b0);
+    end
     set_profile();
     // Share of cycles in which the pipe has an egress line, and a response slot
     void'($value$plusargs("fit_pct=%d", fit_pct));
