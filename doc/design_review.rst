@@ -48,6 +48,38 @@ and the ring drains a record of one or two events in two cycles, which is the
 pass rate. The tracker's candidates are checked again at the table read, and
 the issue and RSP stages each have their own read port.
 
+The later changes to the tracker's issue, the CompAck order of reused
+transaction IDs, the data unit's bank output register and the I/O bridges'
+per-ID issue and completion were reviewed against the interface specification
+(sections 4.3, 5.2 and 8.3) and the changed sections of the microarchitecture
+document (sections 5.1 and 5.2), by working cases through the RTL of
+crw_trk_issue, crw_trk_cand, crw_trk_state, crw_trk_entry, crw_trk_ackw,
+crw_pipe, crw_ram_sp, crw_dat_arr, crw_io_queue, crw_io_wr and crw_io_rd cycle
+by cycle. Two faults were found, both where a requester is snoop-disabled
+(HN-R22 and HN-R23), and HN-R23 was there before the changes. The other cases
+found no fault. Every refusal that the pipe's acknowledge made is still made
+before the offer, for the stored, linked and speculative sources alike. The
+stored candidate is checked against the busy sets in the cycle it is offered,
+the two published busy sets cover P1 to P4 because passes are two cycles
+apart, and the filter set compare stays redundant in every configuration,
+because each has at least as many filter sets as LLC sets. The egress line and
+response slot checks use the pass that the pipe decodes, with the same
+function. A request picked in its link cycle that is then taken by its link
+offer, or that does not become ready, is dropped from the candidate register
+without an offer. A read that moves into a CompAck-wait entry is counted
+exactly once by a newer read of its IDs arriving in the move cycle, and a
+CompAck in the arrival cycle ends the older read and is not counted. Reset
+clears every count. A data array read still reaches the decoder two cycles
+after its access, a write to the same bank in the next cycle cannot change
+the row already at the bank mux, and a correction is still queued from the
+decoded row. In the I/O bridge, two IDs that write one line issue one at a
+time in acceptance order, the beats of a FIXED burst keep beat order against
+an INCR burst of the same line, and a read burst that waits for reorder buffer
+entries cannot deadlock, because the oldest live burst can always start and
+every younger burst that holds entries is fully walked. An entry pushed in the
+cycle that its line's slot frees does not wait on that slot, and reset clears
+every burst, slot and queue entry.
+
 ==========
 1 Findings
 ==========
@@ -231,4 +263,31 @@ yet covered. The table is updated as the tests land.
 |        | address is logged, against the           |          |                                |                                      |
 |        | requirement that no uncorrectable error  |          |                                |                                      |
 |        | leaves the block unpoisoned.             |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R22 | Core 1's read of line A has made its     | low      | An entry or CompAck-wait entry | Unit trk compack_skip_disable (known |
+|        | pass and waits for its CompAck. Core 1   |          | of a disabled requester clears | issue). Unit trk                     |
+|        | reuses the txn for a read of line B,     |          | its count of older reads,      | compack_skip_control runs the same   |
+|        | which counts the read of A, and B has    |          | because the disable ends every | case with the read of A ended by its |
+|        | not made its pass. Core 1 is             |          | older read of that requester   | CompAck instead.                     |
+|        | snoop-disabled, which ends the read of A |          | at once (crw_trk_entry,        |                                      |
+|        | without a CompAck, and SNP_DISABLE is    |          | crw_trk_ackw).                 |                                      |
+|        | cleared before B's pass, without a reset |          |                                |                                      |
+|        | of the core. B's pass expects a CompAck. |          |                                |                                      |
+|        | The one CompAck that core 1 sends is     |          |                                |                                      |
+|        | skipped for the read of A, so B's entry  |          |                                |                                      |
+|        | never ends, and every later request of   |          |                                |                                      |
+|        | line B waits behind it in the line CAM.  |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R23 | Core 1's read of line B waits in the     | low      | A tracker whose requester is   | Unit trk, the case of                |
+|        | line queue behind another core's tracker |          | disabled before its pass is    | compack_skip_disable with the core   |
+|        | of B, whose snoop may take up to the     |          | marked so that the pass        | reset (planned).                     |
+|        | 4,608-cycle timeout. Core 1 is           |          | expects no CompAck, and the    |                                      |
+|        | snoop-disabled, is reset, and its        |          | mark stays after the bit is    |                                      |
+|        | SNP_DISABLE bit is cleared before the    |          | cleared.                       |                                      |
+|        | read makes its pass. The pass then       |          |                                |                                      |
+|        | expects a CompAck that the reset core    |          |                                |                                      |
+|        | never sends, so the read and its line    |          |                                |                                      |
+|        | are held for ever. Nothing ends a read   |          |                                |                                      |
+|        | of a disabled core that has not made its |          |                                |                                      |
+|        | pass.                                    |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
