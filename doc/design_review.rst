@@ -51,34 +51,37 @@ the issue and RSP stages each have their own read port.
 The later changes to the tracker's issue, the CompAck order of reused
 transaction IDs, the data unit's bank output register and the I/O bridges'
 per-ID issue and completion were reviewed against the interface specification
-(sections 4.3, 5.2 and 8.3) and the changed sections of the microarchitecture
-document (sections 5.1 and 5.2), by working cases through the RTL of
-crw_trk_issue, crw_trk_cand, crw_trk_state, crw_trk_entry, crw_trk_ackw,
-crw_pipe, crw_ram_sp, crw_dat_arr, crw_io_queue, crw_io_wr and crw_io_rd cycle
-by cycle. Two faults were found, both where a requester is snoop-disabled
-(HN-R22 and HN-R23), and HN-R23 was there before the changes. The other cases
-found no fault. Every refusal that the pipe's acknowledge made is still made
-before the offer, for the stored, linked and speculative sources alike. The
-stored candidate is checked against the busy sets in the cycle it is offered,
-the two published busy sets cover P1 to P4 because passes are two cycles
-apart, and the filter set compare stays redundant in every configuration,
-because each has at least as many filter sets as LLC sets. The egress line and
-response slot checks use the pass that the pipe decodes, with the same
-function. A request picked in its link cycle that is then taken by its link
-offer, or that does not become ready, is dropped from the candidate register
-without an offer. A read that moves into a CompAck-wait entry is counted
-exactly once by a newer read of its IDs arriving in the move cycle, and a
-CompAck in the arrival cycle ends the older read and is not counted. Reset
-clears every count. A data array read still reaches the decoder two cycles
-after its access, a write to the same bank in the next cycle cannot change
-the row already at the bank mux, and a correction is still queued from the
-decoded row. In the I/O bridge, two IDs that write one line issue one at a
-time in acceptance order, the beats of a FIXED burst keep beat order against
-an INCR burst of the same line, and a read burst that waits for reorder buffer
-entries cannot deadlock, because the oldest live burst can always start and
-every younger burst that holds entries is fully walked. An entry pushed in the
-cycle that its line's slot frees does not wait on that slot, and reset clears
-every burst, slot and queue entry.
+(sections 4.3, 5.2 and 8.3) and the tracker and pipeline sections of the
+microarchitecture document (sections 5.1 and 5.2), by working cases through
+the RTL of crw_trk_issue, crw_trk_cand, crw_trk_state, crw_trk_entry,
+crw_trk_ackw, crw_pipe, crw_ram_sp, crw_dat_arr, crw_io_queue, crw_io_wr and
+crw_io_rd cycle by cycle. Two faults were found, both where a requester is
+snoop-disabled (HN-R22 and HN-R23), and HN-R23 was there before the changes.
+The other cases found no fault. Every refusal that the pipe's acknowledge made
+is still made before the offer, for the stored, linked and speculative sources
+alike. The stored candidate is checked against the busy sets in the cycle it
+is offered, the two published busy sets cover P1 to P4 because passes are two
+cycles apart, and the filter set compare stays redundant in every
+configuration, because each has at least as many filter sets as LLC sets. The
+egress line and response slot checks use the pass that the pipe decodes, with
+the same function. A request picked in its link cycle that is then taken by
+its link offer, or that does not become ready, is dropped from the candidate
+register without an offer. A read that moves into a CompAck-wait entry is
+counted exactly once by a newer read of its IDs arriving in the move cycle,
+and a CompAck in the arrival cycle ends the older read and is not counted.
+Reset clears every count. A data array read still reaches the decoder two
+cycles after its access, a write to the same bank in the next cycle cannot
+change the row already at the bank mux, and a correction is still queued from
+the decoded row. In the I/O bridge, two IDs that write one line issue one at a
+time, the second once the first one's slot is freed, the beats of a FIXED
+burst keep beat order against an INCR burst of the same line, and a read burst
+that waits for reorder buffer entries cannot deadlock, because the oldest live
+burst can always start and every younger burst that holds entries is fully
+walked. An entry pushed in the cycle that its line's slot frees does not wait
+on that slot, and reset clears every burst, slot and queue entry. The data
+unit and bridge sections of the microarchitecture document were not read
+against their RTL, and the cause of the known issue abort_replay_fit60 was not
+traced.
 
 ==========
 1 Findings
