@@ -267,14 +267,14 @@ yet covered. The table is updated as the tests land.
 |        | requirement that no uncorrectable error  |          |                                |                                      |
 |        | leaves the block unpoisoned.             |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R22 | Core 1's read of line A has made its     | low      | An entry or CompAck-wait entry | Unit trk compack_skip_disable (known |
-|        | pass and waits for its CompAck. Core 1   |          | of a disabled requester clears | issue). Unit trk                     |
-|        | reuses the txn for a read of line B,     |          | its count of older reads,      | compack_skip_control runs the same   |
-|        | which counts the read of A, and B has    |          | because the disable ends every | case with the read of A ended by its |
-|        | not made its pass. Core 1 is             |          | older read of that requester   | CompAck instead.                     |
-|        | snoop-disabled, which ends the read of A |          | at once (crw_trk_entry,        |                                      |
-|        | without a CompAck, and SNP_DISABLE is    |          | crw_trk_ackw).                 |                                      |
-|        | cleared before B's pass, without a reset |          |                                |                                      |
+| HN-R22 | Core 1's read of line A has made its     | low      | A tracker entry of a disabled  | Unit trk compack_skip_disable, which |
+|        | pass and waits for its CompAck. Core 1   |          | requester clears its count of  | fails without the fix. Unit trk      |
+|        | reuses the txn for a read of line B,     |          | older reads, because the       | compack_skip_control runs the same   |
+|        | which counts the read of A, and B has    |          | disable ends every older read  | case with the read of A ended by its |
+|        | not made its pass. Core 1 is             |          | of that requester at once      | CompAck instead.                     |
+|        | snoop-disabled, which ends the read of A |          | (crw_trk_entry). A CompAck-    |                                      |
+|        | without a CompAck, and SNP_DISABLE is    |          | wait entry of a disabled       |                                      |
+|        | cleared before B's pass, without a reset |          | requester ends at once.        |                                      |
 |        | of the core. B's pass expects a CompAck. |          |                                |                                      |
 |        | The one CompAck that core 1 sends is     |          |                                |                                      |
 |        | skipped for the read of A, so B's entry  |          |                                |                                      |

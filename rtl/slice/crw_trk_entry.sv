@@ -228,7 +228,9 @@ module crw_trk_entry
   assign ack_hit_o = ack_id && !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q &&
       (skip_q == '0);
   assign ack_gone = ack_hit_o || (exp_ack_q && src_dis);
-  assign ack_skip_o = skip_q - ack_skip_t'(ack_id && (skip_q != '0));
+  // Disabling the requester ends every older read of its IDs at once, so the
+  // count is cleared and a later pass waits for its own CompAck only.
+  assign ack_skip_o = src_dis ? '0 : skip_q - ack_skip_t'(ack_id && (skip_q != '0));
 
   // Passed read still owed its CompAck, for the transaction ID reuse check
   assign ack_wait_o = !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q && !ack_gone;

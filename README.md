@@ -168,7 +168,6 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
-- The tracker unit test compack_skip_disable fails: a read that counted an older read of its requester and `txn` keeps that count when the requester is snoop-disabled and the older read ends without its CompAck, so once SNP_DISABLE is cleared without a reset of the core the read's one CompAck is skipped, its entry never ends and a later read of its line is never issued (design review HN-R22).
 - A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared expects a CompAck that the reset core never sends, so the read and its line are held for ever (disabled_read_before_pass, found by reasoning, design review HN-R23).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - flush_one_victim_tracker fails: at CrwCfgSmall, one victim tracker per slice, flush_under_traffic never completes (`make test-small`). Slice 2 stops completing requests about 8,000 cycles into the test, where a_completion_bound fires for a request of core 2 to line 0x3fdb6fe, the flush is not done after 400,000 cycles, and 3 general and 45 writeback Retries of slice 2 are never granted. The cause has not been found. `make test-small` is not part of `make test`.
