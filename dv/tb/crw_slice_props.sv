@@ -103,7 +103,7 @@ module crw_slice_props
   end
 
   for (genvar k = 0; k < NumAck; k++) begin : g_ack
-    assign ack_line[k] = u_trk.u_ackw.line_q[k];
+    assign ack_line[k] = u_trk.u_queue.u_ackw.line_q[k];
   end
 
   for (genvar k = 0; k < NumVic; k++) begin : g_vic
@@ -120,7 +120,7 @@ module crw_slice_props
   assign trk_mnt_alloc = u_trk.mnt_alloc_vec;
   assign trk_acc_valid = u_trk.acc_valid;
   assign trk_acc_idx   = u_trk.acc_idx;
-  assign ack_live      = u_trk.u_ackw.valid_q;
+  assign ack_live      = u_trk.u_queue.u_ackw.valid_q;
 
   // Filter row write, and passes that found a double-bit tag error
   logic                          sf_write;
