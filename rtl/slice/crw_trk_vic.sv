@@ -205,12 +205,12 @@ module crw_trk_vic
 
   // Victim trackers issue ahead of the others, so that a pass that aborted
   // for lack of a victim tracker cannot take the slot of the victim it waits for.
-  // Walk, set/way and scrub passes hold back no request, so they take turns
-  // with the requests instead.
+  // Walk, set/way and scrub passes take turns with the requests, except while no
+  // victim tracker is free, because those aborting requests would then starve them.
   always_comb begin
     vic_first_o = '0;
     for (int k = 0; k < NumVic; k++) begin
-      vic_first_o[VicBase+k] = line_kind(vic_kind_q[k]);
+      vic_first_o[VicBase+k] = line_kind(vic_kind_q[k]) || !vic_free_o;
     end
   end
 
