@@ -1082,8 +1082,8 @@ Range lines and flush victims are placed in the line order like filter
 victims (section 5.1), except that a WriteBack or EvictClean that has sent
 DBID counts as passed, so the command waits for its data. The other kinds
 act on a set or way and take no place in a line order. They hold back no
-request, so they take turns with the requests at issue instead of going
-ahead of them as the other victim trackers do. A set/way pass that finds its
+request, so while a victim tracker is free they take turns with the requests
+at issue instead of going ahead of them as the other victim trackers do. A set/way pass that finds its
 way locked aborts and is replayed.
 
 The maintenance decisions are made by ``crw_mnt_dec`` beside the request
@@ -1116,6 +1116,17 @@ tracker takes the entry itself and becomes its flush victim, and once that
 victim has completed it returns to the walk of the same set. The walk
 therefore never waits for a second tracker, which a build with a
 one-tracker victim pool (``CrwCfgSmall``) does not have.
+
+Walk, set/way and scrub trackers take turns with the requests at issue only
+while a victim tracker is free. When none is free, every victim tracker goes
+ahead of the requests, as a line victim does. Without this, a one-tracker pool
+can hold the walk tracker back for good. The requests that need a filter
+victim abort in P4 and are ready again within five cycles, and a request of
+another set wins the round robin each time the set interlock keeps the walk
+tracker out. The walk then never passes, and neither the victim tracker nor
+the general trackers are freed (HN-R22). A maintenance pass that goes first in
+this way takes at most one issue slot in five, because it offers its next
+pass only after the result of the last.
 
 The command times measured on the full build are given in the following
 table, from MNT_CMD to DONE as seen by the polling test. They were taken by

@@ -232,3 +232,16 @@ yet covered. The table is updated as the tests land.
 |        | requirement that no uncorrectable error  |          |                                |                                      |
 |        | leaves the block unpoisoned.             |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R22 | At CrwCfgSmall a flush reaches its LLC   | high     | While no victim tracker is     | Top-level flush_one_victim_walk      |
+|        | walk, and the walk tracker holds the     |          | free, every victim tracker,    | (flush_under_traffic at seed 604)    |
+|        | slice's only victim tracker. General     |          | walk and set/way kinds         | in the small list of                 |
+|        | trackers 0 and 2 need filter victims, so |          | included, goes ahead of the    | make test-small.                     |
+|        | their passes abort in P4 and are ready   |          | requests at issue.             |                                      |
+|        | again at once. Tracker 2 and the walk    |          |                                |                                      |
+|        | tracker are in LLC set 0. Each time the  |          |                                |                                      |
+|        | set interlock frees set 0, the round     |          |                                |                                      |
+|        | robin picks tracker 2 first, and then    |          |                                |                                      |
+|        | tracker 0 of set 9 while set 0 is busy.  |          |                                |                                      |
+|        | The walk never passes, no tracker frees, |          |                                |                                      |
+|        | and every later request is retried.      |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -1688,6 +1688,11 @@ is the one in memory. A set/way command acts on the line that the way holds
 when its pass runs and does not touch the filter or the cores. Ways that are
 locked when the walk reaches them are retried later in the same walk.
 
+Every command completes under any request traffic and with any number of
+victim trackers, one included. While no victim tracker is free, a maintenance
+pass must be issued ahead of the requests that wait for a victim tracker,
+because those requests can complete only after it (HN-R22).
+
 ======================
 10 Where requests meet
 ======================
