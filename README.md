@@ -99,7 +99,7 @@ below the table say which tree each was measured on.
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
 | Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | 21 top-level tests run, all passed (flush_under_traffic after the last fix of the property module, the other 20 on the module before it); longest wait for a completion 1,734 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset; the other 121 tests were not run | `make test` model, run by `dv/run_tests.py --no-build --only` |
-| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic never completes (slice 2 stops about cycle 8,000); mnt_flush_traffic, mnt_flush_atomic and random_shared pass | `make test-small` |
+| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset | `make test-small` |
 | One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 52 of 52 killed (rows 1 to 43 and 49 to 57), none waived, 3,843 s on two jobs, of which 1,938 s waited for a top-level build slot; the tracker rows 25, 37 to 40, 44 and 45 killed on the split tracker (119 s) and the bridge rows 3, 9, 16, 21 and 46 to 48 on the rewritten bridge (445 s), each in a run of its own rows | `make mutants`, `python3 dv/mutants/run_mutants.py --only <rows>` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
@@ -165,5 +165,5 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
-- flush_one_victim_tracker fails: at CrwCfgSmall, one victim tracker per slice, flush_under_traffic never completes (`make test-small`). Slice 2 stops completing requests about 8,000 cycles into the test, where a_completion_bound fires for a request of core 2 to line 0x3fdb6fe, the flush is not done after 400,000 cycles, and 3 general and 45 writeback Retries of slice 2 are never granted. The cause has not been found. `make test-small` is not part of `make test`.
+- random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
