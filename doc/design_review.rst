@@ -57,6 +57,8 @@ the RTL of crw_trk_issue, crw_trk_cand, crw_trk_state, crw_trk_entry,
 crw_trk_ackw, crw_pipe, crw_ram_sp, crw_dat_arr, crw_io_queue, crw_io_wr and
 crw_io_rd cycle by cycle. Two faults were found, both where a requester is
 snoop-disabled (HN-R22 and HN-R23), and HN-R23 was there before the changes.
+A hang of a flush with one victim tracker per slice, which a top-level test
+at the small configuration found, is HN-R24.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -293,4 +295,17 @@ yet covered. The table is updated as the tests land.
 |        | are held for ever. Nothing ends a read   |          |                                |                                      |
 |        | of a disabled core that has not made its |          |                                |                                      |
 |        | pass.                                    |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R24 | At CrwCfgSmall a flush reaches its LLC   | high     | While no victim tracker is     | Top-level flush_one_victim_walk      |
+|        | walk, and the walk tracker holds the     |          | free, every victim tracker,    | (flush_under_traffic at seed 604)    |
+|        | slice's only victim tracker. General     |          | walk and set/way kinds         | in the small list of                 |
+|        | trackers 0 and 2 need filter victims, so |          | included, goes ahead of the    | make test-small.                     |
+|        | their passes abort in P4 and are ready   |          | requests at issue.             |                                      |
+|        | again at once. Tracker 2 and the walk    |          |                                |                                      |
+|        | tracker are in LLC set 0. Each time the  |          |                                |                                      |
+|        | set interlock frees set 0, the round     |          |                                |                                      |
+|        | robin picks tracker 2 first, and then    |          |                                |                                      |
+|        | tracker 0 of set 9 while set 0 is busy.  |          |                                |                                      |
+|        | The walk never passes, no tracker frees, |          |                                |                                      |
+|        | and every later request is retried.      |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
