@@ -153,7 +153,9 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The tracker unit test abort_replay_fit60 fails: with the egress line and the response slot each refused in 40% of cycles on top of the profile's 60% acknowledge and busy-set injection, a stored request stays ready past the testbench's 2,000-cycle limit. The cause has not been traced, and nothing in the tracker bounds the wait of a ready entry.
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
 - `make pnr PNR_UNIT=tag` has not finished. Its run on this tree passed global route with +698 ps setup slack at WC and was stopped in detailed route, at 60% of the first iteration with 5,027 open violations, to free the machine. The previous run was stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
-- No top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X.
+- No netlist of the whole block has been made at a small configuration, so there is no `make gate-test`, no top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X. Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
+- The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
+- Two unit tests fail as listed in their units' lists: basic_mix (dv/unit/trk), whose profile sees about 10 speculative passes where it needs 50, because its atomics and WriteUniques keep a stored entry ready in nearly every issue cycle, and hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
