@@ -115,7 +115,7 @@ below the table say which tree each was measured on.
 | Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before its register files), 26 fakeregfile_32x46, the same after they moved to crw_ram_1r1w | `make synth PNR_UNIT=dat_mbuf` |
 | One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 359,018 cells (tracker 97,075, data unit 66,782, snoop engine 40,358, filter 34,391, tag 30,035, pipe 28,916, memory master 37,979, merge buffer 19,715) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -661.0 ps as written with 1,121 failing endpoints, -44.0 ps with 48 after floorplan-stage sizing, on the path from the egress free count through the pipe's acknowledge and the merge buffer into the tracker entries' state; measured before the tracker, data unit and bridge changes of the tables above (410,054 cells and -943 ps before the line storage changes) The issue handshake between the tracker and the pipe, on that path, was restructured after the run and is timed in the check of `make synth PNR_UNIT=trk_pipe`. | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
-| Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: after global route +698 ps setup slack at WC, 37,864 cells and 4 macros; detailed route was stopped at 60% of its first iteration with 5,027 open violations after 37 minutes and 13.8 GB, to free the machine | `make pnr PNR_UNIT=tag` |
+| Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
@@ -152,7 +152,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The tracker-with-pipe check (`make synth PNR_UNIT=trk_pipe`) meets 2,500 ps after sizing by only +10.4 ps, on the path from a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state (-214.5 ps as written, 17 levels). That path is not part of the issue handshake and has not been restructured.
 - The tracker unit test abort_replay_fit60 fails: with the egress line and the response slot each refused in 40% of cycles on top of the profile's 60% acknowledge and busy-set injection, a stored request stays ready past the testbench's 2,000-cycle limit. The cause has not been traced, and nothing in the tracker bounds the wait of a ready entry.
 - The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
-- `make pnr PNR_UNIT=tag` has not finished. Its run on this tree passed global route with +698 ps setup slack at WC and was stopped in detailed route, at 60% of the first iteration with 5,027 open violations, to free the machine. The previous run was stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
+- `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - No netlist of the whole block has been made at a small configuration, so there is no `make gate-test`, no top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X. Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
 - The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
 - Two unit tests fail as listed in their units' lists: basic_mix (dv/unit/trk), whose profile sees about 10 speculative passes where it needs 50, because its atomics and WriteUniques keep a stored entry ready in nearly every issue cycle, and hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
