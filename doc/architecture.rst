@@ -1997,50 +1997,46 @@ model.
 8.6 Tag unit layout
 -------------------
 
-``make pnr PNR_UNIT=tag`` was started once on this tree, with ``NUM_CORES=2``
-on the shared project machine. Detailed route was stopped after 29 minutes,
-at 40% of its first pass with 2,405 violations still open, because it held
-12.2 GB of the machine's 23 GB while other builds were waiting for memory. The
-sign-off checks of section 8.5 have therefore not run, and the unit is not
-closed. The global-route database is kept, so a new ``make pnr`` on the same
-build folder and sources starts again at detailed route. The figures reached
-are given in the following table, taken from the flow's own stage reports,
-which time the design with parasitics estimated from placement or global route
-rather than extracted.
+``make pnr PNR_UNIT=tag`` has been run three times, and detailed route has
+been stopped each time before its end, so the sign-off checks of section 8.5
+have not run and the unit is not closed. The last run was made on the tree
+before the tracker and data unit splits, which leave the tag unit unchanged,
+with ``NUM_CORES=4`` on the shared project machine. Its power grid stage first
+failed with PDN-0179, because the tag unit's 17 register files of its error
+ring left channels of about 2 um between macro halos of 2 um. It passed once
+the halo was widened to 6 um (section 8.5). Detailed route was stopped after
+45 minutes at 70% of its first iteration with 3,701 violations open, because
+it held 14.0 GB while the other checks of the tree were waiting for memory.
+The figures reached are given in the following table, taken from the flow's
+own stage reports, which time the design with parasitics estimated from
+placement or global route rather than extracted.
 
 =======================================  ======================================
 Figure                                   Value
 =======================================  ======================================
-Cells after synthesis                    37,444, of which 15,398 in the error
-                                         queue FIFO
-Macros                                   4 fakeram7_256x256
-Die area                                 42,643 um2, 40% of the core in cells
-                                         and macros
-Cells after global route                 42,782, with 1,420 hold buffers
-Setup WNS after global route             +757 ps
-Hold WNS after global route              -7.3 ps at BC, 11 endpoints
-Synthesis to global route                1 h 4 min
-Peak memory through global route         1.5 GB
-Memory in detailed route when stopped    12.2 GB
+Cells after synthesis                    29,943
+Macros                                   4 fakeram7_256x256 and 17
+                                         fakeregfile_32x46
+Setup WNS after global route             +708 ps at WC
+Setup and hold violations after global   none
+route
+Global route                             12 min
+Memory in detailed route when stopped    14.0 GB
 =======================================  ======================================
 
-The tag unit synthesizes to 37,444 cells on its own, against the 24,482 of the
-slice run in section 8.4, which was made on an older tree. It is under the
-40,000-cell limit of one run.
+The first run, on an older tree with 37,444 cells and 4 macros, reached
++757 ps of setup slack after global route and was stopped at 40% of its first
+detailed-route pass. Its worst hold path ran from a P4 register into
+``wd_in`` of the tag RAM. The macros' clock pins sit on a leaf net with a
+550 ps slew at BC, so their clock arrives about 170 ps after that of the
+flops, and the 50 ps hold time of the macro model adds to it. The hold repair
+in global route met hold with the estimated parasitics.
 
 On the tree of the data unit split, ``make synth PNR_UNIT=tag`` gives 29,913
 cells, 8,668 of them in the error queue, with 4 fakeram7_256x256 and 17
 fakeregfile_32x46. The unit meets 2,500 ps at WC before placement with
 921.8 ps to spare, on a path inside the error queue from its read pipeline to
 its row count.
-
-The worst hold path runs from a P4 register into ``wd_in`` of the tag RAM,
-and every endpoint that the hold repair listed was a RAM write-data pin. The
-macros' clock pins sit on a leaf net with a 550 ps slew at BC, so
-their clock arrives about 170 ps after that of the flops, and the 50 ps hold
-time of the macro model adds to it. The repair in global route met hold with
-the estimated parasitics, and the figure above is the one after the repair's
-incremental reroute.
 
 8.7 Data unit synthesis
 -----------------------
