@@ -87,20 +87,20 @@ below the table say which tree each was measured on.
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
 | 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.822 lines per cycle with 8-beat core DAT buffers, 3.732 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 lines per cycle, at least 1,500 lines in the 3,000-cycle window, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
-| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 306 tag, 163 data and 60 filter flips, 1.6561 against 1.6577 lines per cycle (99.9%) | `make test` (error_injection_target, error_injection_clean) |
+| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 307 tag, 192 data and 60 filter flips, 1.6609 against 1.6581 lines per cycle for the clean run (100.2%) | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
-| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,707 cycles from the MNT_CMD write to irq_o, measured again with the slice properties bound | `make test` (flush_under_traffic) |
+| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,913 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | the eight cover_* tests pass when run on their own; 142 run; every test passed but perf_miss_stream, the listed io_many_ids_slow_memory and perf_atomic_stream, and three tests that failed through their own faults (mem_read_error_poison, linebuf_mem_read_errors, linebuf_ingress_errors), which then passed in their fixed form. io_many_ids_slow_memory then passed on the reworked bridge with 243 write bursts complete, in a run of the 22 top-level tests that drive the I/O ports, all of which passed | `make test` |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.7% of 4,742 lines and 98.4% of 1,748 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over 146 top-level and 131 unit tests) |
-| Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over 146 top-level and 131 unit tests) |
-| Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25 (1,036 s on one job at a load average of 20, of which the slice task took 506 s) | `make formal` |
+| Top-level tests | every test passes or is listed | 151 run with the slice properties bound: 149 passed, and perf_atomic_stream and random_shared_mem_latency failed, both listed in the known issues (random_shared_mem_latency was listed after the run) | `make test` |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of lines and 98.4% of branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 149 top-level and 135 unit tests that passed) |
+| Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over the same tests) |
+| Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25; the slice task took 1,404 s beside the rest of `.ci/run` on a loaded machine | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 37 (1,057 s at a load average of 20); depth 35 in `make formal` (506 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
 | Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | 21 top-level tests run, all passed (flush_under_traffic after the last fix of the property module, the other 20 on the module before it); longest wait for a completion 1,734 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset; the other 121 tests were not run | `make test` model, run by `dv/run_tests.py --no-build --only` |
 | Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset | `make test-small` |
-| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 52 of 52 killed (rows 1 to 43 and 49 to 57), none waived, 3,843 s on two jobs, of which 1,938 s waited for a top-level build slot; the tracker rows 25, 37 to 40, 44 and 45 killed on the split tracker (119 s) and the bridge rows 3, 9, 16, 21 and 46 to 48 on the rewritten bridge (445 s), each in a run of its own rows | `make mutants`, `python3 dv/mutants/run_mutants.py --only <rows>` |
+| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run` | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,163.6 ps, 34,791 cells (disabled_i through entry 0 to dbid_req_o) | `make synth PNR_UNIT=trk_state` |
@@ -113,34 +113,28 @@ below the table say which tree each was measured on.
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,226 cells (37,451 on the tree of its register-file change, 50,115 before it), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
 | Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before its register files), 26 fakeregfile_32x46, the same after they moved to crw_ram_1r1w | `make synth PNR_UNIT=dat_mbuf` |
-| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 359,018 cells (tracker 97,075, data unit 66,782, snoop engine 40,358, filter 34,391, tag 30,035, pipe 28,916, memory master 37,979, merge buffer 19,715) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -661.0 ps as written with 1,121 failing endpoints, -44.0 ps with 48 after floorplan-stage sizing, on the path from the egress free count through the pipe's acknowledge and the merge buffer into the tracker entries' state; measured before the tracker, data unit and bridge changes of the tables above (410,054 cells and -943 ps before the line storage changes) The issue handshake between the tracker and the pipe, on that path, was restructured after the run and is timed in the check of `make synth PNR_UNIT=trk_pipe`. | `make synth SYNTH_TOP=layout` |
+| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 345,479 cells (tracker 101,032, data unit 50,086, snoop engine 40,150, filter 34,044, tag 30,065, pipe 28,644, memory master 37,994, merge buffer 19,719) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -339.6 ps as written with 916 failing endpoints, and about -50 ps when gate sizing was last read, on the path from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, an entry's completion and the line CAM into another entry's state (359,018 cells and -661.0 ps as written, -44.0 ps after sizing, before the tracker, data unit and issue handshake changes) | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
-The top-level figures come from `make test` with coverage on the integrated
-tree before its last three test fixes, on a machine loaded about 20 deep. The
-hit latency, dirty forward, hit throughput and miss streaming rows and the
-tracker synthesis row were measured again on the tree of the issue candidate
-and CompAck changes, the top-level ones without coverage through
-`dv/run_tests.py --only`. The
-unit tests and the coverage figures come from an earlier run of the same
-kind, a few test and RTL commits older (unit tests 3,242 s wall, top-level
-tests 1,931 s wall, in which both error-injection runs reached the runner's
-1,200 s limit under a heavier load). The
-coverage figures are a merge by dv/run_coverage.py of a later run of the same
-kind (unit tests 5,356 s wall), taken when it had finished its unit tests and
-141 of its 142 top-level tests, with the eight cover_* tests run on their own,
-as section 2.2 of the Crewel-HN Verification document states. The lint, elaboration, proof and mutant figures were measured on
-the integrated tree. The unit synthesis figures of the data unit's two parts,
-the memory master, the merge buffer, the filter and the tag unit were
-measured on the tree of the data unit split. The others were each measured on the tree of their
-own unit's change, before the units were merged, and the slice has not been
-synthesized whole since. `.ci/run` has not been run on the final
-tree. The protocol and pipeline model figures are from the models' last runs,
-which were not repeated.
+The test, coverage, proof and mutant figures come from one `.ci/run` on a
+clean clone of the integrated tree with an empty HOME, which took 2,987 s on
+eight cores while two synthesis runs and a layout run shared the machine (unit
+tests 2,806 s wall, top-level tests 1,213 s wall after a 28-minute build).
+random_shared_mem_latency failed in that run through an assertion of the slice
+properties and was then listed, so `make coverage` did not start there. The
+coverage figures are dv/run_coverage.py run on that run's build with the test
+counted as a listed failure. The unit synthesis rows were each measured on the
+tree of their own unit's change, and the rows that say so were measured before
+a later change of their unit. The layout slice was synthesized twice, once
+before the tracker, data unit and issue handshake changes and once on the
+integrated tree, whose gate sizing had not finished when these figures were
+read. The full-size synthesis had not finished either. The protocol and
+pipeline model figures are from the models' last runs, which were not
+repeated.
 
 ## Known issues
 
@@ -148,10 +142,11 @@ Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
-- The slice at layout sizes is over its budget and misses the clock in synthesis (`make synth SYNTH_TOP=layout`, run before the tracker, data unit and bridge changes): 359,018 cells against at most 250,000, and -44.0 ps at WC with 48 failing endpoints after floorplan-stage gate sizing (-661.0 ps as written), on paths into the tracker entries' state through the pipe's acknowledge. That acknowledge no longer depends on the offer, and the tracker-with-pipe check meets 2,500 ps, but the whole slice has not been synthesized again. The tracker (97,075 cells), the data unit (66,782) and the snoop engine (40,358) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
+- The slice at layout sizes is over its budget and misses the clock in synthesis (`make synth SYNTH_TOP=layout`): 345,479 cells against at most 250,000, and -339.6 ps at WC with 916 failing endpoints as written, about -50 ps when gate sizing was last read. The failing paths run from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, and through an entry's completion and the line CAM into another entry's state, so the pass result needs a register stage before the tracker. The issue handshake that failed before no longer crosses the pipe. The tracker (101,032 cells), the data unit (50,086) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
 - The tracker-with-pipe check (`make synth PNR_UNIT=trk_pipe`) meets 2,500 ps after sizing by only +10.4 ps, on the path from a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state (-214.5 ps as written, 17 levels). That path is not part of the issue handshake and has not been restructured.
 - The tracker unit test abort_replay_fit60 fails: with the egress line and the response slot each refused in 40% of cycles on top of the profile's 60% acknowledge and busy-set injection, a stored request stays ready past the testbench's 2,000-cycle limit. The cause has not been traced, and nothing in the tracker bounds the wait of a ready entry.
-- The full-size synthesis of crw_hn was not run on this tree. Its one earlier run mapped 261 modules in ABC in 3 h 16 min and was stopped in the crossbar's retry managers, so there is no full-size cell count or slack, and the crossbar has never been timed at full size.
+- The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
+- `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - No netlist of the whole block has been made at a small configuration, so there is no `make gate-test`, no top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X. Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
 - The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
@@ -172,5 +167,6 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
 - A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared expects a CompAck that the reset core never sends, so the read and its line are held for ever (disabled_read_before_pass, found by reasoning, design review HN-R23).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
+- random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
