@@ -162,21 +162,19 @@ its result and coverage file from the last of them.
 2.2 Results
 ===========
 
-The figures of the following table were merged by ``dv/run_coverage.py`` from
-one ``make test`` with coverage on the tree before the ``cover_*`` tests, and
-the eight ``cover_*`` tests run on their own on this tree
-(``dv/run_tests.py --coverage --only``). That run of ``make test`` had
-finished its unit tests and 141 of its 142 top-level tests when the merge was
-made, so the merge was given a test list without the one still running
-(flush_under_traffic). It holds 146 top-level and 131 unit tests that passed,
-and leaves out the five listed failures. ``make coverage`` itself has not been
-run to its end on this tree.
+The figures of the following table come from one ``.ci/run`` on a clean clone
+of the integrated tree. In that run random_shared_mem_latency failed through
+an assertion of the slice properties and was listed afterwards, so
+``make coverage`` did not start. ``dv/run_coverage.py`` was then run on that
+run's build, with the test counted as a listed failure, which is how the test
+runner records a listed test that fails. It holds the 149 top-level and 135
+unit tests that passed and leaves out the listed failures.
 
 ===================  ==========  =========  ========
 Figure               Counted     Hit        Share
 ===================  ==========  =========  ========
-RTL lines            4,742       4,682      98.7%
-RTL branches         1,748       1,720      98.4%
+RTL lines            4,826       4,771      98.9%
+RTL branches         1,762       1,733      98.4%
 Cover bins           484         484        100.0%
 ===================  ==========  =========  ========
 
@@ -920,7 +918,10 @@ Every RTL file of the block now belongs to a unit whose testbench builds it.
 4.3 Results
 ===========
 
-``make mutants`` was run on the tree that added rows 49 to 57, before the
+``make mutants`` in ``.ci/run`` on the integrated tree ran all 57 rows, and
+every named test passed with no fault selected and every mutant was killed,
+none proved or waived, in 2,469 s of wall-clock time beside the other checks.
+Before that, ``make mutants`` was run on the tree that added rows 49 to 57, before the
 tracker split, the data unit split and the bridge rewrite were merged, with
 two jobs on the shared machine and the top-level build held to the machine's
 limit of top-level builds through ``CRW_TOP_WRAPPER``. Every named test passed

@@ -92,7 +92,7 @@ below the table say which tree each was measured on.
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,913 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
 | Top-level tests | every test passes or is listed | 151 run with the slice properties bound: 149 passed, and perf_atomic_stream and random_shared_mem_latency failed, both listed in the known issues (random_shared_mem_latency was listed after the run) | `make test` |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of lines and 98.4% of branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 149 top-level and 135 unit tests that passed) |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of 4,826 lines and 98.4% of 1,762 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 149 top-level and 135 unit tests that passed) |
 | Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over the same tests) |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25; the slice task took 1,404 s beside the rest of `.ci/run` on a loaded machine | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 37 (1,057 s at a load average of 20); depth 35 in `make formal` (506 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
