@@ -113,7 +113,7 @@ below the table say which tree each was measured on.
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,226 cells (37,451 on the tree of its register-file change, 50,115 before it), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
 | Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before its register files), 26 fakeregfile_32x46, the same after they moved to crw_ram_1r1w | `make synth PNR_UNIT=dat_mbuf` |
-| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 345,479 cells (tracker 101,032, data unit 50,086, snoop engine 40,150, filter 34,044, tag 30,065, pipe 28,644, memory master 37,994, merge buffer 19,719) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -339.6 ps as written with 916 failing endpoints, and about -50 ps when gate sizing was last read, on the path from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, an entry's completion and the line CAM into another entry's state (359,018 cells and -661.0 ps as written, -44.0 ps after sizing, before the tracker, data unit and issue handshake changes) | `make synth SYNTH_TOP=layout` |
+| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 345,479 cells (tracker 101,032, data unit 50,086, snoop engine 40,150, filter 34,044, tag 30,065, pipe 28,644, memory master 37,994, merge buffer 19,719) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -339.6 ps as written with 916 failing endpoints, -25.0 ps with 3 after floorplan-stage sizing, on the path from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, an entry's completion and the line CAM into another entry's state (359,018 cells and -661.0 ps as written, -44.0 ps after sizing, before the tracker, data unit and issue handshake changes) | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
@@ -131,8 +131,8 @@ counted as a listed failure. The unit synthesis rows were each measured on the
 tree of their own unit's change, and the rows that say so were measured before
 a later change of their unit. The layout slice was synthesized twice, once
 before the tracker, data unit and issue handshake changes and once on the
-integrated tree, whose gate sizing had not finished when these figures were
-read. The full-size synthesis had not finished either. The protocol and
+integrated tree (92 minutes for `make synth SYNTH_TOP=layout` beside the
+other runs). The full-size synthesis had not finished. The protocol and
 pipeline model figures are from the models' last runs, which were not
 repeated.
 
@@ -142,7 +142,7 @@ Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
-- The slice at layout sizes is over its budget and misses the clock in synthesis (`make synth SYNTH_TOP=layout`): 345,479 cells against at most 250,000, and -339.6 ps at WC with 916 failing endpoints as written, about -50 ps when gate sizing was last read. The failing paths run from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, and through an entry's completion and the line CAM into another entry's state, so the pass result needs a register stage before the tracker. The issue handshake that failed before no longer crosses the pipe. The tracker (101,032 cells), the data unit (50,086) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
+- The slice at layout sizes is over its budget and misses the clock in synthesis (`make synth SYNTH_TOP=layout`): 345,479 cells against at most 250,000, and -339.6 ps at WC with 916 failing endpoints as written, -25.0 ps with 3 failing endpoints after floorplan-stage gate sizing. The failing paths run from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, and through an entry's completion and the line CAM into another entry's state, so the pass result needs a register stage before the tracker. The issue handshake that failed before no longer crosses the pipe. The tracker (101,032 cells), the data unit (50,086) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
 - The tracker-with-pipe check (`make synth PNR_UNIT=trk_pipe`) meets 2,500 ps after sizing by only +10.4 ps, on the path from a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state (-214.5 ps as written, 17 levels). That path is not part of the issue handshake and has not been restructured.
 - The tracker unit test abort_replay_fit60 fails: with the egress line and the response slot each refused in 40% of cycles on top of the profile's 60% acknowledge and busy-set injection, a stored request stays ready past the testbench's 2,000-cycle limit. The cause has not been traced, and nothing in the tracker bounds the wait of a ready entry.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
