@@ -1751,6 +1751,15 @@ popcount and minimum gets P3 and P4.
 8.4 Layout partition
 --------------------
 
+On the integrated tree one slice at layout sizes synthesizes to 345,479
+cells and 185 macros (``make synth SYNTH_TOP=layout``). It misses 2,500 ps at
+WC by 339.6 ps as written and by 25.0 ps at 3 endpoints after floorplan-stage
+gate sizing, on the path from the egress free count through the pipe, its
+deferred-write queue and the merge buffer to a pass result, and through an
+entry's completion and the line CAM into another entry's state. The pass
+result needs a register stage before the tracker to close it. The figures
+below come from earlier runs.
+
 One slice at layout sizes synthesizes to 346,956 cells and 95 macros with the
 flow's stock memory limit (``make synth SYNTH_TOP=layout``). The run was made
 on the tree of the egress FIFO change, before the arbiter and credit-return
