@@ -105,7 +105,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # =============================================================================
 
-export CORE_UTILIZATION  = 40
+# A tracker unit takes the line address of every entry as a port, so its pins
+# need a longer die edge than its cells. Those units are floorplanned at a lower
+# utilization, and pins are placed on M6 and M7 as well as M4 and M5.
+CRW_UTILIZATION_trk_queue = 25
+
+export CORE_UTILIZATION  = $(or $(CRW_UTILIZATION_$(PNR_UNIT)),40)
+export IO_PLACER_H       = M4 M6
+export IO_PLACER_V       = M5 M7
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
