@@ -109,6 +109,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # need a longer die edge than its cells. Those units are floorplanned at a lower
 # utilization, and pins are placed on M6 and M7 as well as M4 and M5.
 CRW_UTILIZATION_trk_queue = 25
+CRW_UTILIZATION_trk_state = 30
+CRW_UTILIZATION_trk_issue = 30
 
 export CORE_UTILIZATION  = $(or $(CRW_UTILIZATION_$(PNR_UNIT)),40)
 export IO_PLACER_H       = M4 M6
