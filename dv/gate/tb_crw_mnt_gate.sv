@@ -338,7 +338,7 @@ module tb_crw_mnt_gate;
   endtask
 
   // Wait for a flag, counting a miss as an error
-  task automatic expect_flag(input [8*24-1:0] name, input integer which);
+  task automatic expect_flag(input [8*32-1:0] name, input integer which);
     integer wait_cycle;
     reg     seen;
     begin
