@@ -218,6 +218,12 @@ module tb_crw_mnt_gate;
     err_valid_o
   };
 
+  // Element 0 of an unpacked port array is the most significant slice of
+  // its flat netlist vector
+  function automatic integer slot(input integer index, input integer count);
+    slot = count - 1 - index;
+  endfunction
+
   // Fields read only with their valids
   reg [Channels*(CodeWidth+ErrorWidth)-1:0] lane_fields;
   integer lane;
@@ -226,10 +232,13 @@ module tb_crw_mnt_gate;
     lane_fields = '0;
     for (lane = 0; lane < Channels; lane = lane + 1) begin
       if (prot_valid_o[lane] !== 1'b0)
-        lane_fields[lane*CodeWidth+:CodeWidth] = prot_code_o[lane*CodeWidth+:CodeWidth];
+        lane_fields[lane*CodeWidth+:CodeWidth] = prot_code_o[slot(
+          lane, Channels
+        )*CodeWidth+:CodeWidth];
       if (err_valid_o[lane] !== 1'b0)
-        lane_fields[Channels*CodeWidth+lane*ErrorWidth+:ErrorWidth] =
-            err_o[lane*ErrorWidth+:ErrorWidth];
+        lane_fields[Channels*CodeWidth+lane*ErrorWidth+:ErrorWidth] = err_o[slot(
+          lane, Channels
+        )*ErrorWidth+:ErrorWidth];
     end
   end
 
