@@ -1965,6 +1965,12 @@ trk_state  crw_trk_state_layout   the 48 tracker entries
 trk_vic    crw_trk_vic_layout     the victim pool and maintenance intake
 trk_issue  crw_trk_issue_layout   the tracker's request table, issue and
                                   responses
+snp        crw_snp_layout         crw_snp, its send queue, answer collection
+                                  per tracker and timeout
+mnt        crw_mnt_layout         crw_mnt with the slice's link ingress and
+                                  egress and its protocol error lanes
+                                  (crw_slice_ingress, crw_slice_egress,
+                                  crw_snp_prot)
 trk        crw_trk_layout         the whole tracker, a synthesis check of the
                                   paths between its units, never laid out
 io         crw_io_layout          one I/O bridge with its line queues,
@@ -1974,9 +1980,16 @@ trk_pipe   crw_trk_pipe_layout    the tracker with the pipe, a synthesis
                                   laid out
 =========  =====================  ========================================
 
-Only the tag unit has a gate-level testbench, so ``make pnr`` of any other
-unit fails at the reset-from-X step. The pipe's ports add up to 5,738 bits,
-against 386 for the tag unit, and the flow has not been run on it, so whether the pins fit the edge
+The layout units from tag to mnt hold every module that ``crw_slice``,
+``crw_trk`` and ``crw_dat`` instantiate. What stays outside them is the
+logic of ``crw_slice`` and ``crw_trk`` themselves, which is placed in the
+block's top: the slice's two-stage hold of the timeout's disable set, its
+selection of the protocol error codes and its output packing, and the
+tracker's decoders between its four units. ``crw_dat`` holds no logic of its
+own. Every layout unit has a gate-level testbench (Crewel-HN Verification,
+section 5.1). The synthesis checks trk and trk_pipe and the I/O bridge
+wrapper io have none. The pipe's ports add up to 5,738 bits, against 386 for
+the tag unit, and the flow has not been run on it, so whether the pins fit the edge
 of a die at the config's utilization is not known.
 
 After the flow, ``syn/pnr_check.tcl`` loads the final database with the

@@ -1086,40 +1086,158 @@ a line with a request (row 39), which ``victim_fields`` now covers.
 5.1 Reset from X
 ================
 
-``make gate-x PNR_UNIT=tag`` simulates the synthesized netlist of the layout
-tag unit (``crw_tag_layout``, results folder of ``make pnr``) in Icarus
-Verilog with the ASAP7 RVT cell models of the platform. No flop or RAM word is
-initialized, so every state starts unknown. The fakeram7 macros use the model
-in ``dv/gate``, which writes plainly where the platform model ORs the new data
-into the old word, and which drives unknown read data in every cycle without
-``ce_in``. The testbench ``tb_crw_tag_gate`` runs the sequence of the
-following table, with inputs changed on the falling clock edge.
+``make gate-x PNR_UNIT=<unit>`` simulates the synthesized netlist of one
+layout unit (``1_2_yosys.v`` in the results folder of ``make synth`` or
+``make pnr`` for that unit, named by ``PNR_BUILD``) in Icarus Verilog with the
+ASAP7 RVT cell models of the platform, and passes only on the testbench's
+PASS line. Every layout unit of Crewel-HN Microarchitecture, section 8.5, has
+its own testbench ``dv/gate/tb_crw_<unit>_gate.sv``. No flop or RAM word is
+initialized, so every state starts unknown. The fakeram7 and fakeregfile
+macros use the models in ``dv/gate``, which write plainly where the platform
+models OR the new data into the old word, and which drive unknown read data
+in every cycle without a read.
 
-======  =======  ===============================================================
-Step    Cycles   Inputs
-======  =======  ===============================================================
-Reset   4        ``rst_n`` low, every valid low, every data input unknown
-Idle    16       ``rst_n`` high, as in reset
-Init    256      ``init_valid_i`` with sets 0 to 255
-Idle    16       as in reset
-Lookup  128      32 lookups, one every four cycles, random line addresses
-Drain   16       as in reset
-======  =======  ===============================================================
+The netlist's ports are flat vectors with the names of the wrapper's ports.
+Element 0 of an unpacked port array is the most significant slice of its
+vector. Icarus Verilog does not read ``crw_pkg``, so each testbench builds
+its flits and records from the field order of the package. Every testbench
+runs the steps of the following table, with inputs changed 0.2 ns after the
+rising clock edge, as flop outputs would change.
 
-The way masks of all partitions are set to every way, and ``lk_mask_i`` is
-held at zero. From the end of the reset step onward, every output except
-``p4_vic_addr_o`` and ``err_o`` (which are read only with their valids) must
-be known on every falling edge. The cache is empty after the init walk, so
-``p3_hit_o``, ``p3_ue_o`` and ``err_valid_o`` must stay low, and the last
-lookup must report a victim (``p4_vic_valid_o``) that holds no line
-(``p4_vic_line_valid_o`` low). The run passes only on its PASS line.
+=========  =======  ============================================================
+Step       Cycles   Inputs
+=========  =======  ============================================================
+Reset      4        ``rst_n`` low, every input unknown, valids included,
+                    except the entry busy bits that the trk_queue and
+                    trk_issue testbenches model, which start at zero
+Idle       16       ``rst_n`` high, every valid and event low, every data
+                    input that is read only with a valid unknown
+Sequence   varies   the unit's own legal sequence of the next table
+Drain      16       as in the idle step
+=========  =======  ============================================================
 
-The synthesized netlist of the tag unit run (Crewel-HN Microarchitecture,
-section 8.6) passed, with 435 cycles run and no unknown control output after
-reset. The routed netlist has not been simulated. As a check of the testbench, two deliberate test
-bugs were run on copies in the build folder, and both failed: ``rst_n`` held
-high from the start (431 cycles with unknown outputs) and a RAM model that
-writes inverted data (the last victim held a line).
+From the first falling edge after ``rst_n`` rises, every control output
+(valids, readies, credits, counts and the state flags that a unit presents)
+must be known on every falling edge. A data output is checked only in a
+cycle where its valid is high, and the per-entry fields of the tracker units
+only while their entry is busy. A run passes when it has checked at least one
+cycle, found no unknown output and failed none of the sequence's own checks.
+The sequences of the units are given in the following table.
+
+=========  ================================================  =========================================
+Unit       Sequence                                          Further checks
+=========  ================================================  =========================================
+tag        init walk of 256 sets, 32 lookups with random     no hit, error or uncorrectable result on
+           line addresses, one every four cycles             the empty cache, last victim way empty
+sf         init walk of 256 sets, 32 lookups with random     no hit, full set, error or
+           line addresses, one every four cycles             uncorrectable result on the empty filter
+dat_arr    16 row writes over all four banks, then each      each read returns its row's data, set and
+           row read back                                     way, with no poison, error or correction
+dat_buf    four two-beat lines into the ingress buffer,      each line read back whole; 8 egress beats
+           each read back, then four CompData lines          and 4 last beats, all 6 egress lines free
+           through the egress                                at the end, no error event
+dat_mbuf   four partial writes, one per merge-buffer         WriteData claimed for an entry and not
+           entry, with their WriteData, one beat without     without one, the ingress line passed
+           an entry, an ingress line read, then the          through, free flag low when full and high
+           entries released                                  after the releases
+mem        four line reads (AR and two R beats on the        every read accepted, sent and filled,
+           request's ID, fill, slot release), then two       every write sent, all 16 write entries
+           line writes (reservation, AW and W, B)            free at the end, no error event
+trk_queue  six ReadShared requests to distinct lines, one    every request accepted into the entry of
+           entry leaving for a CompAck-wait entry and its    ``alloc_o``, the move taken, the CompAck
+           CompAck, the others completed                     frees the CompAck-wait entry
+trk_state  four ReadShared requests, each allocated,         each entry busy and ready after its link
+           linked, issued and completed by a pass result     stage, none busy at the end
+trk_vic    three clean-by-range commands taken by the        every command taken, its tracker holds
+           victim pool, each tracker's fields read, then     the command's kind, maintenance live
+           its completion                                    until the last completion
+trk_issue  four ReadShared requests, each offered            every request issued speculatively, the
+           speculatively in its arrival cycle and seen in    occupancy count equal to the busy entries
+           its link stage
+snp        four snoop credits, then four SnpShared to one    queue ready, every snoop sent and
+           core each, answered invalid without data          completed for its tracker, no error or
+                                                             protocol event
+mnt        reset walk to its end, scrub passes at an         walk done within 1,024 cycles, at least
+           interval of 16 cycles, REQ, CompAck and a         one scrub pass, every message passed to
+           two-beat WriteData from the link, a Comp and a    its output, an error event for the
+           CompData beat to the link, a protocol event       protocol event
+pipe       init done, then four ReadShared decision passes   a pass result and a memory read for
+           of distinct lines, with the tag and filter        every pass
+           answering each lookup with a miss
+=========  ================================================  =========================================
+
+The following table gives the runs on the synthesized netlist of each unit,
+from ``make synth PNR_UNIT=<unit>``. The tag netlist comes from the synthesis
+step of its ``make pnr`` run, and trk_queue was run on the netlists of both
+targets with the same result.
+
+=========  ======  ==============================================================
+Unit       Cycles  Result
+=========  ======  ==============================================================
+tag        435     passed
+sf         435     passed
+dat_arr    131     passed
+dat_buf    75      passed
+dat_mbuf   72      passed
+mem        77      passed
+trk_queue  83      passed
+trk_state  103     failed: ``wdata_ok_o`` of the 44 request entries unknown while
+                   they are free, in all 100 checked cycles, because the
+                   source-disabled term of an entry reads its unreset source
+                   field; the sequence's own checks passed (listed in the known
+                   issues)
+trk_vic    92      passed
+trk_issue  79      passed
+snp        68      passed
+mnt        400     passed
+pipe       187     passed
+=========  ======  ==============================================================
+
+The routed netlists have not been simulated. As a check of each testbench,
+one or more deliberate test bugs were run on copies of the netlist or the
+testbench in the build folder, and each of the following was expected to
+fail. Most tie the asynchronous reset pin of one named flop to its inactive
+level in a copy of the netlist.
+
+=========  ==================================================  ===========================================
+Unit       Deliberate test bug                                 Result
+=========  ==================================================  ===========================================
+tag        ``rst_n`` held high from the start                  failed, 431 cycles with unknown outputs
+tag        a RAM model that writes inverted data               failed, the last victim held a line
+sf         no reset on ``p3_hit_o``                            failed, 291 cycles with unknown outputs
+dat_arr    no reset on bit 0 of the correction queue's count   failed, 128 cycles with unknown outputs
+dat_buf    no reset on bit 0 of the egress head queue's count  failed, 72 cycles with unknown outputs and
+                                                               1 egress beat of 8
+dat_mbuf   no reset on the valid bit of entry 2                failed, 18 cycles with unknown outputs
+mem        no reset on bit 0 of the AR queue's count           failed, no AR sent
+mem        no reset on the live bit of write CAM entry 5       passed, not caught
+trk_queue  no reset on the live bit of CompAck-wait entry 3    failed, 80 cycles with unknown outputs
+trk_state  no reset on the lock flag of entry 0                failed, ``lock_o`` unknown in every
+                                                               checked cycle beside ``wdata_ok_o``
+trk_vic    no reset on ``vic_free_o``                          failed, 1 cycle with unknown outputs
+trk_issue  no reset on ``rsp_valid_o``                         failed, 1 cycle with unknown outputs
+snp        no reset on bit 0 of the send queue's count         failed, 181 cycles with unknown outputs,
+                                                               no snoop sent
+snp        no reset on the active bit of tracker 7             passed, not caught
+snp        no reset on bit 0 of the timeout tick counter       passed, not caught
+mnt        no reset on bit 0 of the egress RSP credit count    failed, 35 cycles with unknown outputs,
+                                                               no Comp on the link
+pipe       no reset on the pipe's odd-cycle phase flag         failed, 296 cycles with unknown outputs
+=========  ==================================================  ===========================================
+
+The three bugs that passed show the limit of a short run. The active bit of
+an unused snoop tracker is read only together with its sent bit, which is
+reset, and an unknown tick can make the age of a waiting snoop unknown only in
+bits that cannot reach the timeout within the run. The live bit of a write
+CAM entry is read only together with the entry's youngest bit, which is reset
+as well. Each would show only once its entry is used or a snoop waits long
+enough to time out, so these runs catch a missing reset only where its value
+reaches a control output within the sequence (listed in the known issues).
+
+The tag testbench differs from the others in two points: it holds every valid
+low during reset, and it changes inputs on the falling edge. It was run again
+on the netlist of Crewel-HN Microarchitecture, section 8.6, with the same 435
+cycles and result.
 
 5.2 What is not run
 ===================
