@@ -245,13 +245,14 @@ module tb_crw_trk_vic_gate;
 
   // The victim trackers' lines come back through the line queue's node
   // lines, which crw_trk_state fills from alloc_line_o
-  reg [LineWidth-1:0] node_line[NumVic];
+  reg     [LineWidth-1:0] node_line[NumVic];
+  integer                 node;
 
   always @(*) begin
     node_line_i = 'x;
-    for (vic = 0; vic < NumVic; vic = vic + 1) begin
-      if (busy_i[VicBase+vic] === 1'b1)
-        node_line_i[slot(VicBase+vic, NumNode)*LineWidth+:LineWidth] = node_line[vic];
+    for (node = 0; node < NumVic; node = node + 1) begin
+      if (busy_i[VicBase+node] === 1'b1)
+        node_line_i[slot(VicBase+node, NumNode)*LineWidth+:LineWidth] = node_line[node];
     end
   end
 
