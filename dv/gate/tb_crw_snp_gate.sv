@@ -13,6 +13,9 @@ module tb_crw_snp_gate;
   localparam int Credits = 4;
   localparam int Snoops = 4;
   localparam int WaitCycles = 16;
+  localparam int TimeoutCycles = 5000;
+  localparam int SilentTracker = 7;
+  localparam int SilentCore = 9;
   localparam int DrainCycles = 16;
 
   localparam int AddrWidth = 48;
@@ -121,6 +124,7 @@ module tb_crw_snp_gate;
   };
 
   reg checking;
+  reg timing_out;
   integer errors;
   integer unknown_cycles;
   integer cycle;
@@ -128,6 +132,7 @@ module tb_crw_snp_gate;
 
   initial begin
     checking       = 1'b0;
+    timing_out     = 1'b0;
     errors         = 0;
     unknown_cycles = 0;
     cycle          = 0;
@@ -145,7 +150,7 @@ module tb_crw_snp_gate;
               "ERROR cycle %0d: unknown outputs, control %h qualified %h", cycle, control, qualified
           );
       end
-      if (err_valid_o === 1'b1 || prot_rsp_o === 1'b1 || prot_dat_o === 1'b1) begin
+      if ((err_valid_o === 1'b1 && !timing_out) || prot_rsp_o === 1'b1 || prot_dat_o === 1'b1) begin
         errors = errors + 1;
         $display("ERROR cycle %0d: error event on legal traffic", cycle);
       end
@@ -197,6 +202,8 @@ module tb_crw_snp_gate;
   endtask
 
   integer snoop;
+  reg     timeout_logged;
+  reg     core_disabled;
   integer wait_cycle;
   reg     seen;
 
@@ -276,7 +283,37 @@ module tb_crw_snp_gate;
         $display("ERROR snoop %0d: no completion", snoop);
       end
     end
+
+    // A snoop that its core never answers times out, which logs an error,
+    // reports the core for disabling and completes the tracker poisoned
+    timing_out = 1'b1;
+    push_i = 1'b1;
+    push_trk_i = DbidWidth'(SilentTracker);
+    push_addr_i = {$urandom, $urandom} & {{(AddrWidth - LineOffWidth) {1'b1}}, {LineOffWidth{1'b0}}};
+    push_req_i = {SnpShared, Cores'(1) << SilentCore, 1'b0, 1'b0, 5'd0, 8'd0, 1'b0, 4'd0, 1'b0};
+    next_cycle();
+    idle();
+    seen = 1'b0;
+    timeout_logged = 1'b0;
+    core_disabled = 1'b0;
+    for (wait_cycle = 0; wait_cycle < TimeoutCycles && !seen; wait_cycle = wait_cycle + 1) begin
+      @(negedge clk);
+      if (err_valid_o === 1'b1) timeout_logged = 1'b1;
+      if (disable_set_o[SilentCore] === 1'b1) core_disabled = 1'b1;
+      seen = done_valid_o === 1'b1 && done_trk_o === DbidWidth'(SilentTracker);
+      if (seen && done_poison_o !== 1'b0) begin
+        errors = errors + 1;
+        $display("ERROR timed-out snoop completed poisoned without an owner");
+      end
+      next_cycle();
+    end
+    if (!seen || !timeout_logged || !core_disabled) begin
+      errors = errors + 1;
+      $display("ERROR timeout: completion %b, error event %b, core reported %b", seen,
+               timeout_logged, core_disabled);
+    end
     repeat (DrainCycles) next_cycle();
+    timing_out = 1'b0;
 
     $display("cycles %0d, checked %0d, cycles with unknown outputs %0d, other errors %0d", cycle,
              checked, unknown_cycles, errors);
