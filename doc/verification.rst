@@ -1155,8 +1155,11 @@ trk_issue  four ReadShared requests, each offered            every request issue
            speculatively in its arrival cycle and seen in    occupancy count equal to the busy entries
            its link stage
 snp        four snoop credits, then four SnpShared to one    queue ready, every snoop sent and
-           core each, answered invalid without data          completed for its tracker, no error or
-                                                             protocol event
+           core each, answered invalid without data, then    completed for its tracker, no protocol
+           one SnpShared that is never answered              event; the unanswered one times out
+                                                             within 5,000 cycles with an error event,
+                                                             its core reported for disabling and its
+                                                             tracker completed unpoisoned
 mnt        reset walk to its end, scrub passes at an         walk done within 1,024 cycles, at least
            interval of 16 cycles, REQ, CompAck and a         one scrub pass, every message passed to
            two-beat WriteData from the link, a Comp and a    its output, an error event for the
@@ -1188,7 +1191,7 @@ trk_state  103     failed: ``wdata_ok_o`` of the 44 request entries unknown whil
                    issues)
 trk_vic    92      passed
 trk_issue  79      passed
-snp        68      passed
+snp        4,630   passed
 mnt        400     passed
 pipe       187     passed
 =========  ======  ==============================================================
@@ -1216,23 +1219,27 @@ trk_state  no reset on the lock flag of entry 0                failed, ``lock_o`
                                                                checked cycle beside ``wdata_ok_o``
 trk_vic    no reset on ``vic_free_o``                          failed, 1 cycle with unknown outputs
 trk_issue  no reset on ``rsp_valid_o``                         failed, 1 cycle with unknown outputs
-snp        no reset on bit 0 of the send queue's count         failed, 181 cycles with unknown outputs,
+snp        no reset on bit 0 of the send queue's count         failed, 5,182 cycles with unknown outputs,
                                                                no snoop sent
 snp        no reset on the active bit of tracker 7             passed, not caught
-snp        no reset on bit 0 of the timeout tick counter       passed, not caught
+snp        no reset on bit 0 of the timeout tick counter       passed, not caught, with the four answered
+                                                               snoops alone (68 cycles)
+snp        the same, with the timeout added                    failed, 5,010 cycles with unknown outputs,
+                                                               no timeout
 mnt        no reset on bit 0 of the egress RSP credit count    failed, 35 cycles with unknown outputs,
                                                                no Comp on the link
 pipe       no reset on the pipe's odd-cycle phase flag         failed, 296 cycles with unknown outputs
 =========  ==================================================  ===========================================
 
-The three bugs that passed show the limit of a short run. The active bit of
-an unused snoop tracker is read only together with its sent bit, which is
-reset, and an unknown tick can make the age of a waiting snoop unknown only in
-bits that cannot reach the timeout within the run. The live bit of a write
-CAM entry is read only together with the entry's youngest bit, which is reset
-as well. Each would show only once its entry is used or a snoop waits long
-enough to time out, so these runs catch a missing reset only where its value
-reaches a control output within the sequence (listed in the known issues).
+The bugs that passed show the limit of a short run. The unknown tick made
+the age of a waiting snoop unknown only in bits that could not reach the
+timeout in 68 cycles, and the snoop testbench was then given its timeout
+step, which catches it. The active bit of an unused snoop tracker is read
+only together with its sent bit, which is reset, and the live bit of a write
+CAM entry only together with the entry's youngest bit, which is reset as
+well. Both are set by the entry's first use before they are read, so the
+runs catch a missing reset only where its value reaches a control output
+within the sequence (listed in the known issues).
 
 The tag testbench differs from the others in two points: it holds every valid
 low during reset, and it changes inputs on the falling edge. It was run again

@@ -119,7 +119,7 @@ below the table say which tree each was measured on.
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
-| Synthesized layout units other than tag started from X in Icarus, one testbench each | every control output known after reset | not met: 11 of 12 passed (sf, dat_arr, dat_buf, dat_mbuf, mem, trk_queue, trk_vic, trk_issue, snp, mnt and pipe, 68 to 435 cycles), and trk_state failed with `wdata_ok_o` of its free request entries unknown | `make gate-x PNR_UNIT=<unit>` on the netlist of `make synth PNR_UNIT=<unit>` |
+| Synthesized layout units other than tag started from X in Icarus, one testbench each | every control output known after reset | not met: 11 of 12 passed (sf, dat_arr, dat_buf, dat_mbuf, mem, trk_queue, trk_vic, trk_issue, snp, mnt and pipe, 72 to 4,630 cycles), and trk_state failed with `wdata_ok_o` of its free request entries unknown | `make gate-x PNR_UNIT=<unit>` on the netlist of `make synth PNR_UNIT=<unit>` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
@@ -174,5 +174,5 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
 - `make gate-x PNR_UNIT=trk_state` fails: `wdata_ok_o` of each of the 44 request entries is unknown while the entry is free, because the entry's source-disabled term reads the source field of its request, which has no reset. The rest of the run passes its checks.
-- The reset-from-X testbenches run one short legal sequence each (68 to 435 cycles), so a flop left without reset is caught only where its unknown value reaches a control output in that window. An unreset active bit of an unused snoop tracker, the snoop timeout tick counter and the valid bit of one write-buffer CAM entry of the memory master each passed when tied off in a copy of the netlist.
+- The reset-from-X testbenches run one short legal sequence each (72 to 4,630 cycles), so a flop left without reset is caught only where its unknown value reaches a control output in that window. An unreset active bit of an unused snoop tracker and the valid bit of one write-buffer CAM entry of the memory master each passed when tied off in a copy of the netlist, because each is read only with a reset bit of its entry.
 - The snoop engine alone is 39,962 cells (`make synth PNR_UNIT=snp`), 38 under the 40,000 of one layout run, so almost any growth of crw_snp puts it over.
