@@ -781,8 +781,8 @@ Ingress line buffer   48 lines    1R1W, bit mask        One line per tracker: DA
                                                         including old data that a snoop collects
                                                         for a merge, with its byte enables and
                                                         beat poison
-Merge buffer          4 entries   Register files        WriteData, old line and result of an
-                                                        atomic or partial write, from its DBID
+Merge buffer          4 entries   Register files,       WriteData, old line and result of an
+                                  SECDED                atomic or partial write, from its DBID
                                                         until its tracker frees (section 5.7)
 Memory read buffer    32 lines    1R1W, bit mask        One line per outstanding memory read
 Memory slot table     32 slots    Register file,        Line address of each read slot
@@ -806,7 +806,8 @@ the poison bit of each beat form one more SECDED(40,33) word, which every beat
 write replaces, so a line takes 912 bits. Every read of a buffer corrects
 single-bit errors and poisons the beat (or, for the ingress buffer, the line)
 on a double-bit error, including one in the enables. Every read that finds an
-error raises an error event.
+error raises an error event. The merge buffer's protection is given in
+section 5.7.
 
 The ingress array is never reset. Two flops per line, reset to zero, record
 which beats have been written since reset, and a beat 0 write clears the bit
@@ -842,11 +843,12 @@ as the pipe requires. A bit flipped in the queue's array reaches the data
 array with the row and is corrected by the next read of that row.
 
 The data array's own events and the buffer events share the data lane of the
-register block. The array owns the lane in the cycles it reports. Buffer events
-(ingress first when both report in one cycle) wait in a four-entry queue for
-the free cycles. A buffer event that finds the queue full, and the egress event
-of a cycle in which both buffers report, are counted in a lost-error counter
-of their severity (16 bits, held at its maximum like the record counters).
+register block. The array owns the lane in the cycles it reports. The events
+of the ingress buffer, the egress FIFO and the merge buffer (in that order when
+several report in one cycle) wait in a four-entry queue for the free cycles. A
+buffer event that finds the queue full, and every event of a cycle after the
+first, are counted in a lost-error counter of their severity (16 bits, held at
+its maximum like the record counters).
 Each count leaves as one event without address (source data, ``SET`` 0)
 once the queue is empty, so every buffer error is counted. The event sets
 ``OVERFLOW`` when the record already holds an error, and a free record takes
@@ -888,8 +890,12 @@ double-bit error found by the lookup for AR sets a poison flag of the slot,
 because the AR may go to another line, so the fill is delivered poisoned on
 both beats and the error is logged once as contained, with no address. A
 double-bit error found by another lookup leaves the data alone and drops the
-address from the event it serves. Both use syndrome 0x48. The tracker index of each slot stays in flops, because a fill
-can be offered in the cycle after its last beat for any of the 32 slots.
+address from the event it serves. Both use syndrome 0x48. Table events wait in
+a two-entry queue, and because the lookups cannot be stopped, an event that
+finds it full is counted in a lost-error counter of its severity, which leaves
+as one event without address (syndrome 0x80) once the queue is empty. The
+tracker index of each slot stays in flops, because a fill can be offered in
+the cycle after its last beat for any of the 32 slots.
 
 The write buffer also holds the beats waiting for W. A beat is read two
 cycles before it can leave, decoded, and sent from the read itself when the
@@ -960,9 +966,11 @@ of entries. The storage is given in the following table.
 ==================  ============  ===================  ==========================================
 Storage             Wrapper       Rows x bits          Contents
 ==================  ============  ===================  ==========================================
-WriteData files     crw_ram_1r1w  2 of 4 x 288         One file per WriteData beat, each row
-                                                       the beat with its 32 byte enables
-Line file           crw_ram_1r1w  4 x 512              Old line, then the result
+WriteData files     crw_ram_1r1w  2 of 4 x 320         One file per WriteData beat, each row
+                                                       four SECDED(80,72) words of 64 data
+                                                       bits and their eight byte enables
+Line file           crw_ram_1r1w  4 x 576              Old line, then the result, as eight
+                                                       SECDED(72,64) words
 Hold register       flops         1 x 512              An ingress old line that meets an
                                                        egress claim in the same cycle
 Entry fields        flops         per entry            Tracker, request fields, valid and state
@@ -1005,6 +1013,16 @@ unchanged and the buffer then ignores. A placement pass that aborts reads the
 result and leaves it in place for the replay. A reset clears every entry, the
 hold register, the operations in flight and the reads in flight. The files are
 not reset, and a row is read only after the entry's flags show it written.
+
+Both files are encoded on the write and corrected on every read, as the other
+line buffers are. A beat that never arrived is not checked. A double-bit error
+in either row of an operation poisons its result, and for an atomic also the
+CompData value, which is taken from the same result. A double-bit error in the
+line row read by the placement pass poisons the placed line. Every read that
+finds an error sends one event into the data unit's buffer error queue, with
+the entry in ERR_LOC.SET, and the queue counts an event that finds it full as
+a lost-error event. The decoders sit between the files' output registers and
+the unit's first stage, so the merge takes no extra cycle.
 
 The unit is a two-stage pipeline with a valid and ready handshake at each
 end, and it accepts one request per cycle. The 64-bit add and compares are
@@ -1640,13 +1658,13 @@ Filter error queue     crw_ram_1r1w  8 x 652        fakeregfile_32x46    15     
 Memory read buffer     crw_ram_1r1w  2 of 32 x 288  fakeregfile_32x46    14     fakeregfile_32x46   14
 Memory write buffer    crw_ram_1r1w  16 x 576       fakeregfile_32x46    13     fakeregfile_32x46   13
 Memory slot table      crw_ram_1r1w  32 x 49        fakeregfile_64x64    1      fakeregfile_64x64   1
-Merge WriteData, two   crw_ram_1r1w  4 x 288        fakeregfile_32x46    14     fakeregfile_32x46   14
-Merge lines            crw_ram_1r1w  4 x 512        fakeregfile_32x46    12     fakeregfile_32x46   12
+Merge WriteData, two   crw_ram_1r1w  4 x 320        fakeregfile_32x46    14     fakeregfile_32x46   14
+Merge lines            crw_ram_1r1w  4 x 576        fakeregfile_32x46    13     fakeregfile_32x46   13
 Snoop filter           crw_ram_sp    4096 x 960     fakeram7_2048x39     50     fakeram7_256x256    4
 =====================  ============  =============  ===================  =====  ==================  =====
 
-A full slice therefore holds 314 SRAM macros and 126 register-file macros, and
-the layout slice holds 56 SRAM macros and 128 register-file macros. At layout
+A full slice therefore holds 314 SRAM macros and 127 register-file macros, and
+the layout slice holds 56 SRAM macros and 129 register-file macros. At layout
 size a tag error record is 747 bits and a filter record 712. The error record
 arrays have eight rows although they never hold more than four, because they
 are not built with ``ForceMacros`` and an array of 4,096 bits or fewer would

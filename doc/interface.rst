@@ -1453,7 +1453,8 @@ ERR_ADDR_LO 31:0   ADDR        RO      0      Address bits 31:0
 ERR_ADDR_HI 15:0   ADDR        RO      0      Address bits 47:32
 ERR_LOC 19:16      WAY         RO      0      LLC or filter way
 ERR_LOC 11:0       SET         RO      0      LLC set (bits 10:0), filter set,
-                                              ingress buffer line or egress row
+                                              ingress buffer line, egress row or
+                                              merge buffer entry
 ERR_SYND 7:0       SYND        RO      0      Syndrome or code (section 8.2)
 ERR_COUNT 31:16    UE          RW      0      Uncorrected errors of this source,
                                               contained or not
@@ -1525,6 +1526,10 @@ Memory read slot table double-bit  3    1    synd                      Found by 
                                                                        logged without address.
 Egress buffer single-bit           2    0    set (egress row), synd    Corrected on the read.
 Egress buffer double-bit           2    1    set (egress row), synd    The beat read is poisoned.
+Merge buffer single-bit            2    0    set (merge entry), synd   Corrected on the read.
+Merge buffer double-bit            2    1    set (merge entry), synd   The result of the atomic or partial
+                                                                       write is poisoned where it is placed,
+                                                                       and so is the atomic's CompData.
 Data buffer error lost             2    0-1  synd                      A buffer error that found no room in
                                                                        the data error queue. It is counted
                                                                        under its own severity.
@@ -1534,6 +1539,9 @@ Tag error record lost              0    0-2  synd                      The error
                                                                        error.
 Filter error record lost           1    0-2  synd                      As for the tag, with the filter error
                                                                        queue.
+Memory slot table error lost       3    0-1  synd                      A slot table error that found no room
+                                                                       in the slot table's error queue. It is
+                                                                       counted under its own severity.
 Snoop timeout                      4    1    address, synd             Section 8.3.
 Protocol error                     5    1    address where the         Error Comp where a requester waits, the
                                              message has one, synd     message dropped.
@@ -1550,10 +1558,11 @@ The line buffers are not corrected in place, so every read of a failing
 buffer line logs its error again. Only the bytes that the ingress buffer line
 holds (its byte enables) are checked.
 
-An error queue that is full never holds the pass. The error, or for the tag
-and filter the whole record of the pass, is counted in the queue instead and
-later reaches the error record as a lost-error event, once the queue is empty.
-The pass still applies its error actions. A lost-error event carries no
+An error queue that is full never holds the pass or lookup that found the
+error. The error, or for the tag and filter the whole record of the pass, is
+counted in the queue instead and later reaches the error record as a
+lost-error event, once the queue is empty. The pass still applies its error
+actions. A lost-error event carries no
 location and is counted like any other event. It sets OVERFLOW when the record
 is valid, and otherwise it is logged as the first error, with its code in
 ERR_SYND. The queue counts saturate at 0xFFFF.
@@ -1573,11 +1582,12 @@ Filter    The 7-bit SECDED syndrome of the entry's tag, or 0 for a parity
           error. A lost-error event has 0x80.
 Data      The 8-bit SECDED(72,64) syndrome of the lowest failing 64-bit word.
           An event without address comes from a line buffer, and has 0x00
-          for the ingress buffer, 0x40 for the egress buffer and 0x80 for a
-          lost-error event.
+          for the ingress buffer, 0x40 for the egress buffer, 0xC0 for the
+          merge buffer and 0x80 for a lost-error event.
 Memory    Bit 7 set for a write, bits 1:0 the AXI response (2 SLVERR,
           3 DECERR). A line buffer error has bit 6 set and bits 1:0 zero
-          (0x40 read buffer, 0xC0 write buffer, 0x48 read slot table).
+          (0x40 read buffer, 0xC0 write buffer, 0x48 read slot table). A
+          lost-error event of the slot table has 0x80.
 Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,

@@ -262,8 +262,9 @@
 /* ERR_SYND of a data buffer error, whose buffer line or row is ERR_LOC.SET */
 #define CRW_ERR_SYND_DAT_INGRESS_BUFFER    0x00000000u
 #define CRW_ERR_SYND_DAT_EGRESS_BUFFER     0x00000040u
+#define CRW_ERR_SYND_DAT_MERGE_BUFFER      0x000000C0u
 
-/* ERR_SYND of a lost-error event of the tag, filter or data error queue */
+/* ERR_SYND of a lost-error event of the tag, filter, data or memory slot table error queue */
 #define CRW_ERR_SYND_LOST                  0x00000080u
 
 /* ERR_SYND of a memory error */
@@ -272,6 +273,7 @@
 #define CRW_ERR_SYND_MEM_RESP_MASK         0x00000003u
 #define CRW_ERR_SYND_MEM_READ_BUFFER       0x00000040u
 #define CRW_ERR_SYND_MEM_WRITE_BUFFER      0x000000C0u
+#define CRW_ERR_SYND_MEM_SLOT_TABLE        0x00000048u
 
 /* ERR_SYND of a protocol error */
 #define CRW_ERR_SYND_PROT_OPCODE           1u

@@ -29,6 +29,8 @@ module crw_dat_buf_layout
     output dbid_t           egr_last_trk_o,
     input  logic            arr_err_valid_i,
     input  err_evt_t        arr_err_i,
+    input  logic            mbuf_err_valid_i,
+    input  err_evt_t        mbuf_err_i,
     output logic            err_valid_o,
     output err_evt_t        err_o
 );
@@ -60,6 +62,8 @@ module crw_dat_buf_layout
       .egr_last_trk_o  (egr_last_trk_o),
       .arr_err_valid_i (arr_err_valid_i),
       .arr_err_i       (arr_err_i),
+      .mbuf_err_valid_i(mbuf_err_valid_i),
+      .mbuf_err_i      (mbuf_err_i),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o)
   );

@@ -41,7 +41,9 @@ module crw_dat_mbuf_layout
     input  dbid_t                        push_trk_i,
     output egr_line_t                    push_line_o,
     output logic                         done_valid_o,
-    output dbid_t                        done_trk_o
+    output dbid_t                        done_trk_o,
+    output logic                         err_valid_o,
+    output err_evt_t                     err_o
 );
 
   crw_dat_mbuf #(
@@ -83,7 +85,9 @@ module crw_dat_mbuf_layout
       .push_trk_i    (push_trk_i),
       .push_line_o   (push_line_o),
       .done_valid_o  (done_valid_o),
-      .done_trk_o    (done_trk_o)
+      .done_trk_o    (done_trk_o),
+      .err_valid_o   (err_valid_o),
+      .err_o         (err_o)
   );
 
 endmodule

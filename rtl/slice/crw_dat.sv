@@ -42,7 +42,9 @@ module crw_dat
     input  logic            egr_ready_i,
     output logic            egr_last_o,
     output dbid_t           egr_last_trk_o,
-    // error events
+    // error events, the merge buffer's merged here
+    input  logic            mbuf_err_valid_i,
+    input  err_evt_t        mbuf_err_i,
     output logic            err_valid_o,
     output err_evt_t        err_o
 );
@@ -102,6 +104,8 @@ module crw_dat
       .egr_last_trk_o  (egr_last_trk_o),
       .arr_err_valid_i (arr_err_valid),
       .arr_err_i       (arr_err),
+      .mbuf_err_valid_i(mbuf_err_valid_i),
+      .mbuf_err_i      (mbuf_err_i),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o)
   );

@@ -31,9 +31,11 @@ module crw_dat_buf
     input  logic            egr_ready_i,
     output logic            egr_last_o,
     output dbid_t           egr_last_trk_o,
-    // error events, the array's merged with the buffers'
+    // error events, the array's and the merge buffer's merged with the buffers'
     input  logic            arr_err_valid_i,
     input  err_evt_t        arr_err_i,
+    input  logic            mbuf_err_valid_i,
+    input  err_evt_t        mbuf_err_i,
     output logic            err_valid_o,
     output err_evt_t        err_o
 );
@@ -97,18 +99,18 @@ module crw_dat_buf
   // ===========================================================================
 
   /* verilator lint_off PINCONNECTEMPTY */  // lost errors reach the record as events
-  crw_dat_err u_err (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .arr_valid_i (arr_err_valid_i),
-      .arr_err_i   (arr_err_i),
-      .ibuf_valid_i(ibuf_err_valid),
-      .ibuf_err_i  (ibuf_err),
-      .egr_valid_i (egr_err_valid),
-      .egr_err_i   (egr_err),
-      .err_valid_o (err_valid_o),
-      .err_o       (err_o),
-      .lost_o      ()
+  crw_dat_err #(
+      .Bufs(3)
+  ) u_err (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .arr_valid_i(arr_err_valid_i),
+      .arr_err_i  (arr_err_i),
+      .buf_valid_i({mbuf_err_valid_i, egr_err_valid, ibuf_err_valid}),
+      .buf_err_i  ('{ibuf_err, egr_err, mbuf_err_i}),
+      .err_valid_o(err_valid_o),
+      .err_o      (err_o),
+      .lost_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -6,26 +6,28 @@ module crw_dat_err
   import crw_pkg::*;
 #(
     parameter int unsigned Depth     = 4,
+    parameter int unsigned Bufs      = 3,
     parameter int unsigned LostWidth = 16
 ) (
-    input  logic     clk,
-    input  logic     rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // data array, which owns the lane in its cycles
-    input  logic     arr_valid_i,
-    input  err_evt_t arr_err_i,
+    input  logic                arr_valid_i,
+    input  err_evt_t            arr_err_i,
     // line buffers, queued
-    input  logic     ibuf_valid_i,
-    input  err_evt_t ibuf_err_i,
-    input  logic     egr_valid_i,
-    input  err_evt_t egr_err_i,
+    input  logic     [Bufs-1:0] buf_valid_i,
+    input  err_evt_t            buf_err_i  [Bufs],
     // lane to the error record
-    output logic     err_valid_o,
-    output err_evt_t err_o,
+    output logic                err_valid_o,
+    output err_evt_t            err_o,
     // a buffer error that found the queue full
-    output logic     lost_o
+    output logic                lost_o
 );
 
+  localparam int unsigned BufCountW = $clog2(Bufs + 1);
+
   typedef logic [LostWidth-1:0] lost_count_t;
+  typedef logic [BufCountW-1:0] buf_count_t;
 
   localparam lost_count_t LostMax = '1;
 
@@ -39,10 +41,8 @@ module crw_dat_err
   logic        queue_pop;
   err_evt_t    queue_head;
   logic        queue_free;
-  logic        second_valid;
-  logic        second_ue;
-  logic        lost_valid;
-  logic        lost_ue;
+  buf_count_t  lost_ce;
+  buf_count_t  lost_ue;
   lost_count_t lost_ce_q;
   lost_count_t lost_ue_q;
   logic        lost_pop;
@@ -52,12 +52,31 @@ module crw_dat_err
   // Buffer error queue
   // ===========================================================================
 
-  // The ingress buffer goes first when both report in one cycle
-  assign queue_push_data = ibuf_valid_i ? ibuf_err_i : egr_err_i;
-  assign second_valid    = ibuf_valid_i && egr_valid_i;
-  assign second_ue       = egr_err_i.sev != SevCorrected;
-  assign queue_free      = !queue_full || queue_pop;
-  assign queue_push      = (ibuf_valid_i || egr_valid_i) && queue_free;
+  // The lowest buffer goes first, and the others of the cycle are lost
+  assign queue_free = !queue_full || queue_pop;
+  assign queue_push = (|buf_valid_i) && queue_free;
+
+  always_comb begin
+    logic taken;
+    taken           = !queue_free;
+    queue_push_data = buf_err_i[0];
+    lost_ce         = '0;
+    lost_ue         = '0;
+    for (int index = Bufs - 1; index >= 0; index--) begin
+      if (buf_valid_i[index]) queue_push_data = buf_err_i[index];
+    end
+    for (int index = 0; index < Bufs; index++) begin
+      if (buf_valid_i[index]) begin
+        if (!taken) begin
+          taken = 1'b1;
+        end else if (buf_err_i[index].sev == SevCorrected) begin
+          lost_ce = lost_ce + 1'b1;
+        end else begin
+          lost_ue = lost_ue + 1'b1;
+        end
+      end
+    end
+  end
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
   crw_fifo #(
@@ -83,9 +102,7 @@ module crw_dat_err
   // An error that finds no room is kept as a count by severity and leaves
   // later as an event without location, so the record counts it and flags
   // the overflow. A count held at its maximum stops as the record counters do.
-  assign lost_valid = (ibuf_valid_i || egr_valid_i) && !queue_free;
-  assign lost_ue    = (ibuf_valid_i ? ibuf_err_i.sev : egr_err_i.sev) != SevCorrected;
-  assign lost_o     = lost_valid || second_valid;
+  assign lost_o = (lost_ce != '0) || (lost_ue != '0);
 
   always_comb begin
     lost_head            = '0;
@@ -102,23 +119,14 @@ module crw_dat_err
       lost_ce_q <= '0;
       lost_ue_q <= '0;
     end else begin
-      lost_ce_q <= count_lost(
-          lost_ce_q,
-          lost_valid && !lost_ue,
-          second_valid && !second_ue,
-          lost_pop && (lost_ue_q == '0)
-      );
-      lost_ue_q <= count_lost(
-          lost_ue_q, lost_valid && lost_ue, second_valid && second_ue, lost_pop && (lost_ue_q != '0)
-      );
+      lost_ce_q <= count_lost(lost_ce_q, lost_ce, lost_pop && (lost_ue_q == '0));
+      lost_ue_q <= count_lost(lost_ue_q, lost_ue, lost_pop && (lost_ue_q != '0));
     end
   end
 
-  function automatic lost_count_t count_lost(lost_count_t count, logic first, logic second,
-                                             logic sent);
+  function automatic lost_count_t count_lost(lost_count_t count, buf_count_t added, logic sent);
     logic [LostWidth+1:0] next;
-    next = (LostWidth + 2)'(count) + (LostWidth + 2)'(first) + (LostWidth + 2)'(second) -
-        (LostWidth + 2)'(sent);
+    next = (LostWidth + 2)'(count) + (LostWidth + 2)'(added) - (LostWidth + 2)'(sent);
     return (next > (LostWidth + 2)'(LostMax)) ? LostMax : next[LostWidth-1:0];
   endfunction
 

@@ -50,19 +50,35 @@ module crw_dat_mbuf
     output egr_line_t                    push_line_o,
     // merge done
     output logic                         done_valid_o,
-    output dbid_t                        done_trk_o
+    output dbid_t                        done_trk_o,
+    // buffer error of a row read
+    output logic                         err_valid_o,
+    output err_evt_t                     err_o
 );
 
   localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned WordBits = 64;
-  localparam int unsigned WriteBeatW = BeatWidth + BeatBytes;
-  localparam int unsigned WriteRowW = BeatsPerLine * WriteBeatW;
   localparam int unsigned InFlight = 2;
   localparam int unsigned InFlightW = $clog2(InFlight + 1);
 
   typedef logic [EntryWidth-1:0] entry_idx_t;
   typedef logic [Entries-1:0] entry_vec_t;
   typedef logic [WordBits-1:0] word_t;
+
+  // Row codes. A WriteData word holds 64 data bits and their eight enables
+  // under one SECDED(80,72) code, and a line row SECDED(72,64) per word.
+  localparam int unsigned WordBytes = WordBits / 8;
+  localparam int unsigned BeatWords = BeatWidth / WordBits;
+  localparam int unsigned WriteWordW = WordBits + WordBytes;
+  localparam int unsigned WriteCodeW = WriteWordW + crw_ecc_pkg::secded_check_bits(WriteWordW);
+  localparam int unsigned WriteBeatW = BeatWords * WriteCodeW;
+  localparam int unsigned LineBeatW = BeatWords * (WordBits + crw_ecc_pkg::secded_check_bits(
+      WordBits
+  ));
+  localparam int unsigned LineCodeW = BeatsPerLine * LineBeatW;
+
+  // ERR_SYND of a merge buffer error, next to the egress buffer's 0x40
+  localparam logic [7:0] SyndMerge = 8'hC0;
 
   function automatic entry_idx_t first_of(entry_vec_t vec);
     entry_idx_t index;
@@ -140,12 +156,22 @@ module crw_dat_mbuf
   // ===========================================================================
 
   // One file per beat, so that the beat selects a file and no write mask
-  logic                       wram_rd_req;
-  entry_idx_t                 wram_rd_idx;
-  entry_idx_t                 wram_wr_idx;
-  logic       [WriteRowW-1:0] wram_rd_row;
+  logic                                          wram_rd_req;
+  entry_idx_t                                    wram_rd_idx;
+  entry_idx_t                                    wram_wr_idx;
+  logic       [  WriteBeatW-1:0]                 wram_wr_code;
+  logic       [BeatsPerLine-1:0][WriteBeatW-1:0] wram_rd_code;
 
   assign wram_wr_idx = index_of(wr_hit);
+
+  for (genvar word = 0; word < BeatWords; word++) begin : g_wenc
+    crw_secded_enc #(
+        .DataWidth(WriteWordW)
+    ) u_enc (
+        .data_i({wr_be_i[word*WordBytes+:WordBytes], wr_data_i[word*WordBits+:WordBits]}),
+        .code_o(wram_wr_code[word*WriteCodeW+:WriteCodeW])
+    );
+  end
 
   for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_wram
     crw_ram_1r1w #(
@@ -156,10 +182,10 @@ module crw_dat_mbuf
         .clk      (clk),
         .rd_req_i (wram_rd_req),
         .rd_addr_i(wram_rd_idx),
-        .rd_data_o(wram_rd_row[beat*WriteBeatW+:WriteBeatW]),
+        .rd_data_o(wram_rd_code[beat]),
         .wr_req_i (wr_claim_o && (wr_beat_i == 1'(beat))),
         .wr_addr_i(wram_wr_idx),
-        .wr_data_i({wr_be_i, wr_data_i}),
+        .wr_data_i(wram_wr_code),
         .wr_mask_i('1)
     );
   end
@@ -227,6 +253,8 @@ module crw_dat_mbuf
   logic       lram_rd_req;
   entry_idx_t lram_rd_idx;
   line_t      lram_rd_line;
+  logic       lram_ce;
+  logic       lram_ue;
 
   logic       atom_out_valid;
   logic       atom_out_ready;
@@ -292,20 +320,46 @@ module crw_dat_mbuf
     end
   end
 
+  logic [LineCodeW-1:0] lram_wr_code;
+  logic [LineCodeW-1:0] lram_rd_code;
+  logic [BeatsPerLine-1:0] lram_beat_ce;
+  logic [BeatsPerLine-1:0] lram_beat_ue;
+
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_lenc
+    crw_beat_enc u_enc (
+        .data_i(lram_wr_line[beat*BeatWidth+:BeatWidth]),
+        .code_o(lram_wr_code[beat*LineBeatW+:LineBeatW])
+    );
+  end
+
   crw_ram_1r1w #(
       .Depth      (Entries),
-      .Width      (LineWidth),
+      .Width      (LineCodeW),
       .ForceMacros(1'b1)
   ) u_lram (
       .clk      (clk),
       .rd_req_i (lram_rd_req),
       .rd_addr_i(lram_rd_idx),
-      .rd_data_o(lram_rd_line),
+      .rd_data_o(lram_rd_code),
       .wr_req_i (lram_wr_req),
       .wr_addr_i(lram_wr_idx),
-      .wr_data_i(lram_wr_line),
+      .wr_data_i(lram_wr_code),
       .wr_mask_i('1)
   );
+
+  // Corrected on every read, as a row is never corrected in place
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_ldec
+    crw_beat_dec u_dec (
+        .code_i   (lram_rd_code[beat*LineBeatW+:LineBeatW]),
+        .word_en_i('1),
+        .data_o   (lram_rd_line[beat*BeatWidth+:BeatWidth]),
+        .ce_o     (lram_beat_ce[beat]),
+        .ue_o     (lram_beat_ue[beat])
+    );
+  end
+
+  assign lram_ce = |lram_beat_ce;
+  assign lram_ue = |lram_beat_ue;
 
   // ===========================================================================
   // Operation issue
@@ -314,16 +368,19 @@ module crw_dat_mbuf
   // The placement read takes the line port first. An operation reads both
   // rows of a ready entry and meets the unit two cycles later. At most two
   // are in flight, so a result held for the write port never blocks one.
-  logic                       redirect_rd;
-  logic                       issue;
-  entry_idx_t                 issue_idx;
-  logic                       issue_q       [2];
-  entry_idx_t                 issue_idx_q   [2];
-  logic       [InFlightW-1:0] in_flight_q;
-  logic                       atom_in_ready;
-  entry_idx_t                 in_idx;
-  line_t                      in_wdata;
-  line_be_t                   in_be;
+  logic                          redirect_rd;
+  logic                          issue;
+  entry_idx_t                    issue_idx;
+  logic                          issue_q       [2];
+  entry_idx_t                    issue_idx_q   [2];
+  logic       [   InFlightW-1:0] in_flight_q;
+  logic                          atom_in_ready;
+  entry_idx_t                    in_idx;
+  line_t                         in_wdata;
+  line_be_t                      in_be;
+  logic       [BeatsPerLine-1:0] wram_ce;
+  logic       [BeatsPerLine-1:0] wram_ue;
+  logic                          in_poison;
 
   assign redirect_rd = rd_valid_i && !rd_pass_o;
   assign issue_idx   = first_of(ready_vec);
@@ -352,14 +409,39 @@ module crw_dat_mbuf
 
   assign in_idx = issue_idx_q[1];
 
-  // Enables of a beat that never arrived read as clear
-  always_comb begin
-    for (int beat = 0; beat < BeatsPerLine; beat++) begin
-      in_wdata[beat*BeatWidth+:BeatWidth] = wram_rd_row[beat*WriteBeatW+:BeatWidth];
-      in_be[beat*BeatBytes+:BeatBytes] = wbeat_q[in_idx][beat] ?
-          wram_rd_row[beat*WriteBeatW+BeatWidth+:BeatBytes] : '0;
+  // A beat that never arrived reads as clear enables, and its code is not
+  // checked
+  for (genvar beat = 0; beat < BeatsPerLine; beat++) begin : g_wdec
+    logic [BeatWords-1:0] word_ce;
+    logic [BeatWords-1:0] word_ue;
+
+    for (genvar word = 0; word < BeatWords; word++) begin : g_word
+      logic [WordBytes-1:0] word_be;
+      logic [WriteCodeW-WriteWordW-1:0] syndrome;
+
+      crw_secded_dec #(
+          .DataWidth(WriteWordW)
+      ) u_dec (
+          .code_i    (wram_rd_code[beat][word*WriteCodeW+:WriteCodeW]),
+          .data_o    ({word_be, in_wdata[beat*BeatWidth+word*WordBits+:WordBits]}),
+          .syndrome_o(syndrome),
+          .ce_o      (word_ce[word]),
+          .ue_o      (word_ue[word])
+      );
+
+      assign in_be[beat*BeatBytes+word*WordBytes+:WordBytes] = wbeat_q[in_idx][beat] ? word_be : '0;
+
+      logic unused_syndrome;
+      assign unused_syndrome = ^syndrome;
     end
+
+    assign wram_ce[beat] = wbeat_q[in_idx][beat] && (|word_ce);
+    assign wram_ue[beat] = wbeat_q[in_idx][beat] && (|word_ue);
   end
+
+  // A double-bit error in either row poisons the result, and for an atomic
+  // the old value too
+  assign in_poison = (|wram_ue) || lram_ue || poison_q[in_idx];
 
   crw_atom #(
       .Cfg(Cfg)
@@ -371,13 +453,13 @@ module crw_dat_mbuf
       .in_merge_i      (merge_q[in_idx]),
       .in_trk_i        (trk_q[in_idx]),
       .in_line_i       (lram_rd_line),
-      .in_poison_i     (poison_q[in_idx]),
+      .in_poison_i     (in_poison),
       .in_op_i         (op_q[in_idx]),
       .in_dw_i         (dw_q[in_idx]),
       .in_offset_i     (offset_q[in_idx]),
       .in_wdata_i      (in_wdata),
       .in_be_i         (in_be),
-      .in_wpoison_i    (wpoison_q[in_idx]),
+      .in_wpoison_i    (wpoison_q[in_idx] | wram_ue),
       .out_valid_o     (atom_out_valid),
       .out_ready_i     (atom_out_ready),
       .out_merge_o     (atom_out_merge),
@@ -517,9 +599,30 @@ module crw_dat_mbuf
       rd_valid_o  = 1'b1;
       rd_data_o   = lram_rd_line;
       rd_be_o     = '1;
-      rd_poison_o = poison_q[redirect_idx_q[1]];
+      rd_poison_o = poison_q[redirect_idx_q[1]] || lram_ue;
     end
   end
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  // One row pair is read per cycle, by an operation or by a placement read
+  logic row_ce;
+  logic row_ue;
+
+  assign row_ce = lram_ce || (issue_q[1] && (|wram_ce));
+  assign row_ue = lram_ue || (issue_q[1] && (|wram_ue));
+
+  always_comb begin
+    err_o          = '0;
+    err_o.src      = ErrSrcDat;
+    err_o.sev      = row_ue ? SevContained : SevCorrected;
+    err_o.set      = redirect_q[1] ? err_set_t'(redirect_idx_q[1]) : err_set_t'(in_idx);
+    err_o.syndrome = SyndMerge;
+  end
+
+  assign err_valid_o = (issue_q[1] || redirect_q[1]) && (row_ce || row_ue);
 
   // ===========================================================================
   // Assertions

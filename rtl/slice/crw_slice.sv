@@ -523,6 +523,8 @@ module crw_slice
   logic            mbuf_wr_claim;
   logic            mbuf_egr_claim;
   logic            mbuf_rd_pass;
+  logic            mbuf_err_valid;
+  err_evt_t        mbuf_err;
 
   crw_dat_mbuf #(
       .Cfg(Cfg)
@@ -563,7 +565,9 @@ module crw_slice
       .push_trk_i    (atom_dlv_trk),
       .push_line_o   (atom_line),
       .done_valid_o  (mbuf_done_valid),
-      .done_trk_o    (mbuf_done_trk)
+      .done_trk_o    (mbuf_done_trk),
+      .err_valid_o   (mbuf_err_valid),
+      .err_o         (mbuf_err)
   );
 
   assign ibuf_rd_valid = pipe_ibuf_rd_valid && mbuf_rd_pass;
@@ -598,6 +602,8 @@ module crw_slice
       .egr_push_i      (egr_push),
       .egr_line_i      (egr_line),
       .egr_free_o      (egr_free),
+      .mbuf_err_valid_i(mbuf_err_valid),
+      .mbuf_err_i      (mbuf_err),
       .egr_valid_o     (egr_valid),
       .egr_beat_o      (egr_beat),
       .egr_ready_i     (egr_ready),

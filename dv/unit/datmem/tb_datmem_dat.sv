@@ -40,6 +40,8 @@ module tb_datmem_dat
   localparam logic [7:0] SyndIngress = 8'h00;
   localparam logic [7:0] SyndEgress = 8'h40;
   localparam logic [7:0] SyndLost = 8'h80;
+  localparam logic [7:0] SyndMerge = 8'hC0;
+  localparam int unsigned MbufEntries = 4;
 
   typedef enum int {
     InjNone,
@@ -78,6 +80,8 @@ module tb_datmem_dat
   int unsigned           min_lost = 0;
   int unsigned           egr_flip_pct = 0;
   int unsigned           min_egr_err = 0;
+  int unsigned           mbuf_err_pct = 0;
+  int unsigned           min_mbuf_err = 0;
 
   // ===========================================================================
   // Device under test
@@ -111,6 +115,8 @@ module tb_datmem_dat
   logic                  egr_ready;
   logic                  egr_last;
   dbid_t                 egr_last_trk;
+  logic                  mbuf_err_valid;
+  err_evt_t              mbuf_err;
   logic                  err_valid;
   err_evt_t              err;
 
@@ -147,6 +153,8 @@ module tb_datmem_dat
       .egr_ready_i     (egr_ready),
       .egr_last_o      (egr_last),
       .egr_last_trk_o  (egr_last_trk),
+      .mbuf_err_valid_i(mbuf_err_valid),
+      .mbuf_err_i      (mbuf_err),
       .err_valid_o     (err_valid),
       .err_o           (err)
   );
@@ -233,6 +241,8 @@ module tb_datmem_dat
   int unsigned     egr_ce_injected;
   int unsigned     egr_ue_injected;
   int unsigned     egr_err_seen;
+  int unsigned     mbuf_err_sent;
+  int unsigned     mbuf_err_seen;
   int unsigned     lost_events;
 
   longint unsigned now;
@@ -442,6 +452,12 @@ module tb_datmem_dat
           egr_err_seen++;
         end
       end
+      SyndMerge: begin
+        if (int'(err.set) >= MbufEntries || err.way != '0 || err.sev == SevUncontained) begin
+          fail($sformatf("merge buffer event set %0d way %0d sev %0d", err.set, err.way, err.sev));
+        end
+        mbuf_err_seen++;
+      end
       SyndLost: begin
         if (err.set != '0 || err.way != '0 || err.sev == SevUncontained) begin
           fail($sformatf("lost-error event set %0d way %0d sev %0d", err.set, err.way, err.sev));
@@ -490,6 +506,8 @@ module tb_datmem_dat
     if ($value$plusargs("min_lost=%d", value)) min_lost = value;
     if ($value$plusargs("egr_flip_pct=%d", value)) egr_flip_pct = value;
     if ($value$plusargs("min_egr_err=%d", value)) min_egr_err = value;
+    if ($value$plusargs("mbuf_err_pct=%d", value)) mbuf_err_pct = value;
+    if ($value$plusargs("min_mbuf_err=%d", value)) min_mbuf_err = value;
     for (int line = 0; line < IbufLines; line++) ib_flipped[line] = '0;
     ib_rd_line = -1;
     ib_wr_line = -1;
@@ -530,6 +548,8 @@ module tb_datmem_dat
       egr_push       <= 1'b0;
       egr_line       <= '0;
       egr_ready      <= 1'b0;
+      mbuf_err_valid <= 1'b0;
+      mbuf_err       <= '0;
       done_o         <= 1'b0;
       now              = 0;
       stopping         = 0;
@@ -550,6 +570,8 @@ module tb_datmem_dat
       egr_ue_injected  = 0;
       egr_err_seen     = 0;
       lost_events      = 0;
+      mbuf_err_sent    = 0;
+      mbuf_err_seen    = 0;
       egr_err_exp.delete();
       rd_exp.delete();
       corr_exp.delete();
@@ -917,11 +939,31 @@ module tb_datmem_dat
       egr_ready <= chance(egr_ready_pct);
 
       // -----------------------------------------------------------------------
+      // Merge buffer events
+      // -----------------------------------------------------------------------
+
+      // The merge buffer is not in this bench, so its row errors are driven as
+      // events and checked by count with the other buffers' events
+      mbuf_err_valid <= 1'b0;
+      if (!stopping && mbuf_err_pct != 0 && chance(mbuf_err_pct)) begin
+        err_evt_t event_out;
+        event_out          = '0;
+        event_out.src      = ErrSrcDat;
+        event_out.sev      = chance(50) ? SevContained : SevCorrected;
+        event_out.set      = err_set_t'($urandom_range(MbufEntries - 1));
+        event_out.syndrome = SyndMerge;
+        mbuf_err_valid <= 1'b1;
+        mbuf_err       <= event_out;
+        mbuf_err_sent++;
+        buf_err_expected++;
+      end
+
+      // -----------------------------------------------------------------------
       // Drain and final checks
       // -----------------------------------------------------------------------
 
       if (stopping && !acc_valid && rd_exp.size() == 0 && corr_exp.size() == 0 && !done_due &&
-          !corr_gnt && ib_exp.size() == 0 && egr_q.size() == 0 && !egr_push &&
+          !corr_gnt && ib_exp.size() == 0 && egr_q.size() == 0 && !egr_push && !mbuf_err_valid &&
           buf_err_seen >= buf_err_expected) begin
         if (reads_checked < min_reads) fail($sformatf("only %0d reads", reads_checked));
         if (ce_checked < min_ce) fail($sformatf("only %0d corrected reads", ce_checked));
@@ -952,17 +994,26 @@ module tb_datmem_dat
                egr_ce_injected + egr_ue_injected
                ));
         end
+        if (mbuf_err_sent < min_mbuf_err) begin
+          fail($sformatf("only %0d merge buffer events sent", mbuf_err_sent));
+        end
+        if (mbuf_err_sent != 0 && mbuf_err_seen == 0) fail("no merge buffer event logged");
         if (egr_ce_injected < min_egr_err || egr_ue_injected < min_egr_err) begin
           fail($sformatf(
                "only %0d single and %0d double egress flips", egr_ce_injected, egr_ue_injected));
         end
         $display(
-            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass, %0d buffer errors, %0d lost, %0d lost events, %0d egress errors",
+            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass, %0d buffer errors, %0d lost, %0d lost events, %0d egress errors, %0d of %0d merge buffer events",
             reads_checked, ce_checked, ue_checked, poison_checked, ibuf_checked, egr_checked,
-            bypass_checked, buf_err_seen, lost_seen, lost_events, egr_err_seen);
+            bypass_checked, buf_err_seen, lost_seen, lost_events, egr_err_seen, mbuf_err_seen,
+            mbuf_err_sent);
         done_o <= 1'b1;
       end else if (now > cycles + DrainMax) begin
-        fail("did not drain");
+        fail($sformatf(
+             "did not drain, %0d of %0d buffer error events seen",
+             buf_err_seen,
+             buf_err_expected
+             ));
         done_o <= 1'b1;
       end
     end
