@@ -18,6 +18,7 @@ module tb_datmem_mem
   localparam int unsigned MaxLines = 256;
   localparam int unsigned DrainMax = 20000;
   localparam logic [7:0] SyndSlotTable = 8'h48;
+  localparam logic [7:0] SyndLost = 8'h80;
 
   // ===========================================================================
   // Knobs
@@ -45,6 +46,8 @@ module tb_datmem_mem
   int unsigned           table_bits = 0;
   int unsigned           table_slot = 5;
   int unsigned           table_hold = 8;
+  bit                    table_storm = 0;
+  int unsigned           min_table_lost = 0;
 
   // ===========================================================================
   // Device under test and memory model
@@ -186,6 +189,11 @@ module tb_datmem_mem
   int unsigned     table_ars;
   int unsigned     table_fills;
   int unsigned     table_events;
+  int unsigned     table_lost;
+
+  // Lines read in a storm, whose events can reach the lane after their slot
+  // was taken again
+  bit              storm_lines    [line_addr_t];
 
   task automatic fail(string message);
     errors++;
@@ -213,7 +221,19 @@ module tb_datmem_mem
   // double flip poisons the line and is logged once, without address.
   task automatic check_table_event();
     table_events++;
-    if (!planted || err.src != ErrSrcMem) begin
+    if (table_storm) begin
+      bit known_line;
+      known_line = err.addr_valid && storm_lines.exists(err.addr[AddrWidth-1:LineOffWidth]);
+      if (err.src != ErrSrcMem || err.sev != SevCorrected || !err.addr_valid || !known_line) begin
+        fail($sformatf(
+             "slot table event src %0d sev %0d addr_valid %0d addr %h of no slot",
+             err.src,
+             err.sev,
+             err.addr_valid,
+             err.addr
+             ));
+      end
+    end else if (!planted || err.src != ErrSrcMem) begin
       fail($sformatf("slot table event src %0d with no flip planted", err.src));
     end else if (table_bits == 1) begin
       if (err.sev != SevCorrected || !err.addr_valid ||
@@ -277,6 +297,8 @@ module tb_datmem_mem
     if ($value$plusargs("table_bits=%d", value)) table_bits = value;
     if ($value$plusargs("table_slot=%d", value)) table_slot = value;
     if ($value$plusargs("table_hold=%d", value)) table_hold = value;
+    if ($test$plusargs("table_storm")) table_storm = 1;
+    if ($value$plusargs("min_table_lost=%d", value)) min_table_lost = value;
     if ($value$plusargs("mem_latency=%d", value)) u_axi.latency = value;
     if ($value$plusargs("mem_jitter=%d", value)) u_axi.jitter = value;
     if ($value$plusargs("mem_ready_pct=%d", value)) begin
@@ -349,6 +371,7 @@ module tb_datmem_mem
       table_ars     = 0;
       table_fills   = 0;
       table_events  = 0;
+      table_lost    = 0;
       u_axi.ar_hold = (table_bits != 0);
       for (int slot = 0; slot < Slots; slot++) begin
         slot_busy[slot]   = 0;
@@ -403,6 +426,13 @@ module tb_datmem_mem
           slot_poison[rd_slot] = cur_poison;
           slot_table[rd_slot]  = 0;
           busy_slots++;
+          // Every slot row of a storm gets a single flip, so that every
+          // lookup reports an error
+          if (table_storm) begin
+            storm_lines[cur_line] = 1;
+            crw_ram_fault_pkg::plant("buf", -1, {bench_path, ".u_dut.u_rd.u_slot_line."},
+                                     int'(rd_slot), 0);
+          end
           if (table_bits != 0 && !planted && int'(rd_slot) == int'(table_slot)) begin
             plant_table(rd_slot);
             slot_table[rd_slot] = 1;
@@ -507,6 +537,13 @@ module tb_datmem_mem
         key = {err.sev, err.addr};
         if (err.syndrome == SyndSlotTable) begin
           check_table_event();
+        end else if (err.syndrome == SyndLost) begin
+          table_lost++;
+          if (!table_storm || err.src != ErrSrcMem || err.sev != SevCorrected || err.addr_valid) begin
+            fail($sformatf(
+                 "lost-error event src %0d sev %0d addr_valid %0d", err.src, err.sev, err.addr_valid
+                 ));
+          end
         end else begin
           if (err.src != ErrSrcMem || !err.addr_valid || err.set != llc_set_of(err.addr)) begin
             fail($sformatf("malformed event src %0d addr_valid %0d", err.src, err.addr_valid));
@@ -633,6 +670,26 @@ module tb_datmem_mem
           if (table_events != expected) begin
             fail($sformatf("%0d slot table events, expected %0d", table_events, expected));
           end
+        end
+        // Each read of a flipped table row is one lookup error, which leaves
+        // as its own event or as a lost-error event
+        if (table_storm) begin
+          int unsigned lookups;
+          lookups = crw_ram_fault_pkg::rereads_of("buf", -1);
+          if (table_events + table_lost != lookups) begin
+            fail($sformatf(
+                 "%0d slot table events and %0d lost-error events for %0d lookups of flipped rows",
+                 table_events,
+                 table_lost,
+                 lookups
+                 ));
+          end
+          if (table_lost < min_table_lost) begin
+            fail($sformatf("only %0d lost-error events", table_lost));
+          end
+          if (table_events == 0) fail("no slot table error was logged with its address");
+          $display("mem: %0d slot table events, %0d lost-error events, %0d lookups of flipped rows",
+                   table_events, table_lost, lookups);
         end
         $display("mem: %0d reads, %0d writes, %0d raw, %0d waw, %0d events, max %0d/%0d in flight",
                  reads_done, writes_done, raw_hazards, waw_hazards, events_seen, u_axi.rd_out_max,
