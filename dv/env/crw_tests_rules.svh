@@ -15,6 +15,12 @@ class crw_tests_rules extends crw_tests_ras;
   localparam int unsigned MemBufWidth  = 576;
   localparam int unsigned MemBeatBits  = 288;
 
+  // Merge buffer WriteData files, one per beat, of four SECDED(80,72) words
+  // that each hold 64 data bits and their eight enables
+  localparam int unsigned MbufEntries  = 4;
+  localparam int unsigned MbufBeatBits = 320;
+  localparam int unsigned MbufWordBits = 80;
+
   // Errors reach the registers within 32 cycles of detection, and a message
   // is allowed this many cycles from its core port to its slice
   localparam int unsigned LogLatency   = 32;
@@ -58,6 +64,7 @@ class crw_tests_rules extends crw_tests_ras;
       "linebuf_ingress_errors":            linebuf_ingress_errors();
       "linebuf_mem_read_errors":           linebuf_mem_read_errors();
       "linebuf_mem_write_errors":          linebuf_mem_write_errors();
+      "linebuf_merge_errors":              linebuf_merge_errors();
       "flush_under_traffic":               flush_under_traffic();
       default:                             found = 0;
     endcase
@@ -1256,6 +1263,84 @@ class crw_tests_rules extends crw_tests_ras;
     if (!status[0] || !status[1] || status[6:4] != 3'(ErrSrcMem))
       sb.fail("test", $sformatf(
               "write buffer stream: ERR_STATUS %h, expected a memory error with OVERFLOW", status));
+  endtask
+
+  // The memory holds the second R beat of the old line, so the WriteData row
+  // of the merge entry waits unread when the flip is made. An atomic takes
+  // its operand from beat 0, and a partial write from the I/O port writes
+  // some bytes of beat 0.
+  task merge_case(int unsigned slice, int unsigned core, int unsigned reader, bit atomic,
+                  bit twice);
+    line_addr_t          line;
+    int                  ram;
+    int unsigned         rows   [$];
+    int unsigned         lowest [$];
+    int unsigned         list   [$];
+    reg_data_t           value;
+    crw_core_bfm::done_t done;
+    beat_t               data   [$];
+    beat_be_t            strb   [$];
+    bit                  user   [$];
+    string               what;
+    what = $sformatf("merge buffer %s, %s", twice ? "double-bit" : "single-bit",
+                     atomic ? "atomic" : "partial write");
+    line = env.line_in_slice(slice);
+    ram  = beat_ram(slice, MbufEntries, MbufBeatBits, what);
+    if (ram < 0) return;
+    list.push_back(ram);
+    coh.snapshot_rams(list);
+    env.mems[slice].split_r = 1;
+    if (twice) env.ref_model.lost_line(line, 1'b0);
+    regs.expect_event(slice);
+    if (atomic) begin
+      issue(env.cores[core].atomic(
+            crw_line_addr(line) | 48'h8, AtomAdd, 1'b1, 64'h0123_4567_89AB_CDEF, '0) >= 0,
+            "Atomic");
+    end else begin
+      data.push_back(rng.line_value() [BeatWidth-1:0]);
+      strb.push_back(32'h00FF_F00F);
+      env.ios[0].write_burst(axi_id_t'(core), crw_line_addr(line), 3'd5, AxiBurstIncr, 1'b0, data,
+                             strb, user);
+    end
+    wait_rows(ram, 1, 1, 400, rows, lowest);
+    if (rows.size() > 0) plant_buffer(ram, rows[0], lowest[0], MbufWordBits, twice);
+    env.wait_cycles(4);
+    env.mems[slice].split_r = 0;
+    if (atomic) wait_core(core);
+    else while (!env.ios[0].idle()) @(posedge env.vif.clk);
+    env.wait_idle();
+    env.wait_cycles(60);
+    if (twice && atomic && env.ref_model.io_must_of(line) != 2'b11)
+      sb.fail("test", $sformatf("%s: the CompData was not poisoned", what));
+    regs.log_error(slice, ErrSrcDat, twice ? SevContained : SevCorrected, 1'b0, '0, 1'b1,
+                   rows.size() > 0 ? rows[0] : 0, 0, 1'b1, 8'hC0);
+    regs.forget(crw_ref_regs::err_count(slice, ErrSrcDat), '1);
+    check_errors(slice, what);
+    read_reg(crw_ref_regs::err_count(slice, ErrSrcDat), value);
+    if (count_of(value, twice) == 0) sb.fail("test", $sformatf("%s: not counted", what));
+    env.cores[reader].record = 1;
+    issue(env.cores[reader].read_shared(line) >= 0, "ReadShared");
+    wait_core(reader);
+    done = env.cores[reader].done_q.pop_front();
+    env.cores[reader].record = 0;
+    if (twice && done.poison == 2'b00)
+      sb.fail("test", $sformatf("%s: the merged line was read back unpoisoned", what));
+    if (!twice && done.poison != 2'b00)
+      sb.fail("test", $sformatf("%s: the merged line was read back poisoned", what));
+    clear_record(slice);
+    regs.settle(crw_ref_regs::err_count(slice, ErrSrcDat), value, '1);
+    issue(env.cores[reader].silent_drop(line), "silent drop");
+  endtask
+
+  task linebuf_merge_errors();
+    localparam int unsigned Slice = 2;
+    start();
+    merge_case(Slice, 1, 2, 1'b1, 1'b0);
+    merge_case(Slice, 3, 4, 1'b1, 1'b1);
+    merge_case(Slice, 5, 6, 1'b0, 1'b0);
+    merge_case(Slice, 7, 8, 1'b0, 1'b1);
+    env.drain();
+    env.readback();
   endtask
 
   task linebuf_mem_write_errors();
