@@ -948,9 +948,18 @@ rows were run on that tree with
 ``python3 dv/mutants/run_mutants.py --only 3 9 16 21 46 47 48`` on two jobs,
 and all seven were killed by the tests named in the table, row 9 by the
 assertion ``a_push_one_wait`` and rows 21 and 46 by the bridge testbench's
-stall watchdog, in 445 s of wall-clock time. The results are given in the
-following table, where the location is under ``rtl`` and gives the line of
-the tree of the last run of each row.
+stall watchdog, in 445 s of wall-clock time. Rows 63 to 65 were added with
+the SECDED of the merge buffer's files and the lost-error count of the slot
+table's error queue. They are not drawn, but take the line that decides each
+protection (the merge buffer's error valid, the slot table's lost count and
+the poison of a merge result), and the merge buffer rows run in its own
+testbench (``dv/unit/dat_mbuf``). With them the memory master and data lane
+rows 4, 7, 8, 10, 13 and 23 were run again on the same tree, with
+``python3 dv/mutants/run_mutants.py --only 4 7 8 10 13 23 64`` (522 s) and
+``--only 63 65`` (61 s) on two jobs, and every one was killed by its test.
+Rows 1 to 57 outside those six were not run again on that tree. The results
+are given in the following table, where the location is under ``rtl`` and
+gives the line of the tree of the last run of each row.
 
 ====  ==================================  ========  ============================  ========================
 ID    Location                            Kind      Test                          Result
@@ -958,16 +967,16 @@ ID    Location                            Kind      Test                        
 1     common/crw_fifo.sv:40               control   dat_egress                    killed
 2     slice/crw_pipe.sv:588               control   slot_sched                    killed
 3     io/crw_io_wr.sv:310                 control   io_mixed                      killed
-4     slice/crw_mem_rd.sv:449             data      mem_basic                     killed
+4     slice/crw_mem_rd.sv:526             data      mem_basic                     killed
 5     slice/crw_pipe_coh.sv:180           control   coh_rows                      killed
 6     common/crw_rr_arb.sv:37             control   rr_arb                        killed
-7     slice/crw_mem_rd.sv:117             control   mem_basic                     killed
-8     slice/crw_dat_ibuf.sv:205           data      dat_correct                   killed
+7     slice/crw_mem_rd.sv:150             control   mem_basic                     killed
+8     slice/crw_dat_err.sv:139            data      dat_correct                   killed
 9     io/crw_io.sv:220                    control   io_mixed                      killed
-10    slice/crw_mem_rd.sv:246             control   mem_basic                     killed
+10    slice/crw_mem_rd.sv:306             control   mem_basic                     killed
 11    slice/crw_atom.sv:202               data      atom_mixed                    killed
 12    common/crw_secded_enc.sv:36         data      secded64                      killed
-13    slice/crw_mem_rd.sv:594             control   mem_hazard                    killed
+13    slice/crw_mem_rd.sv:898             control   mem_hazard                    killed
 14    slice/crw_atom.sv:133               control   atom_merge_fields             killed
 15    slice/crw_pipe_dwq.sv:161           control   interlock                     killed
 16    io/crw_io_wr.sv:319                 control   io_errors                     killed
@@ -977,7 +986,7 @@ ID    Location                            Kind      Test                        
 20    common/crw_ram_sp.sv:72             control   ram_synth/ram_sp_flops        killed
 21    io/crw_io.sv:344                    control   io_mixed                      killed
 22    slice/crw_atom.sv:189               data      atom_mixed                    killed
-23    slice/crw_mem_rd.sv:482             data      mem_basic                     killed
+23    slice/crw_mem_rd.sv:773             data      mem_basic                     killed
 24    slice/crw_tag.sv:335                data      small_clean                   killed
 25    slice/crw_trk_vic.sv:353            data      victim_fields                 killed
 26    slice/crw_pipe_coh.sv:58            data      coh_rows                      killed
@@ -1012,6 +1021,9 @@ ID    Location                            Kind      Test                        
 55    slice/crw_sf.sv:144                 control   top/read_shared_miss_hit      killed
 56    slice/crw_slice_egress.sv:63        data      top/read_shared_miss_hit      killed
 57    slice/crw_snp_prot.sv:48            control   snp/prot_bursts               killed
+63    slice/crw_dat_mbuf.sv:625           control   mbuf_wdata_ce                 killed
+64    slice/crw_mem_rd.sv:685             control   mem_slot_table_storm          killed
+65    slice/crw_dat_mbuf.sv:444           data      mbuf_wdata_ue                 killed
 ====  ==================================  ========  ============================  ========================
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26

@@ -29,7 +29,7 @@ UNITS = [
     (r"rtl/slice/crw_atom\.sv", "atom", "atom"),
     (r"rtl/slice/crw_dat_egr\.sv", "dat_egr", "datmem"),
     (r"rtl/slice/crw_dat_corr\.sv", "dat_corr", "datmem"),
-    (r"rtl/slice/crw_dat_mbuf\.sv", "dat_mbuf", "top"),
+    (r"rtl/slice/crw_dat_mbuf\.sv", "dat_mbuf", "dat_mbuf"),
     (r"rtl/slice/crw_(dat|mem|beat)", "datmem", "datmem"),
     (r"rtl/slice/crw_mnt_dec\.sv", "mnt_dec", "pipe"), (r"rtl/slice/crw_mnt", "mnt", "mnt"),
     (r"rtl/slice/crw_pipe", "pipe", "pipe"), (r"rtl/slice/crw_sf", "sf", "top"),
