@@ -459,7 +459,7 @@ module crw_dat_mbuf
       .in_offset_i     (offset_q[in_idx]),
       .in_wdata_i      (in_wdata),
       .in_be_i         (in_be),
-      .in_wpoison_i    (wpoison_q[in_idx] | wram_ue),
+      .in_wpoison_i    (wpoison_q[in_idx]),
       .out_valid_o     (atom_out_valid),
       .out_ready_i     (atom_out_ready),
       .out_merge_o     (atom_out_merge),
