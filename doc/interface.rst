@@ -1527,9 +1527,11 @@ Memory read slot table double-bit  3    1    synd                      Found by 
 Egress buffer single-bit           2    0    set (egress row), synd    Corrected on the read.
 Egress buffer double-bit           2    1    set (egress row), synd    The beat read is poisoned.
 Merge buffer single-bit            2    0    set (merge entry), synd   Corrected on the read.
-Merge buffer double-bit            2    1    set (merge entry), synd   The result of the atomic or partial
-                                                                       write is poisoned where it is placed,
-                                                                       and so is the atomic's CompData.
+Merge buffer double-bit            2    1    set (merge entry), synd   Found by the merge, the result is
+                                                                       placed poisoned and an atomic's
+                                                                       CompData is poisoned. Found by the
+                                                                       placement read, the line is placed
+                                                                       poisoned.
 Data buffer error lost             2    0-1  synd                      A buffer error that found no room in
                                                                        the data error queue. It is counted
                                                                        under its own severity.
