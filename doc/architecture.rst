@@ -1943,13 +1943,12 @@ are not compared.
 
 The same targets were run once more after the merge buffer's files took
 SECDED and the slot table's error queue took its lost-error count. The merge
-buffer gave 30,352 cells, 9,187 of them in ``crw_atom`` and 9,349 in the line
+buffer gave 29,855 cells, 9,187 of them in ``crw_atom`` and 9,349 in the line
 encoders and the sixteen word decoders, with 27 fakeregfile_32x46. After
-floorplan-stage sizing it meets 2,500 ps at WC with 643.2 ps to spare, on the
-path from ``wr_idx_i`` through the entry match to ``wr_claim_o``, which runs
-from port to port. The decoded rows reach the first stage of ``crw_atom``
-with 1,098.1 ps to spare, so the decode needs no register stage. The memory
-master gave 38,548 cells and 942.7 ps on the same path as before.
+floorplan-stage sizing it meets 2,500 ps at WC with 1,076.8 ps to spare, on
+the same path as before. The decoded rows reach the first stage of
+``crw_atom`` with 1,098.1 ps to spare, so the decode needs no register stage.
+The memory master gave 38,548 cells and 942.7 ps on the same path as before.
 
 8.5 Place and route of one unit
 -------------------------------

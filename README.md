@@ -112,7 +112,7 @@ below the table say which tree each was measured on.
 | Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,646 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46 | `make synth PNR_UNIT=dat_buf` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,548 cells with the slot table's lost-error count (38,226 before it, 37,451 on the tree of its register-file change, 50,115 before that), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
-| Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +643.2 ps, 30,352 cells, 27 fakeregfile_32x46 with SECDED on its files (+1,079.0 ps, 19,550 cells and 26 macros before it, 45,976 cells before its register files), worst path `wr_idx_i` through the entry match to `wr_claim_o`, the decoded rows into crw_atom at +1,098.1 ps | `make synth PNR_UNIT=dat_mbuf` |
+| Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,076.8 ps, 29,855 cells, 27 fakeregfile_32x46 with SECDED on its files (+1,079.0 ps, 19,550 cells and 26 macros before it, 45,976 cells before its register files), worst path the CompData tracker input through the entry match to the CompData line, the decoded rows into crw_atom at +1,098.1 ps | `make synth PNR_UNIT=dat_mbuf` |
 | One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 345,479 cells (tracker 101,032, data unit 50,086, snoop engine 40,150, filter 34,044, tag 30,065, pipe 28,644, memory master 37,994, merge buffer 19,719) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -339.6 ps as written with 916 failing endpoints, -25.0 ps with 3 after floorplan-stage sizing, on the path from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, an entry's completion and the line CAM into another entry's state (359,018 cells and -661.0 ps as written, -44.0 ps after sizing, before the tracker, data unit and issue handshake changes) | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
