@@ -43,11 +43,11 @@ The following features are in the RTL and run at the top level.
 | crw_snp | one multicast snoop per pass, answers and dirty data collected per tracker, direct forwarding with the copy rule, crossings with WriteBack and EvictClean, 4,096-cycle timeout with snoop-disable, unexpected and disabled-core messages logged and dropped, every protocol error counted |
 | crw_dat | four one-port banks of SECDED(72,64) rows with majority-read poison, correct-and-write-back through a correction queue in a register file, ingress line buffer with its byte enables and poison in a register file and per-line valid bits, six-line CompData egress with its lines in a register file behind two prefetched line registers |
 | crw_mem | AXI4 master, two-beat INCR bursts, one ID per transaction, read-after-write and write-after-write holds, poison in WUSER and RUSER, read errors turned into poison, slot line addresses in a SECDED register file, write beats sent from the write buffer through a two-beat W head |
-| Line buffers | SECDED on the ingress, egress, memory read and memory write buffers and the slot table, with their errors logged and a full error queue counted as a lost-error event |
+| Line buffers | SECDED on the ingress, egress, merge, memory read and memory write buffers and the slot table, with their errors logged and a full error queue counted as a lost-error event |
 | Error records | tag and filter error records in register-file rings behind a head register, one protocol error lane per channel, tag and data-array errors logged with their address |
 | crw_ras | APB4 register map, per-slice error records and counters, thresholds, interrupt, SNP_DISABLE, partition and I/O partition registers, maintenance command registers |
 | crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues that offer their oldest ready line, a round-robin pick of the slice, two requests per slice, FIXED beats in beat order, read reorder buffer with R in order per ID and across IDs as data arrives, same-ID write order, B in order per ID and across IDs as bursts complete |
-| crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the merge buffer's WriteData and lines in register files and the atomic's CompData sent from its placement pass |
+| crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the merge buffer's WriteData and lines in SECDED register files and the atomic's CompData sent from its placement pass |
 | crw_mnt | clean, invalidate and clean-and-invalidate by range and by set and way, a flush that walks the filter and then the LLC, and a patrol scrubber at the SCRUB_INTERVAL rate, all through the victim pool |
 
 The protocol, ports, registers and errors are specified in
@@ -71,7 +71,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 35, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 57 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
+| `make mutants` | 60 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=<unit>`, `make gate-x PNR_UNIT=<unit>` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
@@ -90,7 +90,7 @@ below the table say which tree each was measured on.
 | Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 307 tag, 192 data and 60 filter flips, 1.6609 against 1.6581 lines per cycle for the clean run (100.2%) | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,913 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
-| Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
+| Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic, the same after the merge buffer's files took SECDED; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
 | Top-level tests | every test passes or is listed | 151 run with the slice properties bound: 149 passed, and perf_atomic_stream and random_shared_mem_latency failed, both listed in the known issues (random_shared_mem_latency was listed after the run) | `make test` |
 | RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of 4,826 lines and 98.4% of 1,762 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 149 top-level and 135 unit tests that passed) |
 | Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over the same tests) |
@@ -100,7 +100,7 @@ below the table say which tree each was measured on.
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
 | Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | 21 top-level tests run, all passed (flush_under_traffic after the last fix of the property module, the other 20 on the module before it); longest wait for a completion 1,734 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset; the other 121 tests were not run | `make test` model, run by `dv/run_tests.py --no-build --only` |
 | Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset | `make test-small` |
-| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run` | `make mutants` |
+| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run`; rows 63 to 65, added later, killed when run alone with rows 4, 7, 8, 10, 13 and 23 (`dv/mutants/run_mutants.py --only`), the other rows not run again | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,163.6 ps, 34,791 cells (disabled_i through entry 0 to dbid_req_o) | `make synth PNR_UNIT=trk_state` |
@@ -111,8 +111,8 @@ below the table say which tree each was measured on.
 | Data unit array part (crw_dat_arr) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.6 ps, 22,171 cells, 48 fakeram7_256x256 and 13 fakeregfile_32x46 (the whole data unit was 66,877 cells) | `make synth PNR_UNIT=dat_arr` |
 | Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,646 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46 | `make synth PNR_UNIT=dat_buf` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
-| Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,226 cells (37,451 on the tree of its register-file change, 50,115 before it), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
-| Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before its register files), 26 fakeregfile_32x46, the same after they moved to crw_ram_1r1w | `make synth PNR_UNIT=dat_mbuf` |
+| Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,548 cells with the slot table's lost-error count (38,226 before it, 37,451 on the tree of its register-file change, 50,115 before that), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
+| Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,076.8 ps, 29,855 cells, 27 fakeregfile_32x46 with SECDED on its files (+1,079.0 ps, 19,550 cells and 26 macros before it, 45,976 cells before its register files), worst path the CompData tracker input through the entry match to the CompData line, the decoded rows into crw_atom at +1,098.1 ps | `make synth PNR_UNIT=dat_mbuf` |
 | Snoop engine at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +732.4 ps, 39,962 cells, no macro, 38 cells under the limit (dat_i through the answer match to prot_dat_o) | `make synth PNR_UNIT=snp` |
 | Maintenance unit with the link ingress, egress and protocol error lanes at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,128.2 ps, 4,605 cells, no macro (link_i through the ingress to ibuf_wr_valid_o) | `make synth PNR_UNIT=mnt` |
 | One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 345,479 cells (tracker 101,032, data unit 50,086, snoop engine 40,150, filter 34,044, tag 30,065, pipe 28,644, memory master 37,994, merge buffer 19,719) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -339.6 ps as written with 916 failing endpoints, -25.0 ps with 3 after floorplan-stage sizing, on the path from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, an entry's completion and the line CAM into another entry's state (359,018 cells and -661.0 ps as written, -44.0 ps after sizing, before the tracker, data unit and issue handshake changes) | `make synth SYNTH_TOP=layout` |
@@ -152,7 +152,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - No netlist of the whole block has been made at a small configuration, so there is no `make gate-test` and no top-level test has been run on a netlist. `make gate-x` runs on one unit's netlist at a time, and no unit but the tag unit has been placed or routed.
-- The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
+- The RTL is 22,751 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
 - Two unit tests fail as listed in their units' lists: basic_mix (dv/unit/trk), whose profile sees about 10 speculative passes where it needs 50, because its atomics and WriteUniques keep a stored entry ready in nearly every issue cycle, and hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
@@ -161,8 +161,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The slice library of that run was rebuilt with the final property file and linked with the top-level objects of a build a few minutes older, whose wrapper has the same ports and interface hash. The whole top-level list has not been run with the properties, and `make test` has not been run on this tree.
 - The units added to the mutant table in rows 49 to 57 (crw_sf, crw_dat_mbuf, crw_slice, crw_hn, crw_mnt_dec, the CompData egress, the correction queue, the error queue and the protocol error lanes) are due one row each and hold exactly one, so each is tested by a single fault. Their top-level rows name a short directed test that was read to run the line, not the first of the list to fail, and no other top-level test was tried. 
 - The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f. The no_design_asserts plusarg does reach the slices' assertions (a run with a planted filter fault passed with it).
-- The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
-- The slot table's error events wait in a two-entry queue that the lookups cannot stop, so more than two table errors before the queue drains would overflow it (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
+- The merge buffer holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
 - A tag or filter pass whose errors find the error queue full is counted as one error of its most severe kind, however many it holds, and a lost record or a queued data-buffer error can reach the registers later than the 32 cycles of section 7.8 under a sustained error stream (found by reasoning). No filter testbench fills its error queue.
 - A read counts at most three older reads of its requester and `txn` that wait for their CompAcks, so with four or more a CompAck meant for an older read would end it (found by reasoning, a simulation assertion checks the count). An older read that has not made its first pass is not counted. A reuse of the `txn` of a read whose CompData pass has not been made yet breaks the requester rules too, but only a reuse while the CompData is being sent is logged as code 6.
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
