@@ -57,6 +57,8 @@ module tb_crw_dat_buf_gate;
   wire [   DbidWidth-1:0] egr_last_trk_o;
   reg                     arr_err_valid_i;
   reg  [  ErrorWidth-1:0] arr_err_i;
+  reg                     mbuf_err_valid_i;
+  reg  [  ErrorWidth-1:0] mbuf_err_i;
   wire                    err_valid_o;
   wire [  ErrorWidth-1:0] err_o;
 
@@ -85,6 +87,8 @@ module tb_crw_dat_buf_gate;
       .egr_last_trk_o  (egr_last_trk_o),
       .arr_err_valid_i (arr_err_valid_i),
       .arr_err_i       (arr_err_i),
+      .mbuf_err_valid_i(mbuf_err_valid_i),
+      .mbuf_err_i      (mbuf_err_i),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o)
   );
@@ -173,6 +177,8 @@ module tb_crw_dat_buf_gate;
       egr_ready_i      = 1'bx;
       arr_err_valid_i  = 1'bx;
       arr_err_i        = 'x;
+      mbuf_err_valid_i = 1'bx;
+      mbuf_err_i       = 'x;
     end
   endtask
 
@@ -193,6 +199,8 @@ module tb_crw_dat_buf_gate;
       egr_ready_i      = 1'b1;
       arr_err_valid_i  = 1'b0;
       arr_err_i        = 'x;
+      mbuf_err_valid_i = 1'b0;
+      mbuf_err_i       = 'x;
     end
   endtask
 

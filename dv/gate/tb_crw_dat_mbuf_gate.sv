@@ -26,6 +26,7 @@ module tb_crw_dat_mbuf_gate;
   localparam int LineWidth = 512;
   localparam int LineBytes = 64;
   localparam int EgrLineWidth = 838;
+  localparam int ErrorWidth = 78;
 
   localparam logic [3:0] ReqWriteUniquePtl = 4'd8;
 
@@ -70,6 +71,8 @@ module tb_crw_dat_mbuf_gate;
   wire [EgrLineWidth-1:0] push_line_o;
   wire                    done_valid_o;
   wire [   DbidWidth-1:0] done_trk_o;
+  wire                    err_valid_o;
+  wire [  ErrorWidth-1:0] err_o;
 
   crw_dat_mbuf_layout u_dut (
       .clk           (clk),
@@ -108,7 +111,9 @@ module tb_crw_dat_mbuf_gate;
       .push_trk_i    (push_trk_i),
       .push_line_o   (push_line_o),
       .done_valid_o  (done_valid_o),
-      .done_trk_o    (done_trk_o)
+      .done_trk_o    (done_trk_o),
+      .err_valid_o   (err_valid_o),
+      .err_o         (err_o)
   );
 
   // =========================================================================
@@ -119,14 +124,15 @@ module tb_crw_dat_mbuf_gate;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
   // Outputs that must be known on every falling edge after reset
-  wire [4:0] control = {free_o, wr_claim_o, egr_claim_o, rd_valid_o, done_valid_o};
+  wire [5:0] control = {free_o, wr_claim_o, egr_claim_o, rd_valid_o, done_valid_o, err_valid_o};
 
   // Fields read only with their valids
-  wire [1+LineWidth+LineBytes+1+EgrLineWidth+DbidWidth-1:0] qualified = {
+  wire [1+LineWidth+LineBytes+1+EgrLineWidth+DbidWidth+ErrorWidth-1:0] qualified = {
     rd_valid_i ? rd_pass_o : 1'b0,
     rd_valid_o ? {rd_data_o, rd_be_o, rd_poison_o} : {(LineWidth + LineBytes + 1) {1'b0}},
     push_i ? push_line_o : {EgrLineWidth{1'b0}},
-    done_valid_o ? done_trk_o : {DbidWidth{1'b0}}
+    done_valid_o ? done_trk_o : {DbidWidth{1'b0}},
+    err_valid_o ? err_o : {ErrorWidth{1'b0}}
   };
 
   reg checking;
