@@ -315,6 +315,31 @@ package crw_pkg;
   // One bit per tracker index that a DBID can name
   typedef logic [(1<<DbidWidth)-1:0] dbid_vec_t;
 
+  function automatic dbid_vec_t dbid_onehot(dbid_t idx);
+    dbid_vec_t vec;
+    for (int i = 0; i < $bits(dbid_vec_t); i++) begin
+      vec[i] = (idx == dbid_t'(i));
+    end
+    return vec;
+  endfunction
+
+  // Bit i is the OR of the bits below i, a prefix OR in log2 levels. Narrower
+  // vectors are zero-extended, which leaves their bits unchanged.
+  function automatic dbid_vec_t or_below(dbid_vec_t vec);
+    dbid_vec_t below;
+    below = vec << 1;
+    for (int shift = 1; shift < $bits(dbid_vec_t); shift = shift << 1) begin
+      below = below | (below << shift);
+    end
+    return below;
+  endfunction
+
+  // LLC set against the two busy sets that the pipe publishes
+  function automatic logic hits_busy(llc_set_t set, logic [1:0] valid, llc_set_t busy0,
+                                     llc_set_t busy1);
+    return (valid[0] && (set == busy0)) || (valid[1] && (set == busy1));
+  endfunction
+
   // Atomic operand address aligned to its width
   function automatic logic atom_aligned(req_flit_t req);
     return req.atom_dw ? (req.addr[2:0] == 3'd0) : (req.addr[1:0] == 2'd0);

@@ -114,14 +114,6 @@ module crw_trk
   typedef logic [SetW-1:0] set_idx_t;
   typedef logic [TrkIdxW-1:0] trk_idx_t;
 
-  function automatic trk_vec_t onehot(dbid_t idx);
-    trk_vec_t vec;
-    for (int i = 0; i < NumTrk; i++) begin
-      vec[i] = (idx == dbid_t'(i));
-    end
-    return vec;
-  endfunction
-
   localparam trk_vec_t VicMask = ((trk_vec_t'(1) << NumVic) - trk_vec_t'(1)) << VicBase;
 
   // ===========================================================================
@@ -233,13 +225,13 @@ module crw_trk
   // ===========================================================================
 
   always_comb begin
-    res_vec = res_valid_i ? onehot(res_i.trk) : '0;
-    dlv_vec = dlv_valid_i ? onehot(dlv_trk_i) : '0;
-    wdata_vec = wdata_valid_i ? onehot(wdata_trk_i) : '0;
-    unlock_vec = (unlock_valid_i[0] ? onehot(unlock_trk_i[0]) : '0) |
-        (unlock_valid_i[1] ? onehot(unlock_trk_i[1]) : '0);
-    snp_done_vec = snp_done_valid_i ? onehot(snp_done_trk_i) : '0;
-    mbuf_done_vec = mbuf_done_valid_i ? onehot(mbuf_done_trk_i) : '0;
+    res_vec = res_valid_i ? trk_vec_t'(dbid_onehot(res_i.trk)) : '0;
+    dlv_vec = dlv_valid_i ? trk_vec_t'(dbid_onehot(dlv_trk_i)) : '0;
+    wdata_vec = wdata_valid_i ? trk_vec_t'(dbid_onehot(wdata_trk_i)) : '0;
+    unlock_vec = (unlock_valid_i[0] ? trk_vec_t'(dbid_onehot(unlock_trk_i[0])) : '0) |
+        (unlock_valid_i[1] ? trk_vec_t'(dbid_onehot(unlock_trk_i[1])) : '0);
+    snp_done_vec = snp_done_valid_i ? trk_vec_t'(dbid_onehot(snp_done_trk_i)) : '0;
+    mbuf_done_vec = mbuf_done_valid_i ? trk_vec_t'(dbid_onehot(mbuf_done_trk_i)) : '0;
   end
 
   // Fills are followed by the pipe, which releases the fill's way lock

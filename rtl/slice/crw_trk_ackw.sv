@@ -63,11 +63,8 @@ module crw_trk_ackw
   always_comb begin
     logic [NumAck-1:0] free;
     logic [NumAck-1:0] below;
-    free  = ~valid_q;
-    below = free << 1;
-    for (int shift = 1; shift < NumAck; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
+    free = ~valid_q;
+    below = NumAck'(or_below(dbid_vec_t'(free)));
     free_idx_o = '0;
     for (int k = 0; k < NumAck; k++) begin
       free_idx_o = free_idx_o | ((free[k] && !below[k]) ? AckIdxW'(k) : '0);

@@ -51,17 +51,7 @@ module crw_trk_alloc
     return mask;
   endfunction
 
-  // Prefix ORs in log2(NumTrk) levels: bit i of or_below is the OR of the
-  // bits below i, and of or_above the OR of the bits above i
-  function automatic trk_vec_t or_below(trk_vec_t vec);
-    trk_vec_t below;
-    below = vec << 1;
-    for (int shift = 1; shift < NumTrk; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
-    return below;
-  endfunction
-
+  // Bit i of or_above is the OR of the bits above i, a prefix OR in log2(NumTrk) levels
   function automatic trk_vec_t or_above(trk_vec_t vec);
     trk_vec_t above;
     above = vec >> 1;
@@ -81,7 +71,7 @@ module crw_trk_alloc
   endfunction
 
   function automatic trk_idx_t first_index(trk_vec_t vec);
-    return index_of(vec & ~or_below(vec));
+    return index_of(vec & ~trk_vec_t'(or_below(dbid_vec_t'(vec))));
   endfunction
 
   function automatic trk_idx_t last_index(trk_vec_t vec);

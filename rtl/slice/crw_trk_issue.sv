@@ -121,9 +121,8 @@ module crw_trk_issue
     return set_idx_t'(llc_set_of(addr));
   endfunction
 
-  function automatic logic hits_busy(set_idx_t set, logic [1:0] valid, set_idx_t busy0,
-                                     set_idx_t busy1);
-    return (valid[0] && (set == busy0)) || (valid[1] && (set == busy1));
+  function automatic logic set_busy(set_idx_t set, logic [1:0] valid, set_idx_t busy[2]);
+    return hits_busy(llc_set_t'(set), valid, llc_set_t'(busy[0]), llc_set_t'(busy[1]));
   endfunction
 
   function automatic logic victim_line(line_addr_t line, logic [NumVic-1:0] live,
@@ -243,7 +242,7 @@ module crw_trk_issue
   // in a miss stream that cycle is the pipe's next slot.
   assign link_ready = link_valid_i && !link_spec_i && !link_match_i &&
       (link_req_i.op != ReqWriteBack);
-  assign link_next = link_ready ? (trk_vec_t'(1) << link_idx_i) : '0;
+  assign link_next = link_ready ? trk_vec_t'(dbid_onehot(link_idx_i)) : '0;
 
   crw_trk_cand #(
       .N(NumTrk)
@@ -262,13 +261,13 @@ module crw_trk_issue
   assign vic_sel_o = VicIdxW'(pick_idx - trk_idx_t'(VicBase));
   assign pick_req = req_of(pick_idx, table_rd[TableIss], vic_offset_i);
 
-  assign link_busy = hits_busy(set_of(link_req_i.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign link_busy = set_busy(set_of(link_req_i.addr), busy_valid_i, busy_set_i);
   assign link_offer = link_valid_i && !link_spec_i && !link_match_i &&
       (link_req_i.op != ReqWriteBack) && !link_busy && !victim_line(
       link_req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
   );
 
-  assign spec_busy = hits_busy(set_of(req_i.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign spec_busy = set_busy(set_of(req_i.addr), busy_valid_i, busy_set_i);
   assign spec_offer = acc_valid_i && (req_i.op != ReqWriteBack) && !spec_busy && !victim_line(
       req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
   );
@@ -451,7 +450,7 @@ module crw_trk_issue
 
   logic iss_busy;
 
-  assign iss_busy = hits_busy(set_of(iss_o.req.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign iss_busy = set_busy(set_of(iss_o.req.addr), busy_valid_i, busy_set_i);
 
   /* verilator lint_off SYNCASYNCNET */
   a_iss_set_free :

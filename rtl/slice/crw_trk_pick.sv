@@ -2,7 +2,9 @@
 // crw_trk_pick.sv : Round-robin picker with log-depth priority
 // =============================================================================
 
-module crw_trk_pick #(
+module crw_trk_pick
+  import crw_pkg::*;
+#(
     parameter  int unsigned N    = 4,
     localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
 ) (
@@ -17,19 +19,12 @@ module crw_trk_pick #(
 
   typedef logic [N-1:0] vec_t;
 
-  // Bit i is the OR of the bits below i, built as a prefix OR in log2(N)
-  // levels so that 48 requests resolve in six
-  function automatic vec_t or_below(vec_t vec);
-    vec_t below;
-    below = vec << 1;
-    for (int shift = 1; shift < N; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
-    return below;
-  endfunction
+  if (N > $bits(dbid_vec_t)) begin : g_width_check
+    $error("crw_trk_pick: more requesters than the prefix OR covers");
+  end
 
   function automatic vec_t lowest_one(vec_t vec);
-    return vec & ~or_below(vec);
+    return vec & ~vec_t'(or_below(dbid_vec_t'(vec)));
   endfunction
 
   function automatic logic [IdxW-1:0] index_of(vec_t single);
@@ -58,7 +53,7 @@ module crw_trk_pick #(
     if (!rst_n) begin
       allowed_q <= '1;
     end else if (advance_i && gnt_valid_o) begin
-      allowed_q <= or_below(gnt_o);
+      allowed_q <= vec_t'(or_below(dbid_vec_t'(gnt_o)));
     end
   end
 

@@ -73,24 +73,6 @@ module crw_trk_queue
   typedef logic [NumTrk-1:0] trk_vec_t;
   typedef logic [((NumTrk > 1) ? $clog2(NumTrk) : 1)-1:0] trk_idx_t;
 
-  function automatic trk_vec_t onehot(dbid_t idx);
-    trk_vec_t vec;
-    for (int i = 0; i < NumTrk; i++) begin
-      vec[i] = (idx == dbid_t'(i));
-    end
-    return vec;
-  endfunction
-
-  // Bit i is the OR of the bits below i, a prefix OR in log2(NumTrk) levels
-  function automatic trk_vec_t or_below(trk_vec_t vec);
-    trk_vec_t below;
-    below = vec << 1;
-    for (int shift = 1; shift < NumTrk; shift = shift << 1) begin
-      below = below | (below << shift);
-    end
-    return below;
-  endfunction
-
   localparam trk_vec_t VicMask = ((trk_vec_t'(1) << Cfg.TrkVic) - trk_vec_t'(1)) << VicBase;
 
   // ===========================================================================
@@ -144,7 +126,7 @@ module crw_trk_queue
       .unreserve_i  (unreserve_i)
   );
 
-  assign alloc_o = acc_valid_o ? onehot(acc_idx_o) : '0;
+  assign alloc_o = acc_valid_o ? trk_vec_t'(dbid_onehot(acc_idx_o)) : '0;
 
   // ===========================================================================
   // Line CAM and queue
@@ -199,12 +181,12 @@ module crw_trk_queue
     wake_o = '0;
     for (int i = 0; i < NumTrk; i++) begin
       if (done_i[i] && has_succ_i[i]) begin
-        wake_o |= onehot(succ_i[i]);
+        wake_o |= trk_vec_t'(dbid_onehot(succ_i[i]));
       end
     end
     for (int k = 0; k < NumAck; k++) begin
       if (ackw_hit[k] && ackw_has_succ[k]) begin
-        wake_o |= onehot(ackw_succ[k]);
+        wake_o |= trk_vec_t'(dbid_onehot(ackw_succ[k]));
       end
     end
   end
@@ -213,7 +195,7 @@ module crw_trk_queue
   // CompAck-wait entries
   // ===========================================================================
 
-  assign move_first = move_cand_i & ~or_below(move_cand_i);
+  assign move_first = move_cand_i & ~trk_vec_t'(or_below(dbid_vec_t'(move_cand_i)));
 
   // One-hot AND-OR select of the mover's fields
   always_comb begin

@@ -99,11 +99,6 @@ module crw_trk_state
 
   typedef logic [SetW-1:0] set_idx_t;
 
-  function automatic logic hits_busy(set_idx_t set, logic [1:0] valid, set_idx_t busy0,
-                                     set_idx_t busy1);
-    return (valid[0] && (set == busy0)) || (valid[1] && (set == busy1));
-  endfunction
-
   localparam int unsigned Leaves = 1 << $clog2(NumTrk);
 
   logic      [NumTrk-1:0] set_busy;
@@ -158,7 +153,10 @@ module crw_trk_state
     end
 
     assign set_busy[i] = hits_busy(
-        set_idx_t'(line_o[i]), busy_valid_i, busy_set_i[0], busy_set_i[1]
+        llc_set_t'(set_idx_t'(line_o[i])),
+        busy_valid_i,
+        llc_set_t'(busy_set_i[0]),
+        llc_set_t'(busy_set_i[1])
     );
 
     crw_trk_entry #(
