@@ -451,6 +451,14 @@ the line must stay in the CAM until the CompAck arrives. A WriteBack sends
 DBID when it becomes active and is offered for its pass after its WriteData
 has arrived.
 
+A tracker whose requester is snoop-disabled while the tracker is live keeps
+treating that requester as disabled until the tracker frees, also after
+SNP_DISABLE is cleared, because the core is reset before its bit is cleared
+(interface specification, section 8.3). A read that makes its pass after the
+clear therefore completes without a CompAck, and a WriteBack that has not
+sent DBID or received its WriteData is placed poisoned (HN-R23). The pass of
+such a read still sends its CompData to the reset core.
+
 The tracker offers one pass to P0 per cycle. Stored ready entries go first,
 victim trackers ahead of the others, then the request that arrived in the
 previous cycle once its CAM result is known to be clean, and then the request

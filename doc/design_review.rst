@@ -283,16 +283,16 @@ yet covered. The table is updated as the tests land.
 |        | never ends, and every later request of   |          |                                |                                      |
 |        | line B waits behind it in the line CAM.  |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R23 | Core 1's read of line B waits in the     | low      | A tracker whose requester is   | Unit trk, the case of                |
-|        | line queue behind another core's tracker |          | disabled before its pass is    | compack_skip_disable with the core   |
-|        | of B, whose snoop may take up to the     |          | marked so that the pass        | reset (planned).                     |
-|        | 4,608-cycle timeout. Core 1 is           |          | expects no CompAck, and the    |                                      |
-|        | snoop-disabled, is reset, and its        |          | mark stays after the bit is    |                                      |
-|        | SNP_DISABLE bit is cleared before the    |          | cleared.                       |                                      |
-|        | read makes its pass. The pass then       |          |                                |                                      |
-|        | expects a CompAck that the reset core    |          |                                |                                      |
-|        | never sends, so the read and its line    |          |                                |                                      |
-|        | are held for ever. Nothing ends a read   |          |                                |                                      |
+| HN-R23 | Core 1's read of line B waits in the     | low      | Every entry marks a requester  | Unit trk disabled_queued_read, which |
+|        | line queue behind another core's tracker |          | that is snoop-disabled while   | fails without the fix. Mutant 60 of  |
+|        | of B, whose snoop may take up to the     |          | the entry is live, and treats  | make mutants.                        |
+|        | 4,608-cycle timeout. Core 1 is           |          | it as disabled until the entry |                                      |
+|        | snoop-disabled, is reset, and its        |          | frees, also after the bit is   |                                      |
+|        | SNP_DISABLE bit is cleared before the    |          | cleared. The pass of such a    |                                      |
+|        | read makes its pass. The pass then       |          | read expects no CompAck, and a |                                      |
+|        | expects a CompAck that the reset core    |          | WriteBack that waits for DBID  |                                      |
+|        | never sends, so the read and its line    |          | or WriteData is placed         |                                      |
+|        | are held for ever. Nothing ends a read   |          | poisoned (crw_trk_entry).      |                                      |
 |        | of a disabled core that has not made its |          |                                |                                      |
 |        | pass.                                    |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -158,8 +158,10 @@ module crw_trk_entry
   logic                      fwded_q;
   logic                      dbid_q;
   ack_skip_t                 skip_q;
+  logic                      dis_q;
 
   logic                      src_dis;
+  logic                      src_gone;
   logic                      ack_id;
   logic                      ack_gone;
   logic                      next_left;
@@ -214,6 +216,11 @@ module crw_trk_entry
 
   assign src_dis = !Victim && (src_q < node_id_t'(MaxCores)) && disabled_i[src_q[CoreIdxWidth-1:0]];
 
+  // A requester disabled while the entry is live is reset before its bit is
+  // cleared, so the entry treats it as disabled until it frees. Otherwise a
+  // read that passes after the clear waits for a CompAck that never comes.
+  assign src_gone = src_dis || dis_q;
+
   // ===========================================================================
   // Completion
   // ===========================================================================
@@ -227,10 +234,10 @@ module crw_trk_entry
   assign ack_id = ack_valid_i && (src_q == ack_src_i) && (txn_q == ack_txn_i);
   assign ack_hit_o = ack_id && !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q &&
       (skip_q == '0);
-  assign ack_gone = ack_hit_o || (exp_ack_q && src_dis);
+  assign ack_gone = ack_hit_o || (exp_ack_q && src_gone);
   // Disabling the requester ends every older read of its IDs at once, so the
-  // count is cleared and a later pass waits for its own CompAck only.
-  assign ack_skip_o = src_dis ? '0 : skip_q - ack_skip_t'(ack_id && (skip_q != '0));
+  // count is cleared
+  assign ack_skip_o = src_gone ? '0 : skip_q - ack_skip_t'(ack_id && (skip_q != '0));
 
   // Passed read still owed its CompAck, for the transaction ID reuse check
   assign ack_wait_o = !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q && !ack_gone;
@@ -287,7 +294,7 @@ module crw_trk_entry
       !(blocked_i && !passed_q) && !vic_hold_i;
 
   // A merge takes its buffer entry with the DBID
-  assign dbid_req_o = (state_q == TrkDbid) && !blocked_i && !src_dis && (!merge_q || mbuf_free_i);
+  assign dbid_req_o = (state_q == TrkDbid) && !blocked_i && !src_gone && (!merge_q || mbuf_free_i);
   assign comp_req_o = (state_q == TrkComp);
 
   // ===========================================================================
@@ -319,11 +326,13 @@ module crw_trk_entry
       fwded_q      <= 1'b0;
       dbid_q       <= 1'b0;
       skip_q       <= '0;
+      dis_q        <= 1'b0;
     end else begin
       if (unlock_i) begin
         lock_q <= 1'b0;
       end
       skip_q <= ack_skip_o;
+      dis_q  <= (state_q != TrkFree) && !free && src_gone;
 
       unique case (state_q)
         TrkFree: begin
@@ -379,11 +388,11 @@ module crw_trk_entry
           // poisoned. A WriteBack that has sent DBID has not passed yet: a
           // back-invalidation may snoop ahead of its pass (answered I), and
           // the pass then places the data it holds.
-          if (src_dis && is_wb(op_q)) begin
+          if (src_gone && is_wb(op_q)) begin
             state_q  <= TrkReady;
             wdata_q  <= 1'b1;
             poison_q <= 1'b1;
-          end else if (src_dis) begin
+          end else if (src_gone) begin
             state_q <= TrkPost;
           end else if (dbid_i) begin
             state_q <= TrkData;
@@ -391,12 +400,12 @@ module crw_trk_entry
           end
         end
         TrkData: begin
-          if ((wdata_i || src_dis) && merge_q) begin
+          if ((wdata_i || src_gone) && merge_q) begin
             // The operand goes to the merge buffer, so the ingress line keeps
             // the collected old line and its flags
             state_q  <= TrkReady;
             poison_q <= poison_q || !wdata_i;
-          end else if (wdata_i || src_dis) begin
+          end else if (wdata_i || src_gone) begin
             state_q  <= TrkReady;
             wdata_q  <= 1'b1;
             cancel_q <= wdata_i ? wdata_cancel_i : !is_wb(op_q);
@@ -500,7 +509,7 @@ module crw_trk_entry
         end
         TrkPost: begin
           exp_dlv_q   <= exp_dlv_q && !dlv_i;
-          exp_wdata_q <= exp_wdata_q && !wdata_i && !src_dis;
+          exp_wdata_q <= exp_wdata_q && !wdata_i && !src_gone;
           if (next_q && !next_left) begin
             state_q  <= TrkReady;
             phase_q  <= next_phase_q;
@@ -579,7 +588,7 @@ module crw_trk_entry
   assign snp_o        = (state_q == TrkSnp);
   assign lock_ok_o    = ((state_q == TrkPost) || (state_q == TrkMerge)) && lock_q;
   assign dlv_ok_o     = (state_q == TrkPost) && exp_dlv_q;
-  assign wdata_ok_o   = (state_q == TrkData) || ((state_q == TrkPost) && exp_wdata_q) || src_dis;
+  assign wdata_ok_o   = (state_q == TrkData) || ((state_q == TrkPost) && exp_wdata_q) || src_gone;
 
   // The pass outcome carries fields for the pipe and the victim pool as well
   logic unused_res;

@@ -1580,7 +1580,9 @@ module tb_trk_env
   // pipe takes no pass while B waits. Core 1 is disabled, which ends the read
   // of A without its CompAck, and is enabled again. The read of B then makes
   // its pass, and its one CompAck must end it, so that core 2's read of line B,
-  // which waits behind it in the line CAM, can issue.
+  // which waits behind it in the line CAM, can issue. The entry of B keeps
+  // core 1 marked as disabled, so B now ends at its pass and that CompAck
+  // finds no read.
   bit directed = 1'b0;
   bit pipe_on = 1'b0;
 
@@ -1765,6 +1767,66 @@ module tb_trk_env
   endtask
 
   // ===========================================================================
+  // Directed case: read queued across a disable and a reset of its requester
+  // ===========================================================================
+
+  // Core 2's read of line B has made its pass and holds the line until its
+  // CompAck. Core 1's read of B waits behind it in the line queue. Core 1 is
+  // disabled, reset and enabled again, so it never sends the CompAck of that
+  // read. Core 2's CompAck then lets core 1's read make its pass, which must
+  // end without a CompAck, so that core 3's read of B can issue.
+  task automatic disabled_queued_read();
+    localparam node_id_t Reset = node_id_t'(1);
+    localparam node_id_t Owner = node_id_t'(2);
+    localparam node_id_t Later = node_id_t'(3);
+    line_addr_t line;
+    bit         found;
+
+    line           = line_addr_t'({$urandom, $urandom});
+    line[SetW-1:0] = SetW'(9);
+
+    directed = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // owner's read passes and holds the line
+    pipe_on = 1'b1;
+    send_read(Owner, txn_id_t'(9), line);
+    wait_passes(line, 1, 40, found);
+    if (!found) fail("core 2's read of line B was never issued");
+
+    // core 1's read queues behind it
+    send_read(Reset, txn_id_t'(5), line);
+    repeat (10) @(negedge clk);
+    if (passes_of(line) != 1) fail("core 1's read of line B passed ahead of core 2's CompAck");
+
+    // core 1 disabled, reset and enabled again
+    disabled[1] <= 1'b1;
+    repeat (20) @(negedge clk);
+    disabled[1] <= 1'b0;
+    repeat (20) @(negedge clk);
+
+    // core 2's CompAck wakes core 1's read
+    send_ack(Owner, txn_id_t'(9));
+    wait_passes(line, 2, 200, found);
+    if (!found) fail("core 1's read of line B never made its pass");
+
+    // core 3's read must not wait for a CompAck that core 1 never sends
+    send_read(Later, txn_id_t'(7), line);
+    wait_passes(line, 3, 500, found);
+    if (!found)
+      fail({"core 3's read of line B never issued: core 1's read of B, queued when core 1 ",
+            "was disabled, still waits for a CompAck from the reset core"});
+    repeat (10) @(negedge clk);
+    send_ack(Later, txn_id_t'(7));
+    repeat (40) @(negedge clk);
+    if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
+    $display("TEST PASSED %s", test);
+    $finish;
+  endtask
+
+  // ===========================================================================
   // Cycle loop
   // ===========================================================================
 
@@ -1840,6 +1902,10 @@ module tb_trk_env
     if (!$value$plusargs("test=%s", test)) test = "basic_mix";
     if (test inside {"compack_skip_disable", "compack_skip_control"}) begin
       compack_skip_disable();
+      wait (1'b0);
+    end
+    if (test == "disabled_queued_read") begin
+      disabled_queued_read();
       wait (1'b0);
     end
     set_profile();

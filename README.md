@@ -165,7 +165,8 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
-- A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared expects a CompAck that the reset core never sends, so the read and its line are held for ever (disabled_read_before_pass, found by reasoning, design review HN-R23).
+- A read whose requester was snoop-disabled while the read was queued still makes its pass after the core is reset and its SNP_DISABLE bit cleared, and sends its CompData to the reset core, which no longer waits for it. The read then completes without a CompAck (HN-R23). The specification does not say whether the home may send that CompData, and no top-level test checks what the core does with it (disabled_read_compdata, found by reasoning).
+- The HN-R22 count clearing of a disabled requester's entries is no longer reached by any test. The disable mark of HN-R23 ends the read of line B in the unit test compack_skip_disable at its pass whatever its count, so that test passes with or without the clearing (found by reasoning).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
