@@ -478,6 +478,18 @@ request and are not delayed, so the first pass of an unloaded read is not
 affected. DBID and tracker Comp responses are picked in the same way and
 leave one cycle after their entry asks for them.
 
+The set interlock can keep a stored entry back in exactly the cycles in which
+the round robin reaches it, for example when an entry of the same LLC set
+issues just before it, and nothing would then bound the entry's wait. An entry
+in Ready that the round robin passes while its set is busy, or that is
+dropped as the candidate before it is taken, is therefore marked as starved.
+Starved entries are picked ahead of the others, after the victim trackers,
+and a starved candidate keeps its place while its set is busy. The busy sets
+clear within four cycles of the last pass to the set, and no pass to that set
+can issue meanwhile, so a starved entry is offered as soon as its set is free
+and then waits only for the pipe to take it. Entries that are not starved
+keep the plain round robin.
+
 The tracker offers a pass only when the pipe can take it, and every offer is
 taken in the cycle it is made. The pipe publishes three signals that do not
 depend on the offer (section 5.2), and the tracker decodes the pass kinds of
@@ -1317,13 +1329,14 @@ crw_trk_queue      1         Allocation, line queue, CompAck-wait entries,
   crw_trk_alloc    1         Pool selection, reservations and rejections
   crw_trk_cam      1         Line compare of a new request and its queue link
   crw_trk_ackw     1         CompAck-wait entries
-crw_trk_state      1         The entries and their set interlock compare
+crw_trk_state      1         The entries
   crw_trk_entry    48        State, flags, line, requester, operation, way lock,
                              successor link of one tracker
 crw_trk_vic        1         Victim-pool ordering, maintenance intake, victim
                              fields
-crw_trk_issue      1         Request table, issue select, DBID and Comp
-                             responses, way-lock mask, occupancy
+crw_trk_issue      1         Request table, set interlock compare, issue
+                             select, DBID and Comp responses, way-lock
+                             mask, occupancy
   crw_ram_flop     1         Request table, 48 rows of 15 bits
   crw_trk_cand     2         Candidate registers of the issue and RSP picks
 =================  ========  ===================================================
@@ -1344,9 +1357,10 @@ which the picker chooses the entry and loads the candidate register.
 Reader         Cycle t                       Cycle t+1
 =============  ============================  ==========================================
 Issue          round-robin pick over ready   table read at the register, entry checked
-               entries, victims first, or    against its ready bit, pass offered to P0
-               the linked request when
-               none is ready
+               entries, victims first and    against its ready bit, pass offered to P0
+               starved entries next, or the
+               linked request when none is
+               ready
 RSP egress     round-robin pick over DBID    table read at the register, entry checked
                and Comp requests, Comp       against its request bit, response loaded
                first                         and merge-buffer entry taken with the DBID
@@ -1356,7 +1370,9 @@ The candidate is checked again in cycle t+1 with that cycle's ready or request
 bit, which includes the set interlock, a pending CAM kill, the victim holds
 and the merge-buffer space. A candidate that has lost its eligibility in
 between is not offered, and the picker chooses again from the other entries
-in the same cycle. A candidate that is offered and not taken is held, so that
+in the same cycle, unless it is a starved entry that only its set interlock
+holds back, which stays (section 5.1). A candidate that is offered and not
+taken is held, so that
 an entry waiting for an even cycle or for egress space keeps its turn, unless
 a victim tracker is waiting behind a candidate that is not one. Reset clears
 both candidate registers, so nothing is read from a stale index after reset.

@@ -142,7 +142,7 @@ module crw_trk
   trk_vec_t                       has_succ_vec;
   trk_vec_t                       busy_vec;
   trk_vec_t                       active_vec;
-  trk_vec_t                       ready_vec;
+  trk_vec_t                       queued_vec;
   trk_vec_t                       dbid_req;
   trk_vec_t                       comp_req;
   trk_vec_t                       done_vec;
@@ -342,8 +342,6 @@ module crw_trk
       .link_idx_i       (link_idx),
       .wake_i           (wake_vec),
       .move_i           (move_vec),
-      .busy_valid_i     (busy_valid_i),
-      .busy_set_i       (busy_idx),
       .blocked_i        (blocked_q),
       .vic_hold_i       (vic_hold_q),
       .vic_wait_i       (vic_wait_vec),
@@ -387,7 +385,7 @@ module crw_trk
       .succ_o           (succ_vec),
       .busy_o           (busy_vec),
       .active_o         (active_vec),
-      .ready_o          (ready_vec),
+      .queued_o         (queued_vec),
       .dbid_req_o       (dbid_req),
       .comp_req_o       (comp_req),
       .done_o           (done_vec),
@@ -483,7 +481,7 @@ module crw_trk
       .busy_valid_i    (busy_valid_i),
       .busy_set_i      (busy_idx),
       .busy_i          (busy_vec),
-      .ready_i         (ready_vec),
+      .queued_i        (queued_vec),
       .line_i          (line_vec),
       .op_i            (op_vec),
       .src_i           (src_vec),

@@ -34,7 +34,6 @@ module crw_trk_entry
     input  logic                      wake_i,
     input  logic                      move_i,
     // issue and pass outcome
-    input  logic                      set_busy_i,
     input  logic                      blocked_i,
     input  logic                      vic_hold_i,
     input  logic                      vic_wait_i,
@@ -81,7 +80,7 @@ module crw_trk_entry
     // state
     output logic                      busy_o,
     output logic                      active_o,
-    output logic                      ready_o,
+    output logic                      queued_o,
     output logic                      dbid_req_o,
     output logic                      comp_req_o,
     output logic                      done_o,
@@ -290,8 +289,9 @@ module crw_trk_entry
   // Requests of the entry
   // ===========================================================================
 
-  assign ready_o = (state_q == TrkReady) && !kill_pend_q && !set_busy_i &&
-      !(blocked_i && !passed_q) && !vic_hold_i;
+  // The set interlock is applied at issue
+  assign queued_o = (state_q == TrkReady) && !kill_pend_q && !(blocked_i && !passed_q) &&
+      !vic_hold_i;
 
   // A merge takes its buffer entry with the DBID
   assign dbid_req_o = (state_q == TrkDbid) && !blocked_i && !src_gone && (!merge_q || mbuf_free_i);

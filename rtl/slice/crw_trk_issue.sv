@@ -32,7 +32,7 @@ module crw_trk_issue
     input  logic         [        SetW-1:0] busy_set_i      [     2],
     // entry fields and state
     input  logic         [      NumTrk-1:0] busy_i,
-    input  logic         [      NumTrk-1:0] ready_i,
+    input  logic         [      NumTrk-1:0] queued_i,
     input  line_addr_t                      line_i          [NumTrk],
     input  req_op_e                         op_i            [NumTrk],
     input  node_id_t                        src_i           [NumTrk],
@@ -140,6 +140,7 @@ module crw_trk_issue
   // ===========================================================================
 
   // issue
+  trk_vec_t                   ready;
   trk_vec_t                   pick_vec;
   trk_idx_t                   pick_idx;
   logic                       pick_valid;
@@ -235,23 +236,32 @@ module crw_trk_issue
   // ===========================================================================
 
   // The candidate is picked a cycle ahead, so that its request is read from
-  // the table at a registered index. It is checked against ready_i again in
+  // the table at a registered index. It is checked against ready again in
   // the cycle it is offered. A request whose link offer the pipe does not
   // take becomes ready in the next cycle, so it is picked while in its link
-  // stage. Picked from ready_i alone it would be offered a cycle later, and
+  // stage. Picked from ready alone it would be offered a cycle later, and
   // in a miss stream that cycle is the pipe's next slot.
   assign link_ready = link_valid_i && !link_spec_i && !link_match_i &&
       (link_req_i.op != ReqWriteBack);
   assign link_next = link_ready ? trk_vec_t'(dbid_onehot(link_idx_i)) : '0;
 
+  // A queued entry whose set has a pass in P1 to P4 waits
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      ready[i] = queued_i[i] && !set_busy(set_idx_t'(line_i[i]), busy_valid_i, busy_set_i);
+    end
+  end
+
   crw_trk_cand #(
-      .N(NumTrk)
+      .N   (NumTrk),
+      .Fair(1'b1)
   ) u_iss_cand (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req_i       (ready_i),
+      .req_i       (ready),
       .first_i     (vic_first_i),
       .next_i      (link_next),
+      .wait_i      (queued_i),
       .take_i      (iss_fire_o && (iss_src == IssStored)),
       .cand_valid_o(pick_valid),
       .cand_o      (pick_vec),
@@ -356,6 +366,7 @@ module crw_trk_issue
       .req_i       (rsp_req),
       .first_i     (comp_req_i),
       .next_i      ('0),
+      .wait_i      (rsp_req),
       .take_i      (rsp_load),
       .cand_valid_o(rsp_any),
       .cand_o      (rsp_cand),

@@ -14,7 +14,9 @@ module crw_trk_pick
     input  logic            advance_i,
     output logic [   N-1:0] gnt_o,
     output logic [IdxW-1:0] gnt_idx_o,
-    output logic            gnt_valid_o
+    output logic            gnt_valid_o,
+    // indices between the last grant and this one
+    output logic [   N-1:0] passed_o
 );
 
   typedef logic [N-1:0] vec_t;
@@ -41,6 +43,8 @@ module crw_trk_pick
   vec_t req_high;
   vec_t gnt_high;
   vec_t gnt_any;
+  vec_t gnt_above;
+  vec_t gnt_below;
 
   assign req_high    = req_i & allowed_q;
   assign gnt_high    = lowest_one(req_high);
@@ -49,11 +53,16 @@ module crw_trk_pick
   assign gnt_idx_o   = index_of(gnt_o);
   assign gnt_valid_o = |req_i;
 
+  // A grant that wraps passes the indices above the last grant and those below itself
+  assign gnt_above   = vec_t'(or_below(dbid_vec_t'(gnt_o)));
+  assign gnt_below   = ~(gnt_above | gnt_o);
+  assign passed_o    = (|req_high) ? (allowed_q & gnt_below) : (allowed_q | gnt_below);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allowed_q <= '1;
     end else if (advance_i && gnt_valid_o) begin
-      allowed_q <= vec_t'(or_below(dbid_vec_t'(gnt_o)));
+      allowed_q <= gnt_above;
     end
   end
 
@@ -68,6 +77,8 @@ module crw_trk_pick
   assert property (@(posedge clk) disable iff (!rst_n) (gnt_o & ~req_i) == '0);
   a_advance_on_gnt :
   assert property (@(posedge clk) disable iff (!rst_n) advance_i |-> gnt_valid_o);
+  a_passed_not_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (passed_o & req_i) == '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -33,8 +33,6 @@ module crw_trk_state
     input  dbid_t                    link_idx_i,
     input  logic        [NumTrk-1:0] wake_i,
     input  logic        [NumTrk-1:0] move_i,
-    input  logic        [       1:0] busy_valid_i,
-    input  logic        [  SetW-1:0] busy_set_i       [     2],
     input  logic        [NumTrk-1:0] blocked_i,
     input  logic        [NumTrk-1:0] vic_hold_i,
     input  logic        [NumTrk-1:0] vic_wait_i,
@@ -78,7 +76,7 @@ module crw_trk_state
     output dbid_t                    succ_o           [NumTrk],
     output logic        [NumTrk-1:0] busy_o,
     output logic        [NumTrk-1:0] active_o,
-    output logic        [NumTrk-1:0] ready_o,
+    output logic        [NumTrk-1:0] queued_o,
     output logic        [NumTrk-1:0] dbid_req_o,
     output logic        [NumTrk-1:0] comp_req_o,
     output logic        [NumTrk-1:0] done_o,
@@ -97,11 +95,8 @@ module crw_trk_state
 
   localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
 
-  typedef logic [SetW-1:0] set_idx_t;
-
   localparam int unsigned Leaves = 1 << $clog2(NumTrk);
 
-  logic      [NumTrk-1:0] set_busy;
   logic      [NumTrk-1:0] ack_wait;
   logic      [NumTrk-1:0] elder;
   ack_skip_t              alloc_skip;
@@ -152,13 +147,6 @@ module crw_trk_state
       assign vic_line_in = '0;
     end
 
-    assign set_busy[i] = hits_busy(
-        llc_set_t'(set_idx_t'(line_o[i])),
-        busy_valid_i,
-        llc_set_t'(busy_set_i[0]),
-        llc_set_t'(busy_set_i[1])
-    );
-
     crw_trk_entry #(
         .Cfg       (Cfg),
         .req_t     (req_t),
@@ -185,7 +173,6 @@ module crw_trk_state
         .link_idx_i       (link_idx_i),
         .wake_i           (wake_i[i]),
         .move_i           (move_i[i]),
-        .set_busy_i       (set_busy[i]),
         .blocked_i        (blocked_i[i]),
         .vic_hold_i       (vic_hold_i[i]),
         .vic_wait_i       (vic_wait_i[i]),
@@ -229,7 +216,7 @@ module crw_trk_state
         .succ_o           (succ_o[i]),
         .busy_o           (busy_o[i]),
         .active_o         (active_o[i]),
-        .ready_o          (ready_o[i]),
+        .queued_o         (queued_o[i]),
         .dbid_req_o       (dbid_req_o[i]),
         .comp_req_o       (comp_req_o[i]),
         .done_o           (done_o[i]),

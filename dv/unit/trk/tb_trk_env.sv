@@ -1911,6 +1911,7 @@ module tb_trk_env
     set_profile();
     // Share of cycles in which the pipe has an egress line, and a response slot
     void'($value$plusargs("fit_pct=%d", fit_pct));
+    void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
     for (int s = 0; s < num_sets; s++) sets.push_back($urandom_range(Cfg.LlcSets - 1));
     for (int l = 0; l < num_lines; l++) begin
       line_addr_t line;
