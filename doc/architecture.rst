@@ -1827,36 +1827,40 @@ The tracker is laid out as four units, and ``make pnr`` takes these parts,
 never the whole tracker. crw_trk_queue holds the allocation, the line CAM and
 queue, the CompAck-wait entries and the transaction ID reuse check.
 crw_trk_state holds the 48 entries and crw_trk_vic the victim pool.
-crw_trk_issue holds the request table, the two candidate registers, the issue
-select, the DBID and Comp responses, the way-lock mask and the occupancy
-count. crw_trk itself keeps only the event decoders and the OR of the freed
+crw_trk_issue holds the request table, the set interlock compare, the two
+candidate registers, the issue select, the DBID and Comp responses, the
+way-lock mask and the occupancy count. crw_trk itself keeps only the event decoders and the OR of the freed
 trackers.
 
 Each unit was synthesized alone from its wrapper with
 ``make synth PNR_UNIT=<unit>``. Its cells and its worst setup slack at WC
 after floorplan-stage sizing are given in the following table. None of the
-units has been placed and routed. These unit runs were made before the
-tracker decided its issue against the pipe's published resources (section
-5.1), and have not been repeated since.
+units has been placed and routed. The runs of trk_queue and trk_vic were made
+before the tracker decided its issue against the pipe's published resources
+(section 5.1), and have not been repeated since. The runs of trk_state and
+trk_issue were made after the disable mark of each entry and the starved
+entries of the issue pick were added (section 5.1).
 
 ==========  =======  ============  ================================================
 Unit        Cells    WC slack      Worst path
 ==========  =======  ============  ================================================
 trk_queue    17,880  +775.8 ps     ``busy_i`` through the pool selection of
                                    crw_trk_alloc to ``alloc_o``, 16 levels
-trk_state    34,791  +1,163.6 ps   ``disabled_i`` through entry 0 to
-                                   ``dbid_req_o``, 8 levels
+trk_state    35,590  +843.7 ps     ``ack_src_i`` through one entry's CompAck
+                                   match and the older-read count into another
+                                   entry's count, 24 levels
 trk_vic      23,138  +1,042.1 ps   ``node_line_i`` through the line compare to
                                    ``vic_wait_o``, 10 levels
-trk_issue    23,399  +829.8 ps     ``busy_i`` through the occupancy adder tree to
-                                   ``live_count_o``, 15 levels
+trk_issue    26,587  +474.7 ps     ``busy_set_i`` through the set interlock
+                                   compare and the issue candidate to ``iss_o``,
+                                   21 levels
 ==========  =======  ============  ================================================
 
 Of these cells, crw_trk_queue gives 4,106 to crw_trk_cam, 2,454 to
-crw_trk_ackw and 1,278 to crw_trk_alloc, and crw_trk_issue gives 5,194 to the
-request table and 1,456 to the two candidate pickers. The entries take 1,171
-cells for the set interlock compares of crw_trk_state itself and about 700 for
-each crw_trk_entry.
+crw_trk_ackw and 1,278 to crw_trk_alloc, and crw_trk_issue gives 5,209 to the
+request table, 1,409 to the issue candidate and 929 to each of the two
+round-robin pickers. crw_trk_state's own logic takes 1,310 cells and each
+crw_trk_entry about 730.
 
 These runs give every port an input or output delay of 500 ps, so a path
 that enters and leaves a unit in one cycle has 1,500 ps, and a path through

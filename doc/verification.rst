@@ -991,8 +991,8 @@ ID    Location                            Kind      Test                        
 34    xbar/crw_xbar_retry.sv:340          data      drop_reserved                 killed
 35    slice/crw_snp.sv:133                control   answers                       killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
-37    slice/crw_trk_entry.sv:325          control   same_line_pileup              killed
-38    slice/crw_trk_issue.sv:272          data      same_line_pileup              killed
+37    slice/crw_trk_entry.sv:345          control   same_line_pileup              killed
+38    slice/crw_trk_issue.sv:297          data      same_line_pileup              killed
 39    slice/crw_trk_vic.sv:196            control   victim_fields                 killed
 40    slice/crw_trk_vic.sv:293            data      victim_fields                 killed
 41    xbar/crw_xbar_pick.sv:46            control   smoke                         killed
@@ -1012,7 +1012,29 @@ ID    Location                            Kind      Test                        
 55    slice/crw_sf.sv:144                 control   top/read_shared_miss_hit      killed
 56    slice/crw_slice_egress.sv:63        data      top/read_shared_miss_hit      killed
 57    slice/crw_snp_prot.sv:48            control   snp/prot_bursts               killed
+60    slice/crw_trk_entry.sv:335          control   disabled_queued_read          killed
+61    slice/crw_trk_cand.sv:97            control   basic_mix                     killed
+62    slice/crw_trk_issue.sv:251          control   basic_mix                     killed
 ====  ==================================  ========  ============================  ========================
+
+Rows 60 to 62 were chosen by hand, not drawn, on the tracker's fixes of
+HN-R23 and of the issue pick's starvation: the disable mark of an entry, the
+update of the starved entries, and the set interlock compare that moved into
+crw_trk_issue. Each was first run with ``--find``, which named the first test
+of the unit to fail. Row 61 also fails abort_replay_fit60, where the
+CleanUnique of tracker 15 stays ready for 2,000 cycles as it did before the
+fix. A fourth fault on the same fix, which removes the hold of a starved
+candidate (``crw_trk_cand.sv`` line 118), passed every test of the unit. It
+is not a row, and it is listed among the known issues. The ten tracker rows were then run on
+that tree with
+``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40 44 45 60 61 62``,
+and row 39 survived. With the starved entries of the issue pick, its fault
+(the trackers of a victim's line are no longer held back) first shows in
+victim_fields at cycle 43,190 at the test's seed, against cycle 5,608 with
+the starved entries turned off, and it shows within the test's 20,000
+traffic cycles at 5 of 20 other seeds. victim_fields therefore runs 60,000
+traffic cycles, and rows 25, 39 and 40, the rows of that test, were run again
+with ``--only 25 39 40``.
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
 and 27), row 34 and row 54 are killed by the tests of section 4.4, which were
