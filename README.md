@@ -165,6 +165,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
 - A read whose requester was snoop-disabled while the read was queued still makes its pass after the core is reset and its SNP_DISABLE bit cleared, and sends its CompData to the reset core, which no longer waits for it. The read then completes without a CompAck (HN-R23). The specification does not say whether the home may send that CompData, and no top-level test checks what the core does with it (disabled_read_compdata, found by reasoning).
+- The disable mark of the tracker entries (HN-R23) and the starved entries of the tracker's issue pick have been run in the tracker unit tests only. No top-level test has been run on them, so the perf figures above (perf_miss_stream, perf_hit_throughput, perf_hit_latency) and the top-level tests of disabled cores, retries and resets are those of the tree before these changes (tracker_pick_top_not_run).
 - No tracker unit test needs the hold of a starved issue candidate: with the hold removed from crw_trk_cand (a fault tried with `run_mutants.py --find`), every test of the unit passes. The hold keeps a starved entry's turn while its set is busy, against a linked or speculative pass to that set in the cycle the set frees, and no test times request arrivals that way (starved_hold_untested, found by a mutant probe).
 - The HN-R22 count clearing of a disabled requester's entries is no longer reached by any test. The disable mark of HN-R23 ends the read of line B in the unit test compack_skip_disable at its pass whatever its count, so that test passes with or without the clearing (found by reasoning).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
