@@ -71,7 +71,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 35, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 57 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
+| `make mutants` | 60 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
