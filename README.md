@@ -148,7 +148,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - No netlist of the whole block has been made at a small configuration, so there is no `make gate-test`, no top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X. Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
-- The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
+- The RTL is 22,621 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
 - One unit test fails as listed in its unit's list: hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
