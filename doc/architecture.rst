@@ -451,6 +451,14 @@ the line must stay in the CAM until the CompAck arrives. A WriteBack sends
 DBID when it becomes active and is offered for its pass after its WriteData
 has arrived.
 
+A tracker whose requester is snoop-disabled while the tracker is live keeps
+treating that requester as disabled until the tracker frees, also after
+SNP_DISABLE is cleared, because the core is reset before its bit is cleared
+(interface specification, section 8.3). A read that makes its pass after the
+clear therefore completes without a CompAck, and a WriteBack that has not
+sent DBID or received its WriteData is placed poisoned (HN-R23). The pass of
+such a read still sends its CompData to the reset core.
+
 The tracker offers one pass to P0 per cycle. Stored ready entries go first,
 victim trackers ahead of the others, then the request that arrived in the
 previous cycle once its CAM result is known to be clean, and then the request
@@ -469,6 +477,18 @@ example). The linked and speculative offers carry their own copy of the
 request and are not delayed, so the first pass of an unloaded read is not
 affected. DBID and tracker Comp responses are picked in the same way and
 leave one cycle after their entry asks for them.
+
+The set interlock can keep a stored entry back in exactly the cycles in which
+the round robin reaches it, for example when an entry of the same LLC set
+issues just before it, and nothing would then bound the entry's wait. An entry
+in Ready that the round robin passes while its set is busy, or that is
+dropped as the candidate before it is taken, is therefore marked as starved.
+Starved entries are picked ahead of the others, after the victim trackers,
+and a starved candidate keeps its place while its set is busy. The busy sets
+clear within four cycles of the last pass to the set, and no pass to that set
+can issue meanwhile, so a starved entry is offered as soon as its set is free
+and then waits only for the pipe to take it. Entries that are not starved
+keep the plain round robin.
 
 The tracker offers a pass only when the pipe can take it, and every offer is
 taken in the cycle it is made. The pipe publishes three signals that do not
@@ -1327,13 +1347,14 @@ crw_trk_queue      1         Allocation, line queue, CompAck-wait entries,
   crw_trk_alloc    1         Pool selection, reservations and rejections
   crw_trk_cam      1         Line compare of a new request and its queue link
   crw_trk_ackw     1         CompAck-wait entries
-crw_trk_state      1         The entries and their set interlock compare
+crw_trk_state      1         The entries
   crw_trk_entry    48        State, flags, line, requester, operation, way lock,
                              successor link of one tracker
 crw_trk_vic        1         Victim-pool ordering, maintenance intake, victim
                              fields
-crw_trk_issue      1         Request table, issue select, DBID and Comp
-                             responses, way-lock mask, occupancy
+crw_trk_issue      1         Request table, set interlock compare, issue
+                             select, DBID and Comp responses, way-lock
+                             mask, occupancy
   crw_ram_flop     1         Request table, 48 rows of 15 bits
   crw_trk_cand     2         Candidate registers of the issue and RSP picks
 =================  ========  ===================================================
@@ -1354,9 +1375,10 @@ which the picker chooses the entry and loads the candidate register.
 Reader         Cycle t                       Cycle t+1
 =============  ============================  ==========================================
 Issue          round-robin pick over ready   table read at the register, entry checked
-               entries, victims first, or    against its ready bit, pass offered to P0
-               the linked request when
-               none is ready
+               entries, victims first and    against its ready bit, pass offered to P0
+               starved entries next, or the
+               linked request when none is
+               ready
 RSP egress     round-robin pick over DBID    table read at the register, entry checked
                and Comp requests, Comp       against its request bit, response loaded
                first                         and merge-buffer entry taken with the DBID
@@ -1366,7 +1388,9 @@ The candidate is checked again in cycle t+1 with that cycle's ready or request
 bit, which includes the set interlock, a pending CAM kill, the victim holds
 and the merge-buffer space. A candidate that has lost its eligibility in
 between is not offered, and the picker chooses again from the other entries
-in the same cycle. A candidate that is offered and not taken is held, so that
+in the same cycle, unless it is a starved entry that only its set interlock
+holds back, which stays (section 5.1). A candidate that is offered and not
+taken is held, so that
 an entry waiting for an even cycle or for egress space keeps its turn, unless
 a victim tracker is waiting behind a candidate that is not one. Reset clears
 both candidate registers, so nothing is read from a stale index after reset.
@@ -1821,36 +1845,40 @@ The tracker is laid out as four units, and ``make pnr`` takes these parts,
 never the whole tracker. crw_trk_queue holds the allocation, the line CAM and
 queue, the CompAck-wait entries and the transaction ID reuse check.
 crw_trk_state holds the 48 entries and crw_trk_vic the victim pool.
-crw_trk_issue holds the request table, the two candidate registers, the issue
-select, the DBID and Comp responses, the way-lock mask and the occupancy
-count. crw_trk itself keeps only the event decoders and the OR of the freed
+crw_trk_issue holds the request table, the set interlock compare, the two
+candidate registers, the issue select, the DBID and Comp responses, the
+way-lock mask and the occupancy count. crw_trk itself keeps only the event decoders and the OR of the freed
 trackers.
 
 Each unit was synthesized alone from its wrapper with
 ``make synth PNR_UNIT=<unit>``. Its cells and its worst setup slack at WC
 after floorplan-stage sizing are given in the following table. None of the
-units has been placed and routed. These unit runs were made before the
-tracker decided its issue against the pipe's published resources (section
-5.1), and have not been repeated since.
+units has been placed and routed. The runs of trk_queue and trk_vic were made
+before the tracker decided its issue against the pipe's published resources
+(section 5.1), and have not been repeated since. The runs of trk_state and
+trk_issue were made after the disable mark of each entry and the starved
+entries of the issue pick were added (section 5.1).
 
 ==========  =======  ============  ================================================
 Unit        Cells    WC slack      Worst path
 ==========  =======  ============  ================================================
 trk_queue    17,880  +775.8 ps     ``busy_i`` through the pool selection of
                                    crw_trk_alloc to ``alloc_o``, 16 levels
-trk_state    34,791  +1,163.6 ps   ``disabled_i`` through entry 0 to
-                                   ``dbid_req_o``, 8 levels
+trk_state    35,590  +843.7 ps     ``ack_src_i`` through one entry's CompAck
+                                   match and the older-read count into another
+                                   entry's count, 24 levels
 trk_vic      23,138  +1,042.1 ps   ``node_line_i`` through the line compare to
                                    ``vic_wait_o``, 10 levels
-trk_issue    23,399  +829.8 ps     ``busy_i`` through the occupancy adder tree to
-                                   ``live_count_o``, 15 levels
+trk_issue    26,587  +474.7 ps     ``busy_set_i`` through the set interlock
+                                   compare and the issue candidate to ``iss_o``,
+                                   21 levels
 ==========  =======  ============  ================================================
 
 Of these cells, crw_trk_queue gives 4,106 to crw_trk_cam, 2,454 to
-crw_trk_ackw and 1,278 to crw_trk_alloc, and crw_trk_issue gives 5,194 to the
-request table and 1,456 to the two candidate pickers. The entries take 1,171
-cells for the set interlock compares of crw_trk_state itself and about 700 for
-each crw_trk_entry.
+crw_trk_ackw and 1,278 to crw_trk_alloc, and crw_trk_issue gives 5,209 to the
+request table, 1,409 to the issue candidate and 929 to each of the two
+round-robin pickers. crw_trk_state's own logic takes 1,310 cells and each
+crw_trk_entry about 730.
 
 These runs give every port an input or output delay of 500 ps, so a path
 that enters and leaves a unit in one cycle has 1,500 ps, and a path through

@@ -114,14 +114,6 @@ module crw_trk
   typedef logic [SetW-1:0] set_idx_t;
   typedef logic [TrkIdxW-1:0] trk_idx_t;
 
-  function automatic trk_vec_t onehot(dbid_t idx);
-    trk_vec_t vec;
-    for (int i = 0; i < NumTrk; i++) begin
-      vec[i] = (idx == dbid_t'(i));
-    end
-    return vec;
-  endfunction
-
   localparam trk_vec_t VicMask = ((trk_vec_t'(1) << NumVic) - trk_vec_t'(1)) << VicBase;
 
   // ===========================================================================
@@ -150,7 +142,7 @@ module crw_trk
   trk_vec_t                       has_succ_vec;
   trk_vec_t                       busy_vec;
   trk_vec_t                       active_vec;
-  trk_vec_t                       ready_vec;
+  trk_vec_t                       queued_vec;
   trk_vec_t                       dbid_req;
   trk_vec_t                       comp_req;
   trk_vec_t                       done_vec;
@@ -233,13 +225,13 @@ module crw_trk
   // ===========================================================================
 
   always_comb begin
-    res_vec = res_valid_i ? onehot(res_i.trk) : '0;
-    dlv_vec = dlv_valid_i ? onehot(dlv_trk_i) : '0;
-    wdata_vec = wdata_valid_i ? onehot(wdata_trk_i) : '0;
-    unlock_vec = (unlock_valid_i[0] ? onehot(unlock_trk_i[0]) : '0) |
-        (unlock_valid_i[1] ? onehot(unlock_trk_i[1]) : '0);
-    snp_done_vec = snp_done_valid_i ? onehot(snp_done_trk_i) : '0;
-    mbuf_done_vec = mbuf_done_valid_i ? onehot(mbuf_done_trk_i) : '0;
+    res_vec = res_valid_i ? trk_vec_t'(dbid_onehot(res_i.trk)) : '0;
+    dlv_vec = dlv_valid_i ? trk_vec_t'(dbid_onehot(dlv_trk_i)) : '0;
+    wdata_vec = wdata_valid_i ? trk_vec_t'(dbid_onehot(wdata_trk_i)) : '0;
+    unlock_vec = (unlock_valid_i[0] ? trk_vec_t'(dbid_onehot(unlock_trk_i[0])) : '0) |
+        (unlock_valid_i[1] ? trk_vec_t'(dbid_onehot(unlock_trk_i[1])) : '0);
+    snp_done_vec = snp_done_valid_i ? trk_vec_t'(dbid_onehot(snp_done_trk_i)) : '0;
+    mbuf_done_vec = mbuf_done_valid_i ? trk_vec_t'(dbid_onehot(mbuf_done_trk_i)) : '0;
   end
 
   // Fills are followed by the pipe, which releases the fill's way lock
@@ -350,8 +342,6 @@ module crw_trk
       .link_idx_i       (link_idx),
       .wake_i           (wake_vec),
       .move_i           (move_vec),
-      .busy_valid_i     (busy_valid_i),
-      .busy_set_i       (busy_idx),
       .blocked_i        (blocked_q),
       .vic_hold_i       (vic_hold_q),
       .vic_wait_i       (vic_wait_vec),
@@ -395,7 +385,7 @@ module crw_trk
       .succ_o           (succ_vec),
       .busy_o           (busy_vec),
       .active_o         (active_vec),
-      .ready_o          (ready_vec),
+      .queued_o         (queued_vec),
       .dbid_req_o       (dbid_req),
       .comp_req_o       (comp_req),
       .done_o           (done_vec),
@@ -491,7 +481,7 @@ module crw_trk
       .busy_valid_i    (busy_valid_i),
       .busy_set_i      (busy_idx),
       .busy_i          (busy_vec),
-      .ready_i         (ready_vec),
+      .queued_i        (queued_vec),
       .line_i          (line_vec),
       .op_i            (op_vec),
       .src_i           (src_vec),

@@ -32,7 +32,7 @@ module crw_trk_issue
     input  logic         [        SetW-1:0] busy_set_i      [     2],
     // entry fields and state
     input  logic         [      NumTrk-1:0] busy_i,
-    input  logic         [      NumTrk-1:0] ready_i,
+    input  logic         [      NumTrk-1:0] queued_i,
     input  line_addr_t                      line_i          [NumTrk],
     input  req_op_e                         op_i            [NumTrk],
     input  node_id_t                        src_i           [NumTrk],
@@ -121,9 +121,8 @@ module crw_trk_issue
     return set_idx_t'(llc_set_of(addr));
   endfunction
 
-  function automatic logic hits_busy(set_idx_t set, logic [1:0] valid, set_idx_t busy0,
-                                     set_idx_t busy1);
-    return (valid[0] && (set == busy0)) || (valid[1] && (set == busy1));
+  function automatic logic set_busy(set_idx_t set, logic [1:0] valid, set_idx_t busy[2]);
+    return hits_busy(llc_set_t'(set), valid, llc_set_t'(busy[0]), llc_set_t'(busy[1]));
   endfunction
 
   function automatic logic victim_line(line_addr_t line, logic [NumVic-1:0] live,
@@ -141,6 +140,7 @@ module crw_trk_issue
   // ===========================================================================
 
   // issue
+  trk_vec_t                   ready;
   trk_vec_t                   pick_vec;
   trk_idx_t                   pick_idx;
   logic                       pick_valid;
@@ -236,23 +236,32 @@ module crw_trk_issue
   // ===========================================================================
 
   // The candidate is picked a cycle ahead, so that its request is read from
-  // the table at a registered index. It is checked against ready_i again in
+  // the table at a registered index. It is checked against ready again in
   // the cycle it is offered. A request whose link offer the pipe does not
   // take becomes ready in the next cycle, so it is picked while in its link
-  // stage. Picked from ready_i alone it would be offered a cycle later, and
+  // stage. Picked from ready alone it would be offered a cycle later, and
   // in a miss stream that cycle is the pipe's next slot.
   assign link_ready = link_valid_i && !link_spec_i && !link_match_i &&
       (link_req_i.op != ReqWriteBack);
-  assign link_next = link_ready ? (trk_vec_t'(1) << link_idx_i) : '0;
+  assign link_next = link_ready ? trk_vec_t'(dbid_onehot(link_idx_i)) : '0;
+
+  // A queued entry whose set has a pass in P1 to P4 waits
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      ready[i] = queued_i[i] && !set_busy(set_idx_t'(line_i[i]), busy_valid_i, busy_set_i);
+    end
+  end
 
   crw_trk_cand #(
-      .N(NumTrk)
+      .N   (NumTrk),
+      .Fair(1'b1)
   ) u_iss_cand (
       .clk         (clk),
       .rst_n       (rst_n),
-      .req_i       (ready_i),
+      .req_i       (ready),
       .first_i     (vic_first_i),
       .next_i      (link_next),
+      .wait_i      (queued_i),
       .take_i      (iss_fire_o && (iss_src == IssStored)),
       .cand_valid_o(pick_valid),
       .cand_o      (pick_vec),
@@ -262,13 +271,13 @@ module crw_trk_issue
   assign vic_sel_o = VicIdxW'(pick_idx - trk_idx_t'(VicBase));
   assign pick_req = req_of(pick_idx, table_rd[TableIss], vic_offset_i);
 
-  assign link_busy = hits_busy(set_of(link_req_i.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign link_busy = set_busy(set_of(link_req_i.addr), busy_valid_i, busy_set_i);
   assign link_offer = link_valid_i && !link_spec_i && !link_match_i &&
       (link_req_i.op != ReqWriteBack) && !link_busy && !victim_line(
       link_req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
   );
 
-  assign spec_busy = hits_busy(set_of(req_i.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign spec_busy = set_busy(set_of(req_i.addr), busy_valid_i, busy_set_i);
   assign spec_offer = acc_valid_i && (req_i.op != ReqWriteBack) && !spec_busy && !victim_line(
       req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
   );
@@ -357,6 +366,7 @@ module crw_trk_issue
       .req_i       (rsp_req),
       .first_i     (comp_req_i),
       .next_i      ('0),
+      .wait_i      (rsp_req),
       .take_i      (rsp_load),
       .cand_valid_o(rsp_any),
       .cand_o      (rsp_cand),
@@ -451,7 +461,7 @@ module crw_trk_issue
 
   logic iss_busy;
 
-  assign iss_busy = hits_busy(set_of(iss_o.req.addr), busy_valid_i, busy_set_i[0], busy_set_i[1]);
+  assign iss_busy = set_busy(set_of(iss_o.req.addr), busy_valid_i, busy_set_i);
 
   /* verilator lint_off SYNCASYNCNET */
   a_iss_set_free :
