@@ -169,4 +169,5 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
+- random_shared_one_victim_long and random_shared_one_victim_mem_latency fail at CrwCfgSmall (`make test-small`) at a_filter_superset like seed 437: seed 811 at cycle 15,881 (line 0x1bffd1b6 of slice 4, core 9) and seed 813, with memory read latencies of 20 to 400 cycles, at cycle 28,503 (line 0x3049c88d of slice 3, core 0). The reference model and scoreboard report no mismatch before it, and seed 812 ran its 100,000 cycles clean.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
