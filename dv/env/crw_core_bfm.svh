@@ -150,6 +150,9 @@ class crw_core_bfm;
   line_addr_t       pool                  [                      $];
   done_t            done_q                [                      $];
   bit               partial[int unsigned];
+  bit               stale                 [            int unsigned];
+  int unsigned      stale_grants          [            int unsigned];
+  longint unsigned  stale_messages;
 
   // counters
   longint unsigned  sent_reqs;
@@ -208,6 +211,8 @@ class crw_core_bfm;
     first_credit = -1;
     partial.delete();
     snoop_log.delete();
+    stale.delete();
+    stale_grants.delete();
     stalled = 0;
     disabled = 0;
   endfunction
@@ -225,6 +230,7 @@ class crw_core_bfm;
     string problem;
     problem = ref_model.change(id, line, state, sb.cycle);
     if (problem != "") sb.fail(name(), problem);
+    if (ref_model.disabled[id] && state != StI) ref_model.lost_line(line, 1'b0);
     if (state == StI) begin
       cache.delete(line);
     end else begin
@@ -276,7 +282,7 @@ class crw_core_bfm;
     if (line_busy(line) || busy >= txn_limit) return -1;
     for (int probe = 0; probe < 256; probe++) begin
       index = (next_txn + probe) % 256;
-      if (txns[index].phase == TxFree) begin
+      if (txns[index].phase == TxFree && !stale.exists(index)) begin
         next_txn = (index + 1) % 256;
         txns[index] = '{
             phase: TxFree,
@@ -764,6 +770,7 @@ class crw_core_bfm;
       sb.fail(name(), $sformatf("RSP %s with tgt %0d", flit.op.name(), flit.tgt));
     if (flit.op != RspGrant) flit.txn = route_txn(flit.txn);
     index = flit.txn;
+    if (flit.op != RspGrant && take_stale(flit.op.name(), index)) return;
     sb.rsp_seen[flit.op]++;
     if (flit.op == RspComp && txns[index].phase != TxFree) sb.comp_seen[txns[index].op]++;
     if (flit.op == RspDbid && txns[index].phase != TxFree) sb.dbid_seen[txns[index].op]++;
@@ -890,6 +897,12 @@ class crw_core_bfm;
         slice = flit.src - NodeSliceBase;
         sb.grants_seen[slice][flit.pool]++;
         retry_list = slice * NumRetryPools + int'(flit.pool);
+        if (retry_q[retry_list].size() == 0 && stale_grants.exists(retry_list) &&
+            stale_grants[retry_list] > 0) begin
+          stale_grants[retry_list]--;
+          void'(take_stale("Grant", -1));
+          return;
+        end
         if (retry_q[retry_list].size() == 0) begin
           sb.fail(name(), $sformatf(
                   "Grant from slice %0d pool %s with no retried request", slice, flit.pool.name()));
@@ -957,6 +970,7 @@ class crw_core_bfm;
     end
     flit.txn = route_txn(flit.txn);
     index = flit.txn;
+    if (take_stale($sformatf("CompData beat %0d", flit.beat), index)) return;
     if (txns[index].phase != TxSent ||
         !(txns[index].op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqAtomic})) begin
       sb.fail(name(), $sformatf(
@@ -1054,7 +1068,7 @@ class crw_core_bfm;
   // Common end of ReadShared, ReadUnique and CleanUnique: optional store, CompAck
   function void finish_read(int unsigned index);
     done_t done;
-    if (txns[index].store_after) void'(store(txns[index].line));
+    if (txns[index].store_after && !ref_model.disabled[id]) void'(store(txns[index].line));
     txns[index].phase = TxAckWait;
     txns[index].ack_cycle = sb.cycle + ack_extra +
         ((cfg.ack_delay_max == 0) ? 0 : rng.below(cfg.ack_delay_max + 1));
@@ -1185,6 +1199,10 @@ class crw_core_bfm;
     end
     line = pool[rng.below(pool.size())];
     if (line_busy(line)) return;
+    if (cfg.atomic_pct > 0 && rng.percent(cfg.atomic_pct)) begin
+      random_atomic(line);
+      return;
+    end
     roll = rng.below(100);
     case (state_of(
         line
@@ -1208,6 +1226,18 @@ class crw_core_bfm;
       end
       default: ;
     endcase
+  endfunction
+
+  // Aligned operand of either width, any listed operation
+  function void random_atomic(line_addr_t line);
+    atom_op_e ops[$] = '{AtomAdd, AtomAnd, AtomOr, AtomXor, AtomSwap, AtomCas, AtomSmin, AtomSmax,
+                         AtomUmin, AtomUmax};
+    logic     dw;
+    addr_t    addr;
+    dw = rng.percent(50);
+    addr = crw_line_addr(line) | addr_t'(dw ? rng.below(8) * 8 : rng.below(16) * 4);
+    void'(atomic(addr, ops[rng.below(ops.size())], dw, {rng.below(1 << 16), rng.below(1 << 16)},
+                 {32'h0, rng.below(4)}));
   endfunction
 
   // ===========================================================================
@@ -1331,15 +1361,38 @@ class crw_core_bfm;
     if (port.dat_valid) take_dat(port.dat);
   endfunction
 
+  // A message for a transaction lost in a reset of the core is sunk. Its
+  // transaction ID is never used again, so it cannot be taken for a new one.
+  function bit take_stale(string what, int index);
+    if (index >= 0 && (txns[index].phase != TxFree || !stale.exists(index))) return 0;
+    stale_messages++;
+    sb.note(name(), $sformatf("%s for txn %0d, lost in the core's reset, sunk", what, index));
+    return 1;
+  endfunction
+
   // A core that the home has snoop-disabled is reset by software. What it
   // still waits for is lost at the home, so its model starts again empty.
+  // The snoops and responses it held are sunk and their credits returned,
+  // because the home counts them as consumed.
   function void abandon();
     foreach (txns[index]) begin
       if (txns[index].phase != TxFree) begin
         sb.note(name(), $sformatf(
                 "txn %0d %s of line %h abandoned", index, txns[index].op.name(), txns[index].line));
+        stale[index] = 1;
       end
     end
+    foreach (retry_q[list]) begin
+      if (retry_q[list].size() == 0) continue;
+      if (!stale_grants.exists(list)) stale_grants[list] = 0;
+      stale_grants[list] += retry_q[list].size();
+    end
+    snp_owed += snp_q.size();
+    rsp_owed += rsp_in_q.size();
+    foreach (cache[line]) begin
+      if (crw_is_dirty(cache[line].state)) ref_model.lost_value(line);
+    end
+    ref_model.core_reset(id);
     foreach (cache[line]) ref_model.forget(id, line);
     cache.delete();
     line_txn.delete();
@@ -1354,6 +1407,8 @@ class crw_core_bfm;
     ack_q.delete();
     wdata_q.delete();
     foreach (retry_q[index]) retry_q[index].delete();
+    rsp_in_q.delete();
+    rsp_in_ready.delete();
     partial.delete();
     traffic = 0;
   endfunction

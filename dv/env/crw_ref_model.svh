@@ -36,6 +36,7 @@ class crw_ref_model;
   longint unsigned checked_beats;
   longint unsigned poisoned_beats;
   bit              disabled       [   MaxCores];
+  bit              lost_owner     [   MaxCores] [line_addr_t];
 
   function new(crw_tb_cfg cfg);
     this.cfg = cfg;
@@ -362,6 +363,7 @@ class crw_ref_model;
       if (crw_is_owner(held)) begin
         golden[line].must_poison  = 1;
         golden[line].maybe_poison = 1;
+        lost_owner[core][line]    = 1;
       end else if (held == StS) begin
         golden[line].maybe_poison = 1;
       end
@@ -378,6 +380,25 @@ class crw_ref_model;
     if (certain) golden[line].must_poison = 1;
     golden[line].maybe_poison = 1;
     io_note(line);
+  endfunction
+
+  // Dirty data that a reset core took with it
+  function void lost_value(line_addr_t line);
+    touch(line);
+    golden[line].unknown = 1;
+    golden[line].maybe_poison = 1;
+    io_note(line);
+  endfunction
+
+  // Once the disabled core is reset and enabled again, a line that the filter
+  // still records it as owning is served from the LLC or memory after the
+  // core answers I, so it need no longer be poisoned and may be stale
+  function void core_reset(int unsigned core);
+    foreach (lost_owner[core][line]) begin
+      golden[line].must_poison = 0;
+      lost_value(line);
+    end
+    lost_owner[core].delete();
   endfunction
 
   function void forget(int unsigned core, line_addr_t line);
@@ -399,6 +420,7 @@ class crw_ref_model;
       end
     end
     foreach (disabled[core]) disabled[core] = 0;
+    foreach (lost_owner[core]) lost_owner[core].delete();
     duties.delete();
     io_forget();
   endfunction
