@@ -11,6 +11,8 @@ class crw_tests_xdis extends crw_tests_coh;
     found = 1;
     case (name)
       "snoop_stalled_core_disable": snoop_stalled_core_disable();
+      "disabled_read_before_pass":  disabled_read_before_pass();
+      "disable_every_stage":        disable_every_stage();
       default:                      found = 0;
     endcase
   endtask
@@ -22,6 +24,61 @@ class crw_tests_xdis extends crw_tests_coh;
   task apb_write(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
     env.apb.write(addr, data);
     do @(posedge env.vif.clk); while (!env.apb.idle());
+  endtask
+
+  task read_snp_disable(output logic [31:0] value);
+    int unsigned queued;
+    queued = env.apb.done_q.size();
+    env.apb.read(crw_ref_regs::SnpDisable);
+    do @(posedge env.vif.clk); while (env.apb.done_q.size() <= queued);
+    value = env.apb.done_q[queued].data;
+  endtask
+
+  // Polls SNP_DISABLE until the core's bit is set
+  task wait_disabled(int unsigned core, longint unsigned limit, string what);
+    logic [31:0] value;
+    longint unsigned started;
+    started = sb.cycle;
+    do read_snp_disable(value); while (!value[core] && sb.cycle - started < limit);
+    if (!value[core]) begin
+      sb.fail("test", $sformatf("%s: core%0d was not snoop-disabled within %0d cycles", what, core,
+                                limit));
+      stop_hung();
+    end
+    sb.info($sformatf("core%0d snoop-disabled, seen %0d cycles after the wait began", core,
+                      sb.cycle - started));
+  endtask
+
+  // A request that does not complete in time ends the test with the hang report
+  task wait_line_limit(int unsigned core, line_addr_t line, longint unsigned limit, string what);
+    longint unsigned started;
+    started = sb.cycle;
+    while (env.cores[core].line_busy(line) && sb.cycle - started < limit) @(posedge env.vif.clk);
+    if (env.cores[core].line_busy(line)) begin
+      sb.fail("test", $sformatf("%s: core%0d's request of line %h not completed %0d cycles after %0d",
+                                what, core, line, limit, started));
+      stop_hung();
+    end
+  endtask
+
+  function void stop_hung();
+    env.report_hang();
+    env.finish();
+  endfunction
+
+  // Software resets the disabled core and clears its SNP_DISABLE bit
+  task reset_and_enable(int unsigned core);
+    env.cores[core].abandon();
+    env.cores[core].stalled = 0;
+    env.cores[core].snoop_mute = 0;
+    env.cores[core].hold_requests = 0;
+    env.cores[core].ack_extra = 0;
+    env.cores[core].wdata_extra = 0;
+    apb_write(crw_ref_regs::SnpDisable, 32'(1) << core);
+    env.wait_cycles(20);
+    env.cores[core].disabled = 0;
+    env.ref_model.disabled[core] = 0;
+    sb.info($sformatf("core%0d reset and enabled again", core));
   endtask
 
   // Snoop traffic of cores 0 to 3 and 8 to 15 on fresh lines of one slice: every line is
@@ -147,5 +204,313 @@ class crw_tests_xdis extends crw_tests_coh;
     env.wait_idle();
     env.drain();
     env.readback();
+  endtask
+
+  // ===========================================================================
+  // Disabled core with a read that has not made its pass
+  // ===========================================================================
+
+  // Core 2's ReadUnique of a line waits for memory for three snoop timeouts,
+  // and core 1's ReadShared of that line queues behind it. Core 1 then stops,
+  // and core 4's ReadUnique of a line that core 1 shares with core 3 times
+  // out on it, which disables core 1. Software resets core 1 and clears its
+  // SNP_DISABLE bit while core 2's read still waits, so core 1's read makes
+  // its pass after the clear. The line must then serve core 2, three other
+  // cores and core 1 again, each within a snoop timeout.
+  task disabled_read_before_pass();
+    localparam int unsigned Reset = 1;
+    localparam int unsigned First = 2;
+    localparam int unsigned Sharer = 3;
+    localparam int unsigned Snooper = 4;
+    localparam int unsigned LineSlice = 0;
+    localparam int unsigned SnoopSlice = 5;
+    int unsigned timeout;
+    line_addr_t line;
+    line_addr_t snooped;
+    longint unsigned reads_before;
+    longint unsigned limit;
+    int unsigned later[$];
+    timeout = CrwCfgFull.SnpTimeout;
+    limit = timeout + 1000;
+    env.start();
+    log_all();
+    line = env.line_in_slice(LineSlice);
+    snooped = env.line_in_slice(SnoopSlice);
+    issue_wait(Reset, env.cores[Reset].read_shared(snooped), snooped, "ReadShared");
+    issue_wait(Sharer, env.cores[Sharer].read_shared(snooped), snooped, "ReadShared");
+
+    // core 2's read waits for memory
+    reads_before = env.mems[LineSlice].reads_accepted;
+    env.mems[LineSlice].extra_latency = 3 * timeout;
+    issue(env.cores[First].read_unique(line, 1'b1) >= 0, "ReadUnique");
+    for (int guard = 0; guard < 500 && env.mems[LineSlice].reads_accepted == reads_before; guard++)
+      @(posedge env.vif.clk);
+    env.mems[LineSlice].extra_latency = 0;
+    if (env.mems[LineSlice].reads_accepted == reads_before)
+      sb.fail("test", "core 2's read never reached memory");
+
+    // core 1's read queues behind it
+    issue(env.cores[Reset].read_shared(line) >= 0, "ReadShared");
+    env.wait_cycles(100);
+    expect_eq(env.cores[Reset].retries, 0, "Retries of core 1's read");
+
+    // core 1 stops, and a snoop of the shared line disables it
+    env.cores[Reset].stalled = 1;
+    env.ref_model.disable_core(Reset);
+    sb.info("core 1 stops answering and sending");
+    issue(env.cores[Snooper].read_unique(snooped, 1'b1) >= 0, "ReadUnique");
+    wait_disabled(Reset, timeout + 1000, "snoop of the shared line");
+    env.disable_core(Reset);
+    wait_line_limit(Snooper, snooped, 200, "ReadUnique that timed out on core 1");
+
+    // software resets core 1 before core 2's read is served
+    if (!env.cores[First].line_busy(line))
+      sb.fail("test", "core 2's read completed before core 1 was reset, so the case was not made");
+    reset_and_enable(Reset);
+    if (!env.cores[First].line_busy(line))
+      sb.fail("test", "core 2's read completed before SNP_DISABLE was cleared");
+
+    // the line is served again
+    wait_line_limit(First, line, 3 * timeout + 1000, "ReadUnique ahead of the reset core's read");
+    later = '{5, 6, 7, Reset, First};
+    foreach (later[index]) begin
+      int unsigned core;
+      core = later[index];
+      if (index == 2 || core == First)
+        issue(env.cores[core].read_unique(line, 1'b1) >= 0, "ReadUnique after the reset");
+      else if (env.cores[core].state_of(line) == StI)
+        issue(env.cores[core].read_shared(line) >= 0, "ReadShared after the reset");
+      wait_line_limit(core, line, limit, "request of the line after the reset");
+    end
+    issue(env.cores[8].atomic(crw_line_addr(line) | 48'h8, AtomAdd, 1'b1, 64'h5, '0) >= 0, "Atomic");
+    wait_line_limit(8, line, limit, "Atomic of the line after the reset");
+    sb.info($sformatf("MEASURE stale_messages=%0d messages of the lost read sunk by core 1",
+                      env.cores[Reset].stale_messages));
+    env.wait_idle();
+    env.drain();
+    env.readback();
+  endtask
+
+  // ===========================================================================
+  // Disabled core with requests in every stage under shared traffic
+  // ===========================================================================
+
+  typedef struct {
+    string                 what;
+    int unsigned           core;
+    line_addr_t            line;
+    crw_core_bfm::tx_phase_e phase;
+  } stage_t;
+
+  function int unsigned other_core(int unsigned victim, int unsigned step);
+    return (victim + 1 + step) % MaxCores;
+  endfunction
+
+  function addr_t operand_addr(line_addr_t line);
+    return crw_line_addr(line) | addr_t'(rng.below(8) * 8);
+  endfunction
+
+  // Every core runs random shared traffic with atomics. The victim core is
+  // given requests in each stage below and then stops answering snoops, and
+  // later stops altogether. Requests of other cores that snoop it time out
+  // and disable it. Its requests are served while it is disabled, software
+  // resets it and clears its bit, and it rejoins the traffic. Every request
+  // of every other core must complete, and the lines of the stages must
+  // serve the victim and another core after the re-enable.
+  task disable_every_stage();
+    int unsigned     victim;
+    int unsigned     partner;
+    int unsigned     slow;
+    int unsigned     busy;
+    int unsigned     timeout;
+    line_addr_t      pool[$];
+    line_addr_t      shared_lines[4];
+    line_addr_t      dirty_lines[2];
+    line_addr_t      blocked;
+    line_addr_t      reads[3];
+    line_addr_t      retry_lines[3];
+    stage_t          stages[$];
+    stage_t          blockers[$];
+    longint unsigned reads_before;
+    longint unsigned retries_before;
+    longint unsigned muted;
+    string           inventory;
+    timeout = CrwCfgFull.SnpTimeout;
+    env.start();
+    log_all();
+    victim  = rng.below(MaxCores);
+    partner = other_core(victim, 0);
+    slow    = rng.below(MaxSlices);
+    busy    = (slow + 1 + rng.below(MaxSlices - 1)) % MaxSlices;
+    sb.info($sformatf("victim core%0d, slow memory at slice %0d, full general pool at slice %0d",
+                      victim, slow, busy));
+    shared_pool(cfg.lines_per_core);
+    pool = env.cores[0].pool;
+    env.traffic(1);
+    env.wait_cycles(rng.between(2000, 4000));
+
+    // lines of the stages, shared with the partner or held dirty
+    env.cores[victim].traffic = 0;
+    foreach (shared_lines[index]) begin
+      shared_lines[index] = env.line_in_slice(index == 3 ? busy : rng.below(MaxSlices));
+      issue_wait(victim, env.cores[victim].read_shared(shared_lines[index]), shared_lines[index],
+                 "ReadShared");
+      issue_wait(partner, env.cores[partner].read_shared(shared_lines[index]), shared_lines[index],
+                 "ReadShared");
+    end
+    foreach (dirty_lines[index]) begin
+      dirty_lines[index] = env.line_in_slice(rng.below(MaxSlices));
+      issue_wait(victim, env.cores[victim].read_unique(dirty_lines[index], 1'b1),
+                 dirty_lines[index], "ReadUnique");
+    end
+    blocked = env.line_in_slice(slow);
+    foreach (reads[index]) reads[index] = env.line_in_slice(index == 2 ? rng.below(MaxSlices) : slow);
+    foreach (retry_lines[index]) retry_lines[index] = env.line_in_slice(busy);
+
+    // the victim stops answering snoops, and other cores' requests wait for it
+    env.cores[victim].snoop_mute = 1;
+    env.ref_model.disable_core(victim);
+    muted = sb.cycle;
+    sb.info($sformatf("core%0d stops answering snoops", victim));
+    issue(env.cores[other_core(victim, 1)].read_unique(shared_lines[0], 1'b1) >= 0, "ReadUnique");
+    issue(env.cores[other_core(victim, 2)].read_unique(shared_lines[1], 1'b1) >= 0, "ReadUnique");
+    issue(env.cores[other_core(victim, 3)].read_shared(dirty_lines[0]) >= 0, "ReadShared");
+    blockers.push_back('{"ReadUnique snooping the victim", other_core(victim, 1), shared_lines[0],
+                         crw_core_bfm::TxSent});
+    blockers.push_back('{"ReadUnique snooping the victim", other_core(victim, 2), shared_lines[1],
+                         crw_core_bfm::TxSent});
+    blockers.push_back('{"ReadShared snooping the victim", other_core(victim, 3), dirty_lines[0],
+                         crw_core_bfm::TxSent});
+
+    // reads that wait for memory until after the disable
+    reads_before = env.mems[slow].reads_accepted;
+    env.mems[slow].extra_latency = timeout + 1500;
+    issue(env.cores[other_core(victim, 4)].read_unique(blocked, 1'b1) >= 0, "ReadUnique");
+    blockers.push_back('{"ReadUnique waiting for memory", other_core(victim, 4), blocked,
+                         crw_core_bfm::TxSent});
+    issue(env.cores[victim].read_shared(reads[0]) >= 0, "ReadShared");
+    issue(env.cores[victim].atomic(operand_addr(reads[1]), AtomAdd, 1'b1, 64'h3, '0) >= 0, "Atomic");
+    stages.push_back('{"ReadShared waiting for memory", victim, reads[0], crw_core_bfm::TxSent});
+    stages.push_back('{"Atomic waiting for memory", victim, reads[1], crw_core_bfm::TxSent});
+    env.wait_cycles(200);
+    env.mems[slow].extra_latency = 0;
+    if (env.mems[slow].reads_accepted < reads_before + 3)
+      sb.fail("test", "the reads waiting for memory did not all reach it");
+
+    // requests of the victim queued behind those
+    env.wait_cycles(20);
+    issue(env.cores[victim].read_shared(blocked) >= 0, "ReadShared");
+    issue(env.cores[victim].clean_unique(shared_lines[0], 1'b0) >= 0, "CleanUnique");
+    issue(env.cores[victim].atomic(operand_addr(shared_lines[1]), AtomXor, 1'b1, 64'h55, '0) >= 0,
+          "Atomic");
+    issue(env.cores[victim].write_back(dirty_lines[0]) >= 0, "WriteBack");
+    stages.push_back('{"ReadShared queued behind a read", victim, blocked, crw_core_bfm::TxSent});
+    stages.push_back('{"CleanUnique queued behind a snoop of the victim", victim, shared_lines[0],
+                       crw_core_bfm::TxSent});
+    stages.push_back('{"Atomic queued behind a snoop of the victim", victim, shared_lines[1],
+                       crw_core_bfm::TxSent});
+    stages.push_back('{"WriteBack queued behind a snoop of the victim", victim, dirty_lines[0],
+                       crw_core_bfm::TxSent});
+
+    // requests answered, whose CompAck or WriteData the victim holds
+    env.cores[victim].ack_extra = 1000000;
+    env.cores[victim].wdata_extra = 1000000;
+    issue(env.cores[victim].read_unique(reads[2], 1'b0) >= 0, "ReadUnique");
+    issue(env.cores[victim].clean_unique(shared_lines[2], 1'b0) >= 0, "CleanUnique");
+    issue(env.cores[victim].write_back(dirty_lines[1]) >= 0, "WriteBack");
+    stages.push_back('{"ReadUnique holding its CompAck", victim, reads[2], crw_core_bfm::TxAckWait});
+    stages.push_back('{"CleanUnique holding its CompAck", victim, shared_lines[2],
+                       crw_core_bfm::TxAckWait});
+    stages.push_back('{"WriteBack holding its WriteData", victim, dirty_lines[1],
+                       crw_core_bfm::TxDataOut});
+
+    // requests retried at a slice whose general pool is full
+    env.mems[busy].extra_latency = 600;
+    for (int index = 0; index < CrwCfgFull.TrkGen; index++)
+      issue(env.cores[other_core(victim, 5 + index % 8)].read_shared(env.line_in_slice(busy)) >= 0,
+            "ReadShared");
+    env.wait_cycles(40);
+    retries_before = env.cores[victim].retries;
+    issue(env.cores[victim].read_shared(retry_lines[0]) >= 0, "ReadShared");
+    issue(env.cores[victim].atomic(operand_addr(retry_lines[1]), AtomUmax, 1'b0, 64'h77, '0) >= 0,
+          "Atomic");
+    issue(env.cores[victim].clean_unique(shared_lines[3], 1'b0) >= 0, "CleanUnique");
+    for (int guard = 0; guard < 400 && env.cores[victim].req_q.size() > 0; guard++)
+      @(posedge env.vif.clk);
+    for (int guard = 0; guard < 400 && env.cores[victim].retries < retries_before + 3; guard++)
+      @(posedge env.vif.clk);
+    env.cores[victim].hold_requests = 1;
+    env.mems[busy].extra_latency = 0;
+    stages.push_back('{"ReadShared retried", victim, retry_lines[0], crw_core_bfm::TxRetried});
+    stages.push_back('{"Atomic retried", victim, retry_lines[1], crw_core_bfm::TxRetried});
+    stages.push_back('{"CleanUnique retried", victim, shared_lines[3], crw_core_bfm::TxRetried});
+
+    // the victim stops; every stage must be in place
+    env.wait_cycles(20);
+    env.cores[victim].stalled = 1;
+    inventory = "";
+    foreach (stages[index]) begin
+      crw_core_bfm::tx_phase_e seen;
+      bit open;
+      open = env.cores[victim].line_busy(stages[index].line);
+      seen = open ? env.cores[victim].txns[env.cores[victim].line_txn[stages[index].line]].phase
+                  : crw_core_bfm::TxFree;
+      // a Grant that has arrived leaves the retried request queued, held back
+      if (stages[index].phase == crw_core_bfm::TxRetried && seen == crw_core_bfm::TxQueued)
+        seen = crw_core_bfm::TxRetried;
+      if (seen != stages[index].phase)
+        sb.fail("test", $sformatf("%s: line %h is in phase %s when the victim stops, expected %s",
+                                  stages[index].what, stages[index].line, seen.name(),
+                                  stages[index].phase.name()));
+    end
+    foreach (env.cores[victim].txns[index]) begin
+      if (env.cores[victim].txns[index].phase != crw_core_bfm::TxFree)
+        inventory = {inventory, $sformatf(" %s/%s", env.cores[victim].txns[index].op.name(),
+                                          env.cores[victim].txns[index].phase.name())};
+    end
+    sb.info($sformatf("MEASURE victim_open=%0d requests when it stops:%s", env.cores[victim].busy,
+                      inventory));
+
+    // the disable, seen on APB
+    wait_disabled(victim, timeout + 1500 - (sb.cycle - muted), "snoops of the victim's lines");
+    env.disable_core(victim);
+    foreach (env.cores[victim].txns[index]) begin
+      if (env.cores[victim].txns[index].phase != crw_core_bfm::TxFree)
+        env.ref_model.lost_line(env.cores[victim].txns[index].line, 1'b0);
+    end
+
+    // the other cores' requests end, and the victim's are served while it is disabled
+    foreach (blockers[index])
+      wait_line_limit(blockers[index].core, blockers[index].line, timeout + 3000,
+                      blockers[index].what);
+    env.wait_cycles(500);
+    reset_and_enable(victim);
+    env.cores[victim].pool = pool;
+    env.cores[victim].traffic = 1;
+
+    // the lines of the stages serve the victim and another core
+    foreach (stages[index]) begin
+      int unsigned core;
+      line_addr_t line;
+      line = stages[index].line;
+      core = other_core(victim, 6 + index % 8);
+      if (env.cores[victim].state_of(line) == StI) begin
+        issue(env.cores[victim].read_shared(line) >= 0, "ReadShared after the re-enable");
+        wait_line_limit(victim, line, timeout + 1000, {stages[index].what, ", read again"});
+      end
+      if (env.cores[core].line_busy(line)) wait_line_limit(core, line, timeout + 1000, "open request");
+      if (env.cores[core].state_of(line) == StI) begin
+        issue(env.cores[core].read_unique(line, 1'b1) >= 0, "ReadUnique after the re-enable");
+        wait_line_limit(core, line, timeout + 1000, {stages[index].what, ", written by another core"});
+      end
+    end
+    env.wait_cycles(cfg.cycles);
+    env.traffic(0);
+    env.wait_idle();
+    env.sweep_unique(pool);
+    env.drain();
+    env.readback();
+    sb.info($sformatf("MEASURE stale_messages=%0d messages of lost requests sunk by the victim",
+                      env.cores[victim].stale_messages));
   endtask
 endclass
