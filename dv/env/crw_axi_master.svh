@@ -413,7 +413,7 @@ class crw_axi_master;
     bit poisoned;
     poisoned = resp == AxiRespSlvErr;
     if (poisoned) return view.maybe || view.unknown;
-    if (view.must[lane.line_beat]) return 0;
+    if (view.must[lane.line_beat] || view.incomplete) return 0;
     if (view.unknown) return 1;
     for (int byte_index = lane.low; byte_index <= lane.high; byte_index++) begin
       if (data[byte_index*8+:8] !== view.value[(lane.line_beat*BeatBytes+byte_index)*8+:8])
@@ -477,8 +477,9 @@ class crw_axi_master;
         value[(lane.line_beat*BeatBytes+byte_index)*8+:8] = data[byte_index*8+:8];
         mask[lane.line_beat*BeatBytes+byte_index] = 1'b1;
       end
-      if (ref_model.io_resolve_masked(lane.line, value, mask)) begin
-        fits = view_fits(ref_model.io_view_now(lane.line), lane, data, resp);
+      if (ref_model.io_resolve_masked(lane.line, value, mask, ref_model.io_watch_at(op.watch))) begin
+        fits = view_fits(ref_model.io_view_at(lane.line, ref_model.io_watch_at(op.watch)), lane,
+                         data, resp);
       end
     end
     if (!fits) begin

@@ -24,6 +24,9 @@
     logic [63:0] old_value;
     bit          old_maybe;
     bit          old_must;
+    longint unsigned added_at;
+    bit              required;
+    longint unsigned required_at;
   } io_op_t;
 
   typedef struct {
@@ -38,6 +41,7 @@
     bit          unknown;
     logic [1:0]  must;
     int unsigned version;
+    bit          incomplete;
   } io_view_t;
 
   // Line state that an order of pending operations passes through
@@ -60,6 +64,8 @@
   io_view_t               io_views[int unsigned]              [line_addr_t] [$];
   bit                     io_watchers[line_addr_t]            [int unsigned];
   int unsigned            io_next_watch;
+  longint unsigned        io_watch_epoch       [int unsigned];
+  longint unsigned        io_epoch;
   logic            [63:0] atomic_reply;
   longint unsigned        io_commits;
   longint unsigned        io_commits_early;
@@ -198,23 +204,36 @@
   // ===========================================================================
 
   function io_view_t io_view_now(line_addr_t line);
-    io_view_t view;
+    return io_view_at(line, '1);
+  endfunction
+
+  // A read accepted after the B of a write that is still pending cannot be
+  // served by a line state without it
+  function io_view_t io_view_at(line_addr_t line, longint unsigned cutoff);
+    int unsigned applied[$];
+    io_view_t    view;
     touch(line);
-    view.value   = golden[line].value;
-    view.version = golden[line].version;
-    view.maybe   = golden[line].maybe_poison;
-    view.unknown = golden[line].unknown;
-    view.must    = io_must_of(line);
+    view.value      = golden[line].value;
+    view.version    = golden[line].version;
+    view.maybe      = golden[line].maybe_poison;
+    view.unknown    = golden[line].unknown;
+    view.must       = io_must_of(line);
+    view.incomplete = !io_has_required(line, applied, cutoff);
     return view;
   endfunction
 
   function int unsigned io_watch_begin();
+    io_watch_epoch[io_next_watch] = ++io_epoch;
     return io_next_watch++;
+  endfunction
+
+  function longint unsigned io_watch_at(int unsigned watch);
+    return io_watch_epoch.exists(watch) ? io_watch_epoch[watch] : '1;
   endfunction
 
   function void io_watch_line(int unsigned watch, line_addr_t line);
     if (io_views.exists(watch) && io_views[watch].exists(line)) return;
-    io_views[watch][line].push_back(io_view_now(line));
+    io_views[watch][line].push_back(io_view_at(line, io_watch_at(watch)));
     io_watchers[line][watch] = 1;
   endfunction
 
@@ -226,15 +245,15 @@
       if (io_watchers[line].num() == 0) io_watchers.delete(line);
     end
     io_views.delete(watch);
+    io_watch_epoch.delete(watch);
   endfunction
 
   // Called by every change of a line, so that a read open across several
   // changes in one cycle sees each of them
   function void io_note(line_addr_t line);
-    io_view_t view;
     if (!io_watchers.exists(line)) return;
-    view = io_view_now(line);
-    foreach (io_watchers[line][watch]) io_views[watch][line].push_back(view);
+    foreach (io_watchers[line][watch])
+      io_views[watch][line].push_back(io_view_at(line, io_watch_at(watch)));
   endfunction
 
   // Applies one pending operation to the golden line in coherence order
@@ -291,6 +310,8 @@
     touch(op.line);
     handle = io_next_op++;
     op.committed = 0;
+    op.required = 0;
+    op.added_at = ++io_epoch;
     io_ops[handle] = op;
     io_pending[op.line].push_back(handle);
     return handle;
@@ -310,26 +331,48 @@
     return io_add(op);
   endfunction
 
-  // A write of another ID to the line that has not been shown applied
+  // A write of another ID or an atomic to the line that has not been shown applied
   function bit io_other_stream_pending(line_addr_t line, longint stream);
     if (!io_pending.exists(line)) return 0;
     foreach (io_pending[line][index]) begin
       io_op_t other;
       other = io_ops[io_pending[line][index]];
-      if (!other.atomic && other.stream != stream) return 1;
+      if (other.atomic || other.stream != stream) return 1;
     end
     return 0;
   endfunction
 
+  // Every write of the line whose B came before the cutoff is in the list
+  function bit io_has_required(line_addr_t line, int unsigned applied[$], longint unsigned cutoff);
+    if (!io_pending.exists(line)) return 1;
+    foreach (io_pending[line][index]) begin
+      int unsigned other;
+      other = io_pending[line][index];
+      if (io_ops[other].required && io_ops[other].required_at < cutoff && !(other inside {applied}))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // An operation accepted after the B of a pending write comes after that write
+  function bit io_may_go(line_addr_t line, int unsigned handle, int unsigned applied[$]);
+    return io_has_required(line, applied, io_ops[handle].added_at);
+  endfunction
+
   // At the B: earlier writes of the stream to the line come first. Writes of different IDs to
-  // one line have no order (Interface Specification, section 5.2), so while another ID has a
-  // write of the line pending, this one may have been applied before or after it. It then stays
-  // pending, and the delivery, read or later B that tells them apart commits it.
+  // one line have no order (Interface Specification, section 5.2), and an atomic may be placed
+  // on either side, so while another ID or an atomic has the line pending, this write may have
+  // been applied before or after it. It then stays pending but is marked applied: every later
+  // delivery and every read or operation accepted after this B must find it in the line, and
+  // the delivery, read or CompData that first tells the orders apart commits it.
   function void io_write_end(int unsigned handle);
     io_op_t op;
     if (!io_ops.exists(handle)) return;
     op = io_ops[handle];
     if (!op.committed && io_other_stream_pending(op.line, op.stream)) begin
+      op.required = 1;
+      op.required_at = ++io_epoch;
+      io_ops[handle] = op;
       io_writes_open++;
       return;
     end
@@ -521,7 +564,7 @@
   endfunction
 
   // A racing I/O read may see the line between two operations of any order
-  function void io_note_state(line_addr_t line, io_state_t state);
+  function void io_note_state(line_addr_t line, io_state_t state, int unsigned applied[$]);
     io_view_t view;
     if (!io_watchers.exists(line)) return;
     view.value   = state.value;
@@ -529,7 +572,10 @@
     view.maybe   = state.maybe;
     view.unknown = state.unknown;
     view.must    = state.must;
-    foreach (io_watchers[line][watch]) io_views[watch][line].push_back(view);
+    foreach (io_watchers[line][watch]) begin
+      view.incomplete = !io_has_required(line, applied, io_watch_at(watch));
+      io_views[watch][line].push_back(view);
+    end
   endfunction
 
   function bit io_order_fits(line_addr_t line, int unsigned order[$], int last, io_state_t start,
@@ -573,7 +619,7 @@
             !io_ops[set[earlier]].atomic && io_ops[set[earlier]].stream == io_ops[set[index]].stream)
           blocked = 1;
       end
-      if (blocked) continue;
+      if (blocked || !io_may_go(line, set[index], order)) continue;
       order.push_back(set[index]);
       io_orders(line, set, last, start, goal, order, orders, budget);
       void'(order.pop_back());
@@ -612,11 +658,13 @@
     for (int candidate = 0; candidate < count; candidate++) begin
       io_state_t       state;
       longint unsigned digest;
+      int unsigned     applied[$];
       state = start;
       for (int step = 0; step + ((last >= 0) ? 0 : 1) < set.size(); step++) begin
+        applied.push_back(orders[candidate*set.size()+step]);
         state = io_step(state, io_ops[orders[candidate*set.size()+step]], old_value, old_maybe,
                         old_must);
-        io_note_state(line, state);
+        io_note_state(line, state, applied);
         digest = crw_digest(state.value);
         if (!versions[line].exists(digest)) versions[line][digest] = golden[line].version + step + 1;
       end
@@ -752,15 +800,19 @@
     return 1;
   endfunction
 
-  // Depth-first search over the orders of the pending operations of a line.
-  // Writes of one stream keep their order, so each step tries the oldest
-  // open operation of every stream.
+  // Depth-first search over the orders of the pending operations of a line,
+  // at most depth long. Writes of one stream keep their order, so each step
+  // tries the oldest open operation of every stream, and an operation
+  // accepted after the B of a pending write comes after it. The order must
+  // hold every write whose B came before the cutoff.
   function bit io_search(line_addr_t line, line_t base, line_t value, line_be_t mask,
-                         ref int unsigned order[$], ref int unsigned budget);
+                         longint unsigned cutoff, int unsigned depth, ref int unsigned order[$],
+                         ref int unsigned budget);
     logic   [63:0] old_value;
     longint        tried     [$];
-    if (order.size() > 0 && io_match(value, base, mask)) return 1;
-    if (order.size() >= IoOrderDepth || budget == 0) return 0;
+    if (order.size() > 0 && io_match(value, base, mask) && io_has_required(line, order, cutoff))
+      return 1;
+    if (order.size() >= depth || budget == 0) return 0;
     budget--;
     foreach (io_pending[line][index]) begin
       int unsigned handle;
@@ -769,8 +821,10 @@
       stream = io_ops[handle].atomic ? -1 - longint'(handle) : io_ops[handle].stream;
       if (handle inside {order} || stream inside {tried}) continue;
       tried.push_back(stream);
+      if (!io_may_go(line, handle, order)) continue;
       order.push_back(handle);
-      if (io_search(line, io_apply(base, io_ops[handle], old_value), value, mask, order, budget))
+      if (io_search(line, io_apply(base, io_ops[handle], old_value), value, mask, cutoff, depth,
+                    order, budget))
         return 1;
       void'(order.pop_back());
     end
@@ -778,15 +832,25 @@
   endfunction
 
   // A delivery that matches the line only with pending operations applied
-  // commits them in the order found; returns 1 when the data is accounted for
-  function bit io_resolve_masked(line_addr_t line, line_t value, line_be_t mask);
+  // commits the shortest order that explains it, so that an operation it
+  // cannot show stays pending; returns 1 when the data is accounted for.
+  // Writes whose B came before the cutoff must be in the line.
+  function bit io_resolve_masked(line_addr_t line, line_t value, line_be_t mask,
+                                 longint unsigned cutoff);
     int unsigned order  [$];
+    int unsigned empty  [$];
     int unsigned budget;
+    bit          found;
     touch(line);
-    if (io_match(value, golden[line].value, mask)) return 1;
+    if (io_match(value, golden[line].value, mask) && io_has_required(line, empty, cutoff)) return 1;
     if (!io_pending.exists(line)) return 0;
     budget = IoSearchBudget;
-    if (!io_search(line, golden[line].value, value, mask, order, budget)) return 0;
+    found  = 0;
+    for (int depth = 1; depth <= IoOrderDepth && !found && budget > 0; depth++) begin
+      order.delete();
+      found = io_search(line, golden[line].value, value, mask, cutoff, depth, order, budget);
+    end
+    if (!found) return 0;
     io_batch(line, order, -1);
     foreach (order[index]) io_commit(order[index]);
     io_commits_early += order.size();
@@ -806,7 +870,9 @@
   function string io_resolve(line_addr_t line, line_t value, logic [1:0] poison, bit delivery);
     logic [1:0] must;
     touch(line);
-    if (poison == 2'b00 && io_pending.exists(line)) void'(io_resolve_masked(line, value, '1));
+    io_epoch++;
+    if (poison == 2'b00 && io_pending.exists(line))
+      void'(io_resolve_masked(line, value, '1, delivery ? io_epoch : 0));
     if (!delivery) return "";
     must = io_must_of(line);
     if ((must & ~poison) != 2'b00) begin
@@ -822,8 +888,8 @@
 
   // An atomic whose CompData comes before any delivery shows where it was
   // applied: other pending operations of the line may have gone first
-  function bit io_order_atomic(int unsigned handle, line_t base, ref int unsigned order[$],
-                               ref int unsigned budget);
+  function bit io_order_atomic(int unsigned handle, line_t base, int unsigned depth,
+                               ref int unsigned order[$], ref int unsigned budget);
     logic       [63:0] old_value;
     logic       [63:0] width_mask;
     longint            tried      [$];
@@ -831,8 +897,9 @@
     line = io_ops[handle].line;
     width_mask = io_ops[handle].dw ? '1 : 64'hFFFF_FFFF;
     void'(io_apply(base, io_ops[handle], old_value));
-    if ((old_value & width_mask) === (atomic_reply & width_mask)) return 1;
-    if (order.size() >= IoOrderDepth || budget == 0) return 0;
+    if ((old_value & width_mask) === (atomic_reply & width_mask) && io_may_go(line, handle, order))
+      return 1;
+    if (order.size() >= depth || budget == 0) return 0;
     budget--;
     foreach (io_pending[line][index]) begin
       int unsigned other;
@@ -841,22 +908,30 @@
       stream = io_ops[other].atomic ? -1 - longint'(other) : io_ops[other].stream;
       if (other == handle || other inside {order} || stream inside {tried}) continue;
       tried.push_back(stream);
+      if (!io_may_go(line, other, order)) continue;
       order.push_back(other);
-      if (io_order_atomic(handle, io_apply(base, io_ops[other], old_value), order, budget))
+      if (io_order_atomic(handle, io_apply(base, io_ops[other], old_value), depth, order, budget))
         return 1;
       void'(order.pop_back());
     end
     return 0;
   endfunction
 
+  // The shortest order of other pending operations that gives the atomic its reply
   function bit io_place_atomic(int unsigned handle, logic [63:0] reply);
     int unsigned order  [$];
     int unsigned budget;
     line_addr_t  line;
+    bit          found;
     line = io_ops[handle].line;
     budget = IoSearchBudget;
     atomic_reply = reply;
-    if (!io_order_atomic(handle, golden[line].value, order, budget)) return 0;
+    found = 0;
+    for (int depth = 0; depth <= IoOrderDepth && !found && budget > 0; depth++) begin
+      order.delete();
+      found = io_order_atomic(handle, golden[line].value, depth, order, budget);
+    end
+    if (!found) return 0;
     io_batch(line, order, int'(handle));
     foreach (order[index]) io_commit(order[index]);
     io_commits_early += order.size();
@@ -872,6 +947,7 @@
     io_atomic_of.delete();
     io_views.delete();
     io_watchers.delete();
+    io_watch_epoch.delete();
     io_batch_of.delete();
     io_batch_atoms.delete();
     io_batch_old.delete();

@@ -159,7 +159,7 @@
               ));
     end
     sb.info($sformatf(
-            "I/O reference: %0d writes and atomics applied, %0d placed by a delivery, %0d atomics, %0d writes left open at their B",
+            "I/O reference: %0d writes and atomics applied, %0d placed by a delivery, %0d atomics, %0d writes whose place was still open at their B",
             env.ref_model.io_commits,
             env.ref_model.io_commits_early,
             env.ref_model.io_atomics,
