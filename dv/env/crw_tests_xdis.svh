@@ -13,6 +13,7 @@ class crw_tests_xdis extends crw_tests_coh;
       "snoop_stalled_core_disable": snoop_stalled_core_disable();
       "disabled_read_before_pass":  disabled_read_before_pass();
       "disable_every_stage":        disable_every_stage();
+      "disabled_atomic_operand":    disabled_atomic_operand();
       default:                      found = 0;
     endcase
   endtask
@@ -210,8 +211,10 @@ class crw_tests_xdis extends crw_tests_coh;
   // Disabled core with a read that has not made its pass
   // ===========================================================================
 
-  // Core 2's ReadUnique of a line waits for memory for three snoop timeouts,
-  // and core 1's ReadShared of that line queues behind it. Core 1 then stops,
+  // Core 2's ReadUnique of a line waits for memory for a snoop timeout and
+  // 1,300 cycles, and core 1's ReadShared of that line queues behind it. The
+  // memory wait stays inside the completion bound of the slice properties.
+  // Core 1 then stops,
   // and core 4's ReadUnique of a line that core 1 shares with core 3 times
   // out on it, which disables core 1. Software resets core 1 and clears its
   // SNP_DISABLE bit while core 2's read still waits, so core 1's read makes
@@ -241,7 +244,7 @@ class crw_tests_xdis extends crw_tests_coh;
 
     // core 2's read waits for memory
     reads_before = env.mems[LineSlice].reads_accepted;
-    env.mems[LineSlice].extra_latency = 3 * timeout;
+    env.mems[LineSlice].extra_latency = timeout + 1300;
     issue(env.cores[First].read_unique(line, 1'b1) >= 0, "ReadUnique");
     for (int guard = 0; guard < 500 && env.mems[LineSlice].reads_accepted == reads_before; guard++)
       @(posedge env.vif.clk);
@@ -271,7 +274,7 @@ class crw_tests_xdis extends crw_tests_coh;
       sb.fail("test", "core 2's read completed before SNP_DISABLE was cleared");
 
     // the line is served again
-    wait_line_limit(First, line, 3 * timeout + 1000, "ReadUnique ahead of the reset core's read");
+    wait_line_limit(First, line, timeout + 2000, "ReadUnique ahead of the reset core's read");
     later = '{5, 6, 7, Reset, First};
     foreach (later[index]) begin
       int unsigned core;
@@ -286,6 +289,58 @@ class crw_tests_xdis extends crw_tests_coh;
     wait_line_limit(8, line, limit, "Atomic of the line after the reset");
     sb.info($sformatf("MEASURE stale_messages=%0d messages of the lost read sunk by core 1",
                       env.cores[Reset].stale_messages));
+    env.wait_idle();
+    env.drain();
+    env.readback();
+  endtask
+
+  // ===========================================================================
+  // Disabled core with an Atomic whose WriteData never comes
+  // ===========================================================================
+
+  // Core 1 shares a line with core 3 and stops answering snoops. Core 4's
+  // ReadUnique of the line times out on core 1 and stores, and core 1's
+  // Atomic of the line queues behind it. Core 1 then stops altogether, so the
+  // Atomic is served while core 1 is disabled and its WriteData never comes.
+  // The line must keep core 4's store, poisoned or not, for core 5, for
+  // core 1 after its reset and in memory.
+  task disabled_atomic_operand();
+    localparam int unsigned Victim = 1;
+    localparam int unsigned Sharer = 3;
+    localparam int unsigned Writer = 4;
+    localparam int unsigned Reader = 5;
+    int unsigned timeout;
+    line_addr_t line;
+    timeout = CrwCfgFull.SnpTimeout;
+    env.start();
+    log_all();
+    line = env.line_in_slice(2);
+    issue_wait(Victim, env.cores[Victim].read_shared(line), line, "ReadShared");
+    issue_wait(Sharer, env.cores[Sharer].read_shared(line), line, "ReadShared");
+
+    env.cores[Victim].snoop_mute = 1;
+    env.ref_model.disable_core(Victim);
+    issue(env.cores[Writer].read_unique(line, 1'b1) >= 0, "ReadUnique");
+    env.wait_cycles(50);
+    issue(env.cores[Victim].atomic(crw_line_addr(line) | 48'h10, AtomAdd, 1'b1, 64'h1, '0) >= 0,
+          "Atomic");
+    env.wait_cycles(50);
+    env.cores[Victim].stalled = 1;
+    sb.info("core 1 stops answering and sending, with its Atomic queued");
+
+    wait_disabled(Victim, timeout + 1000, "snoop of the shared line");
+    env.disable_core(Victim);
+    env.ref_model.lost_line(line, 1'b0);
+    wait_line_limit(Writer, line, 200, "ReadUnique that timed out on core 1");
+    env.wait_cycles(300);
+    sb.info($sformatf("core 1's Atomic is %s", env.cores[Victim].line_busy(line) ?
+                      env.cores[Victim].txns[env.cores[Victim].line_txn[line]].phase.name() : "done"));
+
+    issue(env.cores[Reader].read_shared(line) >= 0, "ReadShared");
+    wait_line_limit(Reader, line, timeout + 1000, "ReadShared after the Atomic");
+    reset_and_enable(Victim);
+    issue(env.cores[Victim].read_shared(line) >= 0, "ReadShared after the reset");
+    wait_line_limit(Victim, line, timeout + 1000, "ReadShared of the reset core");
     env.wait_idle();
     env.drain();
     env.readback();
