@@ -357,6 +357,11 @@ class crw_tests_xdis extends crw_tests_coh;
     crw_core_bfm::tx_phase_e phase;
   } stage_t;
 
+  function bit in_stage(stage_t stage);
+    if (!env.cores[stage.core].line_busy(stage.line)) return 0;
+    return env.cores[stage.core].txns[env.cores[stage.core].line_txn[stage.line]].phase == stage.phase;
+  endfunction
+
   function int unsigned other_core(int unsigned victim, int unsigned step);
     return (victim + 1 + step) % MaxCores;
   endfunction
@@ -377,6 +382,7 @@ class crw_tests_xdis extends crw_tests_coh;
     int unsigned     partner;
     int unsigned     slow;
     int unsigned     busy;
+    int unsigned     quiet;
     int unsigned     timeout;
     line_addr_t      pool[$];
     line_addr_t      shared_lines[4];
@@ -419,7 +425,9 @@ class crw_tests_xdis extends crw_tests_coh;
                  dirty_lines[index], "ReadUnique");
     end
     blocked = env.line_in_slice(slow);
-    foreach (reads[index]) reads[index] = env.line_in_slice(index == 2 ? rng.below(MaxSlices) : slow);
+    quiet = rng.below(MaxSlices);
+    while (quiet == slow || quiet == busy) quiet = rng.below(MaxSlices);
+    foreach (reads[index]) reads[index] = env.line_in_slice(index == 2 ? quiet : slow);
     foreach (retry_lines[index]) retry_lines[index] = env.line_in_slice(busy);
 
     // the victim stops answering snoops, and other cores' requests wait for it
@@ -478,6 +486,9 @@ class crw_tests_xdis extends crw_tests_coh;
                        crw_core_bfm::TxAckWait});
     stages.push_back('{"WriteBack holding its WriteData", victim, dirty_lines[1],
                        crw_core_bfm::TxDataOut});
+    for (int guard = 0; guard < 1500 && !(in_stage(stages[$-2]) && in_stage(stages[$-1]) &&
+         in_stage(stages[$])); guard++)
+      @(posedge env.vif.clk);
 
     // requests retried at a slice whose general pool is full
     env.mems[busy].extra_latency = 600;
