@@ -164,8 +164,8 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - A read counts at most three older reads of its requester and `txn` that wait for their CompAcks, so with four or more a CompAck meant for an older read would end it (found by reasoning, a simulation assertion checks the count). An older read that has not made its first pass is not counted. A reuse of the `txn` of a read whose CompData pass has not been made yet breaks the requester rules too, but only a reuse while the CompData is being sent is logged as code 6.
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the shortest set of operations that its search finds first and only where they end in the same line value, so a later CompData or delivery that only another set explains, such as an atomic applied before a write that a delivery has already placed over its operand, is reported as a mismatch (io_reference_order_sets, found by reasoning).
-- A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared expects a CompAck that the reset core never sends, so the read and its line are held for ever (design review HN-R23). disabled_read_before_pass now tests it and fails: once the ReadUnique that the reset core's read queued behind has completed, a later ReadShared of the line never completes.
-- An Atomic of a core that stops answering snoops, queued behind another core's ReadUnique that times out on it and stores, is served while the core is disabled, so its WriteData never comes. After the core's reset the line is delivered with its memory value and no poison, and the other core's store is lost (disable_every_stage at seed 451, line 0x5303946, and disable_every_stage_writebacks at seed 453, line 0x3ef46e34). The specification gives no outcome for the WriteData of an Atomic from a disabled core.
+- A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared is served after the clear and expects a CompAck that the reset core never sends, so the read and its line are held (design review HN-R23). disabled_read_before_pass now tests it and fails: a_one_completion stops it at cycle 9,666 on the CompData forwarded for the lost read, and with the design assertions off a later ReadShared of the line never completes.
+- An Atomic of a core that stops answering snoops, queued behind another core's ReadUnique that times out on it and stores, is served while the core is disabled, so its WriteData never comes. The line is then delivered with its memory value and no poison, and the other core's store is lost (disabled_atomic_operand, line 0x373e48d0 at cycle 9,045, and disable_every_stage at seeds 451, 452 and 453). The specification gives no outcome for the WriteData of an Atomic from a disabled core, but a store that is lost without poison breaks the data rules of section 4.4.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
