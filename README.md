@@ -99,7 +99,7 @@ below the table say which tree each was measured on.
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
 | Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | 21 top-level tests run, all passed (flush_under_traffic after the last fix of the property module, the other 20 on the module before it); longest wait for a completion 1,734 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset; the other 121 tests were not run | `make test` model, run by `dv/run_tests.py --no-build --only` |
-| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset | `make test-small` |
+| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset at seeds 437, 811 and 813 and runs 100,000 cycles clean at seed 812 | `make test-small` |
 | One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run`; rows 63 to 65, added later, killed when run alone with rows 4, 7, 8, 10, 13 and 23 (`dv/mutants/run_mutants.py --only`), the other rows not run again | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
@@ -164,8 +164,9 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - A tag or filter pass whose errors find the error queue full is counted as one error of its most severe kind, however many it holds, and a lost record or a queued data-buffer error can reach the registers later than the 32 cycles of section 7.8 under a sustained error stream (found by reasoning). No filter testbench fills its error queue.
 - A read counts at most three older reads of its requester and `txn` that wait for their CompAcks, so with four or more a CompAck meant for an older read would end it (found by reasoning, a simulation assertion checks the count). An older read that has not made its first pass is not counted. A reuse of the `txn` of a read whose CompData pass has not been made yet breaks the requester rules too, but only a reuse while the CompData is being sent is logged as code 6.
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
-- The I/O reference keeps the other orders of commuting atomics and I/O writes only for the first set of operations its search finds and only where they end in the same line value (io_reference_order_sets, found by reasoning).
-- An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
+- The I/O reference keeps the other orders of commuting atomics and I/O writes only for the shortest set of operations that its search finds first and only where they end in the same line value, so a later CompData or delivery that only another set explains, such as an atomic applied before a write that a delivery has already placed over its operand, is reported as a mismatch (io_reference_order_sets, found by reasoning).
+- A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared is served after the clear and expects a CompAck that the reset core never sends, so the read and its line are held (design review HN-R23). disabled_read_before_pass now tests it and fails: a_one_completion stops it at cycle 9,666 on the CompData forwarded for the lost read, and with the design assertions off a later ReadShared of the line never completes.
+- An Atomic of a core that stops answering snoops, queued behind another core's ReadUnique that times out on it and stores, is served while the core is disabled, so its WriteData never comes. The line is then delivered with its memory value and no poison, and the other core's store is lost (disabled_atomic_operand, line 0x373e48d0 at cycle 9,045, and disable_every_stage at seeds 451, 452 and 453). The specification gives no outcome for the WriteData of an Atomic from a disabled core, but a store that is lost without poison breaks the data rules of section 4.4.
 - A read whose requester was snoop-disabled while the read was queued still makes its pass after the core is reset and its SNP_DISABLE bit cleared, and sends its CompData to the reset core, which no longer waits for it. The read then completes without a CompAck (HN-R23). The specification does not say whether the home may send that CompData, and no top-level test checks what the core does with it (disabled_read_compdata, found by reasoning).
 - The disable mark of the tracker entries (HN-R23) and the starved entries of the tracker's issue pick have been run in the tracker unit tests only. No top-level test has been run on them, so the perf figures above (perf_miss_stream, perf_hit_throughput, perf_hit_latency) and the top-level tests of disabled cores, retries and resets are those of the tree before these changes (tracker_pick_top_not_run).
 - No tracker unit test needs the hold of a starved issue candidate: with the hold removed from crw_trk_cand (a fault tried with `run_mutants.py --find`), every test of the unit passes. The hold keeps a starved entry's turn while its set is busy, against a linked or speculative pass to that set in the cycle the set frees, and no test times request arrivals that way (starved_hold_untested, found by a mutant probe).
@@ -173,6 +174,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
+- random_shared_one_victim_long and random_shared_one_victim_mem_latency fail at CrwCfgSmall (`make test-small`) at a_filter_superset like seed 437: seed 811 at cycle 15,881 (line 0x1bffd1b6 of slice 4, core 9) and seed 813, with memory read latencies of 20 to 400 cycles, at cycle 28,503 (line 0x3049c88d of slice 3, core 0). The reference model and scoreboard report no mismatch before it, and seed 812 ran its 100,000 cycles clean.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
 - `make gate-x PNR_UNIT=trk_state` fails: `wdata_ok_o` of each of the 44 request entries is unknown while the entry is free, because the entry's source-disabled term reads the source field of its request, which has no reset. The rest of the run passes its checks.
 - The reset-from-X testbenches run one short legal sequence each (72 to 4,630 cycles), so a flop left without reset is caught only where its unknown value reaches a control output in that window. An unreset active bit of an unused snoop tracker and the valid bit of one write-buffer CAM entry of the memory master each passed when tied off in a copy of the netlist, because each is read only with a reset bit of its entry.
