@@ -58,7 +58,7 @@ module tb_crw_trk_issue_gate;
   reg  [                  1:0] busy_valid_i;
   reg  [       2*SetWidth-1:0] busy_set_i;
   reg  [           NumTrk-1:0] busy_i;
-  reg  [           NumTrk-1:0] ready_i;
+  reg  [           NumTrk-1:0] queued_i;
   reg  [ NumTrk*LineWidth-1:0] line_i;
   reg  [   NumTrk*OpWidth-1:0] op_i;
   reg  [ NumTrk*NodeWidth-1:0] src_i;
@@ -123,7 +123,7 @@ module tb_crw_trk_issue_gate;
       .busy_valid_i    (busy_valid_i),
       .busy_set_i      (busy_set_i),
       .busy_i          (busy_i),
-      .ready_i         (ready_i),
+      .queued_i        (queued_i),
       .line_i          (line_i),
       .op_i            (op_i),
       .src_i           (src_i),
@@ -297,7 +297,7 @@ module tb_crw_trk_issue_gate;
       link_match_i  = 1'bx;
       busy_valid_i  = 'x;
       busy_set_i    = 'x;
-      ready_i       = 'x;
+      queued_i      = 'x;
       merge_i       = 'x;
       replay_i      = 'x;
       wdata_i       = 'x;
@@ -340,7 +340,7 @@ module tb_crw_trk_issue_gate;
       link_match_i  = 1'bx;
       busy_valid_i  = '0;
       busy_set_i    = 'x;
-      ready_i       = '0;
+      queued_i      = '0;
       merge_i       = '0;
       replay_i      = '0;
       wdata_i       = '0;

@@ -59,8 +59,6 @@ module tb_crw_trk_state_gate;
   reg  [        DbidWidth-1:0] link_idx_i;
   reg  [           NumTrk-1:0] wake_i;
   reg  [           NumTrk-1:0] move_i;
-  reg  [                  1:0] busy_valid_i;
-  reg  [       2*SetWidth-1:0] busy_set_i;
   reg  [           NumTrk-1:0] blocked_i;
   reg  [           NumTrk-1:0] vic_hold_i;
   reg  [           NumTrk-1:0] vic_wait_i;
@@ -104,7 +102,7 @@ module tb_crw_trk_state_gate;
   wire [ NumTrk*DbidWidth-1:0] succ_o;
   wire [           NumTrk-1:0] busy_o;
   wire [           NumTrk-1:0] active_o;
-  wire [           NumTrk-1:0] ready_o;
+  wire [           NumTrk-1:0] queued_o;
   wire [           NumTrk-1:0] dbid_req_o;
   wire [           NumTrk-1:0] comp_req_o;
   wire [           NumTrk-1:0] done_o;
@@ -142,8 +140,6 @@ module tb_crw_trk_state_gate;
       .link_idx_i       (link_idx_i),
       .wake_i           (wake_i),
       .move_i           (move_i),
-      .busy_valid_i     (busy_valid_i),
-      .busy_set_i       (busy_set_i),
       .blocked_i        (blocked_i),
       .vic_hold_i       (vic_hold_i),
       .vic_wait_i       (vic_wait_i),
@@ -187,7 +183,7 @@ module tb_crw_trk_state_gate;
       .succ_o           (succ_o),
       .busy_o           (busy_o),
       .active_o         (active_o),
-      .ready_o          (ready_o),
+      .queued_o         (queued_o),
       .dbid_req_o       (dbid_req_o),
       .comp_req_o       (comp_req_o),
       .done_o           (done_o),
@@ -233,7 +229,7 @@ module tb_crw_trk_state_gate;
     has_succ_o,
     busy_o,
     active_o,
-    ready_o,
+    queued_o,
     dbid_req_o,
     comp_req_o,
     done_o,
@@ -263,7 +259,7 @@ module tb_crw_trk_state_gate;
     flag_name[16] = "has_succ_o";
     flag_name[15] = "busy_o";
     flag_name[14] = "active_o";
-    flag_name[13] = "ready_o";
+    flag_name[13] = "queued_o";
     flag_name[12] = "dbid_req_o";
     flag_name[11] = "comp_req_o";
     flag_name[10] = "done_o";
@@ -384,8 +380,6 @@ module tb_crw_trk_state_gate;
       link_idx_i        = 'x;
       wake_i            = 'x;
       move_i            = 'x;
-      busy_valid_i      = 'x;
-      busy_set_i        = 'x;
       blocked_i         = 'x;
       vic_hold_i        = 'x;
       vic_wait_i        = 'x;
@@ -433,8 +427,6 @@ module tb_crw_trk_state_gate;
       link_idx_i        = 'x;
       wake_i            = '0;
       move_i            = '0;
-      busy_valid_i      = '0;
-      busy_set_i        = 'x;
       blocked_i         = '0;
       vic_hold_i        = '0;
       vic_wait_i        = '0;
@@ -498,15 +490,15 @@ module tb_crw_trk_state_gate;
 
       wait_cycle = 0;
       @(negedge clk);
-      while (ready_o[request] !== 1'b1 && wait_cycle < WaitCycles) begin
+      while (queued_o[request] !== 1'b1 && wait_cycle < WaitCycles) begin
         next_cycle();
         @(negedge clk);
         wait_cycle = wait_cycle + 1;
       end
-      if (ready_o[request] !== 1'b1 || busy_o[request] !== 1'b1) begin
+      if (queued_o[request] !== 1'b1 || busy_o[request] !== 1'b1) begin
         errors = errors + 1;
         $display("ERROR entry %0d not ready (busy %b ready %b)", request, busy_o[request],
-                 ready_o[request]);
+                 queued_o[request]);
       end
       next_cycle();
 

@@ -588,7 +588,8 @@ module crw_trk_entry
   assign snp_o        = (state_q == TrkSnp);
   assign lock_ok_o    = ((state_q == TrkPost) || (state_q == TrkMerge)) && lock_q;
   assign dlv_ok_o     = (state_q == TrkPost) && exp_dlv_q;
-  assign wdata_ok_o   = (state_q == TrkData) || ((state_q == TrkPost) && exp_wdata_q) || src_gone;
+  assign wdata_ok_o   = (state_q == TrkData) || ((state_q == TrkPost) && exp_wdata_q) ||
+                        ((state_q != TrkFree) && src_gone);
 
   // The pass outcome carries fields for the pipe and the victim pool as well
   logic unused_res;
