@@ -609,11 +609,13 @@ Requests      One per requester and ``txn``: opcode, line, state (waiting for
 Snoops        Per tracker index, the line, opcode and forward target of the
               last snoop sent, from which a SnpResp finds its line.
 Holders       Per line, the cores that may hold it. Set by CompData and an
-              upgrade Comp to a core and by a forward (the owner's SnpResp
-              with ``fwded``), unless the core has sent an EvictClean or
-              WriteBack of the line since its request. Set to the final state
-              of every SnpResp. Cleared by an EvictClean and by the DBID of a
-              WriteBack.
+              upgrade Comp to a core, by a forward (the owner's SnpResp with
+              ``fwded``) and to the final state of every SnpResp. Cleared by an
+              EvictClean and by the DBID of a WriteBack. A forward or SnpResp
+              that arrives after the core's EvictClean of the line, with no
+              later request of the core to that line, sets nothing, because
+              the core sent the answer or received the data ahead of the
+              EvictClean and holds I.
 Filter rows   Every row as pass stage P5 wrote it.
 Memory        The line of every read and write ID in flight, from AR and AW.
 ============  ==================================================================
@@ -708,13 +710,20 @@ was linked with the top-level objects of this tree, and read_shared_miss_hit
 and snoop_read_shared_owner both failed at ``a_filter_superset`` in cycle
 4,169.
 
-The first runs found four faults of the property module, each fixed in the
+The first runs found five faults of the property module, each fixed in the
 module. A tracker can be reused before its Comp leaves the egress, so waits are
 kept per request rather than per tracker. A CompAck that reached the home after
 the requester's EvictClean of the line was taken as a new holder. A DBID or
 pass outcome in the cycle of a victim's allocation was taken as behind the
 victim, where the tracker orders it ahead. A request that reused a ``txn``
 after its WriteData was sent, but before that WriteData arrived, was reported.
+A SnpResp in state S that reached the home with or after the core's EvictClean
+of the line was taken as a holder, although the core had answered the snoop
+and then evicted the line. The pass of the EvictClean then removed the core
+from the entry and ``a_filter_superset`` fired, in random_shared_mem_latency
+and in random_shared_one_victim at ``CrwCfgSmall``. Since that fix a
+WriteBack no longer stops a forward from setting its requester, because the
+core keeps the line in its writeback buffer until the DBID clears it.
 
 The runs on this tree are given in the following table. They were made with
 ``dv/run_tests.py --no-build --only`` on the model of ``make test`` without

@@ -303,6 +303,12 @@ module crw_slice_props
     end
   endfunction
 
+  // A core whose last request of the line was an EvictClean holds I
+  function automatic logic evicted_by(line_addr_t line, node_id_t core);
+    if (core >= node_id_t'(MaxCores) || !evicted.exists(line)) return 1'b0;
+    return evicted[line][core[CoreIdxWidth-1:0]];
+  endfunction
+
   // Resets the waits of the requests of one line
   function automatic void touch(line_addr_t line);
     foreach (wait_age[t]) begin
@@ -490,13 +496,14 @@ module crw_slice_props
              trk_acc_idx
              ));
         slot[index] = entry;
-        // The clean line leaves with the EvictClean. A forward that the home sees after the
-        // requester's EvictClean or WriteBack of the line leaves no holder.
+        // The clean line leaves with the EvictClean. A SnpResp or forward of the line that
+        // arrives after the EvictClean was sent ahead of it on another channel, so it leaves
+        // no holder. A WriteBack keeps its line in the core's buffer until the DBID.
         if (entry.op == ReqEvictClean) hold(entry.line, link_in_i.req.src, 1'b0);
         if (link_in_i.req.src < node_id_t'(MaxCores)) begin
           core_vec_t cores;
           cores = evicted.exists(entry.line) ? evicted[entry.line] : '0;
-          cores[link_in_i.req.src[CoreIdxWidth-1:0]] = entry.op inside {ReqEvictClean, ReqWriteBack};
+          cores[link_in_i.req.src[CoreIdxWidth-1:0]] = (entry.op == ReqEvictClean);
           if (cores == '0) evicted.delete(entry.line);
           else evicted[entry.line] = cores;
         end
@@ -521,18 +528,25 @@ module crw_slice_props
               link_in_i.rsp.src
           )) begin
         snp_rec_t rec;
-        rec = snp_rec[link_in_i.rsp.dbid];
+        logic     stale;
+        rec   = snp_rec[link_in_i.rsp.dbid];
+        stale = evicted_by(rec.line, link_in_i.rsp.src);
         note($sformatf(
-             "SnpResp node %0d htid %0d state %s fwded %0d line %h",
+             "SnpResp node %0d htid %0d state %s fwded %0d line %h%s",
              link_in_i.rsp.src,
              link_in_i.rsp.dbid,
              link_in_i.rsp.state.name(),
              link_in_i.rsp.fwded,
-             rec.line
+             rec.line,
+             stale ? " after its EvictClean" : ""
              ));
         touch(rec.line);
-        hold(rec.line, link_in_i.rsp.src, link_in_i.rsp.state != StI);
-        if (link_in_i.rsp.state != StI) check_q.push_back(rec.line);
+        if (link_in_i.rsp.state == StI || stale) begin
+          hold(rec.line, link_in_i.rsp.src, 1'b0);
+        end else begin
+          hold(rec.line, link_in_i.rsp.src, 1'b1);
+          check_q.push_back(rec.line);
+        end
         if (link_in_i.rsp.fwded) begin
           int unsigned index;
           logic        found;
@@ -554,9 +568,7 @@ module crw_slice_props
                 completed(index);
               end
             end
-            if (found && rec.op != SnpOnce && !(evicted.exists(
-                    rec.line
-                ) && evicted[rec.line][rec.fwd_tgt[CoreIdxWidth-1:0]])) begin
+            if (found && rec.op != SnpOnce && !evicted_by(rec.line, rec.fwd_tgt)) begin
               hold(rec.line, rec.fwd_tgt, 1'b1);
               check_q.push_back(rec.line);
             end
