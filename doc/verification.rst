@@ -725,40 +725,16 @@ and in random_shared_one_victim at ``CrwCfgSmall``. Since that fix a
 WriteBack no longer stops a forward from setting its requester, because the
 core keeps the line in its writeback buffer until the DBID clears it.
 
-The runs on this tree are given in the following table. They were made with
-``dv/run_tests.py --no-build --only`` on the model of ``make test`` without
-coverage, and by ``make test-small``. The twenty listed tests are
-read_shared_miss_hit, read_unique_writeback, clean_unique_upgrade,
-evict_clean_hit, retry_grant_writeback, snoop_read_unique_forward,
-backinv_cross_writeback, atomic_ops, ras_snp_disable, io_read_dirty_owner,
-sf_parity_live_tracker, sf_evict_unpassed, model_evictclean_comp_in_flight,
-model_readonce_forward_completion, mnt_clean_behind_writeback,
-compack_id_reuse, random_shared, random_private_ack_delay, mnt_range_traffic
-and mnt_flush_traffic. The other tests of ``dv/tests/tests.txt`` were not run
-with the properties.
+The runs of the final property module are given in the following table. The
+top-level list was run with ``dv/run_tests.py --no-build`` on a model built as
+for ``make test`` but without coverage.
 
 ===========================  ===================================================================
 Tests                        Result
 ===========================  ===================================================================
-The twenty listed tests      Passed, on the property module before its last fix (the DBID and
-                             pass outcome in the allocation cycle), which only accepts more.
-                             The longest wait for a completion was 1,734 cycles
-                             (mnt_range_traffic), against the bound of 6,096.
-flush_under_traffic          Passed on the final property module, and mnt_flush_traffic again
-                             with it. The flush took 51,707 cycles from the MNT_CMD write to
-                             ``irq_o``. In the run before the last fix flush_under_traffic
-                             failed at ``a_victim_ahead_of_unpassed`` on a DBID sent in the
-                             allocation cycle of a flush victim.
-Three tests of small.txt     flush_one_victim_partition, flush_one_victim_atomic and
-                             random_shared_one_victim passed, on the property module before
-                             its last fix, and flush_one_victim_atomic before its last two
-                             fixes, which only accept more.
-flush_one_victim_tracker     Failed, a fault of the RTL (known issue flush_one_victim_tracker).
-                             Slice 2 completes no request after about cycle 8,000,
-                             ``a_completion_bound`` fires in cycle 8,186 for a request of core 2
-                             to line 0x3fdb6fe, and with the bound lifted the flush is not done
-                             after 400,000 cycles. Three general and 45 writeback Retries of
-                             slice 2 are never granted.
+``dv/tests/tests.txt``, all  150 passed and no assertion failed. perf_atomic_stream failed its
+151 tests                    throughput target, as listed. The longest wait for a completion
+                             was 1,746 cycles (mnt_range_traffic), against the bound of 6,096.
 ===========================  ===================================================================
 
 ===========

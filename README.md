@@ -91,14 +91,14 @@ below the table say which tree each was measured on.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,913 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | 151 run with the slice properties bound: 149 passed, and perf_atomic_stream and random_shared_mem_latency failed, both listed in the known issues (random_shared_mem_latency was listed after the run) | `make test` |
+| Top-level tests | every test passes or is listed | 151 run with the slice properties bound: 149 passed, and perf_atomic_stream and random_shared_mem_latency failed, both listed in the known issues (random_shared_mem_latency was listed after the run). After the fix of the property module's holder record, 150 passed and perf_atomic_stream failed as listed | `make test`; the second run by `dv/run_tests.py --no-build` on a model without coverage |
 | RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of 4,826 lines and 98.4% of 1,762 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 149 top-level and 135 unit tests that passed) |
 | Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over the same tests) |
 | Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25; the slice task took 1,404 s beside the rest of `.ci/run` on a loaded machine | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 37 (1,057 s at a load average of 20); depth 35 in `make formal` (506 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
-| Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | 21 top-level tests run, all passed (flush_under_traffic after the last fix of the property module, the other 20 on the module before it); longest wait for a completion 1,734 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset; the other 121 tests were not run | `make test` model, run by `dv/run_tests.py --no-build --only` |
+| Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | the whole list of 151 tests on the final property module: no assertion failed, and perf_atomic_stream failed its own throughput check as listed; longest wait for a completion 1,746 cycles (mnt_range_traffic) against 6,096; a planted filter fault stopped two tests at a_filter_superset on an earlier module | `make test` model without coverage, run by `dv/run_tests.py --no-build` |
 | Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset | `make test-small` |
 | One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run` | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
@@ -154,8 +154,8 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
-- The slice properties bound into the top-level slices (doc/verification.rst, section 3.6) check the filter superset only on the lines whose entry or holders change, take the filter rows from the pipeline's writes (so a bit flip is seen only once a pass has read it), and drop the holders of a set whose entry was lost to a double-bit tag error. Their completion bound is the snoop timeout plus 2,000 cycles after the last event of a request's line, which leaves room for waits on other lines' resources but is not a tight bound. They ran on a subset of the top-level tests only.
-- The slice library of that run was rebuilt with the final property file and linked with the top-level objects of a build a few minutes older, whose wrapper has the same ports and interface hash. The whole top-level list has not been run with the properties, and `make test` has not been run on this tree.
+- The slice properties bound into the top-level slices (doc/verification.rst, section 3.6) check the filter superset only on the lines whose entry or holders change, take the filter rows from the pipeline's writes (so a bit flip is seen only once a pass has read it), and drop the holders of a set whose entry was lost to a double-bit tag error. Their completion bound is the snoop timeout plus 2,000 cycles after the last event of a request's line, which leaves room for waits on other lines' resources but is not a tight bound.
+- The top-level list was run with the final property module by `dv/run_tests.py` on a model built without coverage, not by `make test`, so the coverage figures come from the run before the fix of its holder record.
 - The units added to the mutant table in rows 49 to 57 (crw_sf, crw_dat_mbuf, crw_slice, crw_hn, crw_mnt_dec, the CompData egress, the correction queue, the error queue and the protocol error lanes) are due one row each and hold exactly one, so each is tested by a single fault. Their top-level rows name a short directed test that was read to run the line, not the first of the list to fail, and no other top-level test was tried. 
 - The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f. The no_design_asserts plusarg does reach the slices' assertions (a run with a planted filter fault passed with it).
 - The merge buffer's register files carry no SECDED, so a bit flip in one of their rows reaches the placed line and the atomic's CompData with no error event (found by reading). It holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning).
@@ -167,6 +167,5 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
 - A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared expects a CompAck that the reset core never sends, so the read and its line are held for ever (disabled_read_before_pass, found by reasoning, design review HN-R23).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
-- random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
