@@ -710,6 +710,12 @@ was linked with the top-level objects of this tree, and read_shared_miss_hit
 and snoop_read_shared_owner both failed at ``a_filter_superset`` in cycle
 4,169.
 
+After the fix of the last fault below, a second deliberate test bug was
+planted in a copy of ``crw_sf`` in the build folder, to show that the check
+still fails on a filter that misses a holder. A pass that writes a way that
+its line hits keeps the way's old state, so a reader added to a present entry
+is not recorded. Its runs are in the last row of the table below.
+
 The first runs found five faults of the property module, each fixed in the
 module. A tracker can be reused before its Comp leaves the egress, so waits are
 kept per request rather than per tracker. A CompAck that reached the home after
@@ -727,7 +733,10 @@ core keeps the line in its writeback buffer until the DBID clears it.
 
 The runs of the final property module are given in the following table. The
 top-level list was run with ``dv/run_tests.py --no-build`` on a model built as
-for ``make test`` but without coverage.
+for ``make test`` but without coverage. The list of ``make test-small`` was
+run with ``dv/run_tests.py --cfg CrwCfgSmall`` on a copy of the tree in the
+build folder, whose ``crw_sf`` also held the planted fault described above
+behind a plusarg select that these runs left unset.
 
 ===========================  ===================================================================
 Tests                        Result
@@ -735,6 +744,10 @@ Tests                        Result
 ``dv/tests/tests.txt``, all  150 passed and no assertion failed. perf_atomic_stream failed its
 151 tests                    throughput target, as listed. The longest wait for a completion
                              was 1,746 cycles (mnt_range_traffic), against the bound of 6,096.
+``dv/tests/small.txt``, all  Passed, random_shared_one_victim included. The flushes took 3,640
+5 tests                      and 3,758 cycles from the MNT_CMD write to ``irq_o``.
+Planted filter fault         random_shared_one_victim stopped at ``a_filter_superset`` in
+                             cycle 110 and flush_one_victim_partition in cycle 9,663.
 ===========================  ===================================================================
 
 ===========

@@ -98,8 +98,8 @@ below the table say which tree each was measured on.
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 37 (1,057 s at a load average of 20); depth 35 in `make formal` (506 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
-| Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | the whole list of 151 tests on the final property module: no assertion failed, and perf_atomic_stream failed its own throughput check as listed; longest wait for a completion 1,746 cycles (mnt_range_traffic) against 6,096; a planted filter fault stopped two tests at a_filter_superset on an earlier module | `make test` model without coverage, run by `dv/run_tests.py --no-build` |
-| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset | `make test-small` |
+| Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | the whole list of 151 tests on the final property module: no assertion failed, and perf_atomic_stream failed its own throughput check as listed; longest wait for a completion 1,746 cycles (mnt_range_traffic) against 6,096; a planted filter fault stopped two tests at a_filter_superset on an earlier module, and another stopped random_shared_one_victim and flush_one_victim_partition at CrwCfgSmall on the final one | `make test` model without coverage, run by `dv/run_tests.py --no-build` |
+| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic, mnt_flush_atomic and random_shared pass, the last after the fix of the property module's holder record | the list of `make test-small`, run by `dv/run_tests.py --cfg CrwCfgSmall` on a copy of the tree that also held the planted filter fault behind an unset select |
 | One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run` | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
@@ -167,5 +167,4 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - An I/O write whose B arrives while another ID has a write of the same line pending stays open in the I/O reference until a delivery or a read places it, or a later B of its ID finds no such write, because writes of different IDs have no order (io_reference_open_writes, found by reasoning). None of the 22 top-level I/O tests left a write open this way. Until then a read or delivery that does not show the write is accepted, and a write accepted after that B may be placed before it.
 - A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared expects a CompAck that the reset core never sends, so the read and its line are held for ever (disabled_read_before_pass, found by reasoning, design review HN-R23).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
-- random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
