@@ -609,11 +609,13 @@ Requests      One per requester and ``txn``: opcode, line, state (waiting for
 Snoops        Per tracker index, the line, opcode and forward target of the
               last snoop sent, from which a SnpResp finds its line.
 Holders       Per line, the cores that may hold it. Set by CompData and an
-              upgrade Comp to a core and by a forward (the owner's SnpResp
-              with ``fwded``), unless the core has sent an EvictClean or
-              WriteBack of the line since its request. Set to the final state
-              of every SnpResp. Cleared by an EvictClean and by the DBID of a
-              WriteBack.
+              upgrade Comp to a core, by a forward (the owner's SnpResp with
+              ``fwded``) and to the final state of every SnpResp. Cleared by an
+              EvictClean and by the DBID of a WriteBack. A forward or SnpResp
+              that arrives after the core's EvictClean of the line, with no
+              later request of the core to that line, sets nothing, because
+              the core sent the answer or received the data ahead of the
+              EvictClean and holds I.
 Filter rows   Every row as pass stage P5 wrote it.
 Memory        The line of every read and write ID in flight, from AR and AW.
 ============  ==================================================================
@@ -708,48 +710,44 @@ was linked with the top-level objects of this tree, and read_shared_miss_hit
 and snoop_read_shared_owner both failed at ``a_filter_superset`` in cycle
 4,169.
 
-The first runs found four faults of the property module, each fixed in the
+After the fix of the last fault below, a second deliberate test bug was
+planted in a copy of ``crw_sf`` in the build folder, to show that the check
+still fails on a filter that misses a holder. A pass that writes a way that
+its line hits keeps the way's old state, so a reader added to a present entry
+is not recorded. Its runs are in the last row of the table below.
+
+The first runs found five faults of the property module, each fixed in the
 module. A tracker can be reused before its Comp leaves the egress, so waits are
 kept per request rather than per tracker. A CompAck that reached the home after
 the requester's EvictClean of the line was taken as a new holder. A DBID or
 pass outcome in the cycle of a victim's allocation was taken as behind the
 victim, where the tracker orders it ahead. A request that reused a ``txn``
 after its WriteData was sent, but before that WriteData arrived, was reported.
+A SnpResp in state S that reached the home with or after the core's EvictClean
+of the line was taken as a holder, although the core had answered the snoop
+and then evicted the line. The pass of the EvictClean then removed the core
+from the entry and ``a_filter_superset`` fired, in random_shared_mem_latency
+and in random_shared_one_victim at ``CrwCfgSmall``. Since that fix a
+WriteBack no longer stops a forward from setting its requester, because the
+core keeps the line in its writeback buffer until the DBID clears it.
 
-The runs on this tree are given in the following table. They were made with
-``dv/run_tests.py --no-build --only`` on the model of ``make test`` without
-coverage, and by ``make test-small``. The twenty listed tests are
-read_shared_miss_hit, read_unique_writeback, clean_unique_upgrade,
-evict_clean_hit, retry_grant_writeback, snoop_read_unique_forward,
-backinv_cross_writeback, atomic_ops, ras_snp_disable, io_read_dirty_owner,
-sf_parity_live_tracker, sf_evict_unpassed, model_evictclean_comp_in_flight,
-model_readonce_forward_completion, mnt_clean_behind_writeback,
-compack_id_reuse, random_shared, random_private_ack_delay, mnt_range_traffic
-and mnt_flush_traffic. The other tests of ``dv/tests/tests.txt`` were not run
-with the properties.
+The runs of the final property module are given in the following table. The
+top-level list was run with ``dv/run_tests.py --no-build`` on a model built as
+for ``make test`` but without coverage. The list of ``make test-small`` was
+run with ``dv/run_tests.py --cfg CrwCfgSmall`` on a copy of the tree in the
+build folder, whose ``crw_sf`` also held the planted fault described above
+behind a plusarg select that these runs left unset.
 
 ===========================  ===================================================================
 Tests                        Result
 ===========================  ===================================================================
-The twenty listed tests      Passed, on the property module before its last fix (the DBID and
-                             pass outcome in the allocation cycle), which only accepts more.
-                             The longest wait for a completion was 1,734 cycles
-                             (mnt_range_traffic), against the bound of 6,096.
-flush_under_traffic          Passed on the final property module, and mnt_flush_traffic again
-                             with it. The flush took 51,707 cycles from the MNT_CMD write to
-                             ``irq_o``. In the run before the last fix flush_under_traffic
-                             failed at ``a_victim_ahead_of_unpassed`` on a DBID sent in the
-                             allocation cycle of a flush victim.
-Three tests of small.txt     flush_one_victim_partition, flush_one_victim_atomic and
-                             random_shared_one_victim passed, on the property module before
-                             its last fix, and flush_one_victim_atomic before its last two
-                             fixes, which only accept more.
-flush_one_victim_tracker     Failed, a fault of the RTL (known issue flush_one_victim_tracker).
-                             Slice 2 completes no request after about cycle 8,000,
-                             ``a_completion_bound`` fires in cycle 8,186 for a request of core 2
-                             to line 0x3fdb6fe, and with the bound lifted the flush is not done
-                             after 400,000 cycles. Three general and 45 writeback Retries of
-                             slice 2 are never granted.
+``dv/tests/tests.txt``, all  150 passed and no assertion failed. perf_atomic_stream failed its
+151 tests                    throughput target, as listed. The longest wait for a completion
+                             was 1,746 cycles (mnt_range_traffic), against the bound of 6,096.
+``dv/tests/small.txt``, all  Passed, random_shared_one_victim included. The flushes took 3,640
+5 tests                      and 3,758 cycles from the MNT_CMD write to ``irq_o``.
+Planted filter fault         random_shared_one_victim stopped at ``a_filter_superset`` in
+                             cycle 110 and flush_one_victim_partition in cycle 9,663.
 ===========================  ===================================================================
 
 ===========
