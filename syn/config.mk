@@ -16,12 +16,14 @@ export PLATFORM = asap7
 
 # SYNTH_TOP selects the design:
 #   full    crw_hn at CrwCfgFull, eight slices sharing one slice module
+#   small   crw_hn at CrwCfgSmall, the netlist of make gate-test
 #   layout  one slice at CrwCfgLayout, the layout partition
 #   slice   one slice at CrwCfgFull
 #   xbar    the crossbar at CrwCfgFull
 SYNTH_TOP ?= full
 
 CRW_TOP_full   = crw_hn_full
+CRW_TOP_small  = crw_hn_small
 CRW_TOP_layout = crw_slice_layout
 CRW_TOP_slice  = crw_slice_full
 CRW_TOP_xbar   = crw_xbar_full
@@ -36,7 +38,7 @@ ifneq ($(PNR_UNIT),)
 else
   export DESIGN_NAME = $(CRW_TOP_$(SYNTH_TOP))
   ifeq ($(DESIGN_NAME),)
-    $(error SYNTH_TOP must be full, layout, slice or xbar, not '$(SYNTH_TOP)')
+    $(error SYNTH_TOP must be full, small, layout, slice or xbar, not '$(SYNTH_TOP)')
   endif
 endif
 
@@ -68,13 +70,20 @@ export SYNTH_ARGS         = -noabc
 # Full adders are left to abc, so no adder map
 export ADDER_MAP_FILE =
 
+# The small top maps with the flow's area script of abc, because the speed
+# script ran for hours on the crossbar's retry managers at full size, and the
+# small top has the same 16 core ports and 8 slices
+ifeq ($(DESIGN_NAME),crw_hn_small)
+  export ABC_AREA ?= 1
+endif
+
 # Every unit above 1,000 gates keeps its own module, so the report gives cells
 # by unit
 export SYNTH_HIERARCHICAL ?= 1
 
-# The reader builds one module per slice instance. The full top retypes the
-# eight slices to one module before synthesis, so the slice is mapped once.
-ifeq ($(DESIGN_NAME),crw_hn_full)
+# The reader builds one module per slice instance. The whole-block tops retype
+# the eight slices to one module before synthesis, so the slice is mapped once.
+ifneq ($(filter crw_hn_full crw_hn_small,$(DESIGN_NAME)),)
   export SYNTH_CANONICALIZE_TCL = $(CRW_ROOT)/syn/share_slices.tcl
 endif
 
@@ -82,11 +91,18 @@ endif
 # Macros
 # =============================================================================
 
-# Every kind that the RAM wrappers choose at CrwCfgFull or CrwCfgLayout
-CRW_MACROS = fakeram7_2048x39 \
-             fakeram7_256x256 \
-             fakeregfile_64x64 \
-             fakeregfile_32x46
+# Every kind that the RAM wrappers choose at CrwCfgFull or CrwCfgLayout, and
+# at CrwCfgSmall
+ifeq ($(DESIGN_NAME),crw_hn_small)
+  CRW_MACROS = fakeram7_64x28 \
+               fakeregfile_64x64 \
+               fakeregfile_32x46
+else
+  CRW_MACROS = fakeram7_2048x39 \
+               fakeram7_256x256 \
+               fakeregfile_64x64 \
+               fakeregfile_32x46
+endif
 
 export ADDITIONAL_LEFS = $(foreach macro,$(CRW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CRW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
