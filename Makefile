@@ -19,7 +19,8 @@ SLANG          := slang --quiet --error-limit=50
 
 .PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top test-small \
         elab elab-full elab-small \
-        coverage model formal formal-slice mutants synth floorplan pnr gate-x clean
+        coverage model formal formal-slice mutants synth floorplan pnr gate-x gate-x-unit \
+        gate-x-hn gate-test clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang lint-units
 
@@ -125,10 +126,11 @@ model:
 # ASAP7 synthesis and floorplan (outside CI)
 # =============================================================================
 
-# SYNTH_TOP selects the top: full (crw_hn at CrwCfgFull, the default), layout
-# (one slice at CrwCfgLayout, the layout partition), slice (one slice at
-# CrwCfgFull) or xbar (the crossbar at CrwCfgFull). Each top builds in its own
-# folder, and synth also times the netlist at WC before placement.
+# SYNTH_TOP selects the top: full (crw_hn at CrwCfgFull, the default), small
+# (crw_hn at CrwCfgSmall, the netlist of gate-test), layout (one slice at
+# CrwCfgLayout, the layout partition), slice (one slice at CrwCfgFull) or xbar
+# (the crossbar at CrwCfgFull). Each top builds in its own folder, and synth
+# also times the netlist at WC before placement.
 SYNTH_TOP  ?= full
 FLOW_BUILD ?= $(abspath $(CURDIR)/..)/crw_flow/$(SYNTH_TOP)
 export SYNTH_TOP
@@ -154,22 +156,76 @@ pnr:
 	$(MAKE) gate-x PNR_UNIT=$(PNR_UNIT) PNR_BUILD=$(PNR_BUILD)
 
 # Reset from X in Icarus on the synthesized netlist of the unit, or on another
-# netlist of the same run with GATE_NETLIST (6_final.v after route)
+# netlist of the same run with GATE_NETLIST (6_final.v after route).
+# GATE_TOP=hn runs the whole block at CrwCfgSmall from make synth SYNTH_TOP=small
+# instead.
+GATE_TOP     ?= unit
 GATE_NETLIST ?= 1_2_yosys.v
 GATE_BUILD   ?= $(BUILD)/gate_$(PNR_UNIT)
 GATE_TB      := tb_crw_$(PNR_UNIT)_gate
 ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_MODELS  = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/asap7_macros_sim.v
 PNR_RESULTS   = $(PNR_BUILD)/results/asap7/crw_$(PNR_UNIT)_layout/base
 
+ifeq ($(GATE_TOP),hn)
+gate-x: gate-x-hn
+else ifeq ($(GATE_TOP),unit)
+gate-x: gate-x-unit
+else
 gate-x:
+	@echo "GATE_TOP must be unit or hn, not '$(GATE_TOP)'" >&2; exit 2
+endif
+
+gate-x-unit:
 	test -f $(PNR_RESULTS)/$(GATE_NETLIST)
 	test -f $(ASAP7_CELLS)/empty.v
 	mkdir -p $(GATE_BUILD)
-	iverilog -g2012 -s $(GATE_TB) -o $(GATE_BUILD)/sim $(wildcard $(ASAP7_CELLS)/*RVT*.v) \
-	  $(ASAP7_CELLS)/empty.v dv/gate/asap7_macros_sim.v $(PNR_RESULTS)/$(GATE_NETLIST) \
-	  dv/gate/$(GATE_TB).sv
+	iverilog -g2012 -s $(GATE_TB) -o $(GATE_BUILD)/sim $(ASAP7_MODELS) \
+	  $(PNR_RESULTS)/$(GATE_NETLIST) dv/gate/$(GATE_TB).sv
 	vvp -n $(GATE_BUILD)/sim | tee $(GATE_BUILD)/sim.log
 	grep -q "^$(GATE_TB): PASS" $(GATE_BUILD)/sim.log
+
+# =============================================================================
+# Gate-level runs of the whole block (outside CI)
+# =============================================================================
+
+# The netlist of make synth SYNTH_TOP=small, in its default folder unless
+# GATE_HN_FLOW names another
+GATE_HN_FLOW    ?= $(abspath $(CURDIR)/..)/crw_flow/small
+GATE_HN_NETLIST  = $(GATE_HN_FLOW)/results/asap7/crw_hn_small/base/$(GATE_NETLIST)
+GATE_HN_BUILD   ?= $(BUILD)/gate_hn
+GATE_TEST       ?= read_shared_miss_hit
+GATE_IDLE       ?= 200
+
+# One test of dv/tests/tests.txt in the top-level testbench, on the netlist in
+# Verilator. The file list adds the cell models and the netlist to
+# dv/gate/tb_hn.f, whose crw_hn takes the place of the RTL top.
+gate-test:
+	test -f $(GATE_HN_NETLIST)
+	test -f $(ASAP7_CELLS)/empty.v
+	mkdir -p $(GATE_HN_BUILD)
+	printf '%s\n' -f $(CURDIR)/dv/gate/tb_hn.f $(ASAP7_MODELS) $(GATE_HN_NETLIST) \
+	  > $(GATE_HN_BUILD)/tb_hn_netlist.f
+	python3 dv/run_tests.py --flat --cfg CrwCfgSmall --file-list $(GATE_HN_BUILD)/tb_hn_netlist.f \
+	  --build-dir $(GATE_HN_BUILD)/test --jobs 1 --build-jobs $(JOBS) --only $(GATE_TEST)
+
+# Port widths and field masks of crw_pkg, printed by a Verilator program,
+# because Icarus does not read the package
+$(GATE_HN_BUILD)/crw_hn_gate_masks.vh: rtl/pkg/crw_pkg.sv dv/gate/crw_hn_gate_masks.sv
+	mkdir -p $(GATE_HN_BUILD)/masks
+	verilator --binary -Wno-fatal -Wno-lint -Wno-style --top-module crw_hn_gate_masks \
+	  -Mdir $(GATE_HN_BUILD)/masks $^ > $(GATE_HN_BUILD)/masks/build.log
+	$(GATE_HN_BUILD)/masks/Vcrw_hn_gate_masks | grep '^`define CRW_GATE_' > $@.tmp
+	grep -q '^`define CRW_GATE_APB_RSP_CONTROL ' $@.tmp
+	mv $@.tmp $@
+
+gate-x-hn: $(GATE_HN_BUILD)/crw_hn_gate_masks.vh
+	test -f $(GATE_HN_NETLIST)
+	test -f $(ASAP7_CELLS)/empty.v
+	iverilog -g2012 -s tb_crw_hn_gate -I $(GATE_HN_BUILD) -o $(GATE_HN_BUILD)/sim $(ASAP7_MODELS) \
+	  $(GATE_HN_NETLIST) dv/gate/tb_crw_hn_gate.sv
+	vvp -n $(GATE_HN_BUILD)/sim +idle_cycles=$(GATE_IDLE) | tee $(GATE_HN_BUILD)/sim.log
+	grep -q "^tb_crw_hn_gate: PASS" $(GATE_HN_BUILD)/sim.log
 
 clean:
 	rm -rf $(BUILD)
