@@ -1121,15 +1121,107 @@ bugs were run on copies in the build folder, and both failed: ``rst_n`` held
 high from the start (431 cycles with unknown outputs) and a RAM model that
 writes inverted data (the last victim held a line).
 
-5.2 What is not run
+5.2 Whole block
+===============
+
+``make synth SYNTH_TOP=small`` synthesizes all of ``crw_hn`` at
+``CrwCfgSmall`` (top ``crw_hn_small``) with the stock flow. The eight slices
+are retyped to one module before synthesis (``syn/share_slices.tcl``), so the
+slice is mapped once. ABC runs the flow's area script (``ABC_AREA``) for this
+top, because the speed script ran for hours on the crossbar's retry managers
+at full size and the small top has the same 16 core ports and 8 slices. The
+netlist is read by two runs from the flow's results folder, which
+``GATE_HN_FLOW`` names when it is not the default.
+
+``make gate-test`` runs one top-level test (``GATE_TEST``, by default
+read_shared_miss_hit) on the netlist in Verilator, in the top-level testbench
+with its reference model and scoreboard, and passes only on the test's own
+PASS line. ``dv/gate/crw_hn_gate.sv`` takes the place of the RTL ``crw_hn``
+and maps the struct ports onto the flattened bit vectors of the netlist, in
+which element 0 of a port array is in the top bits. The cells use the ASAP7
+RVT models of the platform and the macros use ``dv/gate/asap7_macros_sim.v``.
+The RTL assertions and the bound slice properties
+(``dv/tb/crw_slice_props.sv``) cannot be placed in a netlist, so the gate
+model is built without them, and only the testbench's own checks run.
+Verilator is used because Icarus reads neither the testbench's classes nor
+``crw_pkg``. Verilator 5.052 accepts the five RVT files, and in a check of two
+cells it simulated the sequential UDP tables of ``DFFASRHQNx1`` (reset and
+data) and ``DFFHQNx1`` correctly.
+
+``make gate-x GATE_TOP=hn`` runs the same netlist from X in Icarus
+(``dv/gate/tb_crw_hn_gate.sv``) with the same cell and macro models. No flop or
+RAM word is initialized. ``rst_n`` is held low for 8 cycles and the block is
+then left idle for ``GATE_IDLE`` cycles (200 by default). Every input valid and
+credit is low, the block's AXI readys are high, and every payload input is
+unknown. From the second reset cycle onward the outputs of the following
+table are sampled on every falling edge, and the run passes only on its PASS
+line.
+
+=====================================  ======================================
+Output                                 Check
+=====================================  ======================================
+Valids and credits of every core port  known, valids low
+AXI valids and readys, both sides      known, valids low
+APB ``pready`` and ``pslverr``         known
+``irq_o``                              known and low
+Payload of a channel                   known whenever its valid is high
+=====================================  ======================================
+
+Icarus does not read ``crw_pkg`` either, so the port widths and field masks
+are printed by a short Verilator program (``dv/gate/crw_hn_gate_masks.sv``)
+into the build folder, and the testbench includes them. The default
+``make gate-x`` (``GATE_TOP=unit``) still runs the unit netlists of
+section 5.1.
+
+Neither run has been made on a netlist, because ``make synth
+SYNTH_TOP=small`` had not finished. The run was started with
+``NUM_CORES=2`` beside the other runs of the machine (load average 20 to 33
+on eight cores). Its canonicalization took 4 minutes, and after 2 hours it was
+still in ABC, at the crossbar's output stages, with every slice, bridge and
+register module and the crossbar's input stages mapped. The crossbar's ports,
+retry managers and snoop inputs were still to come. A second run with the
+speed script was stopped during coarse synthesis, before ABC, to free the
+machine, so the two scripts have not been compared at this size. The speed
+script is the flow's default and can be chosen with ``ABC_AREA=0``.
+
+What was run is given in the following table.
+
+=====================================  ======================================
+Run                                    Result
+=====================================  ======================================
+read_shared_miss_hit and               passed in the RTL at ``CrwCfgSmall``,
+read_unique_writeback, RTL             in 321 and 171 cycles
+                                       (``dv/run_tests.py --cfg CrwCfgSmall``)
+``tb_crw_hn`` with                     compiles in Verilator (lint) against a
+``dv/gate/tb_hn.f``                    stand-in module with the netlist's
+                                       ports
+``tb_crw_hn_gate``                     passed against a stand-in module with
+                                       the netlist's ports and constant
+                                       outputs, 28 cycles
+``make gate-x PNR_UNIT=tag``           passed with the macro models of this
+                                       section, 435 cycles
+=====================================  ======================================
+
+As a check of the Icarus testbench, two deliberate test bugs were run on
+copies of the stand-in module outside the repository, and both failed, as
+listed in the following table. No deliberate test bug has been run on a
+netlist.
+
+=========================================  ==================================
+Deliberate test bug                        Result
+=========================================  ==================================
+``irq_o`` driven unknown                   failed, 26 cycles with unknown
+                                           outputs and 26 busy cycles
+Every memory port's AR valid high with     failed, 26 cycles with unknown
+an unknown AR payload                      outputs and 26 busy cycles
+=========================================  ==================================
+
+5.3 What is not run
 ===================
 
-The requirements also ask that the synthesized netlist passes one top-level
-test. That has not been run. The top-level testbench needs the whole block,
-and one unit's netlist cannot take the place of its RTL there, because
-Verilator does not simulate the ASAP7 cell models (their UDP tables) and
-Icarus Verilog does not read ``crw_pkg``. A netlist of all of ``crw_hn`` at
-layout sizes has not been made either.
+No netlist of the whole block has run a top-level test or been started from
+X, so the release rule of the requirements on the synthesized netlist is not
+met. The routed netlist of a unit has not been simulated either.
 
 
 =========================

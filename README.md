@@ -73,8 +73,9 @@ runs to its end and any failure fails the run.
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
 | `make mutants` | 57 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
-| `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
+| `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=small`, `layout`, `slice` or `xbar`, on crw_hn at CrwCfgSmall, one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
+| `make gate-test`, `make gate-x GATE_TOP=hn` | the netlist of `make synth SYNTH_TOP=small` run through one top-level test (`GATE_TEST`, read_shared_miss_hit by default) in Verilator, and from X through reset and idle cycles in Icarus (outside CI) |
 
 ## Results
 
@@ -117,6 +118,9 @@ below the table say which tree each was measured on.
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
+| crw_hn at CrwCfgSmall, synthesis with the area script of abc | a netlist for the gate-level runs | not finished: still in ABC at the crossbar's output stages after 2 hours with `NUM_CORES=2` at a load average of 20 to 33, every slice, bridge and register module mapped, no cell count | `make synth SYNTH_TOP=small` |
+| Synthesized crw_hn at CrwCfgSmall, one top-level test | passes | not run, no netlist; read_shared_miss_hit passes in the RTL at CrwCfgSmall in 321 cycles | `make gate-test` |
+| Synthesized crw_hn at CrwCfgSmall started from X in Icarus | every control output known after reset | not run, no netlist | `make gate-x GATE_TOP=hn` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
@@ -132,9 +136,9 @@ tree of their own unit's change, and the rows that say so were measured before
 a later change of their unit. The layout slice was synthesized twice, once
 before the tracker, data unit and issue handshake changes and once on the
 integrated tree (92 minutes for `make synth SYNTH_TOP=layout` beside the
-other runs). The full-size synthesis had not finished. The protocol and
-pipeline model figures are from the models' last runs, which were not
-repeated.
+other runs). Neither the full-size synthesis nor the one at CrwCfgSmall had
+finished. The protocol and pipeline model figures are from the models' last
+runs, which were not repeated.
 
 ## Known issues
 
@@ -148,7 +152,8 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
 - `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
-- No netlist of the whole block has been made at a small configuration, so there is no `make gate-test`, no top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X. Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
+- The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) did not finish: after 2 hours beside the other runs of the machine it was still in ABC at the crossbar's output stages, with the area script of abc. `make gate-test` and `make gate-x GATE_TOP=hn` have therefore never run on a netlist, only against a stand-in module with the netlist's ports, so no top-level test has been run on a netlist and the release rule on the synthesized netlist is not met. No deliberate test bug has been run on a netlist copy, and the speed script of abc has not been compared at this size.
+- Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
 - The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
 - Two unit tests fail as listed in their units' lists: basic_mix (dv/unit/trk), whose profile sees about 10 speculative passes where it needs 50, because its atomics and WriteUniques keep a stored entry ready in nearly every issue cycle, and hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
