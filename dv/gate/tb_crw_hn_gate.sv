@@ -57,26 +57,26 @@ module tb_crw_hn_gate;
 
   // A payload counts only when its valid is known high. Masking with & keeps
   // an unknown bit unknown only where the mask is set.
-  function automatic integer unknown_channel(input [4095:0] port, input [4095:0] valid,
-                                             input [4095:0] payload);
+  function automatic integer unknown_channel(input logic [4095:0] port, input logic [4095:0] valid,
+                                             input logic [4095:0] payload);
     unknown_channel = ((port & valid) === valid) && (^(port & payload) === 1'bx);
   endfunction
 
-  function automatic integer unknown_port_out(input [PortOutWidth-1:0] port);
+  function automatic integer unknown_port_out(input logic [PortOutWidth-1:0] port);
     unknown_port_out = (^(port & `CRW_GATE_PORT_OUT_CONTROL) === 1'bx) +
         unknown_channel(port, `CRW_GATE_PORT_OUT_SNP_VALID, `CRW_GATE_PORT_OUT_SNP) +
         unknown_channel(port, `CRW_GATE_PORT_OUT_RSP_VALID, `CRW_GATE_PORT_OUT_RSP) +
         unknown_channel(port, `CRW_GATE_PORT_OUT_DAT_VALID, `CRW_GATE_PORT_OUT_DAT);
   endfunction
 
-  function automatic integer unknown_axi_req(input [AxiReqWidth-1:0] port);
+  function automatic integer unknown_axi_req(input logic [AxiReqWidth-1:0] port);
     unknown_axi_req = (^(port & `CRW_GATE_AXI_REQ_CONTROL) === 1'bx) +
         unknown_channel(port, `CRW_GATE_AXI_REQ_AW_VALID, `CRW_GATE_AXI_REQ_AW) +
         unknown_channel(port, `CRW_GATE_AXI_REQ_W_VALID, `CRW_GATE_AXI_REQ_W) +
         unknown_channel(port, `CRW_GATE_AXI_REQ_AR_VALID, `CRW_GATE_AXI_REQ_AR);
   endfunction
 
-  function automatic integer unknown_axi_rsp(input [AxiRspWidth-1:0] port);
+  function automatic integer unknown_axi_rsp(input logic [AxiRspWidth-1:0] port);
     unknown_axi_rsp = (^(port & `CRW_GATE_AXI_RSP_CONTROL) === 1'bx) +
         unknown_channel(port, `CRW_GATE_AXI_RSP_B_VALID, `CRW_GATE_AXI_RSP_B) +
         unknown_channel(port, `CRW_GATE_AXI_RSP_R_VALID, `CRW_GATE_AXI_RSP_R);
