@@ -198,7 +198,7 @@ GATE_TEST       ?= read_shared_miss_hit
 GATE_IDLE       ?= 200
 
 # One test of dv/tests/tests.txt in the top-level testbench, on the netlist in
-# Verilator. The file list adds the cell models and the netlist to
+# Verilator. The file list adds the cell and macro models and the netlist to
 # dv/gate/tb_hn.f, whose crw_hn takes the place of the RTL top.
 gate-test:
 	test -f $(GATE_HN_NETLIST)

@@ -6,4 +6,3 @@ dv/env/crw_tb_if.sv
 dv/env/crw_tb_pkg.sv
 dv/gate/crw_hn_gate.sv
 dv/tb/tb_crw_hn.sv
-dv/gate/asap7_macros_sim.v
