@@ -1173,16 +1173,24 @@ into the build folder, and the testbench includes them. The default
 ``make gate-x`` (``GATE_TOP=unit``) still runs the unit netlists of
 section 5.1.
 
-Neither run has been made on a netlist, because ``make synth
-SYNTH_TOP=small`` had not finished. The run was started with
-``NUM_CORES=2`` beside the other runs of the machine (load average 20 to 33
-on eight cores). Its canonicalization took 4 minutes, and after 2 hours it was
-still in ABC, at the crossbar's output stages, with every slice, bridge and
-register module and the crossbar's input stages mapped. The crossbar's ports,
-retry managers and snoop inputs were still to come. A second run with the
-speed script was stopped during coarse synthesis, before ABC, to free the
-machine, so the two scripts have not been compared at this size. The speed
-script is the flow's default and can be chosen with ``ABC_AREA=0``.
+The synthesis finished in 2 h 26 min with ``NUM_CORES=2`` beside the other
+runs of the machine (load average 17 to 33 on eight cores). Canonicalization
+took 4 minutes and ABC 4,129 s of the 8,539 s of the synthesis step, with the
+crossbar's output stages the slowest modules and its eight retry managers
+about 4 minutes together. The netlist holds 3,399,282 cells and 1,360 macros
+(752 fakeram7_64x28, 600 fakeregfile_32x46 and 8 fakeregfile_64x64) in a
+221 MB file. The flow's next step, which loads the netlist into OpenROAD for
+timing, was stopped at 6.8 GB to free memory, so the netlist has not been
+timed. A second synthesis with the speed script was stopped during coarse
+synthesis, before ABC, to free the machine, so the two scripts have not been
+compared at this size. The speed script is the flow's default and can be
+chosen with ``ABC_AREA=0``.
+
+Neither gate-level run has been completed on this netlist, because both
+simulators ran out of the machine's memory while reading it. Icarus was
+stopped in compilation at 6.7 GB, and Verilator in verilation at 13.6 GB, each
+when the machine had no memory left beside the other runs. Verilator had
+reported warnings only (ignored specify blocks).
 
 What was run is given in the following table.
 
@@ -1221,7 +1229,9 @@ an unknown AR payload                      outputs and 26 busy cycles
 
 No netlist of the whole block has run a top-level test or been started from
 X, so the release rule of the requirements on the synthesized netlist is not
-met. The routed netlist of a unit has not been simulated either.
+met. At ``CrwCfgSmall`` the netlist is too large for either simulator on this
+machine, and a smaller configuration with every unit has not been
+synthesized. The routed netlist of a unit has not been simulated either.
 
 
 =========================

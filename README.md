@@ -118,9 +118,9 @@ below the table say which tree each was measured on.
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
-| crw_hn at CrwCfgSmall, synthesis with the area script of abc | a netlist for the gate-level runs | not finished: still in ABC at the crossbar's output stages after 2 hours with `NUM_CORES=2` at a load average of 20 to 33, every slice, bridge and register module mapped, no cell count | `make synth SYNTH_TOP=small` |
-| Synthesized crw_hn at CrwCfgSmall, one top-level test | passes | not run, no netlist; read_shared_miss_hit passes in the RTL at CrwCfgSmall in 321 cycles | `make gate-test` |
-| Synthesized crw_hn at CrwCfgSmall started from X in Icarus | every control output known after reset | not run, no netlist | `make gate-x GATE_TOP=hn` |
+| crw_hn at CrwCfgSmall, synthesis with the area script of abc | a netlist for the gate-level runs | 3,399,282 cells and 1,360 macros (752 fakeram7_64x28, 600 fakeregfile_32x46, 8 fakeregfile_64x64) in 2 h 26 min with `NUM_CORES=2` at a load average of 17 to 33, ABC 4,129 s of it; not timed, the flow's OpenROAD step after synthesis was stopped at 6.8 GB to free memory | `make synth SYNTH_TOP=small` |
+| Synthesized crw_hn at CrwCfgSmall, one top-level test | passes | not run: Verilator was stopped in verilation at 13.6 GB when the machine ran out of memory; read_shared_miss_hit passes in the RTL at CrwCfgSmall in 321 cycles | `make gate-test` |
+| Synthesized crw_hn at CrwCfgSmall started from X in Icarus | every control output known after reset | not run: Icarus was stopped in compilation at 6.7 GB when the machine ran out of memory | `make gate-x GATE_TOP=hn` |
 | Protocol model, 3 caches, 2 lines, one-entry filter (two runs) | no violation, under five minutes each | no violation; 315,738 states in 29 s and 781,615 states in 100 s | `make model` |
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
@@ -136,8 +136,8 @@ tree of their own unit's change, and the rows that say so were measured before
 a later change of their unit. The layout slice was synthesized twice, once
 before the tracker, data unit and issue handshake changes and once on the
 integrated tree (92 minutes for `make synth SYNTH_TOP=layout` beside the
-other runs). Neither the full-size synthesis nor the one at CrwCfgSmall had
-finished. The protocol and pipeline model figures are from the models' last
+other runs). The full-size synthesis had not finished, and the one at
+CrwCfgSmall took 2 h 26 min. The protocol and pipeline model figures are from the models' last
 runs, which were not repeated.
 
 ## Known issues
@@ -152,7 +152,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
 - `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
-- The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) did not finish: after 2 hours beside the other runs of the machine it was still in ABC at the crossbar's output stages, with the area script of abc. `make gate-test` and `make gate-x GATE_TOP=hn` have therefore never run on a netlist, only against a stand-in module with the netlist's ports, so no top-level test has been run on a netlist and the release rule on the synthesized netlist is not met. No deliberate test bug has been run on a netlist copy, and the speed script of abc has not been compared at this size.
+- The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) takes 2 h 26 min beside the other runs of the machine and gives 3,399,282 cells, a netlist too large for either simulator here: Icarus (`make gate-x GATE_TOP=hn`) passed 6.7 GB while compiling it and Verilator (`make gate-test`) 13.6 GB while verilating it, and both were stopped when the machine ran out of memory. No top-level test has therefore been run on a netlist and no whole-block netlist has been started from X, so the release rule on the synthesized netlist is not met. Both testbenches have run only against a stand-in module with the netlist's ports, no deliberate test bug has been run on a netlist copy, the small netlist has not been timed, the speed script of abc has not been compared at this size, and a smaller configuration with every unit has not been synthesized.
 - Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
 - The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
 - Two unit tests fail as listed in their units' lists: basic_mix (dv/unit/trk), whose profile sees about 10 speculative passes where it needs 50, because its atomics and WriteUniques keep a stored entry ready in nearly every issue cycle, and hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
