@@ -1176,8 +1176,8 @@ section 5.1.
 The synthesis finished in 2 h 26 min with ``NUM_CORES=2`` beside the other
 runs of the machine (load average 17 to 33 on eight cores). Canonicalization
 took 4 minutes and ABC 4,129 s of the 8,539 s of the synthesis step, with the
-crossbar's output stages the slowest modules and its eight retry managers
-about 4 minutes together. The netlist holds 3,399,282 cells and 1,360 macros
+crossbar's output stages the slowest modules, and the eight retry managers and
+snoop inputs about 5 minutes together. The netlist holds 3,399,282 cells and 1,360 macros
 (752 fakeram7_64x28, 600 fakeregfile_32x46 and 8 fakeregfile_64x64) in a
 221 MB file. The flow's next step, which loads the netlist into OpenROAD for
 timing, was stopped at 6.8 GB to free memory, so the netlist has not been
@@ -1189,8 +1189,9 @@ chosen with ``ABC_AREA=0``.
 Neither gate-level run has been completed on this netlist, because both
 simulators ran out of the machine's memory while reading it. Icarus was
 stopped in compilation at 6.7 GB, and Verilator in verilation at 13.6 GB, each
-when the machine had no memory left beside the other runs. Verilator had
-reported warnings only (ignored specify blocks).
+when the machine had no memory left beside the other runs. Up to then
+Verilator had reported warnings only, for the ignored specify blocks and for
+the macro models, which its file list named twice (fixed since).
 
 What was run is given in the following table.
 
