@@ -619,9 +619,16 @@ four records, which sends one event per cycle, lowest way first and, within a
 way, the tag word ahead of the replacement and shadow bits. The record holds
 the corrected tag of every way, so the event of a single-bit tag error carries
 the line address. A double-bit error and a replacement or shadow error log
-their set and way only. The filter uses the same queue (``crw_err_queue``)
-with its own record. In both, a push that meets a full queue fails an
-assertion.
+their set and way only. The filter uses the same record and queue
+(``crw_err_queue``), with every double-bit error uncontained and the address
+logged for a presence or owner error too. In both, a push that meets a full
+queue fails an assertion.
+
+The tag unit and the filter share their row pipeline (``crw_set_pipe``). It
+holds the array and its port, the stage valids, the lookup fields from P1 to
+P3, the hit compare, the P3 and P4 row registers, the P5 write-back and the
+error records. Each unit adds its entry decoder and encoder, its lookup fields
+(a type parameter), its victim choice and its update of the row.
 
 The queue holds its head record in a register and the records behind it in a
 ring of eight rows in ``crw_ram_1r1w``. A record goes straight to the head

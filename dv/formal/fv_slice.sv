@@ -863,7 +863,7 @@ module fv_slice
   crw_sf_entry_dec #(
       .TagWidth(SfTagWidth)
   ) u_sf_dec (
-      .entry_i   (u_slice.u_sf.u_ram.gen_flops.mem[0]),
+      .entry_i   (u_slice.u_sf.u_set.u_ram.gen_flops.mem[0]),
       .tag_o     (sf_tag),
       .valid_o   (sf_valid),
       .state_o   (sf_state),

@@ -129,10 +129,10 @@ module crw_slice_props
   logic                          sf_ue_found;
   sf_set_t                       sf_ue_set;
 
-  assign sf_write     = u_sf.ram_req && u_sf.ram_we && !u_sf.init_valid_i;
-  assign sf_write_set = sf_set_t'(u_sf.ram_addr);
-  assign sf_write_row = u_sf.ram_wdata;
-  assign sf_ue_found  = u_sf.p3_valid_q && (u_sf.p3_ue_q != '0);
+  assign sf_write     = u_sf.u_set.ram_req && u_sf.u_set.ram_we && !u_sf.init_valid_i;
+  assign sf_write_set = sf_set_t'(u_sf.u_set.ram_addr);
+  assign sf_write_row = u_sf.u_set.ram_wdata;
+  assign sf_ue_found  = u_sf.p3_valid_q && (u_sf.u_set.p3_ue_q != '0);
   assign sf_ue_set    = sf_set_t'(u_sf.p3_set_q);
 
   // ===========================================================================

@@ -61,9 +61,7 @@ module crw_sf
   localparam int unsigned CodeWidth = TagWidth + CheckWidth;
   localparam int unsigned StateWidth = $bits(sf_state_t);
   localparam int unsigned EntryWidth = CodeWidth + StateWidth + 1;
-  localparam int unsigned RowWidth = EntryWidth * Ways;
   localparam int unsigned CountWidth = $clog2(MaxCores + 1);
-  localparam int unsigned ErrDepth = 4;
   localparam int unsigned ErrKinds = 2;
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -83,81 +81,14 @@ module crw_sf
   localparam logic [EntryWidth-1:0] InitEntry = '0;
 
   // ===========================================================================
-  // P0 lookup and array port
+  // P0 lookup to P2 check
   // ===========================================================================
 
-  logic                                ram_req;
-  logic                                ram_we;
-  set_t                                ram_addr;
-  logic [RowWidth-1:0]                 ram_wdata;
-  logic [RowWidth-1:0]                 ram_rdata;
-  logic [RowWidth-1:0]                 wr_row;
-
-  logic                                p1_valid_q;
+  logic     [Ways-1:0][EntryWidth-1:0] rd_entry;
+  logic     [Ways-1:0][EntryWidth-1:0] wr_row;
   logic                                p2_valid_q;
   logic                                p3_valid_q;
   logic                                p4_valid_q;
-  logic                                p5_valid_q;
-  tag_t                                p1_tag_q;
-  set_t                                p1_set_q;
-  logic                                p1_walk_q;
-
-  row_t                                p4_row_q;
-  tag_t                                p4_tag_q;
-  set_t                                p4_set_q;
-  way_t                                p4_hit_way_q;
-  way_t                                p4_free_way_q;
-  logic                                p4_full_q;
-  way_t                                p4_par_way_q;
-  logic [    Ways-1:0][CountWidth-1:0] p4_count_q;
-
-  assign ram_req = lkp_valid_i || p5_valid_q || init_valid_i;
-  assign ram_we = p5_valid_q || init_valid_i;
-  assign ram_addr  = init_valid_i ? set_t'(init_set_i) :
-                     p5_valid_q   ? p4_set_q :
-                                    lkp_addr_i[LineOffWidth+:SetWidth];
-  assign ram_wdata = init_valid_i ? {Ways{InitEntry}} : wr_row;
-
-  crw_ram_sp #(
-      .Depth(Sets),
-      .Width(RowWidth)
-  ) u_ram (
-      .clk    (clk),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p4_valid_q <= 1'b0;
-      p5_valid_q <= 1'b0;
-    end else begin
-      p1_valid_q <= lkp_valid_i;
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
-      p4_valid_q <= p3_valid_q;
-      p5_valid_q <= p4_valid_q;
-    end
-  end
-
-  // Passes issue at most every other cycle, so each register holds its pass for two cycles
-  always_ff @(posedge clk) begin
-    if (lkp_valid_i) begin
-      p1_tag_q  <= lkp_addr_i[AddrWidth-1-:TagWidth];
-      p1_set_q  <= lkp_addr_i[LineOffWidth+:SetWidth];
-      p1_walk_q <= lkp_walk_i;
-    end
-  end
-
-  // ===========================================================================
-  // P2 check, repair and compare
-  // ===========================================================================
 
   row_t                                rd_row;
   way_vec_t                            rd_ce;
@@ -168,11 +99,64 @@ module crw_sf
   way_vec_t                            rd_valid;
   way_vec_t                            rd_unknown;
 
+  row_t                                p3_row_q;
+  set_t                                p3_set_q;
+  logic                                p3_walk_q;
+  way_vec_t                            p3_hit_vec_q;
+
+  row_t                                p4_row_q;
+  tag_t                                p4_tag_q;
+  set_t                                p4_set_q;
+
+  // Every uncorrectable filter way is uncontained, and a presence or owner
+  // error is logged with its address.
+  crw_set_pipe #(
+      .entry_t     (entry_t),
+      .ctx_t       (logic),
+      .Sets        (Sets),
+      .Ways        (Ways),
+      .EntryWidth  (EntryWidth),
+      .CheckWidth  (CheckWidth),
+      .MetaKinds   (ErrKinds - 1),
+      .InitEntry   (InitEntry),
+      .Source      (ErrSrcSf),
+      .AddrAllKinds(1'b1)
+  ) u_set (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_valid_i (init_valid_i),
+      .init_set_i   (set_t'(init_set_i)),
+      .lkp_valid_i  (lkp_valid_i),
+      .lkp_addr_i   (lkp_addr_i),
+      .lkp_ctx_i    (lkp_walk_i),
+      .p2_valid_o   (p2_valid_q),
+      .p3_valid_o   (p3_valid_q),
+      .p4_valid_o   (p4_valid_q),
+      .rd_entry_o   (rd_entry),
+      .rd_row_i     (rd_row),
+      .rd_ce_i      (rd_ce),
+      .rd_ue_i      (rd_ue),
+      .rd_unc_i     (rd_ue),
+      .rd_meta_err_i(rd_par),
+      .rd_syndrome_i(rd_syndrome),
+      .rd_hit_o     (rd_hit),
+      .p3_row_o     (p3_row_q),
+      .p3_set_o     (p3_set_q),
+      .p3_ctx_o     (p3_walk_q),
+      .p3_hit_vec_o (p3_hit_vec_q),
+      .p4_row_o     (p4_row_q),
+      .p4_tag_o     (p4_tag_q),
+      .p4_set_o     (p4_set_q),
+      .wr_row_i     (wr_row),
+      .err_valid_o  (err_valid_o),
+      .err_o        (err_o)
+  );
+
   for (genvar w = 0; w < Ways; w++) begin : gen_way_dec
     crw_sf_entry_dec #(
         .TagWidth(TagWidth)
     ) u_entry_dec (
-        .entry_i   (ram_rdata[w*EntryWidth+:EntryWidth]),
+        .entry_i   (rd_entry[w]),
         .tag_o     (rd_row[w].tag),
         .valid_o   (rd_row[w].valid),
         .state_o   (rd_row[w].state),
@@ -182,7 +166,6 @@ module crw_sf
         .syndrome_o(rd_syndrome[w])
     );
 
-    assign rd_hit[w]     = rd_row[w].valid && (rd_row[w].tag == p1_tag_q);
     assign rd_valid[w]   = rd_row[w].valid;
     assign rd_unknown[w] = rd_row[w].valid && (rd_row[w].state.own == SfOwnUnknown);
   end
@@ -191,21 +174,12 @@ module crw_sf
   // P3 register, sharer counts and free way
   // ===========================================================================
 
-  row_t                                 p3_row_q;
-  tag_t                                 p3_tag_q;
-  set_t                                 p3_set_q;
-  logic                                 p3_walk_q;
-  way_vec_t                             p3_valid_vec_q;
-  way_vec_t                             p3_ce_q;
-  way_vec_t                             p3_ue_q;
-  way_vec_t                             p3_par_q;
-  way_vec_t                             p3_unknown_q;
-  logic      [Ways-1:0][CheckWidth-1:0] p3_syndrome_q;
-  way_t                                 p3_hit_way_q;
-  way_vec_t                             p3_hit_vec_q;
-  way_t                                 hit_way;
-  sf_state_t                            hit_state;
-  logic                                 hit_par;
+  way_vec_t  p3_valid_vec_q;
+  way_vec_t  p3_unknown_q;
+  way_t      p3_hit_way_q;
+  way_t      hit_way;
+  sf_state_t hit_state;
+  logic      hit_par;
 
   // One-hot AND-OR select of the hit entry
   always_comb begin
@@ -221,18 +195,9 @@ module crw_sf
 
   always_ff @(posedge clk) begin
     if (p2_valid_q) begin
-      p3_row_q       <= rd_row;
-      p3_tag_q       <= p1_tag_q;
-      p3_set_q       <= p1_set_q;
-      p3_walk_q      <= p1_walk_q;
       p3_valid_vec_q <= rd_valid;
-      p3_ce_q        <= rd_ce;
-      p3_ue_q        <= rd_ue;
-      p3_par_q       <= rd_par;
       p3_unknown_q   <= rd_unknown;
-      p3_syndrome_q  <= rd_syndrome;
       p3_hit_way_q   <= hit_way;
-      p3_hit_vec_q   <= rd_hit;
     end
   end
 
@@ -288,13 +253,15 @@ module crw_sf
   // P4 register and victim choice
   // ===========================================================================
 
-  way_t vic_way;
+  way_t                            p4_hit_way_q;
+  way_t                            p4_free_way_q;
+  logic                            p4_full_q;
+  way_t                            p4_par_way_q;
+  logic [Ways-1:0][CountWidth-1:0] p4_count_q;
+  way_t                            vic_way;
 
   always_ff @(posedge clk) begin
     if (p3_valid_q) begin
-      p4_row_q      <= p3_row_q;
-      p4_tag_q      <= p3_tag_q;
-      p4_set_q      <= p3_set_q;
       p4_hit_way_q  <= p3_hit_way_q;
       p4_free_way_q <= free_way;
       p4_full_q     <= &p3_valid_vec_q;
@@ -400,7 +367,7 @@ module crw_sf
         .code_o(code)
     );
 
-    assign wr_row[w*EntryWidth+:EntryWidth] = {state, ^state, code};
+    assign wr_row[w] = {state, ^state, code};
   end
 
   // Entry evicted by a new entry in a full set, or a safe-form entry handed over
@@ -417,61 +384,14 @@ module crw_sf
   assign p5_vic_owner_o = p4_row_q[p5_vic_way].state.owner;
 
   // ===========================================================================
-  // Error events
-  // ===========================================================================
-
-  logic [Ways-1:0][ErrKinds-1:0] err_kind;
-  logic [Ways-1:0][TagWidth-1:0] err_tag;
-  logic                          err_push;
-
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      err_kind[w] = {p3_par_q[w], p3_ce_q[w] || p3_ue_q[w]};
-      err_tag[w]  = p3_row_q[w].tag;
-    end
-  end
-
-  assign err_push = p3_valid_q && (err_kind != '0);
-
-  crw_sf_err #(
-      .Ways      (Ways),
-      .SetWidth  (SetWidth),
-      .TagWidth  (TagWidth),
-      .CheckWidth(CheckWidth),
-      .Depth     (ErrDepth)
-  ) u_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (err_push),
-      .set_i      (p3_set_q),
-      .tag_i      (err_tag),
-      .kind_i     (err_kind),
-      .ue_i       (p3_ue_q),
-      .syndrome_i (p3_syndrome_q),
-      .err_valid_o(err_valid_o),
-      .err_o      (err_o)
-  );
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
   /* verilator lint_off SYNCASYNCNET */
-  a_one_op :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lkp_valid_i, p5_valid_q, init_valid_i}
-  ));
-  a_pass_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) lkp_valid_i |=> !lkp_valid_i);
-  a_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) p2_valid_q |-> $onehot0(rd_hit));
   a_upd_in_p4 :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid_i |-> p4_valid_q);
   a_init_set :
   assert property (@(posedge clk) disable iff (!rst_n) init_valid_i |-> int'(init_set_i) < Sets);
-  a_init_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_valid_i |-> !(p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q));
   a_handoff_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(p5_evicts && p5_handoff_q));
   a_handoff_other :

@@ -62,8 +62,6 @@ module crw_tag
   localparam int unsigned CodeWidth = EccData + CheckWidth;
   localparam int unsigned MetaWidth = 6;
   localparam int unsigned EntryWidth = CodeWidth + MetaWidth;
-  localparam int unsigned RowWidth = EntryWidth * Ways;
-  localparam int unsigned ErrDepth = 4;
   localparam int unsigned ErrKinds = 3;
 
   localparam logic [1:0] RrpvHit = 2'd0;
@@ -88,95 +86,22 @@ module crw_tag
   // Invalid way, farthest re-reference, good codes and parity
   localparam logic [EntryWidth-1:0] InitEntry = {RrpvMax, 1'b0, 1'b0, 1'b0, 1'b0, CodeWidth'(0)};
 
-  // ===========================================================================
-  // P0 lookup and array port
-  // ===========================================================================
-
-  // Row held from P4 through the P5 write
-  row_t                    p4_row_q;
-  tag_t                    p4_tag_q;
-  set_t                    p4_set_q;
-  way_vec_t                p4_cand_q;
-  logic     [         1:0] p4_age_q;
-
-  logic                    ram_req;
-  logic                    ram_we;
-  set_t                    ram_addr;
-  logic     [RowWidth-1:0] ram_wdata;
-  logic     [RowWidth-1:0] ram_rdata;
-  logic                    wr_pass;
-  logic     [RowWidth-1:0] wr_row;
-
-  logic                    p1_valid_q;
-  logic                    p2_valid_q;
-  logic                    p3_valid_q;
-  logic                    p4_valid_q;
-  logic                    p5_valid_q;
-
-  // Lookup fields, held from P1 through P2
-  tag_t                    p1_tag_q;
-  set_t                    p1_set_q;
-  way_vec_t                p1_mask_q;
-  logic                    p1_flush_q;
-
-  assign ram_req = lkp_valid_i || wr_pass || init_valid_i;
-  assign ram_we = wr_pass || init_valid_i;
-  assign ram_addr  = init_valid_i ? set_t'(init_set_i) :
-                     wr_pass      ? p4_set_q :
-                                    lkp_addr_i[LineOffWidth+:SetWidth];
-  assign ram_wdata = init_valid_i ? {Ways{InitEntry}} : wr_row;
-
-  crw_ram_sp #(
-      .Depth(Sets),
-      .Width(RowWidth)
-  ) u_ram (
-      .clk    (clk),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
-  );
-
-  // Stage valids, one bit per cycle of a pass
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p4_valid_q <= 1'b0;
-      p5_valid_q <= 1'b0;
-    end else begin
-      p1_valid_q <= lkp_valid_i;
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
-      p4_valid_q <= p3_valid_q;
-      p5_valid_q <= p4_valid_q;
-    end
-  end
-
-  assign wr_pass = p5_valid_q;
-
-  // Passes issue at most every other cycle, so each stage register below
-  // holds its pass for two cycles.
-  always_ff @(posedge clk) begin
-    if (lkp_valid_i) begin
-      p1_tag_q  <= lkp_addr_i[AddrWidth-1-:TagWidth];
-      p1_set_q  <= lkp_addr_i[LineOffWidth+:SetWidth];
-      p1_flush_q <= lkp_flush_i;
-      if (lkp_way_valid_i) begin
-        p1_mask_q <= way_vec_t'(1) << lkp_way_i;
-      end else if (lkp_flush_i) begin
-        p1_mask_q <= '1;
-      end else begin
-        p1_mask_q <= way_vec_t'(part_cfg_i[lkp_part_i].way_mask);
-      end
-    end
-  end
+  // Lookup fields of a pass, held from P1 through P3
+  typedef struct packed {
+    way_vec_t mask;
+    logic     flush;
+  } ctx_t;
 
   // ===========================================================================
-  // P2 check, repair and compare
+  // P0 lookup to P2 check
   // ===========================================================================
+
+  ctx_t                                lkp_ctx;
+  logic     [Ways-1:0][EntryWidth-1:0] rd_entry;
+  logic     [Ways-1:0][EntryWidth-1:0] wr_row;
+  logic                                p2_valid_q;
+  logic                                p3_valid_q;
+  logic                                p4_valid_q;
 
   row_t                                rd_row;
   way_vec_t                            rd_ce;
@@ -184,14 +109,78 @@ module crw_tag
   way_vec_t                            rd_ue_dirty;
   way_vec_t                            rd_repl_err;
   way_vec_t                            rd_shadow_err;
+  logic     [Ways-1:0][  ErrKinds-2:0] rd_meta_err;
   logic     [Ways-1:0][CheckWidth-1:0] rd_syndrome;
   way_vec_t                            rd_hit;
+
+  row_t                                p3_row_q;
+  set_t                                p3_set_q;
+  ctx_t                                p3_ctx_q;
+  way_vec_t                            p3_hit_vec_q;
+
+  row_t                                p4_row_q;
+  tag_t                                p4_tag_q;
+
+  always_comb begin
+    lkp_ctx.flush = lkp_flush_i;
+    if (lkp_way_valid_i) begin
+      lkp_ctx.mask = way_vec_t'(1) << lkp_way_i;
+    end else if (lkp_flush_i) begin
+      lkp_ctx.mask = '1;
+    end else begin
+      lkp_ctx.mask = way_vec_t'(part_cfg_i[lkp_part_i].way_mask);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the victim address is formed in P3
+  crw_set_pipe #(
+      .entry_t    (entry_t),
+      .ctx_t      (ctx_t),
+      .Sets       (Sets),
+      .Ways       (Ways),
+      .EntryWidth (EntryWidth),
+      .CheckWidth (CheckWidth),
+      .MetaKinds  (ErrKinds - 1),
+      .InitEntry  (InitEntry),
+      .Source     (ErrSrcTag),
+      .ContainedUe(1'b1)
+  ) u_set (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_valid_i (init_valid_i),
+      .init_set_i   (set_t'(init_set_i)),
+      .lkp_valid_i  (lkp_valid_i),
+      .lkp_addr_i   (lkp_addr_i),
+      .lkp_ctx_i    (lkp_ctx),
+      .p2_valid_o   (p2_valid_q),
+      .p3_valid_o   (p3_valid_q),
+      .p4_valid_o   (p4_valid_q),
+      .rd_entry_o   (rd_entry),
+      .rd_row_i     (rd_row),
+      .rd_ce_i      (rd_ce),
+      .rd_ue_i      (rd_ue),
+      .rd_unc_i     (rd_ue_dirty),
+      .rd_meta_err_i(rd_meta_err),
+      .rd_syndrome_i(rd_syndrome),
+      .rd_hit_o     (rd_hit),
+      .p3_row_o     (p3_row_q),
+      .p3_set_o     (p3_set_q),
+      .p3_ctx_o     (p3_ctx_q),
+      .p3_hit_vec_o (p3_hit_vec_q),
+      .p4_row_o     (p4_row_q),
+      .p4_tag_o     (p4_tag_q),
+      .p4_set_o     (),
+      .wr_row_i     (wr_row),
+      .err_valid_o  (err_valid_o),
+      .err_o        (err_o)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way_dec
     crw_tag_entry_dec #(
         .TagWidth(TagWidth)
     ) u_entry_dec (
-        .entry_i     (ram_rdata[w*EntryWidth+:EntryWidth]),
+        .entry_i     (rd_entry[w]),
         .tag_o       (rd_row[w].tag),
         .valid_o     (rd_row[w].valid),
         .dirty_o     (rd_row[w].dirty),
@@ -205,48 +194,19 @@ module crw_tag
         .syndrome_o  (rd_syndrome[w])
     );
 
-    assign rd_hit[w] = rd_row[w].valid && (rd_row[w].tag == p1_tag_q);
+    assign rd_meta_err[w] = {rd_shadow_err[w], rd_repl_err[w]};
   end
 
   // ===========================================================================
   // P3 register and victim choice
   // ===========================================================================
 
-  row_t                                p3_row_q;
-  tag_t                                p3_tag_q;
-  set_t                                p3_set_q;
-  way_vec_t                            p3_mask_q;
-  logic                                p3_flush_q;
-  way_vec_t                            p3_hit_vec_q;
-  way_vec_t                            p3_ce_q;
-  way_vec_t                            p3_ue_q;
-  way_vec_t                            p3_ue_dirty_q;
-  way_vec_t                            p3_repl_err_q;
-  way_vec_t                            p3_shadow_err_q;
-  logic     [Ways-1:0][CheckWidth-1:0] p3_syndrome_q;
-  llc_way_t                            hit_way;
+  llc_way_t hit_way;
 
   always_comb begin
     hit_way = '0;
     for (int w = 0; w < Ways; w++) begin
       if (rd_hit[w]) hit_way = llc_way_t'(w);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p2_valid_q) begin
-      p3_row_q        <= rd_row;
-      p3_tag_q        <= p1_tag_q;
-      p3_set_q        <= p1_set_q;
-      p3_mask_q       <= p1_mask_q;
-      p3_flush_q      <= p1_flush_q;
-      p3_hit_vec_q    <= rd_hit;
-      p3_ce_q         <= rd_ce;
-      p3_ue_q         <= rd_ue;
-      p3_ue_dirty_q   <= rd_ue_dirty;
-      p3_repl_err_q   <= rd_repl_err;
-      p3_shadow_err_q <= rd_shadow_err;
-      p3_syndrome_q   <= rd_syndrome;
     end
   end
 
@@ -290,11 +250,11 @@ module crw_tag
   // The flush walk takes one unlocked dirty way per pass and invalidates the
   // unlocked clean ways with it. Locked lines and further dirty ways need
   // another pass of the set.
-  assign cand = p3_mask_q & ~way_vec_t'(lk_mask_i) &
-                (p3_flush_q ? (p3_valid_vec & p3_dirty_vec) : '1);
+  assign cand = p3_ctx_q.mask & ~way_vec_t'(lk_mask_i) &
+                (p3_ctx_q.flush ? (p3_valid_vec & p3_dirty_vec) : '1);
   assign flush_clean = p3_valid_vec & ~p3_dirty_vec & ~way_vec_t'(lk_mask_i);
-  assign flush_more = p3_flush_q && (((cand & (cand - way_vec_t'(1))) != '0) ||
-                                     ((p3_valid_vec & way_vec_t'(lk_mask_i)) != '0));
+  assign flush_more = p3_ctx_q.flush && (((cand & (cand - way_vec_t'(1))) != '0) ||
+                                         ((p3_valid_vec & way_vec_t'(lk_mask_i)) != '0));
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
@@ -322,16 +282,15 @@ module crw_tag
   // P4 register
   // ===========================================================================
 
-  logic     p4_flush_q;
-  way_vec_t p4_clean_q;
+  logic           p4_flush_q;
+  way_vec_t       p4_clean_q;
+  way_vec_t       p4_cand_q;
+  logic     [1:0] p4_age_q;
 
   always_ff @(posedge clk) begin
     if (p3_valid_q) begin
-      p4_flush_q    <= p3_flush_q;
+      p4_flush_q    <= p3_ctx_q.flush;
       p4_clean_q    <= flush_clean;
-      p4_row_q      <= p3_row_q;
-      p4_tag_q      <= p3_tag_q;
-      p4_set_q      <= p3_set_q;
       p4_cand_q     <= cand;
       p4_age_q      <= vic_age;
       p4_vic_addr_o <= {p3_row_q[vic_way].tag, p3_set_q, LineOffWidth'(0)};
@@ -439,7 +398,7 @@ module crw_tag
         .code_o(code)
     );
 
-    assign wr_row[w*EntryWidth+:EntryWidth] = {
+    assign wr_row[w] = {
       wr_fields[w].rrpv,
       wr_fields[w].hint,
       ^{wr_fields[w].rrpv, wr_fields[w].hint},
@@ -450,59 +409,9 @@ module crw_tag
   end
 
   // ===========================================================================
-  // Error events
-  // ===========================================================================
-
-  logic [Ways-1:0][ErrKinds-1:0] err_kind;
-  logic [Ways-1:0][TagWidth-1:0] err_tag;
-  logic                          err_push;
-
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      err_kind[w] = {p3_shadow_err_q[w], p3_repl_err_q[w], p3_ce_q[w] || p3_ue_q[w]};
-      err_tag[w]  = p3_row_q[w].tag;
-    end
-  end
-
-  assign err_push = p3_valid_q && (err_kind != '0);
-
-  crw_tag_err #(
-      .Ways      (Ways),
-      .TagWidth  (TagWidth),
-      .CheckWidth(CheckWidth),
-      .Depth     (ErrDepth)
-  ) u_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (err_push),
-      .set_i      (llc_set_t'(p3_set_q)),
-      .tag_i      (err_tag),
-      .kind_i     (err_kind),
-      .ue_i       (p3_ue_q),
-      .ue_dirty_i (p3_ue_dirty_q),
-      .syndrome_i (p3_syndrome_q),
-      .err_valid_o(err_valid_o),
-      .err_o      (err_o)
-  );
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  a_one_op :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {lkp_valid_i, wr_pass, init_valid_i}
-  ));
-  a_pass_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) lkp_valid_i |=> !lkp_valid_i);
-  a_write_in_p5 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ram_req && ram_we && !init_valid_i |-> p5_valid_q && ram_addr == p4_set_q);
-  a_init_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_valid_i |-> !(p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q));
-  a_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) p2_valid_q |-> $onehot0(rd_hit));
   a_upd_in_p4 :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid_i |-> p4_valid_q);
   a_upd_way :

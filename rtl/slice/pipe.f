@@ -1,6 +1,5 @@
 rtl/slice/crw_sf_entry_dec.sv
 rtl/slice/crw_sf_victim.sv
-rtl/slice/crw_sf_err.sv
 rtl/slice/crw_sf.sv
 rtl/slice/crw_snp_prot.sv
 rtl/slice/crw_snp.sv

@@ -441,7 +441,7 @@ module tb_tag_bench
       end
     end
     foreach (added[i]) begin
-      u_tag.u_ram.gen_model.u_model.flip_bit(set, way * EntryWidth + added[i]);
+      u_tag.u_set.u_ram.gen_model.u_model.flip_bit(set, way * EntryWidth + added[i]);
       flips_made++;
     end
   endtask
@@ -824,12 +824,12 @@ module tb_tag_bench
         "%s: %0d passes, %0d hits (%0d locked), %0d installs (%0d aged), %0d without candidate",
         name_o, issued, hits, locked_hits, installs, aged, no_cand);
     $display("%s: %0d events, %0d ue passes (%0d possibly dirty), %0d bit flips", name_o,
-             events_seen, ue_seen, ue_dirty_seen, u_tag.u_ram.gen_model.u_model.flip_count);
-    if (flips_made != u_tag.u_ram.gen_model.u_model.flip_count)
+             events_seen, ue_seen, ue_dirty_seen, u_tag.u_set.u_ram.gen_model.u_model.flip_count);
+    if (flips_made != u_tag.u_set.u_ram.gen_model.u_model.flip_count)
       fail($sformatf(
            "%0d flips made, RAM model counted %0d",
            flips_made,
-           u_tag.u_ram.gen_model.u_model.flip_count
+           u_tag.u_set.u_ram.gen_model.u_model.flip_count
            ));
     if (flip_pct_i > 0 && (events_seen == 0 || ue_seen == 0 || ue_dirty_seen == 0))
       fail("injection run without corrected or uncorrectable events");
