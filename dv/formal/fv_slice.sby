@@ -30,14 +30,14 @@ bound_tight: depth 40
 abc bmc3
 
 [script]
-ci: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
-safety: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
-reach_fill: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=1 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
-reach_retry: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=2 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
-reach_fwd: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=3 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
-reach_backinv: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=4 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
-bound: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Prompt=1 -G ReqCores=1 -G ReqLines=1 -G Bound=13 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
-bound_tight: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Prompt=1 -G ReqCores=1 -G ReqLines=1 -G Bound=12 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+ci: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+safety: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+reach_fill: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=1 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+reach_retry: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=2 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+reach_fwd: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=3 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+reach_backinv: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Reach=4 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+bound: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Prompt=1 -G ReqCores=1 -G ReqLines=1 -G Bound=13 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
+bound_tight: read_slang --ignore-assertions -DSYNTHESIS --blackboxed-module fv_check --blackboxed-module fv_assume --blackboxed-module fv_cover -G Prompt=1 -G ReqCores=1 -G ReqLines=1 -G Bound=12 -f rtl/crw_hn.f fv_slice.sv fv_check_stub.sv fv_assume_stub.sv fv_cover_stub.sv fv_fakeregfile.sv fv_fakeregfile_32x46.sv fv_fakeregfile_64x64.sv --top fv_slice
 read_verilog -formal -overwrite fv_check.v fv_assume.v fv_cover.v
 hierarchy -top fv_slice
 prep -top fv_slice
@@ -58,6 +58,7 @@ fv_assume.v
 fv_assume_stub.sv
 fv_cover.v
 fv_cover_stub.sv
+fv_fakeregfile.sv
 fv_fakeregfile_32x46.sv
 fv_fakeregfile_64x64.sv
 rtl ../../rtl
