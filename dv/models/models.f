@@ -1,3 +1,2 @@
 dv/models/crw_ram_fault_pkg.sv
-dv/models/crw_ram_sp_model.sv
 dv/models/crw_ram_1r1w_model.sv

@@ -234,18 +234,21 @@ module crw_ram_sp #(
   // Simulation model
   // ===========================================================================
 
-  // Fixed scope name, so that testbenches reach the injector
+  // Fixed scope name, so that testbenches reach the injector. The model is
+  // the two-port one, used one port at a time.
   if (1) begin : gen_model
-    crw_ram_sp_model #(
+    crw_ram_1r1w_model #(
         .Depth(Depth),
         .Width(Width)
     ) u_model (
-        .clk    (clk),
-        .ce_i   (req_i),
-        .we_i   (we_i),
-        .addr_i (addr_i),
-        .wdata_i(wdata_i),
-        .rdata_o(array_rdata)
+        .clk      (clk),
+        .rd_en_i  (req_i && !we_i),
+        .rd_addr_i(addr_i),
+        .rd_data_o(array_rdata),
+        .wr_en_i  (req_i && we_i),
+        .wr_addr_i(addr_i),
+        .wr_data_i(wdata_i),
+        .wr_mask_i('1)
     );
   end
 
