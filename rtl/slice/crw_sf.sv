@@ -195,10 +195,14 @@ module crw_sf
 
   always_ff @(posedge clk) begin
     if (p2_valid_q) begin
-      p3_valid_vec_q <= rd_valid;
-      p3_unknown_q   <= rd_unknown;
-      p3_hit_way_q   <= hit_way;
+      p3_unknown_q <= rd_unknown;
+      p3_hit_way_q <= hit_way;
     end
+  end
+
+  // Valid bits of the P3 row register
+  always_comb begin
+    for (int w = 0; w < Ways; w++) p3_valid_vec_q[w] = p3_row_q[w].valid;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
