@@ -35,7 +35,8 @@ UNITS = [
     (r"rtl/slice/crw_pipe", "pipe", "pipe"), (r"rtl/slice/crw_sf", "sf", "top"),
     (r"rtl/slice/crw_slice", "slice", "top"),
     (r"rtl/slice/crw_snp_prot\.sv", "snp_prot", "snp"), (r"rtl/slice/crw_snp", "snp", "snp"),
-    (r"rtl/slice/crw_err_queue\.sv", "err_queue", "tag"), (r"rtl/slice/crw_tag", "tag", "tag"),
+    (r"rtl/slice/crw_err_queue\.sv", "err_queue", "tag"),
+    (r"rtl/slice/crw_set_pipe\.sv", "set_pipe", "tag"), (r"rtl/slice/crw_tag", "tag", "tag"),
     (r"rtl/slice/crw_trk", "trk", "trk"), (r"rtl/top/crw_hn\.sv", "hn", "top"),
 ]
 
