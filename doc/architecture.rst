@@ -1617,10 +1617,12 @@ at the port, R register and fill arbiter). Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
 total footprint, counted with a 2 um placement halo, and pads the width to
 whole macros. The macro choice is made in the synthesis build only (the
-``SYNTHESIS`` define). Simulation uses a RAM model from ``dv/models`` with
-the same two-cycle read, into which the testbenches inject bit flips.
+``SYNTHESIS`` define). Simulation uses the RAM model of ``dv/models`` with
+the same two-cycle read, into which the testbenches inject bit flips. The
+one-port wrapper drives its read and write ports from the one port, so a
+write cycle returns random bits as a cycle without a read does.
 
-Both models take their faults through one package (``crw_ram_fault_pkg``).
+The model takes its faults through one package (``crw_ram_fault_pkg``).
 Every model registers its instance path, array kind, slice, depth and width
 at time zero. Random single-bit flips are made in the row being read, at the
 rate that the plusargs give for the array kind. A test posts directed flips,
@@ -2054,6 +2056,13 @@ fakeregfile_32x46. The unit meets 2,500 ps at WC before placement with
 921.8 ps to spare, on a path inside the error queue from its read pipeline to
 its row count.
 
+After the tag unit and the filter took their row pipeline from
+``crw_set_pipe``, ``make synth PNR_UNIT=tag`` gives 28,065 cells, 8,457 of
+them in the row pipeline's own logic, 9,807 in crw_tag and 7,878 in the error
+queue, with the same macros. The unit meets 2,500 ps at WC before placement
+with 978.5 ps to spare, on a path from ``lk_mask_i`` through the victim
+choice to ``p4_vic_dirty_o``.
+
 8.7 Data unit synthesis
 -----------------------
 
@@ -2113,6 +2122,16 @@ takes 32,882 cells, 24,389 of them in crw_sf itself and 7,465 in the error
 queue, with 4 fakeram7_256x256 and 16 fakeregfile_32x46. It meets 2,500 ps at
 WC with 941.8 ps to spare, on a path inside the error queue from its read
 pipeline to its row count.
+
+After the filter and the tag unit took their row pipeline from
+``crw_set_pipe``, the filter unit takes 33,305 cells, 10,149 of them in the
+row pipeline's own logic, 14,401 in crw_sf and 6,998 in the error queue, with
+the same macros and the same 4,930 flops. The cell count is 423 above the
+run before, while the area fell from 17,065 to 17,000 square microns. The
+error queue, whose source did not change, took 6,736 cells before and between
+6,998 and 7,359 in three runs on trees that differed only in crw_sf, so a
+difference of this size is within the spread of the mapping. It meets
+2,500 ps at WC with 1,012.8 ps to spare, on a path inside the error queue.
 
 ==============
 9 I/O bridges

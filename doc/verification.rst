@@ -890,27 +890,28 @@ every unit still holds at least the rows due to it.
 Unit        Candidate lines  Share  Rows due  First draw  Rows added
 ==========  ===============  =====  ========  ==========  ==========
 atom        70               1      1         4           0
-common      102              1      1         4           0
+common      92               1      1         4           0
 dat_corr    22               0      1         0           1
 dat_egr     52               0      1         0           1
 dat_mbuf    129              1      1         0           1
-datmem      380              4      4         9           0
+datmem      383              4      4         9           0
 err_queue   55               1      1         0           1
 hn          16               0      1         0           1
-io          310              3      3         4           0
+io          334              3      3         4           0
 mnt         85               1      1         0           1
 mnt_dec     45               0      1         0           1
-pipe        352              3      3         5           0
+pipe        335              3      3         5           0
 ras         240              2      2         1           2
 retry       83               1      1         0           1
-sf          113              1      1         0           1
+set_pipe    39               0      1         0           1
+sf          76               1      1         0           1
 slice       58               1      1         0           1
 snp         96               1      1         0           1
 snp_prot    9                0      1         0           1
-tag         127              1      1         1           1
-trk         522              5      5         1           4
+tag         83               1      1         1           1
+trk         550              5      5         1           4
 xbar        339              3      3         1           3
-Total       3,205            30     35        30          22
+Total       3,191            30     36        30          23
 ==========  ===============  =====  ========  ==========  ==========
 
 Every RTL file of the block now belongs to a unit whose testbench builds it.
@@ -948,9 +949,34 @@ rows were run on that tree with
 ``python3 dv/mutants/run_mutants.py --only 3 9 16 21 46 47 48`` on two jobs,
 and all seven were killed by the tests named in the table, row 9 by the
 assertion ``a_push_one_wait`` and rows 21 and 46 by the bridge testbench's
-stall watchdog, in 445 s of wall-clock time. The results are given in the
-following table, where the location is under ``rtl`` and gives the line of
-the tree of the last run of each row.
+stall watchdog, in 445 s of wall-clock time.
+
+The tag unit and the filter then took their row pipeline from
+``crw_set_pipe.sv``. Row 24 follows its line in ``crw_tag.sv``, and row 55
+follows the filter's P4 valid into ``crw_set_pipe.sv``, where the same fault
+now holds the tag unit's P4 valid low too. ``crw_set_pipe.sv`` is a unit of
+its own (set_pipe, built by the tag testbench) and is due one row. Row 68 is
+its draw by the rule of rows 49 to 57, the first control line of the
+following command, with its first operator replaced by the opposite one. Its
+test was found by a run over every test of the tag testbench in list order
+(test column ``tag/*``). The table now holds 58 rows, 31 of them control and
+27 data.
+
+.. code-block:: sh
+
+   python3 dv/mutants/candidates.py --units set_pipe | shuf --random-source=<(yes crewel)
+
+The rows on the files of that change and of the one-port RAM wrapper change
+(18, 20, 24, 36, 52 and 68) were run with
+``python3 dv/mutants/run_mutants.py --only 18 20 24 36 52 68`` on two jobs in
+423 s of wall-clock time, and each is killed by the test named. Row 55 was
+run with ``--only 55``, its top-level build under a ``--top-wrapper`` that
+waits for a build slot, in 4,580 s of wall-clock time, most of it spent
+waiting, and is killed by read_shared_miss_hit. That run was on the tree
+before the filter took its P3 valid bits from the row register.
+
+The results are given in the following table, where the location is under
+``rtl`` and gives the line of the tree of the last run of each row.
 
 ====  ==================================  ========  ============================  ========================
 ID    Location                            Kind      Test                          Result
@@ -978,7 +1004,7 @@ ID    Location                            Kind      Test                        
 21    io/crw_io.sv:344                    control   io_mixed                      killed
 22    slice/crw_atom.sv:189               data      atom_mixed                    killed
 23    slice/crw_mem_rd.sv:482             data      mem_basic                     killed
-24    slice/crw_tag.sv:335                data      small_clean                   killed
+24    slice/crw_tag.sv:294                data      small_clean                   killed
 25    slice/crw_trk_vic.sv:353            data      victim_fields                 killed
 26    slice/crw_pipe_coh.sv:58            data      coh_rows                      killed
 27    slice/crw_pipe_coh_io.sv:43         data      coh_rows                      killed
@@ -1009,9 +1035,10 @@ ID    Location                            Kind      Test                        
 52    slice/crw_err_queue.sv:152          data      tag/small_errors              killed
 53    top/crw_hn.sv:86                    control   top/snoop_read_shared_owner   killed
 54    slice/crw_mnt_dec.sv:109            data      top/mnt_range_traffic         killed
-55    slice/crw_sf.sv:144                 control   top/read_shared_miss_hit      killed
+55    slice/crw_set_pipe.sv:118           control   top/read_shared_miss_hit      killed
 56    slice/crw_slice_egress.sv:63        data      top/read_shared_miss_hit      killed
 57    slice/crw_snp_prot.sv:48            control   snp/prot_bursts               killed
+68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
 ====  ==================================  ========  ============================  ========================
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
