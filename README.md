@@ -87,7 +87,7 @@ below the table say which tree each was measured on.
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
 | 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.822 lines per cycle with 8-beat core DAT buffers, 3.732 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 lines per cycle, at least 1,500 lines in the 3,000-cycle window, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
-| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 307 tag, 192 data and 60 filter flips, 1.6609 against 1.6581 lines per cycle for the clean run (100.2%) | `make test` (error_injection_target, error_injection_clean) |
+| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 294 tag, 193 data and 50 filter flips, 1.6589 against 1.6581 lines per cycle for the clean run (100.0%), on a build without coverage after the tag and filter arrays moved into crw_set_pipe, whose instance path seeds their flips (307 tag, 192 data and 60 filter flips and 100.2% before) | `make test` (error_injection_target, error_injection_clean), run by `dv/run_tests.py --only` |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,913 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
