@@ -639,9 +639,16 @@ four records, which sends one event per cycle, lowest way first and, within a
 way, the tag word ahead of the replacement and shadow bits. The record holds
 the corrected tag of every way, so the event of a single-bit tag error carries
 the line address. A double-bit error and a replacement or shadow error log
-their set and way only. The filter uses the same queue (``crw_err_queue``)
-with its own record. In both, a push that meets a full queue fails an
-assertion.
+their set and way only. The filter uses the same record and queue
+(``crw_err_queue``), with every double-bit error uncontained and the address
+logged for a presence or owner error too. In both, a push that meets a full
+queue fails an assertion.
+
+The tag unit and the filter share their row pipeline (``crw_set_pipe``). It
+holds the array and its port, the stage valids, the lookup fields from P1 to
+P3, the hit compare, the P3 and P4 row registers, the P5 write-back and the
+error records. Each unit adds its entry decoder and encoder, its lookup fields
+(a type parameter), its victim choice and its update of the row.
 
 The queue holds its head record in a register and the records behind it in a
 ring of eight rows in ``crw_ram_1r1w``. A record goes straight to the head
@@ -1652,10 +1659,12 @@ at the port, R register and fill arbiter). Otherwise the
 wrapper tiles the array with the one macro of its kind that gives the smallest
 total footprint, counted with a 2 um placement halo, and pads the width to
 whole macros. The macro choice is made in the synthesis build only (the
-``SYNTHESIS`` define). Simulation uses a RAM model from ``dv/models`` with
-the same two-cycle read, into which the testbenches inject bit flips.
+``SYNTHESIS`` define). Simulation uses the RAM model of ``dv/models`` with
+the same two-cycle read, into which the testbenches inject bit flips. The
+one-port wrapper drives its read and write ports from the one port, so a
+write cycle returns random bits as a cycle without a read does.
 
-Both models take their faults through one package (``crw_ram_fault_pkg``).
+The model takes its faults through one package (``crw_ram_fault_pkg``).
 Every model registers its instance path, array kind, slice, depth and width
 at time zero. Random single-bit flips are made in the row being read, at the
 rate that the plusargs give for the array kind. A test posts directed flips,
@@ -2115,6 +2124,13 @@ fakeregfile_32x46. The unit meets 2,500 ps at WC before placement with
 921.8 ps to spare, on a path inside the error queue from its read pipeline to
 its row count.
 
+After the tag unit and the filter took their row pipeline from
+``crw_set_pipe``, ``make synth PNR_UNIT=tag`` gives 28,065 cells, 8,457 of
+them in the row pipeline's own logic, 9,807 in crw_tag and 7,878 in the error
+queue, with the same macros. The unit meets 2,500 ps at WC before placement
+with 978.5 ps to spare, on a path from ``lk_mask_i`` through the victim
+choice to ``p4_vic_dirty_o``.
+
 8.7 Data unit synthesis
 -----------------------
 
@@ -2174,6 +2190,16 @@ takes 32,882 cells, 24,389 of them in crw_sf itself and 7,465 in the error
 queue, with 4 fakeram7_256x256 and 16 fakeregfile_32x46. It meets 2,500 ps at
 WC with 941.8 ps to spare, on a path inside the error queue from its read
 pipeline to its row count.
+
+After the filter and the tag unit took their row pipeline from
+``crw_set_pipe``, the filter unit takes 33,305 cells, 10,149 of them in the
+row pipeline's own logic, 14,401 in crw_sf and 6,998 in the error queue, with
+the same macros and the same 4,930 flops. The cell count is 423 above the
+run before, while the area fell from 17,065 to 17,000 square microns. The
+error queue, whose source did not change, took 6,736 cells before and between
+6,998 and 7,359 in three runs on trees that differed only in crw_sf, so a
+difference of this size is within the spread of the mapping. It meets
+2,500 ps at WC with 1,012.8 ps to spare, on a path inside the error queue.
 
 ==============
 9 I/O bridges
