@@ -1244,11 +1244,9 @@ dat_buf    75      passed
 dat_mbuf   72      passed
 mem        77      passed
 trk_queue  83      passed
-trk_state  103     failed: ``wdata_ok_o`` of the 44 request entries unknown while
-                   they are free, in all 100 checked cycles, because the
-                   source-disabled term of an entry reads its unreset source
-                   field; the sequence's own checks passed (listed in the known
-                   issues)
+trk_state  103     passed, after a free entry's ``wdata_ok_o`` was qualified by
+                   its state (it had read the unreset source field of the entry
+                   and was unknown in all 100 checked cycles before)
 trk_vic    92      passed
 trk_issue  79      passed
 snp        4,630   passed

@@ -120,7 +120,7 @@ below the table say which tree each was measured on.
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +978.5 ps, 28,065 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path from `lk_mask_i` through the victim choice to `p4_vic_dirty_o` (29,913 cells and +921.8 ps, worst path inside the error queue, before its row pipeline was shared with the filter) | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
-| Synthesized layout units other than tag started from X in Icarus, one testbench each | every control output known after reset | not met: 11 of 12 passed (sf, dat_arr, dat_buf, dat_mbuf, mem, trk_queue, trk_vic, trk_issue, snp, mnt and pipe, 72 to 4,630 cycles), and trk_state failed with `wdata_ok_o` of its free request entries unknown | `make gate-x PNR_UNIT=<unit>` on the netlist of `make synth PNR_UNIT=<unit>` |
+| Synthesized layout units other than tag started from X in Icarus, one testbench each | every control output known after reset | met: 12 of 12 passed (sf, dat_arr, dat_buf, dat_mbuf, mem, trk_queue, trk_state, trk_vic, trk_issue, snp, mnt and pipe, 72 to 4,630 cycles); trk_state passed after a free entry's `wdata_ok_o` was qualified by its state, and dat_buf, dat_mbuf, trk_state and trk_issue were run again on netlists of the tree with the merge buffer's SECDED and the tracker's disable mark | `make gate-x PNR_UNIT=<unit>` on the netlist of `make synth PNR_UNIT=<unit>` |
 | crw_hn at CrwCfgSmall, synthesis with the area script of abc | a netlist for the gate-level runs | 3,399,282 cells and 1,360 macros (752 fakeram7_64x28, 600 fakeregfile_32x46, 8 fakeregfile_64x64) in 2 h 26 min with `NUM_CORES=2` at a load average of 17 to 33, ABC 4,129 s of it; not timed, the flow's OpenROAD step after synthesis was stopped at 6.8 GB to free memory | `make synth SYNTH_TOP=small` |
 | Synthesized crw_hn at CrwCfgSmall, one top-level test | passes | not run: Verilator was stopped in verilation at 13.6 GB when the machine ran out of memory; read_shared_miss_hit passes in the RTL at CrwCfgSmall in 321 cycles | `make gate-test` |
 | Synthesized crw_hn at CrwCfgSmall started from X in Icarus | every control output known after reset | not run: Icarus was stopped in compilation at 6.7 GB when the machine ran out of memory | `make gate-x GATE_TOP=hn` |
@@ -179,7 +179,6 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_one_victim_long and random_shared_one_victim_mem_latency fail at CrwCfgSmall (`make test-small`) at a_filter_superset like seed 437: seed 811 at cycle 15,881 (line 0x1bffd1b6 of slice 4, core 9) and seed 813, with memory read latencies of 20 to 400 cycles, at cycle 28,503 (line 0x3049c88d of slice 3, core 0). The reference model and scoreboard report no mismatch before it, and seed 812 ran its 100,000 cycles clean.
 - crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic.
-- `make gate-x PNR_UNIT=trk_state` fails: `wdata_ok_o` of each of the 44 request entries is unknown while the entry is free, because the entry's source-disabled term reads the source field of its request, which has no reset. The rest of the run passes its checks.
 - The reset-from-X testbenches run one short legal sequence each (72 to 4,630 cycles), so a flop left without reset is caught only where its unknown value reaches a control output in that window. An unreset active bit of an unused snoop tracker and the valid bit of one write-buffer CAM entry of the memory master each passed when tied off in a copy of the netlist, because each is read only with a reset bit of its entry.
 - The snoop engine alone is 39,962 cells (`make synth PNR_UNIT=snp`), 38 under the 40,000 of one layout run, so almost any growth of crw_snp puts it over.
 - The filter unit (`make synth PNR_UNIT=sf`) grew from 32,882 to 33,305 cells when its row pipeline moved into crw_set_pipe, with the same 4,930 flops, an area of 17,000 against 17,065 square microns and 71 ps more slack. Its function and flops did not change, and the error queue, whose source did not change either, mapped to between 6,736 and 7,359 cells across the runs. None of the three codings of the filter's P3 fields that were synthesized kept the cell count.
