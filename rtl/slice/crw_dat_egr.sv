@@ -204,8 +204,19 @@ module crw_dat_egr
   end
 
   assign valid_o       = send;
-  assign last_o        = send && beat_last;
-  assign last_trk_o    = beat_o.dbid;
+
+  // The last beat is reported to the tracker a cycle after it leaves. A line
+  // bypassed in its push cycle would otherwise carry the pipe's push through
+  // to the tracker's completion.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_o     <= 1'b0;
+      last_trk_o <= '0;
+    end else begin
+      last_o     <= send && beat_last;
+      last_trk_o <= beat_o.dbid;
+    end
+  end
 
   // ===========================================================================
   // Queue control

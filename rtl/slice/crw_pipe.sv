@@ -258,6 +258,8 @@ module crw_pipe
   place_e                    iss_place_kind;
   logic                      egr_ok_pass;
   logic                      egr_ok_fill;
+  logic                      egr_take_pass;
+  logic                      fill_egr_rsv;
   logic       [EgrWidth-1:0] egr_rsv_q;
 
   assign iss_set    = llc_set_t'(iss_i.req.addr[LineOffWidth+:SetWidth]);
@@ -276,9 +278,23 @@ module crw_pipe
     end
   end
 
-  // A waiting fill keeps one egress line, so hits cannot starve memory data.
-  assign egr_ok_pass = EgrWidth'(egr_free_i) > egr_rsv_q + EgrWidth'(mem_fill_valid_i);
-  assign egr_ok_fill = EgrWidth'(egr_free_i) > egr_rsv_q;
+  // The egress room is registered from the free count and the reservations
+  // of this cycle. Lines freed in this cycle are seen one cycle later, so the
+  // room is never overstated. A waiting fill keeps one egress line, so hits
+  // cannot starve memory data.
+  logic [EgrWidth-1:0] egr_rsv_next;
+
+  assign egr_rsv_next = egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_ok_pass <= 1'b0;
+      egr_ok_fill <= 1'b0;
+    end else begin
+      egr_ok_pass <= EgrWidth'(egr_free_i) > egr_rsv_next + EgrWidth'(mem_fill_valid_i);
+      egr_ok_fill <= EgrWidth'(egr_free_i) > egr_rsv_next;
+    end
+  end
 
   // The tracker offers a pass only when it fits what is published here, so
   // every offer is taken. Nothing here depends on the offer, which keeps the
@@ -948,7 +964,6 @@ module crw_pipe
   // Deferred writes and slot B
   // ===========================================================================
 
-  logic      fill_egr_rsv;
   logic      fill_push;
   egr_line_t fill_line;
 
@@ -1127,7 +1142,6 @@ module crw_pipe
   // Egress reservations
   // ===========================================================================
 
-  logic egr_take_pass;
   logic egr_drop_abort;
   logic egr_rsv_push;
 
@@ -1146,8 +1160,7 @@ module crw_pipe
     if (!rst_n) begin
       egr_rsv_q <= '0;
     end else begin
-      egr_rsv_q <= egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) -
-                   EgrWidth'(egr_drop_pass) - EgrWidth'(egr_drop_abort) -
+      egr_rsv_q <= egr_rsv_next - EgrWidth'(egr_drop_pass) - EgrWidth'(egr_drop_abort) -
                    EgrWidth'(egr_rsv_push);
     end
   end
@@ -1223,6 +1236,10 @@ module crw_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
                    egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) >=
                    EgrWidth'(egr_drop_pass) + EgrWidth'(egr_drop_abort) + EgrWidth'(egr_rsv_push));
+  a_egr_one_taker :
+  assert property (@(posedge clk) disable iff (!rst_n) !(egr_take_pass && fill_egr_rsv));
+  a_egr_rsv_room :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_rsv_q <= EgrWidth'(egr_free_i));
   a_egr_fits :
   assert property (@(posedge clk) disable iff (!rst_n) egr_push_o |-> egr_free_i != '0);
   a_rd_cnt_floor :

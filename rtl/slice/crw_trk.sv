@@ -358,7 +358,6 @@ module crw_trk
       .iss_i            (iss_vec),
       .res_i            (res_vec),
       .res_fields_i     (res_i),
-      .res_left_i       (res_left),
       .mbuf_free_i      (mbuf_free_i),
       .dbid_i           (dbid_vec),
       .comp_i           (comp_vec),

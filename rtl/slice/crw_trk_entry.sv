@@ -41,7 +41,6 @@ module crw_trk_entry
     input  logic                      iss_i,
     input  logic                      res_i,
     input  pass_res_t                 res_fields_i,
-    input  logic                      res_left_i,
     // responses and data
     input  logic                      mbuf_free_i,
     input  logic                      dbid_i,
@@ -164,7 +163,6 @@ module crw_trk_entry
   logic                      ack_gone;
   logic                      next_left;
   logic                      post_left;
-  logic                      res_done;
   logic                      free;
   logic                      place_comp;
   logic                      write_next;
@@ -262,14 +260,10 @@ module crw_trk_entry
   assign next_left = (exp_dlv_q && !dlv_i) || (exp_wdata_q && !wdata_i) || (lock_q && !unlock_i);
   assign post_left = next_left || next_q || (exp_ack_q && !ack_gone);
 
-  // A later pass reports no CompAck, so the one that the decide pass expected
-  // is checked here. Without it a forwarded read whose copy is placed would
-  // leave the line CAM before its CompAck.
-  assign res_done = res_pass && !res_left_i && !res_fields_i.exp_snp &&
-      !res_fields_i.place_wdata && !res_fields_i.comp && !pass_next && !place_comp &&
-      !(exp_ack_q && !ack_gone) && !res_fields_i.mnt_more && !write_next && !self_i;
-
-  assign done_o = ((state_q == TrkPost) && !post_left) || ((state_q == TrkPass) && res_done);
+  // A pass result is taken into TrkPost, and the entry completes from there
+  // in the next cycle. Completing in the result cycle would put the result,
+  // the line CAM and the successor's state on one path.
+  assign done_o = (state_q == TrkPost) && !post_left;
   assign free = done_o || move_i;
 
   // A tracker moves in the cycle its last other expectation clears. One that
@@ -449,7 +443,7 @@ module crw_trk_entry
               next_q       <= 1'b1;
               next_phase_q <= PhRead;
             end else begin
-              state_q <= done_o ? TrkFree : TrkPost;
+              state_q <= TrkPost;
             end
           end else if (res_abort) begin
             state_q  <= TrkReady;

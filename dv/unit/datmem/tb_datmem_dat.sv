@@ -247,6 +247,8 @@ module tb_datmem_dat
   int unsigned     merge_checked;
   int unsigned     egr_checked;
   int unsigned     bypass_checked;
+  bit              last_due;
+  dbid_t           last_due_trk;
   int unsigned     errors = 0;
 
   task automatic fail(string message);
@@ -544,6 +546,8 @@ module tb_datmem_dat
       merge_checked    = 0;
       egr_checked      = 0;
       bypass_checked   = 0;
+      last_due         = 1'b0;
+      last_due_trk     = '0;
       buf_err_expected = 0;
       buf_err_seen     = 0;
       egr_ce_injected  = 0;
@@ -757,6 +761,18 @@ module tb_datmem_dat
         if (egr_q.size() == 0 && egr_ready) bypass_checked++;
         egr_q.push_back('{line: egr_line, next_beat: 0, flipped: 0, ue: 0, flip_beat: 0});
       end
+      // The last beat of a line is reported in the cycle after it
+      if (egr_last != last_due || (last_due && egr_last_trk != last_due_trk)) begin
+        fail($sformatf(
+             "egress last %0d trk %0d, expected %0d trk %0d",
+             egr_last,
+             egr_last_trk,
+             last_due,
+             last_due_trk
+             ));
+      end
+      last_due = 1'b0;
+
       if (egr_ready && egr_q.size() != 0) begin
         egr_line_t line;
         dat_flit_t exp;
@@ -781,19 +797,12 @@ module tb_datmem_dat
           if (egr_beat != exp) begin
             fail($sformatf("egress beat %0d of trk %0d differs", index, line.hdr.dbid));
           end
-          if (egr_last != exp.last || (exp.last && egr_last_trk != line.hdr.dbid)) begin
-            fail($sformatf(
-                 "egress last %0d trk %0d, expected %0d trk %0d",
-                 egr_last,
-                 egr_last_trk,
-                 exp.last,
-                 line.hdr.dbid
-                 ));
-          end
+          last_due     = exp.last;
+          last_due_trk = line.hdr.dbid;
         end
         if (exp.last) void'(egr_q.pop_front());
         else egr_q[0].next_beat = 1;
-      end else if (egr_valid || egr_last) begin
+      end else if (egr_valid) begin
         fail("egress beat sent without ready or data");
       end
 
