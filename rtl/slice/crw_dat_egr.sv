@@ -203,7 +203,7 @@ module crw_dat_egr
     beat_o.data = beat_index ? head_data[BeatWidth+:BeatWidth] : head_data[0+:BeatWidth];
   end
 
-  assign valid_o       = send;
+  assign valid_o = send;
 
   // The last beat is reported to the tracker a cycle after it leaves. A line
   // bypassed in its push cycle would otherwise carry the pipe's push through

@@ -4,6 +4,7 @@
 
 module crw_pipe
   import crw_pkg::*;
+  import crw_pipe_pkg::*;
 #(
     parameter cfg_t Cfg        = CrwCfgFull,
     parameter type  pass_req_t = crw_pkg::pass_req_t,
@@ -139,97 +140,6 @@ module crw_pipe
     $error("crw_pipe: the filter set must hold every LLC set bit");
   end
   localparam int unsigned NumStages = 5;
-  localparam int unsigned RdCntWidth = $clog2(Cfg.MemRd + 1);
-  localparam int unsigned EgrWidth = 5;
-  localparam int unsigned RdqDepth = 4;
-  localparam int unsigned VicqDepth = 4;
-  localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
-
-  typedef enum logic [1:0] {
-    PlaceEvict   = 2'd0,
-    PlaceCopy    = 2'd1,
-    PlaceBackInv = 2'd2
-  } place_e;
-
-  // Pass state carried from P1 to P4
-  typedef struct packed {
-    logic        valid;
-    dbid_t       trk;
-    req_op_e     op;
-    node_id_t    src;
-    txn_id_t     txn;
-    addr_t       addr;
-    llc_set_t    set;
-    sf_set_t     sf_set;
-    part_id_t    part;
-    logic        spec;
-    logic        killed;
-    pass_phase_e phase;
-    logic        victim;
-    logic        as_read;
-    moesi_e      grant;
-    logic        poison;
-    core_vec_t   targets;
-    sf_own_e     vic_own;
-    core_idx_t   vic_owner;
-    logic        kind_read;
-    logic        kind_place;
-    logic        kind_evict;
-    logic        kind_victim;
-    logic        kind_other;
-    logic        kind_own;
-    logic        kind_fetch;
-    logic        fetch_buf;
-    logic        atom_dlv;
-    place_e      place;
-    logic        cancel;
-    logic        rsp_rsv;
-    logic        hit;
-    llc_way_t    hit_way;
-    logic        hit_locked;
-    logic        ue_dirty;
-    logic        egr_kept;
-    // coherence decision, registered out of P3
-    logic        read_now;
-    logic        upgrade_now;
-    logic        as_read_dec;
-    moesi_e      grant_dec;
-    logic        snp_valid;
-    snp_req_t    snp;
-    logic        sf_upd_valid;
-    sf_upd_t     sf_upd;
-    logic        need_victim;
-    logic        keep_hint;
-    logic        evict_ok;
-    logic        sf_ue;
-    mnt_pass_e   mnt;
-    logic        hit_dirty;
-    logic        line_vic;
-  } pass_t;
-
-  // P5 work decided in P4
-  typedef struct packed {
-    logic       slot_a;
-    logic       write;
-    llc_set_t   set;
-    llc_way_t   way;
-    dbid_t      trk;
-    dat_use_e   use_kind;
-    line_addr_t rd_line;
-    logic       mem_wr;
-    addr_t      addr;
-    logic       poison;
-    logic       rsp;
-    rsp_op_e    rsp_op;
-    resp_err_e  rsp_err;
-    node_id_t   src;
-    txn_id_t    txn;
-  } p5_t;
-
-  typedef struct packed {
-    addr_t addr;
-    dbid_t trk;
-  } mem_rd_t;
 
   // ===========================================================================
   // Phase
@@ -250,17 +160,16 @@ module crw_pipe
   // P0 issue
   // ===========================================================================
 
-  pass_t                     stage_q        [1:NumStages-1];
-  llc_set_t                  iss_set;
-  sf_set_t                   iss_sf_set;
-  req_op_e                   iss_op;
-  pass_kind_t                iss_kind;
-  place_e                    iss_place_kind;
-  logic                      egr_ok_pass;
-  logic                      egr_ok_fill;
-  logic                      egr_take_pass;
-  logic                      fill_egr_rsv;
-  logic       [EgrWidth-1:0] egr_rsv_q;
+  pass_t      stage_q        [1:NumStages-1];
+  llc_set_t   iss_set;
+  sf_set_t    iss_sf_set;
+  req_op_e    iss_op;
+  pass_kind_t iss_kind;
+  place_e     iss_place_kind;
+  logic       egr_ok_pass;
+  logic       egr_ok_fill;
+  logic       egr_take_pass;
+  logic       fill_egr_rsv;
 
   assign iss_set    = llc_set_t'(iss_i.req.addr[LineOffWidth+:SetWidth]);
   assign iss_sf_set = sf_set_t'(iss_i.req.addr[LineOffWidth+:SfSetWidth]);
@@ -278,35 +187,17 @@ module crw_pipe
     end
   end
 
-  // The egress room is registered from the free count and the reservations
-  // of this cycle. Lines freed in this cycle are seen one cycle later, so the
-  // room is never overstated. A waiting fill keeps one egress line, so hits
-  // cannot starve memory data.
-  logic [EgrWidth-1:0] egr_rsv_next;
-
-  assign egr_rsv_next = egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_ok_pass <= 1'b0;
-      egr_ok_fill <= 1'b0;
-    end else begin
-      egr_ok_pass <= EgrWidth'(egr_free_i) > egr_rsv_next + EgrWidth'(mem_fill_valid_i);
-      egr_ok_fill <= EgrWidth'(egr_free_i) > egr_rsv_next;
-    end
-  end
-
   // The tracker offers a pass only when it fits what is published here, so
   // every offer is taken. Nothing here depends on the offer, which keeps the
   // tracker's select out of a loop through the pipe.
-  assign iss_ready_o     = init_done_i && !phase_odd_q;
-  assign iss_egr_ok_o    = egr_ok_pass;
-  assign iss_rsp_ok_o    = rsp_rsv_ok_i;
+  assign iss_ready_o = init_done_i && !phase_odd_q;
+  assign iss_egr_ok_o = egr_ok_pass;
+  assign iss_rsp_ok_o = rsp_rsv_ok_i;
 
   assign tag_lkp_valid_o = iss_valid_i;
-  assign tag_lkp_addr_o  = iss_i.req.addr;
-  assign tag_lkp_part_o  = iss_i.req.part;
-  assign rsp_rsv_o       = iss_valid_i && iss_kind.rsp;
+  assign tag_lkp_addr_o = iss_i.req.addr;
+  assign tag_lkp_part_o = iss_i.req.part;
+  assign rsp_rsv_o = iss_valid_i && iss_kind.rsp;
 
   // Set/way and scrub passes name their way, the flush walks name a set
   assign tag_lkp_way_valid_o = iss_i.mnt inside {MntPassWayClean, MntPassWayInv,
@@ -515,298 +406,129 @@ module crw_pipe
   );
 
   // I/O requests and atomics are granted I, and the base decision is idle for them
-  assign coh_read_now  = io_sel ? io_read_now : base_read_now;
-  assign coh_grant     = io_sel ? StI : base_grant;
-  assign coh_snp_valid = io_sel ? io_snp_valid : base_snp_valid;
-  assign coh_snp       = io_sel ? io_snp : base_snp;
-  assign coh_upd_valid = io_sel ? io_upd_valid : base_upd_valid;
-  assign coh_upd       = io_sel ? io_upd : base_upd;
+  assign coh_read_now    = io_sel ? io_read_now : base_read_now;
+  assign coh_grant       = io_sel ? StI : base_grant;
+  assign coh_snp_valid   = io_sel ? io_snp_valid : base_snp_valid;
+  assign coh_snp         = io_sel ? io_snp : base_snp;
+  assign coh_upd_valid   = io_sel ? io_upd_valid : base_upd_valid;
+  assign coh_upd         = io_sel ? io_upd : base_upd;
 
   assign ibuf_rd_valid_o = pass_ibuf_rd || dwq_ibuf_rd;
   assign ibuf_rd_idx_o   = pass_ibuf_rd ? stage_q[3].trk : dwq_ibuf_idx;
 
   // ===========================================================================
-  // P4 decision
+  // P4 decision and outcome
   // ===========================================================================
 
-  pass_t                         p4;
-  logic                          owed;
-  logic                          p4_read_now;
-  logic                          p4_alloc_evict;
-  logic                          p4_place_alloc;
-  logic                          p4_coh_abort;
-  logic                          p4_mnt;
-  logic                          p4_done;
-  logic                          atom_keep;
-  logic         [RdCntWidth-1:0] rd_cnt_q;
-  logic                          rdq_full;
-  logic                          rd_slot_ok;
-  logic                          wr_ok;
-
-  pass_status_e                  dec_status;
-  logic                          dec_upd_valid;
-  tag_upd_t                      dec_upd;
-  logic                          dec_slot_a_valid;
-  logic                          dec_slot_a_write;
-  llc_way_t                      dec_slot_a_way;
-  dat_use_e                      dec_slot_a_use;
-  logic                          dec_mem_rd;
-  logic                          dec_mem_wr_rsv;
-  logic                          dec_mem_wr_now;
-  logic                          dec_vic_rd;
-  logic                          dec_dw_valid;
-  logic                          dec_dw_fill;
-  logic                          dec_dw_alloc;
-  logic                          dec_dw_wait_vic;
-  logic                          dec_rsp_valid;
-  rsp_op_e                       dec_rsp_op;
-  resp_err_e                     dec_rsp_err;
-  logic                          dec_egr_keep;
-  logic                          dec_hdr_write;
-  logic                          dec_poison;
-  logic                          dec_exp_dlv;
-  logic                          dec_exp_fill;
-  logic                          dec_exp_wdata;
-  logic                          dec_lock;
-  llc_way_t                      dec_lock_way;
+  pass_t p4;
+  p5_t   p5;
+  logic  owed;
+  logic  p4_read_now;
+  logic  p4_done;
+  logic  atom_keep;
+  logic  egr_drop_abort;
+  logic  rd_slot_ok;
+  logic  dec_mem_rd;
+  logic  dec_vic_rd;
+  logic  dec_dw_valid;
+  logic  dec_dw_fill;
+  logic  dec_dw_alloc;
+  logic  dec_dw_wait_vic;
+  logic  dec_hdr_write;
+  logic  dec_poison;
+  logic  mnt_rd;
+  logic  mnt_rd_mem;
+  logic  mnt_rd_vic_addr;
 
   assign p4 = stage_q[4];
-  assign rd_slot_ok = (rd_cnt_q < RdCntWidth'(Cfg.MemRd)) && !rdq_full;
-  assign wr_ok = (mem_wr_avail_i != '0);
 
-  // A read serves its data in this pass unless it waits for snoop answers
-  assign p4_read_now = p4.kind_read && ((p4.phase == PhRead) || p4.read_now);
-  assign p4_alloc_evict = (part_cfg_i[p4.part].alloc == AllocEvict) ||
-                          (part_cfg_i[p4.part].alloc == AllocBoth);
-
-  always_comb begin
-    unique case (p4.place)
-      PlaceCopy:
-      p4_place_alloc = (part_cfg_i[p4.part].alloc == AllocFill) ||
-                                     (part_cfg_i[p4.part].alloc == AllocBoth);
-      PlaceBackInv: p4_place_alloc = 1'b0;
-      default: p4_place_alloc = p4_alloc_evict;
-    endcase
-  end
-
-  // A pass of its own line that leaves a safe-form entry without a snoop (a WriteBack, an
-  // EvictClean, a placement) hands the entry to a victim tracker, and waits for a free one.
-  // It does not wait while a victim tracker of its line is live, because that tracker
-  // waits for this transaction and then sends the broadcast with its own pass.
-  logic p4_own_safe;
-
-  assign p4_own_safe = p4.valid && !p4.killed && !p4.victim && (p4.mnt == MntPassNone) &&
-                       !p4.snp_valid && sf_p4_par_own_i;
-
-  // A new filter entry in a full set needs a victim tracker, and a snoop a queue slot
-  assign p4_coh_abort = (p4.need_victim && !vic_free_i) || (p4.snp_valid && !snp_ok_i) ||
-                        (p4_own_safe && !p4.line_vic && !vic_free_i);
-
-  crw_pipe_dec u_dec (
-      .valid_i(p4.valid),
-      .killed_i(p4.killed),
-      .kind_read_i(p4_read_now),
-      .kind_fetch_i(p4.kind_fetch),
-      .to_core_i(!p4.kind_fetch && (p4.op != ReqReadOnce)),
-      .kind_place_i(p4.kind_place && !p4_mnt),
-      .kind_evict_i(p4.kind_evict),
-      .kind_victim_i(p4.kind_victim && !p4_mnt),
-      .kind_other_i(p4.kind_other),
-      .cancel_i(p4.cancel),
-      .place_alloc_i(p4_place_alloc),
-      .place_dirty_i((p4.op != ReqEvictClean) || p4.victim),
-      .keep_hint_i     (p4.phase == PhDecide ? p4.keep_hint : (p4.place != PlaceBackInv) &&
-                        (p4.op != ReqEvictClean) && (p4.op != ReqReadOnce)),
-      .evict_ok_i(p4.evict_ok),
-      .coh_abort_i(p4_coh_abort && !p4_mnt),
-      .alloc_i(part_cfg_i[p4.part].alloc),
-      .poison_sticky_i(owed),
-      .hit_i(p4.hit),
-      .hit_way_i(p4.hit_way),
-      .hit_locked_i(p4.hit_locked),
-      .ue_dirty_i(p4.ue_dirty),
-      .vic_valid_i(tag_p4_vic_valid_i),
-      .vic_way_i(tag_p4_vic_way_i),
-      .vic_line_valid_i(tag_p4_vic_line_valid_i),
-      .vic_dirty_i(tag_p4_vic_dirty_i),
-      .rd_slot_ok_i(rd_slot_ok),
-      .wr_ok_i(wr_ok),
-      .status_o(dec_status),
-      .upd_valid_o(dec_upd_valid),
-      .upd_o(dec_upd),
-      .slot_a_valid_o(dec_slot_a_valid),
-      .slot_a_write_o(dec_slot_a_write),
-      .slot_a_way_o(dec_slot_a_way),
-      .slot_a_use_o(dec_slot_a_use),
-      .mem_rd_o(dec_mem_rd),
-      .mem_wr_rsv_o(dec_mem_wr_rsv),
-      .mem_wr_now_o(dec_mem_wr_now),
-      .vic_rd_o(dec_vic_rd),
-      .dw_valid_o(dec_dw_valid),
-      .dw_fill_o(dec_dw_fill),
-      .dw_alloc_o(dec_dw_alloc),
-      .dw_wait_vic_o(dec_dw_wait_vic),
-      .rsp_valid_o(dec_rsp_valid),
-      .rsp_op_o(dec_rsp_op),
-      .rsp_err_o(dec_rsp_err),
-      .egr_keep_o(dec_egr_keep),
-      .hdr_write_o(dec_hdr_write),
-      .poison_o(dec_poison),
-      .exp_dlv_o(dec_exp_dlv),
-      .exp_fill_o(dec_exp_fill),
-      .exp_wdata_o(dec_exp_wdata),
-      .lock_o(dec_lock),
-      .lock_way_o(dec_lock_way)
+  crw_pipe_p4 #(
+      .pass_res_t(pass_res_t)
+  ) u_p4 (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .part_cfg_i             (part_cfg_i),
+      .p4_i                   (p4),
+      .owed_i                 (owed),
+      .rd_slot_ok_i           (rd_slot_ok),
+      .mem_wr_avail_i         (mem_wr_avail_i),
+      .p3_mnt_i               (stage_q[3].mnt),
+      .p3_phase_i             (stage_q[3].phase),
+      .sf_p3_hit_i            (sf_p3_hit_i),
+      .sf_p3_state_i          (sf_p3_state_i),
+      .sf_p3_unknown_i        (sf_p3_unknown_i),
+      .mnt_p3_own_o           (mnt_p3_own),
+      .mnt_snp_valid_o        (mnt_snp_valid),
+      .mnt_snp_o              (mnt_snp),
+      .mnt_sf_upd_valid_o     (mnt_sf_upd_valid),
+      .mnt_sf_upd_o           (mnt_sf_upd),
+      .tag_p4_vic_valid_i     (tag_p4_vic_valid_i),
+      .tag_p4_vic_way_i       (tag_p4_vic_way_i),
+      .tag_p4_vic_line_valid_i(tag_p4_vic_line_valid_i),
+      .tag_p4_vic_dirty_i     (tag_p4_vic_dirty_i),
+      .tag_p4_vic_addr_i      (tag_p4_vic_addr_i),
+      .tag_p4_more_i          (tag_p4_more_i),
+      .sf_p4_par_other_i      (sf_p4_par_other_i),
+      .sf_p4_par_own_i        (sf_p4_par_own_i),
+      .sf_p4_more_i           (sf_p4_more_i),
+      .vic_free_i             (vic_free_i),
+      .vic_trk_i              (vic_trk_i),
+      .snp_ok_i               (snp_ok_i),
+      .tag_upd_valid_o        (tag_upd_valid_o),
+      .tag_upd_o              (tag_upd_o),
+      .sf_upd_valid_o         (sf_upd_valid_o),
+      .sf_upd_o               (sf_upd_o),
+      .sf_handoff_o           (sf_handoff_o),
+      .sf_handoff_own_o       (sf_handoff_own_o),
+      .mem_wr_rsv_o           (mem_wr_rsv_o),
+      .rsp_cancel_o           (rsp_cancel_o),
+      .res_valid_o            (res_valid_o),
+      .res_o                  (res_o),
+      .snp_push_o             (snp_push_o),
+      .snp_push_trk_o         (snp_push_trk_o),
+      .snp_push_addr_o        (snp_push_addr_o),
+      .snp_push_req_o         (snp_push_req_o),
+      .p5_o                   (p5),
+      .done_o                 (p4_done),
+      .read_now_o             (p4_read_now),
+      .atom_keep_o            (atom_keep),
+      .egr_drop_o             (egr_drop_abort),
+      .mem_rd_o               (dec_mem_rd),
+      .vic_rd_o               (dec_vic_rd),
+      .mnt_rd_o               (mnt_rd),
+      .mnt_rd_mem_o           (mnt_rd_mem),
+      .mnt_rd_vic_addr_o      (mnt_rd_vic_addr),
+      .dw_valid_o             (dec_dw_valid),
+      .dw_fill_o              (dec_dw_fill),
+      .dw_alloc_o             (dec_dw_alloc),
+      .dw_wait_vic_o          (dec_dw_wait_vic),
+      .hdr_write_o            (dec_hdr_write),
+      .hdr_poison_o           (dec_poison)
   );
 
   // ===========================================================================
-  // P4 maintenance and scrub passes
+  // Memory reads
   // ===========================================================================
 
-  // A victim-pool pass with maintenance work is decided here, and the
-  // request decision above then sees no work for it
-  logic         mnt_abort;
-  logic         mnt_upd_valid;
-  tag_upd_t     mnt_upd;
-  logic         mnt_rd;
-  llc_way_t     mnt_rd_way;
-  logic         mnt_rd_mem;
-  logic         mnt_rd_vic_addr;
-  logic         mnt_mem_wr_now;
-  logic         mnt_mem_wr_rsv;
-  logic         mnt_more;
-  logic         walk_self;
-  pass_status_e pass_status;
-
-  crw_mnt_dec u_mnt_dec (
-      .p3_kind_i       (stage_q[3].mnt),
-      .p3_phase_i      (stage_q[3].phase),
-      .sf_hit_i        (sf_p3_hit_i),
-      .sf_state_i      (sf_p3_state_i),
-      .sf_unknown_i    (sf_p3_unknown_i),
-      .p3_own_o        (mnt_p3_own),
-      .snp_valid_o     (mnt_snp_valid),
-      .snp_o           (mnt_snp),
-      .sf_upd_valid_o  (mnt_sf_upd_valid),
-      .sf_upd_o        (mnt_sf_upd),
-      .valid_i         (p4.valid),
-      .killed_i        (p4.killed),
-      .kind_i          (p4.mnt),
-      .phase_i         (p4.phase),
-      .cancel_i        (p4.cancel),
-      .snp_valid_i     (p4.snp_valid),
-      .hit_i           (p4.hit),
-      .hit_way_i       (p4.hit_way),
-      .hit_locked_i    (p4.hit_locked),
-      .hit_dirty_i     (p4.hit_dirty),
-      .vic_valid_i     (tag_p4_vic_valid_i),
-      .vic_way_i       (tag_p4_vic_way_i),
-      .vic_line_valid_i(tag_p4_vic_line_valid_i),
-      .vic_dirty_i     (tag_p4_vic_dirty_i),
-      .tag_more_i      (tag_p4_more_i),
-      .sf_more_i       (sf_p4_more_i),
-      .snp_ok_i        (snp_ok_i),
-      .wr_ok_i         (wr_ok),
-      .own_o           (p4_mnt),
-      .abort_o         (mnt_abort),
-      .upd_valid_o     (mnt_upd_valid),
-      .upd_o           (mnt_upd),
-      .rd_o            (mnt_rd),
-      .rd_way_o        (mnt_rd_way),
-      .rd_mem_o        (mnt_rd_mem),
-      .rd_vic_addr_o   (mnt_rd_vic_addr),
-      .mem_wr_now_o    (mnt_mem_wr_now),
-      .mem_wr_rsv_o    (mnt_mem_wr_rsv),
-      .more_o          (mnt_more)
+  crw_pipe_mrd #(
+      .Cfg(Cfg)
+  ) u_mrd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_i          (dec_mem_rd),
+      .rd_addr_i     (p4.addr),
+      .rd_trk_i      (p4.trk),
+      .slot_ok_o     (rd_slot_ok),
+      .mem_rd_valid_o(mem_rd_valid_o),
+      .mem_rd_ready_i(mem_rd_ready_i),
+      .mem_rd_addr_o (mem_rd_addr_o),
+      .mem_rd_trk_o  (mem_rd_trk_o),
+      .rbuf_free_i   (rbuf_free_o)
   );
 
-  assign pass_status     = (p4_mnt && mnt_abort) ? PassAbort : dec_status;
-
-  assign tag_upd_valid_o = p4_mnt ? mnt_upd_valid : dec_upd_valid;
-  assign tag_upd_o       = p4_mnt ? mnt_upd : dec_upd;
-  assign mem_wr_rsv_o    = dec_mem_wr_rsv || mnt_mem_wr_rsv;
-  assign rsp_cancel_o    = p4.valid && p4.rsp_rsv && !dec_rsp_valid;
-  assign p4_done         = p4.valid && (pass_status == PassDone);
-  assign atom_keep       = p4_done && p4.atom_dlv;
-
-  // Filter row write and snoop of a completed coherence pass
-  assign sf_upd_valid_o  = p4_done && p4.sf_upd_valid;
-  assign sf_upd_o        = p4.sf_upd;
-
-  // A pass that takes no victim for itself hands a safe-form entry of another
-  // line to a free victim tracker for its broadcast invalidation. A filter
-  // walk pass with none free hands its entry to its own tracker.
-  assign walk_self       = (p4.mnt == MntPassSfWalk) && !vic_free_i;
-  assign sf_handoff_own_o = p4_done && p4_own_safe && vic_free_i;
-  assign sf_handoff_o    = p4_done && !p4.need_victim && sf_p4_par_other_i &&
-                           (vic_free_i || walk_self) && !sf_handoff_own_o;
-
-  // Outcome, registered out of P4
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      res_valid_o <= 1'b0;
-      res_o       <= '0;
-    end else begin
-      res_valid_o <= p4.valid;
-      if (p4.valid) begin
-        res_o <= '{
-            trk: p4.trk,
-            status: pass_status,
-            exp_dlv: dec_exp_dlv || atom_keep,
-            exp_fill: dec_exp_fill,
-            exp_wdata: 1'b0,
-            exp_ack: p4_done && (p4.phase == PhDecide) && p4.kind_read && (p4.op != ReqReadOnce),
-            lock: dec_lock || mnt_rd,
-            lock_set: p4.set,
-            lock_way: mnt_rd ? mnt_rd_way : dec_lock_way,
-            exp_snp: p4_done && p4.snp_valid,
-            place_wdata: p4.kind_evict && dec_exp_wdata,
-            comp: p4_done && (p4.phase == PhDecide) && p4.upgrade_now,
-            as_read: p4.as_read_dec,
-            grant: p4.grant_dec,
-            vic_alloc: (p4_done && p4.need_victim) || sf_handoff_o || sf_handoff_own_o,
-            vic_trk: walk_self ? p4.trk : vic_trk_i,
-            mnt_more: p4_done && mnt_more
-        };
-      end
-    end
-  end
-
   // ===========================================================================
-  // P5 slot A, memory write and completion
+  // P5 slot A and completion
   // ===========================================================================
-
-  p5_t        p5_q;
-  line_addr_t slot_a_line;
-
-  // Line of a slot A read, for the data error record
-  assign slot_a_line = (mnt_rd ? mnt_rd_vic_addr : (dec_slot_a_use == DatUseVictim)) ?
-                       tag_p4_vic_addr_i[AddrWidth-1:LineOffWidth] :
-                       p4.addr[AddrWidth-1:LineOffWidth];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p5_q <= '0;
-    end else begin
-      p5_q <= '{
-          slot_a: dec_slot_a_valid || mnt_rd,
-          write: dec_slot_a_write && !mnt_rd,
-          set: p4.set,
-          way: mnt_rd ? mnt_rd_way : dec_slot_a_way,
-          trk: p4.trk,
-          use_kind: mnt_rd ? DatUseHit : dec_slot_a_use,
-          rd_line: slot_a_line,
-          mem_wr: dec_mem_wr_now || mnt_mem_wr_now,
-          addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
-          poison: p4.poison,
-          rsp: dec_rsp_valid,
-          rsp_op: dec_rsp_op,
-          rsp_err: dec_rsp_err,
-          src: p4.src,
-          txn: p4.txn
-      };
-    end
-  end
 
   logic     dwq_acc_valid;
   dat_acc_t dwq_acc;
@@ -814,97 +536,32 @@ module crw_pipe
   always_comb begin
     dat_acc_valid_o = dwq_acc_valid;
     dat_acc_o       = dwq_acc;
-    if (p5_q.slot_a) begin
+    if (p5.slot_a) begin
       dat_acc_valid_o = 1'b1;
       dat_acc_o = '{
-          write: p5_q.write,
-          set: p5_q.set,
-          way: p5_q.way,
-          trk: p5_q.trk,
-          use_kind: p5_q.use_kind,
-          line: p5_q.rd_line,
-          poison: ibuf_rd_poison_i || p5_q.poison,
+          write: p5.write,
+          set: p5.set,
+          way: p5.way,
+          trk: p5.trk,
+          use_kind: p5.use_kind,
+          line: p5.rd_line,
+          poison: ibuf_rd_poison_i || p5.poison,
           data: ibuf_rd_data_i
       };
     end
   end
 
   always_comb begin
-    rsp_valid_o = p5_q.rsp;
+    rsp_valid_o = p5.rsp;
     rsp_o       = '0;
-    rsp_o.op    = p5_q.rsp_op;
+    rsp_o.op    = p5.rsp_op;
     rsp_o.src   = slice_node(slice_id_i);
-    rsp_o.tgt   = p5_q.src;
-    rsp_o.txn   = p5_q.txn;
-    rsp_o.dbid  = p5_q.trk;
+    rsp_o.tgt   = p5.src;
+    rsp_o.txn   = p5.txn;
+    rsp_o.dbid  = p5.trk;
     rsp_o.state = StI;
     rsp_o.pool  = PoolWb;
-    rsp_o.err   = p5_q.rsp_err;
-  end
-
-  // ===========================================================================
-  // Snoop of the pass, to the snoop engine in P5
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snp_push_o <= 1'b0;
-    end else begin
-      snp_push_o <= p4_done && p4.snp_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p4.valid) begin
-      snp_push_trk_o  <= p4.trk;
-      snp_push_addr_o <= {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)};
-      snp_push_req_o  <= p4.snp;
-    end
-  end
-
-  // ===========================================================================
-  // Memory reads
-  // ===========================================================================
-
-  logic [$clog2(RdqDepth+1)-1:0] unused_rdq_count;
-  mem_rd_t rdq_push_data;
-  mem_rd_t rdq_head;
-  logic    rdq_empty;
-  logic    rdq_bypass;
-
-  assign rdq_push_data = '{
-          addr: {p4.addr[AddrWidth-1:LineOffWidth], LineOffWidth'(0)},
-          trk: p4.trk
-      };
-
-  crw_fifo #(
-      .data_t(mem_rd_t),
-      .Depth (RdqDepth)
-  ) u_rdq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (dec_mem_rd && !rdq_bypass),
-      .push_data_i(rdq_push_data),
-      .full_o     (rdq_full),
-      .pop_i      (mem_rd_ready_i && !rdq_empty),
-      .pop_data_o (rdq_head),
-      .empty_o    (rdq_empty),
-      .count_o    (unused_rdq_count)
-  );
-
-  // A read decided into an empty queue goes to the memory master in its P4 cycle
-  assign rdq_bypass     = rdq_empty && dec_mem_rd && mem_rd_ready_i;
-  assign mem_rd_valid_o = !rdq_empty || dec_mem_rd;
-  assign mem_rd_addr_o  = rdq_empty ? rdq_push_data.addr : rdq_head.addr;
-  assign mem_rd_trk_o   = rdq_empty ? rdq_push_data.trk : rdq_head.trk;
-
-  // Read-buffer slots held from the P4 decision until the fill is released
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_cnt_q <= '0;
-    end else begin
-      rd_cnt_q <= rd_cnt_q + RdCntWidth'(dec_mem_rd) - RdCntWidth'(rbuf_free_o);
-    end
+    rsp_o.err   = p5.rsp_err;
   end
 
   // ===========================================================================
@@ -1023,129 +680,8 @@ module crw_pipe
   );
 
   // ===========================================================================
-  // P8 delivery and victim write-back
+  // P8 delivery, victim write-back and egress room
   // ===========================================================================
-
-  typedef struct packed {
-    line_addr_t line;
-    logic       write;
-  } vicq_t;
-
-  logic                                 hit_push;
-  logic                                 vic_wr;
-  logic                                 mnt_rd_done;
-  vicq_t                                vicq_push_data;
-  vicq_t                                vicq_head;
-  logic                                 vicq_empty;
-  logic                                 vicq_full;
-  logic       [$clog2(VicqDepth+1)-1:0] unused_vicq_count;
-  egr_line_t                            hit_line;
-
-  // A hit read of a victim-pool tracker is a maintenance or scrub read. Its
-  // line goes to memory or nowhere, never to a core.
-  assign mnt_rd_done = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseHit) &&
-                       (dat_rd_i.trk >= dbid_t'(VicBase));
-  assign hit_push = dat_rd_valid_i && (dat_rd_i.use_kind == DatUseHit) && !mnt_rd_done;
-  assign vic_wr   = (dat_rd_valid_i && (dat_rd_i.use_kind == DatUseVictim)) ||
-                    (mnt_rd_done && vicq_head.write);
-
-  always_comb begin
-    vicq_push_data.line  = tag_p4_vic_addr_i[AddrWidth-1:LineOffWidth];
-    vicq_push_data.write = 1'b1;
-    if (mnt_rd) begin
-      vicq_push_data.write = mnt_rd_mem;
-      if (!mnt_rd_vic_addr) begin
-        vicq_push_data.line = p4.addr[AddrWidth-1:LineOffWidth];
-      end
-    end
-  end
-
-  always_comb begin
-    hit_line           = '0;
-    hit_line.hdr.op    = DatCompData;
-    hit_line.hdr.src   = slice_node(slice_id_i);
-    hit_line.hdr.tgt   = hit_tgt;
-    hit_line.hdr.txn   = hit_txn;
-    hit_line.hdr.dbid  = dat_rd_i.trk;
-    hit_line.hdr.state = hit_state;
-    hit_line.hdr.err   = RespOk;
-    hit_line.hdr.be    = '1;
-    hit_line.one_beat  = 1'b0;
-    hit_line.poison_lo = dat_rd_i.poison || hit_poison;
-    hit_line.poison_hi = dat_rd_i.poison || hit_poison;
-    hit_line.data      = dat_rd_i.data;
-  end
-
-  // Atomic CompData, P5 to P8
-  localparam int unsigned AtomDelay = 4;
-
-  logic  [AtomDelay-1:0] atom_dlv_q;
-  dbid_t                 atom_trk_q [AtomDelay];
-  logic                  atom_push;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      atom_dlv_q <= '0;
-      for (int stage = 0; stage < AtomDelay; stage++) begin
-        atom_trk_q[stage] <= '0;
-      end
-    end else begin
-      atom_dlv_q    <= {atom_dlv_q[AtomDelay-2:0], atom_keep};
-      atom_trk_q[0] <= p4.trk;
-      for (int stage = 1; stage < AtomDelay; stage++) begin
-        atom_trk_q[stage] <= atom_trk_q[stage-1];
-      end
-    end
-  end
-
-  assign atom_push      = atom_dlv_q[AtomDelay-1];
-  assign atom_dlv_o     = atom_push;
-  assign atom_dlv_trk_o = atom_trk_q[AtomDelay-1];
-
-  // Hit lines and atomic CompData are pushed in even cycles and fill lines in odd cycles
-  assign egr_push_o = hit_push || fill_push || atom_push;
-  assign egr_line_o = hit_push ? hit_line : (fill_push ? fill_line : atom_line_i);
-
-  crw_fifo #(
-      .data_t(vicq_t),
-      .Depth (VicqDepth)
-  ) u_vicq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (dec_vic_rd || mnt_rd),
-      .push_data_i(vicq_push_data),
-      .full_o     (vicq_full),
-      .pop_i      (vic_wr || mnt_rd_done),
-      .pop_data_o (vicq_head),
-      .empty_o    (vicq_empty),
-      .count_o    (unused_vicq_count)
-  );
-
-  // Victims leave in even cycles and unallocated WriteBacks in odd cycles
-  always_comb begin
-    mem_wr_valid_o  = 1'b0;
-    mem_wr_addr_o   = p5_q.addr;
-    mem_wr_data_o   = ibuf_rd_data_i;
-    mem_wr_poison_o = ibuf_rd_poison_i;
-    if (vic_wr) begin
-      mem_wr_valid_o  = 1'b1;
-      mem_wr_addr_o   = {vicq_head.line, LineOffWidth'(0)};
-      mem_wr_data_o   = dat_rd_i.data;
-      mem_wr_poison_o = dat_rd_i.poison;
-    end else if (p5_q.mem_wr) begin
-      mem_wr_valid_o  = 1'b1;
-      mem_wr_poison_o = ibuf_rd_poison_i || p5_q.poison;
-    end
-  end
-
-  // ===========================================================================
-  // Egress reservations
-  // ===========================================================================
-
-  logic egr_drop_abort;
-  logic egr_rsv_push;
-
-  assign egr_rsv_push   = hit_push || fill_push || atom_push;
 
   // A read keeps its line only when P3 shows an unlocked hit that it serves
   // now, the one case that delivers in P8. A pass that then aborts in P4
@@ -1154,16 +690,53 @@ module crw_pipe
   assign egr_drop_pass = stage_q[3].valid && stage_q[3].kind_read &&
                          !(tag_p3_hit_i && !tag_p3_hit_locked_i && !stage_q[3].killed &&
                            ((stage_q[3].phase == PhRead) || coh_read_now));
-  assign egr_drop_abort = p4.valid && p4.egr_kept && !dec_egr_keep && !atom_keep;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_rsv_q <= '0;
-    end else begin
-      egr_rsv_q <= egr_rsv_next - EgrWidth'(egr_drop_pass) - EgrWidth'(egr_drop_abort) -
-                   EgrWidth'(egr_rsv_push);
-    end
-  end
+  crw_pipe_dlv #(
+      .Cfg(Cfg)
+  ) u_dlv (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slice_id_i       (slice_id_i),
+      .phase_odd_i      (phase_odd_q),
+      .rd_valid_i       (dat_rd_valid_i),
+      .rd_i             (dat_rd_i),
+      .hit_tgt_i        (hit_tgt),
+      .hit_txn_i        (hit_txn),
+      .hit_poison_i     (hit_poison),
+      .hit_state_i      (hit_state),
+      .fill_push_i      (fill_push),
+      .fill_line_i      (fill_line),
+      .atom_keep_i      (atom_keep),
+      .atom_trk_i       (p4.trk),
+      .atom_line_i      (atom_line_i),
+      .atom_dlv_o       (atom_dlv_o),
+      .atom_dlv_trk_o   (atom_dlv_trk_o),
+      .vic_rd_i         (dec_vic_rd),
+      .mnt_rd_i         (mnt_rd),
+      .mnt_rd_mem_i     (mnt_rd_mem),
+      .mnt_rd_vic_addr_i(mnt_rd_vic_addr),
+      .vic_addr_i       (tag_p4_vic_addr_i),
+      .pass_addr_i      (p4.addr),
+      .wb_valid_i       (p5.mem_wr),
+      .wb_addr_i        (p5.addr),
+      .wb_poison_i      (p5.poison),
+      .ibuf_data_i      (ibuf_rd_data_i),
+      .ibuf_poison_i    (ibuf_rd_poison_i),
+      .egr_take_i       (egr_take_pass),
+      .egr_fill_rsv_i   (fill_egr_rsv),
+      .egr_drop_pass_i  (egr_drop_pass),
+      .egr_drop_abort_i (egr_drop_abort),
+      .egr_free_i       (egr_free_i),
+      .mem_fill_valid_i (mem_fill_valid_i),
+      .egr_ok_pass_o    (egr_ok_pass),
+      .egr_ok_fill_o    (egr_ok_fill),
+      .egr_push_o       (egr_push_o),
+      .egr_line_o       (egr_line_o),
+      .mem_wr_valid_o   (mem_wr_valid_o),
+      .mem_wr_addr_o    (mem_wr_addr_o),
+      .mem_wr_data_o    (mem_wr_data_o),
+      .mem_wr_poison_o  (mem_wr_poison_o)
+  );
 
   // ===========================================================================
   // Assertions
@@ -1171,9 +744,7 @@ module crw_pipe
 
   // The byte enables of full-line writes are not needed yet
   logic unused_inputs;
-  assign unused_inputs = ^{ibuf_rd_be_i, iss_i.replay, p4.spec,
-                           tag_p4_vic_addr_i[LineOffWidth-1:0], p4.as_read, p4.targets,
-                           p4.vic_own, p4.vic_owner, p4.sf_set, p4.fetch_buf};
+  assign unused_inputs = ^{ibuf_rd_be_i, iss_i.replay};
 
   // Set interlock of the tracker's offer against the passes that have not yet
   // written their rows. The filter set holds every LLC set bit in every build,
@@ -1192,8 +763,9 @@ module crw_pipe
   /* verilator lint_off SYNCASYNCNET */
 
   a_issue_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   iss_valid_i |-> iss_ready_o && pass_fits(iss_i, egr_ok_pass, rsp_rsv_ok_i));
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_i |-> iss_ready_o && pass_fits(
+      iss_i, egr_ok_pass, rsp_rsv_ok_i
+  ));
   a_issue_even :
   assert property (@(posedge clk) disable iff (!rst_n) iss_valid_i |-> !phase_odd_q);
   a_issue_spacing :
@@ -1213,64 +785,20 @@ module crw_pipe
                    iss_valid_i |-> ##5 res_valid_o && (res_o.trk == $past(
       iss_i.trk, 5
   )));
-  a_result_has_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid_o |-> $past(p4.valid));
   a_kill_spec_pass :
   assert property (@(posedge clk) disable iff (!rst_n) kill_valid_i |-> kill_hit);
   a_slot_a_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) p5_q.slot_a |-> phase_odd_q);
+  assert property (@(posedge clk) disable iff (!rst_n) p5.slot_a |-> phase_odd_q);
   a_slot_a_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) p5_q.slot_a |-> !dwq_acc_valid && !dat_corr_gnt_o);
+  assert property (@(posedge clk) disable iff (!rst_n) p5.slot_a |-> !dwq_acc_valid && !dat_corr_gnt_o);
   a_read_even :
   assert property (@(posedge clk) disable iff (!rst_n) dat_rd_valid_i |-> !phase_odd_q);
-  a_push_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $onehot0({hit_push, fill_push, atom_push}));
-  a_atom_push_even :
-  assert property (@(posedge clk) disable iff (!rst_n) atom_push |-> !phase_odd_q);
-  a_mem_wr_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(vic_wr && p5_q.mem_wr));
-  a_victim_known :
-  assert property (@(posedge clk) disable iff (!rst_n) (vic_wr || mnt_rd_done) |-> !vicq_empty);
-  a_egr_rsv_floor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   egr_rsv_q + EgrWidth'(egr_take_pass) + EgrWidth'(fill_egr_rsv) >=
-                   EgrWidth'(egr_drop_pass) + EgrWidth'(egr_drop_abort) + EgrWidth'(egr_rsv_push));
-  a_egr_one_taker :
-  assert property (@(posedge clk) disable iff (!rst_n) !(egr_take_pass && fill_egr_rsv));
-  a_egr_rsv_room :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_rsv_q <= EgrWidth'(egr_free_i));
-  a_egr_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_push_o |-> egr_free_i != '0);
-  a_rd_cnt_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) rbuf_free_o |-> rd_cnt_q != '0);
-  a_rd_cnt_ceiling :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_cnt_q <= RdCntWidth'(Cfg.MemRd));
-  a_egr_kept_for_hit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   p4.valid && p4.kind_read && !p4_coh_abort |->
-                   dec_egr_keep == (p4.hit && !p4.hit_locked && !p4.killed && p4_read_now));
-  a_egr_kept_for_hit_only :
-  assert property (@(posedge clk) disable iff (!rst_n) (dec_egr_keep || atom_keep) |-> p4.egr_kept);
   a_place_has_data :
   assert property (@(posedge clk) disable iff (!rst_n)
                    iss_valid_i && iss_kind.place |-> iss_i.wdata_valid || iss_i.wdata_cancel);
-  a_victim_needs_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n) p4_done && p4.need_victim |-> vic_free_i);
-  a_snoop_needs_room :
-  assert property (@(posedge clk) disable iff (!rst_n) p4_done && p4.snp_valid |-> snp_ok_i);
   a_pass_ibuf_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (p5_q.mem_wr || (p5_q.slot_a && p5_q.write)) |-> ibuf_rd_valid_i);
-  a_victim_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (dec_vic_rd || mnt_rd) && vicq_full |-> vic_wr || mnt_rd_done);
-  a_mnt_one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   p4.valid && p4_mnt |-> !dec_upd_valid && !dec_slot_a_valid && !dec_mem_wr_rsv &&
-                   !dec_lock && !dec_rsp_valid);
-  a_mnt_victim_pool :
-  assert property (@(posedge clk) disable iff (!rst_n) p4.valid && p4_mnt |-> p4.victim);
+                   (p5.mem_wr || (p5.slot_a && p5.write)) |-> ibuf_rd_valid_i);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
