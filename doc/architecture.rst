@@ -543,7 +543,10 @@ cycles before its slot. A pass that reads a data way locks it from P4 until
 its read and any correction write-back are done (HN-R3).
 
 P0 issues a read only when a CompData egress line is free for it beyond the
-lines already reserved. The read holds that line from P0 until its last beat
+lines already reserved. The room published on ``iss_egr_ok_o`` and given to
+the fills is registered from the egress free count and the lines taken in the
+cycle before, so a line that the egress frees is seen a cycle later and the
+room is never overstated. The read holds that line from P0 until its last beat
 has left, about ten cycles, so one pass every two cycles needs five lines, and
 the egress holds six (``EgrLines``). The reservation is released in P3 unless
 the pass shows an unlocked hit, the one case that delivers in P8. A fill that
@@ -1295,7 +1298,10 @@ wdata_cancel, phase, victim, as_read, grant, poison, targets}. The outcome
 lock, lock_set, lock_way, exp_snp, place_wdata, comp, as_read, grant,
 vic_alloc, vic_trk}, where status is PassDone, PassAbort or PassKilled. A done
 tracker waits for every expected event, moves into a CompAck-wait entry when
-only the CompAck remains, and completes when nothing remains.
+only the CompAck remains, and completes when nothing remains. The result is
+taken into the tracker's post state, so a tracker completes in the cycle after
+its result at the earliest, and the result never reaches the line CAM or
+another tracker's state in its own cycle.
 
 crw_trk itself holds only the event decoders and the assertions that span its
 units. It is built from the four units and the modules below them given in
@@ -1428,7 +1434,7 @@ Signal                  Dir  Type           Description
 ``egr_valid_o``         out  logic          Egress beat valid
 ``egr_beat_o``          out  dat_flit_t     Egress beat
 ``egr_ready_i``         in   logic          Link credit available
-``egr_last_o``          out  logic          Last beat of a line left
+``egr_last_o``          out  logic          Last beat of a line left in the cycle before
 ``egr_last_trk_o``      out  dbid_t         Its tracker
 ``err_valid_o``         out  logic          Error event
 ``err_o``               out  err_evt_t      Error event record
@@ -1443,7 +1449,9 @@ two, and its ports are those of the parts.
 
 A write of beat 0 of a new WriteData clears the byte enables of the other
 beat of that buffer line. A push into an empty egress FIFO presents its first
-beat in the same cycle.
+beat in the same cycle. The last beat of a line is reported on ``egr_last_o``
+in the cycle after it leaves, so that a push bypassed to the link does not
+reach the tracker's completion in the same cycle.
 
 The timing of the buffers at the ports is given in the following table, with
 t the cycle of the first event named in each case.
@@ -1946,8 +1954,9 @@ Unit       Wrapper                Contents
 =========  =====================  ========================================
 tag        crw_tag_layout         crw_tag, its tag RAM (4 fakeram7_256x256),
                                   victim choice and error queue
-pipe       crw_pipe_layout        crw_pipe with its decoders, coherence
-                                  logic, header store and write queue
+pipe       crw_pipe_layout        crw_pipe with its P4 decision, coherence
+                                  logic, header store, write queue, memory
+                                  read queue and delivery
 dat_arr    crw_dat_arr_layout     crw_dat_arr, the four data banks (48
                                   fakeram7_256x256), row codecs and
                                   correction queue

@@ -537,6 +537,8 @@ module tb_pipe;
   int         rsp_count = 0;
   int         rsp_rsv_count = 0;
   int         tb_egr_rsv = 0;
+  int         tb_egr_took = 0;
+  bit         tb_room_pass = 0;
   int         tb_rd_cnt = 0;
   int         tb_rdq = 0;
   logic       lock_valid        [     NumTrk];
@@ -799,7 +801,7 @@ module tb_pipe;
     e   = tk[iss.trk];
     set = set_of_line(iss.req.addr[AddrWidth-1:LineOffWidth]);
     if (is_read(iss.req.op)) begin
-      resources = int'(egr_free) > tb_egr_rsv + int'(mem_fill_valid);
+      resources = tb_room_pass;
     end else if (iss.req.op == ReqWriteBack || e.place) begin
       resources = 1'b1;
     end else begin
@@ -853,6 +855,7 @@ module tb_pipe;
       tk[iss.trk].issue_time = now;
       if (is_read(iss.req.op)) begin
         tb_egr_rsv++;
+        tb_egr_took++;
       end
       if (e.rq.measure) begin
         measured.push_back(now);
@@ -1101,6 +1104,7 @@ module tb_pipe;
       if (!tk[trk].fill_line) late_fill_time = now;
       tk[trk].fill_time = now;
       tb_egr_rsv++;
+      tb_egr_took++;
       n_fills++;
     end
     if (rbuf_free) begin
@@ -1459,6 +1463,7 @@ module tb_pipe;
     end else begin
       kill_valid <= 1'b0;
       trk_free   <= '0;
+      tb_egr_took = tb_egr_rsv;
       check_issue();
       check_busy();
       stage_p3_p4();
@@ -1467,6 +1472,10 @@ module tb_pipe;
       egress_drain();
       complete_trackers();
       allocate_and_offer();
+
+      // The published room is registered from this cycle's free count and
+      // takers, before the lines given back or pushed in this cycle
+      tb_room_pass = int'(egr_free) > tb_egr_took + int'(mem_fill_valid);
       init_done  <= (now + 1 >= init_cycles);
       egr_free   <= 4'(egr_lines - egr_fifo.size());
       rsp_rsv_ok <= (rsp_count + rsp_rsv_count < RspDepth);

@@ -355,6 +355,7 @@ module tb_trk_env
         wdata_hi   = 6;
         min_spec   = 400;
         min_kill   = 100;
+        traffic_cycles = 24000;
       end
       "ackwait_pressure": begin
         w_rs        = 50;
@@ -523,6 +524,7 @@ module tb_trk_env
   line_addr_t lines         [     $];
   victim_t    victims       [     $];
   int         vic_last      = -Never;
+  int         post_late     [     $];
 
   // what was driven into the current cycle
   bit         drv_req;
@@ -587,6 +589,7 @@ module tb_trk_env
     passes.delete();
     events.delete();
     victims.delete();
+    post_late.delete();
     for (int d = 0; d < NumTrk; d++) begin
       dbid_holder[d]    = -1;
       dbid_prev_free[d] = 0;
@@ -740,6 +743,16 @@ module tb_trk_env
       reqs[id].ackonly_at    = c;
       reqs[id].ackonly_clear = 1'b1;
       reqs[id].free_min      = c + 1;
+    end
+  endtask
+
+  // A pass result that leaves nothing owed completes the tracker in the next
+  // cycle, from its post state
+  task automatic post_result(int id, int c);
+    if (!reqs[id].exp_dlv && !reqs[id].exp_wdata && !reqs[id].exp_ack && !reqs[id].lock) begin
+      post_late.push_back(id);
+    end else begin
+      post_update(id, c);
     end
   endtask
 
@@ -1157,7 +1170,7 @@ module tb_trk_env
             reqs[id].st      = StPost;
             reqs[id].exp_dlv = res.exp_dlv;
             if (res.exp_dlv) add_event(EvDlv, id, c + between(dlv_lo, dlv_hi));
-            post_update(id, c);
+            post_result(id, c);
           end else begin
             reqs[id].hw_step = HwComp;
           end
@@ -1175,7 +1188,7 @@ module tb_trk_env
       else if (res.exp_ack) add_event(EvAck, id, c + between(ack_lo, ack_hi));
       if (res.lock) add_event(EvUnlock, id, c + between(unlock_lo, unlock_hi));
       if (res.exp_wdata) add_event(EvWdata, id, c + between(wdata_lo, wdata_hi));
-      post_update(id, c);
+      post_result(id, c);
     end
   endtask
 
@@ -1248,6 +1261,8 @@ module tb_trk_env
     check_kill(c);
     check_issue(c);
     check_rsp(c);
+    foreach (post_late[k]) post_update(post_late[k], c);
+    post_late.delete();
     apply_res(c);
     apply_events(c);
   endtask
