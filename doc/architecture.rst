@@ -1819,17 +1819,19 @@ trackers.
 Each unit was synthesized alone from its wrapper with
 ``make synth PNR_UNIT=<unit>``. Its cells and its worst setup slack at WC
 after floorplan-stage sizing are given in the following table. None of the
-units has been placed and routed. These unit runs were made before the
-tracker decided its issue against the pipe's published resources (section
-5.1), and have not been repeated since.
+units has been placed and routed. The runs of trk_queue, trk_vic and
+trk_issue were made before the tracker decided its issue against the pipe's
+published resources (section 5.1), and have not been repeated since. The
+trk_state run was repeated after an entry was made to complete in the cycle
+after its pass result.
 
 ==========  =======  ============  ================================================
 Unit        Cells    WC slack      Worst path
 ==========  =======  ============  ================================================
 trk_queue    17,880  +775.8 ps     ``busy_i`` through the pool selection of
                                    crw_trk_alloc to ``alloc_o``, 16 levels
-trk_state    34,791  +1,163.6 ps   ``disabled_i`` through entry 0 to
-                                   ``dbid_req_o``, 8 levels
+trk_state    36,204  +898.3 ps     ``disabled_i`` through entry 0 to its
+                                   CompAck skip count, 23 levels
 trk_vic      23,138  +1,042.1 ps   ``node_line_i`` through the line compare to
                                    ``vic_wait_o``, 10 levels
 trk_issue    23,399  +829.8 ps     ``busy_i`` through the occupancy adder tree to

@@ -948,7 +948,15 @@ rows were run on that tree with
 ``python3 dv/mutants/run_mutants.py --only 3 9 16 21 46 47 48`` on two jobs,
 and all seven were killed by the tests named in the table, row 9 by the
 assertion ``a_push_one_wait`` and rows 21 and 46 by the bridge testbench's
-stall watchdog, in 445 s of wall-clock time. The results are given in the
+stall watchdog, in 445 s of wall-clock time. The pipe was then split into its P4
+decision, memory read queue and delivery units, its egress room and the
+egress's last-beat report were registered, and a tracker completes in the
+cycle after its pass result. Row 2 follows its line into ``crw_pipe_p4``,
+rows 37 and 50 follow theirs, and rows 66 and 67 take the two new registers.
+The nine rows that name a pipe file or a file of that change were run on that
+tree with ``python3 dv/mutants/run_mutants.py --only 2 5 15 26 27 37 50 66 67``
+on two jobs, and all nine were killed by the tests named, in 918 s of
+wall-clock time. The results are given in the
 following table, where the location is under ``rtl`` and gives the line of
 the tree of the last run of each row.
 
@@ -956,7 +964,7 @@ the tree of the last run of each row.
 ID    Location                            Kind      Test                          Result
 ====  ==================================  ========  ============================  ========================
 1     common/crw_fifo.sv:40               control   dat_egress                    killed
-2     slice/crw_pipe.sv:588               control   slot_sched                    killed
+2     slice/crw_pipe_p4.sv:112            control   slot_sched                    killed
 3     io/crw_io_wr.sv:310                 control   io_mixed                      killed
 4     slice/crw_mem_rd.sv:449             data      mem_basic                     killed
 5     slice/crw_pipe_coh.sv:180           control   coh_rows                      killed
@@ -991,7 +999,7 @@ ID    Location                            Kind      Test                        
 34    xbar/crw_xbar_retry.sv:340          data      drop_reserved                 killed
 35    slice/crw_snp.sv:133                control   answers                       killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
-37    slice/crw_trk_entry.sv:325          control   same_line_pileup              killed
+37    slice/crw_trk_entry.sv:330          control   same_line_pileup              killed
 38    slice/crw_trk_issue.sv:272          data      same_line_pileup              killed
 39    slice/crw_trk_vic.sv:196            control   victim_fields                 killed
 40    slice/crw_trk_vic.sv:293            data      victim_fields                 killed
@@ -1004,7 +1012,7 @@ ID    Location                            Kind      Test                        
 47    io/crw_io_wdata.sv:110              data      io_mixed                      killed
 48    io/crw_io_rd.sv:128                 control   io_mixed                      killed
 49    slice/crw_dat_corr.sv:119           control   datmem/dat_correct            killed
-50    slice/crw_dat_egr.sv:280            data      datmem/dat_egress             killed
+50    slice/crw_dat_egr.sv:291            data      datmem/dat_egress             killed
 51    slice/crw_dat_mbuf.sv:427           control   top/atomic_ops                killed
 52    slice/crw_err_queue.sv:152          data      tag/small_errors              killed
 53    top/crw_hn.sv:86                    control   top/snoop_read_shared_owner   killed
@@ -1012,6 +1020,8 @@ ID    Location                            Kind      Test                        
 55    slice/crw_sf.sv:144                 control   top/read_shared_miss_hit      killed
 56    slice/crw_slice_egress.sv:63        data      top/read_shared_miss_hit      killed
 57    slice/crw_snp_prot.sv:48            control   snp/prot_bursts               killed
+66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
+67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
 ====  ==================================  ========  ============================  ========================
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26

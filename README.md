@@ -71,7 +71,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 35, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 57 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
+| `make mutants` | 59 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=layout`, `slice` or `xbar`, on one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=tag`, `make gate-x PNR_UNIT=tag` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
@@ -103,7 +103,8 @@ below the table say which tree each was measured on.
 | One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run` | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
-| Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,163.6 ps, 34,791 cells (disabled_i through entry 0 to dbid_req_o) | `make synth PNR_UNIT=trk_state` |
+| Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +898.3 ps, 36,204 cells, the same as written (disabled_i through entry 0 to its CompAck skip count, 23 levels), on the tree where an entry completes in the cycle after its pass result (+1,163.6 ps and 34,791 cells on the tree of the tracker split) | `make synth PNR_UNIT=trk_state` |
+| Home pipeline at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +671.2 ps, 29,540 cells, the same as written (mem_fill_trk_i through the deferred-write queue, the header table and the delivery select to egr_line_o, 23 levels) | `make synth PNR_UNIT=pipe` |
 | Tracker victim pool at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,042.1 ps, 23,138 cells (node_line_i to vic_wait_o) | `make synth PNR_UNIT=trk_vic` |
 | Tracker request table, issue and responses at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +829.8 ps, 23,399 cells (busy_i through the occupancy count to live_count_o); measured before the issue was decided against the pipe's published resources, not rerun since | `make synth PNR_UNIT=trk_issue` |
 | Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +166.9 ps, 99,855 cells, 605 of them in crw_trk's own decoders (`res_i` through an entry's completion and the CAM into another entry's state); the issue select, which now decodes the pass kinds against the pipe's published resources, is -86.8 ps as written from a crw_trk_cam match register to an entry's state in 19 levels, and is not among the 20 worst paths after sizing (+160.9 ps as written and sized before that change) | `make synth PNR_UNIT=trk` |
@@ -149,8 +150,8 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - No netlist of the whole block has been made at a small configuration, so there is no `make gate-test`, no top-level test has been run on a netlist, and `make gate-x` checks only the tag unit's netlist from X. Only the tag unit has a gate-level testbench, so `make pnr` of any other unit stops at its reset-from-X step, and no unit but the tag unit has been placed or routed.
-- The RTL is 22,579 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
-- Two unit tests fail as listed in their units' lists: basic_mix (dv/unit/trk), whose profile sees about 10 speculative passes where it needs 50, because its atomics and WriteUniques keep a stored entry ready in nearly every issue cycle, and hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
+- The RTL is 22,960 lines (`wc -l` over the files of the rtl lists), over the 16,000 to 20,000 lines of the requirements.
+- Three unit tests fail as listed in their units' lists: basic_mix (dv/unit/trk), whose profile sees about 10 speculative passes where it needs 50, because its atomics and WriteUniques keep a stored entry ready in nearly every issue cycle, hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles, and miss_stream_egr4 (dv/unit/pipe), the same sizing run with memory fills, where the egress room registered from the free count of the cycle before holds each line a cycle longer and a miss issues six cycles after the one before (the design has six lines, and miss_stream keeps one miss every two cycles with them).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
@@ -169,4 +170,4 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
-- crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic. crw_sf repeats the row read and write-back shape of crw_tag.
+- crw_sf repeats the row read and write-back shape of crw_tag.
