@@ -388,28 +388,33 @@ module crw_pipe_dwq
   // Lock releases
   // ===========================================================================
 
-  // Port 0 takes clean hit reads in even cycles and finished slot-B writes in odd cycles
-  always_comb begin
-    unlock_valid_o  = '0;
-    unlock_trk_o[0] = done_trk_q;
-    unlock_trk_o[1] = corr_done_trk_i;
-    if (done_valid_q) begin
-      unlock_valid_o[0] = 1'b1;
-    end else if (rd_valid_i && (rd_i.use_kind == DatUseHit) && !rd_i.ce && !rd_i.ue) begin
-      unlock_valid_o[0] = 1'b1;
-      unlock_trk_o[0]   = rd_i.trk;
+  logic hit_clean;
+
+  assign hit_clean = rd_valid_i && (rd_i.use_kind == DatUseHit) && !rd_i.ce && !rd_i.ue;
+
+  // Port 0 takes clean hit reads in even cycles and finished slot-B writes in
+  // odd cycles. The releases are registered, so that a data array read or a
+  // correction never reaches the tracker's completion and line CAM in its own
+  // cycle, and a way stays locked one cycle longer for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlock_valid_o  <= '0;
+      unlock_trk_o[0] <= '0;
+      unlock_trk_o[1] <= '0;
+    end else begin
+      unlock_valid_o[0] <= done_valid_q || hit_clean;
+      unlock_trk_o[0]   <= done_valid_q ? done_trk_q : rd_i.trk;
+      unlock_valid_o[1] <= corr_done_i && !corr_vic_q[corr_idx];
+      unlock_trk_o[1]   <= corr_done_trk_i;
     end
-    unlock_valid_o[1] = corr_done_i && !corr_vic_q[corr_idx];
   end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  logic hit_clean;
   logic unused_rd;
 
-  assign hit_clean = rd_valid_i && (rd_i.use_kind == DatUseHit) && !rd_i.ce && !rd_i.ue;
   assign unused_rd = ^{rd_i.set, rd_i.way, rd_i.poison, rd_i.data, buf_gnt};
 
   // The reset is sampled by disable iff only, never by logic
