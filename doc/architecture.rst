@@ -1759,14 +1759,18 @@ popcount and minimum gets P3 and P4.
 8.4 Layout partition
 --------------------
 
-On the integrated tree one slice at layout sizes synthesizes to 345,479
-cells and 185 macros (``make synth SYNTH_TOP=layout``). It misses 2,500 ps at
-WC by 339.6 ps as written and by 25.0 ps at 3 endpoints after floorplan-stage
-gate sizing, on the path from the egress free count through the pipe, its
-deferred-write queue and the merge buffer to a pass result, and through an
-entry's completion and the line CAM into another entry's state. The pass
-result needs a register stage before the tracker to close it. The figures
-below come from earlier runs.
+One slice at layout sizes synthesizes to 345,259 cells and 184 macros
+(``make synth SYNTH_TOP=layout``) and meets 2,500 ps at WC by 16.7 ps, as
+written and after floorplan-stage gate sizing, with no failing endpoint. Its
+worst path starts at ``ras_ctl_i`` and runs through the slice's disable
+decode, crw_trk_ackw and the line CAM into an entry's state, in 24 levels.
+Before the pipe's egress room, the egress's last-beat report and the
+tracker's completion were registered, the integrated tree gave 345,479 cells
+and missed by 339.6 ps as written and by 25.0 ps after sizing, on the path
+from the egress free count through the pipe, its deferred-write queue and the
+merge buffer into an entry's completion and the line CAM. The run was made
+before the lock releases of the deferred-write queue were registered. The
+figures below come from earlier runs.
 
 One slice at layout sizes synthesizes to 346,956 cells and 95 macros with the
 flow's stock memory limit (``make synth SYNTH_TOP=layout``). The run was made
@@ -1869,10 +1873,24 @@ tracker state. The slice has not been synthesized again with this tracker.
 
 ``make synth PNR_UNIT=trk_pipe`` synthesizes the tracker and the pipe
 together from ``crw_trk_pipe_layout`` as a check of the paths between them,
-with the same 500 ps port delays, and is never laid out. It gives 127,876
-cells, 162 failing endpoints of 19,287 in the netlist as written and none
-after floorplan-stage sizing. Its paths at WC are given in the following
-table. The second and third rows were taken from the same netlist with a path
+with the same 500 ps port delays, and is never laid out. A tracker now takes
+its pass result into its post state and completes in the next cycle, so the
+result register of the pipe reaches only the state of its own entry. After
+the pipe was split, the check gives 129,650 cells, -70.0 ps as written at 2
+endpoints and +164.8 ps after floorplan-stage sizing with no failing
+endpoint. Its worst path as written ran from ``dat_corr_done_trk_i`` through
+the deferred-write queue's lock release into an entry's completion, the line
+CAM and another entry's state in 29 levels, and the lock releases were then
+registered. The path from the result register is +256.4 ps as written and
+ends at the state of its own entry in 8 levels, most of it in one unbuffered
+net of 313 loads (a path query on the same netlist). Before the pipe was
+split the check gave 129,637 cells and +162.2 ps, as written and after
+sizing, from a match register of crw_trk_cam through the issue select into
+the issue candidate, and the path from the result register was +721.9 ps.
+The paths of the run before these changes, which gave 127,876 cells and 162
+failing endpoints of 19,287 as written and none after sizing, are given in
+the following table.
+The second and third rows were taken from the same netlist with a path
 query run outside the make target, the sized figure after the target's own
 sizing step.
 

@@ -108,13 +108,13 @@ below the table say which tree each was measured on.
 | Tracker victim pool at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,042.1 ps, 23,138 cells (node_line_i to vic_wait_o) | `make synth PNR_UNIT=trk_vic` |
 | Tracker request table, issue and responses at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +829.8 ps, 23,399 cells (busy_i through the occupancy count to live_count_o); measured before the issue was decided against the pipe's published resources, not rerun since | `make synth PNR_UNIT=trk_issue` |
 | Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +166.9 ps, 99,855 cells, 605 of them in crw_trk's own decoders (`res_i` through an entry's completion and the CAM into another entry's state); the issue select, which now decodes the pass kinds against the pipe's published resources, is -86.8 ps as written from a crw_trk_cam match register to an entry's state in 19 levels, and is not among the 20 worst paths after sizing (+160.9 ps as written and sized before that change) | `make synth PNR_UNIT=trk` |
-| Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +10.4 ps, 127,876 cells, no failing endpoint (-214.5 ps as written), worst path a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state. No path runs from the issue select through the pipe back into the entries. The select's path from crw_trk_cam's `link_spec_o` into an entry's state is -203.5 ps as written and +490.6 ps after sizing (a path query on the same netlist), against -252.4 ps as written through the pipe's acknowledge before the issue was decided against the pipe's published resources | `make synth PNR_UNIT=trk_pipe` |
+| Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +164.8 ps, 129,650 cells, no failing endpoint (-70.0 ps at 2 endpoints as written, from `dat_corr_done_trk_i` through the deferred-write queue's lock release into an entry's completion, the line CAM and another entry's state, 29 levels), measured after the pipe split and before the lock releases were registered. The pass result register now reaches only its own entry's state, +256.4 ps as written in 8 levels (a path query on the same netlist). Before the split: +162.2 ps as written and after sizing, 129,637 cells, from a crw_trk_cam match register through the issue select into the issue candidate (35 levels). Before the result was taken into the entry's post state: +10.4 ps after sizing, -214.5 ps as written, from the result register through an entry's completion and the line CAM into another entry's state | `make synth PNR_UNIT=trk_pipe` |
 | Data unit array part (crw_dat_arr) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.6 ps, 22,171 cells, 48 fakeram7_256x256 and 13 fakeregfile_32x46 (the whole data unit was 66,877 cells) | `make synth PNR_UNIT=dat_arr` |
 | Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,646 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46 | `make synth PNR_UNIT=dat_buf` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,226 cells (37,451 on the tree of its register-file change, 50,115 before it), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
 | Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before its register files), 26 fakeregfile_32x46, the same after they moved to crw_ram_1r1w | `make synth PNR_UNIT=dat_mbuf` |
-| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 345,479 cells (tracker 101,032, data unit 50,086, snoop engine 40,150, filter 34,044, tag 30,065, pipe 28,644, memory master 37,994, merge buffer 19,719) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -339.6 ps as written with 916 failing endpoints, -25.0 ps with 3 after floorplan-stage sizing, on the path from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, an entry's completion and the line CAM into another entry's state (359,018 cells and -661.0 ps as written, -44.0 ps after sizing, before the tracker, data unit and issue handshake changes) | `make synth SYNTH_TOP=layout` |
+| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | timing met, cells not met: +16.7 ps as written and after floorplan-stage sizing, no failing endpoint, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state (24 levels); 345,259 cells (tracker 100,027, data unit 50,146, snoop engine 40,150, filter 34,275, tag 29,884, pipe 29,343, memory master 37,970, merge buffer 19,719) and 184 macros (56 fakeram7_256x256, 112 fakeregfile_32x46, 16 fakeregfile_64x64). Measured on the tree that registers the egress room, the last-beat report and the tracker's completion after a pass result, before the lock releases were registered (-339.6 ps as written with 916 failing endpoints and -25.0 ps with 3 after sizing before those changes) | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +921.8 ps, 29,913 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path inside the error queue | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
@@ -143,8 +143,7 @@ Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
-- The slice at layout sizes is over its budget and misses the clock in synthesis (`make synth SYNTH_TOP=layout`): 345,479 cells against at most 250,000, and -339.6 ps at WC with 916 failing endpoints as written, -25.0 ps with 3 failing endpoints after floorplan-stage gate sizing. The failing paths run from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, and through an entry's completion and the line CAM into another entry's state, so the pass result needs a register stage before the tracker. The issue handshake that failed before no longer crosses the pipe. The tracker (101,032 cells), the data unit (50,086) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
-- The tracker-with-pipe check (`make synth PNR_UNIT=trk_pipe`) meets 2,500 ps after sizing by only +10.4 ps, on the path from a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state (-214.5 ps as written, 17 levels). That path is not part of the issue handshake and has not been restructured.
+- The slice at layout sizes is over its cell budget in synthesis (`make synth SYNTH_TOP=layout`): 345,259 cells against at most 250,000. It meets 2,500 ps at WC by only +16.7 ps as written and after floorplan-stage sizing, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state, which enters the tracker from the register block in the same cycle. That run was made before the lock releases of the deferred-write queue were registered, and the slice has not been synthesized again since. The tracker (100,027 cells), the data unit (50,146) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
 - The tracker unit test abort_replay_fit60 fails: with the egress line and the response slot each refused in 40% of cycles on top of the profile's 60% acknowledge and busy-set injection, a stored request stays ready past the testbench's 2,000-cycle limit. The cause has not been traced, and nothing in the tracker bounds the wait of a ready entry.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
 - `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
