@@ -85,7 +85,7 @@ below the table say which tree each was measured on.
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.822 lines per cycle with 8-beat core DAT buffers, 3.732 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
+| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.817 lines per cycle with 8-beat core DAT buffers, 3.713 with the protocol's minimum of 4 (3.822 and 3.732 before the egress room and the tracker's completion were registered) | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 lines per cycle, at least 1,500 lines in the 3,000-cycle window, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
 | Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 307 tag, 192 data and 60 filter flips, 1.6609 against 1.6581 lines per cycle for the clean run (100.2%) | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
@@ -135,7 +135,11 @@ before the tracker, data unit and issue handshake changes and once on the
 integrated tree (92 minutes for `make synth SYNTH_TOP=layout` beside the
 other runs). The full-size synthesis had not finished. The protocol and
 pipeline model figures are from the models' last runs, which were not
-repeated.
+repeated. The performance rows and the layout slice row were measured again
+after the pipe's egress room, the egress's last-beat report and the tracker's
+completion were registered and the pipe was split, on 19 top-level tests of
+same-line chains, retries, WriteBacks, atomics and the performance figures,
+and before the lock releases of the deferred-write queue were registered.
 
 ## Known issues
 
@@ -169,4 +173,5 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
+- The lock releases of the deferred-write queue were registered after the last top-level build and the last slice synthesis, so with them only lint, elab, the pipe unit tests and mutant row 15 have run, and the tracker-with-pipe check was started but is not in these figures. The whole top-level list has not been run on the tree of the register cuts.
 - crw_sf repeats the row read and write-back shape of crw_tag.
