@@ -2096,6 +2096,8 @@ dat_buf   27,646   15 fakeregfile_64x64, 13                +839.9 ps   ``ibuf_wr
 ========  =======  ======================================  ==========  ==================================
 
 Both worst paths start at an input port, whose delay is 20% of the period.
+With the egress's last-beat report registered, the buffer part gives 27,633
+cells and the same worst path and slack.
 The cells by sub-unit are given in the following table, against the data unit
 synthesized whole before the split (``PNR_UNIT=dat``, 66,877 cells).
 

@@ -110,7 +110,7 @@ below the table say which tree each was measured on.
 | Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +166.9 ps, 99,855 cells, 605 of them in crw_trk's own decoders (`res_i` through an entry's completion and the CAM into another entry's state); the issue select, which now decodes the pass kinds against the pipe's published resources, is -86.8 ps as written from a crw_trk_cam match register to an entry's state in 19 levels, and is not among the 20 worst paths after sizing (+160.9 ps as written and sized before that change) | `make synth PNR_UNIT=trk` |
 | Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +164.8 ps, 129,650 cells, no failing endpoint (-70.0 ps at 2 endpoints as written, from `dat_corr_done_trk_i` through the deferred-write queue's lock release into an entry's completion, the line CAM and another entry's state, 29 levels), measured after the pipe split and before the lock releases were registered. The pass result register now reaches only its own entry's state, +256.4 ps as written in 8 levels (a path query on the same netlist). Before the split: +162.2 ps as written and after sizing, 129,637 cells, from a crw_trk_cam match register through the issue select into the issue candidate (35 levels). Before the result was taken into the entry's post state: +10.4 ps after sizing, -214.5 ps as written, from the result register through an entry's completion and the line CAM into another entry's state | `make synth PNR_UNIT=trk_pipe` |
 | Data unit array part (crw_dat_arr) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.6 ps, 22,171 cells, 48 fakeram7_256x256 and 13 fakeregfile_32x46 (the whole data unit was 66,877 cells) | `make synth PNR_UNIT=dat_arr` |
-| Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,646 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46 | `make synth PNR_UNIT=dat_buf` |
+| Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,633 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46, with the egress's last-beat report registered (27,646 cells and the same slack before) | `make synth PNR_UNIT=dat_buf` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,226 cells (37,451 on the tree of its register-file change, 50,115 before it), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
 | Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,079.0 ps, 19,550 cells (45,976 before its register files), 26 fakeregfile_32x46, the same after they moved to crw_ram_1r1w | `make synth PNR_UNIT=dat_mbuf` |
