@@ -1875,15 +1875,18 @@ tracker state. The slice has not been synthesized again with this tracker.
 together from ``crw_trk_pipe_layout`` as a check of the paths between them,
 with the same 500 ps port delays, and is never laid out. A tracker now takes
 its pass result into its post state and completes in the next cycle, so the
-result register of the pipe reaches only the state of its own entry. After
-the pipe was split, the check gives 129,650 cells, -70.0 ps as written at 2
-endpoints and +164.8 ps after floorplan-stage sizing with no failing
-endpoint. Its worst path as written ran from ``dat_corr_done_trk_i`` through
-the deferred-write queue's lock release into an entry's completion, the line
-CAM and another entry's state in 29 levels, and the lock releases were then
-registered. The path from the result register is +256.4 ps as written and
-ends at the state of its own entry in 8 levels, most of it in one unbuffered
-net of 313 loads (a path query on the same netlist). Before the pipe was
+result register of the pipe reaches only the state of its own entry, and
+the lock releases of the deferred-write queue are registered as well. The
+check gives 129,739 cells and +204.4 ps, as written and after floorplan-stage
+sizing, with no failing endpoint. Its worst path runs from the
+``link_spec_o`` register of crw_trk_cam through the issue select to the
+pipe's ``rsp_rsv_o`` in 20 levels. The path from the result register is
++256.4 ps as written and ends at the state of its own entry in 8 levels, most
+of it in one unbuffered net of 313 loads (a path query on the same netlist).
+With the pipe split and the lock releases not yet registered, the check gave
+-70.0 ps as written at 2 endpoints and +164.8 ps after sizing, on the path
+from ``dat_corr_done_trk_i`` through the lock release into an entry's
+completion, the line CAM and another entry's state in 29 levels. Before the pipe was
 split the check gave 129,637 cells and +162.2 ps, as written and after
 sizing, from a match register of crw_trk_cam through the issue select into
 the issue candidate, and the path from the result register was +721.9 ps.

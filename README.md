@@ -108,7 +108,7 @@ below the table say which tree each was measured on.
 | Tracker victim pool at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,042.1 ps, 23,138 cells (node_line_i to vic_wait_o) | `make synth PNR_UNIT=trk_vic` |
 | Tracker request table, issue and responses at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +829.8 ps, 23,399 cells (busy_i through the occupancy count to live_count_o); measured before the issue was decided against the pipe's published resources, not rerun since | `make synth PNR_UNIT=trk_issue` |
 | Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +166.9 ps, 99,855 cells, 605 of them in crw_trk's own decoders (`res_i` through an entry's completion and the CAM into another entry's state); the issue select, which now decodes the pass kinds against the pipe's published resources, is -86.8 ps as written from a crw_trk_cam match register to an entry's state in 19 levels, and is not among the 20 worst paths after sizing (+160.9 ps as written and sized before that change) | `make synth PNR_UNIT=trk` |
-| Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +164.8 ps, 129,650 cells, no failing endpoint (-70.0 ps at 2 endpoints as written, from `dat_corr_done_trk_i` through the deferred-write queue's lock release into an entry's completion, the line CAM and another entry's state, 29 levels), measured after the pipe split and before the lock releases were registered. The pass result register now reaches only its own entry's state, +256.4 ps as written in 8 levels (a path query on the same netlist). Before the split: +162.2 ps as written and after sizing, 129,637 cells, from a crw_trk_cam match register through the issue select into the issue candidate (35 levels). Before the result was taken into the entry's post state: +10.4 ps after sizing, -214.5 ps as written, from the result register through an entry's completion and the line CAM into another entry's state | `make synth PNR_UNIT=trk_pipe` |
+| Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +204.4 ps, 129,739 cells, no failing endpoint, the same as written, from crw_trk_cam's `link_spec_o` register through the issue select to the pipe's `rsp_rsv_o` (20 levels). The pass result register now reaches only its own entry's state, +256.4 ps as written in 8 levels (a path query on the same netlist). After the pipe split and before the lock releases were registered: -70.0 ps at 2 endpoints as written and +164.8 ps after sizing, from `dat_corr_done_trk_i` through the lock release into an entry's completion, the line CAM and another entry's state. Before the result was taken into the entry's post state: +10.4 ps after sizing and -214.5 ps as written, from the result register through an entry's completion and the line CAM into another entry's state | `make synth PNR_UNIT=trk_pipe` |
 | Data unit array part (crw_dat_arr) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.6 ps, 22,171 cells, 48 fakeram7_256x256 and 13 fakeregfile_32x46 (the whole data unit was 66,877 cells) | `make synth PNR_UNIT=dat_arr` |
 | Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,633 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46, with the egress's last-beat report registered (27,646 cells and the same slack before) | `make synth PNR_UNIT=dat_buf` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +941.8 ps, 32,882 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
@@ -173,5 +173,5 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
-- The lock releases of the deferred-write queue were registered after the last top-level build and the last slice synthesis, so with them only lint, elab, the pipe unit tests and mutant row 15 have run, and the tracker-with-pipe check was started but is not in these figures. The whole top-level list has not been run on the tree of the register cuts.
+- The lock releases of the deferred-write queue were registered after the last top-level build and the last slice synthesis, so with them only lint, elab, the pipe unit tests, mutant row 15 and the tracker-with-pipe check have run. The whole top-level list has not been run on the tree of the register cuts.
 - crw_sf repeats the row read and write-back shape of crw_tag.
