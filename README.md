@@ -174,4 +174,5 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
 - The lock releases of the deferred-write queue were registered after the last top-level build and the last slice synthesis, so with them only lint, elab, the pipe unit tests, mutant row 15 and the tracker-with-pipe check have run. The whole top-level list has not been run on the tree of the register cuts.
+- Some signals between slice units still leave their sending unit through logic rather than a register, so unit-by-unit layout with 500 ps port delays does not hold for them (found from the worst paths of `make synth PNR_UNIT=pipe`, `PNR_UNIT=trk_pipe` and `SYNTH_TOP=layout`): the pipe's CompData line and push are selected from the data array's read and the memory master's fill in the same cycle and go on to the merge buffer's claim and the egress, the merge buffer's done reaches the tracker's entry state, the ingress WriteData and the register block's `ras_ctl_i` reach the tracker's completion and line CAM, and the issue select reaches the pipe's `rsp_rsv_o`. None of these fails at 2,500 ps in the slice or the tracker-with-pipe synthesis.
 - crw_sf repeats the row read and write-back shape of crw_tag.
