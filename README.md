@@ -137,9 +137,11 @@ other runs). The full-size synthesis had not finished. The protocol and
 pipeline model figures are from the models' last runs, which were not
 repeated. The performance rows and the layout slice row were measured again
 after the pipe's egress room, the egress's last-beat report and the tracker's
-completion were registered and the pipe was split, on 19 top-level tests of
-same-line chains, retries, WriteBacks, atomics and the performance figures,
-and before the lock releases of the deferred-write queue were registered.
+completion were registered and the pipe was split, before the lock releases
+of the deferred-write queue were registered. On that tree 66 top-level tests
+were run (same-line chains, retries, WriteBacks, atomics, the performance
+figures, random, snoop, maintenance, error and I/O tests), and all but
+io_partial_race passed.
 
 ## Known issues
 
@@ -173,6 +175,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_mem_latency fails since the slice properties were bound into the top-level slices: at seed 435, a_filter_superset fires at cycle 122,095 for line 0x3d9b4821 of slice 3, which the property's bookkeeping has held by core 13 while its filter entry does not record it. The reference model and scoreboard report no mismatch up to that cycle, and the test passed before the properties were bound. Whether the filter misses a holder, which would break coherence, or the property's holder record is wrong has not been found.
 - random_shared_one_victim fails: at CrwCfgSmall (`make test-small`), random_shared at seed 437 stops at cycle 16,563, where a_filter_superset finds line 0x1a10e27d of slice 0 held by core 14 and not recorded in the filter. It failed in the same way before the fix of HN-R22, and the cause has not been found.
+- io_partial_race fails on the tree of the register cuts: at seed 508, a_filter_superset fires at cycle 88,415 for line 0x000dc642003 of slice 7, held by core 2 by the property's bookkeeping and not recorded in its filter entry. It passed in the integrated run before these changes, so the later completion, the registered egress room or the delayed last-beat report may have exposed or caused it, and the cause has not been found. It is the assertion that stops random_shared_mem_latency and random_shared_one_victim.
 - The lock releases of the deferred-write queue were registered after the last top-level build and the last slice synthesis, so with them only lint, elab, the pipe unit tests, mutant row 15 and the tracker-with-pipe check have run. The whole top-level list has not been run on the tree of the register cuts.
 - Some signals between slice units still leave their sending unit through logic rather than a register, so unit-by-unit layout with 500 ps port delays does not hold for them (found from the worst paths of `make synth PNR_UNIT=pipe`, `PNR_UNIT=trk_pipe` and `SYNTH_TOP=layout`): the pipe's CompData line and push are selected from the data array's read and the memory master's fill in the same cycle and go on to the merge buffer's claim and the egress, the merge buffer's done reaches the tracker's entry state, the ingress WriteData and the register block's `ras_ctl_i` reach the tracker's completion and line CAM, and the issue select reaches the pipe's `rsp_rsv_o`. None of these fails at 2,500 ps in the slice or the tracker-with-pipe synthesis.
 - crw_sf repeats the row read and write-back shape of crw_tag.
