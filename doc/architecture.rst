@@ -563,7 +563,10 @@ cycles before its slot. A pass that reads a data way locks it from P4 until
 its read and any correction write-back are done (HN-R3).
 
 P0 issues a read only when a CompData egress line is free for it beyond the
-lines already reserved. The read holds that line from P0 until its last beat
+lines already reserved. The room published on ``iss_egr_ok_o`` and given to
+the fills is registered from the egress free count and the lines taken in the
+cycle before, so a line that the egress frees is seen a cycle later and the
+room is never overstated. The read holds that line from P0 until its last beat
 has left, about ten cycles, so one pass every two cycles needs five lines, and
 the egress holds six (``EgrLines``). The reservation is released in P3 unless
 the pass shows an unlocked hit, the one case that delivers in P8. A fill that
@@ -1340,7 +1343,10 @@ wdata_cancel, phase, victim, as_read, grant, poison, targets}. The outcome
 lock, lock_set, lock_way, exp_snp, place_wdata, comp, as_read, grant,
 vic_alloc, vic_trk}, where status is PassDone, PassAbort or PassKilled. A done
 tracker waits for every expected event, moves into a CompAck-wait entry when
-only the CompAck remains, and completes when nothing remains.
+only the CompAck remains, and completes when nothing remains. The result is
+taken into the tracker's post state, so a tracker completes in the cycle after
+its result at the earliest, and the result never reaches the line CAM or
+another tracker's state in its own cycle.
 
 crw_trk itself holds only the event decoders and the assertions that span its
 units. It is built from the four units and the modules below them given in
@@ -1477,7 +1483,7 @@ Signal                  Dir  Type           Description
 ``egr_valid_o``         out  logic          Egress beat valid
 ``egr_beat_o``          out  dat_flit_t     Egress beat
 ``egr_ready_i``         in   logic          Link credit available
-``egr_last_o``          out  logic          Last beat of a line left
+``egr_last_o``          out  logic          Last beat of a line left in the cycle before
 ``egr_last_trk_o``      out  dbid_t         Its tracker
 ``err_valid_o``         out  logic          Error event
 ``err_o``               out  err_evt_t      Error event record
@@ -1492,7 +1498,9 @@ two, and its ports are those of the parts.
 
 A write of beat 0 of a new WriteData clears the byte enables of the other
 beat of that buffer line. A push into an empty egress FIFO presents its first
-beat in the same cycle.
+beat in the same cycle. The last beat of a line is reported on ``egr_last_o``
+in the cycle after it leaves, so that a push bypassed to the link does not
+reach the tracker's completion in the same cycle.
 
 The timing of the buffers at the ports is given in the following table, with
 t the cycle of the first event named in each case.
@@ -1802,14 +1810,18 @@ popcount and minimum gets P3 and P4.
 8.4 Layout partition
 --------------------
 
-On the integrated tree one slice at layout sizes synthesizes to 345,479
-cells and 185 macros (``make synth SYNTH_TOP=layout``). It misses 2,500 ps at
-WC by 339.6 ps as written and by 25.0 ps at 3 endpoints after floorplan-stage
-gate sizing, on the path from the egress free count through the pipe, its
-deferred-write queue and the merge buffer to a pass result, and through an
-entry's completion and the line CAM into another entry's state. The pass
-result needs a register stage before the tracker to close it. The figures
-below come from earlier runs.
+One slice at layout sizes synthesizes to 345,259 cells and 184 macros
+(``make synth SYNTH_TOP=layout``) and meets 2,500 ps at WC by 16.7 ps, as
+written and after floorplan-stage gate sizing, with no failing endpoint. Its
+worst path starts at ``ras_ctl_i`` and runs through the slice's disable
+decode, crw_trk_ackw and the line CAM into an entry's state, in 24 levels.
+Before the pipe's egress room, the egress's last-beat report and the
+tracker's completion were registered, the integrated tree gave 345,479 cells
+and missed by 339.6 ps as written and by 25.0 ps after sizing, on the path
+from the egress free count through the pipe, its deferred-write queue and the
+merge buffer into an entry's completion and the line CAM. The run was made
+before the lock releases of the deferred-write queue were registered. The
+figures below come from earlier runs.
 
 One slice at layout sizes synthesizes to 346,956 cells and 95 macros with the
 flow's stock memory limit (``make synth SYNTH_TOP=layout``). The run was made
@@ -1866,7 +1878,9 @@ units has been placed and routed. The runs of trk_queue and trk_vic were made
 before the tracker decided its issue against the pipe's published resources
 (section 5.1), and have not been repeated since. The runs of trk_state and
 trk_issue were made after the disable mark of each entry and the starved
-entries of the issue pick were added (section 5.1).
+entries of the issue pick were added (section 5.1). On a tree without that
+change, where an entry completes in the cycle after its pass result,
+trk_state gave 36,204 cells and +898.3 ps.
 
 ==========  =======  ============  ================================================
 Unit        Cells    WC slack      Worst path
@@ -1914,10 +1928,27 @@ tracker state. The slice has not been synthesized again with this tracker.
 
 ``make synth PNR_UNIT=trk_pipe`` synthesizes the tracker and the pipe
 together from ``crw_trk_pipe_layout`` as a check of the paths between them,
-with the same 500 ps port delays, and is never laid out. It gives 127,876
-cells, 162 failing endpoints of 19,287 in the netlist as written and none
-after floorplan-stage sizing. Its paths at WC are given in the following
-table. The second and third rows were taken from the same netlist with a path
+with the same 500 ps port delays, and is never laid out. A tracker now takes
+its pass result into its post state and completes in the next cycle, so the
+result register of the pipe reaches only the state of its own entry, and
+the lock releases of the deferred-write queue are registered as well. The
+check gives 129,739 cells and +204.4 ps, as written and after floorplan-stage
+sizing, with no failing endpoint. Its worst path runs from the
+``link_spec_o`` register of crw_trk_cam through the issue select to the
+pipe's ``rsp_rsv_o`` in 20 levels. The path from the result register is
++256.4 ps as written and ends at the state of its own entry in 8 levels, most
+of it in one unbuffered net of 313 loads (a path query on the same netlist).
+With the pipe split and the lock releases not yet registered, the check gave
+-70.0 ps as written at 2 endpoints and +164.8 ps after sizing, on the path
+from ``dat_corr_done_trk_i`` through the lock release into an entry's
+completion, the line CAM and another entry's state in 29 levels. Before the pipe was
+split the check gave 129,637 cells and +162.2 ps, as written and after
+sizing, from a match register of crw_trk_cam through the issue select into
+the issue candidate, and the path from the result register was +721.9 ps.
+The paths of the run before these changes, which gave 127,876 cells and 162
+failing endpoints of 19,287 as written and none after sizing, are given in
+the following table.
+The second and third rows were taken from the same netlist with a path
 query run outside the make target, the sized figure after the target's own
 sizing step.
 
@@ -2010,8 +2041,9 @@ Unit       Wrapper                Contents
 =========  =====================  ========================================
 tag        crw_tag_layout         crw_tag, its tag RAM (4 fakeram7_256x256),
                                   victim choice and error queue
-pipe       crw_pipe_layout        crw_pipe with its decoders, coherence
-                                  logic, header store and write queue
+pipe       crw_pipe_layout        crw_pipe with its P4 decision, coherence
+                                  logic, header store, write queue, memory
+                                  read queue and delivery
 dat_arr    crw_dat_arr_layout     crw_dat_arr, the four data banks (48
                                   fakeram7_256x256), row codecs and
                                   correction queue
@@ -2151,6 +2183,8 @@ dat_buf   27,646   15 fakeregfile_64x64, 13                +839.9 ps   ``ibuf_wr
 ========  =======  ======================================  ==========  ==================================
 
 Both worst paths start at an input port, whose delay is 20% of the period.
+With the egress's last-beat report registered, the buffer part gives 27,633
+cells and the same worst path and slack.
 The cells by sub-unit are given in the following table, against the data unit
 synthesized whole before the split (``PNR_UNIT=dat``, 66,877 cells).
 

@@ -983,6 +983,15 @@ waits for a build slot, in 4,580 s of wall-clock time, most of it spent
 waiting, and is killed by read_shared_miss_hit. That run was on the tree
 before the filter took its P3 valid bits from the row register.
 
+The pipe was then split into its P4 decision, memory read queue and delivery
+units, its egress room and the egress's last-beat report were registered, and a
+tracker completes in the cycle after its pass result. Row 2 follows its line
+into ``crw_pipe_p4``, rows 37 and 50 follow theirs, and rows 66 and 67 take the
+two new registers. The nine rows that name a pipe file or a file of that change
+were run on that tree with ``python3 dv/mutants/run_mutants.py --only 2 5 15 26
+27 37 50 66 67`` on two jobs, and all nine were killed by the tests named, in
+918 s of wall-clock time.
+
 The results are given in the following table, where the location is under
 ``rtl`` and gives the line of the tree of the last run of each row.
 
@@ -990,7 +999,7 @@ The results are given in the following table, where the location is under
 ID    Location                            Kind      Test                          Result
 ====  ==================================  ========  ============================  ========================
 1     common/crw_fifo.sv:40               control   dat_egress                    killed
-2     slice/crw_pipe.sv:588               control   slot_sched                    killed
+2     slice/crw_pipe_p4.sv:112            control   slot_sched                    killed
 3     io/crw_io_wr.sv:310                 control   io_mixed                      killed
 4     slice/crw_mem_rd.sv:526             data      mem_basic                     killed
 5     slice/crw_pipe_coh.sv:180           control   coh_rows                      killed
@@ -1006,9 +1015,9 @@ ID    Location                            Kind      Test                        
 15    slice/crw_pipe_dwq.sv:161           control   interlock                     killed
 16    io/crw_io_wr.sv:319                 control   io_errors                     killed
 17    xbar/crw_xbar_port.sv:343           control   forward_disabled              killed
-18    common/crw_ram_sp.sv:79             data      ram_synth/ram_sp_flops        killed
+18    common/crw_ram_sp.sv:81             data      ram_synth/ram_sp_flops        killed
 19    slice/crw_atom.sv:95                data      atom_mixed                    killed
-20    common/crw_ram_sp.sv:72             control   ram_synth/ram_sp_flops        killed
+20    common/crw_ram_sp.sv:74             control   ram_synth/ram_sp_flops        killed
 21    io/crw_io.sv:344                    control   io_mixed                      killed
 22    slice/crw_atom.sv:189               data      atom_mixed                    killed
 23    slice/crw_mem_rd.sv:773             data      mem_basic                     killed
@@ -1016,43 +1025,45 @@ ID    Location                            Kind      Test                        
 25    slice/crw_trk_vic.sv:353            data      victim_fields                 killed
 26    slice/crw_pipe_coh.sv:58            data      coh_rows                      killed
 27    slice/crw_pipe_coh_io.sv:43         data      coh_rows                      killed
-28    ras/crw_ras_err.sv:210              data      saturation                    killed
-29    slice/crw_mem_wr.sv:370             data      mem_basic                     killed
+28    ras/crw_ras_err.sv:239              data      saturation                    killed
+29    slice/crw_mem_wr.sv:391             data      mem_basic                     killed
 30    slice/crw_dat_row_dec.sv:43         data      dat_roundtrip                 killed
 31    slice/crw_mnt_scrub.sv:62           control   scrub                         killed
-32    ras/crw_ras_err.sv:126              data      events                        killed
-33    ras/crw_ras_err.sv:163              control   access_types                  killed
-34    xbar/crw_xbar_retry.sv:340          data      drop_reserved                 killed
+32    ras/crw_ras_err.sv:103              data      events                        killed
+33    ras/crw_ras_err.sv:185              control   access_types                  killed
+34    xbar/crw_xbar_retry.sv:350          data      drop_reserved                 killed
 35    slice/crw_snp.sv:133                control   answers                       killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
-37    slice/crw_trk_entry.sv:345          control   same_line_pileup              killed
+37    slice/crw_trk_entry.sv:339          control   same_line_pileup              killed
 38    slice/crw_trk_issue.sv:297          data      same_line_pileup              killed
 39    slice/crw_trk_vic.sv:196            control   victim_fields                 killed
 40    slice/crw_trk_vic.sv:293            data      victim_fields                 killed
 41    xbar/crw_xbar_pick.sv:46            control   smoke                         killed
 42    xbar/crw_xbar_port.sv:150           data      smoke                         killed
 43    xbar/crw_xbar_port.sv:99            control   smoke                         killed
-44    slice/crw_trk_issue.sv:211          control   same_line_pileup              killed
-45    slice/crw_trk_issue.sv:216          data      same_line_pileup              killed
+44    slice/crw_trk_issue.sv:222          control   same_line_pileup              killed
+45    slice/crw_trk_issue.sv:227          data      same_line_pileup              killed
 46    io/crw_io_queue.sv:105              control   io_mixed                      killed
 47    io/crw_io_wdata.sv:110              data      io_mixed                      killed
 48    io/crw_io_rd.sv:128                 control   io_mixed                      killed
 49    slice/crw_dat_corr.sv:119           control   datmem/dat_correct            killed
-50    slice/crw_dat_egr.sv:280            data      datmem/dat_egress             killed
-51    slice/crw_dat_mbuf.sv:427           control   top/atomic_ops                killed
+50    slice/crw_dat_egr.sv:291            data      datmem/dat_egress             killed
+51    slice/crw_dat_mbuf.sv:511           control   top/atomic_ops                killed
 52    slice/crw_err_queue.sv:152          data      tag/small_errors              killed
 53    top/crw_hn.sv:86                    control   top/snoop_read_shared_owner   killed
 54    slice/crw_mnt_dec.sv:109            data      top/mnt_range_traffic         killed
 55    slice/crw_set_pipe.sv:118           control   top/read_shared_miss_hit      killed
 56    slice/crw_slice_egress.sv:63        data      top/read_shared_miss_hit      killed
 57    slice/crw_snp_prot.sv:48            control   snp/prot_bursts               killed
-60    slice/crw_trk_entry.sv:335          control   disabled_queued_read          killed
+60    slice/crw_trk_entry.sv:329          control   disabled_queued_read          killed
 61    slice/crw_trk_cand.sv:97            control   basic_mix                     killed
 62    slice/crw_trk_issue.sv:251          control   basic_mix                     killed
 63    slice/crw_dat_mbuf.sv:625           control   mbuf_wdata_ce                 killed
 64    slice/crw_mem_rd.sv:685             control   mem_slot_table_storm          killed
 65    slice/crw_dat_mbuf.sv:444           data      mbuf_wdata_ue                 killed
 68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
+66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
+67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
 ====  ==================================  ========  ============================  ========================
 
 Rows 60 to 62 were chosen by hand, not drawn, on the tracker's fixes of

@@ -71,7 +71,7 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 35, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 64 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
+| `make mutants` | 66 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=small`, `layout`, `slice` or `xbar`, on crw_hn at CrwCfgSmall, one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=<unit>`, `make gate-x PNR_UNIT=<unit>` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
@@ -86,7 +86,7 @@ below the table say which tree each was measured on.
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.822 lines per cycle with 8-beat core DAT buffers, 3.732 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
+| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.817 lines per cycle with 8-beat core DAT buffers, 3.713 with the protocol's minimum of 4 (3.822 and 3.732 before the egress room and the tracker's completion were registered) | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 lines per cycle, at least 1,500 lines in the 3,000-cycle window, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
 | Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 294 tag, 193 data and 50 filter flips, 1.6589 against 1.6581 lines per cycle for the clean run (100.0%), on a build without coverage after the tag and filter arrays moved into crw_set_pipe, whose instance path seeds their flips (307 tag, 192 data and 60 filter flips and 100.2% before) | `make test` (error_injection_target, error_injection_clean), run by `dv/run_tests.py --only` |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
@@ -104,19 +104,20 @@ below the table say which tree each was measured on.
 | One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run`; rows 63 to 65, added later, killed when run alone with rows 4, 7, 8, 10, 13 and 23 (`dv/mutants/run_mutants.py --only`), the other rows not run again | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
-| Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +843.7 ps, 35,590 cells, the same as written (ack_src_i through one entry's CompAck match and the older-read count into another entry's count at its allocation, 24 levels); +1,163.6 ps and 34,791 cells before the disable mark and the move of the set interlock into the issue unit | `make synth PNR_UNIT=trk_state` |
+| Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +843.7 ps, 35,590 cells, the same as written (ack_src_i through one entry's CompAck match and the older-read count into another entry's count at its allocation, 24 levels) on the tree of the disable mark, and +898.3 ps, 36,204 cells (disabled_i through entry 0 to its CompAck skip count, 23 levels) on the tree where an entry completes in the cycle after its pass result; the tree with both changes has not been synthesized (+1,163.6 ps and 34,791 cells on the tree of the tracker split) | `make synth PNR_UNIT=trk_state` |
+| Home pipeline at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +671.2 ps, 29,540 cells, the same as written (mem_fill_trk_i through the deferred-write queue, the header table and the delivery select to egr_line_o, 23 levels) | `make synth PNR_UNIT=pipe` |
 | Tracker victim pool at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,042.1 ps, 23,138 cells (node_line_i to vic_wait_o) | `make synth PNR_UNIT=trk_vic` |
 | Tracker request table, issue and responses at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +474.7 ps, 26,587 cells, the same as written (busy_set_i through the set interlock compare and the issue candidate to iss_o, 21 levels), with the set interlock and the starved entries of the issue pick; +829.8 ps and 23,399 cells before the issue was decided against the pipe's published resources | `make synth PNR_UNIT=trk_issue` |
 | Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +166.9 ps, 99,855 cells, 605 of them in crw_trk's own decoders (`res_i` through an entry's completion and the CAM into another entry's state); the issue select, which now decodes the pass kinds against the pipe's published resources, is -86.8 ps as written from a crw_trk_cam match register to an entry's state in 19 levels, and is not among the 20 worst paths after sizing (+160.9 ps as written and sized before that change) | `make synth PNR_UNIT=trk` |
-| Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +10.4 ps, 127,876 cells, no failing endpoint (-214.5 ps as written), worst path a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state. No path runs from the issue select through the pipe back into the entries. The select's path from crw_trk_cam's `link_spec_o` into an entry's state is -203.5 ps as written and +490.6 ps after sizing (a path query on the same netlist), against -252.4 ps as written through the pipe's acknowledge before the issue was decided against the pipe's published resources | `make synth PNR_UNIT=trk_pipe` |
+| Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +204.4 ps, 129,739 cells, no failing endpoint, the same as written, from crw_trk_cam's `link_spec_o` register through the issue select to the pipe's `rsp_rsv_o` (20 levels). The pass result register now reaches only its own entry's state, +256.4 ps as written in 8 levels (a path query on the same netlist). After the pipe split and before the lock releases were registered: -70.0 ps at 2 endpoints as written and +164.8 ps after sizing, from `dat_corr_done_trk_i` through the lock release into an entry's completion, the line CAM and another entry's state. Before the result was taken into the entry's post state: +10.4 ps after sizing and -214.5 ps as written, from the result register through an entry's completion and the line CAM into another entry's state | `make synth PNR_UNIT=trk_pipe` |
 | Data unit array part (crw_dat_arr) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.6 ps, 22,171 cells, 48 fakeram7_256x256 and 13 fakeregfile_32x46 (the whole data unit was 66,877 cells) | `make synth PNR_UNIT=dat_arr` |
-| Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,646 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46 | `make synth PNR_UNIT=dat_buf` |
+| Data unit buffer part (crw_dat_buf) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +839.9 ps, 27,633 cells, 15 fakeregfile_64x64 and 13 fakeregfile_32x46, with the egress's last-beat report registered (27,646 cells and the same slack before) | `make synth PNR_UNIT=dat_buf` |
 | Filter unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +1,012.8 ps, 33,305 cells, 4 fakeram7_256x256 and 16 fakeregfile_32x46, worst path inside the error queue (32,882 cells and +941.8 ps before its row pipeline was shared with the tag unit, 34,628 cells and +1,323 ps on the tree of its error queue change) | `make synth PNR_UNIT=sf` |
 | Memory master at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +942.7 ps, 38,548 cells with the slot table's lost-error count (38,226 before it, 37,451 on the tree of its register-file change, 50,115 before that), 27 fakeregfile_32x46 and 1 fakeregfile_64x64 | `make synth PNR_UNIT=mem` |
 | Merge buffer with crw_atom at layout sizes, alone, WC, after floorplan-stage sizing | 0 ps or more, under 40,000 cells | +1,076.8 ps, 29,855 cells, 27 fakeregfile_32x46 with SECDED on its files (+1,079.0 ps, 19,550 cells and 26 macros before it, 45,976 cells before its register files), worst path the CompData tracker input through the entry match to the CompData line, the decoded rows into crw_atom at +1,098.1 ps | `make synth PNR_UNIT=dat_mbuf` |
 | Snoop engine at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +732.4 ps, 39,962 cells, no macro, 38 cells under the limit (dat_i through the answer match to prot_dat_o) | `make synth PNR_UNIT=snp` |
 | Maintenance unit with the link ingress, egress and protocol error lanes at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,128.2 ps, 4,605 cells, no macro (link_i through the ingress to ibuf_wr_valid_o) | `make synth PNR_UNIT=mnt` |
-| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | not met: 345,479 cells (tracker 101,032, data unit 50,086, snoop engine 40,150, filter 34,044, tag 30,065, pipe 28,644, memory master 37,994, merge buffer 19,719) and 185 macros (56 fakeram7_256x256, 114 fakeregfile_32x46, 15 fakeregfile_64x64); -339.6 ps as written with 916 failing endpoints, -25.0 ps with 3 after floorplan-stage sizing, on the path from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, an entry's completion and the line CAM into another entry's state (359,018 cells and -661.0 ps as written, -44.0 ps after sizing, before the tracker, data unit and issue handshake changes) | `make synth SYNTH_TOP=layout` |
+| One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | timing met, cells not met: +16.7 ps as written and after floorplan-stage sizing, no failing endpoint, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state (24 levels); 345,259 cells (tracker 100,027, data unit 50,146, snoop engine 40,150, filter 34,275, tag 29,884, pipe 29,343, memory master 37,970, merge buffer 19,719) and 184 macros (56 fakeram7_256x256, 112 fakeregfile_32x46, 16 fakeregfile_64x64). Measured on the tree that registers the egress room, the last-beat report and the tracker's completion after a pass result, before the lock releases were registered (-339.6 ps as written with 916 failing endpoints and -25.0 ps with 3 after sizing before those changes) | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +978.5 ps, 28,065 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path from `lk_mask_i` through the victim choice to `p4_vic_dirty_o` (29,913 cells and +921.8 ps, worst path inside the error queue, before its row pipeline was shared with the filter) | `make synth PNR_UNIT=tag` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
@@ -140,8 +141,14 @@ a later change of their unit. The layout slice was synthesized twice, once
 before the tracker, data unit and issue handshake changes and once on the
 integrated tree (92 minutes for `make synth SYNTH_TOP=layout` beside the
 other runs). The full-size synthesis had not finished, and the one at
-CrwCfgSmall took 2 h 26 min. The protocol and pipeline model figures are from the models' last
-runs, which were not repeated.
+CrwCfgSmall took 2 h 26 min. The protocol and pipeline model figures are
+from the models' last runs, which were not repeated. The performance rows and the layout slice row were measured again
+after the pipe's egress room, the egress's last-beat report and the tracker's
+completion were registered and the pipe was split, before the lock releases
+of the deferred-write queue were registered. On that tree 66 top-level tests
+were run (same-line chains, retries, WriteBacks, atomics, the performance
+figures, random, snoop, maintenance, error and I/O tests), and all but
+io_partial_race passed.
 
 ## Known issues
 
@@ -149,15 +156,14 @@ Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
 - perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
-- The slice at layout sizes is over its budget and misses the clock in synthesis (`make synth SYNTH_TOP=layout`): 345,479 cells against at most 250,000, and -339.6 ps at WC with 916 failing endpoints as written, -25.0 ps with 3 failing endpoints after floorplan-stage gate sizing. The failing paths run from the egress free count through the pipe, its deferred-write queue and the merge buffer to a pass result, and through an entry's completion and the line CAM into another entry's state, so the pass result needs a register stage before the tracker. The issue handshake that failed before no longer crosses the pipe. The tracker (101,032 cells), the data unit (50,086) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
-- The tracker-with-pipe check (`make synth PNR_UNIT=trk_pipe`) meets 2,500 ps after sizing by only +10.4 ps, on the path from a pass result register of crw_pipe through an entry's completion and the line CAM into another entry's state (-214.5 ps as written, 17 levels). That path is not part of the issue handshake and has not been restructured.
+- The slice at layout sizes is over its cell budget in synthesis (`make synth SYNTH_TOP=layout`): 345,259 cells against at most 250,000. It meets 2,500 ps at WC by only +16.7 ps as written and after floorplan-stage sizing, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state, which enters the tracker from the register block in the same cycle. That run was made before the lock releases of the deferred-write queue were registered, and the slice has not been synthesized again since. The tracker (100,027 cells), the data unit (50,146) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
 - `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) takes 2 h 26 min beside the other runs of the machine and gives 3,399,282 cells, a netlist too large for either simulator here: Icarus (`make gate-x GATE_TOP=hn`) passed 6.7 GB while compiling it and Verilator (`make gate-test`) 13.6 GB while verilating it, and both were stopped when the machine ran out of memory. No top-level test has therefore been run on a netlist and no whole-block netlist has been started from X, so the release rule on the synthesized netlist is not met. Both testbenches have run only against a stand-in module with the netlist's ports, no deliberate test bug has been run on a netlist copy, the small netlist has not been timed, the speed script of abc has not been compared at this size, and a smaller configuration with every unit has not been synthesized.
 - `make gate-x` runs on one unit's netlist at a time, and no unit but the tag unit has been placed or routed.
 - The RTL is 22,508 lines (`wc -l` over the 84 files that `rtl/crw_hn.f` names through its nested lists, each counted once), over the 16,000 to 20,000 lines of the requirements. The tag unit and the filter share their row pipeline, and the remaining repetition is mostly in port lists and instance connections.
-- One unit test fails as listed in its unit's list: hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles (the design has six lines).
+- Two unit tests fail as listed in their units' lists: hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles, and miss_stream_egr4 (dv/unit/pipe), the same sizing run with memory fills, where the egress room registered from the free count of the cycle before holds each line a cycle longer and a miss issues six cycles after the one before (the design has six lines, and miss_stream keeps one miss every two cycles with them).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
@@ -178,7 +184,9 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The HN-R22 count clearing of a disabled requester's entries is no longer reached by any test. The disable mark of HN-R23 ends the read of line B in the unit test compack_skip_disable at its pass whatever its count, so that test passes with or without the clearing (found by reasoning).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
 - random_shared_one_victim_long and random_shared_one_victim_mem_latency fail at CrwCfgSmall (`make test-small`) at a_filter_superset like seed 437: seed 811 at cycle 15,881 (line 0x1bffd1b6 of slice 4, core 9) and seed 813, with memory read latencies of 20 to 400 cycles, at cycle 28,503 (line 0x3049c88d of slice 3, core 0). The reference model and scoreboard report no mismatch before it, and seed 812 ran its 100,000 cycles clean.
-- crw_pipe is 1,288 lines, past the split guideline of about 600 lines of logic.
 - The reset-from-X testbenches run one short legal sequence each (72 to 4,630 cycles), so a flop left without reset is caught only where its unknown value reaches a control output in that window. An unreset active bit of an unused snoop tracker and the valid bit of one write-buffer CAM entry of the memory master each passed when tied off in a copy of the netlist, because each is read only with a reset bit of its entry.
 - The snoop engine alone is 39,962 cells (`make synth PNR_UNIT=snp`), 38 under the 40,000 of one layout run, so almost any growth of crw_snp puts it over.
 - The filter unit (`make synth PNR_UNIT=sf`) grew from 32,882 to 33,305 cells when its row pipeline moved into crw_set_pipe, with the same 4,930 flops, an area of 17,000 against 17,065 square microns and 71 ps more slack. Its function and flops did not change, and the error queue, whose source did not change either, mapped to between 6,736 and 7,359 cells across the runs. None of the three codings of the filter's P3 fields that were synthesized kept the cell count.
+- io_partial_race fails on the tree of the register cuts: at seed 508, a_filter_superset fires at cycle 88,415 for line 0x000dc642003 of slice 7, held by core 2 by the property's bookkeeping and not recorded in its filter entry. It passed in the integrated run before these changes, so the later completion, the registered egress room or the delayed last-beat report may have exposed or caused it, and the cause has not been found. It is the assertion that stops random_shared_mem_latency and random_shared_one_victim.
+- The lock releases of the deferred-write queue were registered after the last top-level build and the last slice synthesis, so with them only lint, elab, the pipe unit tests, mutant row 15 and the tracker-with-pipe check have run. The whole top-level list has not been run on the tree of the register cuts.
+- Some signals between slice units still leave their sending unit through logic rather than a register, so unit-by-unit layout with 500 ps port delays does not hold for them (found from the worst paths of `make synth PNR_UNIT=pipe`, `PNR_UNIT=trk_pipe` and `SYNTH_TOP=layout`): the pipe's CompData line and push are selected from the data array's read and the memory master's fill in the same cycle and go on to the merge buffer's claim and the egress, the merge buffer's done reaches the tracker's entry state, the ingress WriteData and the register block's `ras_ctl_i` reach the tracker's completion and line CAM, and the issue select reaches the pipe's `rsp_rsv_o`. None of these fails at 2,500 ps in the slice or the tracker-with-pipe synthesis.
