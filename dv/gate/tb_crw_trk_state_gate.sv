@@ -65,7 +65,6 @@ module tb_crw_trk_state_gate;
   reg  [           NumTrk-1:0] iss_i;
   reg  [           NumTrk-1:0] res_i;
   reg  [         ResWidth-1:0] res_fields_i;
-  reg                          res_left_i;
   reg                          mbuf_free_i;
   reg  [           NumTrk-1:0] dbid_i;
   reg  [           NumTrk-1:0] comp_i;
@@ -146,7 +145,6 @@ module tb_crw_trk_state_gate;
       .iss_i            (iss_i),
       .res_i            (res_i),
       .res_fields_i     (res_fields_i),
-      .res_left_i       (res_left_i),
       .mbuf_free_i      (mbuf_free_i),
       .dbid_i           (dbid_i),
       .comp_i           (comp_i),
@@ -386,7 +384,6 @@ module tb_crw_trk_state_gate;
       iss_i             = 'x;
       res_i             = 'x;
       res_fields_i      = 'x;
-      res_left_i        = 1'bx;
       mbuf_free_i       = 1'bx;
       dbid_i            = 'x;
       comp_i            = 'x;
@@ -433,7 +430,6 @@ module tb_crw_trk_state_gate;
       iss_i             = '0;
       res_i             = '0;
       res_fields_i      = 'x;
-      res_left_i        = 1'b0;
       mbuf_free_i       = 1'b1;
       dbid_i            = '0;
       comp_i            = '0;
