@@ -812,6 +812,7 @@ package crw_pkg;
     logic        as_read;
     moesi_e      grant;
     logic        poison;
+    logic        src_gone;
     core_vec_t   targets;
     sf_own_e     vic_own;
     core_idx_t   vic_owner;
@@ -859,8 +860,10 @@ package crw_pkg;
                  (pass.req.op != ReqEvictClean) && !home_write_op(pass.req);
 
     // The placement pass of an atomic sends its CompData in P8, the slot that
-    // a hit of the same pass would use, so it takes an egress line like a read
-    kind.atom_dlv = !pass.victim && (pass.phase == PhPlace) && (pass.req.op == ReqAtomic);
+    // a hit of the same pass would use, so it takes an egress line like a read.
+    // A disabled requester gets none.
+    kind.atom_dlv = !pass.victim && (pass.phase == PhPlace) && (pass.req.op == ReqAtomic) &&
+        !pass.src_gone;
     kind.egr = kind.read || kind.atom_dlv;
     kind.rsp = kind.evict || kind.other;
     return kind;

@@ -136,6 +136,7 @@ module crw_trk
   trk_vec_t                       cancel_vec;
   trk_vec_t                       as_read_vec;
   trk_vec_t                       poison_vec;
+  trk_vec_t                       gone_vec;
   trk_vec_t                       passed_vec;
   trk_vec_t                       dbid_sent_vec;
   trk_vec_t                       lock_vec;
@@ -376,6 +377,7 @@ module crw_trk
       .cancel_o         (cancel_vec),
       .as_read_o        (as_read_vec),
       .poison_o         (poison_vec),
+      .gone_o           (gone_vec),
       .passed_o         (passed_vec),
       .dbid_sent_o      (dbid_sent_vec),
       .lock_o           (lock_vec),
@@ -494,6 +496,7 @@ module crw_trk
       .cancel_i        (cancel_vec),
       .as_read_i       (as_read_vec),
       .poison_i        (poison_vec),
+      .gone_i          (gone_vec),
       .dbid_req_i      (dbid_req),
       .comp_req_i      (comp_req),
       .lock_i          (lock_vec),

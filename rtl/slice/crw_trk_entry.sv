@@ -70,6 +70,7 @@ module crw_trk_entry
     output logic                      cancel_o,
     output logic                      as_read_o,
     output logic                      poison_o,
+    output logic                      gone_o,
     output logic                      passed_o,
     output logic                      dbid_sent_o,
     output logic                      lock_o,
@@ -392,6 +393,13 @@ module crw_trk_entry
             state_q  <= TrkReady;
             wdata_q  <= 1'b1;
             poison_q <= 1'b1;
+          end else if (src_gone && merge_q && (wdata_q || poison_q)) begin
+            // An atomic of a disabled core is not performed. Snooped dirty
+            // data, or the poison of a silent owner, is still placed.
+            state_q  <= TrkReady;
+            phase_q  <= PhPlace;
+            wdata_q  <= 1'b1;
+            cancel_q <= 1'b0;
           end else if (src_gone) begin
             state_q <= TrkPost;
           end else if (dbid_i) begin
@@ -571,6 +579,7 @@ module crw_trk_entry
   assign cancel_o     = cancel_q;
   assign as_read_o    = as_read_q;
   assign poison_o     = poison_q;
+  assign gone_o       = src_gone;
   assign passed_o     = passed_q;
   assign dbid_sent_o  = dbid_q;
   assign lock_o       = lock_q;

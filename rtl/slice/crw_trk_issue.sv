@@ -45,6 +45,7 @@ module crw_trk_issue
     input  logic         [      NumTrk-1:0] cancel_i,
     input  logic         [      NumTrk-1:0] as_read_i,
     input  logic         [      NumTrk-1:0] poison_i,
+    input  logic         [      NumTrk-1:0] gone_i,
     input  logic         [      NumTrk-1:0] dbid_req_i,
     input  logic         [      NumTrk-1:0] comp_req_i,
     input  logic         [      NumTrk-1:0] lock_i,
@@ -295,6 +296,7 @@ module crw_trk_issue
     pick_pass.as_read      = as_read_i[pick_idx];
     pick_pass.grant        = grant_i[pick_idx];
     pick_pass.poison       = poison_i[pick_idx];
+    pick_pass.src_gone     = gone_i[pick_idx];
     if (VicMask[pick_idx]) begin
       pick_pass.targets   = vic_targets_i;
       pick_pass.vic_own   = vic_own_i;
