@@ -59,6 +59,8 @@ crw_io_rd cycle by cycle. Two faults were found, both where a requester is
 snoop-disabled (HN-R22 and HN-R23), and HN-R23 was there before the changes.
 A hang of a flush with one victim tracker per slice, which a top-level test
 at the small configuration found, is HN-R24.
+The loss of a store to the Atomic of a disabled core, which a top-level test of
+disabled cores found, is HN-R25.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -308,4 +310,17 @@ yet covered. The table is updated as the tests land.
 |        | tracker 0 of set 9 while set 0 is busy.  |          |                                |                                      |
 |        | The walk never passes, no tracker frees, |          |                                |                                      |
 |        | and every later request is retried.      |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R25 | Core 1 stops answering snoops while its  | high     | An Atomic whose requester is   | Top-level disabled_atomic_operand,   |
+|        | Atomic of line A waits behind core 4's   |          | disabled before DBID is not    | and disable_every_stage at seeds     |
+|        | ReadUnique of A. The ReadUnique times    |          | performed. Its tracker places  | 451, 452 and 453. Mutant 69 of make  |
+|        | out on core 1, core 1 is snoop-disabled, |          | the line that its snoops       | mutants.                             |
+|        | and core 4 stores to A and holds it      |          | collected, or the poison of a  |                                      |
+|        | dirty. The Atomic then passes, snoops    |          | silent owner, and the          |                                      |
+|        | core 4 and collects its dirty line, and  |          | placement pass sends no        |                                      |
+|        | frees without DBID because its requester |          | CompData to the requester      |                                      |
+|        | is disabled. The collected line is never |          | (crw_trk_entry, pass_kind_of). |                                      |
+|        | placed, so a later read of A gets the    |          |                                |                                      |
+|        | memory value with no poison and core 4's |          |                                |                                      |
+|        | store is lost.                           |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -1641,6 +1641,11 @@ Snoop answer or data         Counted as SnpResp I with no data, as above
 CompAck of a read            No longer awaited, and the read completes
 WriteData of a WriteBack     No longer awaited. The line is placed poisoned.
 WriteData of an EvictClean   Treated as cancelled
+WriteData of an Atomic       No longer awaited, and no CompData is sent. Before
+                             DBID the Atomic is not performed, and the line is
+                             placed with the data that its snoops collected,
+                             poisoned by a silent owner as above. After DBID
+                             the line is placed poisoned.
 Grant reserved for it        Released to the pool, and its pending retry counts
                              are cleared
 Retry or Grant not yet sent  Not sent

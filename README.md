@@ -100,7 +100,7 @@ below the table say which tree each was measured on.
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
 | Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | 21 top-level tests run, all passed (flush_under_traffic after the last fix of the property module, the other 20 on the module before it); longest wait for a completion 1,734 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset; the other 121 tests were not run | `make test` model, run by `dv/run_tests.py --no-build --only` |
 | Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset at seeds 437, 811 and 813 and runs 100,000 cycles clean at seed 812 | `make test-small` |
-| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run`; rows 63 to 65, added later, killed when run alone with rows 4, 7, 8, 10, 13 and 23 (`dv/mutants/run_mutants.py --only`), the other rows not run again | `make mutants` |
+| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run`; rows 63 to 65, added later, killed when run alone with rows 4, 7, 8, 10, 13 and 23 (`dv/mutants/run_mutants.py --only`), row 69, added later, killed by top/disabled_atomic_operand when run alone (`dv/mutants/run_mutants.py --only 69`), the other rows not run again | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +843.7 ps, 35,590 cells, the same as written (ack_src_i through one entry's CompAck match and the older-read count into another entry's count at its allocation, 24 levels); +1,163.6 ps and 34,791 cells before the disable mark and the move of the set interlock into the issue unit | `make synth PNR_UNIT=trk_state` |
@@ -166,7 +166,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the shortest set of operations that its search finds first and only where they end in the same line value, so a later CompData or delivery that only another set explains, such as an atomic applied before a write that a delivery has already placed over its operand, is reported as a mismatch (io_reference_order_sets, found by reasoning).
 - A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared is served after the clear and expects a CompAck that the reset core never sends, so the read and its line are held (design review HN-R23). disabled_read_before_pass now tests it and fails: a_one_completion stops it at cycle 9,666 on the CompData forwarded for the lost read, and with the design assertions off a later ReadShared of the line never completes.
-- An Atomic of a core that stops answering snoops, queued behind another core's ReadUnique that times out on it and stores, is served while the core is disabled, so its WriteData never comes. The line is then delivered with its memory value and no poison, and the other core's store is lost (disabled_atomic_operand, line 0x373e48d0 at cycle 9,045, and disable_every_stage at seeds 451, 452 and 453). The specification gives no outcome for the WriteData of an Atomic from a disabled core, but a store that is lost without poison breaks the data rules of section 4.4.
+- An Atomic whose requester is snoop-disabled after its DBID was sent, before its WriteData arrives, still runs its merge without the operand, and the line is placed poisoned although no data was lost. Only an Atomic disabled before DBID is left unperformed with the line's data kept (HN-R25). No test disables a core in that window on purpose (atomic_disabled_after_dbid, found by reasoning).
 - A read whose requester was snoop-disabled while the read was queued still makes its pass after the core is reset and its SNP_DISABLE bit cleared, and sends its CompData to the reset core, which no longer waits for it. The read then completes without a CompAck (HN-R23). The specification does not say whether the home may send that CompData, and no top-level test checks what the core does with it (disabled_read_compdata, found by reasoning).
 - The disable mark of the tracker entries (HN-R23) and the starved entries of the tracker's issue pick have been run in the tracker unit tests only. No top-level test has been run on them, so the perf figures above (perf_miss_stream, perf_hit_throughput, perf_hit_latency) and the top-level tests of disabled cores, retries and resets are those of the tree before these changes (tracker_pick_top_not_run).
 - No tracker unit test needs the hold of a starved issue candidate: with the hold removed from crw_trk_cand (a fault tried with `run_mutants.py --find`), every test of the unit passes. The hold keeps a starved entry's turn while its set is busy, against a linked or speculative pass to that set in the cycle the set frees, and no test times request arrivals that way (starved_hold_untested, found by a mutant probe).
