@@ -71,6 +71,7 @@ module tb_crw_trk_issue_gate;
   reg  [           NumTrk-1:0] cancel_i;
   reg  [           NumTrk-1:0] as_read_i;
   reg  [           NumTrk-1:0] poison_i;
+  reg  [           NumTrk-1:0] gone_i;
   reg  [           NumTrk-1:0] dbid_req_i;
   reg  [           NumTrk-1:0] comp_req_i;
   reg  [           NumTrk-1:0] lock_i;
@@ -136,6 +137,7 @@ module tb_crw_trk_issue_gate;
       .cancel_i        (cancel_i),
       .as_read_i       (as_read_i),
       .poison_i        (poison_i),
+      .gone_i          (gone_i),
       .dbid_req_i      (dbid_req_i),
       .comp_req_i      (comp_req_i),
       .lock_i          (lock_i),
@@ -304,6 +306,7 @@ module tb_crw_trk_issue_gate;
       cancel_i      = 'x;
       as_read_i     = 'x;
       poison_i      = 'x;
+      gone_i        = 'x;
       dbid_req_i    = 'x;
       comp_req_i    = 'x;
       lock_i        = 'x;
@@ -347,6 +350,7 @@ module tb_crw_trk_issue_gate;
       cancel_i      = '0;
       as_read_i     = '0;
       poison_i      = '0;
+      gone_i        = '0;
       dbid_req_i    = '0;
       comp_req_i    = '0;
       lock_i        = '0;

@@ -92,6 +92,7 @@ module tb_crw_trk_state_gate;
   wire [           NumTrk-1:0] cancel_o;
   wire [           NumTrk-1:0] as_read_o;
   wire [           NumTrk-1:0] poison_o;
+  wire [           NumTrk-1:0] gone_o;
   wire [           NumTrk-1:0] passed_o;
   wire [           NumTrk-1:0] dbid_sent_o;
   wire [           NumTrk-1:0] lock_o;
@@ -172,6 +173,7 @@ module tb_crw_trk_state_gate;
       .cancel_o         (cancel_o),
       .as_read_o        (as_read_o),
       .poison_o         (poison_o),
+      .gone_o           (gone_o),
       .passed_o         (passed_o),
       .dbid_sent_o      (dbid_sent_o),
       .lock_o           (lock_o),
@@ -213,7 +215,7 @@ module tb_crw_trk_state_gate;
 
   // Flags of every entry, which must be known on every falling edge after
   // reset, one group of NumTrk bits each
-  localparam int Flags = 25;
+  localparam int Flags = 26;
 
   wire [NumTrk*Flags-1:0] flags = {
     replay_o,
@@ -240,37 +242,39 @@ module tb_crw_trk_state_gate;
     kill_pend_o,
     lock_ok_o,
     dlv_ok_o,
-    wdata_ok_o
+    wdata_ok_o,
+    gone_o
   };
 
   reg [8*12-1:0] flag_name[Flags];
 
   initial begin
-    flag_name[24] = "replay_o";
-    flag_name[23] = "wdata_o";
-    flag_name[22] = "cancel_o";
-    flag_name[21] = "as_read_o";
-    flag_name[20] = "poison_o";
-    flag_name[19] = "passed_o";
-    flag_name[18] = "dbid_sent_o";
-    flag_name[17] = "lock_o";
-    flag_name[16] = "has_succ_o";
-    flag_name[15] = "busy_o";
-    flag_name[14] = "active_o";
-    flag_name[13] = "queued_o";
-    flag_name[12] = "dbid_req_o";
-    flag_name[11] = "comp_req_o";
-    flag_name[10] = "done_o";
-    flag_name[9]  = "move_cand_o";
-    flag_name[8]  = "ack_hit_o";
-    flag_name[7]  = "pass_o";
-    flag_name[6]  = "link_state_o";
-    flag_name[5]  = "wait_o";
-    flag_name[4]  = "snp_o";
-    flag_name[3]  = "kill_pend_o";
-    flag_name[2]  = "lock_ok_o";
-    flag_name[1]  = "dlv_ok_o";
-    flag_name[0]  = "wdata_ok_o";
+    flag_name[25] = "replay_o";
+    flag_name[24] = "wdata_o";
+    flag_name[23] = "cancel_o";
+    flag_name[22] = "as_read_o";
+    flag_name[21] = "poison_o";
+    flag_name[20] = "passed_o";
+    flag_name[19] = "dbid_sent_o";
+    flag_name[18] = "lock_o";
+    flag_name[17] = "has_succ_o";
+    flag_name[16] = "busy_o";
+    flag_name[15] = "active_o";
+    flag_name[14] = "queued_o";
+    flag_name[13] = "dbid_req_o";
+    flag_name[12] = "comp_req_o";
+    flag_name[11] = "done_o";
+    flag_name[10] = "move_cand_o";
+    flag_name[9]  = "ack_hit_o";
+    flag_name[8]  = "pass_o";
+    flag_name[7]  = "link_state_o";
+    flag_name[6]  = "wait_o";
+    flag_name[5]  = "snp_o";
+    flag_name[4]  = "kill_pend_o";
+    flag_name[3]  = "lock_ok_o";
+    flag_name[2]  = "dlv_ok_o";
+    flag_name[1]  = "wdata_ok_o";
+    flag_name[0]  = "gone_o";
   end
 
   wire [NumTrk*Flags:0] control = {flags, reuse_o};

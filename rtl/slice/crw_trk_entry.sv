@@ -573,7 +573,7 @@ module crw_trk_entry
   assign cancel_o     = cancel_q;
   assign as_read_o    = as_read_q;
   assign poison_o     = poison_q;
-  assign gone_o       = src_gone;
+  assign gone_o       = (state_q != TrkFree) && src_gone;
   assign passed_o     = passed_q;
   assign dbid_sent_o  = dbid_q;
   assign lock_o       = lock_q;
