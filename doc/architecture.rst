@@ -1874,27 +1874,26 @@ trackers.
 Each unit was synthesized alone from its wrapper with
 ``make synth PNR_UNIT=<unit>``. Its cells and its worst setup slack at WC
 after floorplan-stage sizing are given in the following table. None of the
-units has been placed and routed. The runs of trk_queue and trk_vic were made
-before the tracker decided its issue against the pipe's published resources
-(section 5.1), and have not been repeated since. The runs of trk_state and
-trk_issue were made after the disable mark of each entry and the starved
-entries of the issue pick were added (section 5.1). On a tree without that
-change, where an entry completes in the cycle after its pass result,
-trk_state gave 36,204 cells and +898.3 ps.
+units but trk_queue has been placed and routed (section 8.5). The runs of
+trk_queue and trk_vic were made before the tracker decided its issue against
+the pipe's published resources (section 5.1), and have not been repeated since.
+The runs of trk_state and trk_issue were made on the integrated tree, with the
+disable mark of each entry, the starved entries of the issue pick, the
+completion in the cycle after the pass result and the disabled-source flag of
+the issue (section 5.1).
 
 ==========  =======  ============  ================================================
 Unit        Cells    WC slack      Worst path
 ==========  =======  ============  ================================================
 trk_queue    17,880  +775.8 ps     ``busy_i`` through the pool selection of
                                    crw_trk_alloc to ``alloc_o``, 16 levels
-trk_state    35,590  +843.7 ps     ``ack_src_i`` through one entry's CompAck
-                                   match and the older-read count into another
-                                   entry's count, 24 levels
+trk_state    36,091  +821.3 ps     ``disabled_i`` through an entry to its
+                                   CompAck skip count, 26 levels
 trk_vic      23,138  +1,042.1 ps   ``node_line_i`` through the line compare to
                                    ``vic_wait_o``, 10 levels
-trk_issue    26,587  +474.7 ps     ``busy_set_i`` through the set interlock
-                                   compare and the issue candidate to ``iss_o``,
-                                   21 levels
+trk_issue    26,611  +514.0 ps     ``busy_set_i`` through the set interlock
+                                   compare and the issue candidate to a
+                                   starved-entry flag, 31 levels
 ==========  =======  ============  ================================================
 
 Of these cells, crw_trk_queue gives 4,106 to crw_trk_cam, 2,454 to

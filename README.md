@@ -104,10 +104,10 @@ below the table say which tree each was measured on.
 | One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run`; rows 63 to 65, added later, killed when run alone with rows 4, 7, 8, 10, 13 and 23 (`dv/mutants/run_mutants.py --only`), row 69, added later, killed by top/disabled_atomic_operand when run alone (`dv/mutants/run_mutants.py --only 69`), the other rows not run again | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
-| Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +843.7 ps, 35,590 cells, the same as written (ack_src_i through one entry's CompAck match and the older-read count into another entry's count at its allocation, 24 levels) on the tree of the disable mark, and +898.3 ps, 36,204 cells (disabled_i through entry 0 to its CompAck skip count, 23 levels) on the tree where an entry completes in the cycle after its pass result; the tree with both changes has not been synthesized (+1,163.6 ps and 34,791 cells on the tree of the tracker split) | `make synth PNR_UNIT=trk_state` |
+| Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +821.3 ps, 36,091 cells, the same as written (disabled_i through an entry to its CompAck skip count, 26 levels), on the integrated tree; +843.7 ps and 35,590 cells on the tree of the disable mark, +898.3 ps and 36,204 cells on the tree where an entry completes in the cycle after its pass result, +1,163.6 ps and 34,791 cells on the tree of the tracker split | `make synth PNR_UNIT=trk_state` |
 | Home pipeline at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +671.2 ps, 29,540 cells, the same as written (mem_fill_trk_i through the deferred-write queue, the header table and the delivery select to egr_line_o, 23 levels) | `make synth PNR_UNIT=pipe` |
 | Tracker victim pool at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,042.1 ps, 23,138 cells (node_line_i to vic_wait_o) | `make synth PNR_UNIT=trk_vic` |
-| Tracker request table, issue and responses at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +474.7 ps, 26,587 cells, the same as written (busy_set_i through the set interlock compare and the issue candidate to iss_o, 21 levels), with the set interlock and the starved entries of the issue pick; +829.8 ps and 23,399 cells before the issue was decided against the pipe's published resources | `make synth PNR_UNIT=trk_issue` |
+| Tracker request table, issue and responses at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +514.0 ps, 26,611 cells, the same as written (busy_set_i through the set interlock compare and the issue candidate to a starved-entry flag, 31 levels), on the integrated tree; +474.7 ps and 26,587 cells on the tree of the set interlock and the starved entries of the issue pick, +829.8 ps and 23,399 cells before the issue was decided against the pipe's published resources | `make synth PNR_UNIT=trk_issue` |
 | Whole tracker at layout sizes, a synthesis check of the paths between its four units, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +166.9 ps, 99,855 cells, 605 of them in crw_trk's own decoders (`res_i` through an entry's completion and the CAM into another entry's state); the issue select, which now decodes the pass kinds against the pipe's published resources, is -86.8 ps as written from a crw_trk_cam match register to an entry's state in 19 levels, and is not among the 20 worst paths after sizing (+160.9 ps as written and sized before that change) | `make synth PNR_UNIT=trk` |
 | Tracker with the pipe at layout sizes, a synthesis check of the paths between them, never laid out, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more | +204.4 ps, 129,739 cells, no failing endpoint, the same as written, from crw_trk_cam's `link_spec_o` register through the issue select to the pipe's `rsp_rsv_o` (20 levels). The pass result register now reaches only its own entry's state, +256.4 ps as written in 8 levels (a path query on the same netlist). After the pipe split and before the lock releases were registered: -70.0 ps at 2 endpoints as written and +164.8 ps after sizing, from `dat_corr_done_trk_i` through the lock release into an entry's completion, the line CAM and another entry's state. Before the result was taken into the entry's post state: +10.4 ps after sizing and -214.5 ps as written, from the result register through an entry's completion and the line CAM into another entry's state | `make synth PNR_UNIT=trk_pipe` |
 | Data unit array part (crw_dat_arr) at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +274.6 ps, 22,171 cells, 48 fakeram7_256x256 and 13 fakeregfile_32x46 (the whole data unit was 66,877 cells) | `make synth PNR_UNIT=dat_arr` |
@@ -162,7 +162,7 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) takes 2 h 26 min beside the other runs of the machine and gives 3,399,282 cells, a netlist too large for either simulator here: Icarus (`make gate-x GATE_TOP=hn`) passed 6.7 GB while compiling it and Verilator (`make gate-test`) 13.6 GB while verilating it, and both were stopped when the machine ran out of memory. No top-level test has therefore been run on a netlist and no whole-block netlist has been started from X, so the release rule on the synthesized netlist is not met. Both testbenches have run only against a stand-in module with the netlist's ports, no deliberate test bug has been run on a netlist copy, the small netlist has not been timed, the speed script of abc has not been compared at this size, and a smaller configuration with every unit has not been synthesized.
 - `make gate-x` runs on one unit's netlist at a time, and no unit but the tag unit has been placed or routed.
-- The RTL is 22,508 lines (`wc -l` over the 84 files that `rtl/crw_hn.f` names through its nested lists, each counted once), over the 16,000 to 20,000 lines of the requirements. The tag unit and the filter share their row pipeline, and the remaining repetition is mostly in port lists and instance connections.
+- The RTL is 23,128 lines (`wc -l` over the 88 files that `rtl/crw_hn.f` names through its nested lists, each counted once), over the 16,000 to 20,000 lines of the requirements. The split of the home pipeline, the merge buffer's SECDED and the register cuts between slice units added lines, and the shared row pipeline of the tag unit and the filter removed some. The tag unit and the filter share their row pipeline, and the remaining repetition is mostly in port lists and instance connections.
 - Two unit tests fail as listed in their units' lists: hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles, and miss_stream_egr4 (dv/unit/pipe), the same sizing run with memory fills, where the egress room registered from the free count of the cycle before holds each line a cycle longer and a miss issues six cycles after the one before (the design has six lines, and miss_stream keeps one miss every two cycles with them).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
