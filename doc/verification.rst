@@ -1061,9 +1061,10 @@ ID    Location                            Kind      Test                        
 63    slice/crw_dat_mbuf.sv:625           control   mbuf_wdata_ce                 killed
 64    slice/crw_mem_rd.sv:685             control   mem_slot_table_storm          killed
 65    slice/crw_dat_mbuf.sv:444           data      mbuf_wdata_ue                 killed
-68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
 66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
 67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
+68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
+69    slice/crw_trk_entry.sv:390          control   top/disabled_atomic_operand   killed
 ====  ==================================  ========  ============================  ========================
 
 Rows 60 to 62 were chosen by hand, not drawn, on the tracker's fixes of

@@ -86,22 +86,22 @@ below the table say which tree each was measured on.
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.817 lines per cycle with 8-beat core DAT buffers, 3.713 with the protocol's minimum of 4 (3.822 and 3.732 before the egress room and the tracker's completion were registered) | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
+| 16 requesters with 8 LLC read hits outstanding each | at least 3.6 lines per cycle | 3.812 lines per cycle with 8-beat core DAT buffers, 3.751 with the protocol's minimum of 4 | `make test` (perf_hit_throughput, perf_hit_throughput_min_dat) |
 | Miss streaming into one slice | one request every two cycles with 24 or more reads in flight | 0.500 lines per cycle, at least 1,500 lines in the 3,000-cycle window, 24.5 reads in flight on average, 25 at most | `make test` (perf_miss_stream) |
-| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 294 tag, 193 data and 50 filter flips, 1.6589 against 1.6581 lines per cycle for the clean run (100.0%), on a build without coverage after the tag and filter arrays moved into crw_set_pipe, whose instance path seeds their flips (307 tag, 192 data and 60 filter flips and 100.2% before) | `make test` (error_injection_target, error_injection_clean), run by `dv/run_tests.py --only` |
+| Error injection, 200,000 cycles: flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | passed, 294 tag, 192 data and 50 filter flips, 1.6591 against 1.6559 lines per cycle for the clean run (100.2%) | `make test` (error_injection_target, error_injection_clean) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
-| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,913 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
-| Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.111 atomics per cycle (8.98 cycles per atomic, the same after the merge buffer's files took SECDED; 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | 151 run with the slice properties bound: 149 passed, and perf_atomic_stream and random_shared_mem_latency failed, both listed in the known issues (random_shared_mem_latency was listed after the run). After the fix of the property module's holder record, 150 passed and perf_atomic_stream failed as listed | `make test`; the second run by `dv/run_tests.py --no-build` on a model without coverage |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of 4,826 lines and 98.4% of 1,762 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 149 top-level and 135 unit tests that passed) |
+| Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,880 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
+| Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.100 atomics per cycle (10.00 cycles per atomic; 0.111 before the register cuts between slice units, 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
+| Top-level tests | every test passes or is listed | 157 run with the slice properties bound: 153 passed, perf_atomic_stream and disabled_read_before_pass failed as listed, io_partial_race passed while listed (it was then taken off the list), and retry_release_rate failed and was listed after the run | `make test` |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of 4,815 lines and 98.3% of 1,783 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 154 top-level and 146 unit tests that passed, with retry_release_rate counted as listed) |
 | Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over the same tests) |
-| Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25; the slice task took 1,404 s beside the rest of `.ci/run` on a loaded machine | `make formal` |
+| Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25; the slice task took 1,084 s beside the rest of `.ci/run` and a layout run | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 37 (1,057 s at a load average of 20); depth 35 in `make formal` (506 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
-| Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | the whole list of 151 tests on the final property module: no assertion failed, and perf_atomic_stream failed its own throughput check as listed; longest wait for a completion 1,746 cycles (mnt_range_traffic) against 6,096; a planted filter fault stopped two tests at a_filter_superset on an earlier module, and another stopped random_shared_one_victim and flush_one_victim_partition at CrwCfgSmall on the final one | `make test` model without coverage, run by `dv/run_tests.py --no-build` |
-| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | not met: flush_under_traffic completes in 3,640 cycles from the MNT_CMD write to irq_o (seed 612) and 3,758 (seed 604, which hung before the fix of HN-R22), mnt_flush_traffic and mnt_flush_atomic pass, random_shared fails at a_filter_superset at seeds 437, 811 and 813 and runs 100,000 cycles clean at seed 812 | `make test-small` |
-| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 57 of 57 killed, none proved or waived, no unit short of its share, 2,469 s wall-clock beside the rest of `.ci/run`; rows 63 to 65, added later, killed when run alone with rows 4, 7, 8, 10, 13 and 23 (`dv/mutants/run_mutants.py --only`), row 69, added later, killed by top/disabled_atomic_operand when run alone (`dv/mutants/run_mutants.py --only 69`), the other rows not run again | `make mutants` |
+| Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | no property failed in the 157 top-level tests of `make test`; longest wait for a completion 1,715 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset on an earlier module, and another stopped random_shared_one_victim and flush_one_victim_partition at CrwCfgSmall on the final one | `make test` |
+| Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | met: the 8 tests of dv/tests/small.txt pass, flush_under_traffic completes in 3,739 cycles from the MNT_CMD write to irq_o (seed 612) and 3,291 (seed 604, which hung before the fix of HN-R24), and random_shared runs clean at seeds 437, 811, 812 and 813 (100,000 cycles at 811 to 813) | `make test-small` |
+| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | not met in `.ci/run`: 66 of 67 killed, none proved or waived, row 39 (crw_trk_vic) survived its test victim_fields and every other tracker unit test (`dv/mutants/run_mutants.py --only 39 --find`), 1,955 s wall-clock beside the rest of `.ci/run` | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +821.3 ps, 36,091 cells, the same as written (disabled_i through an entry to its CompAck skip count, 26 levels), on the integrated tree; +843.7 ps and 35,590 cells on the tree of the disable mark, +898.3 ps and 36,204 cells on the tree where an entry completes in the cycle after its pass result, +1,163.6 ps and 34,791 cells on the tree of the tracker split | `make synth PNR_UNIT=trk_state` |
@@ -155,10 +155,10 @@ io_partial_race passed.
 Each line gives an item and its reason. The top-level and coverage items are
 also in dv/tests/known_issues.txt, which the test runners read.
 
-- perf_atomic_stream fails by construction at 0.111 atomics per cycle against 0.5 (0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
+- perf_atomic_stream fails by construction at 0.100 atomics per cycle against 0.5 (0.111 before the register cuts between slice units, 0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes is over its cell budget in synthesis (`make synth SYNTH_TOP=layout`): 345,259 cells against at most 250,000. It meets 2,500 ps at WC by only +16.7 ps as written and after floorplan-stage sizing, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state, which enters the tracker from the register block in the same cycle. That run was made before the lock releases of the deferred-write queue were registered, and the slice has not been synthesized again since. The tracker (100,027 cells), the data unit (50,146) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
-- `.ci/run` took 2,987 s on eight cores on a machine shared with two synthesis runs and a layout run, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,404 s of it, and `make mutants` now builds a top-level model of its own for the rows that name top-level tests.
+- `.ci/run` took 2,568 s on eight cores on a machine shared with a layout run and two unit syntheses, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,084 s of it, the unit tests 2,434 s of wall-clock time and `make mutants` 1,955 s, all in parallel under one make.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
 - The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) takes 2 h 26 min beside the other runs of the machine and gives 3,399,282 cells, a netlist too large for either simulator here: Icarus (`make gate-x GATE_TOP=hn`) passed 6.7 GB while compiling it and Verilator (`make gate-test`) 13.6 GB while verilating it, and both were stopped when the machine ran out of memory. No top-level test has therefore been run on a netlist and no whole-block netlist has been started from X, so the release rule on the synthesized netlist is not met. Both testbenches have run only against a stand-in module with the netlist's ports, no deliberate test bug has been run on a netlist copy, the small netlist has not been timed, the speed script of abc has not been compared at this size, and a smaller configuration with every unit has not been synthesized.
 - `make gate-x` runs on one unit's netlist at a time, and no unit but the tag unit has been placed or routed.
@@ -168,25 +168,22 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The completion bound is decided only for the first request after reset of one core on one line (13 cycles from the REQ, tight). For a later request, for two requesting cores and for two lines, the longest wait grew with every step that the runs reached (15 cycles at step 40 with one core and one line, 22 cycles at step 35 with two cores and two lines), and runs deep enough to find the bound would take more than the runner's hour, so no general bound is established.
 - The slice harness leaves out atomics, I/O requests, maintenance, the scrubber and snoop-disabled cores, every data, poison and ECC error (every array starts at zero), interleaved DAT beats from the cores and crossbar credits returned later than the next cycle. It also delivers forwarded CompData in the cycle of the owner's SnpResp and lets any retried request take a reservation.
 - The slice properties bound into the top-level slices (doc/verification.rst, section 3.6) check the filter superset only on the lines whose entry or holders change, take the filter rows from the pipeline's writes (so a bit flip is seen only once a pass has read it), and drop the holders of a set whose entry was lost to a double-bit tag error. Their completion bound is the snoop timeout plus 2,000 cycles after the last event of a request's line, which leaves room for waits on other lines' resources but is not a tight bound.
-- The top-level list was run with the final property module by `dv/run_tests.py` on a model built without coverage, not by `make test`, so the coverage figures come from the run before the fix of its holder record.
 - The units added to the mutant table in rows 49 to 57 (crw_sf, crw_dat_mbuf, crw_slice, crw_hn, crw_mnt_dec, the CompData egress, the correction queue, the error queue and the protocol error lanes) and the tag and filter row pipeline (crw_set_pipe) in row 68 are due one row each and hold exactly one, so each is tested by a single fault. Their top-level rows name a short directed test that was read to run the line, not the first of the list to fail, and no other top-level test was tried. 
 - The top-level build verilates crw_slice once as a Verilator library at its default configuration and waives the wrapper's missing Cfg parameter, because the hierarchical build of Verilator 5.052 re-inlines parameterized hierarchy blocks, stops on struct type parameters and rejects the testbench package's delays. A file bound into crw_slice must be listed in dv/tb/slice.f. The no_design_asserts plusarg does reach the slices' assertions (a run with a planted filter fault passed with it).
 - The merge buffer holds one ingress old line that meets an egress claim in the same cycle, and only a simulation assertion checks that two never meet in consecutive cycles (found by reasoning). The memory read engine's tracker table stays in flops, because a fill can be offered for any slot in the cycle after its last beat.
 - A tag or filter pass whose errors find the error queue full is counted as one error of its most severe kind, however many it holds, and a lost record or a queued data-buffer error can reach the registers later than the 32 cycles of section 7.8 under a sustained error stream (found by reasoning). No filter testbench fills its error queue.
 - A read counts at most three older reads of its requester and `txn` that wait for their CompAcks, so with four or more a CompAck meant for an older read would end it (found by reasoning, a simulation assertion checks the count). An older read that has not made its first pass is not counted. A reuse of the `txn` of a read whose CompData pass has not been made yet breaks the requester rules too, but only a reuse while the CompData is being sent is logged as code 6.
-- The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice, so a retried core of another requester may be granted a few cycles later (retry_release_rate measured its last Grant 21 cycles after SNP_DISABLE, within the test's allowance of 16 cycles plus 6 of transit).
+- The released reservations of a disabled core are given back four per pool and cycle, within the 16 cycles of section 8.3, but the Grants that then reassign them leave one message per cycle per slice. retry_release_rate fails for that reason since the register cuts between slice units and the tracker's disable mark and starved-entry pick: 24 reads of cores 9 to 15 wait behind core 8's reservations, and the last of them is granted 26 cycles after the SNP_DISABLE bit is read set, against the test's 16 cycles plus 6 of transit (21 cycles before those changes). The Grant rate has not been raised.
 - The I/O reference keeps the other orders of commuting atomics and I/O writes only for the shortest set of operations that its search finds first and only where they end in the same line value, so a later CompData or delivery that only another set explains, such as an atomic applied before a write that a delivery has already placed over its operand, is reported as a mismatch (io_reference_order_sets, found by reasoning).
-- A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared is served after the clear and expects a CompAck that the reset core never sends, so the read and its line are held (design review HN-R23). disabled_read_before_pass now tests it and fails: a_one_completion stops it at cycle 9,666 on the CompData forwarded for the lost read, and with the design assertions off a later ReadShared of the line never completes.
+- A read of a snoop-disabled core that has not made its pass when the core is reset and its SNP_DISABLE bit cleared is ended without its CompAck since the disable mark of the tracker entries (HN-R23), but disabled_read_before_pass still fails: the owner's CompData is forwarded to the reset core, which no longer has the request, and a_one_completion stops the test at cycle 9,666 on that forward (seed 450). Whether the home must hold the forward back for such a read is not written in the specification.
 - An Atomic whose requester is snoop-disabled after its DBID was sent, before its WriteData arrives, still runs its merge without the operand, and the line is placed poisoned although no data was lost. Only an Atomic disabled before DBID is left unperformed with the line's data kept (HN-R25). No test disables a core in that window on purpose (atomic_disabled_after_dbid, found by reasoning).
 - A read whose requester was snoop-disabled while the read was queued still makes its pass after the core is reset and its SNP_DISABLE bit cleared, and sends its CompData to the reset core, which no longer waits for it. The read then completes without a CompAck (HN-R23). The specification does not say whether the home may send that CompData, and no top-level test checks what the core does with it (disabled_read_compdata, found by reasoning).
-- The disable mark of the tracker entries (HN-R23) and the starved entries of the tracker's issue pick have been run in the tracker unit tests only. No top-level test has been run on them, so the perf figures above (perf_miss_stream, perf_hit_throughput, perf_hit_latency) and the top-level tests of disabled cores, retries and resets are those of the tree before these changes (tracker_pick_top_not_run).
 - No tracker unit test needs the hold of a starved issue candidate: with the hold removed from crw_trk_cand (a fault tried with `run_mutants.py --find`), every test of the unit passes. The hold keeps a starved entry's turn while its set is busy, against a linked or speculative pass to that set in the cycle the set frees, and no test times request arrivals that way (starved_hold_untested, found by a mutant probe).
 - The HN-R22 count clearing of a disabled requester's entries is no longer reached by any test. The disable mark of HN-R23 ends the read of line B in the unit test compack_skip_disable at its pass whatever its count, so that test passes with or without the clearing (found by reasoning).
 - The bridge returns one R burst at a time and does not interleave the beats of different IDs, so a burst whose later line is slow holds back the R beats of every other burst, and a burst that is neither fully walked nor the oldest waits for the reorder buffer (io_r_one_burst, found by reasoning).
-- random_shared_one_victim_long and random_shared_one_victim_mem_latency fail at CrwCfgSmall (`make test-small`) at a_filter_superset like seed 437: seed 811 at cycle 15,881 (line 0x1bffd1b6 of slice 4, core 9) and seed 813, with memory read latencies of 20 to 400 cycles, at cycle 28,503 (line 0x3049c88d of slice 3, core 0). The reference model and scoreboard report no mismatch before it, and seed 812 ran its 100,000 cycles clean.
 - The reset-from-X testbenches run one short legal sequence each (72 to 4,630 cycles), so a flop left without reset is caught only where its unknown value reaches a control output in that window. An unreset active bit of an unused snoop tracker and the valid bit of one write-buffer CAM entry of the memory master each passed when tied off in a copy of the netlist, because each is read only with a reset bit of its entry.
 - The snoop engine alone is 39,962 cells (`make synth PNR_UNIT=snp`), 38 under the 40,000 of one layout run, so almost any growth of crw_snp puts it over.
 - The filter unit (`make synth PNR_UNIT=sf`) grew from 32,882 to 33,305 cells when its row pipeline moved into crw_set_pipe, with the same 4,930 flops, an area of 17,000 against 17,065 square microns and 71 ps more slack. Its function and flops did not change, and the error queue, whose source did not change either, mapped to between 6,736 and 7,359 cells across the runs. None of the three codings of the filter's P3 fields that were synthesized kept the cell count.
-- io_partial_race fails on the tree of the register cuts: at seed 508, a_filter_superset fires at cycle 88,415 for line 0x000dc642003 of slice 7, held by core 2 by the property's bookkeeping and not recorded in its filter entry. It passed in the integrated run before these changes, so the later completion, the registered egress room or the delayed last-beat report may have exposed or caused it, and the cause has not been found. It is the assertion that stops random_shared_mem_latency and random_shared_one_victim.
-- The lock releases of the deferred-write queue were registered after the last top-level build and the last slice synthesis, so with them only lint, elab, the pipe unit tests, mutant row 15 and the tracker-with-pipe check have run. The whole top-level list has not been run on the tree of the register cuts.
+- The lock releases of the deferred-write queue, the tracker's disable mark and the placement for an atomic of a disabled requester were merged after the last synthesis of the layout slice, so the slice's cells and slack above are those of the tree before them. The tracker units, the pipe and the merge buffer were synthesized alone on their own trees or on the integrated tree as their rows say.
 - Some signals between slice units still leave their sending unit through logic rather than a register, so unit-by-unit layout with 500 ps port delays does not hold for them (found from the worst paths of `make synth PNR_UNIT=pipe`, `PNR_UNIT=trk_pipe` and `SYNTH_TOP=layout`): the pipe's CompData line and push are selected from the data array's read and the memory master's fill in the same cycle and go on to the merge buffer's claim and the egress, the merge buffer's done reaches the tracker's entry state, the ingress WriteData and the register block's `ras_ctl_i` reach the tracker's completion and line CAM, and the issue select reaches the pipe's `rsp_rsv_o`. None of these fails at 2,500 ps in the slice or the tracker-with-pipe synthesis.
+- Mutant row 39 (crw_trk_vic.sv line 196, the blocked vector of the victim pool) survived in `.ci/run`: with the register cuts between slice units and the starved-entry pick, victim_fields no longer reaches the case at its seed in 60,000 cycles, and no other tracker unit test kills it (`dv/mutants/run_mutants.py --only 39 --find`). No new test has been written for it.
