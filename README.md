@@ -129,26 +129,21 @@ below the table say which tree each was measured on.
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
 The test, coverage, proof and mutant figures come from one `.ci/run` on a
-clean clone of the integrated tree with an empty HOME, which took 2,987 s on
-eight cores while two synthesis runs and a layout run shared the machine (unit
-tests 2,806 s wall, top-level tests 1,213 s wall after a 28-minute build).
-random_shared_mem_latency failed in that run through an assertion of the slice
-properties and was then listed, so `make coverage` did not start there. The
-coverage figures are dv/run_coverage.py run on that run's build with the test
-counted as a listed failure. The unit synthesis rows were each measured on the
-tree of their own unit's change, and the rows that say so were measured before
-a later change of their unit. The layout slice was synthesized twice, once
-before the tracker, data unit and issue handshake changes and once on the
-integrated tree (92 minutes for `make synth SYNTH_TOP=layout` beside the
-other runs). The full-size synthesis had not finished, and the one at
-CrwCfgSmall took 2 h 26 min. The protocol and pipeline model figures are
-from the models' last runs, which were not repeated. The performance rows and the layout slice row were measured again
-after the pipe's egress room, the egress's last-beat report and the tracker's
-completion were registered and the pipe was split, before the lock releases
-of the deferred-write queue were registered. On that tree 66 top-level tests
-were run (same-line chains, retries, WriteBacks, atomics, the performance
-figures, random, snoop, maintenance, error and I/O tests), and all but
-io_partial_race passed.
+clean clone of the integrated tree with an empty HOME, which took 2,568 s on
+eight cores while a layout run and two unit syntheses shared the machine.
+retry_release_rate failed in that run and was then listed, so `make coverage`
+did not start there. The coverage figures are dv/run_coverage.py run on that
+run's build with the test counted as a listed failure. The small-configuration
+row is `make test-small` on the same tree. The unit synthesis rows were each
+measured on the tree of their own unit's change, and the rows that say so were
+measured before a later change of their unit. The layout slice row was
+measured after the pipe's egress room, the egress's last-beat report and the
+tracker's completion were registered and the pipe was split, before the lock
+releases of the deferred-write queue were registered and before the tracker's
+disable mark was merged (90 minutes or more for `make synth SYNTH_TOP=layout`
+beside the other runs). The full-size synthesis had not finished, and the one
+at CrwCfgSmall took 2 h 26 min. The protocol and pipeline model figures are
+from the models' last runs, which were not repeated here.
 
 ## Known issues
 
