@@ -182,3 +182,4 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The lock releases of the deferred-write queue, the tracker's disable mark and the placement for an atomic of a disabled requester were merged after the last synthesis of the layout slice, so the slice's cells and slack above are those of the tree before them. The tracker units, the pipe and the merge buffer were synthesized alone on their own trees or on the integrated tree as their rows say.
 - Some signals between slice units still leave their sending unit through logic rather than a register, so unit-by-unit layout with 500 ps port delays does not hold for them (found from the worst paths of `make synth PNR_UNIT=pipe`, `PNR_UNIT=trk_pipe` and `SYNTH_TOP=layout`): the pipe's CompData line and push are selected from the data array's read and the memory master's fill in the same cycle and go on to the merge buffer's claim and the egress, the merge buffer's done reaches the tracker's entry state, the ingress WriteData and the register block's `ras_ctl_i` reach the tracker's completion and line CAM, and the issue select reaches the pipe's `rsp_rsv_o`. None of these fails at 2,500 ps in the slice or the tracker-with-pipe synthesis.
 - Mutant row 39 (crw_trk_vic.sv line 196, the blocked vector of the victim pool) survived in `.ci/run`: with the register cuts between slice units and the starved-entry pick, victim_fields no longer reaches the case at its seed in 60,000 cycles, and no other tracker unit test kills it (`dv/mutants/run_mutants.py --only 39 --find`). No new test has been written for it.
+- `make model` did not finish as the table gives when it was run on a fresh clone on a machine at a load average of 20 to 32 with `MODEL_THREADS=2`: the first run took 865 s and ran out of time in protocol/two_lines and pipeline/errors, and the second took 627 s, passed three runs with the state counts above and left pipeline/drain only 3 s of the pipeline model's shared 300 s budget. The figures of the table come from an unloaded run, which was not repeated.
