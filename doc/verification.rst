@@ -1036,7 +1036,7 @@ ID    Location                            Kind      Test                        
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
 37    slice/crw_trk_entry.sv:339          control   same_line_pileup              killed
 38    slice/crw_trk_issue.sv:297          data      same_line_pileup              killed
-39    slice/crw_trk_vic.sv:196            control   victim_fields                 killed
+39    slice/crw_trk_vic.sv:196            control   victim_fields_small           killed
 40    slice/crw_trk_vic.sv:293            data      victim_fields                 killed
 41    xbar/crw_xbar_pick.sv:46            control   smoke                         killed
 42    xbar/crw_xbar_port.sv:150           data      smoke                         killed

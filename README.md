@@ -101,7 +101,7 @@ below the table say which tree each was measured on.
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
 | Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | no property failed in the 157 top-level tests of `make test`; longest wait for a completion 1,715 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset on an earlier module, and another stopped random_shared_one_victim and flush_one_victim_partition at CrwCfgSmall on the final one | `make test` |
 | Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | met: the 8 tests of dv/tests/small.txt pass, flush_under_traffic completes in 3,739 cycles from the MNT_CMD write to irq_o (seed 612) and 3,291 (seed 604, which hung before the fix of HN-R24), and random_shared runs clean at seeds 437, 811, 812 and 813 (100,000 cycles at 811 to 813) | `make test-small` |
-| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | not met in `.ci/run`: 66 of 67 killed, none proved or waived, row 39 (crw_trk_vic) survived its test victim_fields and every other tracker unit test (`dv/mutants/run_mutants.py --only 39 --find`), 1,955 s wall-clock beside the rest of `.ci/run` | `make mutants` |
+| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 66 of 67 killed in `.ci/run`, none proved or waived, 1,955 s wall-clock beside the rest of `.ci/run`; row 39 (crw_trk_vic) survived its test victim_fields there and every other tracker unit test, and is killed by the tracker unit test victim_fields_small (CrwCfgSmall, seed 114), which was then added and named in its row (`dv/mutants/run_mutants.py --only 39 --find`) | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +821.3 ps, 36,091 cells, the same as written (disabled_i through an entry to its CompAck skip count, 26 levels), on the integrated tree; +843.7 ps and 35,590 cells on the tree of the disable mark, +898.3 ps and 36,204 cells on the tree where an entry completes in the cycle after its pass result, +1,163.6 ps and 34,791 cells on the tree of the tracker split | `make synth PNR_UNIT=trk_state` |
@@ -181,5 +181,4 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The filter unit (`make synth PNR_UNIT=sf`) grew from 32,882 to 33,305 cells when its row pipeline moved into crw_set_pipe, with the same 4,930 flops, an area of 17,000 against 17,065 square microns and 71 ps more slack. Its function and flops did not change, and the error queue, whose source did not change either, mapped to between 6,736 and 7,359 cells across the runs. None of the three codings of the filter's P3 fields that were synthesized kept the cell count.
 - The lock releases of the deferred-write queue, the tracker's disable mark and the placement for an atomic of a disabled requester were merged after the last synthesis of the layout slice, so the slice's cells and slack above are those of the tree before them. The tracker units, the pipe and the merge buffer were synthesized alone on their own trees or on the integrated tree as their rows say.
 - Some signals between slice units still leave their sending unit through logic rather than a register, so unit-by-unit layout with 500 ps port delays does not hold for them (found from the worst paths of `make synth PNR_UNIT=pipe`, `PNR_UNIT=trk_pipe` and `SYNTH_TOP=layout`): the pipe's CompData line and push are selected from the data array's read and the memory master's fill in the same cycle and go on to the merge buffer's claim and the egress, the merge buffer's done reaches the tracker's entry state, the ingress WriteData and the register block's `ras_ctl_i` reach the tracker's completion and line CAM, and the issue select reaches the pipe's `rsp_rsv_o`. None of these fails at 2,500 ps in the slice or the tracker-with-pipe synthesis.
-- Mutant row 39 (crw_trk_vic.sv line 196, the blocked vector of the victim pool) survived in `.ci/run`: with the register cuts between slice units and the starved-entry pick, victim_fields no longer reaches the case at its seed in 60,000 cycles, and no other tracker unit test kills it (`dv/mutants/run_mutants.py --only 39 --find`). No new test has been written for it.
 - `make model` did not finish as the table gives when it was run on a fresh clone on a machine at a load average of 20 to 32 with `MODEL_THREADS=2`: the first run took 865 s and ran out of time in protocol/two_lines and pipeline/errors, and the second took 627 s, passed three runs with the state counts above and left pipeline/drain only 3 s of the pipeline model's shared 300 s budget. The figures of the table come from an unloaded run, which was not repeated.
