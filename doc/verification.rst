@@ -1084,7 +1084,12 @@ victim_fields at cycle 43,190 at the test's seed, against cycle 5,608 with
 the starved entries turned off, and it shows within the test's 20,000
 traffic cycles at 5 of 20 other seeds. victim_fields therefore runs 60,000
 traffic cycles, and rows 25, 39 and 40, the rows of that test, were run again
-with ``--only 25 39 40``.
+with ``--only 25 39 40``. After the register cuts between slice units were
+merged, row 39 survived victim_fields and every other tracker unit test in
+``make mutants``. The tracker testbench at CrwCfgSmall, with one victim tracker
+(victim_fields_small, seed 114), stops it at cycle 1,024 on a request that
+makes its filter pass while a victim of its line is live, so that test was
+added and named in the row (``--only 39 --find``).
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
 and 27), row 34 and row 54 are killed by the tests of section 4.4, which were
