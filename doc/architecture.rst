@@ -2111,6 +2111,38 @@ The fakeram7 macros have one timing model, which the config gives to both
 corners. Their hold and setup figures at BC are therefore those of the WC
 model.
 
+The tracker queue unit (trk_queue) is the first unit that the flow has
+taken through detailed route and the checks above, with ``make pnr
+PNR_UNIT=trk_queue NUM_CORES=6`` on the tree at the start of the tracker
+changes of section 5.1 (its disable mark, starved entries and helper
+functions were merged after the run). Its 6,107 port bits did not fit the
+edge of a die at 40% utilization with pins on M4 and M5 (PPL-0024), so the
+config floorplans trk_queue at 25% and trk_state and trk_issue at 30%, and
+places pins on M6 and M7 as well. The results are given in the following
+table, from ``syn/pnr_check.tcl`` on the routed database with extracted
+parasitics.
+
+=======================================  ======================================
+Figure                                   Value
+=======================================  ======================================
+Cells after synthesis                    17,139
+Standard cells after route               21,106, no macro
+Signal nets                              24,394, none unrouted
+Router DRC violations                    0, after 8 iterations (12,825 after
+                                         the first)
+Setup WNS, WC and BC                     +459.6 ps and +1,030.6 ps
+Hold WNS, WC and BC                      +92.6 ps and +41.3 ps
+Detailed route                           2 h 52 min, 10.2 GB peak
+Whole run                                about 3 h 55 min beside the other
+                                         runs of the machine
+=======================================  ======================================
+
+``make pnr`` stopped after these checks at its reset-from-X step, because
+that tree had no gate-level testbench for the unit yet. The step was then run
+with the testbench of the current tree on the same run's netlists, and both
+the synthesized netlist and the routed one (``GATE_NETLIST=6_final.v``)
+passed in 83 cycles (Crewel-HN Verification, section 5.1).
+
 8.6 Tag unit layout
 -------------------
 

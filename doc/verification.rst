@@ -1271,7 +1271,10 @@ mnt        400     passed
 pipe       187     passed
 =========  ======  ==============================================================
 
-The routed netlists have not been simulated. As a check of each testbench,
+The routed netlist of trk_queue (``6_final.v`` of its ``make pnr`` run,
+``GATE_NETLIST=6_final.v``) passed in 83 cycles as well. No other routed
+netlist exists. The dat_buf, dat_mbuf, trk_state and trk_issue rows were run
+again on netlists of the integrated tree, after their ports changed. As a check of each testbench,
 one or more deliberate test bugs were run on copies of the netlist or the
 testbench in the build folder, and each of the following was expected to
 fail. Most tie the asynchronous reset pin of one named flop to its inactive

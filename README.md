@@ -119,6 +119,7 @@ below the table say which tree each was measured on.
 | Maintenance unit with the link ingress, egress and protocol error lanes at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +1,128.2 ps, 4,605 cells, no macro (link_i through the ingress to ibuf_wr_valid_o) | `make synth PNR_UNIT=mnt` |
 | One slice at layout sizes, synthesis, WC, 2,500 ps, after gate sizing, no wire delay | 0 ps or more, at most 250,000 cells | timing met, cells not met: +16.7 ps as written and after floorplan-stage sizing, no failing endpoint, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state (24 levels); 345,259 cells (tracker 100,027, data unit 50,146, snoop engine 40,150, filter 34,275, tag 29,884, pipe 29,343, memory master 37,970, merge buffer 19,719) and 184 macros (56 fakeram7_256x256, 112 fakeregfile_32x46, 16 fakeregfile_64x64). Measured on the tree that registers the egress room, the last-beat report and the tracker's completion after a pass result, before the lock releases were registered (-339.6 ps as written with 916 failing endpoints and -25.0 ps with 3 after sizing before those changes) | `make synth SYNTH_TOP=layout` |
 | Tag unit at layout sizes, alone, WC, before placement | 0 ps or more, under 40,000 cells | +978.5 ps, 28,065 cells, 4 fakeram7_256x256 and 17 fakeregfile_32x46, worst path from `lk_mask_i` through the victim choice to `p4_vic_dirty_o` (29,913 cells and +921.8 ps, worst path inside the error queue, before its row pipeline was shared with the filter) | `make synth PNR_UNIT=tag` |
+| Tracker allocation, line queue and CompAck-wait unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | met: 21,106 standard cells after route (17,139 after synthesis), no macro, 24,394 signal nets all routed, 0 router DRC violations, setup +459.6 ps at WC and +1,030.6 ps at BC, hold +92.6 ps at WC and +41.3 ps at BC, `syn/pnr_check.tcl` passed; about 3 h 55 min beside the other runs (detailed route 2 h 52 min, 10.2 GB), on the tree before the tracker changes of this release were merged; its reset-from-X step passed on the synthesized and the routed netlist (83 cycles) when run afterwards from the current tree | `make pnr PNR_UNIT=trk_queue`, `make gate-x PNR_UNIT=trk_queue` |
 | Tag unit of the layout slice, routed, WC and BC | every net routed, no DRC, no negative setup or hold slack | not finished: 29,943 cells after synthesis, 4 fakeram7_256x256 and 17 fakeregfile_32x46; after global route +708 ps setup slack at WC with no setup or hold violation; detailed route was stopped at 70% of its first iteration with 3,701 open violations after 45 minutes and 14.0 GB, to free the machine for the other checks. The power grid stage failed (PDN-0179) until the macro halo was widened from 2 um to 6 um | `make pnr PNR_UNIT=tag` |
 | Synthesized tag unit started from X in Icarus | every control output known after reset | passed, 435 cycles | `make gate-x PNR_UNIT=tag` |
 | Synthesized layout units other than tag started from X in Icarus, one testbench each | every control output known after reset | met: 12 of 12 passed (sf, dat_arr, dat_buf, dat_mbuf, mem, trk_queue, trk_state, trk_vic, trk_issue, snp, mnt and pipe, 72 to 4,630 cycles); trk_state passed after a free entry's `wdata_ok_o` was qualified by its state, and dat_buf, dat_mbuf, trk_state and trk_issue were run again on netlists of the tree with the merge buffer's SECDED and the tracker's disable mark | `make gate-x PNR_UNIT=<unit>` on the netlist of `make synth PNR_UNIT=<unit>` |
@@ -154,9 +155,9 @@ also in dv/tests/known_issues.txt, which the test runners read.
 - The slice at layout sizes is over its cell budget in synthesis (`make synth SYNTH_TOP=layout`): 345,259 cells against at most 250,000. It meets 2,500 ps at WC by only +16.7 ps as written and after floorplan-stage sizing, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state, which enters the tracker from the register block in the same cycle. That run was made before the lock releases of the deferred-write queue were registered, and the slice has not been synthesized again since. The tracker (100,027 cells), the data unit (50,146) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
 - `.ci/run` took 2,568 s on eight cores on a machine shared with a layout run and two unit syntheses, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,084 s of it, the unit tests 2,434 s of wall-clock time and `make mutants` 1,955 s, all in parallel under one make.
-- `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory. No unit is routed, and the routed-design checks have not run on a routed database.
+- `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory.
 - The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) takes 2 h 26 min beside the other runs of the machine and gives 3,399,282 cells, a netlist too large for either simulator here: Icarus (`make gate-x GATE_TOP=hn`) passed 6.7 GB while compiling it and Verilator (`make gate-test`) 13.6 GB while verilating it, and both were stopped when the machine ran out of memory. No top-level test has therefore been run on a netlist and no whole-block netlist has been started from X, so the release rule on the synthesized netlist is not met. Both testbenches have run only against a stand-in module with the netlist's ports, no deliberate test bug has been run on a netlist copy, the small netlist has not been timed, the speed script of abc has not been compared at this size, and a smaller configuration with every unit has not been synthesized.
-- `make gate-x` runs on one unit's netlist at a time, and no unit but the tag unit has been placed or routed.
+- Only trk_queue has been placed and routed through `make pnr` with its checks met, on the tree before the tracker changes of this release. No other unit has been laid out, so the slice is not closed unit by unit, and the tag unit's runs are given in the item on `make pnr PNR_UNIT=tag`. `make pnr PNR_UNIT=trk_queue` itself stopped at its reset-from-X step, because that tree had no testbench for the unit, and the step was run afterwards from the current tree.
 - The RTL is 23,128 lines (`wc -l` over the 88 files that `rtl/crw_hn.f` names through its nested lists, each counted once), over the 16,000 to 20,000 lines of the requirements. The split of the home pipeline, the merge buffer's SECDED and the register cuts between slice units added lines, and the shared row pipeline of the tag unit and the filter removed some. The tag unit and the filter share their row pipeline, and the remaining repetition is mostly in port lists and instance connections.
 - Two unit tests fail as listed in their units' lists: hit_stream_egr4 (dv/unit/pipe), a sizing run with a four-line CompData egress, where a read holding its egress line for ten cycles lets hits issue at four passes in ten cycles, and miss_stream_egr4 (dv/unit/pipe), the same sizing run with memory fills, where the egress room registered from the free count of the cycle before holds each line a cycle longer and a miss issues six cycles after the one before (the design has six lines, and miss_stream keeps one miss every two cycles with them).
 - The slice proofs are bounded (depth 37 in `make formal-slice`, 35 in `make formal`), so they check only the first 27 cycles of traffic after reset. No unbounded proof has been made: the invariants that would tie the harness's core state to the tracker entries, the line CAM and the filter entry are not written, and without them a k-induction run at k = 4 on the earlier harness and a 1,200 s abc pdr run ended undecided.
