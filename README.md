@@ -92,16 +92,16 @@ below the table say which tree each was measured on.
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Flush under traffic from all 16 cores, FLUSH command to its completion | | 51,880 cycles from the MNT_CMD write to irq_o | `make test` (flush_under_traffic) |
 | Atomics to different lines of one slice | one per pass slot, every two cycles | not met: 0.100 atomics per cycle (10.00 cycles per atomic; 0.111 before the register cuts between slice units, 0.125 before the merge buffer's register files) | `make test` (perf_atomic_stream) |
-| Top-level tests | every test passes or is listed | 157 run with the slice properties bound: 153 passed, perf_atomic_stream and disabled_read_before_pass failed as listed, io_partial_race passed while listed (it was then taken off the list), and retry_release_rate failed and was listed after the run | `make test` |
-| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of 4,815 lines and 98.3% of 1,783 branches, 22 points excluded | `make coverage` (dv/run_coverage.py over the 154 top-level and 146 unit tests that passed, with retry_release_rate counted as listed) |
-| Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` (dv/run_coverage.py over the same tests) |
-| Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25; the slice task took 1,084 s beside the rest of `.ci/run` and a layout run | `make formal` |
+| Top-level tests | every test passes or is listed | 157 run with the slice properties bound: 154 passed, and perf_atomic_stream, disabled_read_before_pass and retry_release_rate failed as listed | `make test` |
+| RTL lines and branches over the unit and top-level tests | at least 90% each | 98.9% of 4,815 lines and 98.3% of 1,783 branches, 22 points excluded | `make coverage` (154 top-level and 146 unit tests that passed) |
+| Cover points of the test plan | every bin hit | met: 484 of 484 bins hit, 89 excluded | `make coverage` |
+| Proofs of the common blocks, the slice CI task and the Verilator runs of the common properties | every check passes | 25 of 25; the slice task took 718 s beside the rest of `.ci/run` | `make formal` |
 | Slice proofs at CrwCfgFormal, two abstract cores and two lines: one active tracker per line, filter superset of the holders, one completion per request | every check passes | passed, bounded to depth 37 (1,057 s at a load average of 20); depth 35 in `make formal` (506 s) | `make formal-slice` (safety), `make formal` (fv_slice ci) |
 | Slice covers: miss with fill, retry with Grant, dirty forward, back-invalidation crossing a WriteBack | reached within the proof depth | reached at steps 22, 27, 33 and 34, each by a task that must fail with its trace (600 to 1,204 s) | `make formal-slice` (reach_fill, reach_retry, reach_fwd, reach_backinv) |
 | Completion within a bound, snoop answers within 2 and memory within 2 cycles | bound stated and shown tight | not met in general: 13 cycles from the REQ for the first request after reset of one core on one line, passing at 13 to depth 38 (354 s) and failing at 12 in step 24 (630 s); no bound for later requests, two cores or two lines | `make formal-slice` (bound, bound_tight) |
 | Slice properties as concurrent assertions in the eight slices of the top-level model: one active transaction per line with the victim order, filter superset of the holders, one completion per accepted request, completion within the snoop timeout plus 2,000 cycles of the last event of its line | no assertion fails | no property failed in the 157 top-level tests of `make test`; longest wait for a completion 1,715 cycles against 6,096; a planted filter fault stopped two tests at a_filter_superset on an earlier module, and another stopped random_shared_one_victim and flush_one_victim_partition at CrwCfgSmall on the final one | `make test` |
 | Flushes and shared traffic at CrwCfgSmall, one victim tracker per slice | flush complete, every line clean in memory, reference model satisfied | met: the 8 tests of dv/tests/small.txt pass, flush_under_traffic completes in 3,739 cycles from the MNT_CMD write to irq_o (seed 612) and 3,291 (seed 604, which hung before the fix of HN-R24), and random_shared runs clean at seeds 437, 811, 812 and 813 (100,000 cycles at 811 to 813) | `make test-small` |
-| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 66 of 67 killed in `.ci/run`, none proved or waived, 1,955 s wall-clock beside the rest of `.ci/run`; row 39 (crw_trk_vic) survived its test victim_fields there and every other tracker unit test, and is killed by the tracker unit test victim_fields_small (CrwCfgSmall, seed 114), which was then added and named in its row (`dv/mutants/run_mutants.py --only 39 --find`) | `make mutants` |
+| One-line RTL mutants against the unit and top-level testbenches | every mutant killed or proved, at most two waived | 67 of 67 killed, none proved or waived, 1,212 s wall-clock beside the rest of `.ci/run`; row 39 (crw_trk_vic) had survived victim_fields in an earlier run of the integrated tree and is killed by the tracker unit test victim_fields_small (CrwCfgSmall, seed 114), which was added for it | `make mutants` |
 | Top-level Verilator model, generated C++ | | 67.9 MB (slice library 23.3 MB, top 44.6 MB) without coverage, 77.7 MB with it, against 229.5 MB for one flat model; with the slice properties bound, 33.1 MB for the slice library and 46.9 MB for the top without coverage | `make test` (dv/run_tests.py) |
 | Tracker allocation, line queue and CompAck-wait unit at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +775.8 ps, 17,880 cells (busy_i through crw_trk_alloc to alloc_o) | `make synth PNR_UNIT=trk_queue` |
 | Tracker entries at layout sizes, alone, WC, 2,500 ps, after floorplan-stage sizing | 0 ps or more, at most 40,000 cells | +821.3 ps, 36,091 cells, the same as written (disabled_i through an entry to its CompAck skip count, 26 levels), on the integrated tree; +843.7 ps and 35,590 cells on the tree of the disable mark, +898.3 ps and 36,204 cells on the tree where an entry completes in the cycle after its pass result, +1,163.6 ps and 34,791 cells on the tree of the tracker split | `make synth PNR_UNIT=trk_state` |
@@ -130,12 +130,11 @@ below the table say which tree each was measured on.
 | Pipeline model of one slice (two runs) | no violation, under five minutes each | no violation; 2,639,395 states in 58 s and 452,668 states in 54 s | `make model` |
 
 The test, coverage, proof and mutant figures come from one `.ci/run` on a
-clean clone of the integrated tree with an empty HOME, which took 2,568 s on
-eight cores while a layout run and two unit syntheses shared the machine.
-retry_release_rate failed in that run and was then listed, so `make coverage`
-did not start there. The coverage figures are dv/run_coverage.py run on that
-run's build with the test counted as a listed failure. The small-configuration
-row is `make test-small` on the same tree. The unit synthesis rows were each
+clean clone with an empty HOME of the tree at its last change to RTL, tests
+or scripts, which took 1,638 s on eight cores. An earlier run on the integrated tree, with a layout run beside it
+(2,568 s), failed retry_release_rate and left mutant row 39 alive, and the
+test was then listed and victim_fields_small added. The small-configuration
+row is `make test-small` on the integrated tree, with the same RTL. The unit synthesis rows were each
 measured on the tree of their own unit's change, and the rows that say so were
 measured before a later change of their unit. The layout slice row was
 measured after the pipe's egress room, the egress's last-beat report and the
@@ -158,7 +157,6 @@ include missed targets and one failing test of a disabled core.
 - perf_atomic_stream fails by construction at 0.100 atomics per cycle against 0.5 (0.111 before the register cuts between slice units, 0.125 before the merge buffer's register files, whose reads add two cycles to each merge): an atomic takes three pipeline passes (filter, old-line read and placement) and one of four merge-buffer entries.
 - The slice at layout sizes is over its cell budget in synthesis (`make synth SYNTH_TOP=layout`): 345,259 cells against at most 250,000. It meets 2,500 ps at WC by only +16.7 ps as written and after floorplan-stage sizing, on the path from `ras_ctl_i` through the slice's disable decode, crw_trk_ackw and the line CAM into an entry's state, which enters the tracker from the register block in the same cycle. That run was made before the lock releases of the deferred-write queue were registered, and the slice has not been synthesized again since. The tracker (100,027 cells), the data unit (50,146) and the snoop engine (40,150) are the largest parts, and no cell-count reduction of the size needed has been designed. The I/O bridge alone is 51,804 cells, over the 40,000 of one layout run.
 - The full-size synthesis of crw_hn (`make synth`) misses its 90-minute limit in both runs. The first was stopped after 3 h 16 min in ABC, in the crossbar's retry managers. The second, on the tree of the tracker split, had mapped every slice module and reached the crossbar's input stages after about 2 h 40 min, beside the other runs of the machine, and had not finished when this tree was submitted, so there is no full-size cell count or slack and the crossbar has never been timed at full size.
-- `.ci/run` took 2,568 s on eight cores on a machine shared with a layout run and two unit syntheses, over the half-hour aim of the requirements and under the hour. The slice proof task took 1,084 s of it, the unit tests 2,434 s of wall-clock time and `make mutants` 1,955 s, all in parallel under one make.
 - `make pnr PNR_UNIT=tag` has not finished in three runs. The last one, with the 6 um macro halo that the tag unit's register files need, passed global route with +708 ps setup slack at WC and no hold violation, and was stopped in detailed route at 70% of the first iteration with 3,701 open violations after 45 minutes and 14.0 GB, because the route and the other checks did not fit the machine's 23 GB together. The two runs before it were stopped at the same step for memory.
 - The whole block at CrwCfgSmall (`make synth SYNTH_TOP=small`) takes 2 h 26 min beside the other runs of the machine and gives 3,399,282 cells, a netlist too large for either simulator here: Icarus (`make gate-x GATE_TOP=hn`) passed 6.7 GB while compiling it and Verilator (`make gate-test`) 13.6 GB while verilating it, and both were stopped when the machine ran out of memory. No top-level test has therefore been run on a netlist and no whole-block netlist has been started from X, so the release rule on the synthesized netlist is not met. Both testbenches have run only against a stand-in module with the netlist's ports, no deliberate test bug has been run on a netlist copy, the small netlist has not been timed, the speed script of abc has not been compared at this size, and a smaller configuration with every unit has not been synthesized.
 - Only trk_queue has been placed and routed through `make pnr` with its checks met, on the tree before the tracker changes of this release. No other unit has been laid out, so the slice is not closed unit by unit, and the tag unit's runs are given in the item on `make pnr PNR_UNIT=tag`. `make pnr PNR_UNIT=trk_queue` itself stopped at its reset-from-X step, because that tree had no testbench for the unit, and the step was run afterwards from the current tree.
