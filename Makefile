@@ -19,8 +19,7 @@ SLANG          := slang --quiet --error-limit=50
 
 .PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top test-small \
         elab elab-full elab-small \
-        coverage model formal formal-slice mutants synth floorplan pnr gate-x gate-x-unit \
-        gate-x-hn gate-test clean
+        coverage model formal formal-slice mutants synth floorplan pnr gate-x gate-test unreset-flops clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang lint-units
 
@@ -148,6 +147,10 @@ floorplan:
 # PNR_UNIT names a unit of the layout slice that has a wrapper
 # syn/crw_<unit>_layout.sv. pnr runs the flow through the final report and
 # then fails unless every routed-design check in syn/pnr_check.tcl is met.
+# GATE_UNIT, the unit of make gate-test, names the same unit
+ifneq ($(GATE_UNIT),)
+PNR_UNIT := $(GATE_UNIT)
+endif
 PNR_UNIT  ?= tag
 PNR_BUILD ?= $(abspath $(CURDIR)/..)/crw_flow/pnr_$(PNR_UNIT)
 
@@ -156,10 +159,7 @@ pnr:
 	$(MAKE) gate-x PNR_UNIT=$(PNR_UNIT) PNR_BUILD=$(PNR_BUILD)
 
 # Reset from X in Icarus on the synthesized netlist of the unit, or on another
-# netlist of the same run with GATE_NETLIST (6_final.v after route).
-# GATE_TOP=hn runs the whole block at CrwCfgSmall from make synth SYNTH_TOP=small
-# instead.
-GATE_TOP     ?= unit
+# netlist of the same run with GATE_NETLIST (6_final.v after route)
 GATE_NETLIST ?= 1_2_yosys.v
 GATE_BUILD   ?= $(BUILD)/gate_$(PNR_UNIT)
 GATE_TB      := tb_crw_$(PNR_UNIT)_gate
@@ -167,16 +167,7 @@ ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS  = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/asap7_macros_sim.v
 PNR_RESULTS   = $(PNR_BUILD)/results/asap7/crw_$(PNR_UNIT)_layout/base
 
-ifeq ($(GATE_TOP),hn)
-gate-x: gate-x-hn
-else ifeq ($(GATE_TOP),unit)
-gate-x: gate-x-unit
-else
 gate-x:
-	@echo "GATE_TOP must be unit or hn, not '$(GATE_TOP)'" >&2; exit 2
-endif
-
-gate-x-unit:
 	test -f $(PNR_RESULTS)/$(GATE_NETLIST)
 	test -f $(ASAP7_CELLS)/empty.v
 	mkdir -p $(GATE_BUILD)
@@ -185,47 +176,51 @@ gate-x-unit:
 	vvp -n $(GATE_BUILD)/sim | tee $(GATE_BUILD)/sim.log
 	grep -q "^$(GATE_TB): PASS" $(GATE_BUILD)/sim.log
 
+# Flops without reset in the unit's netlist, counted by RTL module and register. The
+# ASAP7 flops with an asynchronous reset are DFFASRHQNx1, and every other flop or
+# latch cell is listed.
+UNRESET_CELLS := t:DFFH*Q*x* t:DFFL*Q*x* t:SDF*x* t:DHL*x* t:DLL*x*
+
+unreset-flops:
+	test -f $(PNR_RESULTS)/$(GATE_NETLIST)
+	mkdir -p $(GATE_BUILD)
+	yosys -q -p "read_verilog $(PNR_RESULTS)/$(GATE_NETLIST); hierarchy -top crw_$(PNR_UNIT)_layout; \
+	  tee -q -o $(GATE_BUILD)/unreset_cells.txt select -list $(UNRESET_CELLS)"
+	sed -E 's/\$$[^/]*\//\//; s/\[[0-9]+\]//g; s/\$$_[A-Z0-9_]+_$$//' $(GATE_BUILD)/unreset_cells.txt | \
+	  sort | uniq -c | sort -k2 > $(GATE_BUILD)/unreset_flops.txt
+	cat $(GATE_BUILD)/unreset_flops.txt
+	echo "unreset-flops: $$(wc -l < $(GATE_BUILD)/unreset_cells.txt) cells in $(PNR_UNIT)"
+
 # =============================================================================
-# Gate-level runs of the whole block (outside CI)
+# One unit's netlist in every slice of the top-level testbench (outside CI)
 # =============================================================================
 
-# The netlist of make synth SYNTH_TOP=small, in its default folder unless
-# GATE_HN_FLOW names another
-GATE_HN_FLOW    ?= $(abspath $(CURDIR)/..)/crw_flow/small
-GATE_HN_NETLIST  = $(GATE_HN_FLOW)/results/asap7/crw_hn_small/base/$(GATE_NETLIST)
-GATE_HN_BUILD   ?= $(BUILD)/gate_hn
-GATE_TEST       ?= read_shared_miss_hit
-GATE_IDLE       ?= 200
+# GATE_UNIT names a layout unit whose netlist (GATE_NETLIST of make synth or make pnr
+# PNR_UNIT=<unit>, in its default folder unless PNR_BUILD names another) takes the place of
+# its RTL module in all eight slices, at CrwCfgLayout, with the rest of the block in RTL.
+# GATE_TEST is one test of dv/tests/tests.txt that exercises the unit.
+GATE_TEST_dat_arr  = read_shared_miss_hit
+GATE_TEST_dat_buf  = read_unique_writeback
+GATE_TEST_dat_mbuf = atomic_ops
+GATE_TEST_tag      = read_shared_miss_hit
+GATE_TEST_sf       = snoop_dirty_forward_latency
+GATE_TEST_snp      = snoop_dirty_forward_latency
+GATE_TEST_pipe     = read_unique_writeback
+GATE_TEST_mem      = dirty_victim_to_memory
+GATE_TEST_trk_queue = retry_grant_general
+GATE_TEST_trk_state = retry_grant_general
+GATE_TEST_trk_vic   = dirty_victim_to_memory
+GATE_TEST_trk_issue = retry_grant_general
+GATE_TEST        ?= $(or $(GATE_TEST_$(PNR_UNIT)),read_shared_miss_hit)
+GATE_UNIT_BUILD  ?= $(BUILD)/gate_test_$(PNR_UNIT)
 
-# One test of dv/tests/tests.txt in the top-level testbench, on the netlist in
-# Verilator. The file list adds the cell and macro models and the netlist to
-# dv/gate/tb_hn.f, whose crw_hn takes the place of the RTL top.
 gate-test:
-	test -f $(GATE_HN_NETLIST)
+	test -f $(PNR_RESULTS)/$(GATE_NETLIST)
 	test -f $(ASAP7_CELLS)/empty.v
-	mkdir -p $(GATE_HN_BUILD)
-	printf '%s\n' -f $(CURDIR)/dv/gate/tb_hn.f $(ASAP7_MODELS) $(GATE_HN_NETLIST) \
-	  > $(GATE_HN_BUILD)/tb_hn_netlist.f
-	python3 dv/run_tests.py --flat --cfg CrwCfgSmall --file-list $(GATE_HN_BUILD)/tb_hn_netlist.f \
-	  --build-dir $(GATE_HN_BUILD)/test --jobs 1 --build-jobs $(JOBS) --only $(GATE_TEST)
-
-# Port widths and field masks of crw_pkg, printed by a Verilator program,
-# because Icarus does not read the package
-$(GATE_HN_BUILD)/crw_hn_gate_masks.vh: rtl/pkg/crw_pkg.sv dv/gate/crw_hn_gate_masks.sv
-	mkdir -p $(GATE_HN_BUILD)/masks
-	verilator --binary -Wno-fatal -Wno-lint -Wno-style --top-module crw_hn_gate_masks \
-	  -Mdir $(GATE_HN_BUILD)/masks $^ > $(GATE_HN_BUILD)/masks/build.log
-	$(GATE_HN_BUILD)/masks/Vcrw_hn_gate_masks | grep '^`define CRW_GATE_' > $@.tmp
-	grep -q '^`define CRW_GATE_APB_RSP_CONTROL ' $@.tmp
-	mv $@.tmp $@
-
-gate-x-hn: $(GATE_HN_BUILD)/crw_hn_gate_masks.vh
-	test -f $(GATE_HN_NETLIST)
-	test -f $(ASAP7_CELLS)/empty.v
-	iverilog -g2012 -s tb_crw_hn_gate -I $(GATE_HN_BUILD) -o $(GATE_HN_BUILD)/sim $(ASAP7_MODELS) \
-	  $(GATE_HN_NETLIST) dv/gate/tb_crw_hn_gate.sv
-	vvp -n $(GATE_HN_BUILD)/sim +idle_cycles=$(GATE_IDLE) | tee $(GATE_HN_BUILD)/sim.log
-	grep -q "^tb_crw_hn_gate: PASS" $(GATE_HN_BUILD)/sim.log
+	python3 dv/gate/unit_netlist.py --unit $(PNR_UNIT) --netlist $(PNR_RESULTS)/$(GATE_NETLIST) \
+	  --out $(GATE_UNIT_BUILD) --cells $(abspath $(ASAP7_MODELS))
+	python3 dv/run_tests.py --cfg CrwCfgLayout --slice-file-list $(GATE_UNIT_BUILD)/slice.f \
+	  --build-dir $(GATE_UNIT_BUILD)/test --jobs 1 --build-jobs $(JOBS) --only $(GATE_TEST)
 
 clean:
 	rm -rf $(BUILD)

@@ -1324,118 +1324,48 @@ low during reset, and it changes inputs on the falling edge. It was run again
 on the netlist of Crewel-HN Microarchitecture, section 8.6, with the same 435
 cycles and result.
 
-5.2 Whole block
-===============
+5.2 Unit netlists in the top-level testbench
+============================================
 
-``make synth SYNTH_TOP=small`` synthesizes all of ``crw_hn`` at
-``CrwCfgSmall`` (top ``crw_hn_small``) with the stock flow. The eight slices
-are retyped to one module before synthesis (``syn/share_slices.tcl``), so the
-slice is mapped once. ABC runs the flow's area script (``ABC_AREA``) for this
-top, because the speed script ran for hours on the crossbar's retry managers
-at full size and the small top has the same 16 core ports and 8 slices. The
-netlist is read by two runs from the flow's results folder, which
-``GATE_HN_FLOW`` names when it is not the default.
+``make gate-test GATE_UNIT=<unit>`` builds the top-level testbench at
+``CrwCfgLayout`` with the synthesized netlist of one layout unit in place of
+its RTL module in all eight slices, and runs one test of
+``dv/tests/tests.txt`` that exercises the unit (``GATE_TEST``, set per unit in
+the Makefile). The rest of the block stays in RTL, and the testbench runs with
+its reference model and scoreboard. ``CrwCfgLayout`` differs from
+``CrwCfgFull`` only in its LLC and filter sets (256 each), so every test of
+the list can run at it.
 
-``make gate-test`` runs one top-level test (``GATE_TEST``, by default
-read_shared_miss_hit) on the netlist in Verilator, in the top-level testbench
-with its reference model and scoreboard, and passes only on the test's own
-PASS line. ``dv/gate/crw_hn_gate.sv`` takes the place of the RTL ``crw_hn``
-and maps the struct ports onto the flattened bit vectors of the netlist, in
-which element 0 of a port array is in the top bits. The cells use the ASAP7
-RVT models of the platform and the macros use ``dv/gate/asap7_macros_sim.v``.
-The RTL assertions and the bound slice properties
-(``dv/tb/crw_slice_props.sv``) cannot be placed in a netlist, so the gate
-model is built without them, and only the testbench's own checks run.
-Verilator is used because Icarus reads neither the testbench's classes nor
-``crw_pkg``. Verilator 5.052 accepts the five RVT files, and in a check of two
-cells it simulated the sequential UDP tables of ``DFFASRHQNx1`` (reset and
-data) and ``DFFHQNx1`` correctly.
+``dv/gate/unit_netlist.py`` gives the netlist's top the name and parameters of
+the RTL module that the unit's wrapper instantiates, so the slice instantiates
+it unchanged, and writes the slice library's file list without that module's
+RTL. The netlist stops the run at elaboration under any other configuration.
+The cells use the ASAP7 RVT models of the platform and the macros
+``dv/gate/asap7_macros_sim.v``. The unit's own assertions are not in its
+netlist. The bound slice properties (``dv/tb/crw_slice_props.sv``) read
+internal signals of the tracker units and the filter, so they are left out
+when one of those is a netlist, and kept for the other units. The mnt wrapper
+holds four RTL modules (the maintenance unit with the link ingress, egress
+and protocol error lanes), so its netlist cannot take the place of one module,
+and the script stops for it.
 
-``make gate-x GATE_TOP=hn`` runs the same netlist from X in Icarus
-(``dv/gate/tb_crw_hn_gate.sv``) with the same cell and macro models. No flop or
-RAM word is initialized. ``rst_n`` is held low for 8 cycles and the block is
-then left idle for ``GATE_IDLE`` cycles (200 by default). Every input valid and
-credit is low, the block's AXI readys are high, and every payload input is
-unknown. From the second reset cycle onward the outputs of the following
-table are sampled on every falling edge, and the run passes only on its PASS
-line.
+The whole block was synthesized once at ``CrwCfgSmall`` (``make synth
+SYNTH_TOP=small``, 3,399,282 cells), but neither simulator could read that
+netlist in the machine's 24 GB (Icarus stopped at 6.7 GB in compilation and
+Verilator at 13.6 GB in verilation), so the gate-level checks are made unit by
+unit and there is no whole-block gate-level target.
 
-=====================================  ======================================
-Output                                 Check
-=====================================  ======================================
-Valids and credits of every core port  known, valids low
-AXI valids and readys, both sides      known, valids low
-APB ``pready`` and ``pslverr``         known
-``irq_o``                              known and low
-Payload of a channel                   known whenever its valid is high
-=====================================  ======================================
-
-Icarus does not read ``crw_pkg`` either, so the port widths and field masks
-are printed by a short Verilator program (``dv/gate/crw_hn_gate_masks.sv``)
-into the build folder, and the testbench includes them. The default
-``make gate-x`` (``GATE_TOP=unit``) still runs the unit netlists of
-section 5.1.
-
-The synthesis finished in 2 h 26 min with ``NUM_CORES=2`` beside the other
-runs of the machine (load average 17 to 33 on eight cores). Canonicalization
-took 4 minutes and ABC 4,129 s of the 8,539 s of the synthesis step, with the
-crossbar's output stages the slowest modules, and the eight retry managers and
-snoop inputs about 5 minutes together. The netlist holds 3,399,282 cells and 1,360 macros
-(752 fakeram7_64x28, 600 fakeregfile_32x46 and 8 fakeregfile_64x64) in a
-221 MB file. The flow's next step, which loads the netlist into OpenROAD for
-timing, was stopped at 6.8 GB to free memory, so the netlist has not been
-timed. A second synthesis with the speed script was stopped during coarse
-synthesis, before ABC, to free the machine, so the two scripts have not been
-compared at this size. The speed script is the flow's default and can be
-chosen with ``ABC_AREA=0``.
-
-Neither gate-level run has been completed on this netlist, because both
-simulators ran out of the machine's memory while reading it. Icarus was
-stopped in compilation at 6.7 GB, and Verilator in verilation at 13.6 GB, each
-when the machine had no memory left beside the other runs. Up to then
-Verilator had reported warnings only, for the ignored specify blocks and for
-the macro models, which its file list named twice (fixed since).
-
-What was run is given in the following table.
-
-=====================================  ======================================
-Run                                    Result
-=====================================  ======================================
-read_shared_miss_hit and               passed in the RTL at ``CrwCfgSmall``,
-read_unique_writeback, RTL             in 321 and 171 cycles
-                                       (``dv/run_tests.py --cfg CrwCfgSmall``)
-``tb_crw_hn`` with                     compiles in Verilator (lint) against a
-``dv/gate/tb_hn.f``                    stand-in module with the netlist's
-                                       ports
-``tb_crw_hn_gate``                     passed against a stand-in module with
-                                       the netlist's ports and constant
-                                       outputs, 28 cycles
-``make gate-x PNR_UNIT=tag``           passed with the macro models of this
-                                       section, 435 cycles
-=====================================  ======================================
-
-As a check of the Icarus testbench, two deliberate test bugs were run on
-copies of the stand-in module outside the repository, and both failed, as
-listed in the following table. No deliberate test bug has been run on a
-netlist.
-
-=========================================  ==================================
-Deliberate test bug                        Result
-=========================================  ==================================
-``irq_o`` driven unknown                   failed, 26 cycles with unknown
-                                           outputs and 26 busy cycles
-Every memory port's AR valid high with     failed, 26 cycles with unknown
-an unknown AR payload                      outputs and 26 busy cycles
-=========================================  ==================================
+``make unreset-flops PNR_UNIT=<unit>`` lists every flop cell of a unit's
+netlist that has no reset pin, counted by RTL module and register, with a
+Yosys select over the ASAP7 flop and latch cells other than ``DFFASRHQNx1``.
 
 5.3 What is not run
 ===================
 
-No netlist of the whole block has run a top-level test or been started from
-X, so the release rule of the requirements on the synthesized netlist is not
-met. At ``CrwCfgSmall`` the netlist is too large for either simulator on this
-machine, and a smaller configuration with every unit has not been
-synthesized. The routed netlist of a unit has not been simulated either.
+No netlist of the whole block has run a test or been started from X, for the
+memory reason of section 5.2. The top-level runs with a unit netlist and the
+flop listing are given in the README, with the tree of each netlist. The
+routed netlist of a unit has been simulated only for trk_queue, from X.
 
 
 =========================

@@ -160,13 +160,13 @@ COVERAGE_FLAGS = ["--coverage-user", "+define+CRW_COVERAGE", *LINE_COVERAGE_FLAG
 SLICE = "crw_slice"
 SLICE_LIB_FLAGS = ["--cc", "--timing", "--assert", "-Wno-lint", "-Wno-style", "-Wno-fatal",
                    "--x-assign", "unique", "--x-initial", "unique", "--lib-create", SLICE]
-SLICE_INPUTS = ["-f", "dv/tb/slice.f"]
+SLICE_LIST = "dv/tb/slice.f"
 
 # The simulation loop writes coverage before the final processes, which delete the slice models
 TOP_MAIN = "dv/tb/tb_main.cpp"
 
 
-def build(file_list, mdir, jobs, extra=(), flat=False, cfg=None):
+def build(file_list, mdir, jobs, extra=(), flat=False, cfg=None, slice_list=SLICE_LIST):
     """Builds the slice library and the top-level model that links it."""
     # Another configuration reaches the testbench through a define and the slice library,
     # whose wrapper takes no parameters, through -G
@@ -197,7 +197,7 @@ def build(file_list, mdir, jobs, extra=(), flat=False, cfg=None):
     make_env(jobs, top_link)
 
     # The library compiles while the top is verilated and compiled, and the top links last
-    ok = run_steps([verilator_command(SLICE, SLICE_INPUTS, slice_dir, jobs,
+    ok = run_steps([verilator_command(SLICE, ["-f", slice_list], slice_dir, jobs,
                                       [*SLICE_LIB_FLAGS, *slice_extra])], log, slice_env)
     if ok:
         slice_log = os.path.join(slice_dir, "build.log")
@@ -298,6 +298,8 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests", "tests.txt"))
     parser.add_argument("--known", default=os.path.join(ROOT, "dv", "tests", "known_issues.txt"))
     parser.add_argument("--file-list", default="dv/tb/tb.f")
+    parser.add_argument("--slice-file-list", default=SLICE_LIST,
+                        help="sources of the slice library, as for a unit netlist in every slice")
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--flat", action="store_true",
                         help="one model with every slice inlined, as for the self-test")
@@ -315,7 +317,8 @@ def main():
     extra = COVERAGE_FLAGS if args.coverage else []
     if not args.no_build:
         start, used = time.time(), children_cpu()
-        if not build(args.file_list, mdir, args.build_jobs, extra, args.flat, args.cfg):
+        if not build(args.file_list, mdir, args.build_jobs, extra, args.flat, args.cfg,
+                     args.slice_file_list):
             return 1
         print("build: %.0f s wall, %.0f s CPU" % (time.time() - start, children_cpu() - used),
               flush=True)

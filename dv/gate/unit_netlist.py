@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+# =============================================================================
+# unit_netlist.py : Slice file list with one unit as its netlist
+# =============================================================================
+
+import argparse
+import os
+import re
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+PROPS = "dv/tb/crw_slice_props.sv"
+
+
+def flatten(path, seen=None):
+    """Entries of a Verilator file list, nested lists expanded in place."""
+    entries = []
+    with open(os.path.join(ROOT, path)) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word == "-f":
+            entries += flatten(words[index + 1])
+            index += 2
+            continue
+        entries.append(word)
+        index += 1
+    return entries
+
+
+def read(path):
+    with open(os.path.join(ROOT, path)) as handle:
+        return handle.read()
+
+
+def wrapped_module(unit):
+    """The one RTL module that the unit's layout wrapper instantiates."""
+    text = read("syn/crw_%s_layout.sv" % unit)
+    modules = re.findall(r"^\s+(crw_\w+)\s*#\s*\(", text, re.M)
+    if len(modules) != 1:
+        raise SystemExit("syn/crw_%s_layout.sv instantiates %d modules (%s), so its netlist "
+                         "cannot take the place of one module of the slice"
+                         % (unit, len(modules), " ".join(modules)))
+    return modules[0]
+
+
+def header_of(text, module):
+    """Package import and parameter block of an ANSI module header, as written."""
+    match = re.search(r"^module\s+%s\b" % module, text, re.M)
+    start = match.end()
+    open_at = text.index("#", start)
+    depth, index = 0, text.index("(", open_at)
+    while True:
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return text[start:index + 1]
+        index += 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--cells", nargs="+", required=True, help="cell and macro models")
+    args = parser.parse_args()
+
+    module = wrapped_module(args.unit)
+    rtl = [entry for entry in flatten("rtl/crw_hn.f")]
+    defining = [entry for entry in rtl if entry.endswith(".sv") and
+                re.search(r"^module\s+%s\b" % module, read(entry), re.M)]
+    if len(defining) != 1:
+        raise SystemExit("module %s is defined in %d files of rtl/crw_hn.f" % (module, len(defining)))
+    header = header_of(read(defining[0]), module)
+
+    # The netlist's top takes the RTL module's name and parameters, so the slice instantiates
+    # it unchanged. It was synthesized at CrwCfgLayout, so any other configuration stops.
+    with open(args.netlist) as handle:
+        netlist = handle.read()
+    top = re.compile(r"^module crw_%s_layout\((.*?)\);" % args.unit, re.M | re.S)
+    if not top.search(netlist):
+        raise SystemExit("%s has no module crw_%s_layout" % (args.netlist, args.unit))
+    check = ("\n  initial if (Cfg != crw_pkg::CrwCfgLayout)\n"
+             "    $fatal(1, \"netlist of %s synthesized at CrwCfgLayout only\");\n" % module)
+    netlist = top.sub(lambda found: "module %s%s (%s);%s" % (module, header, found.group(1), check),
+                      netlist, count=1)
+    os.makedirs(args.out, exist_ok=True)
+    netlist_copy = os.path.join(args.out, "%s_netlist.v" % module)
+    with open(netlist_copy, "w") as handle:
+        handle.write(netlist)
+
+    # The slice properties read some units' internal signals, which a netlist does not keep
+    parents = [entry for entry in rtl if entry.endswith(".sv")]
+    instances = set()
+    for entry in parents:
+        instances.update(re.findall(r"^\s+%s\s*#\s*\(.*?\)\s*(u_\w+)\s*\(" % module, read(entry),
+                                    re.M | re.S))
+    props = read(PROPS)
+    keep_props = not any(re.search(r"\b%s\." % name, props) for name in instances)
+
+    entries = [entry for entry in rtl if entry != defining[0]]
+    entries += flatten("dv/models/models.f")
+    if keep_props:
+        entries.append(PROPS)
+    entries += args.cells + [netlist_copy]
+    with open(os.path.join(args.out, "slice.f"), "w") as handle:
+        handle.write("\n".join(entries) + "\n")
+    print("unit_netlist: %s replaced by %s, slice properties %s" %
+          (module, netlist_copy, "kept" if keep_props else "left out"))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
