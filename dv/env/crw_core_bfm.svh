@@ -129,6 +129,11 @@ class crw_core_bfm;
   bit               snoop_mute;
   bit               hold_snp_credits;
   bit               hold_dat_credits;
+  bit               hold_rsp_credits;
+  bit               fwd_resp_withheld;
+  bit               hold_atomic_operand;
+  int unsigned      held_operands         [                      $];
+  longint unsigned  withheld_answers;
   bit               stalled;
   bit               disabled;
   longint unsigned  disabled_cycle;
@@ -215,6 +220,7 @@ class crw_core_bfm;
     stale_grants.delete();
     stalled = 0;
     disabled = 0;
+    held_operands.delete();
   endfunction
 
   // ===========================================================================
@@ -662,6 +668,13 @@ class crw_core_bfm;
       forwards++;
     end
     if (from_buffer) crossings++;
+
+    // A core that goes silent after forwarding sends the home nothing more
+    // for this snoop, so the home must end it by timeout or disable
+    if (forward && fwd_resp_withheld) begin
+      withheld_answers++;
+      to_home = 0;
+    end
     if (to_home) begin
       push_dat(DatSnpRespData, flit.src, '0, flit.htid, after, data, poison, 1'b0, -1, 1'b0, '1);
     end
@@ -677,7 +690,7 @@ class crw_core_bfm;
     rsp.state = after;
     rsp.fwded = forward;
     rsp.copy = to_home;
-    push_rsp(rsp, -1);
+    if (!(forward && fwd_resp_withheld)) push_rsp(rsp, -1);
 
     // A writeback whose dirty data went away sends cancelled WriteData
     if (from_buffer) begin
@@ -857,7 +870,8 @@ class crw_core_bfm;
           end
           ReqAtomic: begin
             txns[index].phase = TxSent;
-            send_operand(index, flit);
+            if (hold_atomic_operand) held_operands.push_back(index);
+            else send_operand(index, flit);
           end
           default:
           sb.fail(name(), $sformatf(
@@ -1312,7 +1326,7 @@ class crw_core_bfm;
       snp_owed--;
       snp_free++;
     end
-    if (rsp_owed > 0 && !rng.percent(cfg.core_bp)) begin
+    if (rsp_owed > 0 && !hold_rsp_credits && !rng.percent(cfg.core_bp)) begin
       port.rsp_credit = 1'b1;
       rsp_owed--;
       rsp_free++;
@@ -1374,7 +1388,10 @@ class crw_core_bfm;
   // still waits for is lost at the home, so its model starts again empty.
   // The snoops and responses it held are sunk and their credits returned,
   // because the home counts them as consumed.
-  function void abandon();
+  // A core that stays disabled after its reset keeps the lines it owned
+  // poisoned at the home, so with keep_disabled set the reference model is
+  // not relaxed for them.
+  function void abandon(bit keep_disabled = 0);
     foreach (txns[index]) begin
       if (txns[index].phase != TxFree) begin
         sb.note(name(), $sformatf(
@@ -1389,10 +1406,12 @@ class crw_core_bfm;
     end
     snp_owed += snp_q.size();
     rsp_owed += rsp_in_q.size();
-    foreach (cache[line]) begin
-      if (crw_is_dirty(cache[line].state)) ref_model.lost_value(line);
+    if (!keep_disabled) begin
+      foreach (cache[line]) begin
+        if (crw_is_dirty(cache[line].state)) ref_model.lost_value(line);
+      end
+      ref_model.core_reset(id);
     end
-    ref_model.core_reset(id);
     foreach (cache[line]) ref_model.forget(id, line);
     cache.delete();
     line_txn.delete();
@@ -1410,6 +1429,7 @@ class crw_core_bfm;
     rsp_in_q.delete();
     rsp_in_ready.delete();
     partial.delete();
+    held_operands.delete();
     traffic = 0;
   endfunction
 

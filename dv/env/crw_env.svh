@@ -3,6 +3,16 @@
 // =============================================================================
 
 class crw_env;
+  typedef struct {
+    longint unsigned cycle;
+    string           channel;
+    string           op;
+    int unsigned     txn;
+    int unsigned     beat;
+    node_id_t        src;
+    logic            poison;
+  } port_msg_t;
+
   crw_tb_cfg        cfg;
   crw_ref_model     ref_model;
   crw_scoreboard    sb;
@@ -18,6 +28,14 @@ class crw_env;
   longint unsigned  release_cycle;
   longint unsigned  ready_cycle;
   bit               used_lines    [line_addr_t];
+
+  // Messages reaching each core port, and the cycle after which a disabled
+  // core may be sent nothing more
+  bit               log_ports;
+  port_msg_t        port_log      [   MaxCores] [$];
+  longint unsigned  mute_after    [   MaxCores];
+  bit               muted         [   MaxCores];
+  longint unsigned  late_messages [   MaxCores];
 
   function new(virtual crw_tb_if vif);
     this.vif = vif;
@@ -67,6 +85,7 @@ class crw_env;
       foreach (mems[slice]) mems[slice].sample(in_reset);
       foreach (ios[port]) ios[port].sample(in_reset);
       apb.sample(in_reset);
+      if (!in_reset) watch_ports();
       sb.tick();
       watch();
     end
@@ -153,6 +172,58 @@ class crw_env;
   endfunction
 
   // ===========================================================================
+  // Core port messages
+  // ===========================================================================
+
+  function void port_message(int unsigned core, string channel, string op, int unsigned txn,
+                             int unsigned beat, node_id_t src, logic poison);
+    if (log_ports) port_log[core].push_back('{sb.cycle, channel, op, txn, beat, src, poison});
+    if (muted[core] && sb.cycle > mute_after[core]) begin
+      late_messages[core]++;
+      sb.fail($sformatf("core%0d", core), $sformatf(
+              "%s %s txn %0d beat %0d from node %0d reached the snoop-disabled core %0d cycles after its bound",
+              channel, op, txn, beat, src, sb.cycle - mute_after[core]));
+    end
+  endfunction
+
+  function void watch_ports();
+    foreach (cores[core]) begin
+      port_out_t port;
+      port = vif.core_out[core];
+      if (port.snp_valid)
+        port_message(core, "SNP", port.snp.op.name(), 0, 0, port.snp.src, 1'b0);
+      if (port.rsp_valid)
+        port_message(core, "RSP", port.rsp.op.name(), port.rsp.txn, 0, port.rsp.src, 1'b0);
+      if (port.dat_valid)
+        port_message(core, "DAT", port.dat.op.name(), port.dat.txn, port.dat.beat, port.dat.src,
+                     port.dat.poison);
+    end
+  endfunction
+
+  // From the cycle after the bound, any message to the core is a failure
+  function void mute_port(int unsigned core, longint unsigned bound_cycle);
+    muted[core] = 1;
+    mute_after[core] = bound_cycle;
+    sb.info($sformatf("core%0d port must stay quiet after cycle %0d", core, bound_cycle));
+  endfunction
+
+  // CompData messages and beats that reached a core for one txn since a cycle
+  function void compdata_count(int unsigned core, int unsigned txn, longint unsigned since,
+                               output int unsigned messages, output int unsigned beats);
+    messages = 0;
+    beats = 0;
+    foreach (port_log[core][index]) begin
+      port_msg_t entry;
+      entry = port_log[core][index];
+      if (entry.cycle < since || entry.channel != "DAT" || entry.op != "DatCompData" ||
+          entry.txn != txn)
+        continue;
+      beats++;
+      if (entry.beat == 0) messages++;
+    end
+  endfunction
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
 
@@ -166,6 +237,7 @@ class crw_env;
     foreach (mems[slice]) mems[slice].reset();
     foreach (ios[port]) ios[port].reset();
     apb.reset();
+    foreach (muted[core]) muted[core] = 0;
     ref_model.forget_caches();
     foreach (ref_model.golden[line]) begin
       int unsigned slice;
@@ -276,7 +348,7 @@ class crw_env;
       for (int step = 0; step < MaxCores && !issued; step++) begin
         int unsigned core;
         core = (next + step) % MaxCores;
-        if (cores[core].busy >= 8 || cores[core].line_busy(line)) continue;
+        if (cores[core].disabled || cores[core].busy >= 8 || cores[core].line_busy(line)) continue;
         case (cores[core].state_of(line))
           StI: issued = cores[core].read_unique(line, 1'b0) >= 0;
           StS: issued = cores[core].clean_unique(line, 1'b0) >= 0;
@@ -299,7 +371,7 @@ class crw_env;
     while (next < lines.size()) begin
       @(posedge vif.clk);
       foreach (cores[core]) begin
-        while (next < lines.size() && cores[core].busy < 8) begin
+        while (next < lines.size() && !cores[core].disabled && cores[core].busy < 8) begin
           if (cores[core].read_shared(lines[next]) < 0) break;
           next++;
         end

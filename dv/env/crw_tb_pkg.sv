@@ -24,6 +24,7 @@ package crw_tb_pkg;
   `include "crw_tests.svh"
   `include "crw_tests_coh.svh"
   `include "crw_tests_xdis.svh"
+  `include "crw_tests_release.svh"
   `include "crw_tests_atomio.svh"
   `include "crw_tests_mnt.svh"
   `include "crw_tests_rules.svh"

@@ -4,6 +4,7 @@
 
 typedef class crw_tests_coh;
 typedef class crw_tests_xdis;
+typedef class crw_tests_release;
 typedef class crw_tests_atomio;
 typedef class crw_tests_mnt;
 typedef class crw_tests_rules;
@@ -64,6 +65,7 @@ class crw_tests;
         crw_tests_ras ras;
         crw_tests_coh coh;
         crw_tests_xdis xdis;
+        crw_tests_release release_tests;
         crw_tests_atomio atomio;
         crw_tests_mnt mnt;
         crw_tests_rules rules;
@@ -74,6 +76,10 @@ class crw_tests;
         if (!found) begin
           xdis = new(env);
           xdis.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          release_tests = new(env);
+          release_tests.run_named(cfg.test, found);
         end
         if (!found && io_has_test(cfg.test)) begin
           io_run_test(cfg.test);

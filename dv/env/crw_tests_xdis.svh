@@ -82,6 +82,111 @@ class crw_tests_xdis extends crw_tests_coh;
     sb.info($sformatf("core%0d reset and enabled again", core));
   endtask
 
+  // ===========================================================================
+  // Disable rules
+  // ===========================================================================
+
+  // A slice ends what waits on a disabled core within ReleaseLimit cycles of
+  // its SNP_DISABLE bit (section 8.3). A message already past the slice then
+  // still crosses the crossbar's two slice-to-port stages and the port output
+  // register, and the crossbar and slices take the bit through registers of
+  // their own, so QuietTransit cycles are allowed on top, as for the Grants
+  // of retry_release_rate.
+  localparam int unsigned ReleaseLimit = 16;
+  localparam int unsigned QuietTransit = 6;
+  localparam int unsigned QuietBound = ReleaseLimit + QuietTransit;
+
+  task read_disable(output crw_apb_master::xfer_t xfer);
+    int unsigned queued;
+    queued = env.apb.done_q.size();
+    env.apb.read(crw_ref_regs::SnpDisable);
+    do @(posedge env.vif.clk); while (env.apb.done_q.size() <= queued);
+    xfer = env.apb.done_q[queued];
+  endtask
+
+  task write_disable(logic [31:0] data, output crw_apb_master::xfer_t xfer);
+    int unsigned queued;
+    queued = env.apb.done_q.size();
+    env.apb.write(crw_ref_regs::SnpDisable, data);
+    do @(posedge env.vif.clk); while (env.apb.done_q.size() <= queued);
+    xfer = env.apb.done_q[queued];
+  endtask
+
+  // The port of a core that the test has seen disabled must stay quiet from
+  // QuietBound cycles after the cycle the bit was known to be set
+  function void count_disabled(int unsigned core, longint unsigned set_cycle);
+    env.mute_port(core, set_cycle + QuietBound);
+    env.disable_core(core);
+  endfunction
+
+  // Software disables the core. The write takes effect before PREADY, so the
+  // bound starts at the completion of the access.
+  task soft_disable(int unsigned core, output longint unsigned set_cycle);
+    crw_apb_master::xfer_t xfer;
+    write_disable(32'(1) << core, xfer);
+    set_cycle = xfer.finished;
+    count_disabled(core, set_cycle);
+    read_disable(xfer);
+    if (!xfer.data[core])
+      sb.fail("test", $sformatf("a write of 1 to SNP_DISABLE bit %0d did not set it (read %h)", core,
+                                xfer.data));
+    sb.info($sformatf("core%0d snoop-disabled by software at cycle %0d", core, set_cycle));
+  endtask
+
+  // Polls SNP_DISABLE until a timeout has set the core's bit. The bit was set
+  // at or before the read that first returns it.
+  task await_disable(int unsigned core, longint unsigned limit, string what,
+                     output longint unsigned set_cycle);
+    crw_apb_master::xfer_t xfer;
+    longint unsigned started;
+    started = sb.cycle;
+    do read_disable(xfer); while (!xfer.data[core] && sb.cycle - started < limit);
+    if (!xfer.data[core]) begin
+      sb.fail("test", $sformatf("%s: core%0d was not snoop-disabled within %0d cycles", what, core,
+                                limit));
+      stop_hung();
+    end
+    set_cycle = xfer.finished;
+    count_disabled(core, set_cycle);
+    sb.info($sformatf("core%0d snoop-disabled, seen %0d cycles after the wait began", core,
+                      set_cycle - started));
+  endtask
+
+  // Only a reset of the block clears a bit. A write of 0 leaves it set, and
+  // with ones_too so must a write of 1 to that bit.
+  task check_sticky(int unsigned core, bit ones_too);
+    crw_apb_master::xfer_t xfer;
+    write_disable(32'h0, xfer);
+    read_disable(xfer);
+    if (!xfer.data[core])
+      sb.fail("test", $sformatf("a write of 0 to SNP_DISABLE cleared core%0d's bit (read %h)", core,
+                                xfer.data));
+    if (!ones_too) return;
+    write_disable(32'(1) << core, xfer);
+    read_disable(xfer);
+    if (!xfer.data[core])
+      sb.fail("test", $sformatf("a write of 1 to SNP_DISABLE cleared core%0d's bit (read %h)", core,
+                                xfer.data));
+  endtask
+
+  // Software resets a core that stays disabled. Its lost requests and lines
+  // stay lost, and it takes no part in the rest of the test.
+  function void reset_disabled(int unsigned core);
+    env.cores[core].abandon(1'b1);
+    env.cores[core].stalled = 0;
+    env.cores[core].snoop_mute = 0;
+    env.cores[core].hold_requests = 0;
+    env.cores[core].hold_snp_credits = 0;
+    env.cores[core].hold_rsp_credits = 0;
+    env.cores[core].hold_dat_credits = 0;
+    env.cores[core].hold_atomic_operand = 0;
+    env.cores[core].fwd_resp_withheld = 0;
+    env.cores[core].ack_extra = 0;
+    env.cores[core].wdata_extra = 0;
+    env.cores[core].pool.delete();
+    sb.info($sformatf("core%0d reset, still snoop-disabled", core));
+  endfunction
+
   // Snoop traffic of cores 0 to 3 and 8 to 15 on fresh lines of one slice: every line is
   // read unique, then shared, then unique again, so each step snoops the last holder
   task other_core_snoops(int unsigned slice, int unsigned limit, string what);
@@ -214,12 +319,12 @@ class crw_tests_xdis extends crw_tests_coh;
   // Core 2's ReadUnique of a line waits for memory for a snoop timeout and
   // 1,300 cycles, and core 1's ReadShared of that line queues behind it. The
   // memory wait stays inside the completion bound of the slice properties.
-  // Core 1 then stops,
-  // and core 4's ReadUnique of a line that core 1 shares with core 3 times
-  // out on it, which disables core 1. Software resets core 1 and clears its
-  // SNP_DISABLE bit while core 2's read still waits, so core 1's read makes
-  // its pass after the clear. The line must then serve core 2, three other
-  // cores and core 1 again, each within a snoop timeout.
+  // Core 1 then stops, and core 4's ReadUnique of a line that core 1 shares
+  // with core 3 times out on it, which disables core 1. Software resets
+  // core 1 while core 2's read still waits, and its writes to SNP_DISABLE
+  // leave the bit set. Core 1's read must then end without a pass that
+  // reaches it, and the line must serve core 2 and four other cores, each
+  // within a snoop timeout, while core 1's port stays quiet.
   task disabled_read_before_pass();
     localparam int unsigned Reset = 1;
     localparam int unsigned First = 2;
@@ -232,6 +337,7 @@ class crw_tests_xdis extends crw_tests_coh;
     line_addr_t snooped;
     longint unsigned reads_before;
     longint unsigned limit;
+    longint unsigned set_cycle;
     int unsigned later[$];
     timeout = CrwCfgFull.SnpTimeout;
     limit = timeout + 1000;
@@ -262,20 +368,20 @@ class crw_tests_xdis extends crw_tests_coh;
     env.ref_model.disable_core(Reset);
     sb.info("core 1 stops answering and sending");
     issue(env.cores[Snooper].read_unique(snooped, 1'b1) >= 0, "ReadUnique");
-    wait_disabled(Reset, timeout + 1000, "snoop of the shared line");
-    env.disable_core(Reset);
+    await_disable(Reset, timeout + 1000, "snoop of the shared line", set_cycle);
     wait_line_limit(Snooper, snooped, 200, "ReadUnique that timed out on core 1");
 
     // software resets core 1 before core 2's read is served
     if (!env.cores[First].line_busy(line))
       sb.fail("test", "core 2's read completed before core 1 was reset, so the case was not made");
-    reset_and_enable(Reset);
+    reset_disabled(Reset);
+    check_sticky(Reset, 1'b1);
     if (!env.cores[First].line_busy(line))
-      sb.fail("test", "core 2's read completed before SNP_DISABLE was cleared");
+      sb.fail("test", "core 2's read completed before the writes to SNP_DISABLE");
 
-    // the line is served again
+    // the line is served again, and core 1 is not among its users
     wait_line_limit(First, line, timeout + 2000, "ReadUnique ahead of the reset core's read");
-    later = '{5, 6, 7, Reset, First};
+    later = '{5, 6, 7, 9, First};
     foreach (later[index]) begin
       int unsigned core;
       core = later[index];
@@ -292,6 +398,7 @@ class crw_tests_xdis extends crw_tests_coh;
     env.wait_idle();
     env.drain();
     env.readback();
+    check_sticky(Reset, 1'b0);
   endtask
 
   // ===========================================================================
@@ -303,14 +410,17 @@ class crw_tests_xdis extends crw_tests_coh;
   // Atomic of the line queues behind it. Core 1 then stops altogether, so the
   // Atomic is served while core 1 is disabled and its WriteData never comes.
   // The line must keep core 4's store, poisoned or not, for core 5, for
-  // core 1 after its reset and in memory.
+  // core 6 after core 1's reset and in memory. Core 1 stays disabled after
+  // its reset, and its port must stay quiet.
   task disabled_atomic_operand();
     localparam int unsigned Victim = 1;
     localparam int unsigned Sharer = 3;
     localparam int unsigned Writer = 4;
     localparam int unsigned Reader = 5;
+    localparam int unsigned Later = 6;
     int unsigned timeout;
     line_addr_t line;
+    longint unsigned set_cycle;
     timeout = CrwCfgFull.SnpTimeout;
     env.start();
     log_all();
@@ -328,8 +438,7 @@ class crw_tests_xdis extends crw_tests_coh;
     env.cores[Victim].stalled = 1;
     sb.info("core 1 stops answering and sending, with its Atomic queued");
 
-    wait_disabled(Victim, timeout + 1000, "snoop of the shared line");
-    env.disable_core(Victim);
+    await_disable(Victim, timeout + 1000, "snoop of the shared line", set_cycle);
     env.ref_model.lost_line(line, 1'b0);
     wait_line_limit(Writer, line, 200, "ReadUnique that timed out on core 1");
     env.wait_cycles(300);
@@ -338,9 +447,10 @@ class crw_tests_xdis extends crw_tests_coh;
 
     issue(env.cores[Reader].read_shared(line) >= 0, "ReadShared");
     wait_line_limit(Reader, line, timeout + 1000, "ReadShared after the Atomic");
-    reset_and_enable(Victim);
-    issue(env.cores[Victim].read_shared(line) >= 0, "ReadShared after the reset");
-    wait_line_limit(Victim, line, timeout + 1000, "ReadShared of the reset core");
+    reset_disabled(Victim);
+    check_sticky(Victim, 1'b1);
+    issue(env.cores[Later].read_shared(line) >= 0, "ReadShared after the reset");
+    wait_line_limit(Later, line, timeout + 1000, "ReadShared after core 1's reset");
     env.wait_idle();
     env.drain();
     env.readback();
