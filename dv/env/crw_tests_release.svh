@@ -74,6 +74,16 @@ class crw_tests_release extends crw_tests_xdis;
                                 line, done.poison, poison));
   endfunction
 
+  function void expect_no_compdata(int unsigned core, int txn, longint unsigned since,
+                                  string what);
+    int unsigned messages;
+    int unsigned beats;
+    env.compdata_count(core, txn, since, messages, beats);
+    if (beats != 0)
+      sb.fail("test", $sformatf("%s: core%0d got %0d CompData beats for txn %0d", what, core, beats,
+                                txn));
+  endfunction
+
   function void expect_open(int unsigned core, line_addr_t line, string what);
     if (!env.cores[core].line_busy(line))
       sb.fail("test", $sformatf("%s: core%0d's request of line %h was answered", what, core, line));
@@ -122,11 +132,15 @@ class crw_tests_release extends crw_tests_xdis;
     longint unsigned reads_before[2];
     longint unsigned wait_cycles;
     longint unsigned set_cycle;
+    longint unsigned issued;
+    int txn_a;
+    int txn_b;
     int unsigned later[$];
     timeout = CrwCfgFull.SnpTimeout;
     wait_cycles = by_timeout() ? timeout + 1300 : 1500;
     env.start();
     log_all();
+    env.log_ports = 1;
     env.cores[Victim].record = 1;
     line_a = env.line_in_slice(SliceA);
     line_b = env.line_in_slice(SliceB);
@@ -137,7 +151,9 @@ class crw_tests_release extends crw_tests_xdis;
     reads_before[1] = env.mems[SliceB].reads_accepted;
     env.mems[SliceA].extra_latency = wait_cycles;
     env.mems[SliceB].extra_latency = wait_cycles;
-    issue(env.cores[Victim].read_shared(line_a) >= 0, "ReadShared of line A");
+    issued = sb.cycle;
+    txn_a = env.cores[Victim].read_shared(line_a);
+    issue(txn_a >= 0, "ReadShared of line A");
     issue(env.cores[First].read_unique(line_b, 1'b1) >= 0, "ReadUnique of line B");
     for (int guard = 0; guard < 500 && (env.mems[SliceA].reads_accepted == reads_before[0] ||
          env.mems[SliceB].reads_accepted == reads_before[1]); guard++)
@@ -148,7 +164,8 @@ class crw_tests_release extends crw_tests_xdis;
       sb.fail("test", "core 1's read of line A never reached memory");
     if (env.mems[SliceB].reads_accepted == reads_before[1])
       sb.fail("test", "core 2's read of line B never reached memory");
-    issue(env.cores[Victim].read_shared(line_b) >= 0, "ReadShared of line B");
+    txn_b = env.cores[Victim].read_shared(line_b);
+    issue(txn_b >= 0, "ReadShared of line B");
     env.wait_cycles(100);
     expect_eq(env.cores[Victim].retries, 0, "Retries of core 1's reads");
 
@@ -180,6 +197,8 @@ class crw_tests_release extends crw_tests_xdis;
     env.wait_cycles(200);
     expect_open(Victim, line_a, "ReadShared of line A at the end");
     expect_open(Victim, line_b, "ReadShared of line B at the end");
+    expect_no_compdata(Victim, txn_a, issued, "ReadShared of line A");
+    expect_no_compdata(Victim, txn_b, issued, "ReadShared of line B");
     reset_disabled(Victim);
     finish_quiet(Victim);
   endtask
@@ -236,13 +255,14 @@ class crw_tests_release extends crw_tests_xdis;
   // ===========================================================================
 
   // With from_owner set, core 1 holds the line in M and sends an Atomic of
-  // it. Otherwise the line is held in M by core 5 for core 1's Atomic, and a
-  // second line shared by core 2 and core 6 through the LLC takes core 2's
-  // Atomic. Each requester holds its WriteData after the DBID, and a snoop
-  // that times out on a line the requesters share disables them. No
-  // requester may get a CompData, and no atomic may be applied. A later
-  // reader gets the owner's line poisoned, and every other line with its
-  // data as collected and unpoisoned.
+  // it, and its own snoop answer gives the home the dirty line. Otherwise
+  // the line is held in M by core 5 for core 1's Atomic, and a second line
+  // shared by core 2 and core 6 through the LLC takes core 2's Atomic. Each
+  // requester holds its WriteData after the DBID, and a snoop that times out
+  // on a line the requesters share disables them. No requester may get a
+  // CompData, and no atomic may be applied. Every snooped core answered, so
+  // a later reader gets each line with the data its snoops collected,
+  // unpoisoned.
   task disabled_atomic_after_dbid(bit from_owner);
     localparam int unsigned Partner = 3;
     localparam int unsigned Snooper = 4;
@@ -253,8 +273,10 @@ class crw_tests_release extends crw_tests_xdis;
     line_addr_t lines[$];
     line_addr_t shared_line;
     longint unsigned set_cycle;
+    longint unsigned issued;
     env.start();
     log_all();
+    env.log_ports = 1;
     shared_line = env.line_in_slice(SnoopSlice);
 
     // the lines and their holders
@@ -276,6 +298,7 @@ class crw_tests_release extends crw_tests_xdis;
     issue_wait(Partner, env.cores[Partner].read_shared(shared_line), shared_line, "ReadShared");
 
     // the Atomics reach their DBIDs and hold their WriteData
+    issued = sb.cycle;
     foreach (requesters[index]) begin
       int unsigned core;
       int result;
@@ -309,14 +332,14 @@ class crw_tests_release extends crw_tests_xdis;
                     set_cycle);
     wait_line_limit(Snooper, shared_line, 200, "ReadUnique that timed out on the requesters");
 
-    // no operation is applied, and the owner's data is lost with it
-    foreach (requesters[index]) begin
-      env.ref_model.atomic_drop(crw_ref_model::atom_key(requesters[index], indexes[index]));
-      if (from_owner) env.ref_model.lost_line(lines[index], 1'b1);
-    end
-    env.wait_cycles(200);
+    // no operation is applied
     foreach (requesters[index])
+      env.ref_model.atomic_drop(crw_ref_model::atom_key(requesters[index], indexes[index]));
+    env.wait_cycles(200);
+    foreach (requesters[index]) begin
       expect_open(requesters[index], lines[index], "Atomic after the disable");
+      expect_no_compdata(requesters[index], indexes[index], issued, "Atomic after the disable");
+    end
 
     // later readers
     env.cores[Reader].record = 1;
@@ -324,7 +347,7 @@ class crw_tests_release extends crw_tests_xdis;
       issue(env.cores[Reader].read_shared(lines[index]) >= 0, "ReadShared after the Atomic");
       wait_line_limit(Reader, lines[index], CrwCfgFull.SnpTimeout + 1000,
                       "ReadShared after the Atomic");
-      expect_poison(Reader, lines[index], from_owner ? 2'b11 : 2'b00, "ReadShared after the Atomic");
+      expect_poison(Reader, lines[index], 2'b00, "ReadShared after the Atomic");
     end
     foreach (requesters[index]) reset_disabled(requesters[index]);
     env.wait_idle();
@@ -430,14 +453,17 @@ class crw_tests_release extends crw_tests_xdis;
   // forwarding snoop, and core 10 forwards the CompData but never sends its
   // SnpResp. It is then disabled by software, or with +disable_by_timeout
   // the snoop times out on it. Core 11 must get exactly one CompData of two
-  // beats for its read, and a later reader must get the line poisoned or
-  // with core 10's data, never stale.
+  // beats for its read, also after the home's wait for its CompAck, and a
+  // later reader must get the line poisoned, never stale.
   task disabled_owner_after_forward();
     localparam int unsigned Owner = 10;
     localparam int unsigned Requester = 11;
     localparam int unsigned Reader = 12;
     localparam int unsigned LineSlice = 6;
     localparam int unsigned BeatsPerRead = 2;
+    // longest wait of the home for the CompAck of a read whose forwarding
+    // owner went silent (section 8.3)
+    localparam int unsigned ForwardWait = 2048;
     line_addr_t line;
     longint unsigned issued;
     longint unsigned set_cycle;
@@ -470,7 +496,10 @@ class crw_tests_release extends crw_tests_xdis;
       soft_disable(Owner, set_cycle);
     end
     check_sticky(Owner, 1'b1);
-    env.wait_cycles(2 * QuietBound + 200);
+    // Core 11's clean copy may later come back to the home by its
+    // EvictClean, so only the next reader is held to the poison
+    env.ref_model.lost_line(line, 1'b0);
+    while (sb.cycle < set_cycle + ForwardWait + QuietBound + 200) @(posedge env.vif.clk);
 
     // one CompData for the read
     env.compdata_count(Requester, txn, issued, messages, beats);
@@ -483,6 +512,7 @@ class crw_tests_release extends crw_tests_xdis;
     env.cores[Reader].record = 1;
     issue(env.cores[Reader].read_shared(line) >= 0, "ReadShared after the forward");
     wait_line_limit(Reader, line, CrwCfgFull.SnpTimeout + 1000, "ReadShared after the forward");
+    expect_poison(Reader, line, 2'b11, "ReadShared after the forward");
     reset_disabled(Owner);
     finish_quiet(Owner);
   endtask
