@@ -169,8 +169,10 @@ class crw_tests_release extends crw_tests_xdis;
     env.wait_cycles(100);
     expect_eq(env.cores[Victim].retries, 0, "Retries of core 1's reads");
 
-    // the disable, while both reads wait
+    // the disable, while both reads wait. The pass of line A records core 1
+    // as its owner, so the home may poison line A.
     disable_victim(Victim, by_timeout(), shared_line, Snooper, set_cycle);
+    lose_open_lines(Victim);
     check_sticky(Victim, 1'b1);
     expect_open(Victim, line_a, "ReadShared of line A at the disable");
     expect_open(Victim, line_b, "ReadShared of line B at the disable");

@@ -22,34 +22,6 @@ class crw_tests_xdis extends crw_tests_coh;
   // Helpers
   // ===========================================================================
 
-  task apb_write(logic [ApbAddrWidth-1:0] addr, logic [ApbDataWidth-1:0] data);
-    env.apb.write(addr, data);
-    do @(posedge env.vif.clk); while (!env.apb.idle());
-  endtask
-
-  task read_snp_disable(output logic [31:0] value);
-    int unsigned queued;
-    queued = env.apb.done_q.size();
-    env.apb.read(crw_ref_regs::SnpDisable);
-    do @(posedge env.vif.clk); while (env.apb.done_q.size() <= queued);
-    value = env.apb.done_q[queued].data;
-  endtask
-
-  // Polls SNP_DISABLE until the core's bit is set
-  task wait_disabled(int unsigned core, longint unsigned limit, string what);
-    logic [31:0] value;
-    longint unsigned started;
-    started = sb.cycle;
-    do read_snp_disable(value); while (!value[core] && sb.cycle - started < limit);
-    if (!value[core]) begin
-      sb.fail("test", $sformatf("%s: core%0d was not snoop-disabled within %0d cycles", what, core,
-                                limit));
-      stop_hung();
-    end
-    sb.info($sformatf("core%0d snoop-disabled, seen %0d cycles after the wait began", core,
-                      sb.cycle - started));
-  endtask
-
   // A request that does not complete in time ends the test with the hang report
   task wait_line_limit(int unsigned core, line_addr_t line, longint unsigned limit, string what);
     longint unsigned started;
@@ -66,21 +38,6 @@ class crw_tests_xdis extends crw_tests_coh;
     env.report_hang();
     env.finish();
   endfunction
-
-  // Software resets the disabled core and clears its SNP_DISABLE bit
-  task reset_and_enable(int unsigned core);
-    env.cores[core].abandon();
-    env.cores[core].stalled = 0;
-    env.cores[core].snoop_mute = 0;
-    env.cores[core].hold_requests = 0;
-    env.cores[core].ack_extra = 0;
-    env.cores[core].wdata_extra = 0;
-    apb_write(crw_ref_regs::SnpDisable, 32'(1) << core);
-    env.wait_cycles(20);
-    env.cores[core].disabled = 0;
-    env.ref_model.disabled[core] = 0;
-    sb.info($sformatf("core%0d reset and enabled again", core));
-  endtask
 
   // ===========================================================================
   // Disable rules
@@ -220,12 +177,14 @@ class crw_tests_xdis extends crw_tests_coh;
   // snoop slots while cores 0 to 3 and 8 to 15 keep snooping each other through the same
   // slice. The snoops time out and core 5 is disabled. Its held snoops must then leave the
   // slots without being delivered: core 5 later returns its credits, and any snoop that
-  // reaches it is a failure. Software then resets core 5 and clears its SNP_DISABLE bit, and
-  // core 5's retried requests to slice 2 must be granted and completed.
+  // reaches it is a failure. Software then resets core 5, which stays disabled, and nothing
+  // may reach it from then on. Core 4's requests to slice 2, retried while its general pool
+  // is held, must be granted and completed.
   task snoop_stalled_core_disable();
     int unsigned slice;
     int unsigned stalled;
     int unsigned timeout;
+    int unsigned retried;
     line_addr_t shared_lines[$];
     line_addr_t fresh[$];
     longint unsigned started;
@@ -287,26 +246,25 @@ class crw_tests_xdis extends crw_tests_coh;
               "snoops delivered to core 5 after it was disabled");
     other_core_snoops(slice, 3000, "core 5 disabled");
 
-    // Software resets core 5 and enables it again
-    env.cores[stalled].abandon();
+    // Software resets core 5, which stays disabled and is sent nothing more
+    reset_disabled(stalled);
+    env.mute_port(stalled, sb.cycle);
     env.wait_idle();
-    apb_write(crw_ref_regs::SnpDisable, 32'(1) << stalled);
-    env.wait_cycles(20);
-    env.cores[stalled].disabled = 0;
-    env.ref_model.disabled[stalled] = 0;
-    sb.info("core 5 enabled again");
+    check_sticky(stalled, 1'b1);
 
-    // Its requests are retried and granted like any other core's
+    // the retry manager of slice 2 still serves the other cores
+    retried = 4;
     hold_general_pool(slice, CrwCfgFull.TrkGen, 8, 15, 600);
-    retries_before = env.cores[stalled].retries;
-    env.cores[stalled].record = 1;
+    retries_before = env.cores[retried].retries;
+    env.cores[retried].record = 1;
     for (int index = 0; index < 4; index++) begin
       fresh.push_back(env.line_in_slice(slice));
-      issue(env.cores[stalled].read_unique(fresh[index], 1'b1) >= 0, "ReadUnique");
+      issue(env.cores[retried].read_unique(fresh[index], 1'b1) >= 0, "ReadUnique");
     end
-    foreach (fresh[index]) env.wait_line(stalled, fresh[index]);
-    if (env.cores[stalled].retries == retries_before) sb.fail("test", "core 5's requests after the re-enable were not retried");
-    foreach (fresh[index]) check_done(stalled, ReqReadUnique, StM, "ReadUnique of core 5 after the re-enable");
+    foreach (fresh[index]) env.wait_line(retried, fresh[index]);
+    if (env.cores[retried].retries == retries_before)
+      sb.fail("test", "core 4's requests with the pool held were not retried");
+    foreach (fresh[index]) check_done(retried, ReqReadUnique, StM, "ReadUnique of core 4 after the disable");
     env.wait_idle();
     env.drain();
     env.readback();
@@ -483,10 +441,10 @@ class crw_tests_xdis extends crw_tests_coh;
   // Every core runs random shared traffic with atomics. The victim core is
   // given requests in each stage below and then stops answering snoops, and
   // later stops altogether. Requests of other cores that snoop it time out
-  // and disable it. Its requests are served while it is disabled, software
-  // resets it and clears its bit, and it rejoins the traffic. Every request
-  // of every other core must complete, and the lines of the stages must
-  // serve the victim and another core after the re-enable.
+  // and disable it. Its requests end while it is disabled, software resets
+  // it, and it stays disabled and is sent nothing after the bound. Every
+  // request of every other core must complete, and the lines of the stages
+  // must serve two other cores after the reset.
   task disable_every_stage();
     int unsigned     victim;
     int unsigned     partner;
@@ -505,6 +463,7 @@ class crw_tests_xdis extends crw_tests_coh;
     longint unsigned reads_before;
     longint unsigned retries_before;
     longint unsigned muted;
+    longint unsigned set_cycle;
     string           inventory;
     timeout = CrwCfgFull.SnpTimeout;
     env.start();
@@ -648,8 +607,8 @@ class crw_tests_xdis extends crw_tests_coh;
                       inventory));
 
     // the disable, seen on APB
-    wait_disabled(victim, timeout + 1500 - (sb.cycle - muted), "snoops of the victim's lines");
-    env.disable_core(victim);
+    await_disable(victim, timeout + 1500 - (sb.cycle - muted), "snoops of the victim's lines",
+                  set_cycle);
     foreach (env.cores[victim].txns[index]) begin
       if (env.cores[victim].txns[index].phase != crw_core_bfm::TxFree)
         env.ref_model.lost_line(env.cores[victim].txns[index].line, 1'b0);
@@ -660,23 +619,26 @@ class crw_tests_xdis extends crw_tests_coh;
       wait_line_limit(blockers[index].core, blockers[index].line, timeout + 3000,
                       blockers[index].what);
     env.wait_cycles(500);
-    reset_and_enable(victim);
-    env.cores[victim].pool = pool;
-    env.cores[victim].traffic = 1;
+    reset_disabled(victim);
+    check_sticky(victim, 1'b1);
 
-    // the lines of the stages serve the victim and another core
+    // the lines of the stages serve a reader and then a writer
     foreach (stages[index]) begin
       int unsigned core;
+      int unsigned reader;
       line_addr_t line;
       line = stages[index].line;
       core = other_core(victim, 6 + index % 8);
-      if (env.cores[victim].state_of(line) == StI) begin
-        issue(env.cores[victim].read_shared(line) >= 0, "ReadShared after the re-enable");
-        wait_line_limit(victim, line, timeout + 1000, {stages[index].what, ", read again"});
+      reader = other_core(victim, 14);
+      if (env.cores[reader].line_busy(line))
+        wait_line_limit(reader, line, timeout + 1000, "open request");
+      if (env.cores[reader].state_of(line) == StI) begin
+        issue(env.cores[reader].read_shared(line) >= 0, "ReadShared after the reset");
+        wait_line_limit(reader, line, timeout + 1000, {stages[index].what, ", read again"});
       end
       if (env.cores[core].line_busy(line)) wait_line_limit(core, line, timeout + 1000, "open request");
       if (env.cores[core].state_of(line) == StI) begin
-        issue(env.cores[core].read_unique(line, 1'b1) >= 0, "ReadUnique after the re-enable");
+        issue(env.cores[core].read_unique(line, 1'b1) >= 0, "ReadUnique after the reset");
         wait_line_limit(core, line, timeout + 1000, {stages[index].what, ", written by another core"});
       end
     end
