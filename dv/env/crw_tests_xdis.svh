@@ -43,15 +43,9 @@ class crw_tests_xdis extends crw_tests_coh;
   // Disable rules
   // ===========================================================================
 
-  // A slice ends what waits on a disabled core within ReleaseLimit cycles of
-  // its SNP_DISABLE bit (section 8.3). A message already past the slice then
-  // still crosses the crossbar's two slice-to-port stages and the port output
-  // register, and the crossbar and slices take the bit through registers of
-  // their own, so QuietTransit cycles are allowed on top, as for the Grants
-  // of retry_release_rate.
-  localparam int unsigned ReleaseLimit = 16;
-  localparam int unsigned QuietTransit = 6;
-  localparam int unsigned QuietBound = ReleaseLimit + QuietTransit;
+  // No message reaches the port of a disabled core later than QuietBound
+  // cycles after its SNP_DISABLE bit is set (section 8.3)
+  localparam int unsigned QuietBound = 1;
 
   task read_disable(output crw_apb_master::xfer_t xfer);
     int unsigned queued;
