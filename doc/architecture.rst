@@ -1001,8 +1001,8 @@ WriteData files     crw_ram_1r1w  2 of 4 x 320         One file per WriteData be
                                                        bits and their eight byte enables
 Line file           crw_ram_1r1w  4 x 576              Old line, then the result, as eight
                                                        SECDED(72,64) words
-Hold register       flops         1 x 512              An ingress old line that meets an
-                                                       egress claim in the same cycle
+Hold queue          flops         2 x 512              Ingress old lines that meet an egress
+                                                       claim or a line already held
 Entry fields        flops         per entry            Tracker, request fields, valid and state
                                                        flags, beats received, poison, 64-bit
                                                        CompData value
@@ -1010,11 +1010,15 @@ Entry fields        flops         per entry            Tracker, request fields, 
 
 An old line arrives in cycle a, as an egress claim or as the ingress line read
 two cycles earlier. The line file's write port serves the egress claim first,
-then the hold register, then an ingress line, then a result. An ingress line
-that meets an egress claim goes to the hold register and is written in cycle
-a + 1. Only one of the two can meet an egress claim per cycle, because
-ingress reads of old lines come from pass stage P3 and so are two cycles
-apart. The entry is ready from the cycle after its line is written. The files
+then the oldest held line, then an ingress line, then a result. An ingress
+line that meets an egress claim, or finds a line already held, goes to the
+hold queue, and the oldest held line is written in the next cycle that has no
+egress claim. Each such meeting uses up two entries whose old line has not
+arrived, and the buffer shows no free entry to the tracker while a line is
+held, so no more than two lines (half the entries) are ever held and the
+queue of two cannot overflow (``a_hold_room``). A merge that waits for its
+DBID waits for those cycles too. The entry is ready from the cycle after its
+line is written. The files
 return a row two cycles after the read, and a read in the same cycle as a
 write of that row returns the old row, so a line is never read before the
 cycle after its write.
@@ -1041,7 +1045,7 @@ line. A read pass that aborts in P4 has already read the ingress line in P3,
 and that line is taken as the old line, which a replayed pass reads again
 unchanged and the buffer then ignores. A placement pass that aborts reads the
 result and leaves it in place for the replay. A reset clears every entry, the
-hold register, the operations in flight and the reads in flight. The files are
+hold queue, the operations in flight and the reads in flight. The files are
 not reset, and a row is read only after the entry's flags show it written.
 
 Both files are encoded on the write and corrected on every read, as the other

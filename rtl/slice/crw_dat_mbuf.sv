@@ -144,9 +144,8 @@ module crw_dat_mbuf
     end
   end
 
-  assign free_o = |free_vec;
-  assign free_idx = first_of(free_vec);
-  assign push_idx = index_of(push_hit);
+  assign free_idx   = first_of(free_vec);
+  assign push_idx   = index_of(push_hit);
 
   // WriteData of a merge never reaches the ingress line, which may hold the old line
   assign wr_claim_o = wr_valid_i && wr_wdata_i && (|wr_hit);
@@ -238,13 +237,26 @@ module crw_dat_mbuf
   // ===========================================================================
 
   // One row per entry holds the old line and then the result. The write port
-  // serves the egress claim first, then a held line, then an ingress line,
-  // then the unit's result. An ingress line that meets an egress claim waits
-  // in the hold register for the next cycle. The result waits in the unit.
-  logic       hold_q;
-  entry_idx_t hold_idx_q;
-  line_t      hold_line_q;
-  logic       hold_load;
+  // serves the egress claim first, then the oldest held line, then an ingress
+  // line, then the unit's result. An ingress line that meets an egress claim,
+  // or finds a line already held, waits in the hold queue. The result waits
+  // in the unit.
+  //
+  // Each meeting uses up two entries still waiting for their old line, and
+  // free_o is held low while a line waits, so no more than Entries / 2 lines
+  // are ever held and the queue cannot overflow.
+  localparam int unsigned HoldDepth = (Entries > 1) ? Entries / 2 : 1;
+  localparam int unsigned HoldCountW = $clog2(HoldDepth + 1);
+
+  typedef logic [HoldDepth-1:0] hold_vec_t;
+  typedef logic [HoldCountW-1:0] hold_slot_t;
+
+  hold_vec_t  hold_q;
+  entry_idx_t hold_idx_q          [HoldDepth];
+  line_t      hold_line_q         [HoldDepth];
+  logic       hold_pop;
+  logic       hold_push;
+  hold_slot_t hold_slot;
 
   logic       lram_wr_old;
   logic       lram_wr_req;
@@ -277,20 +289,32 @@ module crw_dat_mbuf
     end
   end
 
-  assign hold_load = ibuf_old && (egr_claim_o || hold_q);
+  assign hold_pop  = hold_q[0] && !egr_claim_o;
+  assign hold_push = ibuf_old && (egr_claim_o || hold_q[0]);
+  assign free_o    = (|free_vec) && !hold_q[0];
+
+  // First empty slot once the pop has shifted the queue
+  always_comb begin
+    hold_slot = hold_slot_t'(HoldDepth);
+    for (int slot = HoldDepth - 1; slot >= 0; slot--) begin
+      if (!hold_q[slot]) hold_slot = hold_slot_t'(slot);
+    end
+    if (hold_pop) hold_slot = hold_slot - hold_slot_t'(1);
+  end
+
   assign atom_out_ready = !lram_wr_old;
   assign atom_out_fire = atom_out_valid && atom_out_ready;
 
-  assign lram_wr_old = egr_claim_o || hold_q || ibuf_old;
+  assign lram_wr_old = egr_claim_o || hold_q[0] || ibuf_old;
   assign lram_wr_req = lram_wr_old || atom_out_fire;
 
   always_comb begin
     if (egr_claim_o) begin
       lram_wr_idx  = index_of(old_hit);
       lram_wr_line = egr_line_i.data;
-    end else if (hold_q) begin
-      lram_wr_idx  = hold_idx_q;
-      lram_wr_line = hold_line_q;
+    end else if (hold_q[0]) begin
+      lram_wr_idx  = hold_idx_q[0];
+      lram_wr_line = hold_line_q[0];
     end else if (ibuf_old) begin
       lram_wr_idx  = index_of(ibuf_old_hit);
       lram_wr_line = ibuf_data_i;
@@ -302,21 +326,32 @@ module crw_dat_mbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q     <= 1'b0;
-      hold_idx_q <= '0;
+      hold_q <= '0;
+      for (int slot = 0; slot < HoldDepth; slot++) begin
+        hold_idx_q[slot] <= '0;
+      end
     end else begin
-      if (hold_load) begin
-        hold_q     <= 1'b1;
-        hold_idx_q <= index_of(ibuf_old_hit);
-      end else if (!egr_claim_o) begin
-        hold_q <= 1'b0;
+      if (hold_pop) begin
+        hold_q <= hold_q >> 1;
+        for (int slot = 0; slot < HoldDepth - 1; slot++) begin
+          hold_idx_q[slot] <= hold_idx_q[slot+1];
+        end
+      end
+      if (hold_push) begin
+        hold_q[hold_slot]     <= 1'b1;
+        hold_idx_q[hold_slot] <= index_of(ibuf_old_hit);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hold_load) begin
-      hold_line_q <= ibuf_data_i;
+    if (hold_pop) begin
+      for (int slot = 0; slot < HoldDepth - 1; slot++) begin
+        hold_line_q[slot] <= hold_line_q[slot+1];
+      end
+    end
+    if (hold_push) begin
+      hold_line_q[hold_slot] <= ibuf_data_i;
     end
   end
 
@@ -654,8 +689,9 @@ module crw_dat_mbuf
   a_no_double_old :
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(egr_claim_o && ibuf_old && ((old_hit & ibuf_old_hit) != '0)));
-  a_hold_one_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ibuf_old && egr_claim_o && hold_q));
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_push |-> hold_pop || !hold_q[HoldDepth-1]);
   a_unit_takes_issue :
   assert property (@(posedge clk) disable iff (!rst_n) issue_q[1] |-> atom_in_ready);
   a_issue_has_old :

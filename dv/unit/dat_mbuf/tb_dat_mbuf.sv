@@ -61,6 +61,8 @@ module tb_dat_mbuf;
   dbid_t     done_trk;
   logic      err_valid;
   err_evt_t  err;
+  logic      ibuf_valid;
+  line_t     ibuf_data;
 
   crw_dat_mbuf #(
       .Cfg(CrwCfgFull)
@@ -88,8 +90,8 @@ module tb_dat_mbuf;
       .rd_valid_i    (rd_valid),
       .rd_idx_i      (rd_idx),
       .rd_pass_o     (rd_pass),
-      .ibuf_valid_i  (1'b0),
-      .ibuf_data_i   ('0),
+      .ibuf_valid_i  (ibuf_valid),
+      .ibuf_data_i   (ibuf_data),
       .ibuf_be_i     ('0),
       .ibuf_poison_i (1'b0),
       .fetch_poison_i(1'b0),
@@ -110,6 +112,25 @@ module tb_dat_mbuf;
     errors++;
     if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, what);
   endfunction
+
+  // ===========================================================================
+  // Ingress buffer
+  // ===========================================================================
+
+  // A read that passes to the ingress line returns its line two cycles later
+  line_t ibuf_lines[dbid_t];
+  logic ibuf_rd_q[2];
+  dbid_t ibuf_idx_q[2];
+
+  always @(posedge clk) begin
+    ibuf_rd_q[0]  <= rst_n && rd_valid && rd_pass;
+    ibuf_idx_q[0] <= rd_idx;
+    ibuf_rd_q[1]  <= ibuf_rd_q[0];
+    ibuf_idx_q[1] <= ibuf_idx_q[0];
+  end
+
+  assign ibuf_valid = ibuf_rd_q[1];
+  assign ibuf_data  = ibuf_lines.exists(ibuf_idx_q[1]) ? ibuf_lines[ibuf_idx_q[1]] : '0;
 
   // ===========================================================================
   // Row flips
@@ -347,6 +368,157 @@ module tb_dat_mbuf;
   endtask
 
   // ===========================================================================
+  // Old lines that meet
+  // ===========================================================================
+
+  // A meeting is an ingress old line in the cycle of an egress claim
+  int unsigned meetings;
+  int unsigned meetings_back_to_back;
+  int unsigned stall_cycles;
+  logic        met_q;
+  dbid_vec_t   done_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      met_q <= 1'b0;
+    end else begin
+      met_q <= u_dut.ibuf_old && u_dut.egr_claim_o;
+      if (u_dut.ibuf_old && u_dut.egr_claim_o) begin
+        meetings++;
+        if (met_q) meetings_back_to_back++;
+      end
+      if (done_valid) done_seen[done_trk] = 1'b1;
+    end
+  end
+
+  // Schedules by cycle: the entry whose ingress line is read and the entry
+  // whose old line is claimed from the egress, or -1. An ingress read returns
+  // its line two cycles later.
+  typedef int schedule_t[6];
+
+  // Two meetings in consecutive cycles
+  localparam schedule_t ReadBackToBack = '{1, 3, -1, -1, -1, -1};
+  localparam schedule_t ClaimBackToBack = '{-1, -1, 0, 2, -1, -1};
+  // A meeting, an ingress line behind the held one, then a claim
+  localparam schedule_t ReadChain = '{1, 2, -1, -1, -1, -1};
+  localparam schedule_t ClaimChain = '{-1, -1, 0, -1, 3, -1};
+  // One meeting with two entries free, which must not be given out
+  localparam schedule_t ReadStall = '{1, -1, -1, -1, -1, -1};
+  localparam schedule_t ClaimStall = '{-1, -1, 0, -1, -1, -1};
+
+  task automatic run_meet(int unsigned count, schedule_t reads, schedule_t claims, string name);
+    dbid_t       trk      [Entries];
+    line_t       old_line [Entries];
+    line_t       wdata    [Entries];
+    line_be_t    be       [Entries];
+    line_t       result;
+    dbid_vec_t   released;
+    int unsigned guard;
+    bit          all_done;
+    string       what;
+
+    done_seen = '0;
+    for (int entry = 0; entry < count; entry++) begin
+      trk[entry] = dbid_t'(16 + 8 * entry + $urandom_range(7));
+      for (int part = 0; part < 16; part++) begin
+        old_line[entry][32*part+:32] = $urandom();
+        wdata[entry][32*part+:32]    = $urandom();
+      end
+      be[entry] = {$urandom(), $urandom()};
+      ibuf_lines[trk[entry]] = old_line[entry];
+    end
+
+    // Merges with both WriteData beats
+    for (int entry = 0; entry < count; entry++) begin
+      #1;
+      if (!free) fail($sformatf("%s: no free entry for merge %0d", name, entry));
+      alloc         <= 1'b1;
+      alloc_trk     <= trk[entry];
+      alloc_req     <= '0;
+      alloc_req.op  <= ReqWriteUniquePtl;
+      alloc_req.src <= node_id_t'(3);
+      alloc_req.txn <= txn_id_t'(trk[entry]);
+      @(negedge clk);
+    end
+    alloc <= 1'b0;
+    for (int entry = 0; entry < count; entry++) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        wr_valid <= 1'b1;
+        wr_idx   <= trk[entry];
+        wr_beat  <= 1'(beat);
+        wr_data  <= wdata[entry][BeatWidth*beat+:BeatWidth];
+        wr_be    <= be[entry][BeatBytes*beat+:BeatBytes];
+        @(negedge clk);
+      end
+    end
+    wr_valid <= 1'b0;
+
+    // Old lines by the schedule. While a line is held no entry is free.
+    for (int step = 0; step < $size(reads); step++) begin
+      rd_valid <= (reads[step] >= 0);
+      rd_idx   <= (reads[step] >= 0) ? trk[reads[step]] : '0;
+      egr_push <= (claims[step] >= 0);
+      egr_line <= '0;
+      if (claims[step] >= 0) begin
+        egr_line.hdr.op   <= DatCompData;
+        egr_line.hdr.dbid <= trk[claims[step]];
+        egr_line.data     <= old_line[claims[step]];
+      end
+      #1;
+      if (reads[step] >= 0 && !rd_pass) fail($sformatf("%s: old line read did not pass", name));
+      if (claims[step] >= 0 && !egr_claim) fail($sformatf("%s: old line not claimed", name));
+      if (|u_dut.hold_q) begin
+        stall_cycles++;
+        if (free) fail($sformatf("%s: entry free while an old line is held", name));
+      end
+      @(negedge clk);
+    end
+    rd_valid <= 1'b0;
+    egr_push <= 1'b0;
+
+    // Every merge must finish
+    guard = 0;
+    do begin
+      all_done = 1'b1;
+      for (int entry = 0; entry < count; entry++) all_done &= done_seen[trk[entry]];
+      if (!all_done) @(negedge clk);
+      guard++;
+    end while (!all_done && guard < StepLimit);
+    if (!all_done) fail($sformatf("%s: merges not done in %0d cycles", name, StepLimit));
+
+    // Placement reads
+    for (int entry = 0; entry < count; entry++) begin
+      what = $sformatf("%s merge %0d", name, entry);
+      for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
+        result[8*byte_index+:8] = be[entry][byte_index] ? wdata[entry][8*byte_index+:8] :
+            old_line[entry][8*byte_index+:8];
+      end
+      rd_valid <= 1'b1;
+      rd_idx   <= trk[entry];
+      @(negedge clk);
+      rd_valid <= 1'b0;
+      @(negedge clk);
+      if (!rd_valid_out) begin
+        fail($sformatf("%s: no result two cycles after the placement read", what));
+      end else if (rd_poison || rd_data != result) begin
+        fail($sformatf("%s: result %h poison %0d, expected %h", what, rd_data, rd_poison, result));
+      end
+    end
+
+    if (events.size() != 0) fail($sformatf("%s: %0d error events", name, events.size()));
+    events.delete();
+
+    released = '0;
+    for (int entry = 0; entry < count; entry++) released[trk[entry]] = 1'b1;
+    release_vec <= released;
+    @(negedge clk);
+    release_vec <= '0;
+    @(negedge clk);
+    ibuf_lines.delete();
+    ops_done++;
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -356,6 +528,7 @@ module tb_dat_mbuf;
     int unsigned flip_bits;
     int unsigned ops;
     int unsigned merge_pct;
+    bit          meet;
     errors        = 0;
     cycle         = 0;
     ops_done      = 0;
@@ -365,6 +538,7 @@ module tb_dat_mbuf;
     if (!$value$plusargs("flip_bits=%d", flip_bits)) flip_bits = 1;
     if (!$value$plusargs("ops=%d", ops)) ops = 100;
     if (!$value$plusargs("merge_pct=%d", merge_pct)) merge_pct = 50;
+    meet = $test$plusargs("meet");
     case (flip_name)
       "wdata":  where = FlipWdata;
       "old":    where = FlipOld;
@@ -387,8 +561,19 @@ module tb_dat_mbuf;
     #2 rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    meetings              = 0;
+    meetings_back_to_back = 0;
+    stall_cycles          = 0;
     for (int index = 0; index < ops; index++) begin
-      run_op($urandom_range(99) < merge_pct, index % Entries, where, flip_bits > 1);
+      if (!meet) begin
+        run_op($urandom_range(99) < merge_pct, index % Entries, where, flip_bits > 1);
+      end else begin
+        case (index % 3)
+          0:       run_meet(4, ReadBackToBack, ClaimBackToBack, "back to back");
+          1:       run_meet(4, ReadChain, ClaimChain, "chain");
+          default: run_meet(2, ReadStall, ClaimStall, "stall");
+        endcase
+      end
     end
 
     if (ops_done != ops) fail($sformatf("%0d of %0d operations ran", ops_done, ops));
@@ -397,6 +582,20 @@ module tb_dat_mbuf;
     end
     if (where != FlipNone && flip_bits > 1 && poisoned_seen != ops) begin
       fail($sformatf("%0d of %0d results poisoned", poisoned_seen, ops));
+    end
+    // The back-to-back schedule meets twice, the others once
+    if (meet) begin
+      if (meetings != ops + (ops + 2) / 3 || meetings_back_to_back != (ops + 2) / 3) begin
+        fail($sformatf(
+             "%0d meetings, %0d back to back, expected %0d and %0d",
+             meetings,
+             meetings_back_to_back,
+             ops + (ops + 2) / 3,
+             (ops + 2) / 3
+             ));
+      end
+      $display("mbuf: %0d meetings, %0d back to back, %0d cycles with a held line", meetings,
+               meetings_back_to_back, stall_cycles);
     end
     $display("mbuf: %0d operations, %0d flips logged, %0d results poisoned, %0d cycles", ops_done,
              flips_done, poisoned_seen, cycle);
