@@ -246,10 +246,10 @@ module crw_dat_mbuf
   // free_o is held low while a line waits, so no more than Entries / 2 lines
   // are ever held and the queue cannot overflow.
   localparam int unsigned HoldDepth = (Entries > 1) ? Entries / 2 : 1;
-  localparam int unsigned HoldCountW = $clog2(HoldDepth + 1);
+  localparam int unsigned HoldIdxW = (HoldDepth > 1) ? $clog2(HoldDepth) : 1;
 
   typedef logic [HoldDepth-1:0] hold_vec_t;
-  typedef logic [HoldCountW-1:0] hold_slot_t;
+  typedef logic [HoldIdxW-1:0] hold_slot_t;
 
   hold_vec_t  hold_q;
   entry_idx_t hold_idx_q          [HoldDepth];
@@ -295,11 +295,13 @@ module crw_dat_mbuf
 
   // First empty slot once the pop has shifted the queue
   always_comb begin
-    hold_slot = hold_slot_t'(HoldDepth);
+    int empty;
+    empty = HoldDepth;
     for (int slot = HoldDepth - 1; slot >= 0; slot--) begin
-      if (!hold_q[slot]) hold_slot = hold_slot_t'(slot);
+      if (!hold_q[slot]) empty = slot;
     end
-    if (hold_pop) hold_slot = hold_slot - hold_slot_t'(1);
+    if (hold_pop) empty = empty - 1;
+    hold_slot = hold_slot_t'(empty);
   end
 
   assign atom_out_ready = !lram_wr_old;
