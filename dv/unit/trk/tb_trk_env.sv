@@ -1666,6 +1666,7 @@ module tb_trk_env
     end
     res_valid <= answer;
     res       <= result;
+    starve_drive();
   endtask
 
   function automatic int passes_of(line_addr_t line);
@@ -1841,6 +1842,8 @@ module tb_trk_env
     $finish;
   endtask
 
+  `include "tb_trk_starve.svh"
+
   // ===========================================================================
   // Cycle loop
   // ===========================================================================
@@ -1921,6 +1924,10 @@ module tb_trk_env
     end
     if (test == "disabled_queued_read") begin
       disabled_queued_read();
+      wait (1'b0);
+    end
+    if (test == "starved_hold") begin
+      starved_hold();
       wait (1'b0);
     end
     set_profile();
