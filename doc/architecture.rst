@@ -926,6 +926,9 @@ finds it full is counted in a lost-error counter of its severity, which leaves
 as one event without address (syndrome 0x80) once the queue is empty. The
 tracker index of each slot stays in flops, because a fill can be offered in
 the cycle after its last beat for any of the 32 slots.
+The table, its lookups, the response error queue and the read side's error
+queues are held in ``crw_mem_tab``, and ``crw_mem_rd`` keeps the slot states,
+AR issue, the read buffer and the fill offer.
 
 The write buffer also holds the beats waiting for W. A beat is read two
 cycles before it can leave, decoded, and sent from the read itself when the

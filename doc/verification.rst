@@ -992,6 +992,16 @@ were run on that tree with ``python3 dv/mutants/run_mutants.py --only 2 5 15 26
 27 37 50 66 67`` on two jobs, and all nine were killed by the tests named, in
 918 s of wall-clock time.
 
+The slot table, its lookups and the read error events of the memory read
+engine then moved from ``crw_mem_rd.sv`` into ``crw_mem_tab.sv``, and the merge
+buffer's hold register became a hold queue. Rows 4 and 64 follow their lines
+into ``crw_mem_tab.sv``, row 4 on the port ``ar_gnt_idx_i`` that the lookup
+select now reads, and rows 7, 10, 13, 23, 51, 63 and 65 keep their text on the
+lines it moved to. The rows of the two files that a unit testbench runs were
+run on that tree with ``python3 dv/mutants/run_mutants.py --only 4 7 10 13 23
+64 63 65`` on two jobs, and all eight were killed by the tests named, in 486 s
+of wall-clock time. Row 51, a top-level row, was not run again.
+
 The results are given in the following table, where the location is under
 ``rtl`` and gives the line of the tree of the last run of each row.
 
@@ -1001,16 +1011,16 @@ ID    Location                            Kind      Test                        
 1     common/crw_fifo.sv:40               control   dat_egress                    killed
 2     slice/crw_pipe_p4.sv:112            control   slot_sched                    killed
 3     io/crw_io_wr.sv:310                 control   io_mixed                      killed
-4     slice/crw_mem_rd.sv:526             data      mem_basic                     killed
+4     slice/crw_mem_tab.sv:152            data      mem_basic                     killed
 5     slice/crw_pipe_coh.sv:180           control   coh_rows                      killed
 6     common/crw_rr_arb.sv:37             control   rr_arb                        killed
-7     slice/crw_mem_rd.sv:150             control   mem_basic                     killed
+7     slice/crw_mem_rd.sv:125             control   mem_basic                     killed
 8     slice/crw_dat_err.sv:139            data      dat_correct                   killed
 9     io/crw_io.sv:220                    control   io_mixed                      killed
-10    slice/crw_mem_rd.sv:306             control   mem_basic                     killed
+10    slice/crw_mem_rd.sv:272             control   mem_basic                     killed
 11    slice/crw_atom.sv:202               data      atom_mixed                    killed
 12    common/crw_secded_enc.sv:36         data      secded64                      killed
-13    slice/crw_mem_rd.sv:898             control   mem_hazard                    killed
+13    slice/crw_mem_rd.sv:585             control   mem_hazard                    killed
 14    slice/crw_atom.sv:133               control   atom_merge_fields             killed
 15    slice/crw_pipe_dwq.sv:161           control   interlock                     killed
 16    io/crw_io_wr.sv:319                 control   io_errors                     killed
@@ -1020,7 +1030,7 @@ ID    Location                            Kind      Test                        
 20    common/crw_ram_sp.sv:74             control   ram_synth/ram_sp_flops        killed
 21    io/crw_io.sv:344                    control   io_mixed                      killed
 22    slice/crw_atom.sv:189               data      atom_mixed                    killed
-23    slice/crw_mem_rd.sv:773             data      mem_basic                     killed
+23    slice/crw_mem_rd.sv:479             data      mem_basic                     killed
 24    slice/crw_tag.sv:294                data      small_clean                   killed
 25    slice/crw_trk_vic.sv:353            data      victim_fields                 killed
 26    slice/crw_pipe_coh.sv:58            data      coh_rows                      killed
@@ -1058,13 +1068,14 @@ ID    Location                            Kind      Test                        
 60    slice/crw_trk_entry.sv:329          control   disabled_queued_read          killed
 61    slice/crw_trk_cand.sv:97            control   basic_mix                     killed
 62    slice/crw_trk_issue.sv:251          control   basic_mix                     killed
-63    slice/crw_dat_mbuf.sv:625           control   mbuf_wdata_ce                 killed
-64    slice/crw_mem_rd.sv:685             control   mem_slot_table_storm          killed
-65    slice/crw_dat_mbuf.sv:444           data      mbuf_wdata_ue                 killed
+63    slice/crw_dat_mbuf.sv:662           control   mbuf_wdata_ce                 killed
+64    slice/crw_mem_tab.sv:337            control   mem_slot_table_storm          killed
+65    slice/crw_dat_mbuf.sv:481           data      mbuf_wdata_ue                 killed
 66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
 67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
 68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
 69    slice/crw_trk_entry.sv:390          control   top/disabled_atomic_operand   killed
+70    slice/crw_trk_cand.sv:118           control   starved_hold                  killed
 ====  ==================================  ========  ============================  ========================
 
 Rows 60 to 62 were chosen by hand, not drawn, on the tracker's fixes of
@@ -1074,8 +1085,8 @@ crw_trk_issue. Each was first run with ``--find``, which named the first test
 of the unit to fail. Row 61 also fails abort_replay_fit60, where the
 CleanUnique of tracker 15 stays ready for 2,000 cycles as it did before the
 fix. A fourth fault on the same fix, which removes the hold of a starved
-candidate (``crw_trk_cand.sv`` line 118), passed every test of the unit. It
-is not a row, and it is listed among the known issues. The ten tracker rows were then run on
+candidate (``crw_trk_cand.sv`` line 118), passed every test of the unit at
+first. The ten tracker rows were then run on
 that tree with
 ``python3 dv/mutants/run_mutants.py --only 25 37 38 39 40 44 45 60 61 62``,
 and row 39 survived. With the starved entries of the issue pick, its fault
@@ -1090,6 +1101,14 @@ merged, row 39 survived victim_fields and every other tracker unit test in
 (victim_fields_small, seed 114), stops it at cycle 1,024 on a request that
 makes its filter pass while a victim of its line is live, so that test was
 added and named in the row (``--only 39 --find``).
+
+The hold fault became row 70 once the tracker test starved_hold was written
+for it (section 4.4). Without the hold a starved entry is the candidate only
+every other cycle while its set is busy, so the test runs two rounds, one for
+each phase. Row 70 was run with ``python3 dv/mutants/run_mutants.py --only
+70`` in 231 s of wall-clock time and killed by starved_hold, whose second
+round stops at cycle 92 on the speculative pass of the other read. The
+table then holds 68 rows, 39 of them control and 29 data.
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
 and 27), row 34 and row 54 are killed by the tests of section 4.4, which were
@@ -1147,6 +1166,13 @@ Rows        Test                What the testbench lacked, and what the test add
                                 alone. The test now fails when any of the four cores that take
                                 part holds no copy of a line of the range and is sent a snoop
                                 for it after the command starts.
+70          trk starved_hold    No test timed a linked or speculative pass to a starved
+                                candidate's set into the cycle in which the set frees. A read
+                                is stored behind a busy set and dropped as the candidate, and
+                                the set frees in a cycle that the pipe takes a pass, as a read
+                                of another line of the set arrives. The starved read must make
+                                the first pass to the set, in that cycle, in two rounds that
+                                send it in either phase of the pipe's pass cycles.
 ==========  ==================  ================================================================
 
 Two weaknesses were found by reading the tracker testbench for the added rows,

@@ -53,17 +53,8 @@ module crw_mem_rd
 );
 
   localparam int unsigned CountWidth = $clog2(Slots + 1);
-  localparam int unsigned ErrDepth = 2;
   localparam int unsigned ArDepth = 3;
   localparam int unsigned ArCountW = $clog2(ArDepth + 1);
-  localparam int unsigned LineCheckW = crw_ecc_pkg::secded_check_bits(LineAddrWidth);
-  localparam int unsigned LineCodeW = LineAddrWidth + LineCheckW;
-
-  // ERR_SYND of a read buffer error: bit 6 marks a line buffer, bit 3 the slot table
-  localparam logic [7:0] SyndReadBuffer = 8'h40;
-  localparam logic [7:0] SyndSlotTable = 8'h48;
-  localparam logic [7:0] SyndLost = 8'h80;
-  localparam int unsigned LostWidth = 16;
   localparam int unsigned CheckWidth = crw_ecc_pkg::secded_check_bits(WordWidth);
   localparam int unsigned BeatCodeW = (BeatWidth / WordWidth) * (WordWidth + CheckWidth);
   localparam int unsigned RbufWidth = BeatsPerLine * BeatCodeW;
@@ -78,18 +69,6 @@ module crw_mem_rd
     slot_t      slot;
     line_addr_t line;
   } ar_entry_t;
-
-  typedef struct packed {
-    slot_t     slot;
-    axi_resp_e resp;
-  } rsp_err_t;
-
-  typedef enum logic [1:0] {
-    LookNone,
-    LookBuf,
-    LookRsp,
-    LookAr
-  } look_e;
 
   typedef enum logic [2:0] {
     SlotFree,
@@ -108,8 +87,8 @@ module crw_mem_rd
   axi_resp_e               resp_q        [Slots];
   logic        [Slots-1:0] poison_lo_q;
   logic        [Slots-1:0] poison_hi_q;
-  logic        [Slots-1:0] rsp_pend_q;
-  logic        [Slots-1:0] tab_poison_q;
+  logic        [Slots-1:0] rsp_pend;
+  logic        [Slots-1:0] tab_poison;
   dbid_t                   fill_slot_trk;
   dbid_t                   r_slot_trk;
   dbid_t                   in_slot_trk;
@@ -120,11 +99,7 @@ module crw_mem_rd
   slot_t                   alloc_slot;
   logic                    accept;
 
-  look_e                   look;
-  look_e                   look_q        [    2];
   logic                    look_ar;
-  logic                    look_rsp;
-  line_addr_t              line_rd;
 
   // ===========================================================================
   // Slot allocation
@@ -134,7 +109,7 @@ module crw_mem_rd
     for (int slot = 0; slot < Slots; slot++) begin
       free_vec[slot]   = (state_q[slot] == SlotFree);
       ready_vec[slot]  = (state_q[slot] == SlotReady);
-      filled_vec[slot] = (state_q[slot] == SlotFilled) && !rsp_pend_q[slot];
+      filled_vec[slot] = (state_q[slot] == SlotFilled) && !rsp_pend[slot];
     end
   end
 
@@ -163,10 +138,10 @@ module crw_mem_rd
   logic                      ar_fire;
   slot_t                     ar_slot_q;
   line_addr_t                ar_line_q;
-  logic                      ar_look_ok;
   logic       [ArCountW-1:0] ar_looks;
-  slot_t                     ar_slot_look_q     [2];
   logic                      ar_queue_push;
+  slot_t                     ar_push_slot;
+  line_addr_t                ar_push_line;
   ar_entry_t                 ar_queue_push_data;
   ar_entry_t                 ar_queue_head;
   logic                      ar_queue_empty;
@@ -184,14 +159,8 @@ module crw_mem_rd
       .gnt_valid_o(ar_gnt_valid)
   );
 
-  // A waiting slot reads its line from the slot table, and the line waits in
-  // the AR queue, which the lookups in flight may not overfill
-  assign ar_looks = ArCountW'(look_q[0] == LookAr) + ArCountW'(look_q[1] == LookAr);
-  assign ar_look_ok = ar_gnt_valid && ((ar_queue_count + ar_looks) < ArCountW'(ArDepth));
-
-  assign ar_queue_push = (look_q[1] == LookAr);
-  assign ar_queue_push_data.slot = ar_slot_look_q[1];
-  assign ar_queue_push_data.line = line_rd;
+  assign ar_queue_push_data.slot = ar_push_slot;
+  assign ar_queue_push_data.line = ar_push_line;
 
   /* verilator lint_off PINCONNECTEMPTY */  // full is covered by the lookup count
   crw_fifo #(
@@ -275,9 +244,6 @@ module crw_mem_rd
   logic      [          1:0] rbuf_rd_ue;
 
   logic                      err_fifo_empty;
-  logic                      buf_err_empty;
-  rsp_err_t                  rsp_err_head;
-  rsp_err_t                  rsp_err_push_data;
   logic                      err_push;
 
   // Beats stop while an error event waits, so none is lost
@@ -311,7 +277,7 @@ module crw_mem_rd
   assign r_in_beat0_q = r_q_valid && !r_second && (r_slot == r_in_slot);
   assign r_in_poison = (r_in_beat0_q ? (r_q.user[0] || r_q.resp[1]) :
                         (poison_lo_q[r_in_slot] || resp_q[r_in_slot][1])) ||
-                       r_i.user[0] || r_i.resp[1] || tab_poison_q[r_in_slot];
+                       r_i.user[0] || r_i.resp[1] || tab_poison[r_in_slot];
   assign r_in_err = (r_in_beat0_q ? r_q.resp[1] : resp_q[r_in_slot][1]) || r_i.resp[1];
 
   // SECDED per word, corrected on read and poisoned per beat on a double-bit error
@@ -374,34 +340,6 @@ module crw_mem_rd
   end
 
   // ===========================================================================
-  // Read error events
-  // ===========================================================================
-
-  // The event waits with its slot and takes the line address from the slot
-  // table. The line's fill is held back until that lookup.
-  assign err_push               = r_done && r_line_err;
-  assign rsp_err_push_data.slot = r_slot;
-  assign rsp_err_push_data.resp = r_line_resp;
-
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-  crw_fifo #(
-      .data_t(rsp_err_t),
-      .Depth (ErrDepth)
-  ) u_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (err_push),
-      .push_data_i(rsp_err_push_data),
-      .full_o     (),
-      .pop_i      (look_rsp),
-      .pop_data_o (rsp_err_head),
-      .empty_o    (err_fifo_empty),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-
-  // ===========================================================================
   // Fill notification
   // ===========================================================================
 
@@ -428,7 +366,7 @@ module crw_mem_rd
   );
 
   assign fill_fire = fill_valid_o && fill_ready_i;
-  assign line_poison = poison_lo_q | poison_hi_q | tab_poison_q;
+  assign line_poison = poison_lo_q | poison_hi_q | tab_poison;
   assign fill_load = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
 
   // A line whose last beat is taken at the port with nothing else waiting is
@@ -456,7 +394,7 @@ module crw_mem_rd
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= r_slot;
       fill_trk_o    <= r_slot_trk;
-      fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0] || tab_poison_q[r_slot];
+      fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0] || tab_poison[r_slot];
     end else if (fill_early) begin
       fill_valid_o  <= 1'b1;
       fill_slot_q   <= r_in_slot;
@@ -495,238 +433,6 @@ module crw_mem_rd
   assign fill_line_o   = {r_q.data, direct_lo_q};
 
   // ===========================================================================
-  // Line and tracker of each slot
-  // ===========================================================================
-
-  // The tracker of a slot is needed in the cycle its last beat arrives, so it
-  // stays in flops. The line address is read two cycles ahead of its use: a
-  // read buffer read looks up its slot for the error address, then a waiting
-  // response error, then a waiting AR.
-  slot_t                      line_rd_slot;
-  logic      [ LineCodeW-1:0] line_wr_code;
-  logic      [ LineCodeW-1:0] line_rd_code;
-  /* verilator lint_off UNUSEDSIGNAL */  // the event carries its own syndrome
-  logic      [LineCheckW-1:0] line_rd_syndrome;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       line_rd_ce;
-  logic                       line_rd_ue;
-  axi_resp_e                  rsp_look_resp_q  [2];
-  logic      [           1:0] look_poison_q;
-  logic                       rsp_busy;
-  logic                       rsp_evt_valid_q;
-  err_evt_t                   rsp_evt_q;
-  logic                       rsp_evt_pop;
-
-  assign rsp_busy = (look_q[0] == LookRsp) || (look_q[1] == LookRsp) || rsp_evt_valid_q;
-  assign look_rsp = !rbuf_rd_valid_i && !err_fifo_empty && !rsp_busy;
-  assign look_ar  = !rbuf_rd_valid_i && !look_rsp && ar_look_ok;
-
-  always_comb begin
-    look         = LookNone;
-    line_rd_slot = ar_gnt_idx;
-    if (rbuf_rd_valid_i) begin
-      look         = LookBuf;
-      line_rd_slot = slot_t'(rbuf_rd_slot_i);
-    end else if (look_rsp) begin
-      look         = LookRsp;
-      line_rd_slot = rsp_err_head.slot;
-    end else if (look_ar) begin
-      look = LookAr;
-    end
-  end
-
-  crw_secded_enc #(
-      .DataWidth(LineAddrWidth)
-  ) u_line_enc (
-      .data_i(rd_line_i),
-      .code_o(line_wr_code)
-  );
-
-  crw_ram_1r1w #(
-      .Depth      (Slots),
-      .Width      (LineCodeW),
-      .ForceMacros(1'b1)
-  ) u_slot_line (
-      .clk      (clk),
-      .rd_req_i (look != LookNone),
-      .rd_addr_i(line_rd_slot),
-      .rd_data_o(line_rd_code),
-      .wr_req_i (accept),
-      .wr_addr_i(alloc_slot),
-      .wr_data_i(line_wr_code),
-      .wr_mask_i('1)
-  );
-
-  crw_secded_dec #(
-      .DataWidth(LineAddrWidth)
-  ) u_line_dec (
-      .code_i    (line_rd_code),
-      .data_o    (line_rd),
-      .syndrome_o(line_rd_syndrome),
-      .ce_o      (line_rd_ce),
-      .ue_o      (line_rd_ue)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_q[0]  <= LookNone;
-      look_q[1]  <= LookNone;
-      rsp_pend_q <= '0;
-    end else begin
-      look_q[0] <= look;
-      look_q[1] <= look_q[0];
-      if (err_push) begin
-        rsp_pend_q[r_slot] <= 1'b1;
-      end
-      if (look_rsp) begin
-        rsp_pend_q[rsp_err_head.slot] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ar_slot_look_q[0]  <= ar_gnt_idx;
-    ar_slot_look_q[1]  <= ar_slot_look_q[0];
-    rsp_look_resp_q[0] <= rsp_err_head.resp;
-    rsp_look_resp_q[1] <= rsp_look_resp_q[0];
-    look_poison_q      <= {look_poison_q[0], tab_poison_q[line_rd_slot]};
-  end
-
-  // A double-bit error in the line read for AR sends AR to an unknown line,
-  // so the slot's fill and read-buffer reads are poisoned until the slot is
-  // taken again. A lookup made before AR is the only one that steers data.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_poison_q <= '0;
-    end else begin
-      if ((look_q[1] == LookAr) && line_rd_ue) begin
-        tab_poison_q[ar_slot_look_q[1]] <= 1'b1;
-      end
-      if (accept) begin
-        tab_poison_q[alloc_slot] <= 1'b0;
-      end
-    end
-  end
-
-  // Response error event, complete once its line is read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_evt_valid_q <= 1'b0;
-    end else if (look_q[1] == LookRsp) begin
-      rsp_evt_valid_q <= 1'b1;
-    end else if (rsp_evt_pop) begin
-      rsp_evt_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (look_q[1] == LookRsp) begin
-      rsp_evt_q            <= '0;
-      rsp_evt_q.src        <= ErrSrcMem;
-      rsp_evt_q.sev        <= SevContained;
-      rsp_evt_q.addr_valid <= !line_rd_ue;
-      rsp_evt_q.addr       <= line_rd_ue ? '0 : {line_rd, LineOffWidth'(0)};
-      rsp_evt_q.set        <= err_set_t'(llc_set_of({line_rd, LineOffWidth'(0)}));
-      rsp_evt_q.syndrome   <= 8'(rsp_look_resp_q[1]);
-    end
-  end
-
-  // Slot table errors. A corrected address is logged with it. A lost one is
-  // contained, because the line read for AR is poisoned, and a poisoned slot
-  // does not log it again on its later lookups.
-  typedef logic [LostWidth-1:0] lost_count_t;
-
-  logic        tab_err_push;
-  err_evt_t    tab_err_push_data;
-  logic        tab_err_full;
-  logic        tab_err_empty;
-  logic        tab_err_pop;
-  err_evt_t    tab_err_head;
-  logic        tab_err_lost;
-  lost_count_t tab_lost_ce_q;
-  lost_count_t tab_lost_ue_q;
-  logic        tab_lost_valid;
-  logic        tab_lost_pop;
-  err_evt_t    tab_lost_head;
-
-  assign tab_err_push = (look_q[1] != LookNone) &&
-                        (line_rd_ce || (line_rd_ue && !look_poison_q[1]));
-
-  always_comb begin
-    tab_err_push_data            = '0;
-    tab_err_push_data.src        = ErrSrcMem;
-    tab_err_push_data.sev        = line_rd_ue ? SevContained : SevCorrected;
-    tab_err_push_data.addr_valid = !line_rd_ue;
-    tab_err_push_data.addr       = line_rd_ue ? '0 : {line_rd, LineOffWidth'(0)};
-    tab_err_push_data.set        = err_set_t'(llc_set_of({line_rd, LineOffWidth'(0)}));
-    tab_err_push_data.syndrome   = SyndSlotTable;
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-  crw_fifo #(
-      .data_t(err_evt_t),
-      .Depth (ErrDepth)
-  ) u_tab_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (tab_err_push && !tab_err_lost),
-      .push_data_i(tab_err_push_data),
-      .full_o     (tab_err_full),
-      .pop_i      (tab_err_pop),
-      .pop_data_o (tab_err_head),
-      .empty_o    (tab_err_empty),
-      .count_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // The lookups cannot stop, so an error that finds the queue full is counted
-  // by severity and leaves as an event without location once the queue is
-  // empty. A count held at its maximum stops there.
-  assign tab_err_lost   = tab_err_push && tab_err_full && !tab_err_pop;
-  assign tab_lost_valid = tab_err_empty && ((tab_lost_ce_q != '0) || (tab_lost_ue_q != '0));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_lost_ce_q <= '0;
-      tab_lost_ue_q <= '0;
-    end else begin
-      tab_lost_ce_q <= count_lost(
-          tab_lost_ce_q, tab_err_lost && !line_rd_ue, tab_lost_pop && (tab_lost_ue_q == '0)
-      );
-      tab_lost_ue_q <= count_lost(
-          tab_lost_ue_q, tab_err_lost && line_rd_ue, tab_lost_pop && (tab_lost_ue_q != '0)
-      );
-    end
-  end
-
-  function automatic lost_count_t count_lost(lost_count_t count, logic added, logic sent);
-    if (added && !sent) return (count == '1) ? count : count + 1'b1;
-    if (sent && !added) return count - 1'b1;
-    return count;
-  endfunction
-
-  always_comb begin
-    tab_lost_head          = '0;
-    tab_lost_head.src      = ErrSrcMem;
-    tab_lost_head.sev      = (tab_lost_ue_q != '0) ? SevContained : SevCorrected;
-    tab_lost_head.syndrome = SyndLost;
-  end
-
-  crw_ram_flop #(
-      .data_t   (dbid_t),
-      .Depth    (Slots),
-      .ReadPorts(3)
-  ) u_slot_trk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .wr_en_i  (accept),
-      .wr_addr_i(alloc_slot),
-      .wr_data_i(rd_trk_i),
-      .rd_addr_i({r_in_slot, r_slot, fill_gnt_idx}),
-      .rd_data_o({in_slot_trk, r_slot_trk, fill_slot_trk})
-  );
-
-  // ===========================================================================
   // Read buffer port
   // ===========================================================================
 
@@ -746,7 +452,7 @@ module crw_mem_rd
     if (fwd_hit) begin
       rd_poison = {r_q.user[0] || r_line_err, poison_lo_q[r_slot] || r_line_err};
     end
-    rd_poison = rd_poison | {2{tab_poison_q[slot_t'(rbuf_rd_slot_i)]}};
+    rd_poison = rd_poison | {2{tab_poison[slot_t'(rbuf_rd_slot_i)]}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -779,69 +485,50 @@ module crw_mem_rd
   assign rbuf_rd_poison_o = rbuf_poison_q[1] | (rbuf_valid_q[1] ? rbuf_rd_ue : 2'b00);
 
   // ===========================================================================
-  // Read buffer error events
+  // Slot table and error events
   // ===========================================================================
 
-  // These events go out ahead of the response errors. The pipe reads the
-  // buffer at most every other cycle, which this queue covers, and the reads
-  // cannot be stopped, so a faster error stream would overflow it.
-  logic     buf_err_push;
-  err_evt_t buf_err_push_data;
-  logic     buf_err_full;
-  logic     buf_err_pop;
-  err_evt_t buf_err_head;
-  addr_t    rbuf_addr;
+  assign err_push = r_done && r_line_err;
 
-  // The slot can be freed and taken again before the read returns, so its
-  // line address is looked up with the read. A lookup with a double-bit error
-  // gives no address.
-  assign rbuf_addr    = line_rd_ue ? '0 : {line_rd, LineOffWidth'(0)};
-  assign buf_err_push = rbuf_valid_q[1] && (|rbuf_rd_ce || |rbuf_rd_ue);
-
-  always_comb begin
-    buf_err_push_data            = '0;
-    buf_err_push_data.src        = ErrSrcMem;
-    buf_err_push_data.sev        = (|rbuf_rd_ue) ? SevContained : SevCorrected;
-    buf_err_push_data.addr_valid = !line_rd_ue;
-    buf_err_push_data.addr       = rbuf_addr;
-    buf_err_push_data.set        = err_set_t'(llc_set_of(rbuf_addr));
-    buf_err_push_data.syndrome   = SyndReadBuffer;
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
-  crw_fifo #(
-      .data_t(err_evt_t),
-      .Depth (ErrDepth)
-  ) u_buf_err (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (buf_err_push),
-      .push_data_i(buf_err_push_data),
-      .full_o     (buf_err_full),
-      .pop_i      (buf_err_pop),
-      .pop_data_o (buf_err_head),
-      .empty_o    (buf_err_empty),
-      .count_o    ()
+  crw_mem_tab #(
+      .Cfg    (Cfg),
+      .ArDepth(ArDepth)
+  ) u_tab (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .accept_i        (accept),
+      .alloc_slot_i    (alloc_slot),
+      .line_i          (rd_line_i),
+      .trk_i           (rd_trk_i),
+      .in_slot_i       (r_in_slot),
+      .in_trk_o        (in_slot_trk),
+      .r_slot_i        (r_slot),
+      .r_trk_o         (r_slot_trk),
+      .fill_slot_i     (fill_gnt_idx),
+      .fill_trk_o      (fill_slot_trk),
+      .ar_gnt_valid_i  (ar_gnt_valid),
+      .ar_gnt_idx_i    (ar_gnt_idx),
+      .ar_queue_count_i(ar_queue_count),
+      .look_ar_o       (look_ar),
+      .ar_looks_o      (ar_looks),
+      .ar_push_o       (ar_queue_push),
+      .ar_push_slot_o  (ar_push_slot),
+      .ar_push_line_o  (ar_push_line),
+      .tab_poison_o    (tab_poison),
+      .rsp_err_push_i  (err_push),
+      .rsp_err_slot_i  (r_slot),
+      .rsp_err_resp_i  (r_line_resp),
+      .rsp_err_empty_o (err_fifo_empty),
+      .rsp_pend_o      (rsp_pend),
+      .rbuf_rd_valid_i (rbuf_rd_valid_i),
+      .rbuf_rd_slot_i  (slot_t'(rbuf_rd_slot_i)),
+      .rbuf_err_valid_i(rbuf_valid_q[1]),
+      .rbuf_ce_i       (rbuf_rd_ce),
+      .rbuf_ue_i       (rbuf_rd_ue),
+      .err_valid_o     (err_valid_o),
+      .err_o           (err_o),
+      .err_ready_i     (err_ready_i)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign err_valid_o = !buf_err_empty || !tab_err_empty || tab_lost_valid || rsp_evt_valid_q;
-  assign buf_err_pop = err_ready_i && !buf_err_empty;
-  assign tab_err_pop = err_ready_i && buf_err_empty && !tab_err_empty;
-  assign tab_lost_pop = err_ready_i && buf_err_empty && tab_lost_valid;
-  assign rsp_evt_pop  = err_ready_i && buf_err_empty && tab_err_empty && !tab_lost_valid &&
-                        rsp_evt_valid_q;
-
-  always_comb begin
-    err_o = rsp_evt_q;
-    if (!buf_err_empty) begin
-      err_o = buf_err_head;
-    end else if (!tab_err_empty) begin
-      err_o = tab_err_head;
-    end else if (tab_lost_valid) begin
-      err_o = tab_lost_head;
-    end
-  end
 
   // ===========================================================================
   // Slot state
@@ -970,22 +657,14 @@ module crw_mem_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_free_i |-> int'(rbuf_free_slot_i) < Slots &&
       state_q[slot_t'(rbuf_free_slot_i)] == SlotDone);
-  a_buf_err_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
-  a_tab_err_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tab_err_lost && (tab_lost_ce_q != '1) && (tab_lost_ue_q != '1) |=>
-      (tab_lost_ce_q != '0) || (tab_lost_ue_q != '0));
   a_ar_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_queue_push |-> (ar_queue_count < ArCountW'(ArDepth)) || ar_load);
   a_fill_after_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_o |-> !rsp_pend_q[fill_slot_q]);
-  a_one_rsp_error_per_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) err_push |-> !rsp_pend_q[r_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid_o |-> !rsp_pend[fill_slot_q]);
   a_table_poison_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid_o && tab_poison_q[fill_slot_q] |-> fill_poison_o);
+      fill_valid_o && tab_poison[fill_slot_q] |-> fill_poison_o);
   a_rbuf_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_rd_valid_i |-> int'(rbuf_rd_slot_i) < Slots &&

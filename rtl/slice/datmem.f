@@ -11,5 +11,6 @@ rtl/slice/crw_dat_buf.sv
 rtl/slice/crw_dat.sv
 rtl/slice/crw_mem_cam.sv
 rtl/slice/crw_mem_wr.sv
+rtl/slice/crw_mem_tab.sv
 rtl/slice/crw_mem_rd.sv
 rtl/slice/crw_mem.sv

@@ -210,7 +210,7 @@ module tb_datmem_mem
     if (!axi_req.ar_valid || axi_rsp.ar_ready) begin
       fail($sformatf("slot %0d accepted while AR is not stalled", slot));
     end
-    crw_ram_fault_pkg::plant("buf", -1, {bench_path, ".u_dut.u_rd.u_slot_line."}, slot, 0, 1,
+    crw_ram_fault_pkg::plant("buf", -1, {bench_path, ".u_dut.u_rd.u_tab.u_slot_line."}, slot, 0, 1,
                              table_bits);
     planted       = 1;
     table_line    = cur_line;
@@ -430,7 +430,7 @@ module tb_datmem_mem
           // lookup reports an error
           if (table_storm) begin
             storm_lines[cur_line] = 1;
-            crw_ram_fault_pkg::plant("buf", -1, {bench_path, ".u_dut.u_rd.u_slot_line."},
+            crw_ram_fault_pkg::plant("buf", -1, {bench_path, ".u_dut.u_rd.u_tab.u_slot_line."},
                                      int'(rd_slot), 0);
           end
           if (table_bits != 0 && !planted && int'(rd_slot) == int'(table_slot)) begin
