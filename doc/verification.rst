@@ -1107,8 +1107,12 @@ for it (section 4.4). Without the hold a starved entry is the candidate only
 every other cycle while its set is busy, so the test runs two rounds, one for
 each phase. Row 70 was run with ``python3 dv/mutants/run_mutants.py --only
 70`` in 231 s of wall-clock time and killed by starved_hold, whose second
-round stops at cycle 92 on the speculative pass of the other read. The
-table then holds 68 rows, 39 of them control and 29 data.
+round stops at cycle 92 on the speculative pass of the other read. Run with
+``--only 70 --find`` on the same tree (667 s), the fault first fails
+basic_mix, but only on that test's minimum count of speculative passes (40
+against 50, where the unmodified tree makes 214), so the row names
+starved_hold, whose check is on the pass order itself. The table then holds
+68 rows, 39 of them control and 29 data.
 
 The rows of the first draw that survived its run (5, 14, 17, 18, 20, 25, 26
 and 27), row 34 and row 54 are killed by the tests of section 4.4, which were
