@@ -2024,6 +2024,15 @@ the same path as before. The decoded rows reach the first stage of
 ``crw_atom`` with 1,098.1 ps to spare, so the decode needs no register stage.
 The memory master gave 38,548 cells and 942.7 ps on the same path as before.
 
+The same targets were run again after the merge buffer's hold register became
+a queue of two lines and the slot table and read error events of the memory
+read engine moved into ``crw_mem_tab``. The merge buffer gave 31,058 cells
+with the same 27 fakeregfile_32x46 and meets 2,500 ps at WC with 1,069.0 ps
+to spare, on the path from a WriteData file read through its word decoder to
+``err_valid_o``. The memory master gave 38,484 cells, 4,246 of them in
+``crw_mem_tab``, with the same macros, and 942.7 ps on the same path as
+before.
+
 8.5 Place and route of one unit
 -------------------------------
 
