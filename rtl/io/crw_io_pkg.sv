@@ -124,17 +124,6 @@ package crw_io_pkg;
     return lanes;
   endfunction
 
-  // Position of a beat's line among the line requests of its burst
-  function automatic line_count_t line_ordinal(addr_t addr, io_burst_t burst, logic [7:0] beat);
-    line_count_t delta;
-    delta = addr[LineOffWidth+:LineCountWidth] - burst.addr[LineOffWidth+:LineCountWidth];
-    case (burst.burst)
-      AxiBurstFixed: return line_count_t'(beat);
-      AxiBurstWrap:  return delta & line_count_t'(burst.wrap_lines);
-      default:       return delta;
-    endcase
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

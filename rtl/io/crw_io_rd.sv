@@ -49,6 +49,7 @@ module crw_io_rd
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [ArDepth-1:0] burst_vec_t;
   typedef logic [RobLines-1:0] entry_vec_t;
+  typedef logic [LineOffWidth:0] beat_pos_t;
 
   typedef struct packed {
     axi_id_t id;
@@ -71,9 +72,9 @@ module crw_io_rd
   burst_vec_t                  same_id;
   burst_vec_t                  alloc_here;
   burst_vec_t                  done_here;
+  burst_vec_t                  rsp_grant;
   ptr_t                        alloc_burst;
   ptr_t                        walk_ptr;
-  ptr_t                        rsp_ptr_q;
   logic                        walk_empty;
   logic                        walk_full_unused;
   logic       [CountWidth-1:0] walk_count_unused;
@@ -98,7 +99,7 @@ module crw_io_rd
   assign ar_ready_o = !(&live_q);
   assign ar_fire    = ar_valid_i && ar_ready_o;
   assign alloc_here = ar_fire ? (burst_vec_t'(1) << alloc_burst) : '0;
-  assign done_here  = rsp_done ? (burst_vec_t'(1) << rsp_ptr_q) : '0;
+  assign done_here  = rsp_done ? rsp_grant : '0;
 
   always_ff @(posedge clk) begin
     if (ar_fire) begin
@@ -155,18 +156,26 @@ module crw_io_rd
   // Line walker
   // ===========================================================================
 
+  // The walker links each line's entry to the entry of the next line of its burst, and the
+  // last line of a wrapping burst that revisits its first line back to that first entry.
   logic        walk_active_q;
+  logic        walk_first_q;
   line_addr_t  walk_line_q;
   line_count_t walk_left_q;
-  line_count_t walk_ordinal_q;
+  entry_t      walk_prev_q;
+  entry_t      walk_head_q;
   io_burst_t   walk_burst;
   logic        walk_emit;
+  logic        walk_link;
+  logic        walk_wrap_back;
   entry_vec_t  entry_valid_q;
   line_addr_t  entry_line_q   [RobLines];
   ptr_t        entry_burst_q  [RobLines];
-  line_count_t entry_ordinal_q[RobLines];
+  entry_t      entry_next_q   [RobLines];
+  entry_vec_t  entry_linked_q;
   entry_t      alloc_entry;
   entry_vec_t  release_mask;
+  burst_vec_t  ctx_valid_q;
 
   always_comb begin
     alloc_entry = '0;
@@ -183,33 +192,49 @@ module crw_io_rd
   assign walk_done  = (walk_start && (walk_burst.lines == '0)) ||
       (walk_emit && (walk_left_q == line_count_t'(1)));
 
+  // A burst whose response waits for its next line takes the entry directly instead of a link
+  assign walk_link = walk_emit && ctx_valid_q[walk_ptr];
+  assign walk_wrap_back = walk_burst.revisit && (walk_left_q == line_count_t'(1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_active_q  <= 1'b0;
+      walk_first_q   <= 1'b0;
       walk_left_q    <= '0;
-      walk_ordinal_q <= '0;
+      walk_prev_q    <= '0;
+      walk_head_q    <= '0;
       entry_valid_q  <= '0;
+      entry_linked_q <= '0;
       for (int entry = 0; entry < RobLines; entry++) begin
-        entry_burst_q[entry]   <= '0;
-        entry_ordinal_q[entry] <= '0;
+        entry_burst_q[entry] <= '0;
+        entry_next_q[entry]  <= '0;
       end
     end else begin
       if (walk_start) begin
-        walk_active_q  <= (walk_burst.lines != '0);
-        walk_left_q    <= walk_burst.lines;
-        walk_ordinal_q <= '0;
+        walk_active_q <= (walk_burst.lines != '0);
+        walk_first_q  <= 1'b1;
+        walk_left_q   <= walk_burst.lines;
       end else if (walk_emit) begin
-        walk_left_q    <= walk_left_q - 1'b1;
-        walk_ordinal_q <= walk_ordinal_q + 1'b1;
+        walk_first_q <= 1'b0;
+        walk_left_q  <= walk_left_q - 1'b1;
         if (walk_left_q == line_count_t'(1)) begin
           walk_active_q <= 1'b0;
         end
       end
       entry_valid_q <= (entry_valid_q & ~release_mask) |
           (walk_emit ? (entry_vec_t'(1) << alloc_entry) : '0);
+      if (walk_link) begin
+        entry_next_q[walk_prev_q]   <= alloc_entry;
+        entry_linked_q[walk_prev_q] <= 1'b1;
+      end
       if (walk_emit) begin
-        entry_burst_q[alloc_entry]   <= walk_ptr;
-        entry_ordinal_q[alloc_entry] <= walk_ordinal_q;
+        walk_prev_q                 <= alloc_entry;
+        entry_burst_q[alloc_entry]  <= walk_ptr;
+        entry_next_q[alloc_entry]   <= walk_head_q;
+        entry_linked_q[alloc_entry] <= walk_wrap_back;
+        if (walk_first_q) begin
+          walk_head_q <= alloc_entry;
+        end
       end
     end
   end
@@ -278,145 +303,152 @@ module crw_io_rd
   );
 
   // ===========================================================================
-  // Burst choice
+  // Response pick
   // ===========================================================================
 
-  // A burst may start once its first line has both beats and no older burst of its ID is
-  // live. It must also be fully walked or the oldest live burst, because a burst that still
-  // needs buffer entries could otherwise wait on entries that only younger bursts release.
-  entry_vec_t entry_done;
-  burst_vec_t first_ready;
-  burst_vec_t start_ready;
-  burst_vec_t start_grant_unused;
-  ptr_t       start_burst;
-  logic       start_any;
-  logic       rsp_active_q;
-  logic       rsp_start;
+  // Every live burst keeps its own beat position and the entry of its current line. A burst
+  // may send its next beat once that line has both beats and no older burst of its ID is
+  // live, and the oldest such burst sends one beat per cycle.
+  beat_pos_t        ctx_addr_q [ArDepth];
+  logic       [7:0] ctx_beat_q [ArDepth];
+  entry_t           ctx_entry_q[ArDepth];
+  entry_vec_t       entry_done;
+  burst_vec_t       line_ready;
+  burst_vec_t       rsp_ready;
+  ptr_t             rsp_ptr;
+  logic             rsp_any;
 
   assign entry_done = entry_valid_q & beat_valid_q[0] & beat_valid_q[1];
 
   always_comb begin
+    rsp_ptr = '0;
     for (int burst = 0; burst < ArDepth; burst++) begin
-      first_ready[burst] = 1'b0;
-      for (int entry = 0; entry < RobLines; entry++) begin
-        if (entry_done[entry] && (entry_burst_q[entry] == ptr_t'(burst)) &&
-            (entry_ordinal_q[entry] == '0)) begin
-          first_ready[burst] = 1'b1;
-        end
-      end
-      start_ready[burst] = live_q[burst] && ((same_q[burst] & live_q) == '0) &&
-          (walked_q[burst] || ((older_q[burst] & live_q) == '0)) &&
-          (burst_q[burst].malformed ? walked_q[burst] : first_ready[burst]);
+      line_ready[burst] = ctx_valid_q[burst] && entry_done[ctx_entry_q[burst]];
+      rsp_ready[burst]  = live_q[burst] && ((same_q[burst] & live_q) == '0) &&
+          (burst_q[burst].malformed ? walked_q[burst] : line_ready[burst]);
+    end
+    for (int burst = 0; burst < ArDepth; burst++) begin
+      rsp_grant[burst] = rsp_ready[burst] && ((older_q[burst] & rsp_ready) == '0);
+      rsp_ptr |= rsp_grant[burst] ? ptr_t'(burst) : '0;
     end
   end
 
-  crw_rr_arb #(
-      .N(ArDepth)
-  ) u_start_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req_i      (start_ready),
-      .advance_i  (rsp_start),
-      .gnt_o      (start_grant_unused),
-      .gnt_idx_o  (start_burst),
-      .gnt_valid_o(start_any)
-  );
-
-  assign rsp_start = !rsp_active_q && start_any;
+  assign rsp_any = |rsp_ready;
 
   // ===========================================================================
-  // Response walker
+  // Response step
   // ===========================================================================
 
-  addr_t                         rsp_addr_q;
-  logic        [            7:0] rsp_beat_q;
-  io_burst_t                     rsp_burst;
-  line_count_t                   rsp_ordinal;
-  line_count_t                   next_ordinal;
-  addr_t                         next_addr;
-  entry_vec_t                    rsp_of_burst;
-  entry_vec_t                    rsp_hit;
-  entry_t                        rsp_entry;
-  logic                          rsp_last;
-  logic                          rsp_step;
-  logic                          rsp_allocated;
-  logic                          row_ready;
-  logic                          r_room;
-  logic                          side_valid_q  [2];
-  r_side_t                       side_q        [2];
-  logic                          r_full;
-  logic                          r_empty;
-  logic        [RCountWidth-1:0] r_count;
+  io_burst_t                    rsp_burst;
+  beat_pos_t                    rsp_addr;
+  beat_pos_t                    next_addr;
+  entry_t                       rsp_entry;
+  entry_t                       next_entry;
+  logic                         next_valid;
+  entry_vec_t                   rsp_of_burst;
+  entry_vec_t                   rsp_hit;
+  logic                         rsp_last;
+  logic                         rsp_cross;
+  logic                         rsp_step;
+  logic                         r_room;
+  logic                         side_valid_q [2];
+  r_side_t                      side_q       [2];
+  logic                         r_full;
+  logic                         r_empty;
+  logic       [RCountWidth-1:0] r_count;
 
-  assign rsp_burst = burst_q[rsp_ptr_q];
-  assign rsp_ordinal = line_ordinal(rsp_addr_q, rsp_burst, rsp_beat_q);
-  assign next_addr = beat_next(rsp_addr_q, rsp_burst);
-  assign next_ordinal = line_ordinal(next_addr, rsp_burst, rsp_beat_q + 1'b1);
-  assign rsp_last = (rsp_beat_q == rsp_burst.len);
+  assign rsp_burst = burst_q[rsp_ptr];
+  assign rsp_addr = ctx_addr_q[rsp_ptr];
+  assign rsp_entry = ctx_entry_q[rsp_ptr];
+  assign rsp_last = (ctx_beat_q[rsp_ptr] == rsp_burst.len);
+  assign next_addr = beat_pos_t'(beat_next(addr_t'(rsp_addr), rsp_burst));
 
-  // Buffer entry of the current line, found by its burst and ordinal
+  // A beat step never spans a line, so a line is left exactly when the line's low address bit
+  // changes. Every beat of a FIXED burst has a line entry of its own.
+  assign rsp_cross = (rsp_burst.burst == AxiBurstFixed) ||
+      (next_addr[LineOffWidth] != rsp_addr[LineOffWidth]);
+
+  // The next line's entry comes from the link, or from the walker when it is placed this cycle
+  assign next_valid = entry_linked_q[rsp_entry] || (walk_emit && (walk_ptr == rsp_ptr));
+  assign next_entry = entry_linked_q[rsp_entry] ? entry_next_q[rsp_entry] : alloc_entry;
+
   always_comb begin
-    rsp_entry = '0;
     for (int entry = 0; entry < RobLines; entry++) begin
-      rsp_of_burst[entry] = entry_valid_q[entry] && (entry_burst_q[entry] == rsp_ptr_q);
-      rsp_hit[entry]      = rsp_of_burst[entry] && (entry_ordinal_q[entry] == rsp_ordinal);
-      rsp_entry |= rsp_hit[entry] ? entry_t'(entry) : '0;
+      rsp_of_burst[entry] = entry_valid_q[entry] && (entry_burst_q[entry] == rsp_ptr);
     end
   end
 
-  // A line leaves the buffer only after both of its beats have arrived, even when the burst
-  // reads one half, so no late beat lands in a reused entry
-  assign rsp_allocated = |rsp_hit;
-  assign row_ready = rsp_burst.malformed || (|(rsp_hit & entry_done));
+  assign rsp_hit = entry_vec_t'(1) << rsp_entry;
   assign r_room       = (RCountWidth'(r_count) + RCountWidth'(side_valid_q[0]) +
                          RCountWidth'(side_valid_q[1])) < RCountWidth'(RDepth);
-  assign rsp_step = rsp_active_q && row_ready && r_room;
+  assign rsp_step = rsp_any && r_room;
   assign rsp_done = rsp_step && rsp_last;
   assign rob_rd = rsp_step && !rsp_burst.malformed;
-  assign rob_rd_row = {rsp_entry, rsp_addr_q[LineOffWidth-1]};
+  assign rob_rd_row = {rsp_entry, rsp_addr[LineOffWidth-1]};
 
-  // A wrapping burst may come back to its first line, so it keeps every line until its last
-  // beat
+  // A line leaves the buffer only after both of its beats have arrived, even when the burst
+  // reads one half, so no late beat lands in a reused entry. A wrapping burst may come back to
+  // its first line, so it keeps every line until its last beat.
   always_comb begin
     release_mask = '0;
-    if (rsp_step && !rsp_burst.malformed) begin
+    if (rob_rd) begin
       if (rsp_last) begin
         release_mask = (rsp_burst.burst == AxiBurstWrap) ? rsp_of_burst : rsp_hit;
-      end else if ((rsp_burst.burst != AxiBurstWrap) && (next_ordinal != rsp_ordinal)) begin
+      end else if ((rsp_burst.burst != AxiBurstWrap) && rsp_cross) begin
         release_mask = rsp_hit;
+      end
+    end
+  end
+
+  // The walker only fills a context that waits for its line, and a waiting context never
+  // steps, so the two writes below never meet on one burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid_q <= '0;
+      for (int burst = 0; burst < ArDepth; burst++) begin
+        ctx_beat_q[burst]  <= '0;
+        ctx_entry_q[burst] <= '0;
+      end
+    end else begin
+      for (int burst = 0; burst < ArDepth; burst++) begin
+        if (alloc_here[burst]) begin
+          ctx_valid_q[burst] <= 1'b0;
+          ctx_beat_q[burst]  <= '0;
+        end else if (rsp_step && rsp_grant[burst]) begin
+          ctx_beat_q[burst] <= ctx_beat_q[burst] + 1'b1;
+          if (rob_rd && rsp_cross) begin
+            ctx_valid_q[burst] <= next_valid;
+            ctx_entry_q[burst] <= next_entry;
+          end
+        end else if (walk_emit && !ctx_valid_q[burst] && (walk_ptr == ptr_t'(burst))) begin
+          ctx_valid_q[burst] <= 1'b1;
+          ctx_entry_q[burst] <= alloc_entry;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int burst = 0; burst < ArDepth; burst++) begin
+      if (alloc_here[burst]) begin
+        ctx_addr_q[burst] <= beat_pos_t'(ar_i.addr);
+      end else if (rsp_step && rsp_grant[burst]) begin
+        ctx_addr_q[burst] <= next_addr;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_active_q    <= 1'b0;
-      rsp_beat_q      <= '0;
-      rsp_ptr_q       <= '0;
       side_valid_q[0] <= 1'b0;
       side_valid_q[1] <= 1'b0;
     end else begin
-      if (rsp_start) begin
-        rsp_active_q <= 1'b1;
-        rsp_beat_q   <= '0;
-        rsp_ptr_q    <= start_burst;
-      end else if (rsp_step) begin
-        rsp_beat_q <= rsp_beat_q + 1'b1;
-        if (rsp_last) begin
-          rsp_active_q <= 1'b0;
-        end
-      end
       side_valid_q[0] <= rsp_step;
       side_valid_q[1] <= side_valid_q[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_start) begin
-      rsp_addr_q <= burst_q[start_burst].addr;
-    end else if (rsp_step) begin
-      rsp_addr_q <= next_addr;
-    end
     side_q[0] <= '{
         id: rsp_burst.id,
         last: rsp_last,
@@ -483,19 +515,35 @@ module crw_io_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       fail_valid_i |-> !beat_valid_q[0][fail_entry_i] && !beat_valid_q[1][fail_entry_i] &&
       entry_valid_q[fail_entry_i]);
-  a_one_line_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_active_q |-> $onehot0(rsp_hit));
   a_release_own :
   assert property (@(posedge clk) disable iff (!rst_n) (release_mask & ~entry_valid_q) == '0);
   a_walk_live :
   assert property (@(posedge clk) disable iff (!rst_n) !walk_empty |-> live_q[walk_ptr]);
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_any |-> $onehot(rsp_grant));
   a_rsp_live :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_active_q |-> live_q[rsp_ptr_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_step |-> live_q[rsp_ptr]);
   a_r_in_id_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_start |-> (same_q[start_burst] & live_q) == '0);
+      rsp_step |-> (same_q[rsp_ptr] & live_q) == '0);
   a_read_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_rd |-> rsp_allocated);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_rd |-> entry_valid_q[rsp_entry] && (entry_burst_q[rsp_entry] == rsp_ptr));
+  a_link_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_link |-> entry_valid_q[walk_prev_q] && (entry_burst_q[walk_prev_q] == walk_ptr));
+  for (genvar burst = 0; burst < ArDepth; burst++) begin : g_burst_check
+    a_line_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live_q[burst] && ctx_valid_q[burst] |-> entry_valid_q[ctx_entry_q[burst]] &&
+        (entry_burst_q[ctx_entry_q[burst]] == ptr_t'(burst)));
+  end
+  for (genvar entry = 0; entry < RobLines; entry++) begin : g_entry_check
+    a_link_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid_q[entry] && entry_linked_q[entry] |-> entry_valid_q[entry_next_q[entry]] &&
+        (entry_burst_q[entry_next_q[entry]] == entry_burst_q[entry]));
+  end
 
   // A wrapping burst holds up to eight lines at once
   if (RobLines != 2 ** EntryWidth || ArDepth != 2 ** PtrWidth || RobLines < 8) begin : g_bad_depth

@@ -67,6 +67,9 @@ module tb_io;
   int unsigned stall_pct;
   int unsigned min_b_overtakes;
   int unsigned min_r_overtakes;
+  int unsigned slow_slice;
+  int unsigned slow_slice_lat;
+  int unsigned min_r_streak;
   longint unsigned reset_at;
 
   function automatic void fail(string what);
@@ -93,6 +96,9 @@ module tb_io;
     bit              wuser[$];
     longint unsigned accepted;
     bit              err;
+    int              round;
+    bit              slow;
+    bit              fence;
   } burst_t;
 
   function automatic bit is_bad(burst_t b);
@@ -309,6 +315,9 @@ module tb_io;
     b.id        = 6'($urandom_range(0, id_count - 1));
     b.err       = 0;
     b.wlast_bad = 0;
+    b.round     = -1;
+    b.slow      = 0;
+    b.fence     = 0;
     do pick = $urandom_range(0, 2); while (!kind_mask[pick]);
     b.burst = pick;
     b.size  = $urandom_range(0, 5);
@@ -380,6 +389,67 @@ module tb_io;
   endfunction
 
   // ===========================================================================
+  // Slow slice rounds
+  // ===========================================================================
+
+  function automatic bit in_slow_slice(longint unsigned line);
+    return slice_hash(addr_t'(line << 6)) == 3'(slow_slice);
+  endfunction
+
+  function automatic int unsigned slow_lines_of(burst_t b);
+    int unsigned count;
+    longint unsigned line;
+    longint unsigned previous;
+    count = 0;
+    for (int unsigned i = 0; i <= b.len; i++) begin
+      line = beat_addr(b, i) >> 6;
+      if ((i == 0 || line != previous) && in_slow_slice(line)) count++;
+      previous = line;
+    end
+    return count;
+  endfunction
+
+  // A round is one ID 0 burst with exactly one line in the slow slice, at a random place in
+  // the burst, and one burst on each other ID that stays off that slice. The ID 0 burst waits
+  // until every earlier read has completed, so each round starts empty.
+  function automatic void make_slow_round(int round);
+    burst_t slow;
+    int unsigned lines;
+    int unsigned place;
+    slow       = make_burst(0);
+    slow.id    = 6'd0;
+    slow.burst = 1;
+    slow.size  = 5;
+    slow.bad   = 0;
+    slow.round = round;
+    slow.slow  = 1;
+    slow.fence = 1;
+    lines      = $urandom_range(2, 4);
+    place      = $urandom_range(0, lines - 1);
+    slow.len   = 2 * lines - 1;
+    do begin
+      slow.addr = (region_base + 48'($urandom_range(0, lines_span - 1) * 64));
+      slow.addr = slow.addr - 48'(place * 64);
+    end while (!in_slow_slice((slow.addr >> 6) + place) || slow_lines_of(slow) != 1);
+    expect_burst(slow);
+    ar_queue.push_back(slow);
+    for (int unsigned id = 1; id < id_count; id++) begin
+      burst_t fast;
+      do begin
+        fast = make_burst(0);
+        fast.burst = 1;
+        fast.size  = $urandom_range(3, 5);
+        fast.len   = $urandom_range(0, 7);
+      end while (slow_lines_of(fast) != 0);
+      fast.id    = 6'(id);
+      fast.bad   = 0;
+      fast.round = round;
+      expect_burst(fast);
+      ar_queue.push_back(fast);
+    end
+  endfunction
+
+  // ===========================================================================
   // AXI manager
   // ===========================================================================
 
@@ -392,6 +462,7 @@ module tb_io;
   int unsigned rd_beat[logic [5:0]];
   burst_t b_wait[logic [5:0]][$];
   int unsigned issued;
+  int unsigned reads_open;
 
   function automatic axi_ax_t ax_of(burst_t b);
     axi_ax_t ax;
@@ -418,10 +489,12 @@ module tb_io;
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         ar_out.accepted = cycle;
         rd_wait[ar_out.id].push_back(ar_out);
+        reads_open++;
         ar_have = 0;
         axi_req.ar_valid <= 1'b0;
       end
-      if (!ar_have && ar_queue.size() != 0 && $urandom_range(0, 99) < valid_pct) begin
+      if (!ar_have && ar_queue.size() != 0 && (!ar_queue[0].fence || reads_open == 0) &&
+          $urandom_range(0, 99) < valid_pct) begin
         ar_out  = ar_queue.pop_front();
         ar_have = 1;
         axi_req.ar_valid <= 1'b1;
@@ -505,10 +578,42 @@ module tb_io;
     return 0;
   endfunction
 
+  int unsigned rounds_done;
+  int unsigned round_passes;
+  int unsigned r_streak;
+  int unsigned r_streak_max;
+  longint unsigned r_last_cycle;
+  int          fast_done[int];
+
+  // Every other burst of a round must end before the round's slow burst, and the slow burst
+  // must really have waited for its slow line
+  function automatic void round_done(burst_t b);
+    if (!fast_done.exists(b.round)) fast_done[b.round] = 0;
+    if (b.slow) begin
+      if (fast_done[b.round] != int'(id_count) - 1)
+        fail($sformatf("slow burst seq %0d of round %0d ended with %0d of %0d other bursts done",
+                       b.seq, b.round, fast_done[b.round], id_count - 1));
+      if (cycle - b.accepted < slow_slice_lat)
+        fail($sformatf("slow burst seq %0d of round %0d took %0d cycles, under %0d", b.seq,
+                       b.round, cycle - b.accepted, slow_slice_lat));
+      fast_done[b.round] = -1;
+      rounds_done++;
+    end else if (fast_done[b.round] < 0) begin
+      fail($sformatf("burst seq %0d of ID %0d ended after the slow burst of round %0d", b.seq,
+                     b.id, b.round));
+    end else begin
+      fast_done[b.round]++;
+      round_passes++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && axi_rsp.r_valid && axi_req.r_ready) begin
       axi_r_t r;
       r = axi_rsp.r;
+      r_streak = (cycle == r_last_cycle + 1) ? r_streak + 1 : 1;
+      r_last_cycle = cycle;
+      if (r_streak > r_streak_max) r_streak_max = r_streak;
       if (!rd_wait.exists(r.id) || rd_wait[r.id].size() == 0) begin
         fail($sformatf("R beat for ID %0d with no read outstanding", r.id));
       end else begin
@@ -541,7 +646,9 @@ module tb_io;
         rd_beat[r.id] = i + 1;
         if (i == b.len) begin
           if (passes_id0(rd_wait, b)) r_overtakes++;
+          if (b.round >= 0) round_done(b);
           void'(rd_wait[r.id].pop_front());
+          reads_open--;
           rd_beat[r.id] = 0;
           bursts_done++;
         end
@@ -622,6 +729,7 @@ module tb_io;
 
   function automatic int unsigned latency(longint unsigned line);
     if (stall_lat != 0 && line == (region_base >> 6)) return stall_lat;
+    if (slow_slice_lat != 0 && in_slow_slice(line)) return slow_slice_lat;
     return $urandom_range(1, lat_max);
   endfunction
 
@@ -958,6 +1066,12 @@ module tb_io;
     fixed_waiting = 0;
     b_overtakes = 0;
     r_overtakes = 0;
+    reads_open  = 0;
+    rounds_done = 0;
+    round_passes = 0;
+    r_streak    = 0;
+    r_streak_max = 0;
+    r_last_cycle = 0;
     kinds_seen = '{0, 0, 0};
     home_outstanding = 0;
     part        = 3'd5;
@@ -987,19 +1101,27 @@ module tb_io;
     if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 10;
     if (!$value$plusargs("min_b_overtakes=%d", min_b_overtakes)) min_b_overtakes = 0;
     if (!$value$plusargs("min_r_overtakes=%d", min_r_overtakes)) min_r_overtakes = 0;
+    if (!$value$plusargs("slow_slice=%d", slow_slice)) slow_slice = 0;
+    if (!$value$plusargs("slow_slice_lat=%d", slow_slice_lat)) slow_slice_lat = 0;
+    if (!$value$plusargs("min_r_streak=%d", min_r_streak)) min_r_streak = 0;
 
-    for (int unsigned n = 0; n < num_bursts; n++) begin
-      burst_t b;
-      b = make_burst($urandom_range(0, 99) < wr_pct);
-      expect_burst(b);
-      if (b.write) begin
-        aw_queue.push_back(b);
-        w_queue.push_back(b);
-      end else begin
-        ar_queue.push_back(b);
+    if (slow_slice_lat != 0) begin
+      for (int round = 0; round < num_bursts / id_count; round++) make_slow_round(round);
+      total = ar_queue.size();
+    end else begin
+      for (int unsigned n = 0; n < num_bursts; n++) begin
+        burst_t b;
+        b = make_burst($urandom_range(0, 99) < wr_pct);
+        expect_burst(b);
+        if (b.write) begin
+          aw_queue.push_back(b);
+          w_queue.push_back(b);
+        end else begin
+          ar_queue.push_back(b);
+        end
       end
+      total = num_bursts;
     end
-    total = num_bursts;
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1015,6 +1137,7 @@ module tb_io;
       w_queue.delete();
       rd_wait.delete();
       rd_beat.delete();
+      reads_open = 0;
       b_wait.delete();
       bursts.delete();
       expect_writes.delete();
@@ -1121,6 +1244,16 @@ module tb_io;
     if (b_overtakes < min_b_overtakes || r_overtakes < min_r_overtakes)
       fail($sformatf("%0d B and %0d R bursts passed a stalled ID, %0d and %0d needed", b_overtakes,
                      r_overtakes, min_b_overtakes, min_r_overtakes));
+    if (slow_slice_lat != 0) begin
+      $display("slow slice %0d: %0d rounds, %0d bursts ended before their round's slow burst",
+               slow_slice, rounds_done, round_passes);
+      if (rounds_done != total / id_count || round_passes != rounds_done * (id_count - 1))
+        fail($sformatf("%0d of %0d rounds and %0d of %0d other bursts done", rounds_done,
+                       total / id_count, round_passes, total / id_count * (id_count - 1)));
+    end
+    $display("longest run of R beats in consecutive cycles %0d", r_streak_max);
+    if (r_streak_max < min_r_streak)
+      fail($sformatf("longest run of R beats %0d, under %0d", r_streak_max, min_r_streak));
     if (bursts_done != total) fail("not every burst completed");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
