@@ -15,6 +15,9 @@ package crw_io_pkg;
 
   typedef logic [LineCountWidth-1:0] line_count_t;
 
+  // Beat address bits below the line pair, enough to step a beat and see it leave its line
+  typedef logic [LineOffWidth:0] beat_pos_t;
+
   // Decoded burst, held from address acceptance to its response
   typedef struct packed {
     axi_id_t                   id;

@@ -49,7 +49,6 @@ module crw_io_rd
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [ArDepth-1:0] burst_vec_t;
   typedef logic [RobLines-1:0] entry_vec_t;
-  typedef logic [LineOffWidth:0] beat_pos_t;
 
   typedef struct packed {
     axi_id_t id;
