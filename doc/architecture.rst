@@ -2324,26 +2324,42 @@ returned as they arrive.
 Accepted AR bursts take a free entry of an eight-entry table, and a FIFO of
 entry numbers keeps their AR order for the line walker. The walker steps
 through the lines of the oldest burst not yet walked, one line per cycle,
-gives each line a free entry of a 16-line reorder buffer tagged with its burst
-and its position in the burst, and pushes the entry into the read queue of
-its slice. CompData beats are written into the buffer (a 32 x 257
+gives each line a free entry of a 16-line reorder buffer tagged with its
+burst, and pushes the entry into the read queue of its slice. CompData beats are written into the buffer (a 32 x 257
 ``crw_ram_1r1w``, data and poison) at the row of their line and beat.
 
-A response walker returns one burst at a time. It starts a burst once both
-beats of the burst's first line have arrived and no older burst of the same
-ARID is live, so bursts of different IDs return in the order their data comes
-and those of one ID in AR order. The walker finds the buffer entry of each
-line by its burst and position, waits until both beats of that line have
-arrived, reads the row and pushes the R beat into a four-entry output FIFO.
-Buffer reads are issued only while the FIFO and the two read cycles in flight
-leave room, so R backpressure stalls the walker and never drops a beat.
+The walker links the entry of each line to the entry of the next line of
+its burst, and the last line of a WRAP burst that starts inside a line back to
+its first. Every live burst keeps a response context of its own, which holds
+the low seven address bits of its next beat, its beat count and the entry of
+its current line. A context that has passed every placed line waits, and the
+walker hands it the entry of the next line as the line is placed.
 
-A burst is started only when all its lines hold buffer entries or it is the
-oldest live burst. A burst that still needs entries could otherwise wait on
-entries that only the bursts behind it would release, and those cannot
-return while the walker is committed. A line leaves the buffer when the
-response walker passes it. A wrapping burst keeps all its lines (at most
-eight) until its last beat, because it can come back to its first line.
+A burst may send its next beat when both beats of its current line have
+arrived and no older burst of its ARID is live. Among such bursts the oldest,
+found from the age bits of the burst table, reads its row and pushes the R
+beat into a four-entry output FIFO. One beat leaves per cycle, and the next
+beat may come from any burst. Bursts of different IDs therefore interleave in
+the order their data comes, bursts of one ID return in AR order, and a slow
+line holds back only the later bursts of its own ID. Buffer reads are issued
+only while the FIFO and the two read cycles in flight leave room, so R
+backpressure stalls the pick and never drops a beat.
+
+The pick is formed from registers only (the burst table, the contexts and the
+beat flags of the buffer). The selection path is a 16:1 multiplexer of each
+context's beat flags, the age compare, an 8:1 multiplexer of the chosen
+context and its beat address step, and it ends in the contexts, the buffer
+read address and the entry flags. A beat step never spans a line, so the
+context leaves its line exactly when bit 6 of the beat address changes, or at
+every beat of a FIXED burst, whose beats each have an entry.
+
+A line leaves the buffer when its burst's response leaves it. A wrapping
+burst keeps all its lines (at most eight) until its last beat, because it can
+come back to its first line. Lines take entries in AR order, so the oldest
+live burst either has an entry for every line or is the burst being walked,
+which then holds every taken entry. Either way it can return all its lines,
+and the oldest-first pick never passes over it, so the buffer cannot
+deadlock.
 
 9.3 Writes
 ----------
@@ -2389,12 +2405,10 @@ given in the following table.
 ==================================  =============================================
 Choice                              Effect
 ==================================  =============================================
-One R burst at a time               A burst whose later line is slow holds back
-                                    the R beats of every other burst, because
-                                    beats of different IDs are not interleaved.
-Start rule of the response walker   A burst that is neither fully walked nor the
-                                    oldest waits, so a slow oldest burst and a
-                                    full reorder buffer hold back later reads.
+Lines walked in AR order            A read that waits for a slow line keeps its
+                                    entries, and once its lines and those of
+                                    the later reads of its ID fill the buffer,
+                                    the reads behind them wait for entries.
 Two slots per slice                 A slice whose two trackers are busy holds
                                     back every line of that slice.
 Eight bursts per direction          At most eight reads and eight writes are

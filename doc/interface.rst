@@ -1148,9 +1148,22 @@ R beats return the bytes of the addressed lanes. Bytes outside the transfer
 are undefined. RRESP is OKAY, or SLVERR for a beat whose data is poisoned, and
 RUSER[0] is the beat's poison. A line whose ReadOnce ends with an error Comp
 gives SLVERR with RUSER[0] set on every beat that reads it, and its data is
-undefined. Reads with one ID return in the order they were
-accepted. Reads with different IDs may return in any order, and their beats
-may interleave.
+undefined.
+
+The beats of a read burst are returned in beat order, with RLAST on the last
+beat only. Bursts with one ID return in the order they were accepted, and a
+burst's first beat follows the last beat of the previous burst with that ID.
+Bursts with different IDs have no order among themselves, and their beats may
+interleave at any beat.
+
+Each line of an accepted read takes room in the bridge's 16-line read buffer,
+in AR order, and keeps it until its beats have been returned, or in a WRAP
+burst until the burst's last beat. A beat whose line has room and data, and
+whose ID has no earlier burst open, does not wait for bursts with other IDs
+whose data has not arrived. A read that waits for a slow line therefore holds
+back the later reads of its own ID, and reads with other IDs only while the
+lines that wait on it fill the buffer. Bursts that can send share the R
+channel at one beat per cycle.
 
 WUSER[0] marks a beat's data as poisoned, and the bytes it writes are stored
 poisoned. The lines of one write burst may be issued and may become visible
