@@ -2430,15 +2430,20 @@ cells by unit are given in the following table.
 ===================  =======  ======================
 Unit                 Cells    Macros
 ===================  =======  ======================
-crw_io (own logic)     8,613
-Read line queue        3,764
-Write line queue       3,760
-crw_io_rd             16,064  6 fakeregfile_32x46
-crw_io_wr             19,603  6 fakeregfile_32x46
-Total                 51,804  12 fakeregfile_32x46
+crw_io (own logic)     8,773
+Read line queue        3,961
+Write line queue       3,843
+crw_io_rd             16,159  6 fakeregfile_32x46
+crw_io_wr             19,624  6 fakeregfile_32x46
+Total                 52,360  12 fakeregfile_32x46
 ===================  =======  ======================
 
-The netlist meets 2,500 ps at WC with 248.3 ps to spare, as written and after
+The netlist meets 2,500 ps at WC with 242.4 ps to spare, as written and after
 the gate sizing pass. The worst path starts at the registered write hold,
 passes through the oldest-ready pick, the slice arbiter and the issued line,
-and ends in the line compare that sets the wait slot of a write queue entry.
+and ends in the line compare that sets the wait slot of a read queue entry.
+
+The read unit is 95 cells larger than in the run before the per-burst
+response contexts of section 9.2. That run was made on an earlier tree, and
+the other units, which the contexts do not touch, differ from it by 21 to 197
+cells.
