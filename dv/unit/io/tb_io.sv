@@ -393,7 +393,7 @@ module tb_io;
   // ===========================================================================
 
   function automatic bit in_slow_slice(longint unsigned line);
-    return slice_hash(addr_t'(line << 6)) == 3'(slow_slice);
+    return slice_hash(addr_t'(line << 6)) == SliceIdWidth'(slow_slice);
   endfunction
 
   function automatic int unsigned slow_lines_of(burst_t b);
