@@ -1156,9 +1156,9 @@ burst's first beat follows the last beat of the previous burst with that ID.
 Bursts with different IDs have no order among themselves, and their beats may
 interleave at any beat.
 
-Each line of an accepted read takes room in the bridge's 16-line read buffer,
-in AR order, and keeps it until its beats have been returned, or in a WRAP
-burst until the burst's last beat. A beat whose line has room and data, and
+Each line request of an accepted read takes room in the bridge's 16-line read
+buffer, in AR order, and keeps it until its beats have been returned, or in a
+WRAP burst until the burst's last beat. A beat whose line has room and data, and
 whose ID has no earlier burst open, does not wait for bursts with other IDs
 whose data has not arrived. A read that waits for a slow line therefore holds
 back the later reads of its own ID, and reads with other IDs only while the
