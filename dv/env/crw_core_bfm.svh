@@ -138,6 +138,7 @@ class crw_core_bfm;
   int unsigned      ack_extra;
   int unsigned      wdata_extra;
   bit               hold_requests;
+  bit               hold_rsp;
   bit               split_dat;
   bit               split_dat_held;
   int unsigned      txn_alias             [            int unsigned];
@@ -1276,7 +1277,8 @@ class crw_core_bfm;
     end
 
     // RSP
-    if (rsp_q.size() > 0 && rsp_credits > 0) begin
+    // With hold_rsp set, every RSP message (SnpResp and CompAck alike) waits
+    if (rsp_q.size() > 0 && rsp_credits > 0 && !hold_rsp) begin
       int finish;
       port.rsp_valid = 1'b1;
       port.rsp = rsp_q.pop_front();

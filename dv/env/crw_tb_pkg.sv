@@ -28,5 +28,6 @@ package crw_tb_pkg;
   `include "crw_tests_mnt.svh"
   `include "crw_tests_rules.svh"
   `include "crw_tests_cover.svh"
+  `include "crw_tests_release2.svh"
 
 endpackage

@@ -8,6 +8,7 @@ typedef class crw_tests_atomio;
 typedef class crw_tests_mnt;
 typedef class crw_tests_rules;
 typedef class crw_tests_cover;
+typedef class crw_tests_release2;
 
 class crw_tests;
   crw_env        env;
@@ -68,6 +69,7 @@ class crw_tests;
         crw_tests_mnt mnt;
         crw_tests_rules rules;
         crw_tests_cover cover_tests;
+        crw_tests_release2 release2;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -98,6 +100,10 @@ class crw_tests;
         if (!found) begin
           cover_tests = new(env);
           cover_tests.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          release2 = new(env, this);
+          release2.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);

@@ -32,6 +32,7 @@ module crw_ram_1r1w_model #(
   longint unsigned             fill_state;
   bit                          flip_single;
   string                       flip_kind;
+  string                       flip_skip;
   int                          flip_slice;
   int unsigned                 ram_index;
   logic            [Width-1:0] snapshot    [   ];
@@ -64,6 +65,10 @@ module crw_ram_1r1w_model #(
     flip_kind   = crw_ram_fault_pkg::kind_of($sformatf("%m"));
     flip_slice  = crw_ram_fault_pkg::slice_of($sformatf("%m"));
     flip_every  = crw_ram_fault_pkg::rate_of(flip_kind);
+    if ($value$plusargs("ram_flip_skip=%s", flip_skip) &&
+        crw_ram_fault_pkg::has($sformatf("%m"), flip_skip)) begin
+      flip_every = 0;
+    end
     flip_single = $test$plusargs("ram_flip_single");
     void'($value$plusargs("ram_flip_seed=%d", flip_seed));
     if ($test$plusargs("ram_list")) begin
@@ -138,7 +143,9 @@ module crw_ram_1r1w_model #(
     logic [   Width-1:0] fill;
     logic [   Width-1:0] row;
     logic [BitWidth-1:0] flip_index;
+    bit                  fresh;
     if (rd_en_i) begin
+      fresh = 0;
       row = mem[rd_addr_i];
       if (pending.exists(int'(rd_addr_i))) begin
         crw_ram_fault_pkg::count_reread(flip_kind, flip_slice);
@@ -156,8 +163,13 @@ module crw_ram_1r1w_model #(
           if (!pending.exists(int'(rd_addr_i))) pending[int'(rd_addr_i)] = '0;
           pending[int'(rd_addr_i)][flip_index] ^= 1'b1;
           flip_count++;
+          fresh = 1;
           crw_ram_fault_pkg::count_flip(ram_index, flip_kind, flip_slice);
         end
+      end
+      if (pending.exists(int'(rd_addr_i))) begin
+        crw_ram_fault_pkg::note_read(ram_index, int'(rd_addr_i),
+                                     $countones(pending[int'(rd_addr_i)]), fresh);
       end
       rd_data_o <= row;
     end else begin

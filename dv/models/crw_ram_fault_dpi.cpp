@@ -40,14 +40,23 @@ struct Change {
   int bit_index;
 };
 
+struct Read {
+  int ram;
+  int row;
+  int bits;
+  int fresh;
+};
+
 using Census = std::map<std::pair<std::string, int>, int>;
 
 std::vector<Ram> rams;
 std::deque<Request> requests;
 std::vector<Change> changes;
 Census census[3];
+std::vector<Read> reads;
 int served = 0;
 int hold = 0;
+int read_log = 0;
 
 const Ram* ram_at(int index) {
   if (index < 0 || index >= static_cast<int>(rams.size())) return nullptr;
@@ -179,5 +188,30 @@ int crw_ram_kind_events(int event, const char* kind) {
   }
   return total;
 }
+
+// =============================================================================
+// Reads of rows that hold a flip
+// =============================================================================
+
+void crw_ram_set_read_log(int value) {
+  read_log = value;
+  if (!value) reads.clear();
+}
+
+void crw_ram_note_read(int ram, int row, int bits, int fresh) {
+  if (read_log) reads.push_back(Read{ram, row, bits, fresh});
+}
+
+int crw_ram_reads() { return static_cast<int>(reads.size()); }
+
+void crw_ram_read(int index, int* ram, int* row, int* bits, int* fresh) {
+  const Read& read = reads.at(index);
+  *ram = read.ram;
+  *row = read.row;
+  *bits = read.bits;
+  *fresh = read.fresh;
+}
+
+void crw_ram_clear_reads() { reads.clear(); }
 
 }  // extern "C"

@@ -78,6 +78,22 @@ package crw_ram_fault_pkg;
     input int    event_kind,
     input string kind
   );
+  import "DPI-C" function void crw_ram_set_read_log(input int value);
+  import "DPI-C" function void crw_ram_note_read(
+    input int ram,
+    input int row,
+    input int bits,
+    input int fresh
+  );
+  import "DPI-C" function int crw_ram_reads();
+  import "DPI-C" function void crw_ram_read(
+    input  int index,
+    output int ram,
+    output int row,
+    output int bits,
+    output int fresh
+  );
+  import "DPI-C" function void crw_ram_clear_reads();
 
   // ===========================================================================
   // Control
@@ -342,6 +358,48 @@ package crw_ram_fault_pkg;
       if (counts.exists(array)) counts[array] += int'(crw_ram_flips(index));
       else counts[array] = int'(crw_ram_flips(index));
     end
+  endfunction
+
+  // ===========================================================================
+  // Log of reads of rows that hold a flip
+  // ===========================================================================
+
+  // A model notes every read of a row that holds a flip not yet overwritten,
+  // with the number of such bits after the read and whether the read made a
+  // random flip. The note is taken at the rising edge of the read, so a
+  // testbench that drains the log every cycle knows the read cycle.
+  typedef struct {
+    int unsigned ram;
+    int unsigned row;
+    int unsigned bits;
+    bit          fresh;
+  } read_note_t;
+
+  function automatic void set_read_log(bit value);
+    crw_ram_set_read_log(int'(value));
+  endfunction
+
+  function automatic void note_read(int unsigned ram, int unsigned row, int unsigned bits,
+                                    bit fresh);
+    crw_ram_note_read(int'(ram), int'(row), int'(bits), int'(fresh));
+  endfunction
+
+  function automatic void take_reads(output read_note_t found[$]);
+    found.delete();
+    for (int index = 0; index < crw_ram_reads(); index++) begin
+      int ram;
+      int row;
+      int bits;
+      int fresh;
+      read_note_t entry;
+      crw_ram_read(index, ram, row, bits, fresh);
+      entry.ram   = int'(ram);
+      entry.row   = int'(row);
+      entry.bits  = int'(bits);
+      entry.fresh = fresh != 0;
+      found.push_back(entry);
+    end
+    crw_ram_clear_reads();
   endfunction
 
 endpackage
