@@ -15,6 +15,9 @@ package crw_io_pkg;
 
   typedef logic [LineCountWidth-1:0] line_count_t;
 
+  // Beat address bits below the line pair, enough to step a beat and see it leave its line
+  typedef logic [LineOffWidth:0] beat_pos_t;
+
   // Decoded burst, held from address acceptance to its response
   typedef struct packed {
     axi_id_t                   id;
@@ -122,17 +125,6 @@ package crw_io_pkg;
       lanes[lane] = (LaneWidth'(lane) >= low) && (LaneWidth'(lane) <= high);
     end
     return lanes;
-  endfunction
-
-  // Position of a beat's line among the line requests of its burst
-  function automatic line_count_t line_ordinal(addr_t addr, io_burst_t burst, logic [7:0] beat);
-    line_count_t delta;
-    delta = addr[LineOffWidth+:LineCountWidth] - burst.addr[LineOffWidth+:LineCountWidth];
-    case (burst.burst)
-      AxiBurstFixed: return line_count_t'(beat);
-      AxiBurstWrap:  return delta & line_count_t'(burst.wrap_lines);
-      default:       return delta;
-    endcase
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
