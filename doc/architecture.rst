@@ -451,13 +451,25 @@ the line must stay in the CAM until the CompAck arrives. A WriteBack sends
 DBID when it becomes active and is offered for its pass after its WriteData
 has arrived.
 
-A tracker whose requester is snoop-disabled while the tracker is live keeps
-treating that requester as disabled until the tracker frees, also after
-SNP_DISABLE is cleared, because the core is reset before its bit is cleared
-(interface specification, section 8.3). A read that makes its pass after the
-clear therefore completes without a CompAck, and a WriteBack that has not
-sent DBID or received its WriteData is placed poisoned (HN-R23). The pass of
-such a read still sends its CompData to the reset core.
+A tracker whose requester is snoop-disabled while the tracker is live marks
+that requester as disabled until the tracker frees (HN-R23). SNP_DISABLE is
+cleared only by reset, so the mark matters only for the cycles before the
+register block shows a bit that the slice set itself. A request of a marked
+requester that has not made its decision pass ends without one when it
+becomes ready, and a read that has passed ends without its read pass. A
+WriteBack that has not sent DBID or received its WriteData is still placed
+poisoned, and data that the snoops of a read or Atomic collected is still
+placed. An Atomic whose requester is disabled while it waits for WriteData
+releases its merge buffer entry at once and places what its snoops collected
+without its merge (HN-R28).
+
+A read whose snoop completes with a silent target, a poisoned line and no
+forward holds its read pass for 1,536 to 2,048 cycles, counted in ticks of 512
+cycles shared by every entry, and ends without it if its CompAck arrives
+before or during that time, because the silent owner may have forwarded the
+line (HN-R26). The slice egress drops every response and CompData addressed
+to a disabled core at the head of its queue, a CompData whose first beat has
+left excepted.
 
 The tracker offers one pass to P0 per cycle. Stored ready entries go first,
 victim trackers ahead of the others, then the request that arrived in the

@@ -690,8 +690,11 @@ LLC or memory is always clean to the core.
 --------------
 
 Every read ends with a CompAck from the requester, sent after it has received
-its CompData or Comp. The home sends no snoop for the line to any core until
-that CompAck has arrived, so a snoop never overtakes the data that it follows.
+its CompData or Comp and within 1,024 cycles of the last beat of that CompData
+or of that Comp. The home sends no snoop for the line to any core until that
+CompAck has arrived, so a snoop never overtakes the data that it follows. The
+home also uses the CompAck to learn that a forward reached the requester when
+the forwarding owner goes silent (section 8.3).
 The home sends a CompData or Comp that grants E only after every snooped core
 has answered, so no other core holds the line when the requester gains it.
 Direct forwarding is used for ReadShared whenever an owner is recorded, and
@@ -1214,8 +1217,9 @@ fields are ignored without an error. PPROT is ignored. A register block
 answers one transfer at a time, and a write takes effect before PREADY is
 asserted, so a read that follows it returns the new value.
 
-The access types used below are RO (read only), RW (read and write) and W1C
-(read, and writing 1 clears the bit).
+The access types used below are RO (read only), RW (read and write), W1C
+(read, and writing 1 clears the bit) and W1S (read, and writing 1 sets the
+bit).
 
 7.2 Register map
 ----------------
@@ -1231,7 +1235,7 @@ Offset                Name             Access  Reset       Description
 0x0004                HN_CFG           RO      0x4CB82810  Build sizes
 0x0010                IRQ_STATUS       W1C     0x00000000  Interrupt status
 0x0014                IRQ_ENABLE       RW      0x00FFFF00  Interrupt enable
-0x0020                SNP_DISABLE      W1C     0x00000000  Snoop-disabled cores
+0x0020                SNP_DISABLE      W1S     0x00000000  Snoop-disabled cores
 0x0100 + 4p           PART_CFG[p]      RW      0x0003FFFF  Partition p, p = 0 to 7
 0x0120                IO_PART          RW      0x00000000  I/O bridge partition IDs
 0x0140                SCRUB_CTRL       RW      0x00000000  Patrol scrubber enable
@@ -1303,14 +1307,15 @@ Bits    Field       Access  Reset  Description
                                    its threshold
 ======  ==========  ======  =====  =============================================
 
-SNP_DISABLE holds one bit per core, set by a snoop timeout (section 8.3) and
-cleared by writing 1. Its fields are given in the following table.
+SNP_DISABLE holds one bit per core, set by a snoop timeout (section 8.3) or
+by writing 1, and cleared only by reset. A write of 0 has no effect. Its
+fields are given in the following table.
 
 ======  ==========  ======  ======  ============================================
 Bits    Field       Access  Reset   Description
 ======  ==========  ======  ======  ============================================
 31:16   reserved    RO      0
-15:0    CORE[c]     W1C     0x0000  Core c is snoop-disabled
+15:0    CORE[c]     W1S     0x0000  Core c is snoop-disabled
 ======  ==========  ======  ======  ============================================
 
 7.5 Partitions and I/O
@@ -1616,17 +1621,46 @@ poisoned to the LLC, or to memory where it is not allocated, before it serves
 the request, so every later read of the line is poisoned as well. The
 SNP_DISABLE bit of each silent core is set.
 
+Software can also disable a core by writing 1 to its SNP_DISABLE bit. A
+disabled core stays disabled until the block is reset, because the home may
+still hold its transactions, and the filter may still record its lines.
+
 A snoop to a snoop-disabled core is not sent and completes at once in the same
-way, poisoning the line when that core was the owner. Every later message from
-a disabled core, including a late answer, is dropped and logged as a protocol
-error, and its credit is returned. Software should reset the core before it
-clears the bit, because the filter may still record that core's lines.
+way, poisoning the line when that core was the owner. A line that a disabled
+core may have held dirty is therefore served poisoned by every later request,
+also after the core itself has been reset. Every later message from a
+disabled core, including a late answer, is dropped and logged as a protocol
+error, and its credit is returned.
+
+From the cycle a slice treats a core as disabled, it sends that core no
+CompData, DBID, Comp, Retry, Grant or snoop. A CompData whose first beat has
+left the slice is finished, because the crossbar holds its route until the
+last beat. A request of the core that has not made its pass ends without
+one, when it reaches the head of its line, and a read that has passed ends
+without the read pass that would send its CompData. A WriteBack still places
+its poison, and a read or Atomic still places the data that its snoops
+collected.
 
 A disabled core may still forward CompData for a snoop that the home has
 already counted as answered, to a requester that no longer waits for it. The
 crossbar drops every CompData that a core sends to another port once every
 slice treats the sender as disabled, and returns its credits. This drop is not
 logged, because the message names no home slice.
+
+A forwarding owner that goes silent before its SnpResp may have sent its
+CompData to the requester first. A read whose snoop completes with a silent
+target, the line poisoned and no forward reported therefore waits for its
+CompAck before it sends its own CompData. A requester sends a CompAck only
+after data (section 4.8), so a CompAck that arrives before the snoop completes
+or in the wait shows that the forward was received, and the home then sends
+no CompData. Otherwise the home sends its own CompData, poisoned as above, once
+the wait has ended. The wait ends between 1,536 and 2,048 cycles after the
+snoop completes. It covers the 1,024 cycles of the CompAck bound and leaves at
+least 512 cycles for the crossbar to deliver a forward that the owner sent
+before it was dropped and to carry the CompAck back, so a requester that
+holds its DAT credits for longer can receive two CompData for one read. The
+line is placed poisoned in either case. A disabled requester receives
+neither.
 
 Every slice ends what waits on a disabled core within 16 cycles of the bit
 being set, as given in the following table, so that no tracker, Grant or line
@@ -1641,11 +1675,11 @@ Snoop answer or data         Counted as SnpResp I with no data, as above
 CompAck of a read            No longer awaited, and the read completes
 WriteData of a WriteBack     No longer awaited. The line is placed poisoned.
 WriteData of an EvictClean   Treated as cancelled
-WriteData of an Atomic       No longer awaited, and no CompData is sent. Before
-                             DBID the Atomic is not performed, and the line is
-                             placed with the data that its snoops collected,
-                             poisoned by a silent owner as above. After DBID
-                             the line is placed poisoned.
+WriteData of an Atomic       No longer awaited. The Atomic is not performed and
+                             sends no CompData, before or after its DBID. The
+                             line is placed with the data that its snoops
+                             collected, poisoned by a silent owner as above,
+                             and is left as it is when they collected neither.
 Grant reserved for it        Released to the pool, and its pending retry counts
                              are cleared
 Retry or Grant not yet sent  Not sent
@@ -1655,10 +1689,8 @@ A reservation that is released while another core of the same slice and pool
 waits for a Grant is granted to that core instead of being freed. It counts as
 released when it is assigned to that core, and its Grant then leaves with the
 other Retries and Grants of the slice, at most one message per cycle. A disabled
-core can hold a Grant for every entry of a pool. When
-software clears the bit, the core starts with no retry and no Grant counted at
-any slice, so a request that it sent before the disable is never answered,
-which is why the core must be reset first.
+core can hold a Grant for every entry of a pool. A request that the core sent
+before the disable is never answered.
 
 
 ========================
@@ -1765,8 +1797,8 @@ Configuration write, traffic    A new PART_CFG or IO_PART value applies to every
                                 accepted more than 16 cycles after the APB access
                                 completes. Requests accepted earlier may use the old or
                                 the new value.
-SNP_DISABLE clear, traffic      Messages from the core are accepted from 16 cycles after
-                                the access completes.
+SNP_DISABLE write, traffic      Messages to and from the core stop 16 cycles after the
+                                access completes, as after a snoop timeout.
 Scrub pass and traffic          The scrub pass is ordered with other passes to its sets
                                 like any pass and has no visible effect but its
                                 corrections and logs.

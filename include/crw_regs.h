@@ -16,6 +16,7 @@
 #define CRW_ACCESS_RO                      0u
 #define CRW_ACCESS_RW                      1u
 #define CRW_ACCESS_W1C                     2u
+#define CRW_ACCESS_W1S                     3u
 
 /* =============================================================================
  * Identification
@@ -74,9 +75,10 @@
 #define CRW_IRQ_UNCORR_BIT(n)              (1u << (CRW_IRQ_UNCORR_SHIFT + (n)))
 #define CRW_IRQ_CE_BIT(n)                  (1u << (CRW_IRQ_CE_SHIFT + (n)))
 
+/* Set by a snoop timeout or by writing 1, cleared only by reset */
 #define CRW_SNP_DISABLE_OFFSET             0x0020u
 #define CRW_SNP_DISABLE_RESET              0x00000000u
-#define CRW_SNP_DISABLE_ACCESS             CRW_ACCESS_W1C
+#define CRW_SNP_DISABLE_ACCESS             CRW_ACCESS_W1S
 #define CRW_SNP_DISABLE_CORE_SHIFT         0u
 #define CRW_SNP_DISABLE_CORE_MASK          0x0000FFFFu
 #define CRW_SNP_DISABLE_CORE_BIT(c)        (1u << (c))

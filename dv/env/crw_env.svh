@@ -249,7 +249,7 @@ class crw_env;
       bit any;
       any = 0;
       foreach (cores[core]) begin
-        if (cores[core].cache.num() > 0) begin
+        if (cores[core].cache.num() > 0 && !cores[core].disabled) begin
           any = 1;
           cores[core].evict_all();
         end
@@ -276,7 +276,7 @@ class crw_env;
       for (int step = 0; step < MaxCores && !issued; step++) begin
         int unsigned core;
         core = (next + step) % MaxCores;
-        if (cores[core].busy >= 8 || cores[core].line_busy(line)) continue;
+        if (cores[core].busy >= 8 || cores[core].line_busy(line) || cores[core].disabled) continue;
         case (cores[core].state_of(line))
           StI: issued = cores[core].read_unique(line, 1'b0) >= 0;
           StS: issued = cores[core].clean_unique(line, 1'b0) >= 0;
@@ -289,6 +289,8 @@ class crw_env;
     wait_idle();
   endtask
 
+  // A snoop-disabled core stays disabled until the block is reset, so it
+  // takes no part
   task readback();
     line_addr_t  lines[$];
     int unsigned next;
@@ -299,7 +301,7 @@ class crw_env;
     while (next < lines.size()) begin
       @(posedge vif.clk);
       foreach (cores[core]) begin
-        while (next < lines.size() && cores[core].busy < 8) begin
+        while (next < lines.size() && cores[core].busy < 8 && !cores[core].disabled) begin
           if (cores[core].read_shared(lines[next]) < 0) break;
           next++;
         end

@@ -390,14 +390,10 @@ class crw_ref_model;
     io_note(line);
   endfunction
 
-  // Once the disabled core is reset and enabled again, a line that the filter
-  // still records it as owning is served from the LLC or memory after the
-  // core answers I, so it need no longer be poisoned and may be stale
+  // A snoop-disabled core stays disabled until the block is reset, so a line
+  // that the filter still records it as owning is poisoned after a reset of
+  // the core as before it
   function void core_reset(int unsigned core);
-    foreach (lost_owner[core][line]) begin
-      golden[line].must_poison = 0;
-      lost_value(line);
-    end
     lost_owner[core].delete();
   endfunction
 

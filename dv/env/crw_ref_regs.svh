@@ -78,7 +78,7 @@ class crw_ref_regs;
     define(HnCfg, "HN_CFG", 32'h4CB8_2810, '0, '0, '0);
     define(IrqStatus, "IRQ_STATUS", '0, '0, 32'h01FF_FFFF, 32'h01FF_FFFF);
     define(IrqEnable, "IRQ_ENABLE", 32'h00FF_FF00, 32'h01FF_FFFF, '0, '0);
-    define(SnpDisable, "SNP_DISABLE", '0, '0, 32'h0000_FFFF, 32'h0000_FFFF);
+    define(SnpDisable, "SNP_DISABLE", '0, '0, '0, 32'h0000_FFFF);
     for (int part = 0; part < NumPartsMax; part++)
     define(part_cfg(part), $sformatf("PART_CFG[%0d]", part), 32'h0003_FFFF, 32'h0003_FFFF, '0, '0);
     define(IoPart, "IO_PART", '0, 32'h0000_0707, '0, '0);
@@ -211,6 +211,12 @@ class crw_ref_regs;
 
     if (is_err_status(addr)) begin
       if (strb[0] && data[0]) clear_record(slice_of(addr));
+      return 0;
+    end
+
+    // Writing 1 snoop-disables a core, and nothing but a reset enables it
+    if (addr == SnpDisable) begin
+      value[addr] |= data & mask & 32'h0000_FFFF;
       return 0;
     end
 

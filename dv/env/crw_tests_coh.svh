@@ -1151,14 +1151,17 @@ class crw_tests_coh extends crw_tests;
     env.wait_idle();
     foreach (env.cores[core]) env.cores[core].wdata_extra = 0;
 
-    // software has reset core 3 and enables it again, so the read-back can use it
+    // software has reset core 3, and a write of its bit leaves it disabled,
+    // so the read-back runs on the other cores
     env.apb.write(crw_ref_regs::SnpDisable, 32'(1) << silent);
     apb_wait();
     env.wait_cycles(20);
-    env.cores[silent].disabled = 0;
-    env.ref_model.disabled[silent] = 0;
+    env.apb.done_q.delete();
+    env.apb.read(crw_ref_regs::SnpDisable);
+    apb_wait();
+    if (env.apb.done_q.size() == 0 || !env.apb.done_q[0].data[silent])
+      sb.fail("test", "core 3 was enabled again by a write of SNP_DISABLE");
     env.cores[silent].ack_extra = 0;
-    env.cores[silent].stalled = 0;
     env.drain();
     env.readback();
   endtask

@@ -962,14 +962,28 @@ class crw_tests_ras;
     check_errors(slice, "late answer of a disabled core");
     check_read(crw_ref_regs::err_count(slice, ErrSrcProt), "protocol errors", seen);
     if (seen[31:16] == 0) sb.fail("test", "the late answer was not logged as a protocol error");
-    write(crw_ref_regs::SnpDisable, 32'h0000_0002, "SNP_DISABLE clear");
-    check(crw_ref_regs::SnpDisable, "SNP_DISABLE cleared");
+    write(crw_ref_regs::SnpDisable, 32'h0000_0002, "SNP_DISABLE write of 1");
+    check(crw_ref_regs::SnpDisable, "SNP_DISABLE kept after a write of 1");
+    write(crw_ref_regs::SnpDisable, 32'h0000_0000, "SNP_DISABLE write of 0");
+    check(crw_ref_regs::SnpDisable, "SNP_DISABLE kept after a write of 0");
+
+    // the reset core stays disabled, so its next request is dropped and logged
+    env.cores[1].abandon();
     env.wait_cycles(20);
-    env.cores[1].disabled = 0;
-    env.ref_model.disabled[1] = 0;
+    check_read(crw_ref_regs::err_count(slice, ErrSrcProt), "protocol errors", seen);
     line = env.line_in_slice(slice);
-    issue(env.cores[1].read_unique(line, 1'b1) >= 0, "ReadUnique after re-enable");
-    wait_core(1);
+    regs.expect_event(slice);
+    issue(env.cores[1].read_unique(line, 1'b1) >= 0, "ReadUnique after the reset");
+    env.wait_cycles(200);
+    if (!env.cores[1].line_busy(line)) sb.fail("test", "the disabled core's ReadUnique was answered");
+    begin
+      reg_data_t after;
+      regs.forget(crw_ref_regs::err_count(slice, ErrSrcProt), '1);
+      check_read(crw_ref_regs::err_count(slice, ErrSrcProt), "protocol errors", after);
+      if (after[31:16] <= seen[31:16])
+        sb.fail("test", "the disabled core's ReadUnique was not logged as a protocol error");
+    end
+    env.cores[1].abandon();
     env.drain();
     env.readback();
   endtask

@@ -751,7 +751,8 @@ class crw_tests_rules extends crw_tests_ras;
               GrantTransit
               ));
 
-    // end the timed-out read, then reset and enable core 8 again
+    // end the timed-out read, then reset core 8, which a write of its bit
+    // leaves disabled
     wait_core_limit(Reader, 6000, "read of the snooped line");
     env.disable_core(Holder);
     env.cores[Holder].abandon();
@@ -760,8 +761,8 @@ class crw_tests_rules extends crw_tests_ras;
     env.cores[Holder].snoop_extra = 0;
     apb_write(crw_ref_regs::SnpDisable, 32'h1 << Holder, 4'hF, xfer);
     env.wait_cycles(20);
-    env.cores[Holder].disabled = 0;
-    env.ref_model.disabled[Holder] = 0;
+    apb_read(crw_ref_regs::SnpDisable, xfer);
+    if (!xfer.data[Holder]) sb.fail("test", "core 8 was enabled again by a write of SNP_DISABLE");
     env.drain();
     env.readback();
   endtask

@@ -11,7 +11,8 @@ module crw_slice_props
     parameter  type         axi_req_t   = crw_pkg::axi_req_t,
     parameter  type         axi_rsp_t   = crw_pkg::axi_rsp_t,
     // Cycles from the last event of a request's line to its completion, which
-    // may include a snoop timeout of another line's victim
+    // may include a snoop timeout of another line's victim, and after a silent
+    // forwarding owner the wait of up to 2,048 cycles for the read's CompAck
     parameter  int unsigned Bound       = Cfg.SnpTimeout + 2000,
     localparam int unsigned NumTrk      = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
     localparam int unsigned NumVic      = Cfg.TrkVic,
@@ -210,6 +211,8 @@ module crw_slice_props
 
   // One request per requester and txn. A forwarded read whose CompAck came
   // before the owner's SnpResp may have its txn reused, and it waits as a ghost.
+  // A read whose forwarding owner went silent before its SnpResp is completed
+  // by its CompAck, which the requester sends only for a forward it received.
   typedef struct packed {
     slot_e      st;
     req_op_e    op;
@@ -218,6 +221,7 @@ module crw_slice_props
     logic       wdata_seen;
     logic       ack_seen;
     logic       fwd_seen;
+    logic       fwd_lost;
     logic [7:0] gen;
     logic       ghost;
     logic [7:0] ghost_gen;
@@ -229,6 +233,8 @@ module crw_slice_props
     node_id_t   fwd_tgt;
     txn_id_t    fwd_txn;
     logic [7:0] fwd_gen;
+    core_idx_t  fwd_src;
+    logic       fwd_open;
   } snp_rec_t;
 
   slot_t       slot        [       NumSlots];
@@ -365,6 +371,23 @@ module crw_slice_props
     end
   endfunction
 
+  // The owner asked to forward went silent before its SnpResp. A requester
+  // that has sent its CompAck received the forward. One that has not is
+  // completed by its CompAck if it then sends one, or by the home's CompData.
+  function automatic void forward_lost(snp_rec_t rec);
+    int unsigned index;
+    if (int'(rec.fwd_tgt) >= NumReq || from_disabled(rec.fwd_tgt)) return;
+    index = slot_of(rec.fwd_tgt, rec.fwd_txn);
+    if (slot[index].ghost && slot[index].ghost_gen == rec.fwd_gen) begin
+      slot[index].ghost = 1'b0;
+      stop_wait(index + NumSlots);
+    end else if (slot[index].st == SlotPend && slot[index].gen == rec.fwd_gen &&
+                 !slot[index].fwd_seen && read_op(slot[index].op)) begin
+      if (slot[index].ack_seen) completed(index);
+      else slot[index].fwd_lost = 1'b1;
+    end
+  endfunction
+
   // ===========================================================================
   // Per-cycle checks and updates
   // ===========================================================================
@@ -438,6 +461,12 @@ module crw_slice_props
               cores[c] = 1'b0;
               holders[line] = cores;
             end
+            for (int t = 0; t < (1 << DbidWidth); t++) begin
+              if (snp_rec[t].fwd_open && (snp_rec[t].fwd_src == core_idx_t'(c))) begin
+                snp_rec[t].fwd_open = 1'b0;
+                forward_lost(snp_rec[t]);
+              end
+            end
           end
         end
         disabled_q = disabled;
@@ -480,6 +509,7 @@ module crw_slice_props
         entry.wdata_seen = 1'b0;
         entry.ack_seen   = 1'b0;
         entry.fwd_seen   = 1'b0;
+        entry.fwd_lost   = 1'b0;
         if (link_out_i.rej_valid) begin
           entry.st = SlotRetried;
         end else begin
@@ -522,6 +552,11 @@ module crw_slice_props
         snp_rec[flit.htid].fwd_txn = flit.fwd_txn;
         snp_rec[flit.htid].fwd_gen = (flit.fwd && int'(flit.fwd_tgt) < NumReq) ?
             slot[slot_of(flit.fwd_tgt, flit.fwd_txn)].gen : 8'd0;
+        snp_rec[flit.htid].fwd_open = flit.fwd && int'(flit.fwd_tgt) < NumReq;
+        snp_rec[flit.htid].fwd_src = '0;
+        for (int c = MaxCores - 1; c >= 0; c--) begin
+          if (link_out_i.snp.targets[c]) snp_rec[flit.htid].fwd_src = core_idx_t'(c);
+        end
       end
 
       if (link_in_i.rsp_valid && (link_in_i.rsp.op == RspSnpResp) && !from_disabled(
@@ -531,6 +566,7 @@ module crw_slice_props
         logic     stale;
         rec   = snp_rec[link_in_i.rsp.dbid];
         stale = evicted_by(rec.line, link_in_i.rsp.src);
+        snp_rec[link_in_i.rsp.dbid].fwd_open = 1'b0;
         note($sformatf(
              "SnpResp node %0d htid %0d state %s fwded %0d line %h%s",
              link_in_i.rsp.src,
@@ -701,6 +737,7 @@ module crw_slice_props
           slot[index].st = SlotIdle;
         end else if (slot[index].st == SlotPend && read_op(slot[index].op)) begin
           slot[index].ack_seen = 1'b1;
+          if (slot[index].fwd_lost) completed(index);
         end
       end
 

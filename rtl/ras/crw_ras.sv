@@ -395,7 +395,7 @@ module crw_ras
 
   irq_vec_t  irq_set;
   irq_vec_t  irq_clear;
-  core_vec_t snp_clear;
+  core_vec_t snp_write;
 
   always_comb begin
     irq_set                = '0;
@@ -406,11 +406,13 @@ module crw_ras
       irq_set[IrqUncontLsb+slice] = uncont[slice];
     end
     irq_clear = (exe_wr && (exe_reg_q == RegIrqStatus)) ? IrqWidth'(exe_wdata_q & exe_wmask_q) : '0;
-    snp_clear = (exe_wr && (exe_reg_q == RegSnpDisable)) ?
+    snp_write = (exe_wr && (exe_reg_q == RegSnpDisable)) ?
         core_vec_t'(exe_wdata_q & exe_wmask_q) : '0;
   end
 
-  // A set in the cycle of the clearing write wins
+  // A status set in the cycle of its clearing write wins. A snoop-disabled
+  // core stays disabled until reset, because the home may still hold its
+  // transactions and filter entries, and software can only add cores.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q  <= '0;
@@ -418,7 +420,7 @@ module crw_ras
       irq_o         <= 1'b0;
     end else begin
       irq_status_q  <= (irq_status_q & ~irq_clear) | irq_set;
-      snp_disable_q <= (snp_disable_q & ~snp_clear) | (snp_set & core_vec_t'((1 << NumCores) - 1));
+      snp_disable_q <= snp_disable_q | ((snp_set | snp_write) & core_vec_t'((1 << NumCores) - 1));
       irq_o         <= |(irq_status_q & irq_enable_q);
     end
   end

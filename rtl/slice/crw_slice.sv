@@ -202,6 +202,7 @@ module crw_slice
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
   dbid_vec_t                        trk_free;
+  dbid_vec_t                        mbuf_release;
   dbid_vec_t                        trk_line_vic;
 
   crw_trk #(
@@ -271,6 +272,7 @@ module crw_slice
       .mbuf_done_valid_i  (mbuf_done_valid),
       .mbuf_done_trk_i    (mbuf_done_trk),
       .free_o             (trk_free),
+      .mbuf_release_o     (mbuf_release),
       .line_vic_o         (trk_line_vic),
       .rsp_valid_o      (trk_rsp_valid),
       .rsp_o            (trk_rsp),
@@ -537,7 +539,7 @@ module crw_slice
       .alloc_trk_i   (mbuf_alloc_trk),
       .alloc_req_i   (mbuf_alloc_req),
       .alloc_poison_i(mbuf_poison),
-      .release_i     (trk_free),
+      .release_i     (mbuf_release),
       .wr_valid_i    (ibuf_wr_valid),
       .wr_wdata_i    (link_i.dat.op == DatWriteData),
       .wr_idx_i      (ibuf_wr_idx),
@@ -827,6 +829,7 @@ module crw_slice
   ) u_egress (
       .clk          (clk),
       .rst_n        (rst_n),
+      .disabled_i   (disabled),
       .pipe_rsv_i   (pipe_rsv),
       .pipe_cancel_i(pipe_cancel),
       .pipe_rsv_ok_o(pipe_rsv_ok),

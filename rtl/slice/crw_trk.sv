@@ -85,6 +85,7 @@ module crw_trk
     input  logic                             mbuf_done_valid_i,
     input  dbid_t                            mbuf_done_trk_i,
     output dbid_vec_t                        free_o,
+    output dbid_vec_t                        mbuf_release_o,
     output dbid_vec_t                        line_vic_o,
     // RSP egress
     output logic                             rsp_valid_o,
@@ -161,6 +162,7 @@ module crw_trk
   trk_vec_t                       lock_ok_vec;
   trk_vec_t                       dlv_ok_vec;
   trk_vec_t                       wdata_ok_vec;
+  trk_vec_t                       mbuf_drop_vec;
 
   // allocation and line queue
   logic                           acc_valid;
@@ -250,6 +252,8 @@ module crw_trk
   always_comb begin
     free_o = '0;
     free_o[NumTrk-1:0] = free_vec;
+    mbuf_release_o = '0;
+    mbuf_release_o[NumTrk-1:0] = free_vec | mbuf_drop_vec;
     line_vic_o = '0;
     line_vic_o[NumTrk-1:0] = vic_line_vec;
   end
@@ -400,7 +404,8 @@ module crw_trk
       .kill_pend_o      (kill_pend_vec),
       .lock_ok_o        (lock_ok_vec),
       .dlv_ok_o         (dlv_ok_vec),
-      .wdata_ok_o       (wdata_ok_vec)
+      .wdata_ok_o       (wdata_ok_vec),
+      .mbuf_drop_o      (mbuf_drop_vec)
   );
 
   // ===========================================================================

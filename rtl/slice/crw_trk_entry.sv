@@ -14,6 +14,7 @@ module crw_trk_entry
     input  logic                      clk,
     input  logic                      rst_n,
     input  core_vec_t                 disabled_i,
+    input  logic                      ack_tick_i,
     // allocation, and the line of a victim-pool tracker
     input  logic                      alloc_i,
     input  req_t                      alloc_req_i,
@@ -95,10 +96,16 @@ module crw_trk_entry
     output logic                      kill_pend_o,
     output logic                      lock_ok_o,
     output logic                      dlv_ok_o,
-    output logic                      wdata_ok_o
+    output logic                      wdata_ok_o,
+    output logic                      mbuf_drop_o
 );
 
   localparam int unsigned SfSetWidth = $clog2(Cfg.SfSets);
+
+  // A read whose forwarding owner went silent waits this many CompAck ticks
+  // for the CompAck of a forward that may have reached its requester
+  localparam int unsigned FwdWaitTicks = 4;
+  localparam int unsigned FwdAgeWidth = $clog2(FwdWaitTicks + 1);
 
   typedef enum logic [3:0] {
     TrkFree  = 4'd0,
@@ -158,6 +165,8 @@ module crw_trk_entry
   logic                      dbid_q;
   ack_skip_t                 skip_q;
   logic                      dis_q;
+  logic                      fwd_wait_q;
+  logic    [FwdAgeWidth-1:0] fwd_age_q;
 
   logic                      src_dis;
   logic                      src_gone;
@@ -173,6 +182,9 @@ module crw_trk_entry
   logic                      res_pass;
   logic                      res_abort;
   logic                      res_killed;
+  logic                      fwd_held;
+  logic                      fwd_acked;
+  logic                      gone_end;
 
   // ===========================================================================
   // Request fields
@@ -284,9 +296,20 @@ module crw_trk_entry
   // Requests of the entry
   // ===========================================================================
 
+  // A read pass after a lost forward waits for the CompAck or the end of the wait
+  assign fwd_held  = fwd_wait_q && (phase_q == PhRead) &&
+      (fwd_age_q != FwdAgeWidth'(FwdWaitTicks));
+  assign fwd_acked = fwd_wait_q && (phase_q == PhRead) && !exp_ack_q;
+
+  // A disabled requester is sent nothing more, so its request ends without a
+  // pass that would answer it. A WriteBack still places its poison, and an
+  // atomic or a read still places data that its snoops collected.
+  assign gone_end = !Victim && dis_q && !kill_pend_q &&
+      (((phase_q == PhDecide) && !is_wb(op_q)) || ((phase_q == PhRead) && is_read(op_q)));
+
   // The set interlock is applied at issue
   assign queued_o = (state_q == TrkReady) && !kill_pend_q && !(blocked_i && !passed_q) &&
-      !vic_hold_i;
+      !vic_hold_i && !fwd_held && !fwd_acked && !gone_end;
 
   // A merge takes its buffer entry with the DBID
   assign dbid_req_o = (state_q == TrkDbid) && !blocked_i && !src_gone && (!merge_q || mbuf_free_i);
@@ -322,12 +345,17 @@ module crw_trk_entry
       dbid_q       <= 1'b0;
       skip_q       <= '0;
       dis_q        <= 1'b0;
+      fwd_wait_q   <= 1'b0;
+      fwd_age_q    <= '0;
     end else begin
       if (unlock_i) begin
         lock_q <= 1'b0;
       end
       skip_q <= ack_skip_o;
       dis_q  <= (state_q != TrkFree) && !free && src_gone;
+      if (fwd_wait_q && ack_tick_i && (fwd_age_q != FwdAgeWidth'(FwdWaitTicks))) begin
+        fwd_age_q <= fwd_age_q + 1'b1;
+      end
 
       unique case (state_q)
         TrkFree: begin
@@ -346,6 +374,7 @@ module crw_trk_entry
             as_read_q   <= 1'b0;
             poison_q    <= 1'b0;
             fwded_q     <= 1'b0;
+            fwd_wait_q  <= 1'b0;
             phase_q     <= PhDecide;
             skip_q      <= alloc_i ? alloc_skip_i : '0;
           end
@@ -402,11 +431,19 @@ module crw_trk_entry
           end
         end
         TrkData: begin
-          if ((wdata_i || src_gone) && merge_q) begin
+          if (!wdata_i && src_gone && merge_q && (wdata_q || poison_q)) begin
+            // An atomic whose operand never comes is not performed, as before
+            // its DBID, and places what its snoops collected
+            state_q  <= TrkReady;
+            phase_q  <= PhPlace;
+            wdata_q  <= 1'b1;
+            cancel_q <= 1'b0;
+          end else if (!wdata_i && src_gone && merge_q) begin
+            state_q <= TrkPost;
+          end else if (wdata_i && merge_q) begin
             // The operand goes to the merge buffer, so the ingress line keeps
             // the collected old line and its flags
-            state_q  <= TrkReady;
-            poison_q <= poison_q || !wdata_i;
+            state_q <= TrkReady;
           end else if (wdata_i || src_gone) begin
             state_q  <= TrkReady;
             wdata_q  <= 1'b1;
@@ -417,6 +454,8 @@ module crw_trk_entry
         TrkReady: begin
           if (iss_i) begin
             state_q <= TrkPass;
+          end else if (gone_end || fwd_acked) begin
+            state_q <= TrkPost;
           end
         end
         TrkPass: begin
@@ -486,6 +525,10 @@ module crw_trk_entry
           if (snp_done_i) begin
             fwded_q  <= snp_done_fwded_i;
             poison_q <= poison_q || snp_done_poison_i;
+            // A silent target may have forwarded before it went silent
+            fwd_wait_q <= !Victim && is_read(op_q) && (op_q != ReqReadOnce) &&
+                snp_done_poison_i && !snp_done_fwded_i;
+            fwd_age_q  <= '0;
             // A line that a silent target may have held dirty is written poisoned
             wdata_q  <= snp_done_data_i || snp_lost;
             cancel_q <= !(snp_done_data_i || snp_lost);
@@ -553,6 +596,7 @@ module crw_trk_entry
         passed_q    <= 1'b0;
         poison_q    <= 1'b0;
         fwded_q     <= 1'b0;
+        fwd_wait_q  <= 1'b0;
       end
     end
   end
@@ -593,6 +637,10 @@ module crw_trk_entry
   assign dlv_ok_o     = (state_q == TrkPost) && exp_dlv_q;
   assign wdata_ok_o   = (state_q == TrkData) || ((state_q == TrkPost) && exp_wdata_q) ||
                         ((state_q != TrkFree) && src_gone);
+
+  // The merge buffer entry of an atomic whose operand never comes is released
+  // at once, so that the placement pass reads the collected line
+  assign mbuf_drop_o  = (state_q == TrkData) && merge_q && src_gone && !wdata_i;
 
   // The pass outcome carries fields for the pipe and the victim pool as well
   logic unused_res;

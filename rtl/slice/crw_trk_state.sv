@@ -90,7 +90,8 @@ module crw_trk_state
     output logic        [NumTrk-1:0] kill_pend_o,
     output logic        [NumTrk-1:0] lock_ok_o,
     output logic        [NumTrk-1:0] dlv_ok_o,
-    output logic        [NumTrk-1:0] wdata_ok_o
+    output logic        [NumTrk-1:0] wdata_ok_o,
+    output logic        [NumTrk-1:0] mbuf_drop_o
 );
 
   localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
@@ -132,6 +133,28 @@ module crw_trk_state
   end
 
   // ===========================================================================
+  // CompAck wait tick
+  // ===========================================================================
+
+  // Counts the wait of a read for the CompAck of a forward that its silent
+  // owner may have sent
+  localparam int unsigned AckTickCycles = 512;
+  localparam int unsigned AckTickWidth = $clog2(AckTickCycles);
+
+  logic [AckTickWidth-1:0] ack_tick_count_q;
+  logic                    ack_tick;
+
+  assign ack_tick = (ack_tick_count_q == AckTickWidth'(AckTickCycles - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_tick_count_q <= '0;
+    end else begin
+      ack_tick_count_q <= ack_tick_count_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Entries
   // ===========================================================================
 
@@ -156,6 +179,7 @@ module crw_trk_state
         .clk              (clk),
         .rst_n            (rst_n),
         .disabled_i       (disabled_i),
+        .ack_tick_i       (ack_tick),
         .alloc_i          (alloc_i[i]),
         .alloc_req_i      (alloc_req_i),
         .alloc_skip_i     (alloc_skip),
@@ -231,7 +255,8 @@ module crw_trk_state
         .kill_pend_o      (kill_pend_o[i]),
         .lock_ok_o        (lock_ok_o[i]),
         .dlv_ok_o         (dlv_ok_o[i]),
-        .wdata_ok_o       (wdata_ok_o[i])
+        .wdata_ok_o       (wdata_ok_o[i]),
+        .mbuf_drop_o      (mbuf_drop_o[i])
     );
   end
 

@@ -653,7 +653,7 @@ module tb_ras;
     check_outputs();
   endtask
 
-  // SNP_DISABLE set by the slices and cleared by writing 1, set winning
+  // SNP_DISABLE set by the slices and by writing 1, and cleared only by reset
   task automatic test_snp_disable();
     logic [31:0] rdata;
     bit err;
@@ -674,20 +674,33 @@ module tb_ras;
       reg_write(16'h0020, $urandom, 4'($urandom_range(15, 0)));
       reg_check(16'h0020);
       check_outputs();
+      reg_write(16'h0020, 32'h0000_0000);
+      reg_check(16'h0020);
     end
-    // A set pulse at every offset around a clearing write leaves the bit set
-    // when it reaches the register in the write's cycle or later.
+
+    // A write of 1 disables a core, and writes of 0 or 1 never enable one
+    do_reset();
+    reg_write(16'h0020, 32'h0000_0024);
+    reg_check(16'h0020);
+    check_outputs();
+    reg_write(16'h0020, 32'h0000_0000);
+    reg_write(16'h0020, 32'hFFFF_0000);
+    reg_check(16'h0020);
+    check_outputs();
+    reg_read(16'h0020, rdata);
+    check32("SNP_DISABLE after writes of 0", rdata, 32'h0000_0024);
+    do_reset();
+    reg_read(16'h0020, rdata);
+    check32("SNP_DISABLE after reset", rdata, 32'h0000_0000);
+    check_outputs();
+
+    // A set pulse at every offset around a write of 0 leaves the bit set
     hits = 0;
     apb_gap_max = 0;
     for (int offset = 0; offset < 10; offset++) begin
-      reg_write(16'h0020, 32'hFFFF);
-      @(negedge clk);
-      slice_sts[0].snp_disable_set = 16'h0001;
-      @(negedge clk);
-      slice_sts[0].snp_disable_set = '0;
-      settle();
+      do_reset();
       fork
-        apb_xfer(1'b1, 16'h0020, 32'h0000_0001, 4'hF, rdata, err);
+        apb_xfer(1'b1, 16'h0020, 32'h0000_0000, 4'hF, rdata, err);
         begin
           repeat (offset) @(negedge clk);
           slice_sts[0].snp_disable_set = 16'h0001;
@@ -697,14 +710,14 @@ module tb_ras;
       join
       settle();
       apb_xfer(1'b0, 16'h0020, 0, 0, rdata, err);
-      check32($sformatf("SNP_DISABLE after a set at offset %0d", offset), rdata,
-              32'(snp_cycle >= exe_cycle));
+      check32($sformatf("SNP_DISABLE after a set at offset %0d", offset), rdata, 32'h0000_0001);
       hits += (snp_cycle == exe_cycle);
       model.snp_disable = rdata;
+      check_outputs();
     end
     apb_gap_max = 2;
     checks++;
-    if (hits == 0) fail("SNP_DISABLE: no set met the clearing write in its cycle");
+    if (hits == 0) fail("SNP_DISABLE: no set met the write in its cycle");
   endtask
 
   task automatic test_mnt();

@@ -222,7 +222,7 @@ package tb_ras_model;
       case (addr)
         16'h0010: irq_status &= ~(data & mask);
         16'h0014: irq_enable = rw(irq_enable, data, strb, 32'h01FF_FFFF);
-        16'h0020: snp_disable &= ~(data & mask & 32'h0000_FFFF);
+        16'h0020: snp_disable |= data & mask & 32'h0000_FFFF;
         16'h0120: io_part = rw(io_part, data, strb, 32'h0000_0707);
         16'h0140: scrub_ctrl = rw(scrub_ctrl, data, strb, 32'h0000_0001);
         16'h0144: scrub_interval = rw(scrub_interval, data, strb, 32'h00FF_FFFF);

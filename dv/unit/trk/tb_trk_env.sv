@@ -100,8 +100,16 @@ module tb_trk_env
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
   dbid_vec_t                        trk_free;
+  dbid_vec_t                        mbuf_release;
 
-  // Filter evictions arrive only in the victim test, and no snoops reach the tracker
+  // Snoop completions, driven by the directed cases of disabled cores only
+  logic                             snp_done_valid = 1'b0;
+  dbid_t                            snp_done_trk = '0;
+  logic                             snp_done_fwded = 1'b0;
+  logic                             snp_done_data = 1'b0;
+  logic                             snp_done_poison = 1'b0;
+
+  // Filter evictions arrive only in the victim test
   logic                             vic_free;
   dbid_t                            vic_trk;
   addr_t                            vic_addr;
@@ -159,11 +167,11 @@ module tb_trk_env
       .mnt_req_i     ('0),
       .mnt_ready_o   (),
       .mnt_live_o    (),
-      .snp_done_valid_i (1'b0),
-      .snp_done_trk_i   ('0),
-      .snp_done_fwded_i (1'b0),
-      .snp_done_data_i  (1'b0),
-      .snp_done_poison_i(1'b0),
+      .snp_done_valid_i (snp_done_valid),
+      .snp_done_trk_i   (snp_done_trk),
+      .snp_done_fwded_i (snp_done_fwded),
+      .snp_done_data_i  (snp_done_data),
+      .snp_done_poison_i(snp_done_poison),
       .dlv_valid_i   (dlv_valid),
       .dlv_trk_i     (dlv_trk),
       .unlock_valid_i(unlock_valid),
@@ -176,6 +184,7 @@ module tb_trk_env
       .mbuf_done_valid_i(mbuf_done_valid),
       .mbuf_done_trk_i  (mbuf_done_trk),
       .free_o           (trk_free),
+      .mbuf_release_o   (mbuf_release),
       .rsp_valid_o   (rsp_valid),
       .rsp_o         (rsp),
       .rsp_ready_i   (rsp_ready),
@@ -1593,23 +1602,32 @@ module tb_trk_env
   // Core 1's read of line A has its pass and waits for its CompAck. Core 1
   // reuses the txn for a read of line B, which counts the read of A, and the
   // pipe takes no pass while B waits. Core 1 is disabled, which ends the read
-  // of A without its CompAck, and is enabled again. The read of B then makes
-  // its pass, and its one CompAck must end it, so that core 2's read of line B,
-  // which waits behind it in the line CAM, can issue. The entry of B keeps
-  // core 1 marked as disabled, so B now ends at its pass and that CompAck
-  // finds no read.
+  // of A without its CompAck, and its input is then dropped again. The entry
+  // of B keeps core 1 marked as disabled, so B ends without a pass, and core
+  // 2's read of line B, which waits behind it in the line CAM, must issue. In
+  // the control case the read of A ends by its CompAck, and B makes its pass
+  // and is ended by its one CompAck.
   bit directed = 1'b0;
   bit pipe_on = 1'b0;
 
   typedef struct {
-    dbid_t      trk;
-    line_addr_t line;
-    int         due;
-    bit         killed;
+    dbid_t       trk;
+    line_addr_t  line;
+    int          due;
+    bit          killed;
+    pass_phase_e phase;
+    bit          poison;
+    bit          wdata;
+    int          issued;
   } directed_pass_t;
 
   directed_pass_t directed_passes[$];
   line_addr_t     issued_lines   [$];
+  directed_pass_t answered       [$];
+
+  // Results of the next passes, in order, given by a directed case. Passes
+  // beyond them are reads that expect their CompAck.
+  pass_res_t      script_res     [$];
 
   // inputs set by the directed tasks and driven at the next clock edge
   logic      stage_req_valid = 1'b0;
@@ -1648,7 +1666,8 @@ module tb_trk_env
     end
     if (iss_valid) begin
       directed_passes.push_back('{trk: iss.trk, line: line_of(iss.req.addr), due: cyc + 4,
-                                  killed: 1'b0});
+                                  killed: 1'b0, phase: iss.phase, poison: iss.poison,
+                                  wdata: iss.wdata_valid, issued: cyc});
     end
     result = '0;
     answer = directed_passes.size() != 0 && directed_passes[0].due == cyc;
@@ -1657,10 +1676,16 @@ module tb_trk_env
       if (directed_passes[0].killed) begin
         result.status = PassKilled;
       end else begin
-        result.status  = PassDone;
-        result.exp_ack = 1'b1;
-        result.grant   = StS;
+        if (script_res.size() != 0) begin
+          result = script_res.pop_front();
+          result.trk = directed_passes[0].trk;
+        end else begin
+          result.exp_ack = 1'b1;
+          result.grant   = StS;
+        end
+        result.status = PassDone;
         issued_lines.push_back(directed_passes[0].line);
+        answered.push_back(directed_passes[0]);
       end
       void'(directed_passes.pop_front());
     end
@@ -1759,17 +1784,22 @@ module tb_trk_env
       repeat (20) @(negedge clk);
     end
 
-    // the second read makes its pass and gets its one CompAck
+    // the second read makes its pass and gets its one CompAck, or ends
+    // without a pass when its requester was disabled
     pipe_on = 1'b1;
     wait_passes(second_line, 1, 40, found);
-    if (!found) fail("the read of line B was never issued");
-    repeat (10) @(negedge clk);
-    send_ack(Core, Txn);
+    if (test == "compack_skip_control") begin
+      if (!found) fail("the read of line B was never issued");
+      repeat (10) @(negedge clk);
+      send_ack(Core, Txn);
+    end else if (found) begin
+      fail("the read of line B made a pass after core 1 was disabled");
+    end
     repeat (10) @(negedge clk);
 
     // core 2's read of line B waits for that CompAck only
     send_read(Other, txn_id_t'(9), second_line);
-    wait_passes(second_line, 2, 500, found);
+    wait_passes(second_line, (test == "compack_skip_control") ? 2 : 1, 500, found);
     if (!found)
       fail({"core 2's read of line B never issued: the CompAck of core 1's read of B was taken ",
             "for the read of A, which had ended when core 1 was disabled"});
@@ -1787,9 +1817,9 @@ module tb_trk_env
 
   // Core 2's read of line B has made its pass and holds the line until its
   // CompAck. Core 1's read of B waits behind it in the line queue. Core 1 is
-  // disabled, reset and enabled again, so it never sends the CompAck of that
-  // read. Core 2's CompAck then lets core 1's read make its pass, which must
-  // end without a CompAck, so that core 3's read of B can issue.
+  // disabled, and its input is then dropped again, so it never sends the
+  // CompAck of that read. Core 2's CompAck then wakes core 1's read, which
+  // must end without a pass, so that core 3's read of B can issue.
   task automatic disabled_queued_read();
     localparam node_id_t Reset = node_id_t'(1);
     localparam node_id_t Owner = node_id_t'(2);
@@ -1816,20 +1846,20 @@ module tb_trk_env
     repeat (10) @(negedge clk);
     if (passes_of(line) != 1) fail("core 1's read of line B passed ahead of core 2's CompAck");
 
-    // core 1 disabled, reset and enabled again
+    // core 1 disabled, and its input dropped again
     disabled[1] <= 1'b1;
     repeat (20) @(negedge clk);
     disabled[1] <= 1'b0;
     repeat (20) @(negedge clk);
 
-    // core 2's CompAck wakes core 1's read
+    // core 2's CompAck wakes core 1's read, which ends without a pass
     send_ack(Owner, txn_id_t'(9));
     wait_passes(line, 2, 200, found);
-    if (!found) fail("core 1's read of line B never made its pass");
+    if (found) fail("core 1's read of line B made a pass after core 1 was disabled");
 
     // core 3's read must not wait for a CompAck that core 1 never sends
     send_read(Later, txn_id_t'(7), line);
-    wait_passes(line, 3, 500, found);
+    wait_passes(line, 2, 500, found);
     if (!found)
       fail({"core 3's read of line B never issued: core 1's read of B, queued when core 1 ",
             "was disabled, still waits for a CompAck from the reset core"});
@@ -1839,6 +1869,238 @@ module tb_trk_env
     if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
     $display("TEST PASSED %s", test);
     $finish;
+  endtask
+
+  // ===========================================================================
+  // Directed cases: snoops and atomics of disabled cores
+  // ===========================================================================
+
+  int dbid_cycle[NumSrc];
+
+  always @(posedge clk) begin
+    if (rsp_valid && rsp_ready && (rsp.op == RspDbid) && (int'(rsp.tgt) < NumSrc))
+      dbid_cycle[rsp.tgt] = cyc;
+  end
+
+  function automatic pass_res_t snoop_res();
+    pass_res_t result;
+    result         = '0;
+    result.exp_ack = 1'b1;
+    result.exp_snp = 1'b1;
+    result.grant   = StS;
+    return result;
+  endfunction
+
+  task automatic send_flit(req_flit_t flit);
+    @(negedge clk);
+    stage_req_valid = 1'b1;
+    stage_req       = flit;
+    @(negedge clk);
+    stage_req_valid = 1'b0;
+    stage_req       = '0;
+  endtask
+
+  // Tracker of the filter pass of a line
+  function automatic int trk_of(line_addr_t line);
+    foreach (answered[k]) begin
+      if (answered[k].line == line && answered[k].phase == PhDecide) return int'(answered[k].trk);
+    end
+    return -1;
+  endfunction
+
+  function automatic int passes_in(line_addr_t line, pass_phase_e phase);
+    int count = 0;
+    foreach (answered[k]) if (answered[k].line == line && answered[k].phase == phase) count++;
+    return count;
+  endfunction
+
+  function automatic int first_in(line_addr_t line, pass_phase_e phase);
+    foreach (answered[k]) begin
+      if (answered[k].line == line && answered[k].phase == phase) return answered[k].issued;
+    end
+    return -1;
+  endfunction
+
+  task automatic snoop_done(int trk, bit fwded, bit data, bit poison);
+    @(negedge clk);
+    snp_done_valid  = 1'b1;
+    snp_done_trk    = dbid_t'(trk);
+    snp_done_fwded  = fwded;
+    snp_done_data   = data;
+    snp_done_poison = poison;
+    @(negedge clk);
+    snp_done_valid  = 1'b0;
+    snp_done_trk    = '0;
+    snp_done_fwded  = 1'b0;
+    snp_done_data   = 1'b0;
+    snp_done_poison = 1'b0;
+  endtask
+
+  function automatic line_addr_t directed_line(int set);
+    line_addr_t line;
+    line           = line_addr_t'({$urandom, $urandom});
+    line[SetW-1:0] = SetW'(set);
+    return line;
+  endfunction
+
+  task automatic directed_start();
+    directed = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    pipe_on = 1'b1;
+  endtask
+
+  task automatic directed_end();
+    repeat (40) @(negedge clk);
+    if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
+    $display("TEST PASSED %s after %0d cycles", test, cyc);
+    $finish;
+  endtask
+
+  // Three ReadShared passes snoop an owner with a forward, and each owner is
+  // counted silent with no data, which poisons the line. The placement pass
+  // writes the poison. Core 1's CompAck overtakes the snoop answer and core
+  // 2's arrives 100 cycles after it, each for a forward that reached its
+  // requester, so neither read makes its read pass. Core 3 sends none, so
+  // its read pass, which sends the home's CompData, waits between 1,536 and
+  // 2,048 cycles after the snoop answer. Core 6's read is disabled during
+  // its snoop and ends without its read pass.
+  task automatic forward_lost();
+    localparam int Early = 1;
+    localparam int Late = 2;
+    localparam int Slow = 3;
+    localparam int Gone = 6;
+    line_addr_t lines[4];
+    int         srcs[4] = '{Early, Late, Slow, Gone};
+    int         trks[4];
+    int         done_at;
+    bit         found;
+    req_flit_t  flit;
+
+    directed_start();
+    foreach (lines[k]) begin
+      lines[k] = directed_line(2 + 5 * k);
+      flit      = '0;
+      flit.op   = ReqReadShared;
+      flit.src  = node_id_t'(srcs[k]);
+      flit.txn  = txn_id_t'(k + 1);
+      flit.addr = addr_t'({lines[k], LineOffWidth'(0)});
+      script_res.push_back(snoop_res());
+      send_flit(flit);
+      wait_passes(lines[k], 1, 40, found);
+      if (!found) fail($sformatf("the read of core %0d was never issued", srcs[k]));
+      trks[k] = trk_of(lines[k]);
+    end
+
+    send_ack(node_id_t'(Early), txn_id_t'(1));
+    repeat (5) @(negedge clk);
+    snoop_done(trks[0], 1'b0, 1'b0, 1'b1);
+    snoop_done(trks[1], 1'b0, 1'b0, 1'b1);
+    snoop_done(trks[2], 1'b0, 1'b0, 1'b1);
+    done_at = cyc;
+    disabled[Gone] <= 1'b1;
+    repeat (5) @(negedge clk);
+    snoop_done(trks[3], 1'b0, 1'b0, 1'b0);
+    repeat (100) @(negedge clk);
+    send_ack(node_id_t'(Late), txn_id_t'(2));
+    repeat (200) @(negedge clk);
+
+    for (int k = 0; k < 3; k++) begin
+      if (passes_in(lines[k], PhPlace) != 1)
+        fail($sformatf("core %0d's read placed its poisoned line %0d times, expected once",
+                       srcs[k], passes_in(lines[k], PhPlace)));
+    end
+    if (passes_in(lines[0], PhRead) != 0)
+      fail("core 1's read made its read pass after its CompAck had arrived");
+    if (passes_in(lines[1], PhRead) != 0)
+      fail("core 2's read made its read pass ahead of its CompAck, 100 cycles after the snoop");
+    if (passes_in(lines[3], PhRead) != 0 || passes_in(lines[3], PhPlace) != 0)
+      fail("core 6's read made a pass after core 6 was disabled");
+    if (live_count != 1) fail($sformatf("%0d trackers live, expected core 3's read alone", live_count));
+
+    while (cyc < done_at + 1530) begin
+      @(negedge clk);
+      if (passes_in(lines[2], PhRead) != 0)
+        fail($sformatf("core 3's read made its read pass %0d cycles after the snoop answer",
+                       cyc - done_at));
+    end
+    while (cyc < done_at + 2100 && passes_in(lines[2], PhRead) == 0) @(negedge clk);
+    if (passes_in(lines[2], PhRead) != 1)
+      fail("core 3's read did not make its read pass within 2,100 cycles of the snoop answer");
+    else
+      $display("%s: read pass %0d cycles after the snoop answer", test,
+               first_in(lines[2], PhRead) - done_at);
+    repeat (10) @(negedge clk);
+    send_ack(node_id_t'(Slow), txn_id_t'(3));
+    directed_end();
+  endtask
+
+  // Three Atomics snoop their line and are sent DBID, and each requester is
+  // then disabled, so its WriteData never comes. Core 1's snoops collected
+  // dirty data, which is placed unpoisoned. Core 4's collected nothing and
+  // found no silent holder, so the line is left as it is. Core 5's found a
+  // silent owner, so the line is placed poisoned. None is performed, so no
+  // read pass fetches an old line, and each merge buffer entry is released
+  // when its requester is disabled.
+  task automatic atomic_disabled_after_dbid();
+    line_addr_t lines[3];
+    int         srcs[3] = '{1, 4, 5};
+    bit         data[3] = '{1'b1, 1'b0, 1'b0};
+    bit         poison[3] = '{1'b0, 1'b0, 1'b1};
+    int         trk;
+    int         released;
+    bit         found;
+    req_flit_t  flit;
+    pass_res_t  result;
+
+    directed_start();
+    foreach (lines[k]) begin
+      lines[k] = directed_line(4 + 3 * k);
+      flit          = '0;
+      flit.op       = ReqAtomic;
+      flit.src      = node_id_t'(srcs[k]);
+      flit.txn      = txn_id_t'(k + 8);
+      flit.atom_op  = AtomAdd;
+      flit.atom_dw  = 1'b1;
+      flit.addr     = addr_t'({lines[k], 6'h08});
+      result        = '0;
+      result.exp_snp = 1'b1;
+      script_res.push_back(result);
+      dbid_cycle[srcs[k]] = -1;
+      send_flit(flit);
+      wait_passes(lines[k], 1, 40, found);
+      if (!found) fail($sformatf("the Atomic of core %0d was never issued", srcs[k]));
+      trk = trk_of(lines[k]);
+      snoop_done(trk, 1'b0, data[k], poison[k]);
+      for (int cycle = 0; cycle < 40 && dbid_cycle[srcs[k]] < 0; cycle++) @(negedge clk);
+      if (dbid_cycle[srcs[k]] < 0) fail($sformatf("core %0d's Atomic was never sent DBID", srcs[k]));
+      repeat (5) @(negedge clk);
+      disabled[srcs[k]] <= 1'b1;
+      released = 0;
+      for (int cycle = 0; cycle < 6 && released == 0; cycle++) begin
+        @(posedge clk);
+        if (mbuf_release[trk]) released = 1;
+      end
+      if (released == 0)
+        fail($sformatf("core %0d's merge buffer entry was not released at its disable", srcs[k]));
+      repeat (100) @(negedge clk);
+      if (passes_in(lines[k], PhRead) != 0)
+        fail($sformatf("core %0d's Atomic fetched its old line after its requester was disabled",
+                       srcs[k]));
+      if (passes_in(lines[k], PhPlace) != int'(data[k] || poison[k]))
+        fail($sformatf("core %0d's Atomic made %0d placement passes, expected %0d", srcs[k],
+                       passes_in(lines[k], PhPlace), int'(data[k] || poison[k])));
+      foreach (answered[p]) begin
+        if (answered[p].line == lines[k] && answered[p].phase == PhPlace &&
+            (answered[p].poison != poison[k] || !answered[p].wdata))
+          fail($sformatf("core %0d's placement pass has poison %0d and line %0d, expected %0d and 1",
+                         srcs[k], answered[p].poison, answered[p].wdata, poison[k]));
+      end
+      if (live_count != 0)
+        fail($sformatf("%0d trackers live after core %0d's Atomic", live_count, srcs[k]));
+    end
+    directed_end();
   endtask
 
   // ===========================================================================
@@ -1921,6 +2183,14 @@ module tb_trk_env
     end
     if (test == "disabled_queued_read") begin
       disabled_queued_read();
+      wait (1'b0);
+    end
+    if (test == "forward_lost") begin
+      forward_lost();
+      wait (1'b0);
+    end
+    if (test == "atomic_disabled_after_dbid") begin
+      atomic_disabled_after_dbid();
       wait (1'b0);
     end
     set_profile();
