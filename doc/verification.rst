@@ -1034,7 +1034,7 @@ ID    Location                            Kind      Test                        
 34    xbar/crw_xbar_retry.sv:350          data      drop_reserved                 killed
 35    slice/crw_snp.sv:133                control   answers                       killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
-37    slice/crw_trk_entry.sv:339          control   same_line_pileup              killed
+37    slice/crw_trk_entry.sv:368          control   same_line_pileup              killed
 38    slice/crw_trk_issue.sv:297          data      same_line_pileup              killed
 39    slice/crw_trk_vic.sv:196            control   victim_fields_small           killed
 40    slice/crw_trk_vic.sv:293            data      victim_fields                 killed
@@ -1053,9 +1053,9 @@ ID    Location                            Kind      Test                        
 53    top/crw_hn.sv:86                    control   top/snoop_read_shared_owner   killed
 54    slice/crw_mnt_dec.sv:109            data      top/mnt_range_traffic         killed
 55    slice/crw_set_pipe.sv:118           control   top/read_shared_miss_hit      killed
-56    slice/crw_slice_egress.sv:63        data      top/read_shared_miss_hit      killed
+56    slice/crw_slice_egress.sv:68        data      top/read_shared_miss_hit      killed
 57    slice/crw_snp_prot.sv:48            control   snp/prot_bursts               killed
-60    slice/crw_trk_entry.sv:329          control   disabled_queued_read          killed
+60    slice/crw_trk_entry.sv:355          control   disabled_queued_read          killed
 61    slice/crw_trk_cand.sv:97            control   basic_mix                     killed
 62    slice/crw_trk_issue.sv:251          control   basic_mix                     killed
 63    slice/crw_dat_mbuf.sv:625           control   mbuf_wdata_ce                 killed
@@ -1064,7 +1064,7 @@ ID    Location                            Kind      Test                        
 66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
 67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
 68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
-69    slice/crw_trk_entry.sv:390          control   top/disabled_atomic_operand   killed
+69    slice/crw_trk_entry.sv:419          control   top/disabled_atomic_operand   killed
 ====  ==================================  ========  ============================  ========================
 
 Rows 60 to 62 were chosen by hand, not drawn, on the tracker's fixes of

@@ -130,6 +130,7 @@ module crw_mnt_layout
   crw_slice_egress u_egress (
       .clk          (clk),
       .rst_n        (rst_n),
+      .disabled_i   (disabled_i),
       .pipe_rsv_i   (pipe_rsv_i),
       .pipe_cancel_i(pipe_cancel_i),
       .pipe_rsv_ok_o(pipe_rsv_ok_o),

@@ -88,7 +88,8 @@ module crw_trk_state_layout
     output logic        [NumTrkLayout-1:0] kill_pend_o,
     output logic        [NumTrkLayout-1:0] lock_ok_o,
     output logic        [NumTrkLayout-1:0] dlv_ok_o,
-    output logic        [NumTrkLayout-1:0] wdata_ok_o
+    output logic        [NumTrkLayout-1:0] wdata_ok_o,
+    output logic        [NumTrkLayout-1:0] mbuf_drop_o
 );
 
   crw_trk_state #(
@@ -172,7 +173,8 @@ module crw_trk_state_layout
       .kill_pend_o(kill_pend_o),
       .lock_ok_o(lock_ok_o),
       .dlv_ok_o(dlv_ok_o),
-      .wdata_ok_o(wdata_ok_o)
+      .wdata_ok_o(wdata_ok_o),
+      .mbuf_drop_o(mbuf_drop_o)
   );
 
 endmodule

@@ -1121,9 +1121,11 @@ class crw_tests_coh extends crw_tests;
     if (arrived == 0) sb.fail("test", "core 3 was never snooped for X");
     sb.info($sformatf("MEASURE snoop_timeout=%0d cycles from the snoop at core 3 to core 4's data",
                       answered - arrived));
-    if (answered - arrived < timeout - 8 || answered - arrived > timeout + 512 + 64)
-      sb.fail("test", $sformatf("timeout after %0d cycles, expected %0d to %0d", answered - arrived,
-                                timeout, timeout + 512));
+    // The owner was asked to forward, so the home waits for core 4's CompAck
+    // for 1,536 to 2,048 cycles after the timeout before it sends the data
+    if (answered - arrived < timeout + 1536 - 8 || answered - arrived > timeout + 512 + 2048 + 64)
+      sb.fail("test", $sformatf("timeout and CompAck wait after %0d cycles, expected %0d to %0d",
+                                answered - arrived, timeout + 1536, timeout + 512 + 2048));
     env.disable_core(silent);
     for (int core = 10; core < MaxCores; core++) completed -= env.cores[core].done_reqs;
     if (completed >= 0) sb.fail("test", "cores 10 to 15 completed nothing while core 3 was silent");

@@ -938,7 +938,8 @@ class crw_tests_ras;
     wait_core(1);
     env.ref_model.mem_read_error(line);
     regs.expect_event(slice);
-    env.cores[1].snoop_extra = 6000;
+    // The late answer comes after the timeout and the home's CompAck wait
+    env.cores[1].snoop_extra = 9000;
     issue(env.cores[2].read_shared(line) >= 0, "ReadShared");
     // Core 1 will be counted as having answered I (section 8.3), so it leaves the
     // single-writer check before core 2 gains the line

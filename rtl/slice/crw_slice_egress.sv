@@ -39,8 +39,8 @@ module crw_slice_egress
   localparam int unsigned SumWidth = CountWidth + 1;
   localparam int unsigned CreditWidth = 5;
 
-  function automatic logic to_disabled(node_id_t tgt, core_vec_t disabled);
-    return (tgt < node_id_t'(MaxCores)) && disabled[tgt[CoreIdxWidth-1:0]];
+  function automatic logic to_disabled(node_id_t tgt, core_vec_t off);
+    return (tgt < node_id_t'(MaxCores)) && off[tgt[CoreIdxWidth-1:0]];
   endfunction
 
   // ===========================================================================
