@@ -87,6 +87,12 @@ unit and bridge sections of the microarchitecture document were not read
 against their RTL, and the cause of the known issue abort_replay_fit60 was not
 traced.
 
+Three cases where the home still held the work of a core when it was
+disabled, found by reasoning, led to making the disable final until the block
+is reset. They are a forwarding owner that goes silent after its forward
+(HN-R26), a dirty owner whose core is reset and enabled again (HN-R27), and an
+Atomic whose requester is disabled after its DBID (HN-R28).
+
 ==========
 1 Findings
 ==========
@@ -323,4 +329,34 @@ yet covered. The table is updated as the tests land.
 |        | placed, so a later read of A gets the    |          |                                |                                      |
 |        | memory value with no poison and core 4's |          |                                |                                      |
 |        | store is lost.                           |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R26 | Core 2's ReadShared of line A snoops its | high     | A requester sends CompAck      | Unit trk forward_lost, which fails   |
+|        | owner, core 1, with a forward. Core 1    |          | within 1,024 cycles of its     | without the fix. Top-level           |
+|        | sends its CompData to core 2, which      |          | data. A read whose snoop ends  | disabled_owner_after_forward and its |
+|        | sends its CompAck, and core 1 is then    |          | with a silent target, a        | _timeout run. The slice property     |
+|        | disabled by a timeout of another snoop   |          | poisoned line and no forward   | a_one_completion completes such a    |
+|        | before its SnpResp reaches the home. The |          | waits 1,536 to 2,048 cycles    | read by its CompAck.                 |
+|        | home counts core 1 silent, places A      |          | for its CompAck before its     |                                      |
+|        | poisoned and sends core 2 its own        |          | read pass, and makes none when |                                      |
+|        | CompData too, so core 2 gets two answers |          | the CompAck arrives before or  |                                      |
+|        | to one read.                             |          | in that time (crw_trk_entry).  |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R27 | Core 1 holds line A in M and is disabled | high     | SNP_DISABLE is cleared only by | Unit ras snp_disable, in which       |
+|        | by a timeout of another line. Software   |          | reset, so every later snoop of | writes of 0 and 1 leave every bit    |
+|        | resets core 1 and clears its SNP_DISABLE |          | core 1 completes at once as a  | set. Top-level                       |
+|        | bit. A later read of A snoops core 1,    |          | silent owner and A is served   | disabled_dirty_owner_poison and its  |
+|        | which answers I, and is served the stale |          | poisoned (crw_ras). The        | _timeout run, and ras_snp_disable.   |
+|        | LLC or memory copy without poison.       |          | reference model keeps the      |                                      |
+|        |                                          |          | poison of such a line after    |                                      |
+|        |                                          |          | the reset of its core.         |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R28 | Core 1's Atomic of line A has collected  | medium   | An Atomic whose requester is   | Unit trk atomic_disabled_after_dbid  |
+|        | A from its snoops and has been sent      |          | disabled after DBID is not     | (dirty data, nothing, silent owner), |
+|        | DBID. Core 1 is then disabled, so its    |          | performed either. It releases  | which fails without the fix. Top-    |
+|        | WriteData never comes. The Atomic runs   |          | its merge buffer entry, places | level disabled_atomic_dbid_owner and |
+|        | its merge without the operand, and A is  |          | the line that its snoops       | disabled_atomic_dbid_sharer.         |
+|        | placed poisoned although no data was     |          | collected, poisoned only by a  |                                      |
+|        | lost.                                    |          | silent owner, and places       |                                      |
+|        |                                          |          | nothing when they collected    |                                      |
+|        |                                          |          | neither (crw_trk_entry).       |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

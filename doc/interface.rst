@@ -1628,7 +1628,10 @@ still hold its transactions, and the filter may still record its lines.
 A snoop to a snoop-disabled core is not sent and completes at once in the same
 way, poisoning the line when that core was the owner. A line that a disabled
 core may have held dirty is therefore served poisoned by every later request,
-also after the core itself has been reset. Every later message from a
+also after the core itself has been reset. The filter entry that the pass of
+the core's own read wrote stays as well, so a line that a passed read recorded
+as owned by the core is served poisoned even when the read ended before its
+CompData was sent. Every later message from a
 disabled core, including a late answer, is dropped and logged as a protocol
 error, and its credit is returned.
 

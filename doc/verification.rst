@@ -658,7 +658,10 @@ Assertion                       Property
 The completion of each opcode, as section 4.5 of the Interface Specification
 defines it, is given in the following table. A forward is seen at the home as
 the owner's SnpResp with ``fwded`` set, for a snoop whose ``fwd_tgt`` and
-``fwd_txn`` name the request. A Comp with ``err`` = RespErr ends any request.
+``fwd_txn`` name the request. When that owner is disabled before its SnpResp,
+the requester's CompAck is taken as the forward, because a requester sends it
+only after data, and a CompData from the home after it is a second
+completion. A Comp with ``err`` = RespErr ends any request.
 
 ===============================  ===============================================
 Request                          Completion
