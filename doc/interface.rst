@@ -1631,9 +1631,8 @@ core may have held dirty is therefore served poisoned by every later request,
 also after the core itself has been reset. The filter entry that the pass of
 the core's own read wrote stays as well, so a line that a passed read recorded
 as owned by the core is served poisoned even when the read ended before its
-CompData was sent. Every later message from a
-disabled core, including a late answer, is dropped and logged as a protocol
-error, and its credit is returned.
+CompData was sent. Every later message from a disabled core, including a late
+answer, is dropped and logged as a protocol error, and its credit is returned.
 
 From the cycle a slice treats a core as disabled, it sends that core no
 CompData, DBID, Comp, Retry, Grant or snoop. A CompData whose first beat has
@@ -1663,7 +1662,8 @@ least 512 cycles for the crossbar to deliver a forward that the owner sent
 before it was dropped and to carry the CompAck back, so a requester that
 holds its DAT credits for longer can receive two CompData for one read. The
 line is placed poisoned in either case. A disabled requester receives
-neither.
+neither. A ReadOnce has no CompAck and does not wait, so an I/O bridge can
+receive both the forward and the home's CompData.
 
 Every slice ends what waits on a disabled core within 16 cycles of the bit
 being set, as given in the following table, so that no tracker, Grant or line
