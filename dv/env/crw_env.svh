@@ -321,7 +321,7 @@ class crw_env;
       bit any;
       any = 0;
       foreach (cores[core]) begin
-        if (cores[core].cache.num() > 0) begin
+        if (cores[core].cache.num() > 0 && !cores[core].disabled) begin
           any = 1;
           cores[core].evict_all();
         end
