@@ -160,6 +160,14 @@ that core as snoop-disabled. The decision is taken on the first beat and kept
 for the second, and the credits of the dropped beats are returned to the core
 in cycles where the input buffer returns none.
 
+The SNP, RSP and DAT outputs of that port then sink. Each allows every input
+without a credit, takes its messages as usual and sends none, and its credit
+counter ignores the core's credits and stays as it was. The inputs free their
+buffer entries and snoop slots and return their credits as for a message
+sent, so a hung core holds nothing that other ports need. The sink takes the
+AND of the eight slices' disable bits from a register of the crossbar, so the
+port sends nothing from the cycle after the last slice sets the bit.
+
 4.2 Snoops
 ----------
 
@@ -238,7 +246,20 @@ sends Grant to the next core whose Retry has left, in round-robin order over
 the 16 cores. A reservation that finds no retried core yet (its Retry is still
 queued) is kept as a spare and granted to the next retried core. Retry and
 Grant messages share one offer register toward the core RSP outputs, which is
-refilled as it leaves, so one message can go every cycle.
+refilled as it leaves, so one message can go every cycle. A second register
+carries Grants only, to the next core of the round after the first register's
+Grant or to the first core of the round, so two Grants can leave in one cycle
+when released reservations are reassigned. Each is a source of its own at the
+core RSP outputs. Three rules keep the order that the cores see. No Grant goes
+to the core of a Retry held in the first register. A Grant of a pool is loaded
+into the first register only while the second holds no waiting Grant of that
+pool. A Retry loaded beside an older waiting Grant of
+its pool waits until that Grant has left. A Grant of a pool is not loaded
+into the second register beside a waiting one, so a Grant can be overtaken
+only by the Grant loaded with it. Per core and pool the manager counts the
+Grants of others that have left since the core's last Retry or Grant, and a
+pair is loaded only while the first core has seen at most 14, so a core that
+is overtaken is still granted within 16 Grants as they reach the cores.
 
 The manager also releases everything that waits on a snoop-disabled core. It
 takes the slice's view of the disabled cores (the register block's

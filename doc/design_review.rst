@@ -61,6 +61,8 @@ A hang of a flush with one victim tracker per slice, which a top-level test
 at the small configuration found, is HN-R24.
 The loss of a store to the Atomic of a disabled core, which a top-level test of
 disabled cores found, is HN-R25.
+The crossbar buffers that a hung core's messages held for ever, found by
+reasoning about a disabled core that returns no credit, are HN-R30.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -323,4 +325,18 @@ yet covered. The table is updated as the tests land.
 |        | placed, so a later read of A gets the    |          |                                |                                      |
 |        | memory value with no poison and core 4's |          |                                |                                      |
 |        | store is lost.                           |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R30 | Core 6 stops taking messages and returns | high     | Once every slice treats a core | Unit xbar hung_core, which fails     |
+|        | no credit while the crossbar holds       |          | as disabled, its port outputs  | without the fix.                     |
+|        | CompData, two Retries and a Grant for    |          | take every message held for it |                                      |
+|        | it. The disable withdraws the Grant and  |          | without a credit, send none    |                                      |
+|        | Retries and drops the snoops, but the    |          | and ignore its credits, so the |                                      |
+|        | CompData, Comp and forwarded lines for   |          | buffers drain in order and     |                                      |
+|        | core 6 stay in the slice link and port   |          | return their credits           |                                      |
+|        | buffers for ever. Those buffers then     |          | (crw_xbar_out, crw_xbar_port). |                                      |
+|        | hold fewer entries for the other cores'  |          |                                |                                      |
+|        | traffic, their credits never return, and |          |                                |                                      |
+|        | a core reset and enabled again would     |          |                                |                                      |
+|        | return credits that the crossbar still   |          |                                |                                      |
+|        | counted.                                 |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -490,7 +490,8 @@ has been given. Snoops, responses and data are always sunk. The home never
 waits for a request to consume SNP, RSP or DAT, and a core must consume them
 without waiting for any of its own requests to progress. A message that the
 home drops (a rejected request, a message from a snoop-disabled core) still
-returns its credit.
+returns its credit. The home ignores every credit that a snoop-disabled core
+returns and sends it nothing, as section 8.3 gives.
 
 4.3 Requester rules
 -------------------
@@ -1628,6 +1629,18 @@ crossbar drops every CompData that a core sends to another port once every
 slice treats the sender as disabled, and returns its credits. This drop is not
 logged, because the message names no home slice.
 
+A disabled core may be hung and return no credit. Once every slice treats a
+core as disabled, the crossbar drops every message that it holds for that core
+on SNP, RSP and DAT, and ignores the credits that the core returns from then
+on. The dropped messages include CompData, Comp, DBID, Retry, Grant, snoops and
+the CompData that other cores forward to it. No message reaches the port of a
+disabled core later than one cycle after its SNP_DISABLE bit is set. The
+dropped messages leave their crossbar buffers in order, one message or DAT beat
+per channel and cycle, as if the port had sent them, so every buffer entry and
+snoop slot they held is freed and its credit is returned to the slice or port
+that sent it. Messages to other ports are neither reordered nor held by them.
+The drop is not logged.
+
 Every slice ends what waits on a disabled core within 16 cycles of the bit
 being set, as given in the following table, so that no tracker, Grant or line
 is held by it.
@@ -1635,8 +1648,8 @@ is held by it.
 ===========================  ====================================================
 Wait                         Outcome
 ===========================  ====================================================
-Snoop not yet taken by the   Dropped in the crossbar and never delivered, and
-core (no SNP credit)         its crossbar slot is freed
+Snoop, response or data in   Dropped in the crossbar and never delivered, and
+the crossbar for the core    its buffer entry or snoop slot is freed
 Snoop answer or data         Counted as SnpResp I with no data, as above
 CompAck of a read            No longer awaited, and the read completes
 WriteData of a WriteBack     No longer awaited. The line is placed poisoned.
@@ -1654,8 +1667,13 @@ Retry or Grant not yet sent  Not sent
 A reservation that is released while another core of the same slice and pool
 waits for a Grant is granted to that core instead of being freed. It counts as
 released when it is assigned to that core, and its Grant then leaves with the
-other Retries and Grants of the slice, at most one message per cycle. A disabled
-core can hold a Grant for every entry of a pool. When
+other Retries and Grants of the slice. The crossbar sends them from two
+registers per slice, the second of which carries only Grants, so at most two
+messages leave per cycle, at most one of them a Retry, and two Grants that
+leave together go to different cores. A Grant never reaches its core before
+the Retry that it answers, and the bound of 16 Grants of section 4.15 holds
+for the Grants as they reach the cores. A disabled core can hold a Grant for
+every entry of a pool. When
 software clears the bit, the core starts with no retry and no Grant counted at
 any slice, so a request that it sent before the disable is never answered,
 which is why the core must be reset first.

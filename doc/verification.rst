@@ -1014,7 +1014,7 @@ ID    Location                            Kind      Test                        
 14    slice/crw_atom.sv:133               control   atom_merge_fields             killed
 15    slice/crw_pipe_dwq.sv:161           control   interlock                     killed
 16    io/crw_io_wr.sv:319                 control   io_errors                     killed
-17    xbar/crw_xbar_port.sv:343           control   forward_disabled              killed
+17    xbar/crw_xbar_port.sv:350           control   forward_disabled              killed
 18    common/crw_ram_sp.sv:81             data      ram_synth/ram_sp_flops        killed
 19    slice/crw_atom.sv:95                data      atom_mixed                    killed
 20    common/crw_ram_sp.sv:74             control   ram_synth/ram_sp_flops        killed
@@ -1031,7 +1031,7 @@ ID    Location                            Kind      Test                        
 31    slice/crw_mnt_scrub.sv:62           control   scrub                         killed
 32    ras/crw_ras_err.sv:103              data      events                        killed
 33    ras/crw_ras_err.sv:185              control   access_types                  killed
-34    xbar/crw_xbar_retry.sv:350          data      drop_reserved                 killed
+34    xbar/crw_xbar_retry.sv:576          data      drop_reserved                 killed
 35    slice/crw_snp.sv:133                control   answers                       killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
 37    slice/crw_trk_entry.sv:339          control   same_line_pileup              killed

@@ -27,7 +27,7 @@ module crw_xbar
   localparam int unsigned NumPorts = Cfg.NumCores + Cfg.NumIo;
   localparam int unsigned NumSlices = Cfg.NumSlices;
   localparam int unsigned NumDatDest = NumSlices + NumPorts;
-  localparam int unsigned NumRspSrc = 2 * NumSlices;
+  localparam int unsigned NumRspSrc = 3 * NumSlices;
   localparam int unsigned NumDatSrc = NumSlices + NumPorts;
   localparam int unsigned CreditWidth = 5;
 
@@ -111,6 +111,9 @@ module crw_xbar
   logic      [  NumPorts-1:0] dn_ret_req     [NumSlices];
   logic      [  NumPorts-1:0] dn_ret_allow   [NumSlices];
   logic      [ NumSlices-1:0] dn_ret_gnt;
+  logic      [  NumPorts-1:0] dn_ret2_req    [NumSlices];
+  logic      [  NumPorts-1:0] dn_ret2_allow  [NumSlices];
+  logic      [ NumSlices-1:0] dn_ret2_gnt;
   logic      [  NumPorts-1:0] dn_dat_req     [NumSlices];
   logic      [  NumPorts-1:0] dn_dat_req2    [NumSlices];
   logic      [ NumSlices-1:0] dn_dat_gnt2;
@@ -236,6 +239,10 @@ module crw_xbar
         .ret_data_o     (src_rsp_data[NumSlices+slice]),
         .ret_allow_i    (dn_ret_allow[slice]),
         .ret_gnt_i      (dn_ret_gnt[slice]),
+        .ret2_req_o     (dn_ret2_req[slice]),
+        .ret2_data_o    (src_rsp_data[2*NumSlices+slice]),
+        .ret2_allow_i   (dn_ret2_allow[slice]),
+        .ret2_gnt_i     (dn_ret2_gnt[slice]),
         .dat_req_o      (dn_dat_req[slice]),
         .dat_data_o     (src_dat_data[slice]),
         .dat_last_o     (src_dat_last[slice]),
@@ -283,6 +290,7 @@ module crw_xbar
         po_snp_req[port][slice]           = (port < NumCores) ? dn_snp_req[slice][port] : 1'b0;
         po_rsp_req[port][slice]           = dn_rsp_req[slice][port];
         po_rsp_req[port][NumSlices+slice] = dn_ret_req[slice][port];
+        po_rsp_req[port][2*NumSlices+slice] = dn_ret2_req[slice][port];
         po_dat_req[port][slice]           = dn_dat_req[slice][port];
         po_dat_req2[port][slice]          = dn_dat_req2[slice][port];
       end
@@ -346,6 +354,7 @@ module crw_xbar
       for (int port = 0; port < NumPorts; port++) begin
         dn_rsp_allow[slice][port] = po_rsp_allow[port][slice];
         dn_ret_allow[slice][port] = po_rsp_allow[port][NumSlices+slice];
+        dn_ret2_allow[slice][port] = po_rsp_allow[port][2*NumSlices+slice];
         dn_dat_allow[slice][port] = po_dat_allow[port][slice];
       end
     end
@@ -384,6 +393,7 @@ module crw_xbar
     for (int slice = 0; slice < NumSlices; slice++) begin
       dn_rsp_gnt[slice] = 1'b0;
       dn_ret_gnt[slice] = 1'b0;
+      dn_ret2_gnt[slice] = 1'b0;
       dn_dat_gnt[slice] = 1'b0;
       for (int core = 0; core < NumCores; core++) begin
         dn_snp_gnt[slice][core] = po_snp_gnt[core][slice];
@@ -391,6 +401,7 @@ module crw_xbar
       for (int port = 0; port < NumPorts; port++) begin
         dn_rsp_gnt[slice] |= po_rsp_gnt[port][slice];
         dn_ret_gnt[slice] |= po_rsp_gnt[port][NumSlices+slice];
+        dn_ret2_gnt[slice] |= po_rsp_gnt[port][2*NumSlices+slice];
         dn_dat_gnt[slice] |= po_dat_gnt[port][slice];
       end
     end

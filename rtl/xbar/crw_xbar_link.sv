@@ -30,11 +30,15 @@ module crw_xbar_link
     output rsp_flit_t                     rsp_data_o,
     input  logic       [    NumPorts-1:0] rsp_allow_i,
     input  logic                          rsp_gnt_i,
-    // Retry and Grant toward the cores
+    // Retry and Grant toward the cores, and a second Grant
     output logic       [    NumPorts-1:0] ret_req_o,
     output rsp_flit_t                     ret_data_o,
     input  logic       [    NumPorts-1:0] ret_allow_i,
     input  logic                          ret_gnt_i,
+    output logic       [    NumPorts-1:0] ret2_req_o,
+    output rsp_flit_t                     ret2_data_o,
+    input  logic       [    NumPorts-1:0] ret2_allow_i,
+    input  logic                          ret2_gnt_i,
     // DAT toward the ports
     output logic       [    NumPorts-1:0] dat_req_o,
     output dat_flit_t                     dat_data_o,
@@ -269,7 +273,11 @@ module crw_xbar_link
       .req_o       (ret_req_o),
       .req_data_o  (ret_data_o),
       .allow_i     (ret_allow_i),
-      .gnt_i       (ret_gnt_i)
+      .gnt_i       (ret_gnt_i),
+      .req2_o      (ret2_req_o),
+      .req2_data_o (ret2_data_o),
+      .allow2_i    (ret2_allow_i),
+      .gnt2_i      (ret2_gnt_i)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,6 +310,7 @@ module crw_xbar_link
       .allow_o       (req_src_allow_o),
       .busy_o        (req_busy_unused),
       .enable_i      (req_room),
+      .sink_i        (1'b0),
       .credit_i      (req_credit_q),
       .credit_count_o(req_credit_count),
       .valid_o       (req_valid),
@@ -327,6 +336,7 @@ module crw_xbar_link
       .allow_o       (rsp_src_allow_o),
       .busy_o        (rsp_busy_unused),
       .enable_i      (1'b1),
+      .sink_i        (1'b0),
       .credit_i      (rsp_credit_q),
       .credit_count_o(rsp_count_unused),
       .valid_o       (rsp_valid),
@@ -351,6 +361,7 @@ module crw_xbar_link
       .allow_o       (dat_src_allow_o),
       .busy_o        (dat_src_busy_o),
       .enable_i      (1'b1),
+      .sink_i        (1'b0),
       .credit_i      (dat_credit_q),
       .credit_count_o(dat_count_unused),
       .valid_o       (dat_valid),

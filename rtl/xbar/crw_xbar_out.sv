@@ -30,6 +30,8 @@ module crw_xbar_out #(
     output logic  [      NumIn-1:0] busy_o,
     // extra hold on the output besides its credit
     input  logic                    enable_i,
+    // receiver gone: take every message without credit and send none
+    input  logic                    sink_i,
     // credit returned by the receiver
     input  logic                    credit_i,
     output logic  [CreditWidth-1:0] credit_count_o,
@@ -44,6 +46,7 @@ module crw_xbar_out #(
 
   logic                fire;
   logic                credit_avail;
+  logic                valid_q;
   logic                lock_q;
   logic [IdxWidth-1:0] owner_q;
   logic [   NumIn-1:0] owner_vec;
@@ -53,8 +56,8 @@ module crw_xbar_out #(
   ) u_credit (
       .clk    (clk),
       .rst_n  (rst_n),
-      .take_i (fire),
-      .give_i (credit_i),
+      .take_i (fire && !sink_i),
+      .give_i (credit_i && !sink_i),
       .avail_o(credit_avail),
       .count_o(credit_count_o)
   );
@@ -64,8 +67,9 @@ module crw_xbar_out #(
     owner_vec[owner_q] = 1'b1;
   end
 
-  // A started two-beat message keeps the output until its last beat
-  assign allow_o = (credit_avail && enable_i) ? (lock_q ? owner_vec : '1) : '0;
+  // A started two-beat message keeps the output until its last beat. A sinking output drains
+  // its inputs at the usual rate, so their buffers free in order and return their own credits.
+  assign allow_o = ((credit_avail || sink_i) && enable_i) ? (lock_q ? owner_vec : '1) : '0;
 
   // Inputs that offered to start a message here, seen by every other input a cycle later.
   // The inputs use busy_o only to order their next offers, and a same-cycle busy_o made the
@@ -194,11 +198,11 @@ module crw_xbar_out #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_o <= 1'b0;
+      valid_q <= 1'b0;
       lock_q  <= 1'b0;
       owner_q <= '0;
     end else begin
-      valid_o <= fire;
+      valid_q <= fire;
       if (fire) begin
         lock_q  <= !gnt_last;
         owner_q <= gnt_idx;
@@ -212,6 +216,8 @@ module crw_xbar_out #(
     end
   end
 
+  assign valid_o = valid_q && !sink_i;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -221,7 +227,7 @@ module crw_xbar_out #(
   a_req_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) ((req_i | req2_i) & ~allow_o) == '0);
   a_send_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> credit_avail && enable_i);
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> (credit_avail || sink_i) && enable_i);
   a_no_interleave :
   assert property (@(posedge clk) disable iff (!rst_n) fire && lock_q |-> gnt_idx == owner_q);
   a_second_from_low_inputs :

@@ -13,7 +13,7 @@ module crw_xbar_port
     localparam int unsigned NumPorts    = Cfg.NumCores + Cfg.NumIo,
     localparam int unsigned NumSlices   = Cfg.NumSlices,
     localparam int unsigned NumDatDest  = NumSlices + NumPorts,
-    localparam int unsigned NumRspSrc   = 2 * NumSlices,
+    localparam int unsigned NumRspSrc   = 3 * NumSlices,
     localparam int unsigned NumDatSrc   = NumSlices + NumPorts
 ) (
     input  logic                       clk,
@@ -21,7 +21,7 @@ module crw_xbar_port
     input  port_in_t                   port_i,
     output port_out_t                  port_o,
     input  logic                       init_done_i,
-    // the core of this port is snoop-disabled
+    // every slice treats the core of this port as snoop-disabled, registered
     input  logic                       disabled_i,
     // REQ toward the slices
     output logic      [ NumSlices-1:0] req_req_o,
@@ -45,7 +45,7 @@ module crw_xbar_port
     input  snp_flit_t                  snp_src_data_i [NumSlices],
     output logic      [ NumSlices-1:0] snp_src_allow_o,
     output logic      [ NumSlices-1:0] snp_src_gnt_o,
-    // RSP output, slices then retry managers
+    // RSP output, slices, then the first and then the second register of each retry manager
     input  logic      [ NumRspSrc-1:0] rsp_src_req_i,
     input  rsp_flit_t                  rsp_src_data_i [NumRspSrc],
     output logic      [ NumRspSrc-1:0] rsp_src_allow_o,
@@ -229,6 +229,10 @@ module crw_xbar_port
   // Egress arbiters and port output register
   // ===========================================================================
 
+  // A disabled core may be hung and return no credit, and once reset it would return credits
+  // for messages it never took. Its three outputs therefore ignore its credits, take whatever
+  // the crossbar holds for it and send nothing, so no buffer or other port waits on it.
+
   logic      snp_valid;
   snp_flit_t snp_flit;
 
@@ -250,6 +254,7 @@ module crw_xbar_port
         .allow_o       (snp_src_allow_o),
         .busy_o        (snp_busy_unused),
         .enable_i      (1'b1),
+        .sink_i        (disabled_i),
         .credit_i      (snp_credit_q),
         .credit_count_o(snp_count_unused),
         .valid_o       (snp_valid),
@@ -290,6 +295,7 @@ module crw_xbar_port
       .allow_o       (rsp_src_allow_o),
       .busy_o        (rsp_busy_unused),
       .enable_i      (1'b1),
+      .sink_i        (disabled_i),
       .credit_i      (rsp_credit_q),
       .credit_count_o(rsp_count_unused),
       .valid_o       (rsp_valid),
@@ -320,6 +326,7 @@ module crw_xbar_port
       .allow_o       (dat_src_allow_o),
       .busy_o        (dat_src_busy_o),
       .enable_i      (1'b1),
+      .sink_i        (disabled_i),
       .credit_i      (dat_credit_q),
       .credit_count_o(dat_count_unused),
       .valid_o       (dat_valid),

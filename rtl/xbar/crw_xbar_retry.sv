@@ -30,7 +30,12 @@ module crw_xbar_retry
     output logic       [     NumPorts-1:0] req_o,
     output rsp_t                           req_data_o,
     input  logic       [     NumPorts-1:0] allow_i,
-    input  logic                           gnt_i
+    input  logic                           gnt_i,
+    // second Grant toward the core RSP outputs
+    output logic       [     NumPorts-1:0] req2_o,
+    output rsp_t                           req2_data_o,
+    input  logic       [     NumPorts-1:0] allow2_i,
+    input  logic                           gnt2_i
 );
 
   localparam int unsigned NumCores = Cfg.NumCores;
@@ -45,6 +50,10 @@ module crw_xbar_retry
   localparam int unsigned TotalWidth = SentWidth + CoreWidth;
   localparam int unsigned OwedWidth = 8;
   localparam int unsigned RoomWidth = QueueWidth + CreditWidth + 2;
+  localparam int unsigned PassWidth = 5;
+  // Grants of a pool that a core may have seen leave before a second Grant is loaded beside its
+  // own, so that it is still granted within 16 if the second one overtakes it
+  localparam int unsigned PassLimit = 14;
 
   typedef struct packed {
     logic [CoreWidth-1:0] core;
@@ -146,6 +155,8 @@ module crw_xbar_retry
   logic [  NumCores-1:0] sent_any  [NumRetryPools];
   logic [  NumCores-1:0] core_ptr_q[NumRetryPools];
   logic [  NumCores-1:0] core_pick [NumRetryPools];
+  logic [  NumCores-1:0] core_next [NumRetryPools];
+  logic [  NumCores-1:0] next_any  [NumRetryPools];
 
   // A reservation that finds no retried core is kept and granted to the next one
   always_comb begin
@@ -165,21 +176,54 @@ module crw_xbar_retry
         .last_i(core_ptr_q[pool]),
         .gnt_o (core_pick[pool])
     );
+
+    // The core after the first pick in the same round, for a Grant beside the first
+    assign next_any[pool] = sent_any[pool] & ~core_pick[pool];
+
+    crw_xbar_pick #(
+        .N(NumCores)
+    ) u_core_next (
+        .req_i (next_any[pool]),
+        .last_i(core_ptr_q[pool]),
+        .gnt_o (core_next[pool])
+    );
   end
 
   // ===========================================================================
   // Offer register
   // ===========================================================================
 
-  logic                offer_valid_q;
-  rsp_t                offer_q;
-  logic [NumCores-1:0] offer_dest_q;
-  logic [NumKinds-1:0] kind_avail;
-  logic [NumKinds-1:0] kind_ptr_q;
-  logic [NumKinds-1:0] kind_pick;
-  logic                load;
-  logic                take;
-  logic                cancel;
+  logic                 offer_valid_q;
+  rsp_t                 offer_q;
+  logic [ NumCores-1:0] offer_dest_q;
+  logic [ NumKinds-1:0] kind_avail;
+  logic [ NumKinds-1:0] kind_ptr_q;
+  logic [ NumKinds-1:0] kind_pick;
+  logic                 load;
+  logic                 take;
+  logic                 cancel;
+  logic                 retry_behind_q;
+
+  logic                 offer2_valid_q;
+  rsp_t                 offer2_q;
+  logic [ NumCores-1:0] offer2_dest_q;
+  logic                 cancel2;
+  logic                 leave2;
+  logic [PoolWidth-1:0] offer2_pool;
+
+  // A Grant of a pool is not loaded beside a waiting Grant of the same pool in the other
+  // register, so at most one Grant can overtake another
+  logic [NumRetryPools-1:0] second_waits;
+
+  assign cancel2     = offer2_valid_q && ((offer2_dest_q & disabled_q) != '0);
+  assign leave2      = gnt2_i || cancel2;
+  assign offer2_pool = offer2_q.pool[PoolWidth-1:0];
+
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      second_waits[pool] = offer2_valid_q && !leave2 && (int'(offer2_pool) == pool);
+    end
+  end
 
   // A queued rejection of a disabled core is discarded at the head without a Retry
   assign discard = !queue_empty && disabled_q[head.core];
@@ -187,7 +231,7 @@ module crw_xbar_retry
   always_comb begin
     kind_avail[0] = !queue_empty && !disabled_q[head.core];
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      kind_avail[1+pool] = (owed_q[pool] != '0) && (sent_any[pool] != '0);
+      kind_avail[1+pool] = (owed_q[pool] != '0) && (sent_any[pool] != '0) && !second_waits[pool];
     end
   end
 
@@ -247,16 +291,123 @@ module crw_xbar_retry
     end
   end
 
+  // ===========================================================================
+  // Second Grant register
+  // ===========================================================================
+
+  // A second register sends Grants only, so released reservations reach two cores per cycle.
+  // Its Grant goes to the next core of the round after the one the first register loads in the
+  // same cycle, or to the first core of the round when the first register loads none of that
+  // pool. It is not loaded beside a waiting Grant of its pool, so a Grant can be overtaken only
+  // by the one loaded with it.
+  logic [NumRetryPools-1:0] first_takes;
+  logic [NumRetryPools-1:0] first_waits;
+  logic [     NumCores-1:0] retry_core;
+  logic [     NumCores-1:0] second_core [NumRetryPools];
+  logic [    PassWidth-1:0] first_pass  [NumRetryPools];
+  logic [NumRetryPools-1:0] second_avail;
+  logic [NumRetryPools-1:0] pool2_ptr_q;
+  logic [NumRetryPools-1:0] pool2_pick;
+  logic                     load2;
+  logic                     take2;
+  logic [    PassWidth-1:0] pass_q      [NumRetryPools] [NumCores];
+  logic [    SentWidth-1:0] wait_q      [NumRetryPools] [NumCores];
+
+  // A Grant must not reach a core before the Retry it answers, so no Grant goes to the core
+  // of a Retry held in the first register
+  assign retry_core = (offer_valid_q && (offer_q.op == RspRetry)) ? offer_dest_q : '0;
+
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      first_takes[pool] = take && kind_pick[1+pool];
+      first_waits[pool] = offer_valid_q && !gnt_i && !cancel && (offer_q.op == RspGrant) &&
+                          (int'(offer_q.pool) == pool);
+      second_core[pool] = first_takes[pool] ? core_next[pool] : core_pick[pool];
+      first_pass[pool]  = '0;
+      for (int core = 0; core < NumCores; core++) begin
+        if (core_pick[pool][core]) begin
+          first_pass[pool] |= pass_q[pool][core];
+        end
+      end
+      second_avail[pool] = (second_core[pool] != '0) && ((second_core[pool] & retry_core) == '0) &&
+                           (owed_q[pool] > OwedWidth'(first_takes[pool])) && !first_waits[pool] &&
+                           (!first_takes[pool] || (first_pass[pool] <= PassWidth'(PassLimit)));
+    end
+  end
+
+  crw_xbar_pick #(
+      .N(NumRetryPools)
+  ) u_pool2_pick (
+      .req_i (second_avail),
+      .last_i(pool2_ptr_q),
+      .gnt_o (pool2_pick)
+  );
+
+  assign load2 = !offer2_valid_q || leave2;
+  assign take2 = load2 && (second_avail != '0);
+
+  rsp_t                offer2_d;
+  logic [NumCores-1:0] offer2_dest_d;
+
+  always_comb begin
+    offer2_d       = '0;
+    offer2_d.src   = slice_node(slice_id_i);
+    offer2_d.op    = RspGrant;
+    offer2_d.state = StI;
+    offer2_d.err   = RespOk;
+    offer2_dest_d  = '0;
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      if (pool2_pick[pool]) begin
+        offer2_d.pool = pool_e'(pool);
+        offer2_dest_d = second_core[pool];
+        for (int core = 0; core < NumCores; core++) begin
+          if (second_core[pool][core]) begin
+            offer2_d.tgt = node_id_t'(core);
+          end
+        end
+      end
+    end
+  end
+
+  // A Retry loaded beside an older waiting Grant of its pool waits for that Grant to leave,
+  // so that every core's count of Grants after its Retry starts behind it
+  logic retry_behind_d;
+
+  always_comb begin
+    retry_behind_d = 1'b0;
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      if (int'(head.pool) == pool) begin
+        retry_behind_d = second_waits[pool] || (take2 && pool2_pick[pool]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_valid_q <= 1'b0;
-      offer_dest_q  <= '0;
-      kind_ptr_q    <= '0;
-    end else if (load) begin
-      offer_valid_q <= take;
-      offer_dest_q  <= offer_dest_d;
-      if (take) begin
-        kind_ptr_q <= kind_pick;
+      offer_valid_q  <= 1'b0;
+      offer_dest_q   <= '0;
+      kind_ptr_q     <= '0;
+      retry_behind_q <= 1'b0;
+      offer2_valid_q <= 1'b0;
+      offer2_dest_q  <= '0;
+      pool2_ptr_q    <= '0;
+    end else begin
+      if (load) begin
+        offer_valid_q  <= take;
+        offer_dest_q   <= offer_dest_d;
+        retry_behind_q <= take && kind_pick[0] && retry_behind_d;
+        if (take) begin
+          kind_ptr_q <= kind_pick;
+        end
+      end else if (leave2) begin
+        retry_behind_q <= 1'b0;
+      end
+      if (load2) begin
+        offer2_valid_q <= take2;
+        offer2_dest_q  <= offer2_dest_d;
+        if (take2) begin
+          pool2_ptr_q <= pool2_pick;
+        end
       end
     end
   end
@@ -265,34 +416,105 @@ module crw_xbar_retry
     if (take) begin
       offer_q <= offer_d;
     end
+    if (take2) begin
+      offer2_q <= offer2_d;
+    end
   end
 
-  assign req_o      = (offer_valid_q && !cancel) ? (NumPorts'(offer_dest_q) & allow_i) : '0;
-  assign req_data_o = offer_q;
+  assign req_o = (offer_valid_q && !cancel && !retry_behind_q) ?
+                 (NumPorts'(offer_dest_q) & allow_i) : '0;
+  assign req_data_o  = offer_q;
+  assign req2_o      = (offer2_valid_q && !cancel2) ? (NumPorts'(offer2_dest_q) & allow2_i) : '0;
+  assign req2_data_o = offer2_q;
+
+  // ===========================================================================
+  // Grants each waiting core has seen leave
+  // ===========================================================================
+
+  // Per core and pool, the Retries that have left and not yet been answered by a Grant that
+  // has left, and the Grants to other cores that have left since its last Retry or Grant
+  logic [NumRetryPools-1:0] left_grants[2];
+  logic [     NumCores-1:0] left_dest  [2];
+  logic                     left_retry;
+
+  assign left_dest[0] = offer_dest_q;
+  assign left_dest[1] = offer2_dest_q;
+  assign left_retry   = gnt_i && (offer_q.op == RspRetry);
+
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      left_grants[0][pool] = gnt_i && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
+      left_grants[1][pool] = gnt2_i && (int'(offer2_pool) == pool);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int pool = 0; pool < NumRetryPools; pool++) begin
+        for (int core = 0; core < NumCores; core++) begin
+          pass_q[pool][core] <= '0;
+          wait_q[pool][core] <= '0;
+        end
+      end
+    end else begin
+      for (int pool = 0; pool < NumRetryPools; pool++) begin
+        for (int core = 0; core < NumCores; core++) begin
+          logic                 own_grant;
+          logic                 own_retry;
+          logic [PassWidth-1:0] others;
+          logic [SentWidth-1:0] wait_next;
+          logic [PassWidth:0]   pass_sum;
+          own_grant = (left_grants[0][pool] && left_dest[0][core]) ||
+                      (left_grants[1][pool] && left_dest[1][core]);
+          own_retry = left_retry && (int'(offer_q.pool) == pool) && left_dest[0][core];
+          others    = PassWidth'(left_grants[0][pool] && !left_dest[0][core]) +
+                      PassWidth'(left_grants[1][pool] && !left_dest[1][core]);
+          wait_next = wait_q[pool][core] + SentWidth'(own_retry) - SentWidth'(own_grant);
+          pass_sum  = {1'b0, pass_q[pool][core]} + {1'b0, others};
+          if (disabled_q[core]) begin
+            wait_q[pool][core] <= '0;
+            pass_q[pool][core] <= '0;
+          end else begin
+            wait_q[pool][core] <= wait_next;
+            if (own_grant || (own_retry && (wait_q[pool][core] == '0))) begin
+              pass_q[pool][core] <= (wait_next != '0) ? others : '0;
+            end else if (wait_q[pool][core] != '0) begin
+              pass_q[pool][core] <= pass_sum[PassWidth] ? '1 : pass_sum[PassWidth-1:0];
+            end else begin
+              pass_q[pool][core] <= '0;
+            end
+          end
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Counters
   // ===========================================================================
 
   logic [NumRetryPools-1:0] granted;
+  logic [NumRetryPools-1:0] granted2;
   logic [NumRetryPools-1:0] recorded;
   logic [NumRetryPools-1:0] dropped;
-  logic [NumRetryPools-1:0] grant_left;
   logic [NumRetryPools-1:0] resent;
   unreserve_t               spare        [NumRetryPools];
   logic [   TotalWidth-1:0] excess       [NumRetryPools];
   logic [   TotalWidth-1:0] spare_limit  [NumRetryPools];
   logic [NumRetryPools-1:0] withdrawn;
+  logic [NumRetryPools-1:0] withdrawn2;
   logic [   TotalWidth-1:0] sent_cleared [NumRetryPools];
   logic [   TotalWidth-1:0] out_reclaimed[NumRetryPools];
   logic [   TotalWidth-1:0] release_q    [NumRetryPools];
+  logic [              1:0] grant_count  [NumRetryPools];
+  logic [              1:0] cancel_count [NumRetryPools];
 
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
       granted[pool]    = take && kind_pick[1+pool];
+      granted2[pool]   = take2 && pool2_pick[pool];
       recorded[pool]   = push && (int'(push_entry.pool) == pool);
       dropped[pool]    = discard && (int'(head.pool) == pool);
-      grant_left[pool] = gnt_i && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
       resent[pool]     = resend_q && (int'(resend_pool_q) == pool);
       excess[pool]     = (TotalWidth'(owed_q[pool]) > total_q[pool]) ?
                          (TotalWidth'(owed_q[pool]) - total_q[pool]) : '0;
@@ -300,6 +522,9 @@ module crw_xbar_retry
       spare[pool]      = (spare_limit[pool] > TotalWidth'(UnreserveMax)) ?
                          unreserve_t'(UnreserveMax) : unreserve_t'(spare_limit[pool]);
       withdrawn[pool]  = cancel && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
+      withdrawn2[pool] = cancel2 && (int'(offer2_pool) == pool);
+      grant_count[pool]  = 2'(granted[pool]) + 2'(granted2[pool]);
+      cancel_count[pool] = 2'(withdrawn[pool]) + 2'(withdrawn2[pool]);
     end
   end
 
@@ -342,31 +567,42 @@ module crw_xbar_retry
       end
     end else begin
       for (int pool = 0; pool < NumRetryPools; pool++) begin
-        total_q[pool] <= total_q[pool] + TotalWidth'(recorded[pool]) - TotalWidth'(granted[pool]) -
-                         TotalWidth'(dropped[pool]) - sent_cleared[pool];
-        owed_q[pool]  <= owed_q[pool] + OwedWidth'(reserve_i[pool]) - OwedWidth'(granted[pool]) -
-                         OwedWidth'(spare[pool]) + OwedWidth'(out_reclaimed[pool]) +
-                         OwedWidth'(withdrawn[pool]);
+        total_q[pool] <= total_q[pool] + TotalWidth'(recorded[pool]) -
+                         TotalWidth'(grant_count[pool]) - TotalWidth'(dropped[pool]) -
+                         sent_cleared[pool];
+        owed_q[pool]  <= owed_q[pool] + OwedWidth'(reserve_i[pool]) -
+                         OwedWidth'(grant_count[pool]) - OwedWidth'(spare[pool]) +
+                         OwedWidth'(out_reclaimed[pool]) + OwedWidth'(cancel_count[pool]);
         release_q[pool] <= release_q[pool] + TotalWidth'(dropped[pool]) + sent_cleared[pool] +
-                           out_reclaimed[pool] + TotalWidth'(withdrawn[pool]) -
+                           out_reclaimed[pool] + TotalWidth'(cancel_count[pool]) -
                            TotalWidth'(spare[pool]);
-        if (granted[pool]) begin
+        // The round moves past the last core granted this cycle
+        if (granted2[pool]) begin
+          core_ptr_q[pool] <= second_core[pool];
+        end else if (granted[pool]) begin
           core_ptr_q[pool] <= core_pick[pool];
         end
         for (int core = 0; core < NumCores; core++) begin
+          logic sent_up;
+          logic sent_down;
+          logic sent_down2;
+          sent_up    = pop && !discard && (int'(head.pool) == pool) && (int'(head.core) == core);
+          sent_down  = granted[pool] && core_pick[pool][core];
+          sent_down2 = granted2[pool] && second_core[pool][core];
           if (disabled_q[core]) begin
             sent_q[pool][core] <= '0;
-          end else if (granted[pool] && core_pick[pool][core]) begin
-            sent_q[pool][core] <= sent_q[pool][core] - 1'b1;
-          end else if (pop && !discard && (int'(head.pool) == pool) &&
-                       (int'(head.core) == core)) begin
-            sent_q[pool][core] <= sent_q[pool][core] + 1'b1;
+          end else begin
+            sent_q[pool][core] <= sent_q[pool][core] + SentWidth'(sent_up) -
+                                  SentWidth'(sent_down) - SentWidth'(sent_down2);
           end
         end
         for (int core = 0; core < NumCores; core++) begin
+          logic own_left;
+          own_left = (left_grants[0][pool] && left_dest[0][core]) ||
+                     (left_grants[1][pool] && left_dest[1][core]);
           if (disabled_q[core]) begin
             out_q[pool][core] <= '0;
-          end else if (grant_left[pool] && offer_dest_q[core]) begin
+          end else if (own_left) begin
             if (!(resent[pool] && resend_core_q[core] && (out_q[pool][core] != '0))) begin
               out_q[pool][core] <= out_q[pool][core] + 1'b1;
             end
@@ -397,6 +633,12 @@ module crw_xbar_retry
   assert property (@(posedge clk) disable iff (!rst_n) gnt_i |-> req_o != '0);
   a_offer_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) offer_valid_q |-> $onehot(offer_dest_q));
+  a_gnt2_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) gnt2_i |-> req2_o != '0);
+  a_offer2_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) offer2_valid_q |-> $onehot(offer2_dest_q));
+  a_offer2_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) offer2_valid_q |-> offer2_q.op == RspGrant);
 
   for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_check
     a_total_no_underflow :
@@ -415,7 +657,19 @@ module crw_xbar_retry
     assert property (@(posedge clk) disable iff (!rst_n) release_q[pool] != '1);
     a_spare_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     OwedWidth'(spare[pool]) <= owed_q[pool] - OwedWidth'(granted[pool]));
+                     OwedWidth'(spare[pool]) <= owed_q[pool] - OwedWidth'(grant_count[pool]));
+    a_owed_covers_both :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     OwedWidth'(grant_count[pool]) <= owed_q[pool]);
+    a_second_has_retry :
+    assert property (@(posedge clk) disable iff (!rst_n) granted2[pool] |-> $onehot(
+        second_core[pool]
+    ));
+    a_pair_cores_differ :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     granted[pool] && granted2[pool] |-> (core_pick[pool] & second_core[pool]) == '0);
+    a_no_grant_beside_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> !second_waits[pool]);
     a_reclaim_fits :
     assert property (@(posedge clk) disable iff (!rst_n)
                      out_reclaimed[pool] < TotalWidth'(2 ** OwedWidth - 1 - int'(owed_q[pool])));
@@ -427,6 +681,16 @@ module crw_xbar_retry
       a_no_grant_to_disabled :
       assert property (@(posedge clk) disable iff (!rst_n)
                        granted[pool] |-> !(core_pick[pool][core] && disabled_q[core]));
+      a_no_second_to_disabled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       granted2[pool] |-> !(second_core[pool][core] && disabled_q[core]));
+      // A Grant never leaves ahead of the Retry it answers
+      a_grant_after_retry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ((left_grants[0][pool] && left_dest[0][core]) ||
+                        (left_grants[1][pool] && left_dest[1][core])) |-> wait_q[pool][core] != '0);
+      a_wait_no_wrap :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_q[pool][core] != '1);
     end
   end
   /* verilator lint_on SYNCASYNCNET */

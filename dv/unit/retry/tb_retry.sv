@@ -70,8 +70,12 @@ module tb_retry;
   rsp_flit_t                offer_data;
   logic [     NumPorts-1:0] allow;
   logic                     gnt;
-  // The RSP outputs take the offer in about two cycles of three
+  logic [     NumPorts-1:0] offer2;
+  rsp_flit_t                offer2_data;
+  logic                     gnt2;
+  // The RSP outputs take each offer in about two cycles of three
   logic                     take_offer;
+  logic                     take_offer2;
   logic [     NumCores-1:0] disabled;
 
   crw_trk_alloc #(
@@ -113,7 +117,11 @@ module tb_retry;
       .req_o       (offer),
       .req_data_o  (offer_data),
       .allow_i     (allow),
-      .gnt_i       (gnt)
+      .gnt_i       (gnt),
+      .req2_o      (offer2),
+      .req2_data_o (offer2_data),
+      .allow2_i    (allow),
+      .gnt2_i      (gnt2)
   );
 
   // The slice drops every REQ of a disabled core in its arrival cycle
@@ -208,7 +216,25 @@ module tb_retry;
 
     // Core RSP outputs take the offer at random
     for (int port = 0; port < NumPorts; port++) allow[port] = chance(80);
-    take_offer = chance(66) && !hold_offers;
+    take_offer  = chance(66) && !hold_offers;
+    take_offer2 = chance(66) && !hold_offers;
+  endtask
+
+  // A Retry or Grant that leaves toward a core
+  task automatic observe_offer(logic [NumPorts-1:0] dest, rsp_flit_t data);
+    int core;
+    core = int'(data.tgt);
+    if (core >= NumCores || !dest[core]) fail("Retry or Grant to a core not offered");
+    // The manager sees the bit one cycle late, so an offer may still leave in that cycle
+    if (off_cycles[core] > 1) fail($sformatf("Retry or Grant sent to disabled core %0d", core));
+    if (data.op == RspRetry) begin
+      retries++;
+    end else if (data.op == RspGrant) begin
+      grants++;
+      grants_held[core][data.pool]++;
+    end else begin
+      fail("offer is neither Retry nor Grant");
+    end
   endtask
 
   // Outputs of this cycle, read once they have settled
@@ -231,21 +257,11 @@ module tb_retry;
       end
     end
 
-    // Retry and Grant leaving toward a core
-    if (gnt) begin
-      int core;
-      core = int'(offer_data.tgt);
-      if (core >= NumCores || !offer[core]) fail("Retry or Grant to a core not offered");
-      // The manager sees the bit one cycle late, so an offer may still leave in that cycle
-      if (off_cycles[core] > 1) fail($sformatf("Retry or Grant sent to disabled core %0d", core));
-      if (offer_data.op == RspRetry) begin
-        retries++;
-      end else if (offer_data.op == RspGrant) begin
-        grants++;
-        grants_held[core][offer_data.pool]++;
-      end else begin
-        fail("offer is neither Retry nor Grant");
-      end
+    // Retries and Grants leaving toward the cores, at most one per core and cycle
+    if (gnt) observe_offer(offer, offer_data);
+    if (gnt2) begin
+      if (offer2_data.op != RspGrant) fail("second offer is not a Grant");
+      observe_offer(offer2, offer2_data);
     end
     if (unreserve != '0) unreserves++;
 
@@ -302,7 +318,8 @@ module tb_retry;
     end
   endtask
 
-  assign gnt = (offer != '0) && take_offer;
+  assign gnt  = (offer != '0) && take_offer;
+  assign gnt2 = (offer2 != '0) && take_offer2 && !(gnt && ((offer & offer2) != '0));
 
   // ===========================================================================
   // Checks
@@ -562,6 +579,7 @@ module tb_retry;
     busy_next  = '0;
     allow      = '0;
     take_offer = 1'b0;
+    take_offer2 = 1'b0;
     disabled   = '0;
     disabled_next = '0;
     traffic_on = 0;

@@ -36,6 +36,15 @@ module tb_xbar;
   localparam real SnpLinkRate = 1.0;
   // Requests a bridge keeps outstanding to one slice
   localparam int IoPerSlice = 2;
+  // Core that stops taking messages in hung_core, the slice that retries it, and the core that
+  // forwards lines to it
+  localparam int HungCore = 6;
+  localparam int HungSlice = 2;
+  localparam int HungForwarder = 11;
+  localparam int HungHold = 400;
+  localparam int HungDeadline = 3000;
+  // Cycles from the last slice's disable bit until the port takes nothing more: its register
+  localparam int HungBound = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -106,11 +115,29 @@ module tb_xbar;
     assign dut_dat_count[port] = u_dut.g_port[port].u_port.dat_count_unused;
   end
 
+  // Cycle in which each slice link and retry manager, and then every port, act on the disable bits
+  core_vec_t dut_link_disabled[NumSlices];
+  core_vec_t dut_port_disabled;
+
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice_probe
-    assign dut_sreq_count[slice] = u_dut.g_link[slice].u_link.req_credit_count;
-    assign dut_srsp_count[slice] = u_dut.g_link[slice].u_link.rsp_count_unused;
-    assign dut_sdat_count[slice] = u_dut.g_link[slice].u_link.dat_count_unused;
+    assign dut_sreq_count[slice]    = u_dut.g_link[slice].u_link.req_credit_count;
+    assign dut_srsp_count[slice]    = u_dut.g_link[slice].u_link.rsp_count_unused;
+    assign dut_sdat_count[slice]    = u_dut.g_link[slice].u_link.dat_count_unused;
+    assign dut_link_disabled[slice] = u_dut.g_link[slice].u_link.snp_drop_q &
+                                      u_dut.g_link[slice].u_link.u_retry.disabled_q;
   end
+
+  assign dut_port_disabled = u_dut.disabled_all_q;
+
+  // A Grant for the hung core waiting in either offer register of its slice's retry manager
+  logic dut_hung_grant_held;
+
+  assign dut_hung_grant_held =
+      (u_dut.g_link[HungSlice].u_link.u_retry.offer_valid_q &&
+       u_dut.g_link[HungSlice].u_link.u_retry.offer_q.op == RspGrant &&
+       int'(u_dut.g_link[HungSlice].u_link.u_retry.offer_q.tgt) == HungCore) ||
+      (u_dut.g_link[HungSlice].u_link.u_retry.offer2_valid_q &&
+       int'(u_dut.g_link[HungSlice].u_link.u_retry.offer2_q.tgt) == HungCore);
 
   // ===========================================================================
   // Test knobs
@@ -246,6 +273,24 @@ module tb_xbar;
   int     snp_stream_next;
   bit     snp_stalled;
 
+  // Ports whose core every slice treats as disabled, and their credit counters at that cycle
+  bit     port_gone    [ NumPorts];
+  int     gone_count   [ NumPorts] [        3];
+  int     sink_dropped;
+
+  // Hung core test
+  int     hung_first_cycle;
+  int     hung_last_cycle;
+  int     hung_gone_cycle;
+  int     hung_arrival;
+  int     hung_dropped;
+  bit     hung_slice_done [NumSlices];
+  int     hung_grants  [NumSlices] [NumPools];
+  bit     hung_seen_grant;
+  bit     hung_seen_retry;
+  bit     hung_seen_data;
+  int     hung_blocked;
+
   // I/O port test
   int     io_open      [    NumIo] [NumSlices];
   int     io_req_sent  [    NumIo];
@@ -378,11 +423,21 @@ module tb_xbar;
   endtask
 
   // Port for slice RSP and DAT, half of them to the bridges in the I/O test
+  // The hung core gets only its own directed traffic
+  function automatic bit hung_off();
+    return test == "hung_core";
+  endfunction
+
   function automatic int random_dest();
+    int dest;
     if (test == "io_ports" && chance(50)) begin
       return NumCores + $urandom_range(NumIo - 1, 0);
     end
-    return $urandom_range(NumPorts - 1, 0);
+    dest = $urandom_range(NumPorts - 1, 0);
+    if (hung_off() && dest == HungCore) begin
+      dest = HungCore + 1;
+    end
+    return dest;
   endfunction
 
   function automatic int random_port_except(int port);
@@ -526,6 +581,23 @@ module tb_xbar;
           snp_depth[port] = 4;
         end
       end
+      "hung_core": begin
+        traffic_cycles = 6000;
+        port_req_rate  = 20;
+        port_rsp_rate  = 5;
+        port_dat_rate  = 5;
+        port_fwd_rate  = 8;
+        slice_snp_rate = 5;
+        slice_rsp_rate = 20;
+        slice_dat_rate = 20;
+        send_rate      = 80;
+        reject_rate    = 30;
+        reserve_rate   = 20;
+        set_sinks(30, 100);
+        snp_depth[HungCore] = 2;
+        rsp_depth[HungCore] = 1;
+        dat_depth[HungCore] = 2;
+      end
       "io_ports": begin
         traffic_cycles = 6000;
         port_req_rate  = 30;
@@ -620,6 +692,9 @@ module tb_xbar;
     end else begin
       grant_seen[slice][pool]++;
       grant_total[slice][pool]++;
+      if (port == HungCore) begin
+        hung_grants[slice][pool]++;
+      end
       if (grant_total[slice][pool] > res_total[slice][pool]) begin
         fail($sformatf("more Grants than reservations at slice %0d pool %0d", slice, pool));
       end
@@ -645,11 +720,63 @@ module tb_xbar;
     end
   endtask
 
+  // Grants that reach their cores in one cycle have no order at the ports, so those of one
+  // slice and pool are counted in the order of its round, from the core granted last
+  typedef struct {
+    int        port;
+    rsp_flit_t rsp;
+  } arrived_grant_t;
+
+  arrived_grant_t arrived[$];
+  int             last_granted [NumSlices] [NumPools];
+
+  function automatic int round_place(arrived_grant_t grant);
+    int slice;
+    int pool;
+    slice = int'(grant.rsp.src) - NodeSliceBase;
+    pool  = int'(grant.rsp.pool);
+    if (slice < 0 || slice >= NumSlices || pool >= NumPools || grant.port >= NumCores) begin
+      return 0;
+    end
+    return ((slice * NumPools + pool) * NumCores) +
+           ((grant.port - last_granted[slice][pool] - 1 + 2 * NumCores) % NumCores);
+  endfunction
+
+  task automatic count_grants();
+    while (arrived.size() != 0) begin
+      int first;
+      first = 0;
+      /* verilator unroll_disable */
+      foreach (arrived[index]) begin
+        if (round_place(arrived[index]) < round_place(arrived[first])) begin
+          first = index;
+        end
+      end
+      check_retry(arrived[first].port, arrived[first].rsp);
+      if (int'(arrived[first].rsp.src) >= NodeSliceBase &&
+          int'(arrived[first].rsp.src) < NodeSliceBase + NumSlices &&
+          int'(arrived[first].rsp.pool) < NumPools && arrived[first].port < NumCores) begin
+        last_granted[int'(arrived[first].rsp.src)-NodeSliceBase][int'(arrived[first].rsp.pool)] =
+            arrived[first].port;
+      end
+      arrived.delete(first);
+    end
+  endtask
+
   task automatic observe_ports();
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       port_out_t out;
       out = port_out[port];
+
+      if (out.snp_valid || out.rsp_valid || out.dat_valid) begin
+        if (port_gone[port]) begin
+          fail($sformatf("message at port %0d, whose core every slice treats as disabled", port));
+        end
+        if (port == HungCore) begin
+          hung_arrival = cyc;
+        end
+      end
 
       // SNP
       if (out.snp_valid) begin
@@ -689,7 +816,9 @@ module tb_xbar;
       if (out.rsp_valid) begin
         int slice;
         progress();
-        if (out.rsp.op == RspRetry || out.rsp.op == RspGrant) begin
+        if (out.rsp.op == RspGrant) begin
+          arrived.push_back('{port: port, rsp: out.rsp});
+        end else if (out.rsp.op == RspRetry) begin
           check_retry(port, out.rsp);
         end else begin
           slice = int'(out.rsp.src) - NodeSliceBase;
@@ -763,6 +892,7 @@ module tb_xbar;
         lat_result[4] = cyc - 1 - lat_sent;
       end
     end
+    count_grants();
   endtask
 
   task automatic observe_slices();
@@ -922,7 +1052,8 @@ module tb_xbar;
         if (int'(req.src) >= NumCores && int'(req.src) < NumPorts) begin
           io_open[int'(req.src)-NumCores][slice]--;
         end
-        if (int'(req.src) < NumCores && chance(reject_rate)) begin
+        if (int'(req.src) < NumCores &&
+            ((test == "hung_core" && int'(req.src) == HungCore) || chance(reject_rate))) begin
           retry_t entry;
           entry.txn  = req.txn;
           entry.pool = 1'($urandom());
@@ -959,9 +1090,11 @@ module tb_xbar;
         end
       end
 
-      // Tracker model: an entry frees and is reserved while grants are pending
+      // Tracker model: an entry frees and is reserved while grants are pending, and a
+      // reservation handed back returns to the pool
       /* verilator unroll_disable */
       for (int pool = 0; pool < NumPools; pool++) begin
+        res_total[slice][pool] -= int'(slice_in[slice].unreserve[pool]);
         if (slice_in[slice].grant_pend[pool] && chance(reserve_rate)) begin
           next_slice[slice].reserve[pool] = 1'b1;
           res_total[slice][pool]++;
@@ -1005,6 +1138,9 @@ module tb_xbar;
           // A dropped beat frees its credit without leaving the crossbar
           fwd_dropped++;
           left_dat[port]++;
+        end else if (port_gone[int'(beat.tgt)]) begin
+          sink_dropped++;
+          left_dat[port]++;
         end else begin
           exp_datf[port][int'(beat.tgt)].push_back(beat);
         end
@@ -1044,7 +1180,12 @@ module tb_xbar;
         srsp_credit[slice]--;
         next_slice[slice].rsp_valid = 1'b1;
         next_slice[slice].rsp       = rsp;
-        exp_rspd[slice][int'(rsp.tgt)].push_back(rsp);
+        if (port_gone[int'(rsp.tgt)]) begin
+          sink_dropped++;
+          left_srsp[slice]++;
+        end else begin
+          exp_rspd[slice][int'(rsp.tgt)].push_back(rsp);
+        end
       end
       if (send_sdat[slice].size() > 0 && sdat_credit[slice] > 0 && chance(send_rate)) begin
         dat_flit_t beat;
@@ -1052,7 +1193,12 @@ module tb_xbar;
         sdat_credit[slice]--;
         next_slice[slice].dat_valid = 1'b1;
         next_slice[slice].dat       = beat;
-        exp_datd[slice][int'(beat.tgt)].push_back(beat);
+        if (port_gone[int'(beat.tgt)]) begin
+          sink_dropped++;
+          left_sdat[slice]++;
+        end else begin
+          exp_datd[slice][int'(beat.tgt)].push_back(beat);
+        end
       end
     end
   endtask
@@ -1064,6 +1210,9 @@ module tb_xbar;
   task automatic random_traffic();
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
+      if (test == "hung_core" && port == HungCore) begin
+        continue;
+      end
       if (test == "io_ports" && port >= NumCores) begin
         int slice;
         slice = $urandom_range(NumSlices - 1, 0);
@@ -1083,7 +1232,11 @@ module tb_xbar;
         if (chance(port_dat_rate)) begin
           queue_dat(1'b0, port, NodeSliceBase + $urandom_range(NumSlices - 1, 0), 2, DatWriteData);
         end else if (port < NumCores && chance(port_fwd_rate)) begin
-          queue_dat(1'b0, port, random_port_except(port), $urandom_range(2, 1), DatCompData);
+          int dest;
+          dest = random_port_except(port);
+          if (!(hung_off() && dest == HungCore)) begin
+            queue_dat(1'b0, port, dest, $urandom_range(2, 1), DatCompData);
+          end
         end
       end
     end
@@ -1099,6 +1252,9 @@ module tb_xbar;
       if (send_snp[slice].size() < SendLimit && chance(slice_snp_rate)) begin
         core_vec_t targets;
         targets = chance(10) ? '1 : core_vec_t'($urandom());
+        if (hung_off()) begin
+          targets[HungCore] = 1'b0;
+        end
         if (targets == '0) begin
           targets[$urandom_range(NumCores-1, 0)] = 1'b1;
         end
@@ -1505,6 +1661,212 @@ module tb_xbar;
     end
   endtask
 
+  // ===========================================================================
+  // Hung core
+  // ===========================================================================
+
+  function automatic bit hung_data_held();
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (exp_datd[slice][HungCore].size() != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic hung_req();
+    req_flit_t req;
+    req         = new_req(HungCore, HungSlice);
+    req.op      = ReqReadShared;
+    req.granted = 1'b0;
+    send_req[HungCore].push_back(req);
+  endtask
+
+  // The hung core stops taking messages and returns no credit, and CompData, Comp, snoops,
+  // forwards, a Grant and two Retries queue for it while the other cores keep their traffic.
+  // Its slices then disable it a cycle apart, and it returns the credits of what it held and,
+  // as a reset core would, its whole depth again. The crossbar must ignore both.
+  task automatic hung_core_traffic();
+    case (phase)
+      0: begin
+        if (all_init && cyc > phase_cycle + 200) begin
+          /* verilator unroll_disable */
+          for (int chan = 0; chan < 3; chan++) begin
+            port_sink[HungCore][chan] = 0;
+          end
+          hung_req();
+          phase       = 1;
+          phase_cycle = cyc;
+        end
+      end
+      1: begin
+        // The first Retry took the core's only RSP credit, so its Grant waits
+        if (retry_wait[HungSlice][HungCore][0] + retry_wait[HungSlice][HungCore][1] != 0 &&
+            dut_hung_grant_held) begin
+          hung_req();
+          hung_req();
+          /* verilator unroll_disable */
+          for (int slice = 0; slice < NumSlices; slice++) begin
+            /* verilator unroll_disable */
+            for (int count = 0; count < 3; count++) begin
+              queue_dat(1'b1, slice, HungCore, 2, DatCompData);
+            end
+            send_srsp[slice].push_back(new_rsp(NodeSliceBase + slice, HungCore, 1'b1));
+            send_srsp[slice].push_back(new_rsp(NodeSliceBase + slice, HungCore, 1'b1));
+            queue_snp(slice, (core_vec_t'(1) << HungCore) | (core_vec_t'(1) << slice));
+          end
+          /* verilator unroll_disable */
+          for (int count = 0; count < 4; count++) begin
+            queue_dat(1'b0, HungForwarder, HungCore, 2, DatCompData);
+          end
+          phase       = 2;
+          phase_cycle = cyc;
+        end else if (cyc > phase_cycle + HungDeadline) begin
+          fail("no Grant for the hung core was held in the crossbar");
+          phase = 7;
+        end
+      end
+      2: begin
+        if (!hung_seen_retry && exp_retry[HungSlice][HungCore].size() == 2 &&
+            dut_hung_grant_held && hung_data_held()) begin
+          hung_seen_retry = 1'b1;
+          hung_seen_grant = 1'b1;
+          hung_seen_data  = 1'b1;
+          phase_cycle     = cyc;
+        end
+        if (hung_seen_retry && cyc >= phase_cycle + HungHold) begin
+          hung_blocked = 0;
+          /* verilator unroll_disable */
+          for (int core = 0; core < NumCores; core++) begin
+            if (core != HungCore) begin
+              hung_blocked += exp_retry[HungSlice][core].size();
+            end
+          end
+          $display("hung_core: %0d Retries of other cores held behind the hung core's Grant",
+                   hung_blocked);
+          phase       = 3;
+          phase_cycle = cyc + 1;
+        end else if (!hung_seen_retry && cyc > phase_cycle + HungDeadline) begin
+          fail("the Retries and CompData for the hung core were not all held in the crossbar");
+          phase = 7;
+        end
+      end
+      3: begin
+        // Its own slice first, the last one three cycles later
+        int offset;
+        offset = cyc - phase_cycle;
+        /* verilator unroll_disable */
+        for (int slice = 0; slice < NumSlices; slice++) begin
+          if ((slice + NumSlices - HungSlice) % 4 == offset) begin
+            disabled[slice][HungCore] = 1'b1;
+          end
+        end
+        if (offset == 0) begin
+          hung_first_cycle = cyc;
+          /* verilator unroll_disable */
+          for (int chan = 0; chan < 3; chan++) begin
+            port_sink[HungCore][chan] = 100;
+          end
+        end
+        if (offset == 3) begin
+          hung_last_cycle = cyc;
+          phase           = 4;
+          phase_cycle     = cyc;
+        end
+      end
+      4: begin
+        if (port_gone[HungCore]) begin
+          phase = 5;
+        end else if (cyc > phase_cycle + 20) begin
+          fail("the crossbar never acted on the hung core's disable");
+          phase = 7;
+        end
+      end
+      5: begin
+        if (cyc >= hung_gone_cycle + 20) begin
+          snp_owed[HungCore] += snp_depth[HungCore];
+          rsp_owed[HungCore] += rsp_depth[HungCore];
+          dat_owed[HungCore] += dat_depth[HungCore];
+          phase = 6;
+        end
+      end
+      6: begin
+        if (cyc >= hung_gone_cycle + 200) begin
+          phase = 7;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // What the crossbar held for the hung core leaves the model once the crossbar drops it: the
+  // snoops, Retries and Grants of a slice when its link sees the bit, the rest when the port does
+  task automatic hung_drop();
+    if (test != "hung_core") begin
+      return;
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      if (hung_slice_done[slice] || !dut_link_disabled[slice][HungCore]) begin
+        continue;
+      end
+      hung_slice_done[slice] = 1'b1;
+      /* verilator unroll_disable */
+      foreach (exp_snp_id[slice][HungCore][index]) begin
+        int id;
+        id = exp_snp_id[slice][HungCore][index];
+        hung_dropped++;
+        snp_left[id]--;
+        if (snp_left[id] == 0) begin
+          snp_done[slice]++;
+          snp_left.delete(id);
+          snp_sent_cyc.delete(id);
+        end
+      end
+      exp_snp[slice][HungCore].delete();
+      exp_snp_id[slice][HungCore].delete();
+      // Its Retries are never granted, and a Grant it took returns to the pool
+      /* verilator unroll_disable */
+      for (int pool = 0; pool < NumPools; pool++) begin
+        int queued;
+        queued = 0;
+        /* verilator unroll_disable */
+        foreach (exp_retry[slice][HungCore][index]) begin
+          queued += int'(int'(exp_retry[slice][HungCore][index].pool) == pool);
+        end
+        hung_dropped += queued;
+        rej_total[slice][pool] -= queued + retry_wait[slice][HungCore][pool];
+        res_total[slice][pool] += hung_grants[slice][pool];
+        retry_wait[slice][HungCore][pool] = 0;
+      end
+      exp_retry[slice][HungCore].delete();
+    end
+    if (!port_gone[HungCore] && dut_port_disabled[HungCore]) begin
+      port_gone[HungCore]     = 1'b1;
+      hung_gone_cycle         = cyc;
+      gone_count[HungCore][0] = int'(dut_snp_count[HungCore]);
+      gone_count[HungCore][1] = int'(dut_rsp_count[HungCore]);
+      gone_count[HungCore][2] = int'(dut_dat_count[HungCore]);
+      port_open[HungCore]     = -1;
+      /* verilator unroll_disable */
+      for (int slice = 0; slice < NumSlices; slice++) begin
+        hung_dropped += exp_rspd[slice][HungCore].size() + exp_datd[slice][HungCore].size();
+        left_srsp[slice] += exp_rspd[slice][HungCore].size();
+        left_sdat[slice] += exp_datd[slice][HungCore].size();
+        exp_rspd[slice][HungCore].delete();
+        exp_datd[slice][HungCore].delete();
+      end
+      /* verilator unroll_disable */
+      for (int src = 0; src < NumPorts; src++) begin
+        hung_dropped += exp_datf[src][HungCore].size();
+        left_dat[src] += exp_datf[src][HungCore].size();
+        exp_datf[src][HungCore].delete();
+      end
+    end
+  endtask
+
   task automatic generate_traffic();
     case (test)
       "hol_req": hol_req_traffic();
@@ -1514,6 +1876,12 @@ module tb_xbar;
       "snoop_stall": snoop_stall_traffic();
       "snoop_release": snoop_release_traffic();
       "snoop_throughput": snoop_throughput_traffic();
+      "hung_core": begin
+        if (traffic_on) begin
+          random_traffic();
+        end
+        hung_core_traffic();
+      end
       default: begin
         if (traffic_on) begin
           random_traffic();
@@ -1530,6 +1898,7 @@ module tb_xbar;
       "snoop_stall": return phase == 4;
       "snoop_release": return phase == 3;
       "snoop_throughput": return phase == 2;
+      "hung_core": return phase == 7;
       default: return 1'b1;
     endcase
   endfunction
@@ -1662,6 +2031,7 @@ module tb_xbar;
 
     observe_ports();
     observe_slices();
+    hung_drop();
     if (test == "latency") begin
       latency_advance();
     end
@@ -1746,8 +2116,32 @@ module tb_xbar;
     /* verilator unroll_disable */
     for (int slice = 0; slice < NumSlices; slice++) begin
       disabled[slice] = (test == "forward_disabled") ? FwdDisabled : '0;
+      hung_slice_done[slice] = 1'b0;
+      /* verilator unroll_disable */
+      for (int pool = 0; pool < NumPools; pool++) begin
+        hung_grants[slice][pool] = 0;
+      end
     end
-    fwd_dropped = 0;
+    fwd_dropped      = 0;
+    sink_dropped     = 0;
+    hung_first_cycle = 0;
+    hung_last_cycle  = 0;
+    hung_gone_cycle  = 0;
+    hung_arrival     = -1;
+    hung_dropped     = 0;
+    hung_seen_grant  = 1'b0;
+    hung_seen_retry  = 1'b0;
+    hung_seen_data   = 1'b0;
+    hung_blocked     = 0;
+    // Disabled before reset, so the crossbar never counts a credit of these ports
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      port_gone[port] = (test == "forward_disabled") && (port < NumCores) && FwdDisabled[port];
+      /* verilator unroll_disable */
+      for (int chan = 0; chan < 3; chan++) begin
+        gone_count[port][chan] = 0;
+      end
+    end
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       port_in[port]       = '0;
@@ -1795,6 +2189,7 @@ module tb_xbar;
         res_total[slice][pool]    = 0;
         grant_total[slice][pool]  = 0;
         grant_seen[slice][pool]   = 0;
+        last_granted[slice][pool] = NumCores - 1;
         pend_model_q[slice][pool] = 1'b0;
         pend_stable[slice][pool]  = 0;
         /* verilator unroll_disable */
@@ -1843,8 +2238,41 @@ module tb_xbar;
     if (test == "forward_disabled" && fwd_dropped < 200) begin
       fail($sformatf("only %0d forwarded beats of disabled cores", fwd_dropped));
     end
+    if (test == "forward_disabled" && sink_dropped == 0) begin
+      fail("no message to a disabled core was dropped");
+    end
+    if (test == "hung_core") begin
+      $display("hung_core: bits set in cycles %0d to %0d, port dropped from cycle %0d, last message at the port in cycle %0d, %0d messages dropped",
+               hung_first_cycle, hung_last_cycle, hung_gone_cycle, hung_arrival, hung_dropped);
+      if (!hung_seen_grant || !hung_seen_retry || !hung_seen_data) begin
+        fail("a Grant, two Retries and CompData were not all held for the hung core");
+      end
+      if (hung_gone_cycle > hung_last_cycle + HungBound) begin
+        fail($sformatf("port of the hung core dropped %0d cycles after the last bit, bound %0d",
+                       hung_gone_cycle - hung_last_cycle, HungBound));
+      end
+      if (hung_dropped == 0) begin
+        fail("nothing held for the hung core was dropped");
+      end
+    end
     for (int port = 0; port < NumPorts; port++) begin
-      if (int'(dut_snp_count[port]) != ((port < NumCores) ? snp_depth[port] : 0) ||
+      if (port_gone[port]) begin
+        // A disabled core's credits are ignored, so its counters stay as they were
+        if (int'(dut_snp_count[port]) != gone_count[port][0] ||
+            int'(dut_rsp_count[port]) != gone_count[port][1] ||
+            int'(dut_dat_count[port]) != gone_count[port][2]) begin
+          fail($sformatf(
+               "crossbar counted credits of disabled port %0d: %0d/%0d/%0d, held %0d/%0d/%0d",
+               port,
+               dut_snp_count[port],
+               dut_rsp_count[port],
+               dut_dat_count[port],
+               gone_count[port][0],
+               gone_count[port][1],
+               gone_count[port][2]
+               ));
+        end
+      end else if (int'(dut_snp_count[port]) != ((port < NumCores) ? snp_depth[port] : 0) ||
           int'(dut_rsp_count[port]) != rsp_depth[port] ||
           int'(dut_dat_count[port]) != dat_depth[port]) begin
         fail($sformatf(
