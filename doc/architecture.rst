@@ -161,8 +161,8 @@ for the second, and the credits of the dropped beats are returned to the core
 in cycles where the input buffer returns none.
 
 The SNP, RSP and DAT outputs of that port then sink. Each allows every input
-without a credit, takes its messages as usual and sends none, and its credit
-counter ignores the core's credits and stays as it was. The inputs free their
+without a credit, takes its messages as usual and sends none. Its credit
+counter still counts the core's credits and spends none. The inputs free their
 buffer entries and snoop slots and return their credits as for a message
 sent, so a hung core holds nothing that other ports need. The sink takes the
 AND of the eight slices' disable bits from a register of the crossbar, so the

@@ -329,14 +329,11 @@ yet covered. The table is updated as the tests land.
 | HN-R30 | Core 6 stops taking messages and returns | high     | Once every slice treats a core | Unit xbar hung_core, which fails     |
 |        | no credit while the crossbar holds       |          | as disabled, its port outputs  | without the fix.                     |
 |        | CompData, two Retries and a Grant for    |          | take every message held for it |                                      |
-|        | it. The disable withdraws the Grant and  |          | without a credit, send none    |                                      |
-|        | Retries and drops the snoops, but the    |          | and ignore its credits, so the |                                      |
-|        | CompData, Comp and forwarded lines for   |          | buffers drain in order and     |                                      |
-|        | core 6 stay in the slice link and port   |          | return their credits           |                                      |
-|        | buffers for ever. Those buffers then     |          | (crw_xbar_out, crw_xbar_port). |                                      |
+|        | it. The disable withdraws the Grant and  |          | without a credit and send      |                                      |
+|        | Retries and drops the snoops, but the    |          | none, so the buffers drain in  |                                      |
+|        | CompData, Comp and forwarded lines for   |          | order and return their credits |                                      |
+|        | core 6 stay in the slice link and port   |          | (crw_xbar_out, crw_xbar_port). |                                      |
+|        | buffers for ever. Those buffers then     |          |                                |                                      |
 |        | hold fewer entries for the other cores'  |          |                                |                                      |
-|        | traffic, their credits never return, and |          |                                |                                      |
-|        | a core reset and enabled again would     |          |                                |                                      |
-|        | return credits that the crossbar still   |          |                                |                                      |
-|        | counted.                                 |          |                                |                                      |
+|        | traffic, and their credits never return. |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -490,8 +490,8 @@ has been given. Snoops, responses and data are always sunk. The home never
 waits for a request to consume SNP, RSP or DAT, and a core must consume them
 without waiting for any of its own requests to progress. A message that the
 home drops (a rejected request, a message from a snoop-disabled core) still
-returns its credit. The home ignores every credit that a snoop-disabled core
-returns and sends it nothing, as section 8.3 gives.
+returns its credit. The home sends a snoop-disabled core nothing and no longer
+waits for its credits, as section 8.3 gives.
 
 4.3 Requester rules
 -------------------
@@ -1631,8 +1631,8 @@ logged, because the message names no home slice.
 
 A disabled core may be hung and return no credit. Once every slice treats a
 core as disabled, the crossbar drops every message that it holds for that core
-on SNP, RSP and DAT, and ignores the credits that the core returns from then
-on. The dropped messages include CompData, Comp, DBID, Retry, Grant, snoops and
+on SNP, RSP and DAT without waiting for a credit. The credits that the core
+returns from then on are counted and never spent. The dropped messages include CompData, Comp, DBID, Retry, Grant, snoops and
 the CompData that other cores forward to it. No message reaches the port of a
 disabled core later than one cycle after its SNP_DISABLE bit is set. The
 dropped messages leave their crossbar buffers in order, one message or DAT beat

@@ -30,7 +30,7 @@ module crw_xbar_out #(
     output logic  [      NumIn-1:0] busy_o,
     // extra hold on the output besides its credit
     input  logic                    enable_i,
-    // receiver gone: take every message without credit and send none
+    // receiver gone: take every message without a credit and send none
     input  logic                    sink_i,
     // credit returned by the receiver
     input  logic                    credit_i,
@@ -57,7 +57,7 @@ module crw_xbar_out #(
       .clk    (clk),
       .rst_n  (rst_n),
       .take_i (fire && !sink_i),
-      .give_i (credit_i && !sink_i),
+      .give_i (credit_i),
       .avail_o(credit_avail),
       .count_o(credit_count_o)
   );

@@ -229,9 +229,9 @@ module crw_xbar_port
   // Egress arbiters and port output register
   // ===========================================================================
 
-  // A disabled core may be hung and return no credit, and once reset it would return credits
-  // for messages it never took. Its three outputs therefore ignore its credits, take whatever
-  // the crossbar holds for it and send nothing, so no buffer or other port waits on it.
+  // A disabled core may be hung and return no credit. Its three outputs therefore take
+  // whatever the crossbar holds for it without a credit and send nothing, so no buffer or other
+  // port waits on it. The credits it returns are still counted and never spent.
 
   logic      snp_valid;
   snp_flit_t snp_flit;

@@ -273,9 +273,11 @@ module tb_xbar;
   int     snp_stream_next;
   bit     snp_stalled;
 
-  // Ports whose core every slice treats as disabled, and their credit counters at that cycle
+  // Ports whose core every slice treats as disabled, and per SNP, RSP and DAT the credits each
+  // port returned and the messages or beats it received
   bit     port_gone    [ NumPorts];
-  int     gone_count   [ NumPorts] [        3];
+  int     port_returned[ NumPorts] [        3];
+  int     port_taken   [ NumPorts] [        3];
   int     sink_dropped;
 
   // Hung core test
@@ -769,6 +771,9 @@ module tb_xbar;
       port_out_t out;
       out = port_out[port];
 
+      port_taken[port][0] += int'(out.snp_valid);
+      port_taken[port][1] += int'(out.rsp_valid);
+      port_taken[port][2] += int'(out.dat_valid);
       if (out.snp_valid || out.rsp_valid || out.dat_valid) begin
         if (port_gone[port]) begin
           fail($sformatf("message at port %0d, whose core every slice treats as disabled", port));
@@ -1022,14 +1027,17 @@ module tb_xbar;
       if (snp_owed[port] > 0 && port < NumCores) begin
         next_port[port].snp_credit = 1'b1;
         snp_owed[port]--;
+        port_returned[port][0]++;
       end
       if (rsp_owed[port] > 0) begin
         next_port[port].rsp_credit = 1'b1;
         rsp_owed[port]--;
+        port_returned[port][1]++;
       end
       if (dat_owed[port] > 0) begin
         next_port[port].dat_credit = 1'b1;
         dat_owed[port]--;
+        port_returned[port][2]++;
       end
     end
   endtask
@@ -1686,7 +1694,7 @@ module tb_xbar;
   // The hung core stops taking messages and returns no credit, and CompData, Comp, snoops,
   // forwards, a Grant and two Retries queue for it while the other cores keep their traffic.
   // Its slices then disable it a cycle apart, and it returns the credits of what it held and,
-  // as a reset core would, its whole depth again. The crossbar must ignore both.
+  // as a reset core would, its whole depth again. The crossbar must send it nothing more.
   task automatic hung_core_traffic();
     case (phase)
       0: begin
@@ -1844,12 +1852,9 @@ module tb_xbar;
       exp_retry[slice][HungCore].delete();
     end
     if (!port_gone[HungCore] && dut_port_disabled[HungCore]) begin
-      port_gone[HungCore]     = 1'b1;
-      hung_gone_cycle         = cyc;
-      gone_count[HungCore][0] = int'(dut_snp_count[HungCore]);
-      gone_count[HungCore][1] = int'(dut_rsp_count[HungCore]);
-      gone_count[HungCore][2] = int'(dut_dat_count[HungCore]);
-      port_open[HungCore]     = -1;
+      port_gone[HungCore] = 1'b1;
+      hung_gone_cycle     = cyc;
+      port_open[HungCore] = -1;
       /* verilator unroll_disable */
       for (int slice = 0; slice < NumSlices; slice++) begin
         hung_dropped += exp_rspd[slice][HungCore].size() + exp_datd[slice][HungCore].size();
@@ -2139,7 +2144,8 @@ module tb_xbar;
       port_gone[port] = (test == "forward_disabled") && (port < NumCores) && FwdDisabled[port];
       /* verilator unroll_disable */
       for (int chan = 0; chan < 3; chan++) begin
-        gone_count[port][chan] = 0;
+        port_returned[port][chan] = 0;
+        port_taken[port][chan]    = 0;
       end
     end
     /* verilator unroll_disable */
@@ -2257,19 +2263,19 @@ module tb_xbar;
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (port_gone[port]) begin
-        // A disabled core's credits are ignored, so its counters stay as they were
-        if (int'(dut_snp_count[port]) != gone_count[port][0] ||
-            int'(dut_rsp_count[port]) != gone_count[port][1] ||
-            int'(dut_dat_count[port]) != gone_count[port][2]) begin
+        // The messages dropped for a disabled core spend no credit, and it gets no more
+        if (int'(dut_snp_count[port]) != port_returned[port][0] - port_taken[port][0] ||
+            int'(dut_rsp_count[port]) != port_returned[port][1] - port_taken[port][1] ||
+            int'(dut_dat_count[port]) != port_returned[port][2] - port_taken[port][2]) begin
           fail($sformatf(
-               "crossbar counted credits of disabled port %0d: %0d/%0d/%0d, held %0d/%0d/%0d",
-               port,
+               "crossbar holds %0d/%0d/%0d credits of disabled port %0d, expected %0d/%0d/%0d",
                dut_snp_count[port],
                dut_rsp_count[port],
                dut_dat_count[port],
-               gone_count[port][0],
-               gone_count[port][1],
-               gone_count[port][2]
+               port,
+               port_returned[port][0] - port_taken[port][0],
+               port_returned[port][1] - port_taken[port][1],
+               port_returned[port][2] - port_taken[port][2]
                ));
         end
       end else if (int'(dut_snp_count[port]) != ((port < NumCores) ? snp_depth[port] : 0) ||
