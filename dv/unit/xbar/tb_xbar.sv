@@ -129,6 +129,14 @@ module tb_xbar;
 
   assign dut_port_disabled = u_dut.disabled_all_q;
 
+  // A message that took its credit and sits in the hung core's port output register when the
+  // port starts to sink is dropped there
+  logic [2:0] dut_hung_out_held;
+
+  assign dut_hung_out_held = {u_dut.g_port[HungCore].u_port.u_dat_out.valid_q,
+                              u_dut.g_port[HungCore].u_port.u_rsp_out.u_out.valid_q,
+                              u_dut.g_port[HungCore].u_port.g_snp.u_snp_out.u_out.valid_q};
+
   // A Grant for the hung core waiting in either offer register of its slice's retry manager
   logic dut_hung_grant_held;
 
@@ -1855,6 +1863,10 @@ module tb_xbar;
       port_gone[HungCore] = 1'b1;
       hung_gone_cycle     = cyc;
       port_open[HungCore] = -1;
+      /* verilator unroll_disable */
+      for (int chan = 0; chan < 3; chan++) begin
+        port_taken[HungCore][chan] += int'(dut_hung_out_held[chan]);
+      end
       /* verilator unroll_disable */
       for (int slice = 0; slice < NumSlices; slice++) begin
         hung_dropped += exp_rspd[slice][HungCore].size() + exp_datd[slice][HungCore].size();
