@@ -32,7 +32,8 @@ module crw_dat_buf_layout
     input  logic            mbuf_err_valid_i,
     input  err_evt_t        mbuf_err_i,
     output logic            err_valid_o,
-    output err_evt_t        err_o
+    output err_evt_t        err_o,
+    output err_lost_t       err_lost_o
 );
 
   crw_dat_buf #(
@@ -65,7 +66,8 @@ module crw_dat_buf_layout
       .mbuf_err_valid_i(mbuf_err_valid_i),
       .mbuf_err_i      (mbuf_err_i),
       .err_valid_o     (err_valid_o),
-      .err_o           (err_o)
+      .err_o           (err_o),
+      .err_lost_o      (err_lost_o)
   );
 
 endmodule

@@ -31,7 +31,8 @@ module crw_sf_layout
     output sf_own_e                      p5_vic_own_o,
     output core_idx_t                    p5_vic_owner_o,
     output logic                         err_valid_o,
-    output err_evt_t                     err_o
+    output err_evt_t                     err_o,
+    output err_lost_t                    err_lost_o
 );
 
   crw_sf #(
@@ -63,7 +64,8 @@ module crw_sf_layout
       .p5_vic_own_o    (p5_vic_own_o),
       .p5_vic_owner_o  (p5_vic_owner_o),
       .err_valid_o     (err_valid_o),
-      .err_o           (err_o)
+      .err_o           (err_o),
+      .err_lost_o      (err_lost_o)
   );
 
 endmodule

@@ -32,7 +32,8 @@ module crw_tag_layout
     input  logic         upd_valid_i,
     input  tag_upd_t     upd_i,
     output logic         err_valid_o,
-    output err_evt_t     err_o
+    output err_evt_t     err_o,
+    output err_lost_t    err_lost_o
 );
 
   crw_tag #(
@@ -65,7 +66,8 @@ module crw_tag_layout
       .upd_valid_i        (upd_valid_i),
       .upd_i              (upd_i),
       .err_valid_o        (err_valid_o),
-      .err_o              (err_o)
+      .err_o              (err_o),
+      .err_lost_o         (err_lost_o)
   );
 
 endmodule

@@ -125,6 +125,7 @@ module fv_slice
   slice_sts_t                   sts;
   logic       [NumErrLanes-1:0] err_valid;
   err_evt_t                     err_evt   [NumErrLanes];
+  err_lost_t                    err_lost  [  NumErrSrc];
 
   always_comb begin
     for (int part = 0; part < NumPartsMax; part++) begin
@@ -148,7 +149,8 @@ module fv_slice
       .ras_ctl_i    (ras_ctl),
       .sts_o        (sts),
       .err_valid_o  (err_valid),
-      .err_evt_o    (err_evt)
+      .err_evt_o    (err_evt),
+      .err_lost_o   (err_lost)
   );
 
   // ===========================================================================

@@ -45,7 +45,7 @@ using Census = std::map<std::pair<std::string, int>, int>;
 std::vector<Ram> rams;
 std::deque<Request> requests;
 std::vector<Change> changes;
-Census census[3];
+Census census[4];
 int served = 0;
 int hold = 0;
 
@@ -160,20 +160,21 @@ void crw_ram_set_hold(int value) { hold = value; }
 
 int crw_ram_hold() { return hold; }
 
-// Event 0 is a flip, 1 a read of a row that holds one, 2 a flip withheld
+// Event 0 is a flip, 1 a read of a row that holds one, 2 a flip withheld, 3 an
+// error counted past its full error queue
 void crw_ram_count_event(int event, const char* kind, int slice) {
-  if (event >= 0 && event < 3) census[event][std::make_pair(std::string(kind), slice)]++;
+  if (event >= 0 && event < 4) census[event][std::make_pair(std::string(kind), slice)]++;
 }
 
 int crw_ram_events(int event, const char* kind, int slice) {
-  if (event < 0 || event >= 3) return 0;
+  if (event < 0 || event >= 4) return 0;
   const auto found = census[event].find(std::make_pair(std::string(kind), slice));
   return found == census[event].end() ? 0 : found->second;
 }
 
 int crw_ram_kind_events(int event, const char* kind) {
   int total = 0;
-  if (event < 0 || event >= 3) return 0;
+  if (event < 0 || event >= 4) return 0;
   for (const auto& entry : census[event]) {
     if (entry.first.first == kind) total += entry.second;
   }

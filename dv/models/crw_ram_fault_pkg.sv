@@ -278,6 +278,7 @@ package crw_ram_fault_pkg;
   localparam int EventFlip = 0;
   localparam int EventReread = 1;
   localparam int EventSkip = 2;
+  localparam int EventLost = 3;
 
   function automatic void count_flip(int unsigned ram, string kind, int slice);
     crw_ram_flipped(int'(ram));
@@ -295,6 +296,16 @@ package crw_ram_fault_pkg;
 
   function automatic void count_skip(string kind, int slice);
     crw_ram_count_event(EventSkip, kind, slice);
+  endfunction
+
+  // Errors of a tag, filter or data pass that found the error queue full,
+  // counted by the slice properties
+  function automatic void count_lost(string kind, int slice, int unsigned errors);
+    repeat (errors) crw_ram_count_event(EventLost, kind, slice);
+  endfunction
+
+  function automatic int unsigned lost_of(string kind, int slice);
+    return int'(crw_ram_events(EventLost, kind, slice));
   endfunction
 
   function automatic int unsigned flips_of(string kind, int slice);

@@ -621,6 +621,19 @@ package crw_pkg;
     return (lane >= NumErrSrc) ? ErrSrcProt : err_src_e'(lane);
   endfunction
 
+  // Errors that found their source's error queue full, counted past the queue.
+  // A tag pass holds at most three errors in each of 16 ways.
+  localparam int unsigned ErrLostWidth = 6;
+
+  typedef logic [ErrLostWidth-1:0] err_lost_count_t;
+
+  typedef struct packed {
+    err_lost_count_t ce;
+    err_lost_count_t ue;
+    logic            contained;
+    logic            uncontained;
+  } err_lost_t;
+
   // ===========================================================================
   // Partition configuration
   // ===========================================================================

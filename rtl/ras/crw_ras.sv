@@ -20,7 +20,8 @@ module crw_ras
     output ras_ctl_t                   ras_ctl_o,
     input  slice_sts_t                 slice_sts_i[Cfg.NumSlices],
     input  logic       [NumErrLanes-1:0] err_valid_i[Cfg.NumSlices],
-    input  err_evt_t                     err_evt_i  [Cfg.NumSlices][NumErrLanes]
+    input  err_evt_t                     err_evt_i  [Cfg.NumSlices][NumErrLanes],
+    input  err_lost_t                    err_lost_i [Cfg.NumSlices][  NumErrSrc]
 );
 
   localparam int unsigned NumSlices = Cfg.NumSlices;
@@ -375,6 +376,7 @@ module crw_ras
         .rst_n      (rst_n),
         .err_valid_i(err_valid_i[slice]),
         .err_evt_i  (err_evt_i[slice]),
+        .err_lost_i (err_lost_i[slice]),
         .ce_thresh_i(ce_thresh_q),
         .acc_valid_i(exe_valid_q),
         .acc_sel_i  (exe_slice_q[slice]),

@@ -11,6 +11,8 @@ module crw_ras_err
     // events, one lane per source and two more for protocol errors
     input  logic      [NumErrLanes-1:0] err_valid_i,
     input  err_evt_t                    err_evt_i  [NumErrLanes],
+    // per source, the errors that found its error queue full
+    input  err_lost_t                   err_lost_i [  NumErrSrc],
     input  count_t                      ce_thresh_i[  NumErrSrc],
     // register access in the execute stage
     input  logic                        acc_valid_i,
@@ -27,9 +29,17 @@ module crw_ras_err
 );
 
   localparam count_t CountMax = '1;
-  localparam int unsigned IncWidth = 2;
+  localparam int unsigned IncWidth = ErrLostWidth + 1;
+
+  // Record candidates: the lane of source c/2 (even c) or its lost count
+  // (odd c), then the two further protocol lanes
+  localparam int unsigned NumCands = NumErrLanes + NumErrSrc;
+
+  // ERR_SYND of a lost-error record
+  localparam logic [7:0] SyndLost = 8'h80;
 
   typedef logic [IncWidth-1:0] inc_t;
+  typedef logic [$bits(err_src_e)-1:0] src_idx_t;
 
   typedef struct packed {
     err_sev_e   sev;
@@ -48,14 +58,21 @@ module crw_ras_err
   // These flops are placed at the slice edge. Only the record choice lies
   // between them and the second stage, so the wire across the die has most of
   // a cycle.
-  logic     [NumErrLanes-1:0] in_valid_q;
-  err_evt_t                   in_evt_q   [NumErrLanes];
+  logic      [NumErrLanes-1:0] in_valid_q;
+  err_evt_t                    in_evt_q   [NumErrLanes];
+  err_lost_t                   in_lost_q  [  NumErrSrc];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= '0;
+      for (int src = 0; src < NumErrSrc; src++) begin
+        in_lost_q[src] <= '0;
+      end
     end else begin
       in_valid_q <= err_valid_i;
+      for (int src = 0; src < NumErrSrc; src++) begin
+        in_lost_q[src] <= err_lost_i[src];
+      end
     end
   end
 
@@ -70,14 +87,21 @@ module crw_ras_err
   // ===========================================================================
 
   // Of the events of one cycle the record takes the most severe, and of those
-  // the one with the lowest lane, which is the lowest source number. The others
-  // set OVERFLOW.
+  // the one with the lowest source number, an event of a source ahead of its
+  // lost errors. The others set OVERFLOW.
   logic    [NumErrLanes-1:0] lane_ce;
   logic    [NumErrLanes-1:0] lane_ue;
   logic    [NumErrLanes-1:0] lane_cont;
   logic    [NumErrLanes-1:0] lane_uncont;
-  logic    [NumErrLanes-1:0] pick_set;
-  logic    [NumErrLanes-1:0] pick;
+  logic    [  NumErrSrc-1:0] lost_valid;
+  logic    [  NumErrSrc-1:0] lost_many;
+  logic    [  NumErrSrc-1:0] lost_cont;
+  logic    [   NumCands-1:0] cand_valid;
+  logic    [   NumCands-1:0] cand_cont;
+  logic    [   NumCands-1:0] cand_uncont;
+  record_t                   cand_rec    [ NumCands];
+  logic    [   NumCands-1:0] pick_set;
+  logic    [   NumCands-1:0] pick;
   record_t                   pick_rec;
   inc_t                      src_ce      [NumErrSrc];
   inc_t                      src_ue      [NumErrSrc];
@@ -89,15 +113,55 @@ module crw_ras_err
       lane_uncont[lane] = in_valid_q[lane] && !lane_ce[lane] && !lane_cont[lane];
       lane_ue[lane]     = lane_cont[lane] || lane_uncont[lane];
     end
-    pick_set = (|lane_uncont) ? lane_uncont : ((|lane_cont) ? lane_cont : lane_ce);
-    pick     = pick_set & ~(pick_set - NumErrLanes'(1));
+    for (int src = 0; src < NumErrSrc; src++) begin
+      lost_valid[src] = (in_lost_q[src].ce != '0) || (in_lost_q[src].ue != '0);
+      lost_cont[src] = in_lost_q[src].contained;
+      lost_many[src]  = (in_lost_q[src].ce > ErrLostWidth'(1)) ||
+          (in_lost_q[src].ue > ErrLostWidth'(1)) ||
+          ((in_lost_q[src].ce != '0) && (in_lost_q[src].ue != '0));
+    end
   end
 
-  // Per source, the events of the cycle to be counted
+  always_comb begin
+    for (int cand = 0; cand < NumCands; cand++) begin
+      int unsigned lane;
+      src_idx_t    src;
+      lane = (cand < 2 * NumErrSrc) ? cand / 2 : cand - NumErrSrc;
+      src  = src_idx_t'(cand / 2);
+      if ((cand < 2 * NumErrSrc) && (cand % 2 == 1)) begin
+        cand_valid[cand] = lost_valid[src];
+        cand_cont[cand]   = lost_valid[src] && in_lost_q[src].contained &&
+            !in_lost_q[src].uncontained;
+        cand_uncont[cand] = lost_valid[src] && in_lost_q[src].uncontained;
+        cand_rec[cand] = '0;
+        cand_rec[cand].sev = in_lost_q[src].uncontained ? SevUncontained :
+            (in_lost_q[src].contained ? SevContained : SevCorrected);
+        cand_rec[cand].src = err_src_e'(src);
+        cand_rec[cand].syndrome = SyndLost;
+      end else begin
+        cand_valid[cand] = in_valid_q[lane];
+        cand_cont[cand] = lane_cont[lane];
+        cand_uncont[cand] = lane_uncont[lane];
+        cand_rec[cand] = '{
+            sev: lane_ce[lane] ? SevCorrected : (lane_cont[lane] ? SevContained : SevUncontained),
+            src: err_lane_src(lane),
+            addr_valid: in_evt_q[lane].addr_valid,
+            addr: in_evt_q[lane].addr_valid ? in_evt_q[lane].addr : '0,
+            set: in_evt_q[lane].set,
+            way: in_evt_q[lane].way,
+            syndrome: in_evt_q[lane].syndrome
+        };
+      end
+    end
+    pick_set = (|cand_uncont) ? cand_uncont : ((|cand_cont) ? cand_cont : cand_valid);
+    pick     = pick_set & ~(pick_set - NumCands'(1));
+  end
+
+  // Per source, the errors of the cycle to be counted
   always_comb begin
     for (int src = 0; src < NumErrSrc; src++) begin
-      src_ce[src] = '0;
-      src_ue[src] = '0;
+      src_ce[src] = inc_t'(in_lost_q[src].ce);
+      src_ue[src] = inc_t'(in_lost_q[src].ue);
       for (int lane = 0; lane < NumErrLanes; lane++) begin
         if (err_lane_src(lane) == err_src_e'(src)) begin
           src_ce[src] = src_ce[src] + inc_t'(lane_ce[lane]);
@@ -109,17 +173,9 @@ module crw_ras_err
 
   always_comb begin
     pick_rec = '0;
-    for (int lane = 0; lane < NumErrLanes; lane++) begin
-      if (pick[lane]) begin
-        pick_rec = '{
-            sev: lane_ce[lane] ? SevCorrected : (lane_cont[lane] ? SevContained : SevUncontained),
-            src: err_lane_src(lane),
-            addr_valid: in_evt_q[lane].addr_valid,
-            addr: in_evt_q[lane].addr_valid ? in_evt_q[lane].addr : '0,
-            set: in_evt_q[lane].set,
-            way: in_evt_q[lane].way,
-            syndrome: in_evt_q[lane].syndrome
-        };
+    for (int cand = 0; cand < NumCands; cand++) begin
+      if (pick[cand]) begin
+        pick_rec = cand_rec[cand];
       end
     end
   end
@@ -147,11 +203,11 @@ module crw_ras_err
     end else begin
       ev_ce_q     <= src_ce;
       ev_ue_q     <= src_ue;
-      ev_any_q    <= |in_valid_q;
-      ev_many_q   <= (in_valid_q & (in_valid_q - NumErrLanes'(1))) != '0;
-      ev_cont_q   <= |lane_cont;
-      ev_uncont_q <= |lane_uncont;
-      if (|in_valid_q) begin
+      ev_any_q    <= |cand_valid;
+      ev_many_q   <= ((cand_valid & (cand_valid - NumCands'(1))) != '0) || (|lost_many);
+      ev_cont_q   <= (|lane_cont) || (|lost_cont);
+      ev_uncont_q <= |cand_uncont;
+      if (|cand_valid) begin
         ev_rec_q <= pick_rec;
       end
     end
@@ -217,8 +273,8 @@ module crw_ras_err
         ue_base[src] = (ue_q[src] & ~acc_wmask_i[2*CountWidth-1:CountWidth]) |
             (acc_wdata_i[2*CountWidth-1:CountWidth] & acc_wmask_i[2*CountWidth-1:CountWidth]);
       end
-      // Protocol errors can add more than one in a cycle, so the threshold is crossed when it
-      // lies within the increment
+      // Protocol and lost errors can add more than one in a cycle, so the threshold is crossed
+      // when it lies within the increment
       ce_sum[src] = {1'b0, ce_base[src]} + (CountWidth + 1)'(ev_ce_q[src]);
       ue_sum[src] = {1'b0, ue_base[src]} + (CountWidth + 1)'(ev_ue_q[src]);
       ce_cross[src] = (ev_ce_q[src] != '0) && (ce_base[src] != CountMax) &&
@@ -316,7 +372,7 @@ module crw_ras_err
   a_one_pick :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       pick
-  ) && ((|in_valid_q) == (|pick)));
+  ) && ((|cand_valid) == (|pick)));
   a_overflow_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rec_overflow_q |-> rec_valid_q);
   a_empty_record_clear :

@@ -46,7 +46,8 @@ module crw_dat
     input  logic            mbuf_err_valid_i,
     input  err_evt_t        mbuf_err_i,
     output logic            err_valid_o,
-    output err_evt_t        err_o
+    output err_evt_t        err_o,
+    output err_lost_t       err_lost_o
 );
 
   logic     arr_err_valid;
@@ -107,7 +108,8 @@ module crw_dat
       .mbuf_err_valid_i(mbuf_err_valid_i),
       .mbuf_err_i      (mbuf_err_i),
       .err_valid_o     (err_valid_o),
-      .err_o           (err_o)
+      .err_o           (err_o),
+      .err_lost_o      (err_lost_o)
   );
 
 endmodule

@@ -37,7 +37,8 @@ module crw_dat_buf
     input  logic            mbuf_err_valid_i,
     input  err_evt_t        mbuf_err_i,
     output logic            err_valid_o,
-    output err_evt_t        err_o
+    output err_evt_t        err_o,
+    output err_lost_t       err_lost_o
 );
 
   localparam int unsigned EgrDepth = EgrLines;
@@ -98,7 +99,6 @@ module crw_dat_buf
   // Error lane
   // ===========================================================================
 
-  /* verilator lint_off PINCONNECTEMPTY */  // lost errors reach the record as events
   crw_dat_err #(
       .Bufs(3)
   ) u_err (
@@ -110,8 +110,7 @@ module crw_dat_buf
       .buf_err_i  ('{ibuf_err, egr_err, mbuf_err_i}),
       .err_valid_o(err_valid_o),
       .err_o      (err_o),
-      .lost_o     ()
+      .lost_o     (err_lost_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -1,52 +1,41 @@
 // =============================================================================
-// crw_dat_err.sv : Data unit error lane with lost-error count
+// crw_dat_err.sv : Data unit error lane and lost-error count
 // =============================================================================
 
 module crw_dat_err
   import crw_pkg::*;
 #(
-    parameter int unsigned Depth     = 4,
-    parameter int unsigned Bufs      = 3,
-    parameter int unsigned LostWidth = 16
+    parameter int unsigned Depth = 4,
+    parameter int unsigned Bufs  = 3
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
+    input  logic                 clk,
+    input  logic                 rst_n,
     // data array, which owns the lane in its cycles
-    input  logic                arr_valid_i,
-    input  err_evt_t            arr_err_i,
+    input  logic                 arr_valid_i,
+    input  err_evt_t             arr_err_i,
     // line buffers, queued
-    input  logic     [Bufs-1:0] buf_valid_i,
-    input  err_evt_t            buf_err_i  [Bufs],
+    input  logic      [Bufs-1:0] buf_valid_i,
+    input  err_evt_t             buf_err_i  [Bufs],
     // lane to the error record
-    output logic                err_valid_o,
-    output err_evt_t            err_o,
-    // a buffer error that found the queue full
-    output logic                lost_o
+    output logic                 err_valid_o,
+    output err_evt_t             err_o,
+    // buffer errors that found the queue full
+    output err_lost_t            lost_o
 );
 
   localparam int unsigned BufCountW = $clog2(Bufs + 1);
 
-  typedef logic [LostWidth-1:0] lost_count_t;
   typedef logic [BufCountW-1:0] buf_count_t;
 
-  localparam lost_count_t LostMax = '1;
-
-  // ERR_SYND of a lost-error event
-  localparam logic [7:0] SyndLost = 8'h80;
-
-  logic        queue_push;
-  err_evt_t    queue_push_data;
-  logic        queue_full;
-  logic        queue_empty;
-  logic        queue_pop;
-  err_evt_t    queue_head;
-  logic        queue_free;
-  buf_count_t  lost_ce;
-  buf_count_t  lost_ue;
-  lost_count_t lost_ce_q;
-  lost_count_t lost_ue_q;
-  logic        lost_pop;
-  err_evt_t    lost_head;
+  logic       queue_push;
+  err_evt_t   queue_push_data;
+  logic       queue_full;
+  logic       queue_empty;
+  logic       queue_pop;
+  err_evt_t   queue_head;
+  logic       queue_free;
+  buf_count_t lost_ce;
+  buf_count_t lost_ue;
 
   // ===========================================================================
   // Buffer error queue
@@ -99,55 +88,53 @@ module crw_dat_err
   // Lost errors
   // ===========================================================================
 
-  // An error that finds no room is kept as a count by severity and leaves
-  // later as an event without location, so the record counts it and flags
-  // the overflow. A count held at its maximum stops as the record counters do.
-  assign lost_o = (lost_ce != '0) || (lost_ue != '0);
-
-  always_comb begin
-    lost_head            = '0;
-    lost_head.src        = ErrSrcDat;
-    lost_head.sev        = (lost_ue_q != '0) ? SevContained : SevCorrected;
-    lost_head.addr_valid = 1'b0;
-    lost_head.syndrome   = SyndLost;
-  end
-
-  assign lost_pop = !arr_valid_i && queue_empty && ((lost_ce_q != '0) || (lost_ue_q != '0));
-
+  // An error that finds no room leaves at once as a count past the queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_ce_q <= '0;
-      lost_ue_q <= '0;
+      lost_o <= '0;
     end else begin
-      lost_ce_q <= count_lost(lost_ce_q, lost_ce, lost_pop && (lost_ue_q == '0));
-      lost_ue_q <= count_lost(lost_ue_q, lost_ue, lost_pop && (lost_ue_q != '0));
+      lost_o.ce          <= err_lost_count_t'(lost_ce);
+      lost_o.ue          <= err_lost_count_t'(lost_ue);
+      lost_o.contained   <= lost_ue != '0;
+      lost_o.uncontained <= 1'b0;
     end
   end
-
-  function automatic lost_count_t count_lost(lost_count_t count, buf_count_t added, logic sent);
-    logic [LostWidth+1:0] next;
-    next = (LostWidth + 2)'(count) + (LostWidth + 2)'(added) - (LostWidth + 2)'(sent);
-    return (next > (LostWidth + 2)'(LostMax)) ? LostMax : next[LostWidth-1:0];
-  endfunction
 
   // ===========================================================================
   // Lane
   // ===========================================================================
 
+  // The array owns the lane in its cycles. It reads only every other cycle
+  // (slot A), and each of its errors takes a correction write in a later
+  // cycle, so the queue head never waits more than a few cycles.
   assign queue_pop   = !arr_valid_i && !queue_empty;
-  assign err_valid_o = arr_valid_i || !queue_empty || lost_pop;
-  assign err_o       = arr_valid_i ? arr_err_i : (!queue_empty ? queue_head : lost_head);
+  assign err_valid_o = arr_valid_i || !queue_empty;
+  assign err_o       = arr_valid_i ? arr_err_i : queue_head;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  a_lane_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !(queue_pop && lost_pop));
+  // Cycles the queue head has waited for the lane
+  localparam int unsigned HeadWaitMax = 16;
+
+  logic [4:0] head_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_wait_q <= '0;
+    end else if (queue_empty || queue_pop) begin
+      head_wait_q <= '0;
+    end else if (head_wait_q != '1) begin
+      head_wait_q <= head_wait_q + 1'b1;
+    end
+  end
+
   a_lost_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lost_o && (lost_ce_q != LostMax) && (lost_ue_q != LostMax) |=>
-      (lost_ce_q != '0) || (lost_ue_q != '0));
+      (lost_ce != '0) || (lost_ue != '0) |=> (lost_o.ce != '0) || (lost_o.ue != '0));
+  a_head_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait_q < 5'(HeadWaitMax));
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full || queue_pop);
 

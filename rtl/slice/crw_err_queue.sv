@@ -5,33 +5,37 @@
 module crw_err_queue
   import crw_pkg::*;
 #(
-    parameter  type         data_t    = logic,
-    parameter  int unsigned Ways      = 16,
-    parameter  int unsigned Kinds     = 2,
-    parameter  int unsigned Depth     = 4,
-    parameter  err_src_e    Source    = ErrSrcTag,
-    parameter  int unsigned LostWidth = 16,
-    localparam int unsigned WayWidth  = (Ways > 1) ? $clog2(Ways) : 1
+    parameter  type         data_t   = logic,
+    parameter  int unsigned Ways     = 16,
+    parameter  int unsigned Kinds    = 2,
+    parameter  int unsigned Depth    = 4,
+    // events held at most, so that the last one leaves in time
+    parameter  int unsigned Events   = 20,
+    localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // errors of one pass
-    input  logic                               push_i,
-    input  logic     [    Ways-1:0][Kinds-1:0] kind_i,
-    input  data_t                              data_i,
-    input  err_sev_e                           push_sev_i,
+    input  logic                                push_i,
+    input  logic      [    Ways-1:0][Kinds-1:0] kind_i,
+    input  data_t                               data_i,
+    input  err_lost_t                           push_count_i,
     // head record and the event picked from it
-    output data_t                              head_o,
-    output logic     [WayWidth-1:0]            pick_way_o,
-    output logic     [   Kinds-1:0]            pick_kind_o,
-    input  err_evt_t                           event_i,
+    output data_t                               head_o,
+    output logic      [WayWidth-1:0]            pick_way_o,
+    output logic      [   Kinds-1:0]            pick_kind_o,
+    input  err_evt_t                            event_i,
     // one event per cycle
-    output logic                               err_valid_o,
-    output err_evt_t                           err_o
+    output logic                                err_valid_o,
+    output err_evt_t                            err_o,
+    // errors of a pass that found the queue full
+    output err_lost_t                           lost_o
 );
 
   localparam int unsigned Slots = Ways * Kinds;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned EventWidth = $clog2(Events + 1);
+  localparam int unsigned AfterWidth = ErrLostWidth + 2;
 
   // Records behind the head wait in a ring of eight rows, so that it maps to
   // register-file macros. It never holds more than Depth minus the head.
@@ -39,13 +43,6 @@ module crw_err_queue
   localparam int unsigned RowPtrWidth = $clog2(RamRows);
 
   typedef logic [RowPtrWidth-1:0] row_ptr_t;
-  typedef logic [LostWidth-1:0] lost_count_t;
-
-  localparam lost_count_t LostMax = '1;
-  localparam int unsigned Sevs = 3;
-
-  // ERR_SYND of a lost-error event, above the 7-bit tag syndromes
-  localparam logic [7:0] SyndLost = 8'h80;
 
   typedef struct packed {
     logic [Ways-1:0][Kinds-1:0] kind;
@@ -76,9 +73,16 @@ module crw_err_queue
   logic                      full;
   logic                      accept;
 
+  // The queue is full at Depth records, or when the record's errors would
+  // take the events held past Events
+  logic     [EventWidth-1:0] events_q;
+  logic     [AfterWidth-1:0] events_after;
+
+  assign events_after = AfterWidth'(events_q) + AfterWidth'(push_count_i.ce) +
+      AfterWidth'(push_count_i.ue);
   assign push_record = '{kind: kind_i, data: data_i};
-  assign full        = (count_q == CountWidth'(Depth));
-  assign accept      = push_i && !full;
+  assign full = (count_q == CountWidth'(Depth)) || (events_after > AfterWidth'(Events));
+  assign accept = push_i && !full;
 
   // ===========================================================================
   // Record array
@@ -123,6 +127,7 @@ module crw_err_queue
       rd_ptr_q     <= '0;
       stored_q     <= '0;
       count_q      <= '0;
+      events_q     <= '0;
       head_valid_q <= 1'b0;
       rd_valid_q   <= '0;
     end else begin
@@ -134,6 +139,7 @@ module crw_err_queue
       end
       stored_q   <= stored_q + CountWidth'(ram_write) - CountWidth'(ram_read);
       count_q    <= count_q + CountWidth'(accept) - CountWidth'(pop);
+      events_q   <= (accept ? EventWidth'(events_after) : events_q) - EventWidth'(pending != '0);
       rd_valid_q <= {rd_valid_q[0], ram_read};
       if (direct) begin
         head_valid_q <= 1'b1;
@@ -183,66 +189,17 @@ module crw_err_queue
   // Lost records
   // ===========================================================================
 
-  // A record that finds the queue full is kept as a count by its most severe
-  // error and leaves later as an event without location, so the record
-  // counts it and flags the overflow. A count held at its maximum stops.
-  lost_count_t            lost_q     [Sevs];
-  logic                   lost;
-  logic        [Sevs-1:0] lost_held;
-  logic        [Sevs-1:0] lost_send;
-  logic                   lost_valid;
-  err_evt_t               lost_event;
+  // A record that finds the queue full is not kept. Its error counts leave
+  // at once past the queue, so that they reach the counters in time.
+  logic lost;
 
   assign lost = push_i && full;
 
-  always_comb begin
-    for (int sev = 0; sev < Sevs; sev++) begin
-      lost_held[sev] = (lost_q[sev] != '0);
-    end
-  end
-
-  // Queued records go first, then the most severe count
-  assign lost_valid = (count_q == '0) && (lost_held != '0);
-
-  always_comb begin
-    lost_send = '0;
-    if (lost_valid) begin
-      if (lost_held[SevUncontained]) begin
-        lost_send[SevUncontained] = 1'b1;
-      end else if (lost_held[SevContained]) begin
-        lost_send[SevContained] = 1'b1;
-      end else begin
-        lost_send[SevCorrected] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    lost_event          = '0;
-    lost_event.src      = Source;
-    lost_event.syndrome = SyndLost;
-    if (lost_send[SevUncontained]) begin
-      lost_event.sev = SevUncontained;
-    end else if (lost_send[SevContained]) begin
-      lost_event.sev = SevContained;
-    end else begin
-      lost_event.sev = SevCorrected;
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int sev = 0; sev < Sevs; sev++) begin
-        lost_q[sev] <= '0;
-      end
+      lost_o <= '0;
     end else begin
-      for (int sev = 0; sev < Sevs; sev++) begin
-        if (lost && (int'(push_sev_i) == sev) && !lost_send[sev]) begin
-          lost_q[sev] <= (lost_q[sev] == LostMax) ? LostMax : lost_q[sev] + 1'b1;
-        end else if (lost_send[sev] && !(lost && (int'(push_sev_i) == sev))) begin
-          lost_q[sev] <= lost_q[sev] - 1'b1;
-        end
-      end
+      lost_o <= lost ? push_count_i : '0;
     end
   end
 
@@ -257,8 +214,8 @@ module crw_err_queue
       err_o       <= '0;
     end else begin
       done_q      <= pop ? '0 : (done_q | pick);
-      err_valid_o <= (pending != '0) || lost_valid;
-      err_o       <= (pending != '0) ? event_i : lost_event;
+      err_valid_o <= (pending != '0);
+      err_o       <= event_i;
     end
   end
 
@@ -270,13 +227,23 @@ module crw_err_queue
   /* verilator lint_off SYNCASYNCNET */
   a_lost_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lost && (lost_q[push_sev_i] != LostMax) |=> lost_held != '0);
-  a_lane_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !((pending != '0) && lost_valid));
-  a_push_sev_known :
-  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> int'(push_sev_i) < Sevs);
+      lost |=> (lost_o.ce != '0) || (lost_o.ue != '0));
+  a_push_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_i |-> 32'(push_count_i.ce) + 32'(push_count_i.ue) == $countones(
+      kind_i
+  ));
   a_push_has_error :
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> kind_i != '0);
+  a_events_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == '0 |-> events_q == '0);
+  a_events_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (count_q == CountWidth'(1)) && head_ready |-> 32'(events_q) == $countones(
+      pending
+  ));
+  a_events_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(events_q) <= Events);
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
   a_records_counted :

@@ -19,44 +19,45 @@ module crw_set_pipe
     localparam int unsigned                  SetWidth     = $clog2(Sets),
     localparam int unsigned                  TagWidth     = AddrWidth - LineOffWidth - SetWidth
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // reset-time walk
-    input  logic                                    init_valid_i,
-    input  logic     [SetWidth-1:0]                 init_set_i,
+    input  logic                                     init_valid_i,
+    input  logic      [SetWidth-1:0]                 init_set_i,
     // P0 lookup
-    input  logic                                    lkp_valid_i,
+    input  logic                                     lkp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // line offset bits are not part of a lookup
-    input  addr_t                                   lkp_addr_i,
+    input  addr_t                                    lkp_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ctx_t                                    lkp_ctx_i,
+    input  ctx_t                                     lkp_ctx_i,
     // stage valids
-    output logic                                    p2_valid_o,
-    output logic                                    p3_valid_o,
-    output logic                                    p4_valid_o,
+    output logic                                     p2_valid_o,
+    output logic                                     p3_valid_o,
+    output logic                                     p4_valid_o,
     // P2 entries to the decoders, and their repaired fields and errors
-    output logic     [    Ways-1:0][EntryWidth-1:0] rd_entry_o,
-    input  entry_t   [    Ways-1:0]                 rd_row_i,
-    input  logic     [    Ways-1:0]                 rd_ce_i,
-    input  logic     [    Ways-1:0]                 rd_ue_i,
-    input  logic     [    Ways-1:0]                 rd_unc_i,
-    input  logic     [    Ways-1:0][ MetaKinds-1:0] rd_meta_err_i,
-    input  logic     [    Ways-1:0][CheckWidth-1:0] rd_syndrome_i,
-    output logic     [    Ways-1:0]                 rd_hit_o,
+    output logic      [    Ways-1:0][EntryWidth-1:0] rd_entry_o,
+    input  entry_t    [    Ways-1:0]                 rd_row_i,
+    input  logic      [    Ways-1:0]                 rd_ce_i,
+    input  logic      [    Ways-1:0]                 rd_ue_i,
+    input  logic      [    Ways-1:0]                 rd_unc_i,
+    input  logic      [    Ways-1:0][ MetaKinds-1:0] rd_meta_err_i,
+    input  logic      [    Ways-1:0][CheckWidth-1:0] rd_syndrome_i,
+    output logic      [    Ways-1:0]                 rd_hit_o,
     // P3 register
-    output entry_t   [    Ways-1:0]                 p3_row_o,
-    output logic     [SetWidth-1:0]                 p3_set_o,
-    output ctx_t                                    p3_ctx_o,
-    output logic     [    Ways-1:0]                 p3_hit_vec_o,
+    output entry_t    [    Ways-1:0]                 p3_row_o,
+    output logic      [SetWidth-1:0]                 p3_set_o,
+    output ctx_t                                     p3_ctx_o,
+    output logic      [    Ways-1:0]                 p3_hit_vec_o,
     // P4 register, held through the P5 write
-    output entry_t   [    Ways-1:0]                 p4_row_o,
-    output logic     [TagWidth-1:0]                 p4_tag_o,
-    output logic     [SetWidth-1:0]                 p4_set_o,
+    output entry_t    [    Ways-1:0]                 p4_row_o,
+    output logic      [TagWidth-1:0]                 p4_tag_o,
+    output logic      [SetWidth-1:0]                 p4_set_o,
     // P5 row write
-    input  logic     [    Ways-1:0][EntryWidth-1:0] wr_row_i,
+    input  logic      [    Ways-1:0][EntryWidth-1:0] wr_row_i,
     // error events
-    output logic                                    err_valid_o,
-    output err_evt_t                                err_o
+    output logic                                     err_valid_o,
+    output err_evt_t                                 err_o,
+    output err_lost_t                                err_lost_o
 );
 
   localparam int unsigned RowWidth = EntryWidth * Ways;
@@ -65,6 +66,9 @@ module crw_set_pipe
   localparam int unsigned UeBits = ContainedUe ? 2 : 1;
   localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned ErrDepth = 4;
+  // Events the queue holds, so that its last one reaches the error record
+  // within the 32 cycles
+  localparam int unsigned ErrEvents = 20;
   localparam int unsigned SyndromeWidth = $bits(err_o.syndrome);
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -191,16 +195,16 @@ module crw_set_pipe
     logic [Ways-1:0][CheckWidth-1:0] syndrome;
   } record_t;
 
-  record_t                 push_record;
-  record_t                 head;
-  logic     [WayWidth-1:0] pick_way;
-  logic     [   Kinds-1:0] pick_kind;
-  logic                    push;
-  err_sev_e                push_sev;
-  logic     [    Ways-1:0] push_ue;
-  logic     [    Ways-1:0] push_unc;
-  err_evt_t                event_d;
-  logic                    event_addr_valid;
+  record_t                  push_record;
+  record_t                  head;
+  logic      [WayWidth-1:0] pick_way;
+  logic      [   Kinds-1:0] pick_kind;
+  logic                     push;
+  err_lost_t                push_count;
+  logic      [    Ways-1:0] push_ue;
+  logic      [    Ways-1:0] push_unc;
+  err_evt_t                 event_d;
+  logic                     event_addr_valid;
 
   always_comb begin
     push_record.set = p3_set_o;
@@ -215,15 +219,13 @@ module crw_set_pipe
 
   assign push = p3_valid_q && (p3_kind_q != '0);
 
-  // A record is lost whole, so it is counted by its most severe error
+  // Errors of the pass, split as the counters are. Every kind of a way
+  // is corrected except an uncorrectable tag word.
   always_comb begin
-    if ((push_ue & push_unc) != '0) begin
-      push_sev = SevUncontained;
-    end else if (push_ue != '0) begin
-      push_sev = SevContained;
-    end else begin
-      push_sev = SevCorrected;
-    end
+    push_count.ue          = err_lost_count_t'($countones(push_ue));
+    push_count.ce          = err_lost_count_t'($countones(p3_kind_q)) - push_count.ue;
+    push_count.contained   = (push_ue & ~push_unc) != '0;
+    push_count.uncontained = (push_ue & push_unc) != '0;
   end
 
   crw_err_queue #(
@@ -231,20 +233,21 @@ module crw_set_pipe
       .Ways  (Ways),
       .Kinds (Kinds),
       .Depth (ErrDepth),
-      .Source(Source)
+      .Events(ErrEvents)
   ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (push),
-      .kind_i     (p3_kind_q),
-      .data_i     (push_record),
-      .push_sev_i (push_sev),
-      .head_o     (head),
-      .pick_way_o (pick_way),
-      .pick_kind_o(pick_kind),
-      .event_i    (event_d),
-      .err_valid_o(err_valid_o),
-      .err_o      (err_o)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_i      (push),
+      .kind_i      (p3_kind_q),
+      .data_i      (push_record),
+      .push_count_i(push_count),
+      .head_o      (head),
+      .pick_way_o  (pick_way),
+      .pick_kind_o (pick_kind),
+      .event_i     (event_d),
+      .err_valid_o (err_valid_o),
+      .err_o       (err_o),
+      .lost_o      (err_lost_o)
   );
 
   // A double-bit tag error leaves no trusted address. The other kinds give

@@ -45,7 +45,8 @@ module crw_sf
     output core_idx_t                    p5_vic_owner_o,
     // error events
     output logic                         err_valid_o,
-    output err_evt_t                     err_o
+    output err_evt_t                     err_o,
+    output err_lost_t                    err_lost_o
 );
 
   // ===========================================================================
@@ -149,7 +150,8 @@ module crw_sf
       .p4_set_o     (p4_set_q),
       .wr_row_i     (wr_row),
       .err_valid_o  (err_valid_o),
-      .err_o        (err_o)
+      .err_o        (err_o),
+      .err_lost_o   (err_lost_o)
   );
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way_dec

@@ -22,7 +22,8 @@ module crw_slice
     input  ras_ctl_t                      ras_ctl_i,
     output slice_sts_t                    sts_o,
     output logic       [ NumErrLanes-1:0] err_valid_o,
-    output err_evt_t                      err_evt_o    [NumErrLanes]
+    output err_evt_t                      err_evt_o    [NumErrLanes],
+    output err_lost_t                     err_lost_o   [  NumErrSrc]
 );
 
   // ===========================================================================
@@ -282,28 +283,29 @@ module crw_slice
   // LLC tags
   // ===========================================================================
 
-  logic     tag_lkp_valid;
-  addr_t    tag_lkp_addr;
-  part_id_t tag_lkp_part;
-  logic     tag_lkp_way_valid;
-  llc_way_t tag_lkp_way;
-  logic     tag_lkp_flush;
-  logic     tag_p4_more;
-  logic     tag_p3_hit;
-  llc_way_t tag_p3_hit_way;
-  logic     tag_p3_hit_dirty;
-  logic     tag_p3_hit_locked;
-  logic     tag_p3_ue;
-  logic     tag_p3_ue_dirty;
-  logic     tag_p4_vic_valid;
-  llc_way_t tag_p4_vic_way;
-  logic     tag_p4_vic_line_valid;
-  logic     tag_p4_vic_dirty;
-  addr_t    tag_p4_vic_addr;
-  logic     tag_upd_valid;
-  tag_upd_t tag_upd;
-  logic     tag_err_valid;
-  err_evt_t tag_err;
+  logic      tag_lkp_valid;
+  addr_t     tag_lkp_addr;
+  part_id_t  tag_lkp_part;
+  logic      tag_lkp_way_valid;
+  llc_way_t  tag_lkp_way;
+  logic      tag_lkp_flush;
+  logic      tag_p4_more;
+  logic      tag_p3_hit;
+  llc_way_t  tag_p3_hit_way;
+  logic      tag_p3_hit_dirty;
+  logic      tag_p3_hit_locked;
+  logic      tag_p3_ue;
+  logic      tag_p3_ue_dirty;
+  logic      tag_p4_vic_valid;
+  llc_way_t  tag_p4_vic_way;
+  logic      tag_p4_vic_line_valid;
+  logic      tag_p4_vic_dirty;
+  addr_t     tag_p4_vic_addr;
+  logic      tag_upd_valid;
+  tag_upd_t  tag_upd;
+  logic      tag_err_valid;
+  err_evt_t  tag_err;
+  err_lost_t tag_err_lost;
 
   crw_tag #(
       .Cfg(Cfg)
@@ -335,7 +337,8 @@ module crw_slice
       .upd_valid_i        (tag_upd_valid),
       .upd_i              (tag_upd),
       .err_valid_o        (tag_err_valid),
-      .err_o              (tag_err)
+      .err_o              (tag_err),
+      .err_lost_o         (tag_err_lost)
   );
 
   // ===========================================================================
@@ -357,6 +360,7 @@ module crw_slice
   sf_upd_t   sf_upd;
   logic      sf_err_valid;
   err_evt_t  sf_err;
+  err_lost_t sf_err_lost;
 
   crw_sf #(
       .Cfg(Cfg)
@@ -387,7 +391,8 @@ module crw_slice
       .p5_vic_own_o    (sf_p5_vic_own),
       .p5_vic_owner_o  (sf_p5_vic_owner),
       .err_valid_o     (sf_err_valid),
-      .err_o           (sf_err)
+      .err_o           (sf_err),
+      .err_lost_o      (sf_err_lost)
   );
 
   // ===========================================================================
@@ -509,6 +514,7 @@ module crw_slice
   logic            egr_ready;
   logic            dat_err_valid;
   err_evt_t        dat_err;
+  err_lost_t       dat_err_lost;
   logic            pipe_egr_push;
   egr_line_t       pipe_egr_line;
   logic            atom_dlv;
@@ -610,7 +616,8 @@ module crw_slice
       .egr_last_o      (dlv_valid),
       .egr_last_trk_o  (dlv_trk),
       .err_valid_o     (dat_err_valid),
-      .err_o           (dat_err)
+      .err_o           (dat_err),
+      .err_lost_o      (dat_err_lost)
   );
 
   // ===========================================================================
@@ -884,18 +891,24 @@ module crw_slice
     for (int lane = 0; lane < NumErrLanes; lane++) begin
       err_evt_o[lane] = '0;
     end
-    err_valid_o[ErrSrcTag]  = tag_err_valid;
-    err_evt_o[ErrSrcTag]    = tag_err;
-    err_valid_o[ErrSrcDat]  = dat_err_valid;
-    err_evt_o[ErrSrcDat]    = dat_err;
-    err_valid_o[ErrSrcMem]  = mem_err_valid;
-    err_evt_o[ErrSrcMem]    = mem_err;
-    err_valid_o[ErrSrcSf]   = sf_err_valid;
-    err_evt_o[ErrSrcSf]     = sf_err;
-    err_valid_o[ErrSrcSnp]  = snp_err_valid;
-    err_evt_o[ErrSrcSnp]    = snp_err;
-    err_valid_o[ErrSrcProt] = prot_err_valid[0];
-    err_evt_o[ErrSrcProt]   = prot_err[0];
+    for (int src = 0; src < NumErrSrc; src++) begin
+      err_lost_o[src] = '0;
+    end
+    err_lost_o[ErrSrcTag]       = tag_err_lost;
+    err_lost_o[ErrSrcSf]        = sf_err_lost;
+    err_lost_o[ErrSrcDat]       = dat_err_lost;
+    err_valid_o[ErrSrcTag]      = tag_err_valid;
+    err_evt_o[ErrSrcTag]        = tag_err;
+    err_valid_o[ErrSrcDat]      = dat_err_valid;
+    err_evt_o[ErrSrcDat]        = dat_err;
+    err_valid_o[ErrSrcMem]      = mem_err_valid;
+    err_evt_o[ErrSrcMem]        = mem_err;
+    err_valid_o[ErrSrcSf]       = sf_err_valid;
+    err_evt_o[ErrSrcSf]         = sf_err;
+    err_valid_o[ErrSrcSnp]      = snp_err_valid;
+    err_evt_o[ErrSrcSnp]        = snp_err;
+    err_valid_o[ErrSrcProt]     = prot_err_valid[0];
+    err_evt_o[ErrSrcProt]       = prot_err[0];
     err_valid_o[ErrLaneProtRsp] = prot_err_valid[1];
     err_evt_o[ErrLaneProtRsp]   = prot_err[1];
     err_valid_o[ErrLaneProtDat] = prot_err_valid[2];

@@ -45,7 +45,8 @@ module crw_tag
     input  tag_upd_t     upd_i,
     // error events
     output logic         err_valid_o,
-    output err_evt_t     err_o
+    output err_evt_t     err_o,
+    output err_lost_t    err_lost_o
 );
 
   // ===========================================================================
@@ -172,7 +173,8 @@ module crw_tag
       .p4_set_o     (),
       .wr_row_i     (wr_row),
       .err_valid_o  (err_valid_o),
-      .err_o        (err_o)
+      .err_o        (err_o),
+      .err_lost_o   (err_lost_o)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -125,8 +125,9 @@ module crw_hn
   ras_ctl_t   ras_ctl;
   slice_sts_t slice_sts[Cfg.NumSlices];
 
-  logic     [NumErrLanes-1:0] err_valid[Cfg.NumSlices];
-  err_evt_t                   err_evt  [Cfg.NumSlices] [NumErrLanes];
+  logic       [NumErrLanes-1:0] err_valid[Cfg.NumSlices];
+  err_evt_t                     err_evt  [Cfg.NumSlices] [NumErrLanes];
+  err_lost_t                    err_lost [Cfg.NumSlices] [  NumErrSrc];
 
   for (genvar slice = 0; slice < Cfg.NumSlices; slice++) begin : g_slice
     crw_slice #(
@@ -147,7 +148,8 @@ module crw_hn
         .ras_ctl_i    (ras_ctl),
         .sts_o        (slice_sts[slice]),
         .err_valid_o  (err_valid[slice]),
-        .err_evt_o    (err_evt[slice])
+        .err_evt_o    (err_evt[slice]),
+        .err_lost_o   (err_lost[slice])
     );
   end
 
@@ -172,7 +174,8 @@ module crw_hn
       .ras_ctl_o  (ras_ctl),
       .slice_sts_i(slice_sts),
       .err_valid_i(err_valid),
-      .err_evt_i  (err_evt)
+      .err_evt_i  (err_evt),
+      .err_lost_i (err_lost)
   );
 
   // Each slice also disables a core in the cycle its own snoop times out, before the register

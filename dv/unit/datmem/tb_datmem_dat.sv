@@ -21,6 +21,11 @@ module tb_datmem_dat
   localparam int unsigned NumTrk = 48;
   localparam int unsigned DrainMax = 2000;
 
+  // A buffer error must leave the unit, on the lane or past the queue, this
+  // many cycles after the buffer reports it. With the buffer's read and the
+  // three register stages of the error record that makes the 32 cycles.
+  localparam int unsigned LaneBound = 28;
+
   // Row layout of the array: word w at [72w +: 72] as {check, data}, then three poison copies
   localparam int unsigned CodeWidth = 72;
   localparam int unsigned CheckWidth = 8;
@@ -119,6 +124,7 @@ module tb_datmem_dat
   err_evt_t              mbuf_err;
   logic                  err_valid;
   err_evt_t              err;
+  err_lost_t             err_lost;
 
   crw_dat #(
       .Cfg(Cfg)
@@ -156,7 +162,8 @@ module tb_datmem_dat
       .mbuf_err_valid_i(mbuf_err_valid),
       .mbuf_err_i      (mbuf_err),
       .err_valid_o     (err_valid),
-      .err_o           (err)
+      .err_o           (err),
+      .err_lost_o      (err_lost)
   );
 
   // ===========================================================================
@@ -220,7 +227,12 @@ module tb_datmem_dat
   int          ib_wr_line;
   int unsigned buf_err_expected;
   int unsigned buf_err_seen;
+  int unsigned buf_ue_expected;
+  int unsigned buf_ue_seen;
   int unsigned lost_seen;
+  int unsigned lost_ue_seen;
+  int unsigned lost_bundles;
+  int unsigned egr_skipped;
 
   // Egress
   typedef struct {
@@ -422,6 +434,7 @@ module tb_datmem_dat
     egr_q[index].flip_beat = beat;
     egr_err_exp.push_back('{row: row, ue: ue});
     buf_err_expected++;
+    buf_ue_expected += ue;
   endtask
 
   // Buffer errors reach the lane late or as lost-error events, so ingress errors are checked by
@@ -435,6 +448,13 @@ module tb_datmem_dat
         if (err.sev != SevCorrected) fail($sformatf("ingress event sev %0d", err.sev));
       end
       SyndEgress: begin
+        // An egress error that found the queue full left in a lost count
+        while (egr_err_exp.size() > 1 && egr_skipped < lost_seen &&
+               (int'(err.set) != egr_err_exp[0].row ||
+                err.sev != (egr_err_exp[0].ue ? SevContained : SevCorrected))) begin
+          void'(egr_err_exp.pop_front());
+          egr_skipped++;
+        end
         if (egr_err_exp.size() == 0) begin
           fail("egress event without an egress error");
         end else begin
@@ -461,9 +481,7 @@ module tb_datmem_dat
         mbuf_err_seen++;
       end
       SyndLost: begin
-        if (err.set != '0 || err.way != '0 || err.sev == SevUncontained) begin
-          fail($sformatf("lost-error event set %0d way %0d sev %0d", err.set, err.way, err.sev));
-        end
+        fail($sformatf("lost-error event on the lane, sev %0d", err.sev));
         lost_events++;
       end
       default: begin
@@ -471,10 +489,65 @@ module tb_datmem_dat
       end
     endcase
     buf_err_seen++;
+    buf_ue_seen += (err.sev != SevCorrected);
   endtask
 
+  // Buffer errors that found the queue full, counted past it
   always @(posedge clk) begin
-    if (rst_n && run_i && !done_o && u_dut.u_buf.u_err.lost_o) lost_seen++;
+    if (rst_n && run_i && !done_o && (err_lost.ce != '0 || err_lost.ue != '0)) begin
+      lost_bundles++;
+      lost_seen += int'(err_lost.ce) + int'(err_lost.ue);
+      lost_ue_seen += int'(err_lost.ue);
+      buf_err_seen += int'(err_lost.ce) + int'(err_lost.ue);
+      buf_ue_seen += int'(err_lost.ue);
+      if (err_lost.contained != (err_lost.ue != '0) || err_lost.uncontained) begin
+        fail($sformatf(
+             "lost count ce %0d ue %0d with contained %0d uncontained %0d",
+             err_lost.ce,
+             err_lost.ue,
+             err_lost.contained,
+             err_lost.uncontained
+             ));
+      end
+    end
+  end
+
+  // Age of every buffer error from the cycle its buffer reports it to the
+  // lane logic until it leaves the unit. Errors leave in report order except
+  // that lost ones pass queued ones, so the oldest one not yet out is checked.
+  longint unsigned reported_at [$];
+  longint unsigned age_max;
+  longint unsigned clock_count;
+
+  always @(posedge clk) begin
+    int out_count;
+    clock_count++;
+    if (!rst_n) begin
+      reported_at.delete();
+    end else if (run_i && !done_o) begin
+      out_count = int'(err_lost.ce) + int'(err_lost.ue) + int'(err_valid && !err.addr_valid);
+      repeat (out_count) begin
+        if (reported_at.size() == 0) begin
+          fail("buffer error left the unit before any was reported");
+          break;
+        end
+        void'(reported_at.pop_front());
+      end
+      if (reported_at.size() != 0) begin
+        if (clock_count - reported_at[0] > age_max) age_max = clock_count - reported_at[0];
+        if (clock_count - reported_at[0] > LaneBound) begin
+          fail($sformatf(
+               "buffer error reported %0d cycles ago has not left the unit (limit %0d)",
+               clock_count - reported_at[0],
+               LaneBound
+               ));
+          reported_at.delete();
+        end
+      end
+      for (int index = 0; index < 3; index++) begin
+        if (u_dut.u_buf.u_err.buf_valid_i[index]) reported_at.push_back(clock_count);
+      end
+    end
   end
 
   // ===========================================================================
@@ -514,6 +587,10 @@ module tb_datmem_dat
     ib_rd_line = -1;
     ib_wr_line = -1;
     lost_seen  = 0;
+    lost_ue_seen = 0;
+    lost_bundles = 0;
+    age_max    = 0;
+    clock_count = 0;
 
     // Distinct rows over all four banks
     for (int row = 0; row < PoolRows; row++) begin
@@ -570,6 +647,9 @@ module tb_datmem_dat
       last_due_trk     = '0;
       buf_err_expected = 0;
       buf_err_seen     = 0;
+      buf_ue_expected  = 0;
+      buf_ue_seen      = 0;
+      egr_skipped      = 0;
       egr_ce_injected  = 0;
       egr_ue_injected  = 0;
       egr_err_seen     = 0;
@@ -965,6 +1045,7 @@ module tb_datmem_dat
         mbuf_err       <= event_out;
         mbuf_err_sent++;
         buf_err_expected++;
+        buf_ue_expected += (event_out.sev != SevCorrected);
       end
 
       // -----------------------------------------------------------------------
@@ -991,12 +1072,17 @@ module tb_datmem_dat
         if (buf_err_expected < min_buf_err) begin
           fail($sformatf("only %0d buffer errors", buf_err_expected));
         end
+        if (buf_ue_seen != buf_ue_expected) begin
+          fail($sformatf(
+               "%0d uncorrected buffer errors counted for %0d", buf_ue_seen, buf_ue_expected));
+        end
         if (lost_seen < min_lost) fail($sformatf("only %0d errors met a full queue", lost_seen));
-        if (lost_seen != 0 && lost_events == 0) fail("no lost-error event logged");
-        if (egr_err_exp.size() != 0) begin
+        if (lost_seen != 0 && lost_bundles == 0) fail("lost errors without a lost count");
+        if (egr_err_exp.size() > lost_seen) begin
           fail($sformatf("%0d egress errors not logged", egr_err_exp.size()));
         end
-        if (egr_err_seen != egr_ce_injected + egr_ue_injected) begin
+        if (egr_err_seen + egr_skipped + egr_err_exp.size() != egr_ce_injected + egr_ue_injected ||
+            (egr_skipped + egr_err_exp.size() != 0 && lost_seen == 0)) begin
           fail($sformatf(
                "%0d egress events for %0d egress errors",
                egr_err_seen,
@@ -1012,10 +1098,10 @@ module tb_datmem_dat
                "only %0d single and %0d double egress flips", egr_ce_injected, egr_ue_injected));
         end
         $display(
-            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass, %0d buffer errors, %0d lost, %0d lost events, %0d egress errors, %0d of %0d merge buffer events",
+            "dat: %0d reads, %0d ce, %0d ue, %0d poisoned, %0d ingress, %0d egress, %0d bypass, %0d buffer errors (%0d uncorrected), %0d lost (%0d uncorrected) in %0d counts, oldest unlogged buffer error %0d cycles, %0d egress errors, %0d of %0d merge buffer events",
             reads_checked, ce_checked, ue_checked, poison_checked, ibuf_checked, egr_checked,
-            bypass_checked, buf_err_seen, lost_seen, lost_events, egr_err_seen, mbuf_err_seen,
-            mbuf_err_sent);
+            bypass_checked, buf_err_seen, buf_ue_seen, lost_seen, lost_ue_seen, lost_bundles,
+            age_max, egr_err_seen, mbuf_err_seen, mbuf_err_sent);
         done_o <= 1'b1;
       end else if (now > cycles + DrainMax) begin
         fail($sformatf(

@@ -13,24 +13,25 @@ module tb_ras;
   // Events reach the registers within this many cycles
   localparam int unsigned Settle = 32;
 
-  logic       clk = 1'b0;
-  logic       rst_n;
-  string      test;
-  int         errors = 0;
-  int         checks = 0;
-  int         cycles = 0;
+  logic                         clk = 1'b0;
+  logic                         rst_n;
+  string                        test;
+  int                           errors = 0;
+  int                           checks = 0;
+  int                           cycles = 0;
 
-  apb_req_t   apb_req;
-  apb_rsp_t   apb_rsp;
-  logic       irq;
-  part_cfg_t  part_cfg   [NumPartsMax];
-  part_id_t   io_part    [  Cfg.NumIo];
-  ras_ctl_t   ras_ctl;
-  slice_sts_t slice_sts  [Cfg.NumSlices];
-  logic     [NumErrLanes-1:0] err_valid[Cfg.NumSlices];
-  err_evt_t                 err_evt  [Cfg.NumSlices] [NumErrLanes];
+  apb_req_t                     apb_req;
+  apb_rsp_t                     apb_rsp;
+  logic                         irq;
+  part_cfg_t                    part_cfg   [  NumPartsMax];
+  part_id_t                     io_part    [    Cfg.NumIo];
+  ras_ctl_t                     ras_ctl;
+  slice_sts_t                   slice_sts  [Cfg.NumSlices];
+  logic       [NumErrLanes-1:0] err_valid  [Cfg.NumSlices];
+  err_evt_t                     err_evt    [Cfg.NumSlices] [NumErrLanes];
+  err_lost_t                    err_lost   [Cfg.NumSlices] [  NumErrSrc];
 
-  ras_model   model;
+  ras_model                     model;
 
   always #5 clk = ~clk;
 
@@ -55,7 +56,8 @@ module tb_ras;
       .ras_ctl_o  (ras_ctl),
       .slice_sts_i(slice_sts),
       .err_valid_i(err_valid),
-      .err_evt_i  (err_evt)
+      .err_evt_i  (err_evt),
+      .err_lost_i (err_lost)
   );
 
   // The simulator stops at the first $error, so the verdict line goes first
@@ -178,6 +180,7 @@ module tb_ras;
       err_valid[n] = '0;
       slice_sts[n] = '0;
       for (int e = 0; e < NumErrLanes; e++) err_evt[n][e] = '0;
+      for (int e = 0; e < NumErrSrc; e++) err_lost[n][e] = '0;
     end
   endtask
 
@@ -406,6 +409,80 @@ module tb_ras;
       reg_write(16'h0010, $urandom);
       check_outputs();
     end
+  endtask
+
+  // Lost errors of the tag, filter and data sources beside the lanes, with
+  // thresholds low enough that one bundle crosses them
+  task automatic test_lost(int rounds);
+    event_t lanes   [Cfg.NumSlices][NumErrLanes];
+    lost_t  lost    [Cfg.NumSlices][  NumErrSrc];
+    int     bundles;
+    bundles = 0;
+    for (int e = 0; e < 6; e++) reg_write(16'(16'h0300 + 4 * e), $urandom_range(40, 0));
+    reg_write(16'h0014, 32'h01FF_FFFF);
+    for (int round = 0; round < rounds; round++) begin
+      repeat ($urandom_range(
+          12, 1
+      )) begin
+        @(negedge clk);
+        foreach (lanes[n, e]) begin
+          lanes[n][e] = random_event();
+          lanes[n][e].valid = ($urandom_range(99, 0) < 20);
+          if (e >= NumErrSrc) lanes[n][e].sev = 1;
+        end
+        foreach (lost[n, src]) begin
+          lost[n][src] = '{default: 0};
+          if (src <= ErrSrcDat && $urandom_range(99, 0) < 30) begin
+            lost[n][src].ce = $urandom_range(src == ErrSrcTag ? 48 : 32, 0);
+            if ($urandom_range(1, 0)) begin
+              lost[n][src].ue          = $urandom_range(16, 1);
+              lost[n][src].contained   = (src != ErrSrcSf) && $urandom_range(1, 0);
+              lost[n][src].uncontained = (src != ErrSrcDat) && !lost[n][src].contained;
+              if (src == ErrSrcTag && lost[n][src].ue > 1 && $urandom_range(1, 0)) begin
+                lost[n][src].contained   = 1;
+                lost[n][src].uncontained = 1;
+              end
+            end
+            if (lost[n][src].ce + lost[n][src].ue == 0) lost[n][src].ce = 1;
+            bundles++;
+          end
+          err_lost[n][src] = '{
+              ce: err_lost_count_t'(lost[n][src].ce),
+              ue: err_lost_count_t'(lost[n][src].ue),
+              contained: lost[n][src].contained,
+              uncontained: lost[n][src].uncontained
+          };
+        end
+        for (int n = 0; n < Cfg.NumSlices; n++) begin
+          for (int e = 0; e < NumErrLanes; e++) begin
+            err_valid[n][e] = lanes[n][e].valid;
+            err_evt[n][e] = '{
+                src: err_lane_src(e),
+                sev: err_sev_e'(lanes[n][e].sev),
+                addr_valid: lanes[n][e].addr_valid,
+                addr: addr_t'(lanes[n][e].addr),
+                set: err_set_t'(lanes[n][e].set),
+                way: llc_way_t'(lanes[n][e].way),
+                syndrome: 8'(lanes[n][e].synd)
+            };
+          end
+          model.log_cycle_lost(n, lanes[n], lost[n]);
+        end
+      end
+      @(negedge clk);
+      clear_inputs();
+      settle();
+      check_all();
+      check_outputs();
+      for (int n = 0; n < 8; n++) begin
+        if ($urandom_range(1, 0)) reg_write(16'(16'h1000 + 16'h100 * n), 32'h1);
+        if ($urandom_range(3, 0) == 0)
+          reg_write(16'(16'h1020 + 16'h100 * n + 4 * $urandom_range(2, 0)), $urandom);
+      end
+      reg_write(16'h0010, $urandom);
+      check_outputs();
+    end
+    if (bundles < 100) fail($sformatf("only %0d lost bundles driven", bundles));
   endtask
 
   // CE threshold crossing raises CE[n] once
@@ -829,6 +906,7 @@ module tb_ras;
       "mnt":          test_mnt();
       "random":       test_random(3000);
       "prot_lanes":   test_prot_lanes(60);
+      "lost":         test_lost(80);
       "reset_mid": begin
         test_events(2, 10, 30);
         reg_write(16'h0214, 32'h7);

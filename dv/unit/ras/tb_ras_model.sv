@@ -35,6 +35,14 @@ package tb_ras_model;
     int unsigned synd;
   } event_t;
 
+  // Errors of one source that found its error queue full
+  typedef struct {
+    int unsigned ce;
+    int unsigned ue;
+    bit          contained;
+    bit          uncontained;
+  } lost_t;
+
   // ===========================================================================
   // Model state, from the register map of the specification
   // ===========================================================================
@@ -294,6 +302,90 @@ package tb_ras_model;
             way: lanes[pick].way,
             synd: lanes[pick].synd
         };
+      end
+    endfunction
+
+    // Events and lost errors of one cycle in one slice. A lost bundle counts
+    // all its errors, and as a record candidate it follows the event of its
+    // own source and carries no location.
+    function void log_cycle_lost(int unsigned n, event_t lanes[Lanes], lost_t lost[Sources]);
+      int count;
+      int pick_sev;
+      bit picked;
+      record_t pick_rec;
+      count = 0;
+      picked = 0;
+      pick_sev = -1;
+      for (int cand = 0; cand < Lanes + Sources; cand++) begin
+        bit      is_lost;
+        int      e;
+        int      src;
+        int      sev;
+        record_t cand_rec;
+        is_lost = (cand < 2 * Sources) && (cand % 2 == 1);
+        e       = (cand < 2 * Sources) ? cand / 2 : cand - Sources;
+        src     = (e < Sources) ? e : Sources - 1;
+        if (is_lost) begin
+          if (lost[src].ce == 0 && lost[src].ue == 0) continue;
+          count += lost[src].ce + lost[src].ue;
+          sev = lost[src].uncontained ? 2 : (lost[src].contained ? 1 : 0);
+          cand_rec = '{
+              valid: 1,
+              overflow: 0,
+              src: src,
+              sev: sev,
+              addr_valid: 0,
+              addr: 0,
+              set: 0,
+              way: 0,
+              synd: 8'h80
+          };
+          for (int k = 0; k < lost[src].ce; k++) count_ce(n, src);
+          for (int k = 0; k < lost[src].ue; k++) if (ue[n][src] != 16'hFFFF) ue[n][src]++;
+          if (lost[src].contained) irq_status[8+n] = 1;
+          if (lost[src].uncontained) irq_status[16+n] = 1;
+        end else begin
+          if (!lanes[e].valid) continue;
+          count++;
+          sev = lanes[e].sev;
+          cand_rec = '{
+              valid: 1,
+              overflow: 0,
+              src: src,
+              sev: sev,
+              addr_valid: lanes[e].addr_valid,
+              addr: lanes[e].addr_valid ? lanes[e].addr : 0,
+              set: lanes[e].set,
+              way: lanes[e].way,
+              synd: lanes[e].synd
+          };
+          if (sev == 0) begin
+            count_ce(n, src);
+          end else begin
+            if (ue[n][src] != 16'hFFFF) ue[n][src]++;
+            if (sev == 1) irq_status[8+n] = 1;
+            else irq_status[16+n] = 1;
+          end
+        end
+        if (!picked || sev > pick_sev) begin
+          picked   = 1;
+          pick_sev = sev;
+          pick_rec = cand_rec;
+        end
+      end
+      if (count == 0) return;
+      if (rec[n].valid) begin
+        rec[n].overflow = 1;
+      end else begin
+        rec[n] = pick_rec;
+        rec[n].overflow = count > 1;
+      end
+    endfunction
+
+    function void count_ce(int unsigned n, int src);
+      if (ce[n][src] != 16'hFFFF) begin
+        ce[n][src]++;
+        if (ce_thresh[src] != 0 && ce[n][src] == ce_thresh[src]) irq_status[n] = 1;
       end
     endfunction
 

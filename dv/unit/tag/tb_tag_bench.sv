@@ -69,6 +69,16 @@ module tb_tag_bench
     int       record;
   } event_t;
 
+  // Errors of one record, by counter and interrupt bit
+  typedef struct {
+    int cycle;
+    int ce;
+    int ue;
+    bit contained;
+    bit uncontained;
+    bit lost;
+  } record_info_t;
+
   typedef struct {
     int            cycle;
     addr_t         addr;
@@ -117,6 +127,7 @@ module tb_tag_bench
   tag_upd_t     upd;
   logic         err_valid;
   err_evt_t     err;
+  err_lost_t    err_lost;
 
   crw_mnt #(
       .Cfg(Cfg)
@@ -167,7 +178,8 @@ module tb_tag_bench
       .upd_valid_i        (upd_valid),
       .upd_i              (upd),
       .err_valid_o        (err_valid),
-      .err_o              (err)
+      .err_o              (err),
+      .err_lost_o         (err_lost)
   );
 
   // ===========================================================================
@@ -201,6 +213,13 @@ module tb_tag_bench
   int         lost_events   [   Sevs];
   err_evt_t   observed      [      $];
   int         align_steps;
+
+  // Records and the counts that left past the queue, which must follow the
+  // record's P3 within LostWait cycles
+  localparam int LostWait = 2;
+  record_info_t record_info[int];
+  int           lost_ce;
+  int           lost_ue;
 
   function automatic void fail(string message);
     errors_o++;
@@ -271,7 +290,91 @@ module tb_tag_bench
       end
     end
     pending.delete(set);
+    begin
+      record_info_t info;
+      info = '{cycle: cycle, ce: 0, ue: 0, contained: 0, uncontained: 0, lost: 0};
+      foreach (expected[i]) begin
+        if (expected[i].record != record_count) continue;
+        if (expected[i].sev == SevCorrected) info.ce++;
+        else info.ue++;
+        info.contained |= (expected[i].sev == SevContained);
+        info.uncontained |= (expected[i].sev == SevUncontained);
+      end
+      record_info[record_count] = info;
+    end
     record_count++;
+  endfunction
+
+  // Counts past the queue belong to the newest record at P3 no later than
+  // now, and must match its errors exactly
+  function automatic void lost_count(err_lost_t seen);
+    int record;
+    int sev;
+    record = -1;
+    for (int r = record_count - 1; r >= 0 && record < 0; r--) begin
+      if (record_info.exists(r) && record_info[r].cycle <= cycle) record = r;
+    end
+    if (!lost_allowed) fail("lost count in a run whose queue never fills");
+    sev = seen.uncontained ? int'(SevUncontained) : (seen.contained ? int'(SevContained) :
+        int'(SevCorrected));
+    lost_events[sev]++;
+    lost_ce += int'(seen.ce);
+    lost_ue += int'(seen.ue);
+    if (record < 0 || record_info[record].lost || cycle - record_info[record].cycle > LostWait) begin
+      fail($sformatf(
+           "lost count ce %0d ue %0d with no record at P3 in the last %0d cycles",
+           seen.ce,
+           seen.ue,
+           LostWait
+           ));
+    end else if (int'(seen.ce) != record_info[record].ce ||
+                 int'(seen.ue) != record_info[record].ue ||
+                 seen.contained != record_info[record].contained ||
+                 seen.uncontained != record_info[record].uncontained) begin
+      fail($sformatf(
+           "record %0d lost with ce %0d ue %0d contained %b uncontained %b, model %0d %0d %b %b",
+           record,
+           seen.ce,
+           seen.ue,
+           seen.contained,
+           seen.uncontained,
+           record_info[record].ce,
+           record_info[record].ue,
+           record_info[record].contained,
+           record_info[record].uncontained
+           ));
+    end else begin
+      record_info[record].lost = 1;
+    end
+  endfunction
+
+  // The events seen must be exactly those of the records not lost, in order
+  function automatic void check_kept();
+    int seen_index;
+    seen_index = 0;
+    foreach (expected[i]) begin
+      if (record_info.exists(expected[i].record) && record_info[expected[i].record].lost) continue;
+      if (seen_index >= observed.size()) begin
+        fail($sformatf("event of kept record %0d missing", expected[i].record));
+        return;
+      end
+      if (event_differs(observed[seen_index], expected[i])) begin
+        fail($sformatf(
+             "event %0d set %0d way %0d differs from kept record %0d set %0d way %0d",
+             seen_index,
+             observed[seen_index].set,
+             observed[seen_index].way,
+             expected[i].record,
+             expected[i].set,
+             expected[i].way
+             ));
+        return;
+      end
+      seen_index++;
+    end
+    if (seen_index != observed.size()) begin
+      fail($sformatf("%0d events seen beyond the kept records", observed.size() - seen_index));
+    end
   endfunction
 
   function automatic bit event_differs(err_evt_t seen, event_t exp_event);
@@ -623,14 +726,11 @@ module tb_tag_bench
 
   // Events are compared in the order the model lists them
   always @(negedge clk) begin
+    if (start_i && rst_n && (err_lost.ce != '0 || err_lost.ue != '0)) lost_count(err_lost);
     if (start_i && rst_n && err_valid) begin
       events_seen++;
       if (err.syndrome == SyndLost) begin
-        if (err.src !== ErrSrcTag || err.addr_valid || err.set != '0 || err.way != '0) begin
-          fail($sformatf("lost-error event src %0d set %0d way %0d", err.src, err.set, err.way));
-        end
-        if (!lost_allowed) fail("lost-error event in a run whose queue never fills");
-        lost_events[err.sev]++;
+        fail($sformatf("lost-error event on the lane, sev %0d", err.sev));
       end else if (lost_allowed) begin
         observed.push_back(err);
       end else if (expected.size() == 0) begin
@@ -711,6 +811,8 @@ module tb_tag_bench
     ue_dirty_seen = 0;
     flips_made    = 0;
     record_count  = 0;
+    lost_ce       = 0;
+    lost_ue       = 0;
     lost_allowed  = $test$plusargs("lost_allowed");
     if (!$value$plusargs("flip_burst=%d", flip_burst)) flip_burst = 1;
     if (!$value$plusargs("min_lost=%d", min_lost)) min_lost = 0;
@@ -782,7 +884,7 @@ module tb_tag_bench
     // Drain the event queue
     repeat (Ways * 3 * 6) @(negedge clk);
 
-    // Lost-error events leave one per cycle once the queue is empty
+    // Wait for the lane to go quiet
     if (lost_allowed) begin
       int quiet;
       int waited;
@@ -803,11 +905,34 @@ module tb_tag_bench
         fail($sformatf("%0d events seen do not follow the model's %0d records after %0d steps",
                        observed.size(), record_count, align_steps));
       end
+      check_kept();
+      begin
+        int dropped_ce;
+        int dropped_ue;
+        dropped_ce = 0;
+        dropped_ue = 0;
+        foreach (record_info[r]) begin
+          if (!record_info[r].lost) continue;
+          dropped_ce += record_info[r].ce;
+          dropped_ue += record_info[r].ue;
+        end
+        if (dropped_ce != lost_ce || dropped_ue != lost_ue) begin
+          fail($sformatf(
+               "lost records hold %0d CE and %0d UE, counted %0d and %0d",
+               dropped_ce,
+               dropped_ue,
+               lost_ce,
+               lost_ue
+               ));
+        end
+        $display("%s: %0d corrected and %0d uncorrected errors counted past the queue", name_o,
+                 lost_ce, lost_ue);
+      end
       expected.delete();
       for (int sev = 0; sev < Sevs; sev++) begin
         if (dropped[sev] != lost_events[sev]) begin
           fail($sformatf(
-               "%0d records of severity %0d missing, %0d lost-error events",
+               "%0d records of severity %0d missing, %0d lost counts",
                dropped[sev],
                sev,
                lost_events[sev]
