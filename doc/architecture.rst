@@ -644,8 +644,18 @@ the corrected tag of every way, so the event of a single-bit tag error carries
 the line address. A double-bit error and a replacement or shadow error log
 their set and way only. The filter uses the same record and queue
 (``crw_err_queue``), with every double-bit error uncontained and the address
-logged for a presence or owner error too. In both, a push that meets a full
-queue fails an assertion.
+logged for a presence or owner error too.
+
+A record is kept only while the queue holds fewer than four records and its
+errors with the events still queued number at most 20. The lane sends one
+event per cycle, so the last of those 20 is counted at most 25 cycles after
+its pass found it in the filter unit tests (``dv/unit/sf``), within the 32
+cycles of the interface specification (section 7.8). A record that finds the
+queue full is dropped. Its errors are counted in P3, split into corrected and
+uncorrected errors with a contained and an uncontained flag (``err_lost_t``),
+and the count leaves the slice in the next cycle on a path of its own that
+bypasses the queue (HN-R31). The count takes the popcount of the P3 error
+bits, which already lies in the push decision, and one register.
 
 The tag unit and the filter share their row pipeline (``crw_set_pipe``). It
 holds the array and its port, the stage valids, the lookup fields from P1 to
@@ -875,16 +885,18 @@ array with the row and is corrected by the next read of that row.
 The data array's own events and the buffer events share the data lane of the
 register block. The array owns the lane in the cycles it reports. The events
 of the ingress buffer, the egress FIFO and the merge buffer (in that order when
-several report in one cycle) wait in a four-entry queue for the free cycles. A
-buffer event that finds the queue full, and every event of a cycle after the
-first, are counted in a lost-error counter of their severity (16 bits, held at
-its maximum like the record counters).
-Each count leaves as one event without address (source data, ``SET`` 0)
-once the queue is empty, so every buffer error is counted. The event sets
-``OVERFLOW`` when the record already holds an error, and a free record takes
-it as its first error. The read and write buffer events of
-``crw_mem`` go out ahead of the memory response errors through queues of two
-and four entries, and write-buffer reads stop while an event waits.
+several report in one cycle) wait in a four-entry queue for the free cycles.
+The array reads only in slot A, so its events leave every other cycle of the
+lane free, and the head of the queue waits one cycle at most in the slice. In
+the unit alone the array may read in consecutive cycles, but each read that
+finds an error needs a correction write, which is a cycle without a read, and
+the correction queue holds four, so the head still never waits 16 cycles (an
+assertion in ``crw_dat_err`` checks it). A buffer event that finds the queue
+full, and every event of a cycle after the first, are counted by severity and
+leave in the next cycle on the data source's lost-error path, as a dropped tag
+record does. The read and write buffer events of ``crw_mem`` go out ahead of
+the memory response errors through queues of two and four entries, and
+write-buffer reads stop while an event waits.
 
 ``crw_mem`` issues each line as a two-beat INCR burst with one AXI ID per
 outstanding transaction. The ID of a read is its read-buffer slot and the ID
@@ -1050,9 +1062,9 @@ in either row of an operation poisons its result, and for an atomic also the
 CompData value, which is taken from the same result. A double-bit error in the
 line row read by the placement pass poisons the placed line. Every read that
 finds an error sends one event into the data unit's buffer error queue, with
-the entry in ERR_LOC.SET, and the queue counts an event that finds it full as
-a lost-error event. The decoders sit between the files' output registers and
-the unit's first stage, so the merge takes no extra cycle.
+the entry in ERR_LOC.SET, and an event that finds the queue full is counted
+past it. The decoders sit between the files' output registers and the unit's
+first stage, so the merge takes no extra cycle.
 
 The unit is a two-stage pipeline with a valid and ready handshake at each
 end, and it accepts one request per cycle. The 64-bit add and compares are
@@ -1248,12 +1260,15 @@ APB4 has no overlap.
 Each slice presents eight event lanes, one per source and two more for the
 protocol source. ``crw_ras_err`` registers them at the slice edge, picks the
 record candidate (most severe, lowest lane) and sums the lanes of each source
-in the next stage, and updates the record and counters in the third. Every
-source has its own counter, and only the protocol counter can grow by more
-than one (up to three) in a cycle. The CE compare adds the cycle's increment
-to the counter value after the register write of that cycle and checks that
-the threshold lies within it, so a written value and a same-cycle error are
-judged together.
+in the next stage, and updates the record and counters in the third. The
+lost-error count of each source is registered with the lanes, added to the
+source's counters and set against the lanes as one more record candidate,
+behind the lane of its own source and ahead of the next source, with syndrome
+0x80 and no location. Every source has its own counter. The protocol counter
+can grow by three in a cycle and a tag counter by up to 49. The CE compare
+adds the cycle's increment to the counter value after the register write of
+that cycle and checks that the threshold lies within it, so a written value
+and a same-cycle error are judged together.
 The status pulses reach IRQ_STATUS one cycle later and ``irq_o`` one cycle
 after that, about six cycles from the slice output to the pin.
 

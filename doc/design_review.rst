@@ -61,6 +61,9 @@ A hang of a flush with one victim tracker per slice, which a top-level test
 at the small configuration found, is HN-R24.
 The loss of a store to the Atomic of a disabled core, which a top-level test of
 disabled cores found, is HN-R25.
+The late and short counts of errors that find a full error queue, which
+working a sustained error stream through crw_err_queue and crw_dat_err found,
+are HN-R31.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -323,4 +326,14 @@ yet covered. The table is updated as the tests land.
 |        | placed, so a later read of A gets the    |          |                                |                                      |
 |        | memory value with no poison and core 4's |          |                                |                                      |
 |        | store is lost.                           |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R31 | Under a sustained error stream, tag      | high     | A lost record or buffer error  | Unit tag small_error_queue_full,     |
+|        | passes with 16 errors each find the tag  |          | is counted at once past the    | unit sf small_queue_full and         |
+|        | error queue full. Each lost record was   |          | queue, every error under its   | full_queue_full, unit datmem         |
+|        | counted as one error of its worst        |          | own severity, with a contained | dat_err_sustained, unit ras lost,    |
+|        | severity, and only once the queue was    |          | and an uncontained flag        | top-level ras_error_stream.          |
+|        | empty, so ERR_COUNT was low and late by  |          | (err_lost_t into crw_ras_err). |                                      |
+|        | far more than 32 cycles. A buffer error  |          | The tag and filter queues also |                                      |
+|        | that found the data lane queue full      |          | take no record that would hold |                                      |
+|        | waited in the same way.                  |          | more than 20 events.           |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

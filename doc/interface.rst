@@ -1472,6 +1472,16 @@ increment of a value written in the same cycle, and excludes a count held at
 severity in slice n, whether or not the record was free. An error reaches the
 record, the counters and IRQ_STATUS within 32 cycles of its detection.
 
+This includes an error that finds its error queue full (section 8.1), which
+never waits for the queue. The errors of the pass or cycle that found the
+queue full are counted in ERR_COUNT under their own severities, every way and
+kind of a tag or filter pass included, and set the IRQ_STATUS bits of their
+severities and the CE threshold crossing like any other errors. They are
+logged together as one lost-error event, which sets OVERFLOW when the record
+is valid and is otherwise taken as the first error, without location and with
+its code in ERR_SYND. Of equally severe events of one source, an event with a
+location goes ahead of a lost-error event.
+
 ========
 8 Errors
 ========
@@ -1532,13 +1542,13 @@ Merge buffer double-bit            2    1    set (merge entry), synd   Found by 
                                                                        CompData is poisoned. Found by the
                                                                        placement read, the line is placed
                                                                        poisoned.
-Data buffer error lost             2    0-1  synd                      A buffer error that found no room in
-                                                                       the data error queue. It is counted
-                                                                       under its own severity.
+Data buffer error lost             2    0-1  synd                      The buffer errors of a cycle that found
+                                                                       no room in the data error queue. Each
+                                                                       is counted under its own severity.
 Tag error record lost              0    0-2  synd                      The errors of a tag pass that found the
-                                                                       tag error queue full. The record is
-                                                                       counted once, under its most severe
-                                                                       error.
+                                                                       tag error queue full. Each is counted
+                                                                       under its own severity, and the event
+                                                                       takes the most severe.
 Filter error record lost           1    0-2  synd                      As for the tag, with the filter error
                                                                        queue.
 Memory slot table error lost       3    0-1  synd                      A slot table error that found no room
@@ -1561,13 +1571,14 @@ buffer line logs its error again. Only the bytes that the ingress buffer line
 holds (its byte enables) are checked.
 
 An error queue that is full never holds the pass or lookup that found the
-error. The error, or for the tag and filter the whole record of the pass, is
-counted in the queue instead and later reaches the error record as a
-lost-error event, once the queue is empty. The pass still applies its error
-actions. A lost-error event carries no
-location and is counted like any other event. It sets OVERFLOW when the record
-is valid, and otherwise it is logged as the first error, with its code in
-ERR_SYND. The queue counts saturate at 0xFFFF.
+error, and the pass still applies its error actions. The tag and filter
+queues are full when they hold four records, or when the errors of the new
+record and those still queued in them would be more than 20. The data buffer
+queue is full when it holds four events. Their lost errors reach the
+registers at once, as section 7.8 gives. The memory slot table counts an error
+that finds its queue full, and the count reaches the error record as one
+lost-error event per error once the queue is empty, like any other event
+without location. Its count saturates at 0xFFFF.
 
 8.2 Syndromes and codes
 -----------------------

@@ -39,6 +39,10 @@ I/O reference          I/O write lines and atomics in flight, the atomic ALU,
                        and the values a racing I/O read may return
 Register reference     Reset values, access types, error records, counters,
                        thresholds and the interrupt
+Error age check        Bound into every slice. Every tag, filter and data error
+                       must leave the slice, as an event or in a lost-error
+                       count, within 28 cycles of the pass or read that found
+                       it, and exactly once
 =====================  ==========================================================
 
 1.2 Memory latency

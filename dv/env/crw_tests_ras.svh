@@ -59,6 +59,7 @@ class crw_tests_ras;
       "ras_snp_disable":        ras_snp_disable();
       "ras_mnt_cmd_rules":      ras_mnt_cmd_rules();
       "ras_error_injection":    ras_error_injection();
+      "ras_error_stream":       ras_error_stream();
       "tag_ue_dirty":           tag_ue_dirty();
       "mnt_range_traffic":      mnt_range_traffic();
       "mnt_setway_traffic":     mnt_setway_traffic();
@@ -1729,6 +1730,92 @@ class crw_tests_ras;
     for (int core = 1; core < 3; core++) begin
       if (env.cores[core].state_of(line) != StI)
         sb.fail("test", $sformatf("core%0d still holds the line after the broadcast", core));
+    end
+    env.drain();
+    env.readback();
+  endtask
+
+  // ===========================================================================
+  // Error stream past full error queues
+  // ===========================================================================
+
+  // Every way of 48 tag rows and of their filter rows holds a single-bit
+  // flip, and 16 cores read one line of each row in three rounds, so that
+  // passes with 16 tag and 16 filter errors each come every few cycles and
+  // most find their error queue full. Each error must be counted once. The
+  // slice properties check that every error leaves its slice in time.
+  task ras_error_stream();
+    localparam int unsigned SfTagWidth = LineAddrWidth - MaxSfSetW;
+    localparam int unsigned SfEntryWidth = SfTagWidth + crw_ecc_pkg::secded_check_bits(SfTagWidth) +
+        $bits(sf_state_t) + 1;
+    localparam int unsigned Rounds = 3;
+    localparam int unsigned Ways = 16;
+    int unsigned slice;
+    int unsigned sets     [$];
+    line_addr_t  lines    [$];
+    bit          chosen   [int];
+    int unsigned errors;
+    int unsigned lost_tag;
+    int unsigned lost_sf;
+    reg_addr_t   status;
+    start();
+    slice = 5;
+    write(crw_ref_regs::ce_thresh(ErrSrcTag), 32'd100, "CE_THRESH[tag] 100");
+    while (sets.size() < Rounds * MaxCores) begin
+      int unsigned set;
+      set = rng.below(CrwCfgFull.LlcSets);
+      if (chosen.exists(set)) continue;
+      chosen[set] = 1;
+      sets.push_back(set);
+      lines.push_back(env.line_in_set(slice, set));
+    end
+    foreach (sets[index]) begin
+      for (int way = 0; way < Ways; way++) begin
+        int unsigned applied;
+        plant_tag(slice, sets[index], way, 1 + way % 8);
+        applied = crw_ram_fault_pkg::served();
+        crw_ram_fault_pkg::plant("sf", slice, ".u_sf.", int'(lines[index][MaxSfSetW-1:0]),
+                                 way * SfEntryWidth + 1 + way % 8);
+        env.wait_cycles(3);
+        if (crw_ram_fault_pkg::served() != applied + 1 || crw_ram_fault_pkg::pending() != 0) begin
+          sb.fail("test", $sformatf("filter flip in slice %0d set %0d was taken by %0d models",
+                                    slice, lines[index][MaxSfSetW-1:0],
+                                    crw_ram_fault_pkg::served() - applied));
+          crw_ram_fault_pkg::drop_requests();
+        end
+      end
+    end
+
+    for (int round = 0; round < Rounds; round++) begin
+      for (int core = 0; core < MaxCores; core++) begin
+        issue(env.cores[core].read_shared(lines[round*MaxCores+core]) >= 0, "ReadShared");
+      end
+      for (int core = 0; core < MaxCores; core++) wait_core(core);
+    end
+    for (int core = 0; core < MaxCores; core++) env.cores[core].done_q.delete();
+    env.wait_cycles(100);
+
+    // Every flip counted, the record holding one of them
+    errors = sets.size() * Ways;
+    regs.settle(crw_ref_regs::err_count(slice, ErrSrcTag), 32'(errors), '1);
+    regs.settle(crw_ref_regs::err_count(slice, ErrSrcSf), 32'(errors), '1);
+    regs.settle(crw_ref_regs::IrqStatus, 32'h1 << (crw_ref_regs::IrqCe + slice),
+                crw_ref_regs::event_bits(slice));
+    status = crw_ref_regs::err_reg(slice, crw_ref_regs::ErrStatusOff);
+    regs.settle(status, 32'h0000_0003, 32'h0000_000F);
+    regs.forget(status, 32'h0000_00F0);
+    for (int offset = 4; offset <= 16; offset += 4)
+    regs.forget(crw_ref_regs::err_reg(slice, reg_addr_t'(offset)), '1);
+    settle_after_event(sb.cycle);
+    check_errors(slice, "errors of full error queues");
+
+    lost_tag = crw_ram_fault_pkg::lost_of("tag", slice);
+    lost_sf  = crw_ram_fault_pkg::lost_of("sf", slice);
+    sb.info($sformatf("MEASURE errors_per_source=%0d tag_past_queue=%0d sf_past_queue=%0d", errors,
+                      lost_tag, lost_sf));
+    if (lost_tag < errors / 2 || lost_sf < errors / 2) begin
+      sb.fail("test", $sformatf("only %0d tag and %0d filter errors of %0d met a full queue",
+                                lost_tag, lost_sf, errors));
     end
     env.drain();
     env.readback();
