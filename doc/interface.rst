@@ -1425,8 +1425,8 @@ new first error.
 
 Each source of a slice can report one error per cycle, except the protocol
 source, which can report one per link channel (REQ, RSP and DAT), so up to
-eight can arrive in one cycle. Every one of them is counted, and each keeps
-its own details. A free record takes the most severe of them, and of equally
+eight can arrive in one cycle, besides the lost-error events given below.
+Every one of them is counted, and each keeps its own details. A free record takes the most severe of them, and of equally
 severe ones the one with the lowest source number (protocol errors in channel
 order REQ, RSP, DAT), and OVERFLOW is set when more than one arrived.
 

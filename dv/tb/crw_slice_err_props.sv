@@ -46,6 +46,8 @@ module crw_slice_err_props
 
   // Errors leave in the order found, except that counts past a full queue
   // pass queued events, so the oldest error not yet out is the one checked.
+  // The array's event leaves in the cycle it is found, so the errors found
+  // are taken in before those out.
   longint unsigned now;
   longint unsigned found_at  [Sources] [$];
   longint unsigned age_max   [Sources];
@@ -75,6 +77,8 @@ module crw_slice_err_props
         crw_ram_fault_pkg::count_lost(kind_of(src), int'(slice_id_i),
                                       int'(err_lost_i[src].ce) + int'(err_lost_i[src].ue));
       end
+      total[src] += found[src];
+      repeat (found[src]) found_at[src].push_back(now);
       repeat (out[src]) begin
         if (found_at[src].size() == 0) begin
           if (failures++ < 4) begin
@@ -96,8 +100,6 @@ module crw_slice_err_props
           found_at[src].delete();
         end
       end
-      total[src] += found[src];
-      repeat (found[src]) found_at[src].push_back(now);
     end
   end
 
