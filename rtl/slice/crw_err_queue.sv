@@ -78,8 +78,9 @@ module crw_err_queue
   logic     [EventWidth-1:0] events_q;
   logic     [AfterWidth-1:0] events_after;
 
-  assign events_after = AfterWidth'(events_q) + AfterWidth'(push_count_i.ce) +
-      AfterWidth'(push_count_i.ue);
+  // Counted from the error bits alone, which the severity split of the
+  // lost count would only lengthen
+  assign events_after = AfterWidth'(events_q) + AfterWidth'($countones(kind_i));
   assign push_record = '{kind: kind_i, data: data_i};
   assign full = (count_q == CountWidth'(Depth)) || (events_after > AfterWidth'(Events));
   assign accept = push_i && !full;
