@@ -2281,6 +2281,15 @@ error queue, whose source did not change, took 6,736 cells before and between
 difference of this size is within the spread of the mapping. It meets
 2,500 ps at WC with 1,012.8 ps to spare, on a path inside the error queue.
 
+With the lost-error path of HN-R31 and the event budget of its error queue,
+the filter unit takes 34,053 cells (``make synth PNR_UNIT=sf``), 7,758 of them
+in the error queue and 14,869 in crw_sf, whose source did not change, with the
+same macros and 17,065 square microns. It meets 2,500 ps at WC with 894.9 ps
+to spare, on the path from the P3 error bits through the event budget to the
+queue's write pointer. A first version that took the budget from the severity
+split of the lost count left 397.4 ps on the same path, so the budget is
+counted from the error bits alone.
+
 ==============
 9 I/O bridges
 ==============
