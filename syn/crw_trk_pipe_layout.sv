@@ -21,6 +21,7 @@ module crw_trk_pipe_layout
     input  logic                             ack_valid_i,
     input  node_id_t                         ack_src_i,
     input  txn_id_t                          ack_txn_i,
+    input  dbid_t                            ack_dbid_i,
     input  logic                             wdata_valid_i,
     input  dbid_t                            wdata_trk_i,
     input  logic                             wdata_cancel_i,
@@ -161,6 +162,12 @@ module crw_trk_pipe_layout
   dbid_t           unlock_trk   [2];
   dbid_vec_t       trk_free;
   dbid_vec_t       trk_line_vic;
+  logic            res_fwd;
+  logic            hold_set;
+  dbid_t           hold_trk;
+  dbid_t           hold_dbid;
+
+  assign res_fwd = snp_push_o && snp_push_req_o.fwd;
 
   crw_trk #(
       .Cfg(CrwCfgLayout)
@@ -181,6 +188,7 @@ module crw_trk_pipe_layout
       .ack_valid_i      (ack_valid_i),
       .ack_src_i        (ack_src_i),
       .ack_txn_i        (ack_txn_i),
+      .ack_dbid_i       (ack_dbid_i),
       .wdata_valid_i    (wdata_valid_i),
       .wdata_trk_i      (wdata_trk_i),
       .wdata_cancel_i   (wdata_cancel_i),
@@ -197,6 +205,7 @@ module crw_trk_pipe_layout
       .lk_mask_o        (lk_mask_o),
       .res_valid_i      (res_valid),
       .res_i            (res),
+      .res_fwd_i        (res_fwd),
       .vic_addr_i       (vic_addr_i),
       .vic_targets_i    (vic_targets_i),
       .vic_own_i        (vic_own_i),
@@ -212,6 +221,9 @@ module crw_trk_pipe_layout
       .snp_done_fwded_i (snp_done_fwded_i),
       .snp_done_data_i  (snp_done_data_i),
       .snp_done_poison_i(snp_done_poison_i),
+      .hold_set_o       (hold_set),
+      .hold_trk_o       (hold_trk),
+      .hold_dbid_o      (hold_dbid),
       .dlv_valid_i      (dlv_valid_i),
       .dlv_trk_i        (dlv_trk_i),
       .unlock_valid_i   (unlock_valid),
@@ -288,6 +300,9 @@ module crw_trk_pipe_layout
       .sf_upd_o               (sf_upd_o),
       .vic_free_i             (vic_free),
       .trk_free_i             (trk_free),
+      .hold_set_i             (hold_set),
+      .hold_trk_i             (hold_trk),
+      .hold_dbid_i            (hold_dbid),
       .trk_line_vic_i         (trk_line_vic),
       .vic_trk_i              (vic_trk),
       .snp_ok_i               (snp_ok_i),

@@ -8,7 +8,8 @@ module crw_trk_queue_layout
     localparam int unsigned NumTrkLayout =
         CrwCfgLayout.TrkGen + CrwCfgLayout.TrkWb + CrwCfgLayout.TrkIo + CrwCfgLayout.TrkVic,
     localparam int unsigned NumAckLayout = CrwCfgLayout.AckWait,
-    localparam int unsigned NumNodeLayout = NumTrkLayout + NumAckLayout
+    localparam int unsigned NumNodeLayout = NumTrkLayout + NumAckLayout,
+    localparam int unsigned AckIdxLayout = $clog2(NumAckLayout)
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -24,6 +25,7 @@ module crw_trk_queue_layout
     input  logic                           ack_valid_i,
     input  node_id_t                       ack_src_i,
     input  txn_id_t                        ack_txn_i,
+    input  dbid_t                          ack_dbid_i,
     input  logic       [ NumTrkLayout-1:0] busy_i,
     input  line_addr_t                     line_i       [ NumTrkLayout],
     input  node_id_t                       src_i        [ NumTrkLayout],
@@ -32,7 +34,7 @@ module crw_trk_queue_layout
     input  dbid_t                          succ_i       [ NumTrkLayout],
     input  logic       [ NumTrkLayout-1:0] done_i,
     input  logic       [ NumTrkLayout-1:0] move_cand_i,
-    input  ack_skip_t                      skip_i       [ NumTrkLayout],
+    input  logic       [ NumTrkLayout-1:0] hold_want_i,
     input  logic                           spec_iss_i,
     output logic                           acc_valid_o,
     output dbid_t                          acc_idx_o,
@@ -52,7 +54,9 @@ module crw_trk_queue_layout
     output logic       [NumNodeLayout-1:0] node_live_o,
     output line_addr_t                     node_line_o  [NumNodeLayout],
     output logic       [ NumAckLayout-1:0] ackw_live_o,
-    output ack_skip_t                      ackw_elders_o
+    output dbid_t                          hold_o       [ NumTrkLayout],
+    output logic                           hold_set_o,
+    output logic       [ AckIdxLayout-1:0] hold_idx_o
 );
 
   crw_trk_queue #(
@@ -72,6 +76,7 @@ module crw_trk_queue_layout
       .ack_valid_i(ack_valid_i),
       .ack_src_i(ack_src_i),
       .ack_txn_i(ack_txn_i),
+      .ack_dbid_i(ack_dbid_i),
       .busy_i(busy_i),
       .line_i(line_i),
       .src_i(src_i),
@@ -80,7 +85,7 @@ module crw_trk_queue_layout
       .succ_i(succ_i),
       .done_i(done_i),
       .move_cand_i(move_cand_i),
-      .skip_i(skip_i),
+      .hold_want_i(hold_want_i),
       .spec_iss_i(spec_iss_i),
       .acc_valid_o(acc_valid_o),
       .acc_idx_o(acc_idx_o),
@@ -100,7 +105,9 @@ module crw_trk_queue_layout
       .node_live_o(node_live_o),
       .node_line_o(node_line_o),
       .ackw_live_o(ackw_live_o),
-      .ackw_elders_o(ackw_elders_o)
+      .hold_o(hold_o),
+      .hold_set_o(hold_set_o),
+      .hold_idx_o(hold_idx_o)
   );
 
 endmodule

@@ -205,16 +205,6 @@ package crw_pkg;
     return node_id_t'(NodeSliceBase) + node_id_t'(slice);
   endfunction
 
-  // CompAcks that a read lets pass before its own, one for each older read of
-  // its requester and txn still waiting at the home. The count saturates.
-  typedef logic [1:0] ack_skip_t;
-
-  function automatic ack_skip_t ack_skip_add(ack_skip_t a, ack_skip_t b);
-    logic [$bits(ack_skip_t):0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[$bits(ack_skip_t)] ? '1 : sum[$bits(ack_skip_t)-1:0];
-  endfunction
-
   // ===========================================================================
   // Protocol enumerations
   // ===========================================================================

@@ -69,6 +69,9 @@ module crw_pipe
     // victim trackers and snoop engine
     input  logic                         vic_free_i,
     input  dbid_vec_t                    trk_free_i,
+    input  logic                         hold_set_i,
+    input  dbid_t                        hold_trk_i,
+    input  dbid_t                        hold_dbid_i,
     input  dbid_vec_t                    trk_line_vic_i,
     input  dbid_t                        vic_trk_i,
     input  logic                         snp_ok_i,
@@ -572,11 +575,13 @@ module crw_pipe
   txn_id_t  hit_txn;
   logic     hit_poison;
   moesi_e   hit_state;
+  dbid_t    hit_dbid;
   dbid_t    fill_hdr_trk;
   node_id_t fill_tgt;
   txn_id_t  fill_txn;
   logic     fill_poison;
   moesi_e   fill_state;
+  dbid_t    fill_dbid;
 
   crw_pipe_hdr #(
       .Cfg(Cfg)
@@ -589,6 +594,9 @@ module crw_pipe
       .wr_txn_i(p4.txn),
       .wr_poison_i(dec_poison || p4.poison || p4.sf_ue),
       .wr_state_i((p4.phase == PhRead) ? p4.grant : p4.grant_dec),
+      .hold_set_i(hold_set_i),
+      .hold_trk_i(hold_trk_i),
+      .hold_dbid_i(hold_dbid_i),
       .owed_trk_i(p4.trk),
       .owed_o(owed),
       .owed_set_i   (p4.valid && (p4.kind_read || (p4.kind_own && (p4.op != ReqWriteUniqueFull))) &&
@@ -600,11 +608,13 @@ module crw_pipe
       .hit_txn_o(hit_txn),
       .hit_poison_o(hit_poison),
       .hit_state_o(hit_state),
+      .hit_dbid_o(hit_dbid),
       .fill_trk_i(fill_hdr_trk),
       .fill_tgt_o(fill_tgt),
       .fill_txn_o(fill_txn),
       .fill_poison_o(fill_poison),
-      .fill_state_o(fill_state)
+      .fill_state_o(fill_state),
+      .fill_dbid_o(fill_dbid)
   );
 
   // A merge whose old line a snoop collected reads it from the ingress line, and the
@@ -666,6 +676,7 @@ module crw_pipe
       .hdr_txn_i       (fill_txn),
       .hdr_poison_i    (fill_poison),
       .hdr_state_i     (fill_state),
+      .hdr_dbid_i      (fill_dbid),
       .egr_push_o      (fill_push),
       .egr_line_o      (fill_line),
       .ibuf_rd_valid_o (dwq_ibuf_rd),
@@ -704,6 +715,7 @@ module crw_pipe
       .hit_txn_i        (hit_txn),
       .hit_poison_i     (hit_poison),
       .hit_state_i      (hit_state),
+      .hit_dbid_i       (hit_dbid),
       .fill_push_i      (fill_push),
       .fill_line_i      (fill_line),
       .atom_keep_i      (atom_keep),

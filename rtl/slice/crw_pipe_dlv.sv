@@ -18,6 +18,7 @@ module crw_pipe_dlv
     input  txn_id_t                      hit_txn_i,
     input  logic                         hit_poison_i,
     input  moesi_e                       hit_state_i,
+    input  dbid_t                        hit_dbid_i,
     // fill lines and atomic CompData
     input  logic                         fill_push_i,
     input  egr_line_t                    fill_line_i,
@@ -105,7 +106,7 @@ module crw_pipe_dlv
     hit_line.hdr.src   = slice_node(slice_id_i);
     hit_line.hdr.tgt   = hit_tgt_i;
     hit_line.hdr.txn   = hit_txn_i;
-    hit_line.hdr.dbid  = rd_i.trk;
+    hit_line.hdr.dbid  = hit_dbid_i;
     hit_line.hdr.state = hit_state_i;
     hit_line.hdr.err   = RespOk;
     hit_line.hdr.be    = '1;

@@ -50,6 +50,7 @@ module crw_pipe_dwq
     input  txn_id_t                      hdr_txn_i,
     input  logic                         hdr_poison_i,
     input  moesi_e                       hdr_state_i,
+    input  dbid_t                        hdr_dbid_i,
     output logic                         egr_push_o,
     output egr_line_t                    egr_line_o,
     // ingress buffer read for buffered writes
@@ -335,7 +336,7 @@ module crw_pipe_dwq
     egr_line_o.hdr.src   = slice_node(slice_id_i);
     egr_line_o.hdr.tgt   = hdr_tgt_i;
     egr_line_o.hdr.txn   = hdr_txn_i;
-    egr_line_o.hdr.dbid  = fill_late ? fill_q[1].trk : fill_trk_i;
+    egr_line_o.hdr.dbid  = hdr_dbid_i;
     egr_line_o.hdr.state = hdr_state_i;
     egr_line_o.hdr.err   = RespOk;
     egr_line_o.hdr.be    = '1;

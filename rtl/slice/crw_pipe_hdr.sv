@@ -16,6 +16,10 @@ module crw_pipe_hdr
     input  txn_id_t   wr_txn_i,
     input  logic      wr_poison_i,
     input  moesi_e    wr_state_i,
+    // CompAck-wait entry reserved by a filter pass, in P5
+    input  logic      hold_set_i,
+    input  dbid_t     hold_trk_i,
+    input  dbid_t     hold_dbid_i,
     // poison owed to a request whose pass saw a possibly dirty tag error and did not complete
     input  dbid_t     owed_trk_i,
     output logic      owed_o,
@@ -28,12 +32,14 @@ module crw_pipe_hdr
     output txn_id_t   hit_txn_o,
     output logic      hit_poison_o,
     output moesi_e    hit_state_o,
+    output dbid_t     hit_dbid_o,
     // fill delivery
     input  dbid_t     fill_trk_i,
     output node_id_t  fill_tgt_o,
     output txn_id_t   fill_txn_o,
     output logic      fill_poison_o,
-    output moesi_e    fill_state_o
+    output moesi_e    fill_state_o,
+    output dbid_t     fill_dbid_o
 );
 
   localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
@@ -49,21 +55,21 @@ module crw_pipe_hdr
 
   typedef logic [TrkWidth-1:0] trk_idx_t;
 
-  hdr_t                  table_q  [NumTrk];
+  hdr_t                  table_q    [NumTrk];
   logic     [NumTrk-1:0] owed_q;
   trk_idx_t              wr_idx;
   trk_idx_t              owed_idx;
   trk_idx_t              hit_idx;
   trk_idx_t              fill_idx;
+  logic     [NumTrk-1:0] hold_q;
+  dbid_t                 hold_dbid_q[NumTrk];
+  trk_idx_t              hold_idx;
 
   assign wr_idx   = trk_idx_t'(wr_trk_i);
   assign owed_idx = trk_idx_t'(owed_trk_i);
   assign hit_idx  = trk_idx_t'(hit_trk_i);
   assign fill_idx = trk_idx_t'(fill_trk_i);
-
-  // Tracker numbers above the table exist only in the type, in reduced builds
-  logic unused_index;
-  assign unused_index = ^{hit_trk_i, fill_trk_i};
+  assign hold_idx = trk_idx_t'(hold_trk_i);
 
   // ===========================================================================
   // Header entries
@@ -89,6 +95,34 @@ module crw_pipe_hdr
   assign fill_txn_o    = table_q[fill_idx].txn;
   assign fill_poison_o = table_q[fill_idx].poison;
   assign fill_state_o  = table_q[fill_idx].state;
+
+  // ===========================================================================
+  // CompData index
+  // ===========================================================================
+
+  // A read that reserved a CompAck-wait entry sends that entry's index, and
+  // every other CompData the tracker's own. The reservation is written after
+  // the header, a cycle before any delivery of the pass can read it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+      for (int i = 0; i < NumTrk; i++) begin
+        hold_dbid_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumTrk; i++) begin
+        if (hold_set_i && (hold_idx == trk_idx_t'(i))) begin
+          hold_q[i]      <= 1'b1;
+          hold_dbid_q[i] <= hold_dbid_i;
+        end else if (release_i[i]) begin
+          hold_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign hit_dbid_o  = hold_q[hit_idx] ? hold_dbid_q[hit_idx] : hit_trk_i;
+  assign fill_dbid_o = hold_q[fill_idx] ? hold_dbid_q[fill_idx] : fill_trk_i;
 
   // ===========================================================================
   // Owed poison
@@ -133,6 +167,11 @@ module crw_pipe_hdr
   a_owed_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (owed_set_i || owed_clear_i) |-> int'(owed_trk_i) < NumTrk);
+  a_hold_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_set_i |-> (int'(hold_trk_i) < NumTrk) && (int'(hold_dbid_i) >= NumTrk));
+  a_hold_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_set_i |-> !hold_q[hold_idx]);
   a_owed_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(owed_set_i && owed_clear_i));
   /* verilator lint_on SYNCASYNCNET */

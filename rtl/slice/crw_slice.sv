@@ -100,6 +100,7 @@ module crw_slice
   logic            ack_valid;
   node_id_t        ack_src;
   txn_id_t         ack_txn;
+  dbid_t           ack_dbid;
   logic            ibuf_wr_valid;
   dbid_t           ibuf_wr_idx;
   logic            ibuf_wr_beat;
@@ -133,6 +134,7 @@ module crw_slice
       .ack_valid_o     (ack_valid),
       .ack_src_o       (ack_src),
       .ack_txn_o       (ack_txn),
+      .ack_dbid_o      (ack_dbid),
       .snp_rsp_valid_o (snp_rsp_valid),
       .snp_dat_valid_o (snp_dat_valid),
       .snp_dat_accept_i(snp_dat_accept),
@@ -202,6 +204,10 @@ module crw_slice
   logic                             mbuf_done_valid;
   dbid_t                            mbuf_done_trk;
   dbid_vec_t                        trk_free;
+  logic                             res_fwd;
+  logic                             hold_set;
+  dbid_t                            hold_trk;
+  dbid_t                            hold_dbid;
   dbid_vec_t                        trk_line_vic;
 
   crw_trk #(
@@ -228,6 +234,7 @@ module crw_slice
       .ack_valid_i      (ack_valid),
       .ack_src_i        (ack_src),
       .ack_txn_i        (ack_txn),
+      .ack_dbid_i       (ack_dbid),
       .wdata_valid_i    (wdata_valid),
       .wdata_trk_i      (wdata_trk),
       .wdata_cancel_i   (wdata_cancel),
@@ -244,6 +251,7 @@ module crw_slice
       .lk_mask_o        (lk_mask),
       .res_valid_i      (res_valid),
       .res_i            (res),
+      .res_fwd_i        (res_fwd),
       .vic_addr_i       (sf_p5_vic_addr),
       .vic_targets_i    (sf_p5_vic_targets),
       .vic_own_i        (sf_p5_vic_own),
@@ -259,6 +267,9 @@ module crw_slice
       .snp_done_fwded_i (snp_done_fwded),
       .snp_done_data_i  (snp_done_data),
       .snp_done_poison_i(snp_done_poison),
+      .hold_set_o       (hold_set),
+      .hold_trk_o       (hold_trk),
+      .hold_dbid_o      (hold_dbid),
       .dlv_valid_i      (dlv_valid),
       .dlv_trk_i        (dlv_trk),
       .unlock_valid_i   (unlock_valid),
@@ -405,6 +416,9 @@ module crw_slice
   err_evt_t  snp_err;
   logic      snp_prot_rsp;
   logic      snp_prot_dat;
+
+  // A read whose snoop asks an owner to forward keeps its tracker
+  assign res_fwd = snp_push && snp_push_req.fwd;
 
   crw_snp #(
       .Cfg(Cfg)
@@ -753,6 +767,9 @@ module crw_slice
       .sf_upd_o               (sf_upd),
       .vic_free_i             (vic_free),
       .trk_free_i             (trk_free),
+      .hold_set_i             (hold_set),
+      .hold_trk_i             (hold_trk),
+      .hold_dbid_i            (hold_dbid),
       .trk_line_vic_i         (trk_line_vic),
       .vic_trk_i              (vic_trk),
       .snp_ok_i               (snp_ok),

@@ -21,6 +21,7 @@ module crw_slice_ingress
     output logic            ack_valid_o,
     output node_id_t        ack_src_o,
     output txn_id_t         ack_txn_o,
+    output dbid_t           ack_dbid_o,
     // snoop answers to the snoop engine
     output logic            snp_rsp_valid_o,
     output logic            snp_dat_valid_o,
@@ -76,6 +77,7 @@ module crw_slice_ingress
   assign ack_valid_o = link_i.rsp_valid && !rsp_dis && (link_i.rsp.op == RspCompAck);
   assign ack_src_o = link_i.rsp.src;
   assign ack_txn_o = link_i.rsp.txn;
+  assign ack_dbid_o = link_i.rsp.dbid;
 
   assign snp_rsp_valid_o = link_i.rsp_valid && !rsp_dis && (link_i.rsp.op == RspSnpResp);
   assign snp_dat_valid_o = link_i.dat_valid && !dat_dis && (link_i.dat.op == DatSnpRespData);

@@ -31,6 +31,7 @@ module crw_trk
     input  logic                             ack_valid_i,
     input  node_id_t                         ack_src_i,
     input  txn_id_t                          ack_txn_i,
+    input  dbid_t                            ack_dbid_i,
     // WriteData complete in the ingress buffer
     input  logic                             wdata_valid_i,
     input  dbid_t                            wdata_trk_i,
@@ -53,6 +54,7 @@ module crw_trk
     // pass outcome, and the filter entry evicted by it
     input  logic                             res_valid_i,
     input  pass_res_t                        res_i,
+    input  logic                             res_fwd_i,
     input  addr_t                            vic_addr_i,
     input  core_vec_t                        vic_targets_i,
     input  sf_own_e                          vic_own_i,
@@ -71,7 +73,11 @@ module crw_trk
     input  logic                             snp_done_fwded_i,
     input  logic                             snp_done_data_i,
     input  logic                             snp_done_poison_i,
-    // delivery and lock releases
+    // CompAck-wait entry reserved by a filter pass, for the CompData header
+    output logic                             hold_set_o,
+    output dbid_t                            hold_trk_o,
+    output dbid_t                            hold_dbid_o,
+    // delivery, by the index of the CompData, and lock releases
     input  logic                             dlv_valid_i,
     input  dbid_t                            dlv_trk_i,
     input  logic         [              1:0] unlock_valid_i,
@@ -97,14 +103,15 @@ module crw_trk
   localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
   localparam int unsigned NumAck = Cfg.AckWait;
   localparam int unsigned NumNode = NumTrk + NumAck;
+  localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1;
   localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1;
   localparam int unsigned SetW = $clog2(Cfg.LlcSets);
   localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
   localparam int unsigned NumVic = Cfg.TrkVic;
   localparam int unsigned VicIdxW = (NumVic > 1) ? $clog2(NumVic) : 1;
 
-  if (NumTrk > (1 << DbidWidth)) begin : g_dbid_check
-    $error("crw_trk: tracker count exceeds the DBID range");
+  if (NumNode > (1 << DbidWidth)) begin : g_dbid_check
+    $error("crw_trk: trackers and CompAck-wait entries exceed the DBID range");
   end
   if (Cfg.TrkIo != 2 * (Cfg.TrkIo / 2)) begin : g_io_check
     $error("crw_trk: I/O pool must split evenly over two ports");
@@ -149,9 +156,11 @@ module crw_trk
   trk_vec_t                       done_vec;
   trk_vec_t                       move_cand;
   trk_vec_t                       ack_trk_vec;
-  ack_skip_t                      skip_vec       [ NumTrk];
+  trk_vec_t                       ack_sel_vec;
+  trk_vec_t                       hold_want;
+  dbid_t                          hold_vec       [ NumTrk];
+  logic        [     AckIdxW-1:0] hold_idx;
   logic                           trk_reuse;
-  ack_skip_t                      ackw_elders;
   trk_vec_t                       vic_line_vec;
   trk_vec_t                       pass_vec;
   trk_vec_t                       link_state_vec;
@@ -227,7 +236,10 @@ module crw_trk
 
   always_comb begin
     res_vec = res_valid_i ? trk_vec_t'(dbid_onehot(res_i.trk)) : '0;
-    dlv_vec = dlv_valid_i ? trk_vec_t'(dbid_onehot(dlv_trk_i)) : '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      dlv_vec[i]     = dlv_valid_i && (hold_vec[i] == dlv_trk_i);
+      ack_sel_vec[i] = (hold_vec[i] == ack_dbid_i);
+    end
     wdata_vec = wdata_valid_i ? trk_vec_t'(dbid_onehot(wdata_trk_i)) : '0;
     unlock_vec = (unlock_valid_i[0] ? trk_vec_t'(dbid_onehot(unlock_trk_i[0])) : '0) |
         (unlock_valid_i[1] ? trk_vec_t'(dbid_onehot(unlock_trk_i[1])) : '0);
@@ -279,6 +291,7 @@ module crw_trk
       .ack_valid_i  (ack_valid_i),
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),
+      .ack_dbid_i   (ack_dbid_i),
       .busy_i       (busy_vec),
       .line_i       (line_vec),
       .src_i        (src_vec),
@@ -287,7 +300,7 @@ module crw_trk
       .succ_i       (succ_vec),
       .done_i       (done_vec),
       .move_cand_i  (move_cand),
-      .skip_i       (skip_vec),
+      .hold_want_i  (hold_want),
       .spec_iss_i   (spec_iss),
       .acc_valid_o  (acc_valid),
       .acc_idx_o    (acc_idx),
@@ -307,10 +320,15 @@ module crw_trk
       .node_live_o  (node_live),
       .node_line_o  (node_line),
       .ackw_live_o  (ackw_live),
-      .ackw_elders_o(ackw_elders)
+      .hold_o       (hold_vec),
+      .hold_set_o   (hold_set_o),
+      .hold_idx_o   (hold_idx)
   );
 
-  // Request that reuses the IDs of a read whose CompData is still leaving
+  assign hold_trk_o  = res_i.trk;
+  assign hold_dbid_o = dbid_t'(NumTrk + int'(hold_idx));
+
+  // Request that reuses the IDs of a read whose completion has not left
   assign txn_reuse_o = req_valid_i && trk_reuse;
 
   // ===========================================================================
@@ -327,7 +345,6 @@ module crw_trk
       .disabled_i       (disabled_i),
       .alloc_i          (alloc_vec),
       .alloc_req_i      (req_i),
-      .ackw_elders_i    (ackw_elders),
       .reuse_o          (trk_reuse),
       .vic_alloc_i      (vic_alloc_vec),
       .mnt_alloc_i      (mnt_alloc_vec),
@@ -349,6 +366,8 @@ module crw_trk
       .iss_i            (iss_vec),
       .res_i            (res_vec),
       .res_fields_i     (res_i),
+      .res_fwd_i        (res_fwd_i),
+      .hold_want_o      (hold_want),
       .mbuf_free_i      (mbuf_free_i),
       .dbid_i           (dbid_vec),
       .comp_i           (comp_vec),
@@ -364,6 +383,7 @@ module crw_trk
       .ack_valid_i      (ack_valid_i),
       .ack_src_i        (ack_src_i),
       .ack_txn_i        (ack_txn_i),
+      .ack_sel_i        (ack_sel_vec),
       .line_o           (line_vec),
       .op_o             (op_vec),
       .src_o            (src_vec),
@@ -392,7 +412,6 @@ module crw_trk
       .done_o           (done_vec),
       .move_cand_o      (move_cand),
       .ack_hit_o        (ack_trk_vec),
-      .ack_skip_o       (skip_vec),
       .pass_o           (pass_vec),
       .link_state_o     (link_state_vec),
       .wait_o           (wait_vec),
@@ -581,8 +600,9 @@ module crw_trk
   assert property (@(posedge clk) disable iff (!rst_n)
     (&unlock_valid_i) |-> (unlock_trk_i[0] != unlock_trk_i[1]));
   a_dlv_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dlv_valid_i |-> dlv_ok_vec[trk_idx_t'(dlv_trk_i)]);
+  assert property (@(posedge clk) disable iff (!rst_n) dlv_valid_i |-> $onehot(
+      dlv_vec & dlv_ok_vec
+  ));
   a_wdata_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     wdata_valid_i |-> wdata_ok_vec[trk_idx_t'(wdata_trk_i)]);

@@ -6,31 +6,32 @@ module crw_trk_ackw
   import crw_pkg::*;
 #(
     parameter  cfg_t        Cfg     = CrwCfgFull,
+    localparam int unsigned NumTrk  = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
     localparam int unsigned NumAck  = Cfg.AckWait,
     localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
-    // tracker moving in
+    // entry reserved by a read's filter pass, and reservations given back
+    output logic                     free_valid_o,
+    output logic       [AckIdxW-1:0] free_idx_o,
+    input  logic                     resv_valid_i,
+    input  logic       [ NumAck-1:0] release_i,
+    // tracker moving into its reserved entry
     input  logic                     move_valid_i,
+    input  logic       [AckIdxW-1:0] move_dst_i,
     input  line_addr_t               move_line_i,
     input  node_id_t                 move_src_i,
     input  txn_id_t                  move_txn_i,
     input  logic                     move_has_succ_i,
     input  dbid_t                    move_succ_i,
-    input  ack_skip_t                move_skip_i,
-    output logic                     free_valid_o,
-    output logic       [AckIdxW-1:0] free_idx_o,
     // CompAck from the RSP ingress
     input  logic                     ack_valid_i,
     input  node_id_t                 ack_src_i,
     input  txn_id_t                  ack_txn_i,
+    input  dbid_t                    ack_dbid_i,
     input  core_vec_t                disabled_i,
     output logic       [ NumAck-1:0] hit_o,
-    // entries that a new request's CompAck must wait for
-    input  node_id_t                 req_src_i,
-    input  txn_id_t                  req_txn_i,
-    output ack_skip_t                elders_o,
     // line queue
     input  logic       [ NumAck-1:0] link_i,
     input  dbid_t                    link_succ_i,
@@ -40,30 +41,27 @@ module crw_trk_ackw
     output dbid_t                    succ_o         [NumAck]
 );
 
-  localparam int unsigned Leaves = 1 << $clog2(NumAck);
-
   logic       [NumAck-1:0] valid_q;
+  logic       [NumAck-1:0] resv_q;
   line_addr_t              line_q     [NumAck];
   node_id_t                src_q      [NumAck];
   txn_id_t                 txn_q      [NumAck];
   logic       [NumAck-1:0] has_succ_q;
   dbid_t                   succ_q     [NumAck];
-  ack_skip_t               skip_q     [NumAck];
   logic       [NumAck-1:0] move_vec;
-  logic       [NumAck-1:0] ack_id;
+  logic       [NumAck-1:0] resv_vec;
   logic       [NumAck-1:0] ack_hit;
   logic       [NumAck-1:0] src_dis;
-  logic       [NumAck-1:0] elder;
 
   // ===========================================================================
   // Free entry and CompAck match
   // ===========================================================================
 
-  // Lowest free entry through a prefix OR
+  // Lowest entry neither live nor reserved, through a prefix OR
   always_comb begin
     logic [NumAck-1:0] free;
     logic [NumAck-1:0] below;
-    free = ~valid_q;
+    free = ~(valid_q | resv_q);
     below = NumAck'(or_below(dbid_vec_t'(free)));
     free_idx_o = '0;
     for (int k = 0; k < NumAck; k++) begin
@@ -71,34 +69,20 @@ module crw_trk_ackw
     end
   end
 
-  assign free_valid_o = !(&valid_q);
+  assign free_valid_o = !(&(valid_q | resv_q));
 
-  // An entry with older reads of its IDs lets their CompAcks pass first
+  // Entry k is named by index NumTrk + k in CompData and CompAck
   always_comb begin
     for (int k = 0; k < NumAck; k++) begin
-      ack_id[k] = ack_valid_i && valid_q[k] && (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
-      ack_hit[k] = ack_id[k] && (skip_q[k] == '0);
+      ack_hit[k] = ack_valid_i && valid_q[k] && (ack_dbid_i == dbid_t'(NumTrk + k)) &&
+                   (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
       // A snoop-disabled core never sends its CompAck, so its entries end at once
       src_dis[k]  = valid_q[k] && (src_q[k] < node_id_t'(MaxCores)) &&
                     disabled_i[src_q[k][CoreIdxWidth-1:0]];
       hit_o[k] = ack_hit[k] || src_dis[k];
-      move_vec[k] = move_valid_i && (free_idx_o == AckIdxW'(k));
-      elder[k] = valid_q[k] && !hit_o[k] && (src_q[k] == req_src_i) && (txn_q[k] == req_txn_i);
+      move_vec[k] = move_valid_i && (move_dst_i == AckIdxW'(k));
+      resv_vec[k] = resv_valid_i && (free_idx_o == AckIdxW'(k));
     end
-  end
-
-  // Saturating count over a balanced tree
-  always_comb begin
-    ack_skip_t sum[Leaves];
-    for (int k = 0; k < Leaves; k++) begin
-      sum[k] = (k < NumAck) ? ack_skip_t'(elder[k]) : '0;
-    end
-    for (int width = Leaves / 2; width >= 1; width = width >> 1) begin
-      for (int k = 0; k < width; k++) begin
-        sum[k] = ack_skip_add(sum[2*k], sum[2*k+1]);
-      end
-    end
-    elders_o = sum[0];
   end
 
   // ===========================================================================
@@ -108,17 +92,17 @@ module crw_trk_ackw
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q    <= '0;
+      resv_q     <= '0;
       has_succ_q <= '0;
       for (int k = 0; k < NumAck; k++) begin
         succ_q[k] <= '0;
-        skip_q[k] <= '0;
       end
     end else begin
       for (int k = 0; k < NumAck; k++) begin
-        if (move_vec[k]) begin
-          skip_q[k] <= move_skip_i;
-        end else if (ack_id[k] && (skip_q[k] != '0)) begin
-          skip_q[k] <= skip_q[k] - 1'b1;
+        if (resv_vec[k]) begin
+          resv_q[k] <= 1'b1;
+        end else if (move_vec[k] || release_i[k]) begin
+          resv_q[k] <= 1'b0;
         end
         if (move_vec[k]) begin
           valid_q[k]    <= 1'b1;
@@ -156,14 +140,19 @@ module crw_trk_ackw
 
   /* verilator lint_off SYNCASYNCNET */
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) move_valid_i |-> free_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) resv_valid_i |-> free_valid_o);
+  a_move_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_valid_i |-> ((resv_q & ~valid_q & move_vec) != '0));
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_i & ~resv_q) == '0);
+  a_release_not_moving :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_i & move_vec) == '0);
   a_link_live_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     (link_i & ~(valid_q & ~has_succ_q & ~hit_o)) == '0);
   a_link_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_i));
-  a_elders_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(elder) <= int'(ack_skip_t'('1)));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

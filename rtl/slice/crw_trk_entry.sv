@@ -17,7 +17,6 @@ module crw_trk_entry
     // allocation, and the line of a victim-pool tracker
     input  logic                      alloc_i,
     input  req_t                      alloc_req_i,
-    input  ack_skip_t                 alloc_skip_i,
     input  logic                      vic_alloc_i,
     input  logic                      mnt_alloc_i,
     input  line_addr_t                vic_line_i,
@@ -40,6 +39,7 @@ module crw_trk_entry
     input  logic                      iss_i,
     input  logic                      res_i,
     input  pass_res_t                 res_fields_i,
+    input  logic                      res_fwd_i,
     // responses and data
     input  logic                      mbuf_free_i,
     input  logic                      dbid_i,
@@ -56,6 +56,7 @@ module crw_trk_entry
     input  logic                      ack_valid_i,
     input  node_id_t                  ack_src_i,
     input  txn_id_t                   ack_txn_i,
+    input  logic                      ack_sel_i,
     // fields
     output line_addr_t                line_o,
     output req_op_e                   op_o,
@@ -86,8 +87,7 @@ module crw_trk_entry
     output logic                      done_o,
     output logic                      move_cand_o,
     output logic                      ack_hit_o,
-    output logic                      ack_wait_o,
-    output ack_skip_t                 ack_skip_o,
+    output logic                      open_o,
     output logic                      pass_o,
     output logic                      link_state_o,
     output logic                      wait_o,
@@ -156,7 +156,7 @@ module crw_trk_entry
   logic                      poison_q;
   logic                      fwded_q;
   logic                      dbid_q;
-  ack_skip_t                 skip_q;
+  logic                      fwd_q;
   logic                      dis_q;
 
   logic                      src_dis;
@@ -227,18 +227,18 @@ module crw_trk_entry
   assign res_abort = res_i && (res_fields_i.status == PassAbort);
   assign res_killed = res_i && (res_fields_i.status == PassKilled);
 
-  // A CompAck may overtake the snoop answers when the owner forwards. One
-  // that an older read of the same IDs is owed ends that read and is skipped.
-  assign ack_id = ack_valid_i && (src_q == ack_src_i) && (txn_q == ack_txn_i);
-  assign ack_hit_o = ack_id && !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q &&
-      (skip_q == '0);
+  // A CompAck may overtake the snoop answers when the owner forwards. Its
+  // dbid selects the entry, and its IDs must be those of the read.
+  assign ack_id = ack_valid_i && ack_sel_i && (src_q == ack_src_i) && (txn_q == ack_txn_i);
+  assign ack_hit_o = ack_id && !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q;
   assign ack_gone = ack_hit_o || (exp_ack_q && src_gone);
-  // Disabling the requester ends every older read of its IDs at once, so the
-  // count is cleared
-  assign ack_skip_o = src_gone ? '0 : skip_q - ack_skip_t'(ack_id && (skip_q != '0));
 
-  // Passed read still owed its CompAck, for the transaction ID reuse check
-  assign ack_wait_o = !(state_q inside {TrkFree, TrkLink, TrkWait}) && exp_ack_q && !ack_gone;
+  // Read whose completion has not left in full, for the transaction ID reuse
+  // check. A forwarded read is left out until its snoop answer arrives,
+  // because the owner may already have sent the data.
+  assign open_o = !Victim && ((op_q == ReqReadShared) || (op_q == ReqReadUnique) ||
+                              (op_q == ReqCleanUnique)) && (state_q != TrkFree) &&
+      !((state_q == TrkPost) && !exp_dlv_q && !next_q) && !((state_q == TrkSnp) && fwd_q);
 
   // An upgrade that snooped other holders, and a WriteUnique, are completed
   // after their placement pass
@@ -320,14 +320,13 @@ module crw_trk_entry
       poison_q     <= 1'b0;
       fwded_q      <= 1'b0;
       dbid_q       <= 1'b0;
-      skip_q       <= '0;
+      fwd_q        <= 1'b0;
       dis_q        <= 1'b0;
     end else begin
       if (unlock_i) begin
         lock_q <= 1'b0;
       end
-      skip_q <= ack_skip_o;
-      dis_q  <= (state_q != TrkFree) && !free && src_gone;
+      dis_q <= (state_q != TrkFree) && !free && src_gone;
 
       unique case (state_q)
         TrkFree: begin
@@ -347,7 +346,7 @@ module crw_trk_entry
             poison_q    <= 1'b0;
             fwded_q     <= 1'b0;
             phase_q     <= PhDecide;
-            skip_q      <= alloc_i ? alloc_skip_i : '0;
+            fwd_q       <= 1'b0;
           end
         end
         TrkLink: begin
@@ -429,6 +428,7 @@ module crw_trk_entry
             if (phase_q == PhDecide) begin
               passed_q  <= 1'b1;
               exp_ack_q <= res_fields_i.exp_ack;
+              fwd_q     <= res_fwd_i;
               as_read_q <= res_fields_i.as_read;
               grant_q   <= res_fields_i.grant;
             end

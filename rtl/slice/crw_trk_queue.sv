@@ -9,7 +9,8 @@ module crw_trk_queue
     parameter  type         req_t   = crw_pkg::req_flit_t,
     localparam int unsigned NumTrk  = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
     localparam int unsigned NumAck  = Cfg.AckWait,
-    localparam int unsigned NumNode = NumTrk + NumAck
+    localparam int unsigned NumNode = NumTrk + NumAck,
+    localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -28,6 +29,7 @@ module crw_trk_queue
     input  logic                           ack_valid_i,
     input  node_id_t                       ack_src_i,
     input  txn_id_t                        ack_txn_i,
+    input  dbid_t                          ack_dbid_i,
     // entry fields and state
     input  logic       [       NumTrk-1:0] busy_i,
     input  line_addr_t                     line_i       [ NumTrk],
@@ -37,7 +39,8 @@ module crw_trk_queue
     input  dbid_t                          succ_i       [ NumTrk],
     input  logic       [       NumTrk-1:0] done_i,
     input  logic       [       NumTrk-1:0] move_cand_i,
-    input  ack_skip_t                      skip_i       [ NumTrk],
+    // read whose filter pass asks for a CompAck-wait entry
+    input  logic       [       NumTrk-1:0] hold_want_i,
     // the request accepted now was issued speculatively
     input  logic                           spec_iss_i,
     // accepted request and its entry
@@ -63,11 +66,12 @@ module crw_trk_queue
     output logic       [      NumNode-1:0] node_live_o,
     output line_addr_t                     node_line_o  [NumNode],
     output logic       [       NumAck-1:0] ackw_live_o,
-    // older reads of the arriving request's IDs still owed a CompAck
-    output ack_skip_t                      ackw_elders_o
+    // index that holds each tracker's read until its CompAck
+    output dbid_t                          hold_o       [ NumTrk],
+    output logic                           hold_set_o,
+    output logic       [      AckIdxW-1:0] hold_idx_o
 );
 
-  localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1;
   localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
 
   typedef logic [NumTrk-1:0] trk_vec_t;
@@ -92,10 +96,14 @@ module crw_trk_queue
   txn_id_t                  move_txn;
   logic                     move_has_succ;
   dbid_t                    move_succ;
-  ack_skip_t                move_skip;
+  logic       [AckIdxW-1:0] move_dst;
+  trk_vec_t                 move_ready;
   trk_vec_t                 move_first;
   logic                     ackw_free_valid;
   logic       [AckIdxW-1:0] ackw_free_idx;
+  logic       [ NumAck-1:0] ackw_release;
+  trk_vec_t                 resv_q;
+  logic       [AckIdxW-1:0] resv_idx_q      [NumTrk];
   logic       [ NumAck-1:0] ackw_hit;
   line_addr_t               ackw_line       [NumAck];
   logic       [ NumAck-1:0] ackw_has_succ;
@@ -160,7 +168,7 @@ module crw_trk_queue
       .node_done_i    (node_done),
       .move_valid_i   (move_valid),
       .move_src_i     (move_first),
-      .move_dst_i     (ackw_free_idx),
+      .move_dst_i     (move_dst),
       .link_valid_o   (link_valid_o),
       .link_idx_o     (link_idx_o),
       .link_req_o     (link_req_o),
@@ -195,7 +203,43 @@ module crw_trk_queue
   // CompAck-wait entries
   // ===========================================================================
 
-  assign move_first = move_cand_i & ~trk_vec_t'(or_below(dbid_vec_t'(move_cand_i)));
+  // A read's filter pass reserves the lowest free entry, whose index its
+  // CompData then carries. A read that finds none keeps its tracker until the
+  // CompAck and never moves.
+  assign hold_set_o = (|hold_want_i) && ackw_free_valid;
+  assign hold_idx_o = ackw_free_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resv_q <= '0;
+      for (int i = 0; i < NumTrk; i++) begin
+        resv_idx_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NumTrk; i++) begin
+        if (hold_want_i[i] && ackw_free_valid) begin
+          resv_q[i]     <= 1'b1;
+          resv_idx_q[i] <= ackw_free_idx;
+        end else if (done_i[i] || move_o[i]) begin
+          resv_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ackw_release = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      hold_o[i] = resv_q[i] ? dbid_t'(NumTrk + int'(resv_idx_q[i])) : dbid_t'(i);
+      if (done_i[i] && resv_q[i]) begin
+        ackw_release = ackw_release | (NumAck'(1) << resv_idx_q[i]);
+      end
+    end
+  end
+
+  // One mover per cycle, into its own reserved entry
+  assign move_ready = move_cand_i & resv_q;
+  assign move_first = move_ready & ~trk_vec_t'(or_below(dbid_vec_t'(move_ready)));
 
   // One-hot AND-OR select of the mover's fields
   always_comb begin
@@ -204,41 +248,41 @@ module crw_trk_queue
     move_txn      = '0;
     move_has_succ = 1'b0;
     move_succ     = '0;
-    move_skip     = '0;
+    move_dst      = '0;
     for (int i = 0; i < NumTrk; i++) begin
       move_line     = move_line | (move_first[i] ? line_i[i] : '0);
       move_node     = move_node | (move_first[i] ? src_i[i] : '0);
       move_txn      = move_txn | (move_first[i] ? txn_i[i] : '0);
       move_has_succ = move_has_succ | (move_first[i] && has_succ_i[i]);
       move_succ     = move_succ | (move_first[i] ? succ_i[i] : '0);
-      move_skip     = move_skip | (move_first[i] ? skip_i[i] : '0);
+      move_dst      = move_dst | (move_first[i] ? resv_idx_q[i] : '0);
     end
   end
-  assign move_valid = (|move_cand_i) && ackw_free_valid;
-  assign move_o     = move_valid ? move_first : '0;
+  assign move_valid = |move_ready;
+  assign move_o     = move_first;
 
   crw_trk_ackw #(
       .Cfg(Cfg)
   ) u_ackw (
       .clk            (clk),
       .rst_n          (rst_n),
+      .free_valid_o   (ackw_free_valid),
+      .free_idx_o     (ackw_free_idx),
+      .resv_valid_i   (hold_set_o),
+      .release_i      (ackw_release),
       .move_valid_i   (move_valid),
+      .move_dst_i     (move_dst),
       .move_line_i    (move_line),
       .move_src_i     (move_node),
       .move_txn_i     (move_txn),
       .move_has_succ_i(move_has_succ),
       .move_succ_i    (move_succ),
-      .move_skip_i    (move_skip),
-      .free_valid_o   (ackw_free_valid),
-      .free_idx_o     (ackw_free_idx),
       .ack_valid_i    (ack_valid_i),
       .ack_src_i      (ack_src_i),
       .ack_txn_i      (ack_txn_i),
+      .ack_dbid_i     (ack_dbid_i),
       .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
-      .req_src_i      (req_i.src),
-      .req_txn_i      (req_i.txn),
-      .elders_o       (ackw_elders_o),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx_o),
       .live_o         (ackw_live_o),
@@ -265,6 +309,12 @@ module crw_trk_queue
   assert property (@(posedge clk) disable iff (!rst_n) ((link_tail[NumTrk-1:0] & VicMask) == '0));
   a_move_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(move_o));
+  a_hold_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hold_want_i));
+  a_hold_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_want_i & resv_q) == '0);
+  a_moved_done_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (move_o & done_i) == '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

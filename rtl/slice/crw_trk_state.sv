@@ -17,7 +17,6 @@ module crw_trk_state
     input  core_vec_t                disabled_i,
     input  logic        [NumTrk-1:0] alloc_i,
     input  req_t                     alloc_req_i,
-    input  ack_skip_t                ackw_elders_i,
     output logic                     reuse_o,
     input  logic        [NumTrk-1:0] vic_alloc_i,
     input  logic        [NumTrk-1:0] mnt_alloc_i,
@@ -39,6 +38,8 @@ module crw_trk_state
     input  logic        [NumTrk-1:0] iss_i,
     input  logic        [NumTrk-1:0] res_i,
     input  pass_res_t                res_fields_i,
+    input  logic                     res_fwd_i,
+    output logic        [NumTrk-1:0] hold_want_o,
     input  logic                     mbuf_free_i,
     input  logic        [NumTrk-1:0] dbid_i,
     input  logic        [NumTrk-1:0] comp_i,
@@ -54,6 +55,7 @@ module crw_trk_state
     input  logic                     ack_valid_i,
     input  node_id_t                 ack_src_i,
     input  txn_id_t                  ack_txn_i,
+    input  logic        [NumTrk-1:0] ack_sel_i,
     output line_addr_t               line_o           [NumTrk],
     output req_op_e                  op_o             [NumTrk],
     output node_id_t                 src_o            [NumTrk],
@@ -82,7 +84,6 @@ module crw_trk_state
     output logic        [NumTrk-1:0] done_o,
     output logic        [NumTrk-1:0] move_cand_o,
     output logic        [NumTrk-1:0] ack_hit_o,
-    output ack_skip_t                ack_skip_o       [NumTrk],
     output logic        [NumTrk-1:0] pass_o,
     output logic        [NumTrk-1:0] link_state_o,
     output logic        [NumTrk-1:0] wait_o,
@@ -95,40 +96,30 @@ module crw_trk_state
 
   localparam int unsigned VicBase = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo;
 
-  localparam int unsigned Leaves = 1 << $clog2(NumTrk);
-
-  logic      [NumTrk-1:0] ack_wait;
-  logic      [NumTrk-1:0] elder;
-  ack_skip_t              alloc_skip;
+  logic [NumTrk-1:0] open_read;
+  logic [NumTrk-1:0] same_ids;
 
   // ===========================================================================
-  // Older reads of a new request's IDs
+  // Transaction ID reuse and CompAck-wait reservations
   // ===========================================================================
 
-  // A CompAck cannot be sent for a read before its CompData arrives, so each
-  // older read of the same requester and txn still waiting at the home is
-  // owed a CompAck that arrives first. A read whose CompData is still leaving
-  // cannot have been acknowledged, so its IDs are not yet free.
+  // A request with the IDs of a read whose completion has not left in full
+  // breaks the requester rules, because that read cannot have been acknowledged
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      elder[i] = ack_wait[i] && (src_o[i] == alloc_req_i.src) && (txn_o[i] == alloc_req_i.txn);
+      same_ids[i] = (src_o[i] == alloc_req_i.src) && (txn_o[i] == alloc_req_i.txn);
     end
   end
 
-  assign reuse_o = |(elder & dlv_ok_o);
+  assign reuse_o = |(open_read & same_ids);
 
-  // Saturating count over a balanced tree
+  // Reads that a snoop asks an owner to forward, and upgrades, keep their
+  // tracker, because the index they complete with is fixed before the pass
   always_comb begin
-    ack_skip_t sum[Leaves];
-    for (int i = 0; i < Leaves; i++) begin
-      sum[i] = (i < NumTrk) ? ack_skip_t'(elder[i]) : '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      hold_want_o[i] = res_i[i] && (res_fields_i.status == PassDone) && res_fields_i.exp_ack &&
+                       !res_fwd_i && (res_fields_i.as_read || (op_o[i] != ReqCleanUnique));
     end
-    for (int width = Leaves / 2; width >= 1; width = width >> 1) begin
-      for (int i = 0; i < width; i++) begin
-        sum[i] = ack_skip_add(sum[2*i], sum[2*i+1]);
-      end
-    end
-    alloc_skip = ack_skip_add(sum[0], ackw_elders_i);
   end
 
   // ===========================================================================
@@ -158,7 +149,6 @@ module crw_trk_state
         .disabled_i       (disabled_i),
         .alloc_i          (alloc_i[i]),
         .alloc_req_i      (alloc_req_i),
-        .alloc_skip_i     (alloc_skip),
         .vic_alloc_i      (vic_alloc_i[i]),
         .mnt_alloc_i      (mnt_alloc_i[i]),
         .vic_line_i       (vic_line_in),
@@ -179,6 +169,7 @@ module crw_trk_state
         .iss_i            (iss_i[i]),
         .res_i            (res_i[i]),
         .res_fields_i     (res_fields_i),
+        .res_fwd_i        (res_fwd_i),
         .mbuf_free_i      (mbuf_free_i),
         .dbid_i           (dbid_i[i]),
         .comp_i           (comp_i[i]),
@@ -194,6 +185,7 @@ module crw_trk_state
         .ack_valid_i      (ack_valid_i),
         .ack_src_i        (ack_src_i),
         .ack_txn_i        (ack_txn_i),
+        .ack_sel_i        (ack_sel_i[i]),
         .line_o           (line_o[i]),
         .op_o             (op_o[i]),
         .src_o            (src_o[i]),
@@ -222,8 +214,7 @@ module crw_trk_state
         .done_o           (done_o[i]),
         .move_cand_o      (move_cand_o[i]),
         .ack_hit_o        (ack_hit_o[i]),
-        .ack_wait_o       (ack_wait[i]),
-        .ack_skip_o       (ack_skip_o[i]),
+        .open_o           (open_read[i]),
         .pass_o           (pass_o[i]),
         .link_state_o     (link_state_o[i]),
         .wait_o           (wait_o[i]),
@@ -239,13 +230,9 @@ module crw_trk_state
   // Assertions
   // ===========================================================================
 
-  int unsigned elder_count;
-
-  assign elder_count = $countones(elder) + int'(ackw_elders_i);
-
   /* verilator lint_off SYNCASYNCNET */
-  a_elders_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) (|alloc_i) |-> (elder_count <= 3));
+  a_ack_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_hit_o));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
