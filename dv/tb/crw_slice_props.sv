@@ -231,23 +231,54 @@ module crw_slice_props
     logic [7:0] fwd_gen;
   } snp_rec_t;
 
-  slot_t       slot        [       NumSlots];
-  snp_rec_t    snp_rec     [ 1 << DbidWidth];
-  line_addr_t  rd_line     [1 << AxiIdWidth];
-  line_addr_t  wr_line     [1 << AxiIdWidth];
-  core_vec_t   holders     [    line_addr_t];
-  core_vec_t   evicted     [    line_addr_t];
-  line_addr_t  check_q     [              $];
-  core_vec_t   disabled_q;
+  slot_t                              slot         [       NumSlots];
+  snp_rec_t                           snp_rec      [ 1 << DbidWidth];
+  line_addr_t                         rd_line      [1 << AxiIdWidth];
+  line_addr_t                         wr_line      [1 << AxiIdWidth];
+  core_vec_t                          holders      [    line_addr_t];
+  core_vec_t                          evicted      [    line_addr_t];
+  line_addr_t                         check_q      [              $];
+  core_vec_t                          disabled_q;
 
   // Requests waiting for their completion, by tracker
   // Accepted requests not yet completed, by slot, and ghosts past NumSlots
-  int unsigned wait_age    [int unsigned];
-  line_addr_t  wait_line   [int unsigned];
-  int unsigned gap_max;
-  int unsigned bound;
-  int          trace_slice;
-  bit          txn_check;
+  int unsigned                        wait_age     [int unsigned];
+  line_addr_t                         wait_line    [int unsigned];
+  int unsigned                        gap_max;
+  int unsigned                        bound;
+  int                                 trace_slice;
+  bit                                 txn_check;
+
+  // CompAcks owed by index, from the completions that name an entry. Keyed by
+  // index rather than by requester and txn, so they hold with txn reuse too. A
+  // read that passes after its core was disabled and enabled again ends at its
+  // pass, so the CompAcks of a core that was ever disabled are not checked.
+  logic        [(1 << DbidWidth)-1:0] owe_valid;
+  node_id_t                           owe_src      [ 1 << DbidWidth];
+  txn_id_t                            owe_txn      [ 1 << DbidWidth];
+  core_vec_t                          was_disabled;
+
+  function automatic logic ack_checked(node_id_t src);
+    return (src < node_id_t'(MaxCores)) && !was_disabled[src[CoreIdxWidth-1:0]];
+  endfunction
+
+  function automatic void owe(dbid_t dbid, node_id_t src, txn_id_t txn);
+    if (owe_valid[dbid] && ack_checked(
+            owe_src[dbid]
+        ) && ((owe_src[dbid] != src) || (owe_txn[dbid] != txn))) begin
+      fail(FailAck, $sformatf(
+           "index %0d named for node %0d txn %0d while node %0d txn %0d owes its CompAck",
+           dbid,
+           src,
+           txn,
+           owe_src[dbid],
+           owe_txn[dbid]
+           ), '0, int'(src));
+    end
+    owe_valid[dbid] = 1'b1;
+    owe_src[dbid]   = src;
+    owe_txn[dbid]   = txn;
+  endfunction
 
   // A test that reuses a txn on purpose, to see the home log it, turns off the
   // checks keyed by requester and txn (reuse and one completion per request)
@@ -274,6 +305,7 @@ module crw_slice_props
   logic                     fail_superset_q;
   logic                     fail_comp_q;
   logic                     fail_txn_q;
+  logic                     fail_ack_q;
   logic                     fail_bound_q;
   line_addr_t               fail_line_q;
   int unsigned              fail_core_q;
@@ -323,6 +355,7 @@ module crw_slice_props
     FailSuperset,
     FailComp,
     FailTxn,
+    FailAck,
     FailBound
   } fail_e;
 
@@ -334,6 +367,7 @@ module crw_slice_props
       FailSuperset: fail_superset_q = 1'b1;
       FailComp:     fail_comp_q = 1'b1;
       FailTxn:      fail_txn_q = 1'b1;
+      FailAck:      fail_ack_q = 1'b1;
       default:      fail_bound_q = 1'b1;
     endcase
     fail_text_q = text;
@@ -390,7 +424,10 @@ module crw_slice_props
       fail_superset_q  = 1'b0;
       fail_comp_q      = 1'b0;
       fail_txn_q       = 1'b0;
+      fail_ack_q       = 1'b0;
       fail_bound_q     = 1'b0;
+      owe_valid        = '0;
+      was_disabled     = '0;
     end else begin
       fail_active_q    = 1'b0;
       fail_vic_after_q = 1'b0;
@@ -398,6 +435,7 @@ module crw_slice_props
       fail_superset_q  = 1'b0;
       fail_comp_q      = 1'b0;
       fail_txn_q       = 1'b0;
+      fail_ack_q       = 1'b0;
       fail_bound_q     = 1'b0;
 
       // -----------------------------------------------------------------------
@@ -422,6 +460,10 @@ module crw_slice_props
 
       if (disabled != disabled_q) begin
         foreach (wait_age[key]) wait_age[key] = 0;
+        was_disabled = was_disabled | disabled;
+        for (int d = 0; d < (1 << DbidWidth); d++) begin
+          if (owe_valid[d] && from_disabled(owe_src[d])) owe_valid[d] = 1'b0;
+        end
         for (int c = 0; c < MaxCores; c++) begin
           if (disabled[c] && !disabled_q[c]) begin
             for (int txn = 0; txn < (1 << TxnIdWidth); txn++) begin
@@ -522,6 +564,9 @@ module crw_slice_props
         snp_rec[flit.htid].fwd_txn = flit.fwd_txn;
         snp_rec[flit.htid].fwd_gen = (flit.fwd && int'(flit.fwd_tgt) < NumReq) ?
             slot[slot_of(flit.fwd_tgt, flit.fwd_txn)].gen : 8'd0;
+        if (flit.fwd && !from_disabled(flit.fwd_tgt) && (flit.fwd_tgt < node_id_t'(MaxCores))) begin
+          owe(flit.htid, flit.fwd_tgt, flit.fwd_txn);
+        end
       end
 
       if (link_in_i.rsp_valid && (link_in_i.rsp.op == RspSnpResp) && !from_disabled(
@@ -593,6 +638,13 @@ module crw_slice_props
       // 3. Completions from the slice
       // -----------------------------------------------------------------------
 
+      if (link_out_i.rsp_valid && (link_out_i.rsp.op == RspComp) &&
+          (link_out_i.rsp.tgt < node_id_t'(MaxCores)) && !from_disabled(
+              link_out_i.rsp.tgt
+          ) && (link_out_i.rsp.state == StE) && (link_out_i.rsp.err == RespOk)) begin
+        owe(link_out_i.rsp.dbid, link_out_i.rsp.tgt, link_out_i.rsp.txn);
+      end
+
       if (link_out_i.rsp_valid && (link_out_i.rsp.op inside {RspComp, RspDbid}) &&
           int'(link_out_i.rsp.tgt) < NumReq && !from_disabled(
               link_out_i.rsp.tgt
@@ -649,6 +701,14 @@ module crw_slice_props
         end
       end
 
+      if (link_out_i.dat_valid && (link_out_i.dat.op == DatCompData) && link_out_i.dat.last &&
+          link_out_i.dat.beat && (link_out_i.dat.tgt < node_id_t'(MaxCores)) &&
+          !from_disabled(
+              link_out_i.dat.tgt
+          )) begin
+        owe(link_out_i.dat.dbid, link_out_i.dat.tgt, link_out_i.dat.txn);
+      end
+
       if (link_out_i.dat_valid && (link_out_i.dat.op == DatCompData) &&
           int'(link_out_i.dat.tgt) < NumReq && !from_disabled(
               link_out_i.dat.tgt
@@ -697,6 +757,19 @@ module crw_slice_props
         if (slot[index].st inside {SlotAck, SlotPend}) begin
           touch(slot[index].line);
         end
+        if (ack_checked(
+                link_in_i.rsp.src
+            ) && (!owe_valid[link_in_i.rsp.dbid] ||
+                  (owe_src[link_in_i.rsp.dbid] != link_in_i.rsp.src) ||
+                  (owe_txn[link_in_i.rsp.dbid] != link_in_i.rsp.txn))) begin
+          fail(FailAck, $sformatf(
+               "CompAck of node %0d txn %0d names index %0d, which owes it none",
+               link_in_i.rsp.src,
+               link_in_i.rsp.txn,
+               link_in_i.rsp.dbid
+               ), slot[index].line, int'(link_in_i.rsp.src));
+        end
+        owe_valid[link_in_i.rsp.dbid] = 1'b0;
         if (slot[index].st == SlotAck) begin
           slot[index].st = SlotIdle;
         end else if (slot[index].st == SlotPend && read_op(slot[index].op)) begin
@@ -945,6 +1018,10 @@ module crw_slice_props
     $error("slice %0d line %h: %s (node %0d)", slice_id_i, fail_line_q, fail_text_q, fail_core_q);
   a_txn_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(fail_txn_q && txn_check))
+  else
+    $error("slice %0d line %h: %s (node %0d)", slice_id_i, fail_line_q, fail_text_q, fail_core_q);
+  a_compack_index :
+  assert property (@(posedge clk) disable iff (!rst_n) !fail_ack_q)
   else
     $error("slice %0d line %h: %s (node %0d)", slice_id_i, fail_line_q, fail_text_q, fail_core_q);
   a_completion_bound :

@@ -70,6 +70,11 @@ module tb_trk_env
   logic                             ack_valid;
   node_id_t                         ack_src;
   txn_id_t                          ack_txn;
+  dbid_t                            ack_dbid;
+  logic                             res_fwd;
+  logic                             hold_set;
+  dbid_t                            hold_trk;
+  dbid_t                            hold_dbid;
   logic                             wdata_valid;
   dbid_t                            wdata_trk;
   logic                             wdata_cancel;
@@ -133,6 +138,7 @@ module tb_trk_env
       .ack_valid_i   (ack_valid),
       .ack_src_i     (ack_src),
       .ack_txn_i     (ack_txn),
+      .ack_dbid_i    (ack_dbid),
       .wdata_valid_i (wdata_valid),
       .wdata_trk_i   (wdata_trk),
       .wdata_cancel_i(wdata_cancel),
@@ -149,6 +155,7 @@ module tb_trk_env
       .lk_mask_o     (lk_mask),
       .res_valid_i   (res_valid),
       .res_i         (res),
+      .res_fwd_i     (res_fwd),
       .vic_addr_i    (vic_addr),
       .vic_targets_i (vic_targets),
       .vic_own_i     (vic_own),
@@ -164,6 +171,9 @@ module tb_trk_env
       .snp_done_fwded_i (1'b0),
       .snp_done_data_i  (1'b0),
       .snp_done_poison_i(1'b0),
+      .hold_set_o    (hold_set),
+      .hold_trk_o    (hold_trk),
+      .hold_dbid_o   (hold_dbid),
       .dlv_valid_i   (dlv_valid),
       .dlv_trk_i     (dlv_trk),
       .unlock_valid_i(unlock_valid),
@@ -207,6 +217,7 @@ module tb_trk_env
   int cancel_pct;
   int dlv_pct;
   int ack_pct;
+  int fwd_pct;
   int ec_dbid_pct;
   int dlv_lo, dlv_hi;
   int ack_lo, ack_hi;
@@ -244,6 +255,7 @@ module tb_trk_env
     lock_pct       = 30;
     cancel_pct     = 20;
     dlv_pct        = 90;
+    fwd_pct        = 20;
     ack_pct        = 90;
     ec_dbid_pct    = 50;
     dlv_lo         = 2;
@@ -454,6 +466,8 @@ module tb_trk_env
     bit         exp_dlv;
     bit         exp_wdata;
     bit         exp_ack;
+    bit         resv;
+    int         hold;
     bit         lock;
     int         lock_set;
     int         lock_way;
@@ -532,6 +546,7 @@ module tb_trk_env
   int         drv_pass;
   bit         drv_res_done;
   bit         drv_res_abort;
+  bit         drv_res_fwd;
   int         drv_dlv;
   int         drv_unlock    [     2];
   int         drv_wdata;
@@ -549,6 +564,7 @@ module tb_trk_env
   // statistics
   int n_acc, n_done, n_rej_gen, n_rej_wb, n_grant, n_spec, n_kill, n_abort;
   int n_moved, n_ackfull, n_depth, n_dbid, n_lock, n_iss, n_io, n_resets;
+  int n_hold_full;
   int n_vic;
 
   task automatic fail(string message);
@@ -609,6 +625,7 @@ module tb_trk_env
     drv_pass      = -1;
     drv_res_done  = 1'b0;
     drv_res_abort = 1'b0;
+    drv_res_fwd   = 1'b0;
     drv_dlv       = -1;
     drv_unlock[0] = -1;
     drv_unlock[1] = -1;
@@ -626,6 +643,7 @@ module tb_trk_env
     ack_valid     <= 1'b0;
     ack_src       <= '0;
     ack_txn       <= '0;
+    ack_dbid      <= '0;
     wdata_valid   <= 1'b0;
     wdata_trk     <= '0;
     wdata_cancel  <= 1'b0;
@@ -635,6 +653,7 @@ module tb_trk_env
     lk_set        <= '0;
     res_valid     <= 1'b0;
     res           <= '0;
+    res_fwd       <= 1'b0;
     dlv_valid     <= 1'b0;
     dlv_trk       <= '0;
     unlock_valid  <= '0;
@@ -732,6 +751,7 @@ module tb_trk_env
     end
     dbid_holder[dbid] = id;
     reqs[id].dbid     = dbid;
+    reqs[id].hold     = dbid;
   endtask
 
   task automatic post_update(int id, int c);
@@ -739,7 +759,7 @@ module tb_trk_env
     if (!reqs[id].exp_dlv && !reqs[id].exp_wdata && !reqs[id].exp_ack && !reqs[id].lock) begin
       complete(id, c);
     end else if (reqs[id].exp_ack && !reqs[id].exp_dlv && !reqs[id].exp_wdata && !reqs[id].lock &&
-                 reqs[id].ackonly_at < 0) begin
+                 reqs[id].ackonly_at < 0 && reqs[id].resv) begin
       reqs[id].ackonly_at    = c;
       reqs[id].ackonly_clear = 1'b1;
       reqs[id].free_min      = c + 1;
@@ -774,7 +794,7 @@ module tb_trk_env
     int bmin[4];
     int bmax[4];
     int bmin_all, bmax_all;
-    int eligible, moved_live, maybe_in_ackw, must_free, lower;
+    int eligible, moved_live, maybe_in_ackw, must_free, lower, resv_live;
     llc_way_vec_t mask;
     for (int p = 0; p < 4; p++) begin
       bmin[p] = 0;
@@ -784,6 +804,7 @@ module tb_trk_env
     moved_live    = 0;
     maybe_in_ackw = 0;
     must_free     = 0;
+    resv_live     = 0;
     mask          = '0;
     foreach (reqs[k]) begin
       if (reqs[k].acc < c) begin
@@ -795,6 +816,7 @@ module tb_trk_env
         if (c < reqs[k].free_max) eligible++;
       end
       if (reqs[k].moved) moved_live++;
+      if (reqs[k].resv) resv_live++;
       if (reqs[k].lock && reqs[k].lock_set == int'(lk_set[SetW-1:0])) mask[reqs[k].lock_way] = 1'b1;
     end
 
@@ -825,7 +847,7 @@ module tb_trk_env
     if (maybe_in_ackw > NumAck) begin
       foreach (reqs[k]) reqs[k].ackonly_clear = 1'b0;
     end
-    if (eligible > NumAck) n_ackfull++;
+    if (resv_live >= NumAck) n_ackfull++;
     foreach (reqs[k]) begin
       if (reqs[k].ackonly_at >= 0 && reqs[k].ackonly_clear &&
           c >= reqs[k].ackonly_at + 1 + MoveSlack &&
@@ -909,6 +931,8 @@ module tb_trk_env
         r.exp_dlv       = 1'b0;
         r.exp_wdata     = 1'b0;
         r.exp_ack       = 1'b0;
+        r.resv          = 1'b0;
+        r.hold          = -1;
         r.lock          = 1'b0;
         r.lock_set      = 0;
         r.lock_way      = 0;
@@ -1127,15 +1151,51 @@ module tb_trk_env
     n_dbid++;
   endtask
 
+  // A read's filter pass reserves a CompAck-wait entry unless its snoop asks an
+  // owner to forward or it is an upgrade, and only an exhausted pool is an excuse
+  task automatic check_hold(int id);
+    bit want;
+    int live_resv;
+    want = res.exp_ack && !drv_res_fwd &&
+           (res.as_read || reqs[id].flit.op != ReqCleanUnique);
+    live_resv = 0;
+    foreach (reqs[k]) if (reqs[k].resv) live_resv++;
+    if (hold_set && !want) fail($sformatf("request %0d reserved a CompAck-wait entry", id));
+    if (hold_set && int'(hold_trk) != reqs[id].dbid)
+      fail($sformatf("reservation for tracker %0d, pass of %0d", hold_trk, reqs[id].dbid));
+    if (hold_set && (int'(hold_dbid) < NumTrk || int'(hold_dbid) >= NumTrk + NumAck))
+      fail($sformatf("reserved index %0d outside the CompAck-wait entries", hold_dbid));
+    if (hold_set) begin
+      foreach (reqs[k]) begin
+        if (reqs[k].resv && reqs[k].hold == int'(hold_dbid))
+          fail($sformatf("index %0d reserved for %0d while request %0d holds it", hold_dbid, id, k));
+      end
+      reqs[id].resv = 1'b1;
+      reqs[id].hold = int'(hold_dbid);
+    end else if (want) begin
+      n_hold_full++;
+      if (live_resv < NumAck)
+        fail($sformatf("request %0d kept its tracker with %0d of %0d entries reserved", id,
+                       live_resv, NumAck));
+    end
+  endtask
+
   task automatic apply_res(int c);
     int id;
     pass_t pass;
     int index = -1;
-    if (drv_pass < 0) return;
+    if (drv_pass < 0) begin
+      if (hold_set) fail("CompAck-wait entry reserved without a pass result");
+      return;
+    end
     foreach (passes[k]) if (passes[k].issue == drv_pass) index = k;
     if (index < 0) fail("result for a pass that is not in flight");
     pass = passes[index];
     passes.delete(index);
+    if (hold_set && (pass.victim || pass.killed || drv_res_abort || home_write_op(
+            reqs[pass.id].flit
+        )))
+      fail("CompAck-wait entry reserved by a pass that expects no CompAck");
     if (pass.victim) begin
       foreach (victims[k]) begin
         if (victims[k].trk == pass.trk && victims[k].issued && victims[k].done == Never) begin
@@ -1177,6 +1237,7 @@ module tb_trk_env
         end
       endcase
     end else begin
+      check_hold(id);
       reqs[id].st        = StPost;
       reqs[id].exp_dlv   = res.exp_dlv;
       reqs[id].exp_wdata = res.exp_wdata;
@@ -1394,7 +1455,7 @@ module tb_trk_env
     drv_merge     = (pick[EvMerge] >= 0) ? events[pick[EvMerge]].id : -1;
 
     dlv_valid     <= drv_dlv >= 0;
-    dlv_trk       <= (drv_dlv >= 0) ? dbid_t'(reqs[drv_dlv].dbid) : '0;
+    dlv_trk       <= (drv_dlv >= 0) ? dbid_t'(reqs[drv_dlv].hold) : '0;
     unlock_valid  <= {drv_unlock[1] >= 0, drv_unlock[0] >= 0};
     unlock_trk[0] <= (drv_unlock[0] >= 0) ? dbid_t'(reqs[drv_unlock[0]].dbid) : '0;
     unlock_trk[1] <= (drv_unlock[1] >= 0) ? dbid_t'(reqs[drv_unlock[1]].dbid) : '0;
@@ -1404,6 +1465,7 @@ module tb_trk_env
     ack_valid     <= drv_ack >= 0;
     ack_src       <= (drv_ack >= 0) ? reqs[drv_ack].flit.src : '0;
     ack_txn       <= (drv_ack >= 0) ? reqs[drv_ack].flit.txn : '0;
+    ack_dbid      <= (drv_ack >= 0) ? dbid_t'(reqs[drv_ack].hold) : '0;
     mbuf_done_valid <= drv_merge >= 0;
     mbuf_done_trk   <= (drv_merge >= 0) ? dbid_t'(reqs[drv_merge].dbid) : '0;
     mbuf_free       <= chance(85);
@@ -1470,6 +1532,7 @@ module tb_trk_env
     // pass outcome five cycles after issue
     drv_pass      = -1;
     drv_res_abort = 1'b0;
+    drv_res_fwd   = 1'b0;
     result        = '0;
     foreach (passes[k]) begin
       if (passes[k].issue == nc - 5 && passes[k].victim) begin
@@ -1491,6 +1554,7 @@ module tb_trk_env
             ReqReadShared, ReqReadUnique, ReqCleanUnique: begin
               result.exp_dlv = chance(dlv_pct);
               result.exp_ack = chance(ack_pct);
+              drv_res_fwd    = result.exp_ack && chance(fwd_pct);
             end
             ReqAtomic: begin
               result.exp_dlv   = chance(dlv_pct);
@@ -1524,6 +1588,7 @@ module tb_trk_env
     end
     res_valid <= drv_pass >= 0;
     res       <= result;
+    res_fwd   <= drv_res_fwd;
 
     // sets of passes in P0 to P4 at the next cycle, then injected ones
     foreach (passes[k]) begin
@@ -1587,17 +1652,16 @@ module tb_trk_env
   endtask
 
   // ===========================================================================
-  // Directed case: CompAck count across a disabled requester
+  // Directed case: reused txn across a disabled requester
   // ===========================================================================
 
   // Core 1's read of line A has its pass and waits for its CompAck. Core 1
-  // reuses the txn for a read of line B, which counts the read of A, and the
-  // pipe takes no pass while B waits. Core 1 is disabled, which ends the read
-  // of A without its CompAck, and is enabled again. The read of B then makes
-  // its pass, and its one CompAck must end it, so that core 2's read of line B,
-  // which waits behind it in the line CAM, can issue. The entry of B keeps
-  // core 1 marked as disabled, so B now ends at its pass and that CompAck
-  // finds no read.
+  // reuses the txn for a read of line B, and the pipe takes no pass while B
+  // waits. Core 1 is disabled, which ends the read of A without its CompAck,
+  // and is enabled again. The read of B then makes its pass and gets its one
+  // CompAck, and core 2's read of line B, which waits behind it in the line
+  // CAM, must then issue. The entry of B keeps core 1 marked as disabled, so
+  // B now ends at its pass and that CompAck finds no read.
   bit directed = 1'b0;
   bit pipe_on = 1'b0;
 
@@ -1610,6 +1674,8 @@ module tb_trk_env
 
   directed_pass_t directed_passes[$];
   line_addr_t     issued_lines   [$];
+  // index named by the last completion of each line's read
+  dbid_t          hold_of_line   [line_addr_t];
 
   // inputs set by the directed tasks and driven at the next clock edge
   logic      stage_req_valid = 1'b0;
@@ -1617,13 +1683,19 @@ module tb_trk_env
   logic      stage_ack_valid = 1'b0;
   node_id_t  stage_ack_src   = '0;
   txn_id_t   stage_ack_txn   = '0;
+  dbid_t     stage_ack_dbid  = '0;
 
   // Every pass is answered five cycles after its issue as a read that
   // expects its CompAck, and a speculative pass killed in the next cycle
   // is answered as killed
+  line_addr_t hold_line_q;
+  bit         hold_seen_q = 1'b0;
+
   task automatic directed_drive();
     pass_res_t result;
     bit        answer;
+    if (hold_seen_q && hold_set) hold_of_line[hold_line_q] = hold_dbid;
+    hold_seen_q = 1'b0;
     if (!rst_n) begin
       drive_idle();
       return;
@@ -1633,6 +1705,8 @@ module tb_trk_env
     ack_valid <= stage_ack_valid;
     ack_src   <= stage_ack_src;
     ack_txn   <= stage_ack_txn;
+    ack_dbid  <= stage_ack_dbid;
+    res_fwd   <= 1'b0;
     rsp_ready <= 1'b1;
     mbuf_free <= 1'b1;
     egr_ok_q  <= 1'b1;
@@ -1661,6 +1735,10 @@ module tb_trk_env
         result.exp_ack = 1'b1;
         result.grant   = StS;
         issued_lines.push_back(directed_passes[0].line);
+        // the reservation, if any, is seen in the cycle the result arrives
+        hold_of_line[directed_passes[0].line] = directed_passes[0].trk;
+        hold_line_q = directed_passes[0].line;
+        hold_seen_q = 1'b1;
       end
       void'(directed_passes.pop_front());
     end
@@ -1694,15 +1772,18 @@ module tb_trk_env
     end
   endtask
 
-  task automatic send_ack(node_id_t src, txn_id_t txn);
+  // The CompAck returns the index that the read's completion carried
+  task automatic send_ack(node_id_t src, txn_id_t txn, line_addr_t line);
     @(negedge clk);
     stage_ack_valid = 1'b1;
     stage_ack_src   = src;
     stage_ack_txn   = txn;
+    stage_ack_dbid  = hold_of_line.exists(line) ? hold_of_line[line] : '0;
     @(negedge clk);
     stage_ack_valid = 1'b0;
     stage_ack_src   = '0;
     stage_ack_txn   = '0;
+    stage_ack_dbid  = '0;
   endtask
 
   // Wait until a line has had the given number of passes and their results
@@ -1750,7 +1831,7 @@ module tb_trk_env
     // core 1 disabled and enabled again, or in the control case the read of
     // A ended by its own CompAck
     if (test == "compack_skip_control") begin
-      send_ack(Core, Txn);
+      send_ack(Core, Txn, first_line);
       repeat (39) @(negedge clk);
     end else begin
       disabled[1] <= 1'b1;
@@ -1764,7 +1845,7 @@ module tb_trk_env
     wait_passes(second_line, 1, 40, found);
     if (!found) fail("the read of line B was never issued");
     repeat (10) @(negedge clk);
-    send_ack(Core, Txn);
+    send_ack(Core, Txn, second_line);
     repeat (10) @(negedge clk);
 
     // core 2's read of line B waits for that CompAck only
@@ -1774,7 +1855,7 @@ module tb_trk_env
       fail({"core 2's read of line B never issued: the CompAck of core 1's read of B was taken ",
             "for the read of A, which had ended when core 1 was disabled"});
     repeat (10) @(negedge clk);
-    send_ack(Other, txn_id_t'(9));
+    send_ack(Other, txn_id_t'(9), second_line);
     repeat (40) @(negedge clk);
     if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
     $display("TEST PASSED %s", test);
@@ -1823,7 +1904,7 @@ module tb_trk_env
     repeat (20) @(negedge clk);
 
     // core 2's CompAck wakes core 1's read
-    send_ack(Owner, txn_id_t'(9));
+    send_ack(Owner, txn_id_t'(9), line);
     wait_passes(line, 2, 200, found);
     if (!found) fail("core 1's read of line B never made its pass");
 
@@ -1834,10 +1915,75 @@ module tb_trk_env
       fail({"core 3's read of line B never issued: core 1's read of B, queued when core 1 ",
             "was disabled, still waits for a CompAck from the reset core"});
     repeat (10) @(negedge clk);
-    send_ack(Later, txn_id_t'(7));
+    send_ack(Later, txn_id_t'(7), line);
     repeat (40) @(negedge clk);
     if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
     $display("TEST PASSED %s", test);
+    $finish;
+  endtask
+
+  // ===========================================================================
+  // Directed case: delayed CompAcks of reads that share one txn
+  // ===========================================================================
+
+  // Core 1 sends reads of lines 0 to N-1 with one txn. Each read has its pass
+  // before the next arrives, so the CompAck of every older read is still held
+  // on its way. A read of each line from another core waits behind it. The
+  // CompAcks then arrive in the order of the reads, and each must end its own
+  // read only, which lets exactly the waiting read of that line issue.
+  task automatic compack_exact(int reads);
+    localparam node_id_t Core = node_id_t'(1);
+    localparam txn_id_t Txn = txn_id_t'(5);
+    line_addr_t line  [$];
+    bit         found;
+
+    for (int k = 0; k < reads; k++) begin
+      line_addr_t next;
+      next           = line_addr_t'({$urandom, $urandom});
+      next[SetW-1:0] = SetW'(2 * k + 1);
+      line.push_back(next);
+    end
+
+    directed = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    pipe_on = 1'b1;
+
+    // reads of one txn, each after the pass of the one before
+    for (int k = 0; k < reads; k++) begin
+      send_read(Core, Txn, line[k]);
+      wait_passes(line[k], 1, 40, found);
+      if (!found) fail($sformatf("read %0d of the txn was never issued", k));
+      repeat (6) @(negedge clk);
+    end
+
+    // a read of every line from another core, queued behind core 1's read
+    for (int k = 0; k < reads; k++) begin
+      send_read(node_id_t'(2 + k), txn_id_t'(9), line[k]);
+    end
+    repeat (20) @(negedge clk);
+    for (int k = 0; k < reads; k++) begin
+      if (passes_of(line[k]) != 1)
+        fail($sformatf("line %0d issued a second read before any CompAck", k));
+    end
+
+    // the CompAcks in the order of the reads
+    for (int k = 0; k < reads; k++) begin
+      send_ack(Core, Txn, line[k]);
+      wait_passes(line[k], 2, 60, found);
+      if (!found) fail($sformatf("CompAck %0d did not end the read of line %0d", k, k));
+      for (int m = k + 1; m < reads; m++) begin
+        if (passes_of(line[m]) != 1)
+          fail($sformatf("CompAck %0d of the txn also ended the read of line %0d", k, m));
+      end
+      repeat (10) @(negedge clk);
+    end
+
+    for (int k = 0; k < reads; k++) send_ack(node_id_t'(2 + k), txn_id_t'(9), line[k]);
+    repeat (40) @(negedge clk);
+    if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
+    $display("TEST PASSED %s after %0d cycles", test, cyc);
     $finish;
   endtask
 
@@ -1923,6 +2069,14 @@ module tb_trk_env
       disabled_queued_read();
       wait (1'b0);
     end
+    if (test == "compack_exact_four") begin
+      compack_exact(4);
+      wait (1'b0);
+    end
+    if (test == "compack_exact_five") begin
+      compack_exact(5);
+      wait (1'b0);
+    end
     set_profile();
     // Share of cycles in which the pipe has an egress line, and a response slot
     void'($value$plusargs("fit_pct=%d", fit_pct));
@@ -1944,6 +2098,7 @@ module tb_trk_env
     n_abort = 0;
     n_moved = 0;
     n_ackfull = 0;
+    n_hold_full = 0;
     n_depth = 0;
     n_dbid = 0;
     n_lock = 0;
@@ -1974,8 +2129,8 @@ module tb_trk_env
              n_acc, n_done, n_iss, n_spec, n_kill, n_abort);
     $display("%s: rejects %0d/%0d granted %0d dbid %0d moves %0d", test, n_rej_gen, n_rej_wb,
              n_grant, n_dbid, n_moved);
-    $display("%s: ackw-full cycles %0d depth %0d io %0d resets %0d", test, n_ackfull, n_depth,
-             n_io, n_resets);
+    $display("%s: ackw-full cycles %0d reads kept their tracker %0d depth %0d io %0d resets %0d",
+             test, n_ackfull, n_hold_full, n_depth, n_io, n_resets);
     final_checks();
     $display("TEST PASSED %s after %0d cycles", test, cyc);
     $finish;
