@@ -70,17 +70,21 @@ type
     fwd   : boolean;
     toio  : boolean;
     tgt   : Cache;
+    htid  : TrkRef;
   end;
 
+  -- idx is the index that the read's CompAck must return
   DatMsg : record
     valid : boolean;
     st    : CState;
     ver   : Ver;
+    idx   : TrkRef;
   end;
 
   RspMsg : record
     valid : boolean;
     op    : RspOp;
+    idx   : TrkRef;
   end;
 
   Entry : record
@@ -105,6 +109,7 @@ type
     fwded  : boolean;
     upg    : boolean;
     acked  : boolean;
+    hold   : TrkRef;
     gst    : CState;
     dv     : boolean;
     ddirty : boolean;
@@ -123,6 +128,8 @@ var
   cdat   : array [Cache] of array [Line] of DatMsg;
   crsp   : array [Cache] of array [Line] of RspMsg;
   ack    : array [Cache] of array [Line] of boolean;
+  ackidx : array [Cache] of array [Line] of TrkRef;
+  ackrsv : boolean;
   grant  : array [Cache] of array [Pool] of Count;
   pendg  : array [Cache] of array [Pool] of Count;
   io     : record op: IoOp; line: Line; data: boolean; comp: boolean; end;
@@ -356,6 +363,7 @@ begin
   trk[t].fwded  := false;
   trk[t].upg    := false;
   trk[t].acked  := false;
+  trk[t].hold   := TrkNone;
   trk[t].gst    := CI;
   trk[t].dv     := false;
   trk[t].ddirty := false;
@@ -447,17 +455,19 @@ begin
   snpnet[c][l].fwd   := fwd;
   snpnet[c][l].toio  := toio;
   if fwd & !toio then
-    snpnet[c][l].tgt := trk[t].req;
+    snpnet[c][l].tgt  := trk[t].req;
+    snpnet[c][l].htid := t;
   end;
   trk[t].pend[c] := true;
 end;
 
-procedure SendDat(c: Cache; l: Line; st: CState; v: Ver);
+procedure SendDat(c: Cache; l: Line; st: CState; v: Ver; idx: TrkRef);
 begin
   assert !cdat[c][l].valid "two CompData for one core and line";
   cdat[c][l].valid := true;
   cdat[c][l].st    := st;
   cdat[c][l].ver   := v;
+  cdat[c][l].idx   := idx;
 end;
 
 procedure SendRsp(c: Cache; l: Line; op: RspOp);
@@ -504,6 +514,9 @@ begin
       trk[u].prev := TrkNone;
       v := (u = TrkVic & trk[u].op = OpVictim);
     end;
+  end;
+  if t != TrkAck & trk[t].hold = TrkAck then
+    ackrsv := false;
   end;
   ClearTrk(t);
   if v then
@@ -587,8 +600,9 @@ begin
   case OpReadShared, OpReadUnique, OpCleanUnique:
     if trk[t].upg then
       SendRsp(r, l, RspComp);
+      crsp[r][l].idx := trk[t].hold;
     elsif !trk[t].fwded then
-      SendDat(r, l, trk[t].gst, home[l]);
+      SendDat(r, l, trk[t].gst, home[l], trk[t].hold);
     end;
     trk[t].ph := PhAck;
     if trk[t].acked then
@@ -599,7 +613,7 @@ begin
     assert home[l] = VerLast "atomic operand is not the last write";
     Age(l);
     HomeWrite(l, VerLast, true);
-    SendDat(r, l, CI, VerOld);
+    SendDat(r, l, CI, VerOld, t);
     Complete(t);
 
   case OpReadOnce:
@@ -649,11 +663,13 @@ var l: Line;
     unk: boolean;
     asru: boolean;
     sole: boolean;
+    fwd: boolean;
 begin
   l := trk[t].line;
   if HasReq(t) then
     r := trk[t].req;
   end;
+  fwd := false;
 
   -- error action
   if sf.valid & sf.perr then
@@ -692,6 +708,7 @@ begin
     elsif HasOwner() & sf.owner != r then
       o := sf.owner;
       SendSnp(t, o, SnpShared, alloc, true, false);
+      fwd := true;
       sf.pres[r] := true;
       if alloc then
         ClearOwner();
@@ -724,6 +741,7 @@ begin
       sole := !(exists c: Cache do c != r & c != o & sf.pres[c] end);
       if asru & sole then
         SendSnp(t, o, SnpUnique, false, true, false);
+        fwd := true;
       else
         for c: Cache do
           if c != r & sf.pres[c] then
@@ -802,6 +820,20 @@ begin
 
   else
     error "pass of a tracker that makes none";
+  end;
+
+  -- A read reserves the CompAck-wait entry for its completion to name. A
+  -- forwarded read and an upgrade are named by their tracker.
+  if IsRead(trk[t].op) then
+    if EnableAckWait & !fwd & !trk[t].upg & !ackrsv & !trk[TrkAck].busy then
+      cover "read reserves the CompAck-wait entry" true;
+      assert !(exists c: Cache do exists m: Line do ack[c][m] & ackidx[c][m] = TrkAck end end)
+        "CompAck-wait entry reserved while a CompAck that names it is on its way";
+      ackrsv := true;
+      trk[t].hold := TrkAck;
+    else
+      trk[t].hold := t;
+    end;
   end;
 
   if trk[t].busy & trk[t].op != OpEvictClean then
@@ -905,12 +937,16 @@ begin
       snpnet[c][l].fwd   := false;
       snpnet[c][l].toio  := false;
       undefine snpnet[c][l].tgt;
+      snpnet[c][l].htid  := TrkNone;
       cdat[c][l].valid := false;
       cdat[c][l].st    := CI;
       cdat[c][l].ver   := VerOld;
+      cdat[c][l].idx   := TrkNone;
       crsp[c][l].valid := false;
       crsp[c][l].op    := RspComp;
+      crsp[c][l].idx   := TrkNone;
       ack[c][l] := false;
+      ackidx[c][l] := TrkNone;
     end;
     for p: Pool do
       held[c][p]  := 0;
@@ -937,6 +973,7 @@ begin
     trk[t].rsv  := false;
     trk[t].owed := false;
   end;
+  ackrsv := false;
   ClearEntry();
   for l: Line do
     home[l] := VerLast;
@@ -1132,7 +1169,7 @@ ruleset c: Cache; l: Line do
         iodat.fwd   := true;
       else
         r := snpnet[c][l].tgt;
-        SendDat(r, l, fst, v);
+        SendDat(r, l, fst, v, snpnet[c][l].htid);
       end;
     end;
 
@@ -1154,6 +1191,7 @@ ruleset c: Cache; l: Line do
     snpnet[c][l].fwd   := false;
     snpnet[c][l].toio  := false;
     undefine snpnet[c][l].tgt;
+    snpnet[c][l].htid  := TrkNone;
 
     -- the answer to SnpOnce stays in flight: the bridge may see its data first
     if snpop = SnpOnce then
@@ -1184,6 +1222,7 @@ ruleset c: Cache; l: Line do
       CoreIdle(c, l);
       assert !ack[c][l] "two CompAck for one core and line";
       ack[c][l] := true;
+      ackidx[c][l] := cdat[c][l].idx;
     case RqAtomic:
       if core[c][l].st != CI then
         error "atomic completes while the core holds the line";
@@ -1195,6 +1234,7 @@ ruleset c: Cache; l: Line do
     cdat[c][l].valid := false;
     cdat[c][l].st    := CI;
     cdat[c][l].ver   := VerOld;
+    cdat[c][l].idx   := TrkNone;
   end;
 
   -- Comp and Retry
@@ -1208,10 +1248,12 @@ ruleset c: Cache; l: Line do
         core[c][l].st := CE;
         assert !ack[c][l] "two CompAck for one core and line";
         ack[c][l] := true;
+        ackidx[c][l] := crsp[c][l].idx;
       elsif core[c][l].req = RqCleanUnique & core[c][l].st = CO then
         core[c][l].st := CM;
         assert !ack[c][l] "two CompAck for one core and line";
         ack[c][l] := true;
+        ackidx[c][l] := crsp[c][l].idx;
       elsif core[c][l].req = RqEvictClean then
         core[c][l].wbst  := CI;
         core[c][l].wbver := VerOld;
@@ -1233,6 +1275,7 @@ ruleset c: Cache; l: Line do
     end;
     crsp[c][l].valid := false;
     crsp[c][l].op    := RspComp;
+    crsp[c][l].idx   := TrkNone;
   end;
 
   -- DBID: the data leaves the buffer, with cancel set once a snoop took the dirty data
@@ -1410,6 +1453,8 @@ ruleset c: Cache; l: Line do
       pendg[c][p] := pendg[c][p] + 1;
     else
       tl := Tail(l);
+      assert !(exists d: Cache do exists m: Line do ack[d][m] & ackidx[d][m] = t end end)
+        "tracker given a request while a CompAck that names it is on its way";
       ClearTrk(t);
       trk[t].rsv  := false;
       trk[t].owed := false;
@@ -1425,22 +1470,38 @@ ruleset c: Cache; l: Line do
     reqnet[c][l].granted := false;
   end;
 
+  -- The CompAck names its entry. A reserved entry that its read has not
+  -- moved into yet is served by that read's tracker.
   rule "home CompAck"
     ack[c][l]
   ==>
   var t: TrkRef;
+      w: TrkRef;
   begin
-    t := TrkNone;
+    w := TrkNone;
     for u: Trk do
       if HasLine(u, l) & (IsRead(trk[u].op) | trk[u].op = OpAckWait)
          & trk[u].req = c & Passed(u) & !trk[u].acked then
-        t := u;
+        w := u;
       end;
     end;
-    if t = TrkNone then
+    t := ackidx[c][l];
+    if t = TrkAck & !trk[TrkAck].busy then
+      t := TrkNone;
+      for u: Trk do
+        if trk[u].busy & u != TrkAck & trk[u].hold = TrkAck then
+          t := u;
+        end;
+      end;
+    end;
+    if w = TrkNone then
       error "unexpected CompAck";
     end;
+    if t != w then
+      error "CompAck index names another entry than its read";
+    end;
     ack[c][l] := false;
+    ackidx[c][l] := TrkNone;
     trk[t].acked := true;
     if trk[t].ph = PhAck then
       Complete(t);
@@ -1521,7 +1582,7 @@ ruleset t: Trk do
 
   rule "home CompAck-wait entry"
     EnableAckWait & t < NumGen & trk[t].busy & IsRead(trk[t].op) & trk[t].ph = PhAck
-    & !trk[t].acked & !trk[TrkAck].busy
+    & !trk[t].acked & trk[t].hold = TrkAck
   ==>
   var l: Line;
       r: Cache;
@@ -1531,6 +1592,7 @@ ruleset t: Trk do
     l := trk[t].line;
     r := trk[t].req;
     p := trk[t].prev;
+    assert ackrsv & !trk[TrkAck].busy "move into an entry not reserved";
     ClearTrk(TrkAck);
     trk[TrkAck].busy := true;
     trk[TrkAck].op   := OpAckWait;
@@ -1538,6 +1600,8 @@ ruleset t: Trk do
     trk[TrkAck].req  := r;
     trk[TrkAck].prev := p;
     trk[TrkAck].ph   := PhAck;
+    trk[TrkAck].hold := TrkAck;
+    ackrsv := false;
     for u: Trk do
       if trk[u].busy & trk[u].prev = t then
         trk[u].prev := TrkAck;
@@ -1764,6 +1828,17 @@ end;
 invariant "at most one active tracker per line"
   forall l: Line do
     Active(l) <= 1
+  end;
+
+invariant "every CompAck on its way names the entry of its read"
+  forall c: Cache do
+    forall l: Line do
+      ack[c][l] ->
+        exists u: Trk do
+          HasLine(u, l) & HasReq(u) & trk[u].req = c & !trk[u].acked
+          & (u = ackidx[c][l] | (ackidx[c][l] = TrkAck & u != TrkAck & trk[u].hold = TrkAck))
+        end
+    end
   end;
 
 invariant "every state can progress or is quiescent"
