@@ -368,7 +368,7 @@ General       32     0 to 31   ReadShared, ReadUnique, CleanUnique, Atomic
 Writeback     8      32 to 39  WriteBack, EvictClean
 I/O           4      40 to 43  Two per I/O bridge, never retried
 Victim        4      44 to 47  Filter victims and maintenance operations
-CompAck-wait  8      none      Reads whose data has left, waiting for CompAck
+CompAck-wait  8      48 to 55  Reads whose data has left, waiting for CompAck
 ============  =====  ========  ======================================================
 
 A request is accepted when its pool has an entry that is neither busy nor
@@ -438,14 +438,30 @@ placement pass (CU2). A CompAck is taken in any state after the filter pass,
 because a forwarded line can reach the requester before the owner's SnpResp
 reaches the home.
 
-A read whose last data beat has left the slice moves its line into a
-CompAck-wait entry, which stays in the line CAM until the CompAck arrives, and
-frees its tracker. When no CompAck-wait entry is free the tracker waits for
-the CompAck itself. A request that arrives while older reads of its
-requester and ``txn`` wait for their CompAcks counts them, up to three, and
-lets that many CompAcks with its IDs pass before it takes one. The count
-moves with the read into its CompAck-wait entry. A CompAck therefore ends
-only the oldest of those reads, which is the one it was sent for. A read that ends with a placement pass (a forward whose
+The filter pass of a read that expects a CompAck reserves the lowest free
+CompAck-wait entry in its result cycle (P5), and writes the entry's index
+(the tracker count plus the entry number, 48 to 55 in the full build) into
+the read's CompData header, where the hit and
+fill deliveries read it. A read whose last data beat has left the slice moves
+its line into the reserved entry, which stays in the line CAM until the
+CompAck arrives, and frees its tracker. At most one tracker moves per cycle,
+and a tracker that does not move at once keeps its reservation. The
+reservation is given back when the tracker completes without moving, for
+example when the CompAck arrives before the last beat has left.
+
+A read whose pass finds every entry live or reserved keeps its tracker until
+the CompAck, and so do a read whose snoop asks an owner to forward and an
+upgrade answered with Comp. The owner copies ``htid`` into the forwarded
+CompData, and the tracker's Comp carries the tracker's index, so these reads
+cannot move once that index has been sent. The last beat's report from the
+egress names the CompData's index, and the tracker matches it against the
+index each entry holds.
+
+A CompAck is matched by its ``dbid`` against the index that each tracker
+and CompAck-wait entry holds, and its ``src`` and ``txn`` must be those of
+the read. Neither a tracker nor an entry takes another read while its
+CompAck is owed, so the match is exact however many reads of one requester
+and ``txn`` wait. A read that ends with a placement pass (a forward whose
 copy came to the home) also waits for its CompAck after that pass, because
 the line must stay in the CAM until the CompAck arrives. A WriteBack sends
 DBID when it becomes active and is offered for its pass after its WriteData
@@ -770,7 +786,10 @@ view.
 A disabled core's messages are dropped at the slice ingress and logged
 (code 4). Its trackers stop waiting for CompAck, a WriteBack of it that is
 waiting for DBID or WriteData is placed poisoned, an EvictClean of it is
-treated as cancelled, and its CompAck-wait entries are released.
+treated as cancelled, and its CompAck-wait entries are released. Each read is
+matched by its own index, so ending the reads of a disabled requester leaves
+nothing to correct in its later reads. The clearing of the older-read counts
+that HN-R22 added went away with the counts.
 
 Protocol errors of the REQ, RSP and DAT channels can each arrive in every
 cycle, up to three per cycle in one slice. ``crw_snp_prot`` registers each
@@ -1295,6 +1314,7 @@ Signal                  Dir  Type                   Description
 ``ack_valid_i``         in   logic                  CompAck received
 ``ack_src_i``           in   node_id_t              CompAck source
 ``ack_txn_i``           in   txn_id_t               CompAck transaction ID
+``ack_dbid_i``          in   dbid_t                 CompAck index, tracker or CompAck-wait
 ``wdata_valid_i``       in   logic                  Both WriteData beats are in the buffer
 ``wdata_trk_i``         in   dbid_t                 Tracker of the WriteData
 ``wdata_cancel_i``      in   logic                  WriteData was cancelled
@@ -1309,6 +1329,10 @@ Signal                  Dir  Type                   Description
 ``lk_mask_o``           out  llc_way_vec_t          Locked ways of that set, combinational
 ``res_valid_i``         in   logic                  Pass outcome, registered out of P4
 ``res_i``               in   pass_res_t             Outcome
+``res_fwd_i``           in   logic                  The pass sent a forwarding snoop
+``hold_set_o``          out  logic                  CompAck-wait entry reserved in this cycle
+``hold_trk_o``          out  dbid_t                 Tracker of the reservation
+``hold_dbid_o``         out  dbid_t                 Index of the reserved entry
 ``vic_addr_i``          in   addr_t                 Line of the filter entry evicted in P5
 ``vic_targets_i``       in   core_vec_t             Its presence
 ``vic_free_o``          out  logic                  A victim tracker is free, for P4
@@ -1319,7 +1343,7 @@ Signal                  Dir  Type                   Description
 ``snp_done_data_i``     in   logic                  Snoop data is in the ingress line
 ``snp_done_poison_i``   in   logic                  A silent target poisons the line
 ``dlv_valid_i``         in   logic                  Last CompData beat left the slice
-``dlv_trk_i``           in   dbid_t                 Its tracker
+``dlv_trk_i``           in   dbid_t                 Its CompData index
 ``unlock_valid_i``      in   logic [1:0]            Way-lock releases
 ``unlock_trk_i``        in   dbid_t [2]             Trackers released
 ``mbuf_free_i``         in   logic                  A merge buffer entry is free
@@ -1373,8 +1397,8 @@ crw_trk_issue      1         Request table, set interlock compare, issue
 =================  ========  ===================================================
 
 An entry keeps the line address (for the CAM, the set interlock and the
-victim compare), the requester and transaction ID (for the CompAck match and
-the RSP target), the operation with its merge and home-write flags, and its
+victim compare), the requester and transaction ID (for the CompAck check, the
+transaction ID reuse check and the RSP target), the operation with its merge and home-write flags, and its
 state. The request table holds the line offset, ``granted``, the partition and
 the atomic operation and width. A row is written in the cycle its request is
 accepted and is never written again while the tracker is live. A victim
@@ -1888,7 +1912,9 @@ Unit        Cells    WC slack      Worst path
 trk_queue    17,880  +775.8 ps     ``busy_i`` through the pool selection of
                                    crw_trk_alloc to ``alloc_o``, 16 levels
 trk_state    36,091  +821.3 ps     ``disabled_i`` through an entry to its
-                                   CompAck skip count, 26 levels
+                                   CompAck skip count, 26 levels (before
+                                   the count was replaced by the index
+                                   match)
 trk_vic      23,138  +1,042.1 ps   ``node_line_i`` through the line compare to
                                    ``vic_wait_o``, 10 levels
 trk_issue    26,611  +514.0 ps     ``busy_set_i`` through the set interlock

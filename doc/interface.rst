@@ -178,7 +178,7 @@ Field        Bits     Width  Type       Description
 ``op``       76:74    3      snp_op_e   Snoop opcode
 ``src``      73:69    5      node_id_t  Slice node ID of the home
 ``htid``     68:63    6      dbid_t     Home tracker index, returned in the
-                                        answer
+                                        answer and in a forwarded CompData
 ``addr``     62:15    48     addr_t     Line address, bits 5:0 zero
 ``copy``     14       1      logic      SnpShared only, send a copy to the home
 ``fwd``      13       1      logic      Forward the data to ``fwd_tgt``
@@ -196,7 +196,7 @@ Field       Bits     Width  Type        Description
 ``src``     32:28    5      node_id_t   Sender node ID
 ``tgt``     27:23    5      node_id_t   Destination node ID
 ``txn``     22:15    8      txn_id_t    Requester transaction ID
-``dbid``    14:9     6      dbid_t      Home tracker index
+``dbid``    14:9     6      dbid_t      Home index (section 3.3)
 ``state``   8:6      3      moesi_e     Granted state, or the snooped core's
                                         final state
 ``fwded``   5        1      logic       SnpResp, data forwarded to the
@@ -215,7 +215,7 @@ Field       Bits       Width  Type        Description
 ``src``     320:316    5      node_id_t   Sender node ID
 ``tgt``     315:311    5      node_id_t   Destination node ID
 ``txn``     310:303    8      txn_id_t    Requester transaction ID
-``dbid``    302:297    6      dbid_t      Home tracker index
+``dbid``    302:297    6      dbid_t      Home index (section 3.3)
 ``state``   296:294    3      moesi_e     Granted state (CompData) or final
                                           state (SnpRespData)
 ``beat``    293        1      logic       Beat index within the line
@@ -418,23 +418,43 @@ A beat holds 32 bytes. Beat 0 holds bytes 0 to 31 of the line and beat 1 bytes
 3.3 Tracker indexes
 -------------------
 
-Each slice has 48 trackers, and the index of the tracker that serves a request
-appears as ``dbid`` in every message of its transaction. The index ranges of
-the pools in the full build are given in the following table.
+Each slice has 48 trackers and 8 CompAck-wait entries, and ``dbid`` names one
+of them. The index of the tracker that serves a request appears as ``dbid`` in
+every message of its transaction, except that the completion of a read and
+its CompAck carry the index of the entry that holds the read until the
+CompAck. The index ranges of the full build are given in the following table.
 
-===========  ===========  =============================================
-Pool         Index        Requests served
-===========  ===========  =============================================
-General      0 to 31      ReadShared, ReadUnique, CleanUnique, Atomic
-Writeback    32 to 39     WriteBack, EvictClean
-I/O          40 to 43     Requests of I/O bridge 0 (40, 41) and 1 (42, 43)
-Victim       44 to 47     Filter evictions and maintenance operations
-===========  ===========  =============================================
+============  ===========  =============================================
+Entries       Index        Holds
+============  ===========  =============================================
+General       0 to 31      ReadShared, ReadUnique, CleanUnique, Atomic
+Writeback     32 to 39     WriteBack, EvictClean
+I/O           40 to 43     Requests of I/O bridge 0 (40, 41) and 1 (42, 43)
+Victim        44 to 47     Filter evictions and maintenance operations
+CompAck-wait  48 to 55     Reads whose data has left, until their CompAck
+Unused        56 to 63     Never sent
+============  ===========  =============================================
 
-A read whose data has left the slice may free its tracker while it waits for
-its CompAck, so a later transaction can reuse the index before that CompAck
-arrives. The home matches a CompAck by ``src`` and ``txn``, never by
-``dbid``.
+In every build the trackers take indexes 0 to *T* - 1 and the CompAck-wait
+entries *T* to *T* + *A* - 1, where *T* is the tracker count and *A* is
+``Cfg.AckWait``, and *T* + *A* must not exceed 64. The small simulation build
+has *T* = 11 and *A* = 2 (indexes 11 and 12), and the formal build *T* = 6 and
+*A* = 1 (index 6).
+
+The filter pass of a read that ends with a CompAck reserves a free
+CompAck-wait entry, and the read's CompData then carries the index of that
+entry. The read frees its tracker once its data has left the slice, and the
+entry keeps the line until the CompAck arrives. Three kinds of read keep their
+tracker until the CompAck instead, and complete with the tracker's index: a
+read whose pass finds no free entry, a read whose snoop asks an owner to
+forward (the owner copies ``htid`` into the CompData), and an upgrade answered
+with Comp. The requester returns the index in the ``dbid`` of its CompAck.
+
+The home ends the read held by the entry that the CompAck's ``dbid`` names,
+provided ``src`` and ``txn`` are those of the read. A CompAck that matches no
+waiting read is dropped. An index is never given to another read before the
+CompAck of its read has arrived, so the match is exact however many reads of
+one requester and ``txn`` wait at the home.
 
 ===============
 4 Core protocol
@@ -502,21 +522,25 @@ reused while a request with that value is outstanding. It becomes free after
 the request's completion (section 4.5), after the CompAck for a read, and
 after the WriteData for a request answered with DBID.
 
-The home matches a CompAck to its read by requester and ``txn``. CompAck and
-REQ travel on different channels, so a request that reuses the ``txn`` of a
-read after its CompAck was sent can reach the home ahead of that CompAck, and
-the home then holds two reads with the same requester and ``txn``. The
-requester sends their CompAcks in the order of the reads, so a CompAck ends
-only the oldest read of its requester and ``txn`` that waits for one. This
-order is kept for up to three older reads of one requester and ``txn``.
+The home matches a CompAck to its read by the index that the read's
+completion carried (section 3.3). CompAck and REQ travel on different
+channels, so a request that reuses the ``txn`` of a read after its CompAck was
+sent can reach the home ahead of that CompAck, and the home may then hold
+several reads with the same requester and ``txn``. Each of them is held by an
+index of its own, so every CompAck ends only the read it was sent for.
 
-A request that arrives with the requester and ``txn`` of a read whose
-CompData the home is still sending, from the pass that sends it until its
-last beat has left the slice, is a protocol error (code 6, section 8.2),
-because the CompAck of that read cannot have been sent. It is logged when it
-is accepted and is otherwise served as usual. A reuse of the ``txn`` of a
-read whose CompData has left, or that an owner was asked to forward, cannot
-be told from a legal one and is not logged.
+A request that arrives while the home holds a read (ReadShared, ReadUnique or
+CleanUnique) with the same requester and ``txn`` whose completion has not been
+sent in full is a protocol error (code 6, section 8.2), because the CompAck of
+that read cannot have been sent. This includes a read that waits in a line
+queue, has not made its pass, or is still sending its CompData or Comp. A
+read whose snoop asked an owner to forward is left out until the owner's
+SnpResp arrives, because the owner may already have sent the data. After a
+SnpResp that reports the forward the read counts as sent, and after one that
+does not, it counts as unsent until the home has sent the data. The request
+is logged when it is accepted and is otherwise served as usual. A reuse after
+the completion has been sent cannot be told from a legal one and is not
+logged.
 
 Cores send ReadShared, ReadUnique, CleanUnique, WriteBack, EvictClean and
 Atomic. The I/O bridges send ReadOnce, WriteUniqueFull and WriteUniquePtl.
@@ -597,18 +621,23 @@ CompAck    requester  slice      request  completion  I
 The granted state of a Comp is E for an upgrade and I otherwise. An error
 completion is a Comp with ``err`` = RespErr, whose ``dbid`` is undefined. The
 requester treats the request as ended with the line in I. The ``dbid`` of a
-CompAck is that of the completion it acknowledges.
+CompAck is that of the completion it acknowledges, which is the index of the
+entry that holds the read (section 3.3).
 
 The field values of each DAT message are given in the following table.
 
 =================  =========  ===========  ===========  =======  ============  ==============================
 Message            src        tgt          txn          dbid     state         Other
 =================  =========  ===========  ===========  =======  ============  ==============================
-CompData, home     slice      requester    request      tracker  granted       ``poison``
+CompData, home     slice      requester    request      holder   granted       ``poison``
 CompData, forward  owner      ``fwd_tgt``  ``fwd_txn``  htid     granted       ``poison``
 WriteData          requester  slice        request      DBID     I             ``cancel``, ``poison``, ``be``
 SnpRespData        core       slice        0            htid     final state   ``poison``
 =================  =========  ===========  ===========  =======  ============  ==============================
+
+The holder is the index of the entry that holds the read until its CompAck
+(section 3.3). A CompData that needs no CompAck (ReadOnce, Atomic) carries the
+tracker index.
 
 4.6 Filter states
 -----------------
@@ -1594,8 +1623,8 @@ Snoop     The node ID of the lowest silent core
 Protocol  1 undefined opcode or a request not allowed from its node,
           2 misaligned atomic, 3 response or data that no tracker expects,
           4 message from a snoop-disabled core, 5 ``granted`` set with no
-          reservation, 6 ``txn`` of a read whose CompData is still
-          being sent (section 4.3)
+          reservation, 6 ``txn`` of a read whose completion has not
+          been sent in full (section 4.3)
 ========  =====================================================================
 
 A request logs at most one protocol error on each arrival, with the lowest

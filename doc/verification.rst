@@ -616,6 +616,10 @@ Holders       Per line, the cores that may hold it. Set by CompData and an
               later request of the core to that line, sets nothing, because
               the core sent the answer or received the data ahead of the
               EvictClean and holds I.
+Owed indexes  Per ``dbid``, the requester and ``txn`` that owe a CompAck to
+              it. Set by a two-beat CompData and an upgrade Comp to a core
+              and by a forwarding snoop to a core (its ``htid``). Cleared by
+              the CompAck and when the requester is disabled.
 Filter rows   Every row as pass stage P5 wrote it.
 Memory        The line of every read and write ID in flight, from AR and AW.
 ============  ==================================================================
@@ -651,6 +655,9 @@ Assertion                       Property
                                 made all fail.
 ``a_txn_free``                  3. No request arrives with the ``txn`` of a request of the same
                                 requester that still waits for its completion.
+``a_compack_index``            3. A CompAck names an index that owes a CompAck to its
+                                requester and ``txn``, and no completion or forwarding snoop
+                                names an index for another read while it is owed.
 ``a_completion_bound``          4. Every accepted request gets its completion within the bound
                                 after the last event of its line.
 ==============================  ==============================================================
@@ -701,7 +708,11 @@ ended in a completion. The plusarg ``slice_props_trace=<slice>`` prints the
 events of one slice. The checks of property 3 are kept per requester and
 txn, so ``compack_id_reuse``, which reuses a txn on purpose to see the home
 log protocol error 6, turns off its txn reuse and one-completion checks with
-``slice_props_reuse_ok``, because two of its requests share one key.
+``slice_props_reuse_ok``, because two of its requests share one key. The
+owed indexes are kept per index and stay checked in that test. The CompAcks
+of a core that has been disabled at any time are not checked against them,
+because a read that makes its pass after its core was reset ends at the
+pass and frees its index before the CompAck arrives.
 
 As a check that an assertion inside the slice library stops a top-level test,
 a deliberate test bug was planted in a copy of the tree outside the repository:
