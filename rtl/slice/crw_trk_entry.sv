@@ -235,9 +235,10 @@ module crw_trk_entry
 
   // Read whose completion has not left in full, for the transaction ID reuse
   // check. A forwarded read is left out until its snoop answer arrives,
-  // because the owner may already have sent the data.
+  // because the owner may already have sent the data, and once the answer
+  // reports the forward.
   assign open_o = !Victim && ((op_q == ReqReadShared) || (op_q == ReqReadUnique) ||
-                              (op_q == ReqCleanUnique)) && (state_q != TrkFree) &&
+                              (op_q == ReqCleanUnique)) && (state_q != TrkFree) && !fwded_q &&
       !((state_q == TrkPost) && !exp_dlv_q && !next_q) && !((state_q == TrkSnp) && fwd_q);
 
   // An upgrade that snooped other holders, and a WriteUnique, are completed
