@@ -64,6 +64,7 @@ module tb_trk_env
   logic                             req_valid;
   req_flit_t                        req;
   logic                             rej_valid;
+  logic                             txn_reuse;
   retry_rej_t                       rej;
   logic         [NumRetryPools-1:0] grant_pend;
   logic         [NumRetryPools-1:0] reserve;
@@ -132,6 +133,7 @@ module tb_trk_env
       .req_i         (req),
       .rej_valid_o   (rej_valid),
       .rej_o         (rej),
+      .txn_reuse_o   (txn_reuse),
       .grant_pend_i  (grant_pend),
       .reserve_o     (reserve),
       .unreserve_i   ('0),
@@ -1988,6 +1990,65 @@ module tb_trk_env
   endtask
 
   // ===========================================================================
+  // Directed case: transaction ID reuse against unsent completions
+  // ===========================================================================
+
+  // Core 1's read of line A waits for a pass that the pipe does not take, so
+  // its CompData cannot have been sent. A read of line B with the same txn
+  // breaks the requester rules and must be flagged. Once both have passed and
+  // sent their completions, a read of line C with the txn is legal and must not
+  // be flagged, because the CompAcks may still be on their way.
+  int reuse_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && txn_reuse) reuse_seen++;
+  end
+
+  task automatic txn_reuse_open();
+    localparam node_id_t Core = node_id_t'(1);
+    localparam txn_id_t Txn = txn_id_t'(5);
+    line_addr_t line[3];
+    bit         found;
+
+    for (int k = 0; k < 3; k++) begin
+      line[k]           = line_addr_t'({$urandom, $urandom});
+      line[k][SetW-1:0] = SetW'(4 * k + 2);
+    end
+
+    directed = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // reuse ahead of the first read's pass
+    pipe_on = 1'b0;
+    send_read(Core, Txn, line[0]);
+    repeat (4) @(negedge clk);
+    if (reuse_seen != 0) fail("a first read of the txn was flagged as a reuse");
+    send_read(Core, Txn, line[1]);
+    if (reuse_seen != 1)
+      fail($sformatf("a reuse ahead of the first read's pass was flagged %0d times", reuse_seen));
+
+    // both completions sent, then a legal reuse
+    pipe_on = 1'b1;
+    wait_passes(line[0], 1, 60, found);
+    if (!found) fail("the read of line A was never issued");
+    wait_passes(line[1], 1, 60, found);
+    if (!found) fail("the read of line B was never issued");
+    repeat (6) @(negedge clk);
+    send_read(Core, Txn, line[2]);
+    wait_passes(line[2], 1, 60, found);
+    if (!found) fail("the read of line C was never issued");
+    if (reuse_seen != 1) fail("a reuse after the completions were sent was flagged");
+
+    for (int k = 0; k < 3; k++) send_ack(Core, Txn, line[k]);
+    repeat (40) @(negedge clk);
+    if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
+    $display("TEST PASSED %s after %0d cycles", test, cyc);
+    $finish;
+  endtask
+
+  // ===========================================================================
   // Cycle loop
   // ===========================================================================
 
@@ -2075,6 +2136,10 @@ module tb_trk_env
     end
     if (test == "compack_exact_five") begin
       compack_exact(5);
+      wait (1'b0);
+    end
+    if (test == "txn_reuse_open") begin
+      txn_reuse_open();
       wait (1'b0);
     end
     set_profile();
