@@ -64,6 +64,16 @@ delivery that the crossbar gives to one source, destination and channel.
 The model asserts that a slot is empty whenever it is filled, which checks
 that the protocol never has two messages of one kind for one core and line.
 
+A read's CompData or Comp carries the index that its CompAck returns. The
+filter pass of a read reserves the CompAck-wait entry when it is neither busy
+nor reserved, unless the read is an upgrade or its snoop asks an owner to
+forward, and the read's completion then names the entry. Otherwise it names
+the read's tracker, and a forwarding snoop carries the tracker as ``htid``
+for the owner's CompData. A read moves only into the entry it reserved. The
+home ends the entry that the CompAck names, or the read that reserved it
+while that read has not moved, and checks it against the read that the core
+and line give.
+
 Two replies are taken by the home in the step that sends them, because
 nothing at the home reads them in flight and the tracker waits for all of
 them: a snoop response (except the answer to SnpOnce, see rule 9 of
@@ -87,16 +97,19 @@ two_lines   2      2        line 0: ReadShared, ReadUnique, WriteBack,
                             line 1's entry, CompAck-wait entry
 ==========  =====  =======  =============================================
 
-The figures below were measured by ``make model`` with four verifier
-threads on this machine (8 cores, shared with other jobs). Build time is
-rumur plus the C compiler. The whole target took 5 min 19 s of wall time,
-of which 243 s were verifier runs.
+The figures below were measured by the protocol part of ``make model``
+(``model/run_models.sh protocol``) with three verifier threads and
+``MODEL_LIMIT`` = 1500, on this machine (8 cores) at a load average of about
+30 from other jobs. Build time is rumur plus the C compiler. The two runs
+took 1,101 s of verifier time, over the default budget of 300 s. Before the
+CompAck index was added the runs had 315,738 and 781,615 states and took
+129 s with four threads at a lower load.
 
 ==========  =========  ===========  ========  ==========
 Run         States     Rules fired  Run time  Build time
 ==========  =========  ===========  ========  ==========
-one_line    315,738    1,421,839    29.3 s    25.5 s
-two_lines   781,615    4,142,035    100.1 s   25.6 s
+one_line    855,658    3,587,516    509.7 s   116.3 s
+two_lines   894,749    4,556,822    590.2 s   165.6 s
 ==========  =========  ===========  ========  ==========
 
 2.4 Checks
@@ -125,13 +138,19 @@ Filter never under-reports           every holder is present in the entry or in
 Filter records every dirty owner     the same for E, M, O and dirty buffers
 One record per line                  never both an entry and a victim for a line
 One active tracker per line          at most one queue head per line
+CompAck names its read               every CompAck in flight names the tracker
+                                     or CompAck-wait entry of its own read, the
+                                     home's match agrees with the read of its
+                                     core and line, and no tracker or entry is
+                                     given another read while a CompAck that
+                                     names it is in flight
 Progress                             every state is quiescent, has a message in
                                      flight, or has a home step that is not an
                                      abort
 Drain                                rumur liveness: from every state a state
                                      with nothing outstanding can be reached
 Deadlock                             rumur deadlock detection (stuck)
-Covers                               17 events, such as a snoop answered from a
+Covers                               18 events, such as a snoop answered from a
                                      writeback buffer, a Grant kept until its
                                      Retry, an abort for lack of a victim
                                      tracker, must each be reached
@@ -200,7 +219,8 @@ Errors                   tag row single-bit error and filter parity error,
 Run errors has every feature and no drain check. Run drain checks drain with
 rumur's liveness property and leaves out the scrubber, because the liveness
 pass over the errors run did not finish in five minutes. Both were measured
-as in section 2.3.
+by ``make model`` with four verifier threads, before the protocol model
+carried the CompAck index.
 
 =======  =========  ===========  ========  ==========
 Run      States     Rules fired  Run time  Build time
@@ -247,6 +267,9 @@ Covers                                 10 events, such as an abort on a locked
   has two.
 - More ways and the RRIP victim choice. One way per set still gives
   replacement, victim reads and second accesses.
+- The reservation of the CompAck-wait entry at the filter pass. A read moves
+  into the entry whenever it is free, which allows more moves than the
+  design makes.
 - Speculative entry into P0 and the CAM kill in P1, reservations made in P0
   (slot B, egress FIFO, line buffer), and the round-robin among deferred
   writes, which the model replaces by lowest index.
