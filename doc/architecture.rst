@@ -463,7 +463,15 @@ the read. Neither a tracker nor an entry takes another read while its
 CompAck is owed, so the match is exact however many reads of one requester
 and ``txn`` wait. A read that ends with a placement pass (a forward whose
 copy came to the home) also waits for its CompAck after that pass, because
-the line must stay in the CAM until the CompAck arrives. A WriteBack sends
+the line must stay in the CAM until the CompAck arrives.
+
+A new request is compared with the requester and ``txn`` of every tracker
+that holds a ReadShared, ReadUnique or CleanUnique whose completion has not
+left in full, and a match is logged as protocol error 6. Such a read is one
+that is queued, has not passed, waits for a later pass or for its Comp, or
+still sends its CompData. A read whose snoop asks an owner to forward is
+left out while the snoop is open and once its answer reports the forward.
+CompAck-wait entries are never compared, because their data has left. A WriteBack sends
 DBID when it becomes active and is offered for its pass after its WriteData
 has arrived.
 
