@@ -324,16 +324,16 @@ yet covered. The table is updated as the tests land.
 |        | memory value with no poison and core 4's |          |                                |                                      |
 |        | store is lost.                           |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R29 | Core 1 sends reads of lines A to E with  | high     | CompData carries the index of  | Unit trk compack_exact_five, which   |
-|        | one txn, each after the CompData of the  |          | the entry that holds the read  | fails on the counting design, and    |
-|        | one before, and the crossbar holds their |          | until its CompAck, a CompAck-  | compack_exact_four, which it passes. |
-|        | CompAcks. Each read counts the older     |          | wait entry reserved at the     | Top-level compack_reuse_ahead and    |
-|        | reads of its IDs, up to three, so the    |          | filter pass (48 to 55) or the  | compack_id_reuse. The slice property |
-|        | read of E counts three of the four. When |          | read's tracker, and the        | a_compack_index.                     |
-|        | the CompAcks arrive in order, the fourth |          | CompAck returns it             |                                      |
-|        | ends the reads of D and E at once, and   |          | (crw_trk_ackw, crw_trk_queue,  |                                      |
-|        | E's line is unlocked while its CompAck   |          | crw_pipe_hdr). A reuse of the  |                                      |
-|        | is still on its way. A tracker index     |          | txn of a read whose completion |                                      |
+| HN-R29 | Core 1 sends reads of lines A to E with  | high     | CompData carries the index of  | Unit trk compack_exact_five and      |
+|        | one txn, each after the CompData of the  |          | the entry that holds the read  | txn_reuse_open, which fail on the    |
+|        | one before, and the crossbar holds their |          | until its CompAck, a           | counting design, and                 |
+|        | CompAcks. Each read counts the older     |          | CompAck-wait entry reserved at | compack_exact_four, which it passes. |
+|        | reads of its IDs, up to three, so the    |          | the filter pass (48 to 55) or  | Top-level                            |
+|        | read of E counts three of the four. When |          | the read's tracker, and the    | compack_five_reads_one_txn,          |
+|        | the CompAcks arrive in order, the fourth |          | CompAck returns it             | compack_four_reads_one_txn,          |
+|        | ends the reads of D and E at once, and   |          | (crw_trk_ackw, crw_trk_queue,  | compack_illegal_reuse_logged and     |
+|        | E's line is unlocked while its CompAck   |          | crw_pipe_hdr). A reuse of the  | compack_legal_reuse_after_forward.   |
+|        | is still on its way. A tracker index     |          | txn of a read whose completion | The slice property a_compack_index.  |
 |        | alone does not help, because a tracker   |          | has not left is logged as code |                                      |
 |        | that moved into a CompAck-wait entry can |          | 6.                             |                                      |
 |        | take a later read of the same txn.       |          |                                |                                      |
