@@ -165,6 +165,10 @@ GATE_BUILD   ?= $(BUILD)/gate_$(PNR_UNIT)
 GATE_TB      := tb_crw_$(PNR_UNIT)_gate
 ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS  = $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/asap7_macros_sim.v
+# Verilator takes the platform's combinational cells and the sequential models of dv/gate,
+# because it races the platform's sequential UDPs
+ASAP7_VLT_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(ASAP7_CELLS)/*RVT*.v)) \
+                   $(ASAP7_CELLS)/empty.v dv/gate/asap7_seq_sim.v dv/gate/asap7_macros_sim.v
 PNR_RESULTS   = $(PNR_BUILD)/results/asap7/crw_$(PNR_UNIT)_layout/base
 
 gate-x:
@@ -218,7 +222,7 @@ gate-test:
 	test -f $(PNR_RESULTS)/$(GATE_NETLIST)
 	test -f $(ASAP7_CELLS)/empty.v
 	python3 dv/gate/unit_netlist.py --unit $(PNR_UNIT) --netlist $(PNR_RESULTS)/$(GATE_NETLIST) \
-	  --out $(GATE_UNIT_BUILD) --cells $(abspath $(ASAP7_MODELS))
+	  --out $(GATE_UNIT_BUILD) --cells $(abspath $(ASAP7_VLT_MODELS))
 	python3 dv/run_tests.py --cfg CrwCfgLayout --slice-file-list $(GATE_UNIT_BUILD)/slice.f \
 	  --build-dir $(GATE_UNIT_BUILD)/test --jobs 1 --build-jobs $(JOBS) --only $(GATE_TEST)
 

@@ -365,6 +365,20 @@ yet covered. The table is updated as the tests land.
 |        |                                          |          | nothing when they collected    |                                      |
 |        |                                          |          | neither (crw_trk_entry).       |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R29 | Core 1 sends reads of lines A to E with  | high     | CompData carries the index of  | Unit trk compack_exact_five and      |
+|        | one txn, each after the CompData of the  |          | the entry that holds the read  | txn_reuse_open, which fail on the    |
+|        | one before, and the crossbar holds their |          | until its CompAck, a           | counting design, and                 |
+|        | CompAcks. Each read counts the older     |          | CompAck-wait entry reserved at | compack_exact_four, which it passes. |
+|        | reads of its IDs, up to three, so the    |          | the filter pass (48 to 55) or  | Top-level                            |
+|        | read of E counts three of the four. When |          | the read's tracker, and the    | compack_five_reads_one_txn,          |
+|        | the CompAcks arrive in order, the fourth |          | CompAck returns it             | compack_four_reads_one_txn,          |
+|        | ends the reads of D and E at once, and   |          | (crw_trk_ackw, crw_trk_queue,  | compack_illegal_reuse_logged and     |
+|        | E's line is unlocked while its CompAck   |          | crw_pipe_hdr). A reuse of the  | compack_legal_reuse_after_forward.   |
+|        | is still on its way. A tracker index     |          | txn of a read whose completion | The slice property a_compack_index.  |
+|        | alone does not help, because a tracker   |          | has not left is logged as code |                                      |
+|        | that moved into a CompAck-wait entry can |          | 6.                             |                                      |
+|        | take a later read of the same txn.       |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R30 | Core 6 stops taking messages and returns | high     | Once every slice treats a core | Unit xbar hung_core, which fails     |
 |        | no credit while the crossbar holds       |          | as disabled, its port outputs  | without the fix.                     |
 |        | CompData, two Retries and a Grant for    |          | take every message held for it |                                      |
