@@ -689,11 +689,12 @@ class crw_tests_release2 extends crw_tests_rules;
     if (value[1:0] != 2'b11)
       sb.fail("test", $sformatf("slice %0d ERR_STATUS %h, expected VALID and OVERFLOW", StreamSlice, value));
     sb.info($sformatf(
-            "MEASURE error stream: %0d bursts (%0d rows overwritten), %0d polls, worst gap from a deadline to its poll %0d cycles, %0d late, %0d not polled in time",
+            "MEASURE error stream: %0d bursts (%0d rows overwritten), %0d polls, worst gap from a deadline to its poll %0d cycles, so each error held to %0d cycles, %0d late, %0d not polled in time",
             bursts,
             overwritten,
             polls,
             worst_gap,
+            LogLatency + worst_gap + SampleSlack,
             late,
             unchecked
             ));
