@@ -528,6 +528,8 @@ class crw_tests_release2 extends crw_tests_rules;
   // is sampled up to SampleSlack cycles after the setup phase, and the gap
   // from a deadline to its poll is measured, so the check holds an error to
   // 32 cycles plus that gap plus the sample slack. A gap over MaxGap fails.
+  // MaxGap allows a poll in flight and then one poll of each of the other
+  // two sources, at six cycles per APB read.
   //
   // A read of a row whose errors have not reached their deadline moves the
   // deadline to the later read, because a pass killed before its decode
@@ -541,7 +543,7 @@ class crw_tests_release2 extends crw_tests_rules;
     localparam int unsigned Ways          = 16;
     localparam int unsigned LinesEach     = 24;
     localparam int unsigned BurstEvery    = 2000;
-    localparam int unsigned MaxGap        = 16;
+    localparam int unsigned MaxGap        = 18;
     localparam int unsigned TagFlipOffset = 1;
     int unsigned     sets        [BurstSets];
     line_addr_t      set_lines   [BurstSets][$];
