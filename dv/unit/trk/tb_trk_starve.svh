@@ -152,8 +152,8 @@
       $display("starved_hold: round %0d set %0d freed in period %0d, A passed in period %0d", round,
                starve_set, free_at, first_at);
       repeat (8) @(negedge clk);
-      send_ack(Starved, txn_id_t'(3 + round));
-      send_ack(Later, txn_id_t'(7 + round));
+      send_ack(Starved, txn_id_t'(3 + round), line_a);
+      send_ack(Later, txn_id_t'(7 + round), line_b);
       repeat (20) @(negedge clk);
       starve_passes.delete();
     end
