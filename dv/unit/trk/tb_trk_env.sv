@@ -1695,6 +1695,8 @@ module tb_trk_env
   // Results of the next passes, in order, given by a directed case. Passes
   // beyond them are reads that expect their CompAck.
   pass_res_t      script_res     [$];
+  // Whether each scripted result is a read pass whose snoop asks its owner to forward
+  bit             script_fwd     [$];
   // index named by the last completion of each line's read
   dbid_t          hold_of_line   [line_addr_t];
 
@@ -1715,6 +1717,7 @@ module tb_trk_env
   task automatic directed_drive();
     pass_res_t result;
     bit        answer;
+    bit        forward;
     if (hold_seen_q && hold_set) hold_of_line[hold_line_q] = hold_dbid;
     hold_seen_q = 1'b0;
     if (!rst_n) begin
@@ -1747,6 +1750,7 @@ module tb_trk_env
                                   wdata: iss.wdata_valid, issued: cyc});
     end
     result = '0;
+    forward = 1'b0;
     answer = directed_passes.size() != 0 && directed_passes[0].due == cyc;
     if (answer) begin
       result.trk = directed_passes[0].trk;
@@ -1756,8 +1760,10 @@ module tb_trk_env
         if (script_res.size() != 0) begin
           result = script_res.pop_front();
           result.trk = directed_passes[0].trk;
+          if (script_fwd.size() != 0) forward = script_fwd.pop_front();
         end else begin
-          result.exp_ack = 1'b1;
+          // as in P4, only a read's decision pass expects its CompAck
+          result.exp_ack = directed_passes[0].phase == PhDecide;
           result.grant   = StS;
         end
         result.status = PassDone;
@@ -1772,6 +1778,7 @@ module tb_trk_env
     end
     res_valid <= answer;
     res       <= result;
+    res_fwd   <= forward;
     starve_drive();
   endtask
 
@@ -2074,6 +2081,7 @@ module tb_trk_env
       flit.txn  = txn_id_t'(k + 1);
       flit.addr = addr_t'({lines[k], LineOffWidth'(0)});
       script_res.push_back(snoop_res());
+      script_fwd.push_back(1'b1);
       send_flit(flit);
       wait_passes(lines[k], 1, 40, found);
       if (!found) fail($sformatf("the read of core %0d was never issued", srcs[k]));
