@@ -35,18 +35,18 @@ The following features are in the RTL and run at the top level.
 
 | Unit | Function |
 |---|---|
-| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants, and the snoops, Retries, Grants and reservations of a snoop-disabled core released, up to four spare reservations per pool and cycle |
-| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, a CompAck matched to the oldest waiting read of its requester and transaction ID, a reuse of that ID while the read's CompData is being sent logged, a requester disabled while its tracker is live treated as disabled until the tracker frees, and an issue pick that puts a stored entry passed over at its turn ahead of the others. Its layout units are its four parts (crw_trk_queue, crw_trk_state, crw_trk_vic, crw_trk_issue), never the whole tracker, whose wrapper is a synthesis check of the paths between them |
+| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants and a second Grant register per slice, so two Grants to different cores can leave a slice in one cycle, every message held for a snoop-disabled core dropped on every channel and its credit returns ignored, and its reservations released, up to four spare reservations per pool and cycle |
+| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, a CompAck matched exactly by the index of the entry that holds its read (a CompAck-wait entry reserved at the decision pass, or the tracker), a reuse of a transaction ID logged while a read of it has not sent its completion, every transaction of a snoop-disabled requester ended without it, a read whose forwarding owner went silent served by the home only when its CompAck does not come, and an issue pick that puts a stored entry passed over at its turn ahead of the others. Its layout units are its four parts (crw_trk_queue, crw_trk_state, crw_trk_vic, crw_trk_issue), never the whole tracker, whose wrapper is a synthesis check of the paths between them |
 | crw_pipe | one pass every two cycles, LLC and filter set interlocks, slots A and B with corrections first, abort and replay with error actions, the read, upgrade, WriteBack, EvictClean, ReadOnce, WriteUnique, Atomic and maintenance flows with snoops, fills offered in the cycle after their last beat |
 | crw_tag | 2,048 x 16 tags under SECDED, RRPV and hint under parity, dirty shadow, 2-bit RRIP with the private-resident hint following filter presence, 8 partition way masks and allocation policies from the registers |
 | crw_sf | 4,096 x 16 entries per slice, presence and owner under parity, tag under SECDED, safe form after a parity error, fewest-sharers victim with back-invalidation through the victim pool |
 | crw_snp | one multicast snoop per pass, answers and dirty data collected per tracker, direct forwarding with the copy rule, crossings with WriteBack and EvictClean, 4,096-cycle timeout with snoop-disable, unexpected and disabled-core messages logged and dropped, every protocol error counted |
 | crw_dat | four one-port banks of SECDED(72,64) rows with majority-read poison, correct-and-write-back through a correction queue in a register file, ingress line buffer with its byte enables and poison in a register file and per-line valid bits, six-line CompData egress with its lines in a register file behind two prefetched line registers |
 | crw_mem | AXI4 master, two-beat INCR bursts, one ID per transaction, read-after-write and write-after-write holds, poison in WUSER and RUSER, read errors turned into poison, slot line addresses in a SECDED register file, write beats sent from the write buffer through a two-beat W head |
-| Line buffers | SECDED on the ingress, egress, merge, memory read and memory write buffers and the slot table, with their errors logged and a full error queue counted as a lost-error event |
-| Error records | tag and filter error records in register-file rings behind a head register, one protocol error lane per channel, tag and data-array errors logged with their address |
-| crw_ras | APB4 register map, per-slice error records and counters, thresholds, interrupt, SNP_DISABLE, partition and I/O partition registers, maintenance command registers |
-| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues that offer their oldest ready line, a round-robin pick of the slice, two requests per slice, FIXED beats in beat order, read reorder buffer with R in order per ID and across IDs as data arrives, same-ID write order, B in order per ID and across IDs as bursts complete |
+| Line buffers | SECDED on the ingress, egress, merge, memory read and memory write buffers and the slot table, with their errors logged, and an error that finds its queue full counted past the queue |
+| Error records | tag and filter error records in register-file rings behind a head register, one protocol error lane per channel, tag and data-array errors logged with their address, and the errors that find a queue full counted by severity past it, so that every error reaches the counters within 32 cycles |
+| crw_ras | APB4 register map, per-slice error records and counters, thresholds, interrupt, SNP_DISABLE (set by a snoop timeout or a write of 1, cleared only by reset), partition and I/O partition registers, maintenance command registers |
+| crw_io | AXI4 slave per I/O port, INCR, WRAP and FIXED bursts of 1 to 256 beats and narrow sizes split into line requests, per-slice read and write line queues that offer their oldest ready line, a round-robin pick of the slice, two requests per slice, FIXED beats in beat order, read buffer that returns each ID's R beats as their lines arrive, in order within an ID and interleaved across IDs, same-ID write order, B in order per ID and across IDs as bursts complete |
 | crw_atom | 32- and 64-bit atomic ALU in two stages and the partial-write merge, fed from each slice's four-entry merge buffer (crw_dat_mbuf) after the home holds the line uniquely, with the merge buffer's WriteData and lines in SECDED register files and the atomic's CompData sent from its placement pass |
 | crw_mnt | clean, invalidate and clean-and-invalidate by range and by set and way, a flush that walks the filter and then the LLC, and a patrol scrubber at the SCRUB_INTERVAL rate, all through the victim pool |
 
@@ -71,11 +71,12 @@ runs to its end and any failure fails the run.
 | `make coverage` | merges the coverage files of `make test` and checks RTL lines and branches against 90% and every cover point of the test plan; an unlisted miss fails it |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, credit loop and SECDED code, the slice checks at depth 35, and Verilator runs of the common properties |
 | `make formal-slice` | the deeper slice proofs, covers and completion bound, three solvers at a time (outside CI) |
-| `make mutants` | 67 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
+| `make mutants` | 68 one-line RTL faults, each behind a select in a copy of the unit or top-level testbench that builds its file and run against its named test; the top-level build runs under `CRW_TOP_WRAPPER` if set |
 | `make model` | rumur models of the protocol and the slice pipeline (outside CI) |
 | `make synth`, `make floorplan` | ASAP7 flow (outside CI), on crw_hn at full size by default or, with `SYNTH_TOP=small`, `layout`, `slice` or `xbar`, on crw_hn at CrwCfgSmall, one slice at layout sizes, one full-size slice or the crossbar; with `PNR_UNIT=<unit>`, on one unit of the layout slice from its wrapper `syn/crw_<unit>_layout.sv` |
 | `make pnr PNR_UNIT=<unit>`, `make gate-x PNR_UNIT=<unit>` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
-| `make gate-test`, `make gate-x GATE_TOP=hn` | the netlist of `make synth SYNTH_TOP=small` run through one top-level test (`GATE_TEST`, read_shared_miss_hit by default) in Verilator, and from X through reset and idle cycles in Icarus (outside CI) |
+| `make gate-test GATE_UNIT=<unit>` | the synthesized netlist of one layout unit in all eight slices of the top-level testbench at CrwCfgLayout, the rest in RTL, through one top-level test in Verilator (outside CI) |
+| `make unreset-flops PNR_UNIT=<unit>` | the flops without reset in a unit's netlist, by RTL module and register (outside CI) |
 
 ## Results
 
