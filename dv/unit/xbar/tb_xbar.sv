@@ -129,6 +129,10 @@ module tb_xbar;
 
   assign dut_port_disabled = u_dut.disabled_all_q;
 
+  // Disable bits that the ports act on in the next cycle
+  core_vec_t dut_port_disabling;
+  assign dut_port_disabling = u_dut.disabled_all;
+
   // A message that took its credit and sits in the hung core's port output register when the
   // port starts to sink is dropped there
   logic [2:0] dut_hung_out_held;
@@ -1017,9 +1021,21 @@ module tb_xbar;
   port_in_t   next_port [ NumPorts];
   slice_out_t next_slice[NumSlices];
 
+  // Credits staged in the last two steps, counted once they reach the ports
+  bit staged_credit[NumPorts][3];
+  bit staged_older [NumPorts][3];
+
   task automatic sink_ports();
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
+      // the crossbar ignores what a dropped port returns
+      /* verilator unroll_disable */
+      for (int chan = 0; chan < 3; chan++) begin
+        if (staged_older[port][chan] && !((port < NumCores) && dut_port_disabling[port % NumCores]))
+          port_returned[port][chan]++;
+        staged_older[port][chan]  = staged_credit[port][chan];
+        staged_credit[port][chan] = 1'b0;
+      end
       if (snp_occ[port] > 0 && chance(port_sink[port][0])) begin
         snp_occ[port]--;
         snp_owed[port]++;
@@ -1035,17 +1051,17 @@ module tb_xbar;
       if (snp_owed[port] > 0 && port < NumCores) begin
         next_port[port].snp_credit = 1'b1;
         snp_owed[port]--;
-        port_returned[port][0]++;
+        staged_credit[port][0] = 1'b1;
       end
       if (rsp_owed[port] > 0) begin
         next_port[port].rsp_credit = 1'b1;
         rsp_owed[port]--;
-        port_returned[port][1]++;
+        staged_credit[port][1] = 1'b1;
       end
       if (dat_owed[port] > 0) begin
         next_port[port].dat_credit = 1'b1;
         dat_owed[port]--;
-        port_returned[port][2]++;
+        staged_credit[port][2] = 1'b1;
       end
     end
   endtask
@@ -2158,6 +2174,8 @@ module tb_xbar;
       for (int chan = 0; chan < 3; chan++) begin
         port_returned[port][chan] = 0;
         port_taken[port][chan]    = 0;
+        staged_credit[port][chan] = 1'b0;
+        staged_older[port][chan]  = 1'b0;
       end
     end
     /* verilator unroll_disable */
@@ -2275,7 +2293,7 @@ module tb_xbar;
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (port_gone[port]) begin
-        // The messages dropped for a disabled core spend no credit, and it gets no more
+        // The messages dropped for a disabled core spend no credit, and its later returns are not counted
         if (int'(dut_snp_count[port]) != port_returned[port][0] - port_taken[port][0] ||
             int'(dut_rsp_count[port]) != port_returned[port][1] - port_taken[port][1] ||
             int'(dut_dat_count[port]) != port_returned[port][2] - port_taken[port][2]) begin
