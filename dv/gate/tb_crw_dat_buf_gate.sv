@@ -25,6 +25,7 @@ module tb_crw_dat_buf_gate;
   localparam int EgrLines = 6;
   localparam int NodeWidth = 5;
   localparam int ErrorWidth = 78;
+  localparam int ErrLostWidth = 14;
 
   localparam logic [1:0] DatCompData = 2'd0;
   localparam logic [NodeWidth-1:0] SliceNode = 5'd24;
@@ -61,6 +62,7 @@ module tb_crw_dat_buf_gate;
   reg  [  ErrorWidth-1:0] mbuf_err_i;
   wire                    err_valid_o;
   wire [  ErrorWidth-1:0] err_o;
+  wire [ErrLostWidth-1:0] err_lost_o;
 
   crw_dat_buf_layout u_dut (
       .clk             (clk),
@@ -90,7 +92,8 @@ module tb_crw_dat_buf_gate;
       .mbuf_err_valid_i(mbuf_err_valid_i),
       .mbuf_err_i      (mbuf_err_i),
       .err_valid_o     (err_valid_o),
-      .err_o           (err_o)
+      .err_o           (err_o),
+      .err_lost_o      (err_lost_o)
   );
 
   // =========================================================================
@@ -101,8 +104,8 @@ module tb_crw_dat_buf_gate;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
   // Outputs that must be known on every falling edge after reset
-  wire [FreeWidth+4-1:0] control = {
-    ibuf_rd_valid_o, egr_free_o, egr_valid_o, egr_last_o, err_valid_o
+  wire [FreeWidth+4+ErrLostWidth-1:0] control = {
+    ibuf_rd_valid_o, egr_free_o, egr_valid_o, egr_last_o, err_valid_o, err_lost_o
   };
 
   // Fields read only with their valids

@@ -84,6 +84,7 @@ module tb_crw_mnt_gate;
   wire                           ack_valid_o;
   wire [          NodeWidth-1:0] ack_src_o;
   wire [           TxnWidth-1:0] ack_txn_o;
+  wire [          DbidWidth-1:0] ack_dbid_o;
   wire                           snp_rsp_valid_o;
   wire                           snp_dat_valid_o;
   reg                            snp_dat_accept_i;
@@ -145,6 +146,7 @@ module tb_crw_mnt_gate;
       .ack_valid_o     (ack_valid_o),
       .ack_src_o       (ack_src_o),
       .ack_txn_o       (ack_txn_o),
+      .ack_dbid_o      (ack_dbid_o),
       .snp_rsp_valid_o (snp_rsp_valid_o),
       .snp_dat_valid_o (snp_dat_valid_o),
       .snp_dat_accept_i(snp_dat_accept_i),
@@ -242,11 +244,11 @@ module tb_crw_mnt_gate;
     end
   end
 
-  wire [SfSetWidth+MntReqWidth+ReqWidth+NodeWidth+TxnWidth+DbidWidth+1+BeatWidth+BeatBytes+1+DbidWidth+1+RspWidth+DatWidth-1:0] qualified = {
+  wire [SfSetWidth+MntReqWidth+ReqWidth+NodeWidth+TxnWidth+DbidWidth+DbidWidth+1+BeatWidth+BeatBytes+1+DbidWidth+1+RspWidth+DatWidth-1:0] qualified = {
     init_valid_o ? init_set_o : {SfSetWidth{1'b0}},
     mnt_valid_o ? mnt_req_o : {MntReqWidth{1'b0}},
     req_valid_o ? req_o : {ReqWidth{1'b0}},
-    ack_valid_o ? {ack_src_o, ack_txn_o} : {(NodeWidth + TxnWidth) {1'b0}},
+    ack_valid_o ? {ack_src_o, ack_txn_o, ack_dbid_o} : {(NodeWidth + TxnWidth + DbidWidth) {1'b0}},
     ibuf_wr_valid_o ? {ibuf_wr_idx_o, ibuf_wr_beat_o, ibuf_wr_data_o, ibuf_wr_be_o, ibuf_wr_poison_o} :
                       {(DbidWidth + 1 + BeatWidth + BeatBytes + 1) {1'b0}},
     wdata_valid_o ? {wdata_trk_o, wdata_cancel_o} : {(DbidWidth + 1) {1'b0}},

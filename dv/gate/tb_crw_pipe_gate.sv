@@ -27,7 +27,7 @@ module tb_crw_pipe_gate;
   localparam int NodeWidth = 5;
   localparam int TxnWidth = 8;
   localparam int ReqWidth = 74;
-  localparam int PassWidth = 122;
+  localparam int PassWidth = 123;
   localparam int ResWidth = 43;
   localparam int TagUpdWidth = 9;
   localparam int SfStateWidth = 22;
@@ -103,6 +103,9 @@ module tb_crw_pipe_gate;
   wire [SfUpdWidth-1:0] sf_upd_o;
   reg vic_free_i;
   reg [Trackers-1:0] trk_free_i;
+  reg hold_set_i;
+  reg [DbidWidth-1:0] hold_trk_i;
+  reg [DbidWidth-1:0] hold_dbid_i;
   reg [Trackers-1:0] trk_line_vic_i;
   reg [DbidWidth-1:0] vic_trk_i;
   reg snp_ok_i;
@@ -216,6 +219,9 @@ module tb_crw_pipe_gate;
       .sf_upd_o(sf_upd_o),
       .vic_free_i(vic_free_i),
       .trk_free_i(trk_free_i),
+      .hold_set_i(hold_set_i),
+      .hold_trk_i(hold_trk_i),
+      .hold_dbid_i(hold_dbid_i),
       .trk_line_vic_i(trk_line_vic_i),
       .vic_trk_i(vic_trk_i),
       .snp_ok_i(snp_ok_i),
@@ -417,6 +423,9 @@ module tb_crw_pipe_gate;
       sf_p4_more_i            = 1'bx;
       vic_free_i              = 1'bx;
       trk_free_i              = 'x;
+      hold_set_i              = 1'bx;
+      hold_trk_i              = 'x;
+      hold_dbid_i             = 'x;
       trk_line_vic_i          = 'x;
       vic_trk_i               = 'x;
       snp_ok_i                = 1'bx;
@@ -477,6 +486,9 @@ module tb_crw_pipe_gate;
       sf_p4_more_i            = 1'b0;
       vic_free_i              = 1'b1;
       trk_free_i              = '1;
+      hold_set_i              = 1'b0;
+      hold_trk_i              = 'x;
+      hold_dbid_i             = 'x;
       trk_line_vic_i          = '0;
       vic_trk_i               = DbidWidth'(44);
       snp_ok_i                = 1'b1;

@@ -24,6 +24,7 @@ module tb_crw_sf_gate;
   localparam int OwnWidth = 2;
   localparam int CoreIdxWidth = 4;
   localparam int ErrorWidth = 78;
+  localparam int ErrLostWidth = 14;
 
   // =========================================================================
   // Ports
@@ -56,6 +57,7 @@ module tb_crw_sf_gate;
   wire [CoreIdxWidth-1:0] p5_vic_owner_o;
   wire                    err_valid_o;
   wire [  ErrorWidth-1:0] err_o;
+  wire [ErrLostWidth-1:0] err_lost_o;
 
   crw_sf_layout u_dut (
       .clk             (clk),
@@ -84,7 +86,8 @@ module tb_crw_sf_gate;
       .p5_vic_own_o    (p5_vic_own_o),
       .p5_vic_owner_o  (p5_vic_owner_o),
       .err_valid_o     (err_valid_o),
-      .err_o           (err_o)
+      .err_o           (err_o),
+      .err_lost_o      (err_lost_o)
   );
 
   // =========================================================================
@@ -95,7 +98,7 @@ module tb_crw_sf_gate;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
   // Outputs that must be known on every falling edge after reset
-  wire [8:0] control = {
+  wire [9+ErrLostWidth-1:0] control = {
     p3_hit_o,
     p3_unknown_o,
     p3_ue_o,
@@ -104,7 +107,8 @@ module tb_crw_sf_gate;
     p4_par_own_o,
     p4_more_o,
     p5_vic_valid_o,
-    err_valid_o
+    err_valid_o,
+    err_lost_o
   };
 
   // Fields read only with their valids

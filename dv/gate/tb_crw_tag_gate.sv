@@ -22,6 +22,7 @@ module tb_crw_tag_gate;
   localparam int Ways = 16;
   localparam int UpdateWidth = 9;
   localparam int ErrorWidth = 78;
+  localparam int ErrLostWidth = 14;
   localparam int AllocBoth = 3;
   localparam int LineOffWidth = 6;
 
@@ -58,6 +59,7 @@ module tb_crw_tag_gate;
   wire                         p4_more;
   wire                         err_valid;
   wire [       ErrorWidth-1:0] err;
+  wire [     ErrLostWidth-1:0] err_lost;
 
   crw_tag_layout u_dut (
       .clk                (clk),
@@ -87,7 +89,8 @@ module tb_crw_tag_gate;
       .upd_valid_i        (upd_valid),
       .upd_i              (upd),
       .err_valid_o        (err_valid),
-      .err_o              (err)
+      .err_o              (err),
+      .err_lost_o         (err_lost)
   );
 
   // =========================================================================
@@ -100,7 +103,7 @@ module tb_crw_tag_gate;
   // Every output but the victim address and the error record, which are read
   // only with their valids. They are sampled on the falling edge once reset
   // has been asserted.
-  localparam int ControlWidth = 2 * WayWidth + 10;
+  localparam int ControlWidth = 2 * WayWidth + 10 + ErrLostWidth;
 
   wire [ControlWidth-1:0] control = {
     p3_hit,
@@ -114,7 +117,8 @@ module tb_crw_tag_gate;
     p4_vic_line_valid,
     p4_vic_dirty,
     p4_more,
-    err_valid
+    err_valid,
+    err_lost
   };
 
   reg checking;

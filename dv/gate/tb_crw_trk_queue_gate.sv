@@ -21,7 +21,7 @@ module tb_crw_trk_queue_gate;
   localparam int NodeWidth = 5;
   localparam int TxnWidth = 8;
   localparam int DbidWidth = 6;
-  localparam int SkipWidth = 2;
+  localparam int AckIdxWidth = 3;
   localparam int ReqWidth = 74;
   localparam int RejWidth = 15;
   localparam int Pools = 2;
@@ -48,6 +48,7 @@ module tb_crw_trk_queue_gate;
   reg                             ack_valid_i;
   reg  [           NodeWidth-1:0] ack_src_i;
   reg  [            TxnWidth-1:0] ack_txn_i;
+  reg  [           DbidWidth-1:0] ack_dbid_i;
   reg  [              NumTrk-1:0] busy_i;
   reg  [    NumTrk*LineWidth-1:0] line_i;
   reg  [    NumTrk*NodeWidth-1:0] src_i;
@@ -56,7 +57,7 @@ module tb_crw_trk_queue_gate;
   reg  [    NumTrk*DbidWidth-1:0] succ_i;
   reg  [              NumTrk-1:0] done_i;
   reg  [              NumTrk-1:0] move_cand_i;
-  reg  [    NumTrk*SkipWidth-1:0] skip_i;
+  reg  [              NumTrk-1:0] hold_want_i;
   reg                             spec_iss_i;
   wire                            acc_valid_o;
   wire [           DbidWidth-1:0] acc_idx_o;
@@ -76,7 +77,9 @@ module tb_crw_trk_queue_gate;
   wire [             NumNode-1:0] node_live_o;
   wire [   NumNode*LineWidth-1:0] node_line_o;
   wire [              NumAck-1:0] ackw_live_o;
-  wire [           SkipWidth-1:0] ackw_elders_o;
+  wire [    NumTrk*DbidWidth-1:0] hold_o;
+  wire                            hold_set_o;
+  wire [         AckIdxWidth-1:0] hold_idx_o;
 
   crw_trk_queue_layout u_dut (
       .clk          (clk),
@@ -93,6 +96,7 @@ module tb_crw_trk_queue_gate;
       .ack_valid_i  (ack_valid_i),
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),
+      .ack_dbid_i   (ack_dbid_i),
       .busy_i       (busy_i),
       .line_i       (line_i),
       .src_i        (src_i),
@@ -101,7 +105,7 @@ module tb_crw_trk_queue_gate;
       .succ_i       (succ_i),
       .done_i       (done_i),
       .move_cand_i  (move_cand_i),
-      .skip_i       (skip_i),
+      .hold_want_i  (hold_want_i),
       .spec_iss_i   (spec_iss_i),
       .acc_valid_o  (acc_valid_o),
       .acc_idx_o    (acc_idx_o),
@@ -121,7 +125,9 @@ module tb_crw_trk_queue_gate;
       .node_live_o  (node_live_o),
       .node_line_o  (node_line_o),
       .ackw_live_o  (ackw_live_o),
-      .ackw_elders_o(ackw_elders_o)
+      .hold_o       (hold_o),
+      .hold_set_o   (hold_set_o),
+      .hold_idx_o   (hold_idx_o)
   );
 
   // =========================================================================
@@ -139,7 +145,7 @@ module tb_crw_trk_queue_gate;
 
   // Outputs that must be known on every falling edge after reset, and the
   // fields that are read only with their valids
-  wire [NumTrk*4+NumAck+NumNode+8-1:0] control = {
+  wire [NumTrk*4+NumAck+NumNode+9-1:0] control = {
     rej_valid_o,
     grant_unres_o,
     reserve_o,
@@ -150,16 +156,20 @@ module tb_crw_trk_queue_gate;
     wake_o,
     move_o,
     node_live_o,
-    ackw_live_o
+    ackw_live_o,
+    hold_set_o
   };
 
-  wire [RejWidth+3*DbidWidth+ReqWidth+2*NumTrk+3+SkipWidth-1:0] qualified = {
+  reg [NumTrk*DbidWidth-1:0] hold_busy;
+
+  wire [RejWidth+3*DbidWidth+ReqWidth+2*NumTrk+3+AckIdxWidth+NumTrk*DbidWidth-1:0] qualified = {
     rej_valid_o ? rej_o : {RejWidth{1'b0}},
     acc_valid_o ? acc_idx_o : {DbidWidth{1'b0}},
     kill_valid_o ? kill_trk_o : {DbidWidth{1'b0}},
     link_valid_o ? {link_idx_o, link_req_o, link_spec_o, link_match_o, link_wait_o, link_tail_o,
                     link_target_o} : {(DbidWidth + ReqWidth + 3 + 2 * NumTrk) {1'b0}},
-    req_valid_i ? ackw_elders_o : {SkipWidth{1'b0}}
+    hold_set_o ? hold_idx_o : {AckIdxWidth{1'b0}},
+    hold_busy
   };
 
   reg checking;
@@ -215,8 +225,8 @@ module tb_crw_trk_queue_gate;
       txn_i[slot(entry, NumTrk)*TxnWidth+:TxnWidth] = entry_busy[entry] ?
           entry_txn[entry] : {TxnWidth{1'bx}};
       succ_i[slot(entry, NumTrk)*DbidWidth+:DbidWidth] = {DbidWidth{1'bx}};
-      skip_i[slot(entry, NumTrk)*SkipWidth+:SkipWidth] = entry_busy[entry] ?
-          {SkipWidth{1'b0}} : {SkipWidth{1'bx}};
+      hold_busy[slot(entry, NumTrk)*DbidWidth+:DbidWidth] = entry_busy[entry] ?
+          hold_o[slot(entry, NumTrk)*DbidWidth+:DbidWidth] : {DbidWidth{1'b0}};
     end
   end
 
@@ -242,6 +252,8 @@ module tb_crw_trk_queue_gate;
       ack_valid_i  = 1'bx;
       ack_src_i    = 'x;
       ack_txn_i    = 'x;
+      ack_dbid_i   = 'x;
+      hold_want_i  = 'x;
       done_i       = 'x;
       move_cand_i  = 'x;
       spec_iss_i   = 1'bx;
@@ -259,16 +271,19 @@ module tb_crw_trk_queue_gate;
       ack_valid_i  = 1'b0;
       ack_src_i    = 'x;
       ack_txn_i    = 'x;
+      ack_dbid_i   = 'x;
+      hold_want_i  = '0;
       done_i       = '0;
       move_cand_i  = '0;
       spec_iss_i   = 1'b0;
     end
   endtask
 
-  reg     [LineWidth-1:0] req_line [Requests];
-  integer                 req_index[Requests];
-  integer                 request;
-  integer                 moved;
+  reg     [  LineWidth-1:0] req_line [Requests];
+  integer                   req_index[Requests];
+  integer                   request;
+  integer                   moved;
+  reg     [AckIdxWidth-1:0] held;
 
   initial begin
     rst_n      = 1'b0;
@@ -313,8 +328,23 @@ module tb_crw_trk_queue_gate;
     end
     repeat (HoldCycles) next_cycle();
 
-    // The first read leaves for a CompAck-wait entry
+    // The first read reserves a CompAck-wait entry, then moves into it
     moved = req_index[0];
+    hold_want_i[moved] = 1'b1;
+    @(negedge clk);
+    if (hold_set_o !== 1'b1) begin
+      errors = errors + 1;
+      $display("ERROR entry %0d reserved no CompAck-wait entry", moved);
+    end
+    held = hold_idx_o;
+    next_cycle();
+    idle();
+    next_cycle();
+    if (hold_o[slot(moved, NumTrk)*DbidWidth+:DbidWidth] !== DbidWidth'(NumTrk + held)) begin
+      errors = errors + 1;
+      $display("ERROR entry %0d holds index %0d, not %0d", moved, hold_o[slot(moved, NumTrk
+               )*DbidWidth+:DbidWidth], NumTrk + held);
+    end
     move_cand_i[moved] = 1'b1;
     @(negedge clk);
     if (move_o[moved] !== 1'b1) begin
@@ -334,6 +364,7 @@ module tb_crw_trk_queue_gate;
     ack_valid_i = 1'b1;
     ack_src_i   = NodeWidth'(0);
     ack_txn_i   = TxnWidth'(1);
+    ack_dbid_i  = DbidWidth'(NumTrk + held);
     next_cycle();
     idle();
     repeat (HoldCycles) next_cycle();

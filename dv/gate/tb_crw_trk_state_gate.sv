@@ -27,7 +27,6 @@ module tb_crw_trk_state_gate;
   localparam int PhaseWidth = 2;
   localparam int StateWidth = 3;
   localparam int WayWidth = 4;
-  localparam int SkipWidth = 2;
   localparam int ReqWidth = 74;
   localparam int ResWidth = 43;
 
@@ -43,7 +42,6 @@ module tb_crw_trk_state_gate;
   reg  [                 15:0] disabled_i;
   reg  [           NumTrk-1:0] alloc_i;
   reg  [         ReqWidth-1:0] alloc_req_i;
-  reg  [        SkipWidth-1:0] ackw_elders_i;
   wire                         reuse_o;
   reg  [           NumTrk-1:0] vic_alloc_i;
   reg  [           NumTrk-1:0] mnt_alloc_i;
@@ -65,6 +63,8 @@ module tb_crw_trk_state_gate;
   reg  [           NumTrk-1:0] iss_i;
   reg  [           NumTrk-1:0] res_i;
   reg  [         ResWidth-1:0] res_fields_i;
+  reg                          res_fwd_i;
+  wire [           NumTrk-1:0] hold_want_o;
   reg                          mbuf_free_i;
   reg  [           NumTrk-1:0] dbid_i;
   reg  [           NumTrk-1:0] comp_i;
@@ -80,6 +80,7 @@ module tb_crw_trk_state_gate;
   reg                          ack_valid_i;
   reg  [        NodeWidth-1:0] ack_src_i;
   reg  [         TxnWidth-1:0] ack_txn_i;
+  reg  [           NumTrk-1:0] ack_sel_i;
   wire [ NumTrk*LineWidth-1:0] line_o;
   wire [   NumTrk*OpWidth-1:0] op_o;
   wire [ NumTrk*NodeWidth-1:0] src_o;
@@ -108,7 +109,6 @@ module tb_crw_trk_state_gate;
   wire [           NumTrk-1:0] done_o;
   wire [           NumTrk-1:0] move_cand_o;
   wire [           NumTrk-1:0] ack_hit_o;
-  wire [ NumTrk*SkipWidth-1:0] ack_skip_o;
   wire [           NumTrk-1:0] pass_o;
   wire [           NumTrk-1:0] link_state_o;
   wire [           NumTrk-1:0] wait_o;
@@ -117,6 +117,7 @@ module tb_crw_trk_state_gate;
   wire [           NumTrk-1:0] lock_ok_o;
   wire [           NumTrk-1:0] dlv_ok_o;
   wire [           NumTrk-1:0] wdata_ok_o;
+  wire [           NumTrk-1:0] mbuf_drop_o;
 
   crw_trk_state_layout u_dut (
       .clk              (clk),
@@ -124,7 +125,6 @@ module tb_crw_trk_state_gate;
       .disabled_i       (disabled_i),
       .alloc_i          (alloc_i),
       .alloc_req_i      (alloc_req_i),
-      .ackw_elders_i    (ackw_elders_i),
       .reuse_o          (reuse_o),
       .vic_alloc_i      (vic_alloc_i),
       .mnt_alloc_i      (mnt_alloc_i),
@@ -146,6 +146,8 @@ module tb_crw_trk_state_gate;
       .iss_i            (iss_i),
       .res_i            (res_i),
       .res_fields_i     (res_fields_i),
+      .res_fwd_i        (res_fwd_i),
+      .hold_want_o      (hold_want_o),
       .mbuf_free_i      (mbuf_free_i),
       .dbid_i           (dbid_i),
       .comp_i           (comp_i),
@@ -161,6 +163,7 @@ module tb_crw_trk_state_gate;
       .ack_valid_i      (ack_valid_i),
       .ack_src_i        (ack_src_i),
       .ack_txn_i        (ack_txn_i),
+      .ack_sel_i        (ack_sel_i),
       .line_o           (line_o),
       .op_o             (op_o),
       .src_o            (src_o),
@@ -189,7 +192,6 @@ module tb_crw_trk_state_gate;
       .done_o           (done_o),
       .move_cand_o      (move_cand_o),
       .ack_hit_o        (ack_hit_o),
-      .ack_skip_o       (ack_skip_o),
       .pass_o           (pass_o),
       .link_state_o     (link_state_o),
       .wait_o           (wait_o),
@@ -197,7 +199,8 @@ module tb_crw_trk_state_gate;
       .kill_pend_o      (kill_pend_o),
       .lock_ok_o        (lock_ok_o),
       .dlv_ok_o         (dlv_ok_o),
-      .wdata_ok_o       (wdata_ok_o)
+      .wdata_ok_o       (wdata_ok_o),
+      .mbuf_drop_o      (mbuf_drop_o)
   );
 
   // =========================================================================
@@ -215,7 +218,7 @@ module tb_crw_trk_state_gate;
 
   // Flags of every entry, which must be known on every falling edge after
   // reset, one group of NumTrk bits each
-  localparam int Flags = 26;
+  localparam int Flags = 28;
 
   wire [NumTrk*Flags-1:0] flags = {
     replay_o,
@@ -243,46 +246,52 @@ module tb_crw_trk_state_gate;
     lock_ok_o,
     dlv_ok_o,
     wdata_ok_o,
-    gone_o
+    gone_o,
+    hold_want_o,
+    mbuf_drop_o
   };
 
   reg [8*12-1:0] flag_name[Flags];
 
   initial begin
-    flag_name[25] = "replay_o";
-    flag_name[24] = "wdata_o";
-    flag_name[23] = "cancel_o";
-    flag_name[22] = "as_read_o";
-    flag_name[21] = "poison_o";
-    flag_name[20] = "passed_o";
-    flag_name[19] = "dbid_sent_o";
-    flag_name[18] = "lock_o";
-    flag_name[17] = "has_succ_o";
-    flag_name[16] = "busy_o";
-    flag_name[15] = "active_o";
-    flag_name[14] = "queued_o";
-    flag_name[13] = "dbid_req_o";
-    flag_name[12] = "comp_req_o";
-    flag_name[11] = "done_o";
-    flag_name[10] = "move_cand_o";
-    flag_name[9]  = "ack_hit_o";
-    flag_name[8]  = "pass_o";
-    flag_name[7]  = "link_state_o";
-    flag_name[6]  = "wait_o";
-    flag_name[5]  = "snp_o";
-    flag_name[4]  = "kill_pend_o";
-    flag_name[3]  = "lock_ok_o";
-    flag_name[2]  = "dlv_ok_o";
-    flag_name[1]  = "wdata_ok_o";
-    flag_name[0]  = "gone_o";
+    flag_name[27] = "replay_o";
+    flag_name[26] = "wdata_o";
+    flag_name[25] = "cancel_o";
+    flag_name[24] = "as_read_o";
+    flag_name[23] = "poison_o";
+    flag_name[22] = "passed_o";
+    flag_name[21] = "dbid_sent_o";
+    flag_name[20] = "lock_o";
+    flag_name[19] = "has_succ_o";
+    flag_name[18] = "busy_o";
+    flag_name[17] = "active_o";
+    flag_name[16] = "queued_o";
+    flag_name[15] = "dbid_req_o";
+    flag_name[14] = "comp_req_o";
+    flag_name[13] = "done_o";
+    flag_name[12] = "move_cand_o";
+    flag_name[11] = "ack_hit_o";
+    flag_name[10] = "pass_o";
+    flag_name[9]  = "link_state_o";
+    flag_name[8]  = "wait_o";
+    flag_name[7]  = "snp_o";
+    flag_name[6]  = "kill_pend_o";
+    flag_name[5]  = "lock_ok_o";
+    flag_name[4]  = "dlv_ok_o";
+    flag_name[3]  = "wdata_ok_o";
+    flag_name[2]  = "gone_o";
+    flag_name[1]  = "hold_want_o";
+    flag_name[0]  = "mbuf_drop_o";
   end
 
-  wire [NumTrk*Flags:0] control = {flags, reuse_o};
+  // The ID reuse flag is read only with an allocation
+  wire reuse_alloc = (|alloc_i) ? reuse_o : 1'b0;
+
+  wire [NumTrk*Flags:0] control = {flags, reuse_alloc};
 
   // Fields of the busy entries, the lock of a locked entry and the successor
   // of an entry that has one
-  localparam int FieldWidth = 1 + LineWidth + OpWidth + NodeWidth + TxnWidth + PhaseWidth + StateWidth +
-      SkipWidth;
+  localparam int FieldWidth = 1 + LineWidth + OpWidth + NodeWidth + TxnWidth + PhaseWidth + StateWidth;
 
   reg     [NumTrk*(FieldWidth+SetWidth+WayWidth+DbidWidth)-1:0] qualified;
   integer                                                       entry;
@@ -298,8 +307,7 @@ module tb_crw_trk_state_gate;
           src_o[slot(entry, NumTrk)*NodeWidth+:NodeWidth],
           txn_o[slot(entry, NumTrk)*TxnWidth+:TxnWidth],
           phase_o[slot(entry, NumTrk)*PhaseWidth+:PhaseWidth],
-          grant_o[slot(entry, NumTrk)*StateWidth+:StateWidth],
-          ack_skip_o[slot(entry, NumTrk)*SkipWidth+:SkipWidth]
+          grant_o[slot(entry, NumTrk)*StateWidth+:StateWidth]
         };
       if (lock_o[entry] !== 1'b0)
         qualified[NumTrk*FieldWidth+entry*(SetWidth+WayWidth)+:SetWidth+WayWidth] = {
@@ -343,7 +351,7 @@ module tb_crw_trk_state_gate;
                 flag_name[group],
                 flags[group*NumTrk+:NumTrk]
             );
-          if (^{reuse_o, qualified} === 1'bx)
+          if (^{reuse_alloc, qualified} === 1'bx)
             $display("ERROR cycle %0d: reuse_o or a field of a busy entry unknown", cycle);
         end
       end
@@ -367,7 +375,6 @@ module tb_crw_trk_state_gate;
       disabled_i        = 'x;
       alloc_i           = 'x;
       alloc_req_i       = 'x;
-      ackw_elders_i     = 'x;
       vic_alloc_i       = 'x;
       mnt_alloc_i       = 'x;
       vic_line_i        = 'x;
@@ -388,6 +395,7 @@ module tb_crw_trk_state_gate;
       iss_i             = 'x;
       res_i             = 'x;
       res_fields_i      = 'x;
+      res_fwd_i         = 1'bx;
       mbuf_free_i       = 1'bx;
       dbid_i            = 'x;
       comp_i            = 'x;
@@ -403,6 +411,7 @@ module tb_crw_trk_state_gate;
       ack_valid_i       = 1'bx;
       ack_src_i         = 'x;
       ack_txn_i         = 'x;
+      ack_sel_i         = 'x;
     end
   endtask
 
@@ -413,7 +422,6 @@ module tb_crw_trk_state_gate;
       disabled_i        = '0;
       alloc_i           = '0;
       alloc_req_i       = 'x;
-      ackw_elders_i     = 'x;
       vic_alloc_i       = '0;
       mnt_alloc_i       = '0;
       vic_line_i        = 'x;
@@ -434,6 +442,7 @@ module tb_crw_trk_state_gate;
       iss_i             = '0;
       res_i             = '0;
       res_fields_i      = 'x;
+      res_fwd_i         = 1'bx;
       mbuf_free_i       = 1'b1;
       dbid_i            = '0;
       comp_i            = '0;
@@ -449,6 +458,7 @@ module tb_crw_trk_state_gate;
       ack_valid_i       = 1'b0;
       ack_src_i         = 'x;
       ack_txn_i         = 'x;
+      ack_sel_i         = 'x;
     end
   endtask
 
@@ -481,7 +491,6 @@ module tb_crw_trk_state_gate;
         4'd0,
         1'b0
       };
-      ackw_elders_i = '0;
       next_cycle();
       idle();
       link_idx_i = DbidWidth'(request);
@@ -508,6 +517,7 @@ module tb_crw_trk_state_gate;
       repeat (PassCycles) next_cycle();
       res_i[request] = 1'b1;
       res_fields_i   = {DbidWidth'(request), PassDone, {(ResWidth - DbidWidth - 2) {1'b0}}};
+      res_fwd_i      = 1'b0;
       next_cycle();
       idle();
       repeat (WaitCycles) next_cycle();

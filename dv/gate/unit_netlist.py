@@ -61,6 +61,74 @@ def header_of(text, module):
         index += 1
 
 
+def ports_of(text, module):
+    """Port list of an ANSI module header after its parameter block, as written."""
+    match = re.search(r"^module\s+%s\b" % module, text, re.M)
+    start = match.end() + len(header_of(text, module))
+    depth, begin = 0, text.index("(", start)
+    index = begin
+    while True:
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return text[begin + 1:index]
+        index += 1
+
+
+def port_names(ports):
+    """Direction, name and unpacked flag of each port of a port list."""
+    plain = re.sub(r"//[^\n]*", "", ports)
+    parts, depth, current = [], 0, ""
+    for char in plain:
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        if char == "," and depth == 0:
+            parts.append(current)
+            current = ""
+        else:
+            current += char
+    parts.append(current)
+    result, direction = [], None
+    for part in parts:
+        part = part.strip()
+        if not part:
+            continue
+        first = part.split()[0]
+        if first in ("input", "output", "inout"):
+            direction = first
+        found = re.search(r"(\w+)\s*((?:\[[^\]]*\]\s*)*)$", part)
+        result.append((direction, found.group(1), bool(found.group(2))))
+    return result
+
+
+def array_wrapper(module, header, ports, unit, check):
+    """RTL module that packs its unpacked array ports into the netlist's flat vectors."""
+    lines = ["module %s%s (%s);" % (module, header, ports), check]
+    connects = []
+    for direction, name, unpacked in port_names(ports):
+        if not unpacked:
+            connects.append("      .%s(%s)" % (name, name))
+            continue
+        flat = "%s_flat" % name
+        width = "$bits(%s[0])" % name
+        lines.append("  logic [$bits(%s)-1:0] %s;" % (name, flat))
+        lines.append("  for (genvar i = 0; i < $size(%s); i++) begin : g_%s" % (name, name))
+        field = "%s[($size(%s)-1-i)*%s+:%s]" % (flat, name, width, width)
+        if direction == "input":
+            lines.append("    assign %s = %s[i];" % (field, name))
+        else:
+            lines.append("    assign %s[i] = %s;" % (name, field))
+        lines.append("  end")
+        connects.append("      .%s(%s)" % (name, flat))
+    lines.append("  crw_%s_layout u_netlist (\n%s\n  );" % (unit, ",\n".join(connects)))
+    lines.append("endmodule\n")
+    return "\n".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
@@ -76,6 +144,8 @@ def main():
     if len(defining) != 1:
         raise SystemExit("module %s is defined in %d files of rtl/crw_hn.f" % (module, len(defining)))
     header = header_of(read(defining[0]), module)
+    ports = ports_of(read(defining[0]), module)
+    unpacked = any(flag for _, _, flag in port_names(ports))
 
     # The netlist's top takes the RTL module's name and parameters, so the slice instantiates
     # it unchanged. It was synthesized at CrwCfgLayout, so any other configuration stops.
@@ -86,8 +156,14 @@ def main():
         raise SystemExit("%s has no module crw_%s_layout" % (args.netlist, args.unit))
     check = ("\n  initial if (Cfg != crw_pkg::CrwCfgLayout)\n"
              "    $fatal(1, \"netlist of %s synthesized at CrwCfgLayout only\");\n" % module)
-    netlist = top.sub(lambda found: "module %s%s (%s);%s" % (module, header, found.group(1), check),
-                      netlist, count=1)
+    # The netlist's ports are flat vectors, element 0 of an unpacked array most significant.
+    # A module with unpacked array ports keeps the netlist's top under its own name inside a
+    # wrapper of the RTL module's header and ports.
+    if unpacked:
+        netlist += "\n" + array_wrapper(module, header, ports, args.unit, check)
+    else:
+        netlist = top.sub(lambda found: "module %s%s (%s);%s" % (module, header, found.group(1),
+                                                                 check), netlist, count=1)
     os.makedirs(args.out, exist_ok=True)
     netlist_copy = os.path.join(args.out, "%s_netlist.v" % module)
     with open(netlist_copy, "w") as handle:
