@@ -194,8 +194,9 @@ module tb_crw_mnt_gate;
   initial clk = 1'b0;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
-  // Outputs that must be known on every falling edge after reset
-  wire [2*Channels+18-1:0] control = {
+  // Outputs that must be known on every falling edge after reset. The beat
+  // ready reads the beat's target for a drop, so it is read only with the beat.
+  wire [2*Channels+17-1:0] control = {
     init_valid_o,
     init_tag_valid_o,
     init_done_o,
@@ -214,7 +215,6 @@ module tb_crw_mnt_gate;
     dat_credit_o,
     pipe_rsv_ok_o,
     trk_ready_o,
-    egr_ready_o,
     rsp_valid_o,
     dat_valid_o,
     err_valid_o
@@ -244,11 +244,12 @@ module tb_crw_mnt_gate;
     end
   end
 
-  wire [SfSetWidth+MntReqWidth+ReqWidth+NodeWidth+TxnWidth+DbidWidth+DbidWidth+1+BeatWidth+BeatBytes+1+DbidWidth+1+RspWidth+DatWidth-1:0] qualified = {
+  wire [SfSetWidth+MntReqWidth+ReqWidth+NodeWidth+TxnWidth+DbidWidth+DbidWidth+1+1+BeatWidth+BeatBytes+1+DbidWidth+1+RspWidth+DatWidth-1:0] qualified = {
     init_valid_o ? init_set_o : {SfSetWidth{1'b0}},
     mnt_valid_o ? mnt_req_o : {MntReqWidth{1'b0}},
     req_valid_o ? req_o : {ReqWidth{1'b0}},
     ack_valid_o ? {ack_src_o, ack_txn_o, ack_dbid_o} : {(NodeWidth + TxnWidth + DbidWidth) {1'b0}},
+    egr_valid_i ? egr_ready_o : 1'b0,
     ibuf_wr_valid_o ? {ibuf_wr_idx_o, ibuf_wr_beat_o, ibuf_wr_data_o, ibuf_wr_be_o, ibuf_wr_poison_o} :
                       {(DbidWidth + 1 + BeatWidth + BeatBytes + 1) {1'b0}},
     wdata_valid_o ? {wdata_trk_o, wdata_cancel_o} : {(DbidWidth + 1) {1'b0}},
