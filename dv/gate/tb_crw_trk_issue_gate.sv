@@ -34,7 +34,7 @@ module tb_crw_trk_issue_gate;
   localparam int CoreIdxWidth = 4;
   localparam int KindWidth = 4;
   localparam int ReqWidth = 74;
-  localparam int PassWidth = 122;
+  localparam int PassWidth = 123;
   localparam int RspWidth = 36;
   localparam int CountWidth = 8;
 
