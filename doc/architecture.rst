@@ -2373,6 +2373,48 @@ queue's write pointer. A first version that took the budget from the severity
 split of the lost count left 397.4 ps on the same path, so the budget is
 counted from the error bits alone.
 
+8.8 Registers without reset
+---------------------------
+
+Only data registers go without reset, so that a wide payload costs a plain
+flop. Each is written together with a valid bit, state or pointer that is
+reset, or in a pipeline stage whose valid bit is reset, and is read only under
+it, so its value after reset is never used. The RAM wrappers reset neither the
+array nor the output register (section 6.6). The registers of each layout unit
+that ``make unreset-flops`` lists are given in the following table. The
+victim pool has none, and dat_arr and io were not listed.
+
+=========  ====================================  ===========================================
+Unit       Registers                             Read only with
+=========  ====================================  ===========================================
+trk_queue  CompAck-wait entry line, requester    the entry's live bit, and the link's valid
+           and txn, link request of the line     bit
+           queue
+trk_state  request fields of each entry (line,   the entry's state, which is free after
+           op, requester, txn, merge and         reset
+           home-write flags)
+trk_issue  request table entries, response       the tracker's busy bit, ``rsp_valid_o``
+           fields
+pipe       memory read queue and victim queue    the queue pointers and counts, the fill's
+           entries, fill line and poison,        valid, the header's pass (its tracker is
+           header table, snoop push fields       busy) and ``snp_push_o``
+sf, tag    error queue head, RAM read            the queue count, the RAM read's valid and
+           registers, stage fields of P1 to      the stage's valid bit
+           P5, the tag unit's victim address
+snp        line of each snoop tracker, send      the tracker's active bit, the queue count
+           queue entries
+mem        write CAM lines, R and B beat         the CAM live bits, the beat valids, the
+           registers, read buffer forwarding,    forwarding valids, the fill's valid, the
+           fill line, queue entries, slot        queue counts and the lookup stage
+           table lookups
+dat_mbuf   crw_atom stage and output fields,     the stage valids of crw_atom and the held
+           held lines                            line's valid bit
+dat_buf    egress slot data and read stages,     the slot valid bits and the read stage
+           ingress read stages, error queue      valids, the queue count
+           entries
+mnt        egress RSP queue entries              the queue count
+=========  ====================================  ===========================================
+
 ==============
 9 I/O bridges
 ==============

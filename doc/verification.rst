@@ -659,7 +659,7 @@ Assertion                       Property
                                 made all fail.
 ``a_txn_free``                  3. No request arrives with the ``txn`` of a request of the same
                                 requester that still waits for its completion.
-``a_compack_index``            3. A CompAck names an index that owes a CompAck to its
+``a_compack_index``             3. A CompAck names an index that owes a CompAck to its
                                 requester and ``txn``, and no completion or forwarding snoop
                                 names an index for another read while it is owed.
 ``a_completion_bound``          4. Every accepted request gets its completion within the bound
@@ -1269,8 +1269,9 @@ mem        four line reads (AR and two R beats on the        every read accepted
            request's ID, fill, slot release), then two       every write sent, all 16 write entries
            line writes (reservation, AW and W, B)            free at the end, no error event
 trk_queue  six ReadShared requests to distinct lines, one    every request accepted into the entry of
-           entry leaving for a CompAck-wait entry and its    ``alloc_o``, the move taken, the CompAck
-           CompAck, the others completed                     frees the CompAck-wait entry
+           entry reserving a CompAck-wait entry, moving      ``alloc_o``, the reservation made and
+           into it and freeing it with a CompAck that        its index held for the entry, the move
+           carries its index, the others completed           taken, the CompAck frees the entry
 trk_state  four ReadShared requests, each allocated,         each entry busy and ready after its link
            linked, issued and completed by a pass result     stage, none busy at the end
 trk_vic    three clean-by-range commands taken by the        every command taken, its tracker holds
@@ -1295,38 +1296,97 @@ pipe       init done, then four ReadShared decision passes   a pass result and a
 =========  ================================================  =========================================
 
 The following table gives the runs on the synthesized netlist of each unit,
-from ``make synth PNR_UNIT=<unit>``. The tag netlist comes from the synthesis
-step of its ``make pnr`` run, and trk_queue was run on the netlists of both
-targets with the same result.
+from ``make synth PNR_UNIT=<unit> NUM_CORES=2`` and then ``make gate-x
+PNR_UNIT=<unit>``. The units whose RTL, wrapper or package types changed
+since the previous runs were synthesized and run again on this tree, and so
+were trk_vic, trk_issue and snp, whose files did not change, for their
+top-level runs. The dat_arr row keeps its run on the netlist of an earlier
+tree, because none of its files changed.
 
-=========  ======  ==============================================================
-Unit       Cycles  Result
-=========  ======  ==============================================================
-tag        435     passed
-sf         435     passed
-dat_arr    131     passed
-dat_buf    75      passed
-dat_mbuf   72      passed
-mem        77      passed
-trk_queue  83      passed
-trk_state  103     passed, after a free entry's ``wdata_ok_o`` was qualified by
-                   its state (it had read the unreset source field of the entry
-                   and was unknown in all 100 checked cycles before)
-trk_vic    92      passed
-trk_issue  79      passed
-snp        4,630   passed
-mnt        400     passed
-pipe       187     passed
-=========  ======  ==============================================================
+=========  ========  ======  ===================================================
+Unit       Netlist   Cycles  Result
+=========  ========  ======  ===================================================
+tag        this      435     passed
+sf         this      435     passed
+dat_arr    earlier   131     passed
+dat_buf    this      75      passed
+dat_mbuf   this      72      passed
+mem        this      77      passed
+trk_queue  this      85      passed
+trk_state  this      103     passed, after the testbench read the ID reuse flag
+                             only with an allocation (below)
+trk_vic    this      92      passed
+trk_issue  this      79      passed, after the testbench's pass was given the
+                             package's width (below)
+snp        this      4,630   passed
+mnt        this      400     passed, after the testbench read the egress beat
+                             ready only with a beat (below)
+pipe       this      187     passed, after the testbench's pass request was
+                             given the package's width (below)
+=========  ========  ======  ===================================================
+
+Besides their new ports, four testbenches needed changes. The ID reuse flag of
+trk_state now compares the IDs of the request being allocated with those of
+every open read, and the request is unknown between allocations, so the flag
+was unknown in 32 of the 100 checked cycles while a read was open. The tracker
+reads it only with a request, and the testbench now checks it only in the
+cycles of an allocation. The egress of the mnt wrapper now drops a beat for a
+snoop-disabled core, so its beat ready reads the target of the beat. It was
+unknown in 375 of the 397 checked cycles with no beat offered, and the data
+egress reads it only with a beat, so it is now checked only then. The pipe
+testbench built its pass request one bit short of the package's 123 bits,
+which shifted every field by one bit, and two of its four passes sent no
+memory read. With the width corrected all four do. The trk_issue testbench
+read its issued pass one bit short in the same way, and passes with the
+width corrected as it did before. Of the new ports, those of trk_queue
+change its sequence. The read's filter pass reserves a CompAck-wait entry
+before the move, the testbench checks the index that the tracker entry then
+holds, and the CompAck carries that index, because the queue matches a
+CompAck by its index as well as its IDs.
+
+The netlists of this tree have the sizes and setup slack of the following
+table, from the ``1_3_sta`` log of ``make synth PNR_UNIT=<unit>`` at WC and
+2,500 ps. The slack was the same as written and after floorplan-stage sizing
+in every unit, with no failing endpoint.
+
+=========  ======  =====================  ===========  ============================================
+Unit       Cells   Macros                 WC slack     Worst path
+=========  ======  =====================  ===========  ============================================
+trk_queue  18,373  none                   +717.4 ps    ``busy_i`` through crw_trk_alloc to
+                                                       ``alloc_o``, 16 levels
+trk_state  37,568  none                   +1,172.4 ps  ``disabled_i`` through an entry to its
+                                                       ``dbid_req_o``, 8 levels
+trk_vic    23,107  none                   +1,010.0 ps  ``node_line_i`` to ``vic_wait_o``, 10 levels
+trk_issue  26,611  none                   +514.0 ps    ``busy_set_i`` through the set interlock
+                                                       and the issue pick to a starved-entry
+                                                       flag, 31 levels
+pipe       32,359  none                   +594.7 ps    ``mem_fill_trk_i`` through the deferred-write
+                                                       queue, the header table and the delivery
+                                                       select to ``egr_line_o``, 24 levels
+sf         34,053  4 fakeram7_256x256,    +894.9 ps    a P3 error bit through the event budget to
+                   16 fakeregfile_32x46                the error queue's write pointer, 16 levels
+tag        28,247  4 fakeram7_256x256,    +921.3 ps    a P3 error bit through the error queue to
+                   17 fakeregfile_32x46                its RAM's write enable, 17 levels
+snp        39,962  none                   +732.4 ps    ``dat_i`` through the answer match to
+                                                       ``prot_dat_o``, 17 levels
+mem        38,484  27 fakeregfile_32x46,  +942.7 ps    the write beat index through the beat
+                   1 fakeregfile_64x64                 decoder to ``axi_req_o``, 21 levels
+dat_mbuf   31,058  27 fakeregfile_32x46   +1,069.0 ps  a write-data RAM read through its SECDED
+                                                       decoder to ``err_valid_o``, 18 levels
+dat_buf    27,354  13 fakeregfile_32x46,  +839.9 ps    ``ibuf_wr_beat_i`` to the ingress RAM's
+                   15 fakeregfile_64x64                write mask, 3 levels
+mnt        4,559   none                   +1,123.8 ps  ``link_i`` through the ingress to
+                                                       ``ack_valid_o``, 10 levels
+=========  ======  =====================  ===========  ============================================
 
 The routed netlist of trk_queue (``6_final.v`` of its ``make pnr`` run,
-``GATE_NETLIST=6_final.v``) passed in 83 cycles as well. No other routed
-netlist exists. The dat_buf, dat_mbuf, trk_state and trk_issue rows were run
-again on netlists of the integrated tree, after their ports changed. As a check of each testbench,
+``GATE_NETLIST=6_final.v``) passed in 83 cycles as well, on the tree before
+the CompAck matching by index. No other routed netlist exists. As a check of each testbench,
 one or more deliberate test bugs were run on copies of the netlist or the
 testbench in the build folder, and each of the following was expected to
 fail. Most tie the asynchronous reset pin of one named flop to its inactive
-level in a copy of the netlist.
+level in a copy of the netlist. They were run on the netlists of earlier
+trees and not again on this tree.
 
 =========  ==================================================  ===========================================
 Unit       Deliberate test bug                                 Result
@@ -1388,8 +1448,13 @@ the list can run at it.
 the RTL module that the unit's wrapper instantiates, so the slice instantiates
 it unchanged, and writes the slice library's file list without that module's
 RTL. The netlist stops the run at elaboration under any other configuration.
-The cells use the ASAP7 RVT models of the platform and the macros
-``dv/gate/asap7_macros_sim.v``. The unit's own assertions are not in its
+A module with unpacked array ports (the tracker units, the pipe and the tag
+unit) keeps the netlist's top under its wrapper's name, inside a module with
+the RTL module's header and ports that packs each array into the netlist's
+flat vector, element 0 most significant. The combinational cells use the
+ASAP7 RVT models of the platform, the flops the models of
+``dv/gate/asap7_seq_sim.v``, because Verilator races the platform's sequential
+UDPs, and the macros ``dv/gate/asap7_macros_sim.v``. The unit's own assertions are not in its
 netlist. The bound slice properties (``dv/tb/crw_slice_props.sv``) read
 internal signals of the tracker units and the filter, so they are left out
 when one of those is a netlist, and kept for the other units. The mnt wrapper
@@ -1403,17 +1468,71 @@ netlist in the machine's 24 GB (Icarus stopped at 6.7 GB in compilation and
 Verilator at 13.6 GB in verilation), so the gate-level checks are made unit by
 unit and there is no whole-block gate-level target.
 
+The runs of ``make gate-test GATE_UNIT=<unit> JOBS=3`` on the netlists of
+this tree are given in the following table. Cycles are those of the test's
+summary line, and the build time is the wall-clock time of the top-level build
+beside the other work of the machine.
+
+=========  ============================  ======  =======  ==========================================
+Unit       Test                          Cycles  Build    Result
+=========  ============================  ======  =======  ==========================================
+dat_arr    read_shared_miss_hit          561     n/a      passed, on the netlist of an earlier tree
+trk_queue  retry_grant_general           1,261   440 s    passed
+trk_state  retry_grant_general           1,261   257 s    passed
+pipe       read_unique_writeback         411     388 s    passed
+=========  ============================  ======  =======  ==========================================
+
+5.3 Flops without reset
+=======================
+
 ``make unreset-flops PNR_UNIT=<unit>`` lists every flop cell of a unit's
 netlist that has no reset pin, counted by RTL module and register, with a
 Yosys select over the ASAP7 flop and latch cells other than ``DFFASRHQNx1``.
+It was run on the netlist of each unit of the following table. Each register
+of the listings was looked up in the RTL. Every one holds data that is
+written together with a reset valid bit, state or pointer, or in a pipeline
+stage whose valid bit is reset, and is read only under it, so no control
+flop without reset was found. Crewel-HN Microarchitecture, section 8.8, gives
+the registers by unit.
 
-5.3 What is not run
+=========  ===========  =====================================================
+Unit       Flop cells   Registers without reset
+=========  ===========  =====================================================
+trk_queue  514          CompAck-wait entry line, requester and txn, the
+                        line queue's link request
+trk_state  2,852        entry request fields (line, op, requester, txn, the
+                        merge and home-write flags decoded from the op)
+pipe       1,781        memory read queue and victim queue entries, fill
+                        line and its poison, header table, snoop push fields
+sf         4,719        error queue head, RAM read registers, P1 to P4 stage
+                        fields, P4 and P5 decision fields
+tag        3,991        error queue head, RAM read registers, P1 to P4 stage
+                        fields, P4 victim address and P4 and P5 fields
+mem        4,532        write CAM lines, R and B beat registers, read buffer
+                        forwarding, fill line, AR, error and order queue
+                        entries, slot table lookups, RAM read registers
+dat_mbuf   3,557        crw_atom stage and output fields, held lines, RAM
+                        read registers
+dat_buf    3,270        egress slot data and read pipeline, ingress read
+                        pipeline, error queue entries, RAM read registers
+mnt        144          egress RSP queue entries
+trk_vic    0            none
+trk_issue  744          request table entries, response fields
+snp        2,368        line of each snoop tracker, send queue entries
+=========  ===========  =====================================================
+
+5.4 What is not run
 ===================
 
 No netlist of the whole block has run a test or been started from X, for the
-memory reason of section 5.2. The top-level runs with a unit netlist and the
-flop listing are given in the README, with the tree of each netlist. The
-routed netlist of a unit has been simulated only for trk_queue, from X.
+memory reason of section 5.2. The routed netlist of a unit has been simulated
+only for trk_queue, from X, on an earlier tree. The deliberate test bugs of
+section 5.1 were not run on the netlists of this tree. The io unit has no
+reset-from-X testbench and was not synthesized. ``make gate-test`` was not run
+for trk_vic, trk_issue, sf, tag, snp, mem, dat_mbuf and dat_buf before the end
+of the work on this tree. ``make gate-test`` was not run for trk_vic,
+trk_issue, sf, tag, snp, mem, dat_mbuf and dat_buf before the end of the work
+on this tree.
 
 
 =========================
