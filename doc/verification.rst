@@ -1481,6 +1481,7 @@ trk_queue  retry_grant_general           1,261   440 s    passed
 trk_state  retry_grant_general           1,261   257 s    passed
 pipe       read_unique_writeback         411     388 s    passed
 sf         snoop_dirty_forward_latency   2,280   388 s    passed
+tag        read_shared_miss_hit          561     605 s    passed
 =========  ============================  ======  =======  ==========================================
 
 5.3 Flops without reset
@@ -1533,7 +1534,8 @@ reset-from-X testbench and was not synthesized. ``make gate-test`` was not run
 for trk_vic, trk_issue, sf, tag, snp, mem, dat_mbuf and dat_buf before the end
 of the work on this tree. ``make gate-test`` was not run for trk_vic,
 trk_issue, tag, snp, mem, dat_mbuf and dat_buf before the end of the work on
-this tree.
+this tree. ``make gate-test`` was not run for trk_vic, trk_issue, snp, mem,
+dat_mbuf and dat_buf before the end of the work on this tree.
 
 
 =========================
