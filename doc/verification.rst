@@ -1484,6 +1484,7 @@ sf         snoop_dirty_forward_latency   2,280   388 s    passed
 tag        read_shared_miss_hit          561     605 s    passed
 mem        dirty_victim_to_memory        1,979   568 s    passed
 dat_mbuf   atomic_ops                    2,321   572 s    passed
+dat_buf    read_unique_writeback         411     507 s    passed
 =========  ============================  ======  =======  ==========================================
 
 5.3 Flops without reset
@@ -1535,7 +1536,7 @@ section 5.1 were not run on the netlists of this tree. The io unit has no
 reset-from-X testbench and was not synthesized. ``make gate-test`` was not run
 for trk_vic, trk_issue, sf, tag, snp, mem, dat_mbuf and dat_buf before the end
 of the work on this tree. ``make gate-test`` was not run for trk_vic,
-trk_issue, snp and dat_buf before the end of the work on this tree.
+trk_issue and snp before the end of the work on this tree.
 
 
 =========================
