@@ -1479,6 +1479,8 @@ Unit       Test                          Cycles  Build    Result
 dat_arr    read_shared_miss_hit          561     n/a      passed, on the netlist of an earlier tree
 trk_queue  retry_grant_general           1,261   440 s    passed
 trk_state  retry_grant_general           1,261   257 s    passed
+trk_vic    dirty_victim_to_memory        1,979   340 s    passed
+trk_issue  retry_grant_general           1,261   380 s    passed
 pipe       read_unique_writeback         411     388 s    passed
 sf         snoop_dirty_forward_latency   2,280   388 s    passed
 tag        read_shared_miss_hit          561     605 s    passed
@@ -1535,8 +1537,8 @@ only for trk_queue, from X, on an earlier tree. The deliberate test bugs of
 section 5.1 were not run on the netlists of this tree. The io unit has no
 reset-from-X testbench and was not synthesized. ``make gate-test`` was not run
 for trk_vic, trk_issue, sf, tag, snp, mem, dat_mbuf and dat_buf before the end
-of the work on this tree. ``make gate-test`` was not run for trk_vic,
-trk_issue and snp before the end of the work on this tree.
+of the work on this tree. ``make gate-test`` was not run for snp before the
+end of the work on this tree.
 
 
 =========================
