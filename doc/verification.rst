@@ -1536,9 +1536,7 @@ memory reason of section 5.2. The routed netlist of a unit has been simulated
 only for trk_queue, from X, on an earlier tree. The deliberate test bugs of
 section 5.1 were not run on the netlists of this tree. The io unit has no
 reset-from-X testbench and was not synthesized. ``make gate-test`` was not run
-for trk_vic, trk_issue, sf, tag, snp, mem, dat_mbuf and dat_buf before the end
-of the work on this tree. ``make gate-test`` was not run for snp before the
-end of the work on this tree.
+for snp before the end of the work on this tree.
 
 
 =========================
