@@ -107,7 +107,9 @@ def port_names(ports):
 
 def array_wrapper(module, header, ports, unit, check):
     """RTL module that packs its unpacked array ports into the netlist's flat vectors."""
-    lines = ["module %s%s (%s);" % (module, header, ports), check]
+    # An enum element of an output array takes the netlist's bits as they are
+    lines = ["module %s%s (%s);" % (module, header, ports), check,
+             "  /* verilator lint_off ENUMVALUE */"]
     connects = []
     for direction, name, unpacked in port_names(ports):
         if not unpacked:
@@ -124,6 +126,7 @@ def array_wrapper(module, header, ports, unit, check):
             lines.append("    assign %s[i] = %s;" % (name, field))
         lines.append("  end")
         connects.append("      .%s(%s)" % (name, flat))
+    lines.append("  /* verilator lint_on ENUMVALUE */")
     lines.append("  crw_%s_layout u_netlist (\n%s\n  );" % (unit, ",\n".join(connects)))
     lines.append("endmodule\n")
     return "\n".join(lines)
