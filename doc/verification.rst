@@ -1484,6 +1484,7 @@ trk_issue  retry_grant_general           1,261   380 s    passed
 pipe       read_unique_writeback         411     388 s    passed
 sf         snoop_dirty_forward_latency   2,280   388 s    passed
 tag        read_shared_miss_hit          561     605 s    passed
+snp        snoop_dirty_forward_latency   2,280   292 s    passed
 mem        dirty_victim_to_memory        1,979   568 s    passed
 dat_mbuf   atomic_ops                    2,321   572 s    passed
 dat_buf    read_unique_writeback         411     507 s    passed
@@ -1535,8 +1536,7 @@ No netlist of the whole block has run a test or been started from X, for the
 memory reason of section 5.2. The routed netlist of a unit has been simulated
 only for trk_queue, from X, on an earlier tree. The deliberate test bugs of
 section 5.1 were not run on the netlists of this tree. The io unit has no
-reset-from-X testbench and was not synthesized. ``make gate-test`` was not run
-for snp before the end of the work on this tree.
+reset-from-X testbench and was not synthesized.
 
 
 =========================
