@@ -1092,7 +1092,7 @@ ID    Location                            Kind      Test                        
 66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
 67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
 68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
-69    slice/crw_trk_entry.sv:419          control   top/disabled_atomic_operand   killed
+69    slice/crw_trk_entry.sv:419          control   top/disabled_atomic_operand   waived, not reached by any test
 70    slice/crw_trk_cand.sv:118           control   starved_hold                  killed
 ====  ==================================  ========  ============================  ========================
 

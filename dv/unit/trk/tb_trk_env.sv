@@ -1731,7 +1731,7 @@ module tb_trk_env
     ack_txn   <= stage_ack_txn;
     ack_dbid  <= stage_ack_dbid;
     res_fwd   <= 1'b0;
-    rsp_ready <= 1'b1;
+    rsp_ready <= !directed_rsp_stall;
     mbuf_free <= 1'b1;
     egr_ok_q  <= 1'b1;
     rsp_ok_q  <= 1'b1;
@@ -1970,6 +1970,8 @@ module tb_trk_env
   // ===========================================================================
 
   int dbid_cycle[NumSrc];
+  // Holds the directed cases' response output, so a DBID waits in its tracker
+  bit directed_rsp_stall = 1'b0;
 
   always @(posedge clk) begin
     if (rsp_valid && rsp_ready && (rsp.op == RspDbid) && (int'(rsp.tgt) < NumSrc))
@@ -2198,6 +2200,56 @@ module tb_trk_env
     directed_end();
   endtask
 
+  // Core 1's Atomic snoops its line and collects dirty data, and the response
+  // output is held, so its DBID does not leave. Core 1 is disabled while the
+  // DBID waits there, so the Atomic is not performed, and the collected line
+  // is placed unpoisoned with no read pass.
+  task automatic atomic_disabled_before_dbid();
+    localparam int Src = 1;
+    line_addr_t line;
+    int         trk;
+    bit         found;
+    req_flit_t  flit;
+    pass_res_t  result;
+
+    directed_start();
+    line           = directed_line(4);
+    flit           = '0;
+    flit.op        = ReqAtomic;
+    flit.src       = node_id_t'(Src);
+    flit.txn       = txn_id_t'(8);
+    flit.atom_op   = AtomAdd;
+    flit.atom_dw   = 1'b1;
+    flit.addr      = addr_t'({line, 6'h08});
+    result         = '0;
+    result.exp_snp = 1'b1;
+    script_res.push_back(result);
+    send_flit(flit);
+    wait_passes(line, 1, 40, found);
+    if (!found) fail("the Atomic of core 1 was never issued");
+    trk = trk_of(line);
+    directed_rsp_stall = 1'b1;
+    snoop_done(trk, 1'b0, 1'b1, 1'b0);
+    repeat (10) @(negedge clk);
+    disabled[Src] <= 1'b1;
+    repeat (10) @(negedge clk);
+    directed_rsp_stall = 1'b0;
+    repeat (100) @(negedge clk);
+    if (passes_in(line, PhRead) != 0)
+      fail("core 1's Atomic fetched its old line after its requester was disabled");
+    if (passes_in(line, PhPlace) != 1)
+      fail($sformatf("core 1's Atomic made %0d placement passes, expected 1",
+                     passes_in(line, PhPlace)));
+    foreach (answered[p]) begin
+      if (answered[p].line == line && answered[p].phase == PhPlace &&
+          (answered[p].poison || !answered[p].wdata))
+        fail($sformatf("core 1's placement pass has poison %0d and line %0d, expected 0 and 1",
+                       answered[p].poison, answered[p].wdata));
+    end
+    if (live_count != 0) fail($sformatf("%0d trackers live after core 1's Atomic", live_count));
+    directed_end();
+  endtask
+
   // ===========================================================================
   // Directed case: delayed CompAcks of reads that share one txn
   // ===========================================================================
@@ -2414,6 +2466,10 @@ module tb_trk_env
     end
     if (test == "atomic_disabled_after_dbid") begin
       atomic_disabled_after_dbid();
+      wait (1'b0);
+    end
+    if (test == "atomic_disabled_before_dbid") begin
+      atomic_disabled_before_dbid();
       wait (1'b0);
     end
     if (test == "compack_exact_four") begin
