@@ -1300,15 +1300,16 @@ from ``make synth PNR_UNIT=<unit> NUM_CORES=2`` and then ``make gate-x
 PNR_UNIT=<unit>``. The units whose RTL, wrapper or package types changed
 since the previous runs were synthesized and run again on this tree, and so
 were trk_vic, trk_issue and snp, whose files did not change, for their
-top-level runs. The dat_arr row keeps its run on the netlist of an earlier
-tree, because none of its files changed.
+top-level runs. None of the files of dat_arr changed, so its row is a run on
+the netlist of the synthesis step of its ``make pnr`` run, which began on the
+RTL before these changes.
 
 =========  ========  ======  ===================================================
 Unit       Netlist   Cycles  Result
 =========  ========  ======  ===================================================
 tag        this      435     passed
 sf         this      435     passed
-dat_arr    earlier   131     passed
+dat_arr    pnr       131     passed
 dat_buf    this      75      passed
 dat_mbuf   this      72      passed
 mem        this      77      passed
@@ -1453,9 +1454,14 @@ unit) keeps the netlist's top under its wrapper's name, inside a module with
 the RTL module's header and ports that packs each array into the netlist's
 flat vector, element 0 most significant. The combinational cells use the
 ASAP7 RVT models of the platform, the flops the models of
-``dv/gate/asap7_seq_sim.v``, because Verilator races the platform's sequential
-UDPs, and the macros ``dv/gate/asap7_macros_sim.v``. The unit's own assertions are not in its
-netlist. The bound slice properties (``dv/tb/crw_slice_props.sv``) read
+``dv/gate/asap7_seq_sim.v``, and the macros ``dv/gate/asap7_macros_sim.v``.
+With the platform's sequential UDPs, read_shared_miss_hit failed on the
+dat_arr netlist at ``a_unlock1_locked`` of the tracker. A lockstep run of that
+netlist against its RTL under random reads and writes (a testbench outside the
+repository) showed the netlist's read pipeline one stage short in Verilator,
+with 32,364 mismatching output cycles in 24,162. With the models of
+``dv/gate/asap7_seq_sim.v`` the same run had no mismatch in 7,069 reads, and
+the test passed. The unit's own assertions are not in its netlist. The bound slice properties (``dv/tb/crw_slice_props.sv``) read
 internal signals of the tracker units and the filter, so they are left out
 when one of those is a netlist, and kept for the other units. The mnt wrapper
 holds four RTL modules (the maintenance unit with the link ingress, egress
@@ -1476,7 +1482,7 @@ beside the other work of the machine.
 =========  ============================  ======  =======  ==========================================
 Unit       Test                          Cycles  Build    Result
 =========  ============================  ======  =======  ==========================================
-dat_arr    read_shared_miss_hit          561     n/a      passed, on the netlist of an earlier tree
+dat_arr    read_shared_miss_hit          561     260 s    passed, on the netlist of its pnr run
 trk_queue  retry_grant_general           1,261   440 s    passed
 trk_state  retry_grant_general           1,261   257 s    passed
 trk_vic    dirty_victim_to_memory        1,979   340 s    passed
