@@ -45,36 +45,30 @@ def wrapped_module(unit):
     return modules[0]
 
 
-def header_of(text, module):
-    """Package import and parameter block of an ANSI module header, as written."""
-    match = re.search(r"^module\s+%s\b" % module, text, re.M)
-    start = match.end()
-    open_at = text.index("#", start)
-    depth, index = 0, text.index("(", open_at)
-    while True:
+def closing(text, begin):
+    """Index of the parenthesis that closes the one at begin."""
+    depth = 0
+    for index in range(begin, len(text)):
         if text[index] == "(":
             depth += 1
         elif text[index] == ")":
             depth -= 1
             if depth == 0:
-                return text[start:index + 1]
-        index += 1
+                return index
+    raise SystemExit("unbalanced parentheses in a module header")
+
+
+def header_of(text, module):
+    """Package import and parameter block of an ANSI module header, as written."""
+    start = re.search(r"^module\s+%s\b" % module, text, re.M).end()
+    return text[start:closing(text, text.index("(", text.index("#", start))) + 1]
 
 
 def ports_of(text, module):
     """Port list of an ANSI module header after its parameter block, as written."""
-    match = re.search(r"^module\s+%s\b" % module, text, re.M)
-    start = match.end() + len(header_of(text, module))
-    depth, begin = 0, text.index("(", start)
-    index = begin
-    while True:
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return text[begin + 1:index]
-        index += 1
+    start = re.search(r"^module\s+%s\b" % module, text, re.M).end()
+    begin = text.index("(", start + len(header_of(text, module)))
+    return text[begin + 1:closing(text, begin)]
 
 
 def port_names(ports):
