@@ -935,19 +935,14 @@ Every RTL file of the block now belongs to a unit whose testbench builds it.
 4.3 Results
 ===========
 
-``make mutants`` in ``.ci/run`` on the integrated tree ran all 57 rows, and
-every named test passed with no fault selected and every mutant was killed,
-none proved or waived, in 2,469 s of wall-clock time beside the other checks.
-Before that, ``make mutants`` was run on the tree that added rows 49 to 57, before the
-tracker split, the data unit split and the bridge rewrite were merged, with
-two jobs on the shared machine and the top-level build held to the machine's
-limit of top-level builds through ``CRW_TOP_WRAPPER``. Every named test passed
-with no fault selected, and all 52 mutants of that table were killed. None is
-proved equivalent or waived, and no file or unit was listed as short of its
-share. The run took 3,843 s of wall-clock time, of which 1,938 s went to
-waiting for a top-level build slot and 605 s to the top-level build, and
-2,255 s of CPU time summed over its processes. Row 54 was killed only after
-the check of section 4.4 was added.
+``make mutants`` in ``.ci/run`` on a clean clone ran all 68 rows in 863 s of
+wall-clock time beside the other checks. Every named test passed with no fault
+selected, 67 mutants were killed, none was proved equivalent, and row 69 was
+waived. Row 69 survived disabled_atomic_operand once an Atomic disabled after
+its DBID got its own branch in crw_trk_entry, and no tracker unit test reaches
+the branch it changes either (a requester disabled while its Atomic waits in
+TrkDbid with snooped data), so its waiver gives that reason. Row 54 was
+killed only after the check of section 4.4 was added.
 
 The tracker was then split into its four units. Rows 25 and 37 to 40 follow
 their lines into those units, and rows 44 and 45 are the request table's draw
@@ -1461,7 +1456,10 @@ netlist against its RTL under random reads and writes (a testbench outside the
 repository) showed the netlist's read pipeline one stage short in Verilator,
 with 32,364 mismatching output cycles in 24,162. With the models of
 ``dv/gate/asap7_seq_sim.v`` the same run had no mismatch in 7,069 reads, and
-the test passed. The unit's own assertions are not in its netlist. The bound slice properties (``dv/tb/crw_slice_props.sv``) read
+the test passed. As a check of the run, a deliberate test bug in a copy of
+the dat_arr netlist outside the repository, data bit 5 of the read result tied
+to 0, failed read_shared_miss_hit with a data mismatch at a core. The unit's
+own assertions are not in its netlist. The bound slice properties (``dv/tb/crw_slice_props.sv``) read
 internal signals of the tracker units and the filter, so they are left out
 when one of those is a netlist, and kept for the other units. The mnt wrapper
 holds four RTL modules (the maintenance unit with the link ingress, egress

@@ -83,7 +83,7 @@ runs to its end and any failure fails the run.
 The following figures were measured on this tree by the make target named,
 except where a row says that a figure is from an earlier tree. The test,
 coverage, proof and mutant figures come from one `.ci/run` on a clean clone
-with an empty HOME, on eight cores beside a layout run.
+with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 
 | Figure | Required | Measured | Target |
 |---|---|---|---|
@@ -99,12 +99,13 @@ with an empty HOME, on eight cores beside a layout run.
 | Atomics to different lines of one slice | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
 | Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 50,888 cycles | `make test` (flush_under_traffic) |
 | Top-level tests | every test passes or is listed | 172 passed, 3 listed failures | `make test` |
-| RTL lines over the unit and top-level tests | at least 90% | LINES | `make coverage` |
-| RTL branches over the unit and top-level tests | at least 90% | BRANCHES | `make coverage` |
-| Cover points of the test plan | every bin hit | BINS | `make coverage` |
+| Unit tests | every test passes or is listed | 165 passed, 2 listed failures | `make test` |
+| RTL lines over the unit and top-level tests | at least 90% | 98.9% of 5,005 lines | `make coverage` |
+| RTL branches over the unit and top-level tests | at least 90% | 98.4% of 1,833 branches | `make coverage` |
+| Cover points of the test plan | every bin hit | 484 of 484 bins hit, 89 excluded | `make coverage` |
 | Proofs of the common blocks and the slice at depth 35 | every check passes | 25 of 25 | `make formal` |
 | Deeper slice proofs, covers and completion bound | every check passes | not run on this tree | `make formal-slice` |
-| One-line RTL mutants | every mutant killed or proved, at most two waived | MUTANTS | `make mutants` |
+| One-line RTL mutants | every mutant killed or proved, at most two waived | 67 of 68 killed, row 69 waived | `make mutants` |
 | Protocol model, two runs | no violation, under five minutes each | no violation; not met on time, 510 s and 590 s at a load average near 30 | `make model` (protocol part) |
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
