@@ -118,8 +118,9 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 The layout units were synthesized on this tree at layout sizes, alone, and
 timed at WC and 2,500 ps before placement (`make synth PNR_UNIT=<unit>`),
 except dat_arr, whose figures are from the synthesis step of its `make pnr`
-run on unchanged RTL. Each netlist then passed `make gate-x` and, where the
-unit is one RTL module, `make gate-test` with the test named. The flops
+run on unchanged RTL. Each netlist other than io's, which has no gate
+testbench, then passed `make gate-x` and, where the unit is one RTL module,
+`make gate-test` with the test named. The flops
 without reset that `make unreset-flops` lists are data registers, each read
 only under a reset valid bit (doc/architecture.rst, section 8.8).
 
