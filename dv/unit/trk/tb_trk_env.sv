@@ -2133,6 +2133,27 @@ module tb_trk_env
     directed_end();
   endtask
 
+  // An Atomic of one core whose first pass snoops its line, and its tracker
+  task automatic atomic_snooped(int src, txn_id_t txn, line_addr_t line, output int trk);
+    bit        found;
+    req_flit_t flit;
+    pass_res_t result;
+    flit           = '0;
+    flit.op        = ReqAtomic;
+    flit.src       = node_id_t'(src);
+    flit.txn       = txn;
+    flit.atom_op   = AtomAdd;
+    flit.atom_dw   = 1'b1;
+    flit.addr      = addr_t'({line, 6'h08});
+    result         = '0;
+    result.exp_snp = 1'b1;
+    script_res.push_back(result);
+    send_flit(flit);
+    wait_passes(line, 1, 40, found);
+    if (!found) fail($sformatf("the Atomic of core %0d was never issued", src));
+    trk = trk_of(line);
+  endtask
+
   // Three Atomics snoop their line and are sent DBID, and each requester is
   // then disabled, so its WriteData never comes. Core 1's snoops collected
   // dirty data, which is placed unpoisoned. Core 4's collected nothing and
@@ -2147,28 +2168,12 @@ module tb_trk_env
     bit         poison[3] = '{1'b0, 1'b0, 1'b1};
     int         trk;
     int         released;
-    bit         found;
-    req_flit_t  flit;
-    pass_res_t  result;
 
     directed_start();
     foreach (lines[k]) begin
       lines[k] = directed_line(4 + 3 * k);
-      flit          = '0;
-      flit.op       = ReqAtomic;
-      flit.src      = node_id_t'(srcs[k]);
-      flit.txn      = txn_id_t'(k + 8);
-      flit.atom_op  = AtomAdd;
-      flit.atom_dw  = 1'b1;
-      flit.addr     = addr_t'({lines[k], 6'h08});
-      result        = '0;
-      result.exp_snp = 1'b1;
-      script_res.push_back(result);
       dbid_cycle[srcs[k]] = -1;
-      send_flit(flit);
-      wait_passes(lines[k], 1, 40, found);
-      if (!found) fail($sformatf("the Atomic of core %0d was never issued", srcs[k]));
-      trk = trk_of(lines[k]);
+      atomic_snooped(srcs[k], txn_id_t'(k + 8), lines[k], trk);
       snoop_done(trk, 1'b0, data[k], poison[k]);
       for (int cycle = 0; cycle < 40 && dbid_cycle[srcs[k]] < 0; cycle++) @(negedge clk);
       if (dbid_cycle[srcs[k]] < 0) fail($sformatf("core %0d's Atomic was never sent DBID", srcs[k]));
@@ -2208,26 +2213,10 @@ module tb_trk_env
     localparam int Src = 1;
     line_addr_t line;
     int         trk;
-    bit         found;
-    req_flit_t  flit;
-    pass_res_t  result;
 
     directed_start();
-    line           = directed_line(4);
-    flit           = '0;
-    flit.op        = ReqAtomic;
-    flit.src       = node_id_t'(Src);
-    flit.txn       = txn_id_t'(8);
-    flit.atom_op   = AtomAdd;
-    flit.atom_dw   = 1'b1;
-    flit.addr      = addr_t'({line, 6'h08});
-    result         = '0;
-    result.exp_snp = 1'b1;
-    script_res.push_back(result);
-    send_flit(flit);
-    wait_passes(line, 1, 40, found);
-    if (!found) fail("the Atomic of core 1 was never issued");
-    trk = trk_of(line);
+    line = directed_line(4);
+    atomic_snooped(Src, txn_id_t'(8), line, trk);
     directed_rsp_stall = 1'b1;
     snoop_done(trk, 1'b0, 1'b1, 1'b0);
     repeat (10) @(negedge clk);
