@@ -169,7 +169,6 @@ module crw_snp
 
   trk_vec_t                                active_q;
   trk_vec_t                                sent_q;
-  logic       [  NumTrk-1:0][MaxCores-1:0] target_q;
   logic       [  NumTrk-1:0][MaxCores-1:0] pend_q;
   logic       [  NumTrk-1:0][MaxCores-1:0] announced_q;
   logic       [  NumTrk-1:0][MaxCores-1:0] received_q;
@@ -192,6 +191,8 @@ module crw_snp
   logic                                    rsp_ok;
   logic                                    dat_ok;
   logic                                    dat_snp;
+  logic                                    rsp_late;
+  logic                                    dat_late;
 
   assign push_idx = trk_idx_t'(push_trk_i);
   assign head_idx = trk_idx_t'(head.trk);
@@ -203,18 +204,6 @@ module crw_snp
   assign rsp_from_core = (rsp_i.src < node_id_t'(MaxCores)) && !disabled_i[rsp_core];
   assign dat_from_core = (dat_i.src < node_id_t'(MaxCores)) && !disabled_i[dat_core];
 
-  // An answer is taken only from a core that the tracker still waits for
-  assign rsp_ok = rsp_valid_i && rsp_from_core && (int'(rsp_i.dbid) < NumTrk) &&
-                  active_q[rsp_idx] && pend_q[rsp_idx][rsp_core];
-  assign dat_snp = dat_valid_i && (dat_i.op == DatSnpRespData);
-  assign dat_ok = dat_snp && dat_from_core && (int'(dat_i.dbid) < NumTrk) &&
-                  active_q[dat_idx] && target_q[dat_idx][dat_core] &&
-                  !received_q[dat_idx][dat_core];
-
-  assign dat_accept_o = dat_ok;
-  assign prot_rsp_o = rsp_valid_i && !rsp_ok;
-  assign prot_dat_o = dat_snp && dat_i.last && !dat_ok;
-
   // Silent targets: cores disabled while answers are missing, and the
   // expired tracker picked below
   logic     [NumTrk-1:0][MaxCores-1:0] missing;
@@ -222,6 +211,8 @@ module crw_snp
   trk_vec_t                            waiting;
   trk_vec_t                            expired;
   trk_vec_t                            expire_pick;
+  trk_idx_t                            expire_idx;
+  logic                                expiring;
   trk_vec_t                            done_cand;
   trk_vec_t                            done_pick;
 
@@ -234,6 +225,25 @@ module crw_snp
   end
 
   assign expire_pick = lowest_one(expired);
+  assign expire_idx = index_of(expire_pick);
+  assign expiring = |expire_pick;
+
+  // An answer is taken only from a core that the tracker still waits for.
+  // One that arrives as its snoop times out is late, so that the timeout
+  // leaves nothing missing and the tracker cannot expire again.
+  assign rsp_late = expiring && (expire_idx == rsp_idx);
+  assign dat_late = expiring && (expire_idx == dat_idx);
+
+  assign rsp_ok = rsp_valid_i && rsp_from_core && (int'(rsp_i.dbid) < NumTrk) &&
+                  active_q[rsp_idx] && pend_q[rsp_idx][rsp_core] && !rsp_late;
+  assign dat_snp = dat_valid_i && (dat_i.op == DatSnpRespData);
+  assign dat_ok = dat_snp && dat_from_core && (int'(dat_i.dbid) < NumTrk) && active_q[dat_idx] &&
+                  (pend_q[dat_idx][dat_core] || announced_q[dat_idx][dat_core]) &&
+                  !received_q[dat_idx][dat_core] && !dat_late;
+
+  assign dat_accept_o = dat_ok;
+  assign prot_rsp_o = rsp_valid_i && !rsp_ok;
+  assign prot_dat_o = dat_snp && dat_i.last && !dat_ok;
 
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
@@ -248,7 +258,6 @@ module crw_snp
     if (!rst_n) begin
       active_q      <= '0;
       sent_q        <= '0;
-      target_q      <= '0;
       pend_q        <= '0;
       announced_q   <= '0;
       received_q    <= '0;
@@ -263,10 +272,11 @@ module crw_snp
     end else begin
       for (int t = 0; t < NumTrk; t++) begin
         // Missing answers of silent or disabled cores count as invalid with no
-        // data, and poison the line when the owner or an unknown holder is among them
+        // data, and poison the line when the owner or an unknown holder is among
+        // them. A SnpRespData that is not in yet is discarded, also after beat 0.
         if (active_q[t] && (dropped[t] != '0)) begin
-          pend_q[t]     <= pend_q[t] & ~dropped[t];
-          received_q[t] <= received_q[t] | (announced_q[t] & dropped[t]);
+          pend_q[t]      <= pend_q[t] & ~dropped[t];
+          announced_q[t] <= announced_q[t] & ~dropped[t];
           if ((owner_valid_q[t] && dropped[t][owner_q[t]]) || unknown_q[t] ||
               ((announced_q[t] & ~received_q[t] & dropped[t]) != '0)) begin
             poison_q[t] <= 1'b1;
@@ -302,7 +312,6 @@ module crw_snp
       if (push_i) begin
         active_q[push_idx] <= 1'b1;
         sent_q[push_idx] <= 1'b0;
-        target_q[push_idx] <= push_req_i.targets & ~disabled_i;
         pend_q[push_idx] <= push_req_i.targets & ~disabled_i;
         announced_q[push_idx] <= '0;
         received_q[push_idx] <= '0;
@@ -351,12 +360,10 @@ module crw_snp
   // Timeout event and disable
   // ===========================================================================
 
-  trk_idx_t  expire_idx;
   core_vec_t silent;
   core_idx_t lowest_silent;
 
-  assign expire_idx = index_of(expire_pick);
-  assign silent     = (|expire_pick) ? missing[expire_idx] : '0;
+  assign silent = expiring ? missing[expire_idx] : '0;
 
   always_comb begin
     lowest_silent = '0;
@@ -372,7 +379,7 @@ module crw_snp
       err_o         <= '0;
     end else begin
       disable_set_o    <= silent;
-      err_valid_o      <= |expire_pick;
+      err_valid_o      <= expiring;
       err_o            <= '0;
       err_o.src        <= ErrSrcSnp;
       err_o.sev        <= SevContained;
@@ -389,6 +396,17 @@ module crw_snp
   logic unused_fields;
   assign unused_fields = ^{rsp_i, dat_i};
 
+  // Trackers that have timed out since their snoop set was pushed
+  trk_vec_t expired_once_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired_once_q <= '0;
+    end else begin
+      expired_once_q <= (expired_once_q | expire_pick) & ~(push_i ? trk_vec_t'(1) << push_idx : '0);
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push_i |-> !queue_full);
@@ -404,6 +422,8 @@ module crw_snp
   assert property (@(posedge clk) disable iff (!rst_n) (done_pick & ~sent_q) == '0);
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done_pick));
+  a_expire_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (expire_pick & expired_once_q) == '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -29,6 +29,7 @@ module tb_snp;
   int    stray_pct = 0;
   int    snoops = 400;
   int    errors = 0;
+  bit    directed = 0;
   longint now = 0;
 
   always #5 clk = ~clk;
@@ -408,11 +409,12 @@ module tb_snp;
 
   // Protocol errors, checked against the message in the same cycle
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !directed) begin
       if (rsp_valid && rsp.op == RspSnpResp) begin
         int unsigned trk;
         trk = int'(rsp.dbid);
-        if (prot_rsp == (trk < NumTrk && u_dut.active_q[trk] && u_dut.pend_q[trk][rsp.src])) begin
+        if (prot_rsp == (trk < NumTrk && u_dut.active_q[trk] && u_dut.pend_q[trk][rsp.src] &&
+                         !u_dut.expire_pick[trk])) begin
           fail("SnpResp accepted or refused against the model");
         end
       end
@@ -549,6 +551,420 @@ module tb_snp;
   endtask
 
   // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+
+  // Inputs are driven after a rising edge and outputs are sampled at the
+  // falling edge, so both belong to the cycle that the rising edge starts.
+  // Every trial starts from reset, so its tick phase and expiry cycle repeat.
+  localparam int PushAt = 4;
+  localparam int DisableBound = 16;
+
+  typedef struct {
+    int        at;
+    bit        is_dat;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
+  } stim_t;
+
+  int        cyc = 0;
+  string     trial = "";
+  stim_t     stim_q           [       $];
+  int        dir_credit_q     [       $];
+  int        disable_at;
+  core_vec_t disable_mask;
+
+  // Outputs seen in the trial
+  int        seen_sent;
+  int        seen_timeouts;
+  int        seen_timeout_at;
+  err_evt_t  seen_timeout;
+  int        seen_disables;
+  core_vec_t seen_disable_set;
+  int        seen_prot_rsp;
+  int        seen_prot_dat;
+  int        seen_dones;
+  int        seen_done_at;
+  dbid_t     seen_done_trk;
+  logic      seen_done_fwded;
+  logic      seen_done_data;
+  logic      seen_done_poison;
+  bit        seen_accept      [MaxCores] [2];
+
+  task automatic trial_fail(string message);
+    fail($sformatf("%s: %s", trial, message));
+  endtask
+
+  always @(negedge clk) begin
+    if (directed && rst_n) begin
+      if (snp_valid) begin
+        seen_sent++;
+        dir_credit_q.push_back(cyc + 2);
+      end
+      if (err_valid) begin
+        if (seen_timeouts == 0) begin
+          seen_timeout_at = cyc;
+          seen_timeout    = err;
+        end
+        seen_timeouts++;
+      end
+      if (disable_set != '0) begin
+        seen_disables++;
+        seen_disable_set |= disable_set;
+      end
+      if (rsp_valid && prot_rsp) seen_prot_rsp++;
+      if (prot_dat) seen_prot_dat++;
+      if (dat_valid && dat_accept) seen_accept[dat.src][dat.beat] = 1;
+      if (done_valid) begin
+        seen_dones++;
+        seen_done_at     = cyc;
+        seen_done_trk    = done_trk;
+        seen_done_fwded  = done_fwded;
+        seen_done_data   = done_data;
+        seen_done_poison = done_poison;
+      end
+    end
+  end
+
+  function automatic void clear_seen();
+    seen_sent        = 0;
+    seen_timeouts    = 0;
+    seen_timeout_at  = -1;
+    seen_timeout     = '0;
+    seen_disables    = 0;
+    seen_disable_set = '0;
+    seen_prot_rsp    = 0;
+    seen_prot_dat    = 0;
+    seen_dones       = 0;
+    seen_done_at     = -1;
+    seen_done_trk    = '0;
+    seen_done_fwded  = 0;
+    seen_done_data   = 0;
+    seen_done_poison = 0;
+    foreach (seen_accept[c]) seen_accept[c] = '{0, 0};
+  endfunction
+
+  task automatic trial_reset(string name);
+    trial = name;
+    rst_n = 1'b0;
+    push       <= 1'b0;
+    rsp_valid  <= 1'b0;
+    dat_valid  <= 1'b0;
+    snp_credit <= 1'b0;
+    disabled   <= '0;
+    repeat (2) @(posedge clk);
+    stim_q.delete();
+    dir_credit_q.delete();
+    // The crossbar returns its buffer depth after reset
+    for (int k = 0; k < Credits; k++) dir_credit_q.push_back(k + 1);
+    disable_at   = -1;
+    disable_mask = '0;
+    cyc          = 0;
+    clear_seen();
+    rst_n = 1'b1;
+  endtask
+
+  // One cycle of the trial: the inputs scheduled for it are driven
+  task automatic step();
+    @(posedge clk);
+    cyc++;
+    now = cyc;
+    push       <= 1'b0;
+    rsp_valid  <= 1'b0;
+    dat_valid  <= 1'b0;
+    snp_credit <= 1'b0;
+    foreach (stim_q[i]) begin
+      if (stim_q[i].at == cyc) begin
+        if (stim_q[i].is_dat) begin
+          dat_valid <= 1'b1;
+          dat       <= stim_q[i].dat;
+        end else begin
+          rsp_valid <= 1'b1;
+          rsp       <= stim_q[i].rsp;
+        end
+      end
+    end
+    if (cyc == disable_at) disabled <= disabled | disable_mask;
+    if (dir_credit_q.size() != 0 && dir_credit_q[0] <= cyc) begin
+      void'(dir_credit_q.pop_front());
+      snp_credit <= 1'b1;
+    end
+  endtask
+
+  task automatic run_until(int last);
+    while (cyc < last) step();
+  endtask
+
+  task automatic push_set(int trk, addr_t addr, snp_req_t req);
+    if (!ok) trial_fail("snoop queue full after reset");
+    push      <= 1'b1;
+    push_trk  <= dbid_t'(trk);
+    push_addr <= addr;
+    push_req  <= req;
+  endtask
+
+  function automatic void answer(int at, int core, int trk, bit copy, bit fwded);
+    stim_t s;
+    s = '{at: at, is_dat: 0, rsp: '0, dat: '0};
+    s.rsp.op    = RspSnpResp;
+    s.rsp.src   = node_id_t'(core);
+    s.rsp.tgt   = slice_node(SliceId);
+    s.rsp.dbid  = dbid_t'(trk);
+    s.rsp.state = copy ? StS : StI;
+    s.rsp.copy  = copy;
+    s.rsp.fwded = fwded;
+    stim_q.push_back(s);
+  endfunction
+
+  function automatic void data_beat(int at, int core, int trk, bit beat);
+    stim_t s;
+    s = '{at: at, is_dat: 1, rsp: '0, dat: '0};
+    s.dat.op = DatSnpRespData;
+    s.dat.src = node_id_t'(core);
+    s.dat.tgt = slice_node(SliceId);
+    s.dat.dbid = dbid_t'(trk);
+    s.dat.beat = beat;
+    s.dat.last = beat;
+    s.dat.be = '1;
+    s.dat.data = {2{32'hc0de_0000 + 32'(core)}};
+    stim_q.push_back(s);
+  endfunction
+
+  function automatic snp_req_t owner_req(snp_op_e op, core_vec_t targets, int owner);
+    snp_req_t req;
+    req             = '0;
+    req.op          = op;
+    req.targets     = targets;
+    req.fwd         = op inside {SnpShared, SnpUnique, SnpOnce};
+    req.copy        = (op == SnpShared);
+    req.fwd_tgt     = req.fwd ? node_id_t'(1) : '0;
+    req.fwd_txn     = req.fwd ? txn_id_t'(7) : '0;
+    req.owner_valid = 1'b1;
+    req.owner       = core_idx_t'(owner);
+    return req;
+  endfunction
+
+  task automatic check_done(int trk, bit fwded, bit data, bit poison);
+    if (seen_dones != 1) begin
+      trial_fail($sformatf("%0d completions, expected 1", seen_dones));
+    end else if (int'(seen_done_trk) != trk || seen_done_fwded != fwded ||
+                 seen_done_data != data || seen_done_poison != poison) begin
+      trial_fail($sformatf(
+                 "completion of tracker %0d fwded %0d data %0d poison %0d, expected %0d %0d %0d %0d",
+                 seen_done_trk,
+                 seen_done_fwded,
+                 seen_done_data,
+                 seen_done_poison,
+                 trk,
+                 fwded,
+                 data,
+                 poison
+                 ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Answer in the expiry cycle
+  // ---------------------------------------------------------------------------
+
+  // Core A, the owner, answers one snoop around the cycle in which it times
+  // out. Variant 0 is a SnpResp alone, variant 1 a SnpResp with copy and its
+  // SnpRespData behind it, and variant 2 a victim's SnpInvalidate answered
+  // with SnpRespData one cycle ahead of its SnpResp. Every message that
+  // arrives in the expiry cycle or later is late: refused and logged once,
+  // and the timeout is counted once.
+  localparam int CoreA = 6;
+  localparam int SweepLo = -3;
+  localparam int SweepHi = 3;
+
+  int expiry_rel;
+
+  task automatic late_calibrate();
+    snp_req_t req;
+    trial_reset("late_calibrate");
+    req = owner_req(SnpShared, core_vec_t'(1) << CoreA, CoreA);
+    run_until(PushAt - 1);
+    step();
+    push_set(1, 48'h0000_1000_0040, req);
+    run_until(PushAt + TimeoutMax + 40);
+    if (seen_timeouts != 1) trial_fail($sformatf("%0d timeouts, expected 1", seen_timeouts));
+    expiry_rel = seen_timeout_at - 1 - PushAt;
+    if (expiry_rel <= TimeoutMin || expiry_rel > TimeoutMax) begin
+      trial_fail($sformatf("snoop expired %0d cycles after its push", expiry_rel));
+    end
+    check_done(1, 0, 0, 1);
+  endtask
+
+  task automatic late_trial(int variant, int offset);
+    snp_req_t req;
+    int       trk;
+    int       expiry;
+    int       rsp_at;
+    int       last_at;
+    bit       copy;
+    bit       fwded;
+    bit       rsp_late;
+    bit       dat_late;
+    bit       timeout;
+    addr_t    addr;
+
+    trial_reset($sformatf("late variant %0d offset %0d", variant, offset));
+    trk    = 2 + variant;
+    addr   = 48'h0000_2000_0000 + 48'(64 * (variant * 16 + offset + 8));
+    copy   = (variant != 0);
+    fwded  = (variant != 2);
+    req    = owner_req((variant == 2) ? SnpInvalidate : SnpShared, core_vec_t'(1) << CoreA,
+                       CoreA);
+    expiry = PushAt + expiry_rel;
+    rsp_at = expiry + offset;
+    answer(rsp_at, CoreA, trk, copy, fwded);
+    last_at = rsp_at;
+    if (variant == 1) begin
+      data_beat(rsp_at, CoreA, trk, 0);
+      data_beat(rsp_at + 1, CoreA, trk, 1);
+      last_at = rsp_at + 1;
+    end else if (variant == 2) begin
+      data_beat(rsp_at - 1, CoreA, trk, 0);
+      data_beat(rsp_at, CoreA, trk, 1);
+      last_at = rsp_at;
+    end
+
+    run_until(PushAt - 1);
+    step();
+    push_set(trk, addr, req);
+    run_until(expiry + 40);
+
+    rsp_late = (rsp_at >= expiry);
+    dat_late = copy && (last_at >= expiry);
+    timeout  = rsp_late || dat_late;
+
+    if (seen_sent != 1) trial_fail($sformatf("%0d snoops sent, expected 1", seen_sent));
+    if (seen_timeouts != int'(timeout)) begin
+      trial_fail($sformatf("%0d timeout events, expected %0d", seen_timeouts, timeout));
+    end
+    if (timeout && seen_timeouts != 0) begin
+      if (seen_timeout_at != expiry + 1) begin
+        trial_fail($sformatf("timeout event in cycle %0d, expected %0d", seen_timeout_at, expiry + 1
+                   ));
+      end
+      if (seen_timeout.addr != addr || seen_timeout.syndrome != 8'(CoreA) ||
+          seen_timeout.src != ErrSrcSnp) begin
+        trial_fail("timeout event fields differ");
+      end
+    end
+    if (seen_disables != int'(timeout) ||
+        seen_disable_set != (timeout ? core_vec_t'(1) << CoreA : '0)) begin
+      trial_fail($sformatf("disable set %0d times (%h)", seen_disables, seen_disable_set));
+    end
+    if (seen_prot_rsp != int'(rsp_late)) begin
+      trial_fail($sformatf("%0d late SnpResp logged, expected %0d", seen_prot_rsp, rsp_late));
+    end
+    if (seen_prot_dat != int'(dat_late)) begin
+      trial_fail($sformatf("%0d late SnpRespData logged, expected %0d", seen_prot_dat, dat_late));
+    end
+    if (copy && (seen_accept[CoreA][1] == dat_late)) begin
+      trial_fail($sformatf("last data beat accepted %0d, late %0d", seen_accept[CoreA][1], dat_late
+                 ));
+    end
+    check_done(trk, fwded && !rsp_late, copy && !dat_late, timeout);
+  endtask
+
+  task automatic late_sweep();
+    late_calibrate();
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int offset = SweepLo; offset <= SweepHi; offset++) begin
+        late_trial(variant, offset);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Core disabled between the beats of its SnpRespData
+  // ---------------------------------------------------------------------------
+
+  // Owner D answers SnpShared with a copy, forwards, and sends beat 0 of its
+  // SnpRespData. It is disabled k cycles later, and beat 1 never comes or
+  // comes after the disable. The tracker must end within 16 cycles of the
+  // disable as answered without data, poisoned, and a later snoop set of the
+  // same tracker must collect its data in full.
+  localparam int CoreD = 5;
+  localparam int CoreX = 9;
+  localparam int NoBeat = -1;
+
+  task automatic split_trial(int delay, int beat_delay);
+    snp_req_t req;
+    int       trk;
+    int       beat0_at;
+    int       again_at;
+
+    trial_reset($sformatf("split disable %0d beat 1 %0d", delay, beat_delay));
+    trk      = 3;
+    beat0_at = PushAt + 8;
+    req      = owner_req(SnpShared, (core_vec_t'(1) << CoreD) | (core_vec_t'(1) << CoreX), CoreD);
+    answer(PushAt + 6, CoreD, trk, 1, 1);
+    answer(PushAt + 7, CoreX, trk, 0, 0);
+    data_beat(beat0_at, CoreD, trk, 0);
+    if (beat_delay != NoBeat) data_beat(beat0_at + delay + beat_delay, CoreD, trk, 1);
+    disable_at   = beat0_at + delay;
+    disable_mask = core_vec_t'(1) << CoreD;
+
+    run_until(PushAt - 1);
+    step();
+    push_set(trk, 48'h0000_3000_0000 + 48'(64 * delay), req);
+    run_until(disable_at + DisableBound + 8);
+
+    if (seen_sent != 1) trial_fail($sformatf("%0d snoops sent, expected 1", seen_sent));
+    if (seen_timeouts != 0 || seen_disables != 0) trial_fail("timeout after the disable");
+    if (seen_accept[CoreD][0] != (delay > 0)) begin
+      trial_fail($sformatf("beat 0 accepted %0d", seen_accept[CoreD][0]));
+    end
+    if (seen_accept[CoreD][1]) trial_fail("beat 1 of a disabled core accepted");
+    if (seen_dones == 1 && seen_done_at > disable_at + DisableBound) begin
+      trial_fail($sformatf("completed %0d cycles after the disable", seen_done_at - disable_at));
+    end
+    check_done(trk, 1, 0, 1);
+
+    // The same tracker serves the next snoop set in full
+    clear_seen();
+    again_at = cyc + 2;
+    req      = owner_req(SnpShared, core_vec_t'(1) << CoreX, CoreX);
+    answer(again_at + 6, CoreX, trk, 1, 1);
+    data_beat(again_at + 7, CoreX, trk, 0);
+    data_beat(again_at + 9, CoreX, trk, 1);
+    run_until(again_at - 1);
+    step();
+    push_set(trk, 48'h0000_3100_0000, req);
+    run_until(again_at + 40);
+    if (seen_sent != 1) trial_fail($sformatf("%0d later snoops sent, expected 1", seen_sent));
+    if (!seen_accept[CoreX][0] || !seen_accept[CoreX][1]) trial_fail("later data refused");
+    if (seen_prot_rsp != 0 || seen_prot_dat != 0) trial_fail("later answers logged");
+    check_done(trk, 1, 1, 0);
+  endtask
+
+  task automatic split_sweep();
+    int beat_delays[4] = '{NoBeat, 0, 1, 4};
+    for (int delay = 0; delay <= 20; delay++) begin
+      foreach (beat_delays[b]) begin
+        // Beat 1 never arrives in the cycle of beat 0
+        if (delay + beat_delays[b] >= 1 || beat_delays[b] == NoBeat) begin
+          split_trial(delay, beat_delays[b]);
+        end
+      end
+    end
+  endtask
+
+  task automatic run_directed();
+    directed = 1;
+    if (test == "late_answer") late_sweep();
+    else split_sweep();
+    directed = 0;
+    if (errors == 0) begin
+      $display("TEST PASSED %s: directed trials", test);
+    end
+    $finish;
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -584,6 +1000,7 @@ module tb_snp;
     strays     = 0;
     sent_flits = 0;
     foreach (sets[t]) sets[t] = '{live: 0, default: '0};
+    if (test inside {"late_answer", "split_data"}) run_directed();
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     // The crossbar returns its buffer depth after reset
