@@ -797,7 +797,7 @@ trackers.
 =================  ==============================================================
 State              Use
 =================  ==============================================================
-target, pending    Cores sent the snoop, and those whose SnpResp is missing
+pending            Cores sent the snoop whose SnpResp is missing
 announced          Cores whose SnpResp set ``copy``
 received           Cores whose SnpRespData has arrived
 forwarded          Some SnpResp set ``fwded``
@@ -806,27 +806,30 @@ owner, unknown     Owner recorded at the pass, or the safe-form entry
 age                Timeout ticks since the flit left
 =================  ==============================================================
 
-A SnpResp is taken only from a pending target of a live set, and a
-SnpRespData only from a target whose data has not arrived, which is then
-written into the tracker's ingress line. Anything else is dropped and logged
-as a protocol error (code 3). A set is complete when no answer is pending
-and every announced data message has arrived. The engine then reports the
-tracker with the forwarded, data and poison flags, one tracker per cycle.
+A SnpResp is taken only from a pending target of a live set, and a SnpRespData
+only from a pending or announced target whose data has not arrived, which is
+then written into the tracker's ingress line. Neither is taken for the set
+that times out in that cycle. Anything else is dropped and logged as a
+protocol error (code 3). A set is complete when no answer is pending and every
+announced data message has arrived. The engine then reports the tracker with
+the forwarded, data and poison flags, one tracker per cycle.
 
-A free-running counter ticks every ``Cfg.SnpTimeout`` / 8 cycles. A set
-still missing answers on the ninth tick after its flit left has timed out,
-which happens between 4,096 and 4,608 cycles after it left at full size. The
-lowest timed-out set is handled each cycle: its silent targets count as
-having answered SnpResp I with no data, its line is poisoned when a silent
-target was the owner (for a back-invalidation, the owner of the evicted
-entry) or the entry was unknown, a snoop error is logged with the lowest
-silent core as syndrome, and the silent cores are pulsed on
-``disable_set_o``.
-Every other set stops waiting for a core as soon as it is disabled. A
-tracker whose set completes poisoned with no data collected places its
-ingress line poisoned, as a placement of its own request, and a read then
-reads the line back, so the LLC or memory keeps the poison for later readers.
-A home write is left out, because the line it writes is poisoned anyway.
+A free-running counter ticks every ``Cfg.SnpTimeout`` / 8 cycles. A set still
+missing answers on the ninth tick after its flit left has timed out, which
+happens between 4,096 and 4,608 cycles after it left at full size. The lowest
+timed-out set is handled each cycle: its silent targets count as having
+answered SnpResp I with no data, its line is poisoned when a silent target was
+the owner (for a back-invalidation, the owner of the evicted entry), had
+announced data or the entry was unknown, a snoop error is logged with the
+lowest silent core as syndrome, and the silent cores are pulsed on
+``disable_set_o``. Every other set stops waiting for a core as soon as it is
+disabled. Dropping a target clears its pending and announced bits and leaves
+its received bit, so a SnpRespData of which only beat 0 has arrived counts as
+no data and its later beat is refused. A tracker whose set completes poisoned
+with no data collected places its ingress line poisoned, as a placement of its
+own request, and a read then reads the line back, so the LLC or memory keeps
+the poison for later readers. A home write is left out, because the line it
+writes is poisoned anyway.
 
 The register block shows a new SNP_DISABLE bit three cycles after the pulse,
 so the slice holds the pulse for those cycles and treats the cores as

@@ -66,6 +66,9 @@ reasoning about a disabled core that returns no credit, are HN-R30.
 The late and short counts of errors that find a full error queue, which
 working a sustained error stream through crw_err_queue and crw_dat_err found,
 are HN-R31.
+The second count of one snoop timeout and the half-written SnpRespData of a
+core disabled between its beats, both found by probing the ports of the block,
+are HN-R32 and HN-R33.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -399,4 +402,29 @@ yet covered. The table is updated as the tests land.
 |        | far more than 32 cycles. A buffer error  |          | The tag and filter queues also |                                      |
 |        | that found the data lane queue full      |          | take no record that would hold |                                      |
 |        | waited in the same way.                  |          | more than 20 events.           |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R32 | Core 1 holds line A in M, and core 2's   | medium   | An answer that arrives in the  | Unit snp late_answer, which sweeps   |
+|        | ReadShared of A snoops it with a copy    |          | cycle its snoop times out is   | the SnpResp from three cycles before |
+|        | and a forward. Core 1's SnpResp (fwded,  |          | late, refused and logged as a  | to three after the expiry cycle in   |
+|        | copy) reaches the slice in the cycle in  |          | protocol error, so the timeout | three answer forms and fails without |
+|        | which the snoop times out. The snoop     |          | leaves no answer missing. The  | the fix.                             |
+|        | engine takes it, so the announced        |          | assertion a_expire_once holds  |                                      |
+|        | SnpRespData is missing once more after   |          | a tracker to one timeout per   |                                      |
+|        | the timeout, the tracker expires again,  |          | snoop set (crw_snp).           |                                      |
+|        | and the timeout is counted and logged    |          |                                |                                      |
+|        | twice with the disable set twice. A      |          |                                |                                      |
+|        | victim's SnpInvalidate answered in that  |          |                                |                                      |
+|        | cycle does the same.                     |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R33 | Core 1 owns line A, forwards it to core  | low      | A SnpRespData that is not      | Unit snp split_data, which disables  |
+|        | 2 for a SnpShared with a copy, sends its |          | complete when its sender is    | the core 0 to 20 cycles after beat   |
+|        | SnpResp (fwded, copy) and beat 0 of its  |          | disabled or its snoop times    | 0, with beat 1 never sent or sent 0, |
+|        | SnpRespData, and is then disabled before |          | out is discarded. The snoop    | 1 or 4 cycles after the disable, and |
+|        | beat 1. The snoop engine counted the     |          | completes without data and     | fails without the fix.               |
+|        | announced data as received, so the       |          | poisoned, and later beats of   |                                      |
+|        | tracker took the half-written ingress    |          | it are refused, because the    |                                      |
+|        | line as the line that core 1 returned.   |          | engine expects data only from  |                                      |
+|        | The line was placed poisoned, but an     |          | a core whose answer is still   |                                      |
+|        | Atomic merged into the half line rather  |          | missing (crw_snp).             |                                      |
+|        | than the LLC line.                       |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -474,9 +474,10 @@ A message is one flit in one cycle with its valid bit set, except DAT, where a
 message is one or two beats. There is no ready signal. The beats of a DAT
 message are sent in order, beat 0 first where there are two, and the final
 beat has ``last`` set. Other messages may be sent between the two beats, and
-the two beats need not be in consecutive cycles. Messages on one channel from
-one source to one destination arrive in the order sent. Messages on different
-channels, or from different sources, have no order between them.
+the two beats need not be in consecutive cycles. The home discards a message
+whose sender is disabled between its beats (section 8.3). Messages on one
+channel from one source to one destination arrive in the order sent. Messages
+on different channels, or from different sources, have no order between them.
 
 4.2 Credits
 -----------
@@ -1675,6 +1676,11 @@ poisoned to the LLC, or to memory where it is not allocated, before it serves
 the request, so every later read of the line is poisoned as well. The
 SNP_DISABLE bit of each silent core is set.
 
+An answer that reaches the slice in the cycle in which its snoop times out is
+late. It is dropped and logged as a protocol error (code 3), and the timeout
+is counted once. From the next cycle the silent core is disabled, and its
+later messages are logged as those of a disabled core.
+
 Software can also disable a core by writing 1 to its SNP_DISABLE bit. A
 disabled core stays disabled until the block is reset, because the home may
 still hold its transactions, and the filter may still record its lines.
@@ -1753,6 +1759,14 @@ Grant reserved for it        Released to the pool, and its pending retry counts
                              are cleared
 Retry or Grant not yet sent  Not sent
 ===========================  ====================================================
+
+A SnpRespData that has not arrived in full when its sender is disabled, or
+when its snoop times out, is discarded, and a beat of it that arrives later is
+dropped as a late message. The sender counts as having sent no data. A
+SnpResp of the sender that has arrived stands, ``fwded`` included, and the
+line is then poisoned, because that SnpResp announced the data. The WriteData
+of a WriteBack or EvictClean that is cut after its first beat ends as the
+table gives. The WriteData of an Atomic is one beat, so it is never cut.
 
 A reservation that is released while another core of the same slice and pool
 waits for a Grant is granted to that core instead of being freed. It counts as
