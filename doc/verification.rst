@@ -1363,8 +1363,8 @@ sf         34,053  4 fakeram7_256x256,    +894.9 ps    a P3 error bit through th
                    16 fakeregfile_32x46                the error queue's write pointer, 16 levels
 tag        28,247  4 fakeram7_256x256,    +921.3 ps    a P3 error bit through the error queue to
                    17 fakeregfile_32x46                its RAM's write enable, 17 levels
-snp        39,962  none                   +732.4 ps    ``dat_i`` through the answer match to
-                                                       ``prot_dat_o``, 17 levels
+snp        37,818  none                   +710.9 ps    ``rsp_i`` through the answer match to
+                                                       ``prot_rsp_o``, 16 levels
 mem        38,484  27 fakeregfile_32x46,  +942.7 ps    the write beat index through the beat
                    1 fakeregfile_64x64                 decoder to ``axi_req_o``, 21 levels
 dat_mbuf   31,058  27 fakeregfile_32x46   +1,069.0 ps  a write-data RAM read through its SECDED
