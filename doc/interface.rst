@@ -100,7 +100,7 @@ Port               Dir  Type            Width   Description
 ``clk``            in   logic           1       Clock
 ``rst_n``          in   logic           1       Asynchronous reset, active low
 ``core_in_i``      in   port_in_t [16]  439     Core to home, one per core port
-``core_out_o``     out  port_out_t[16]  442     Home to core, one per core port
+``core_out_o``     out  port_out_t[16]  443     Home to core, one per core port
 ``io_axi_req_i``   in   axi_req_t [2]   453     AXI4 slave, manager side
 ``io_axi_rsp_o``   out  axi_rsp_t [2]   279     AXI4 slave, subordinate side
 ``mem_axi_req_o``  out  axi_req_t [8]   453     AXI4 master of slice *n*
@@ -139,15 +139,18 @@ The home-to-core structure is given in the following table.
 ==============  =========  =====  ===========  ================================
 Field           Bits       Width  Type         Description
 ==============  =========  =====  ===========  ================================
-``snp_valid``   441        1      logic        SNP message valid
-``snp``         440:364    77     snp_flit_t   SNP flit
-``rsp_valid``   363        1      logic        RSP message valid
-``rsp``         362:327    36     rsp_flit_t   RSP flit
-``dat_valid``   326        1      logic        DAT beat valid
-``dat``         325:3      323    dat_flit_t   DAT flit
-``req_credit``  2          1      logic        Returns one REQ credit
-``rsp_credit``  1          1      logic        Returns one RSP credit
-``dat_credit``  0          1      logic        Returns one DAT beat credit
+``snp_valid``   442        1      logic        SNP message valid
+``snp``         441:365    77     snp_flit_t   SNP flit
+``rsp_valid``   364        1      logic        RSP message valid
+``rsp``         363:328    36     rsp_flit_t   RSP flit
+``dat_valid``   327        1      logic        DAT beat valid
+``dat``         326:4      323    dat_flit_t   DAT flit
+``req_credit``  3          1      logic        Returns one REQ credit
+``rsp_credit``  2          1      logic        Returns one RSP credit
+``dat_credit``  1          1      logic        Returns one DAT beat credit
+                                               for the home
+``fwd_credit``  0          1      logic        Returns one DAT beat credit
+                                               for forwarded CompData
 ==============  =========  =====  ===========  ================================
 
 2.3 Flits
@@ -488,6 +491,15 @@ credits count beats, so a two-beat message needs two credits. The receiver
 returns one credit by asserting the channel's credit bit for one cycle, at
 most one per channel per cycle.
 
+A core holds two DAT counters for its crossbar port, because the port keeps
+the DAT for the home apart from the CompData that the core forwards. The DAT
+counter (``dat_credit``) is spent by every beat to a slice, which is
+SnpRespData and WriteData. The FWD counter (``fwd_credit``) is spent by every
+beat of a CompData to another port (``tgt`` below 18). A beat waits only for a
+credit of its own counter, so a core sends DAT for the home while it has no
+FWD credit, and the beats of the two kinds may be sent in any mix. An I/O
+bridge sends only WriteData and ignores ``fwd_credit``.
+
 After reset each receiver returns its whole buffer depth, one credit per
 cycle, and then one credit per message or beat that it consumes. The home
 does this only after its reset-time walk (section 2.7). A core may begin in
@@ -500,6 +512,8 @@ Channel      Receiver                      Credits after reset
 REQ          Crossbar port (home)          4 (``Cfg.XbarReqDepth``)
 RSP          Crossbar port (home)          4 (``Cfg.XbarRspDepth``)
 DAT          Crossbar port (home)          8 beats (``Cfg.XbarDatDepth``)
+FWD          Crossbar port of a core       4 beats (``Cfg.XbarDatDepth`` / 2,
+                                           at least 2)
 SNP          Core                          At least 2
 RSP          Core                          At least 2
 DAT          Core                          At least 4 beats
@@ -512,6 +526,12 @@ without waiting for any of its own requests to progress. A message that the
 home drops (a rejected request, a message from a snoop-disabled core) still
 returns its credit. The home sends a snoop-disabled core nothing and no longer
 waits for its credits, as section 8.3 gives.
+
+A requester that stops consuming DAT delays the CompData forwarded to it. Its
+forwards keep their FWD credits until they leave the crossbar, so once they
+hold every FWD credit of the owner, the owner's later forwards to any port
+wait as well. They never delay the owner's SnpResp, SnpRespData or WriteData,
+or any message of another core.
 
 4.3 Requester rules
 -------------------
@@ -1702,6 +1722,22 @@ already counted as answered, to a requester that no longer waits for it. The
 crossbar drops every CompData that a core sends to another port once every
 slice treats the sender as disabled, and returns its credits. This drop is not
 logged, because the message names no home slice.
+
+A disabled core may also stop between the two beats of a message. Once every
+slice treats the core as disabled, the crossbar ends each message of the core
+whose first beat has left the core's crossbar port and whose second beat has
+not reached it, so that no output waits for that beat. A SnpRespData or
+WriteData to a slice ends after its first beat, and the slice receives beat 0
+alone. The slice discards that half line, and a snoop whose SnpRespData was cut
+counts as answered without data. A second beat that the core sends later
+reaches the slice alone and is dropped there as a message from a disabled
+core. A forwarded CompData is completed by the crossbar with a second beat that
+repeats the fields of the first with ``beat``, ``last`` and ``poison`` set and
+``data`` zero, so the requester receives a whole CompData whose second beat is
+poisoned and acknowledges it as usual. The home then sends no CompData of its
+own, because it has either the SnpResp that reports the forward or, in the
+wait above, the CompAck. A second beat that the core sends later is dropped
+with its other CompData to ports.
 
 A forwarding owner that goes silent before its SnpResp may have sent its
 CompData to the requester first. A read whose snoop completes with a silent
