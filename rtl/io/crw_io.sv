@@ -497,7 +497,7 @@ module crw_io
 
   logic unused_port;
   assign unused_port = ^{req_count_unused, dat_count_unused, port_i.snp_valid, port_i.snp,
-                         port_i.rsp_credit, port_i.rsp, port_i.dat};
+                         port_i.rsp_credit, port_i.rsp, port_i.dat, port_i.fwd_credit};
 
   // ===========================================================================
   // Assertions

@@ -31,6 +31,11 @@ package crw_pkg;
     int unsigned XbarSnpDepth;
   } cfg_t;
 
+  // Forwarded CompData beats per core port of the crossbar
+  function automatic int unsigned xbar_fwd_depth(cfg_t cfg);
+    return (cfg.XbarDatDepth > 4) ? cfg.XbarDatDepth / 2 : 2;
+  endfunction
+
   // Full-size build
   localparam cfg_t CrwCfgFull = '{
       NumCores     : 16,
@@ -428,6 +433,7 @@ package crw_pkg;
     logic      req_credit;
     logic      rsp_credit;
     logic      dat_credit;
+    logic      fwd_credit;
   } port_out_t;
 
   // Retry manager report of a rejected request

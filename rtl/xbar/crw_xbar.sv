@@ -26,7 +26,6 @@ module crw_xbar
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned NumPorts = Cfg.NumCores + Cfg.NumIo;
   localparam int unsigned NumSlices = Cfg.NumSlices;
-  localparam int unsigned NumDatDest = NumSlices + NumPorts;
   localparam int unsigned NumRspSrc = 3 * NumSlices;
   localparam int unsigned NumDatSrc = NumSlices + NumPorts;
   localparam int unsigned CreditWidth = 5;
@@ -93,12 +92,20 @@ module crw_xbar
   rsp_flit_t                  up_rsp_data    [ NumPorts];
   logic      [ NumSlices-1:0] up_rsp_allow   [ NumPorts];
   logic      [  NumPorts-1:0] up_rsp_gnt;
-  logic      [NumDatDest-1:0] up_dat_req     [ NumPorts];
+  logic      [ NumSlices-1:0] up_dat_req     [ NumPorts];
   dat_flit_t                  up_dat_data    [ NumPorts];
   logic      [  NumPorts-1:0] up_dat_last;
-  logic      [NumDatDest-1:0] up_dat_allow   [ NumPorts];
-  logic      [NumDatDest-1:0] up_dat_busy    [ NumPorts];
+  logic      [ NumSlices-1:0] up_dat_allow   [ NumPorts];
+  logic      [ NumSlices-1:0] up_dat_busy    [ NumPorts];
   logic      [  NumPorts-1:0] up_dat_gnt;
+  logic      [ NumSlices-1:0] up_dat_cut     [ NumPorts];
+  logic      [  NumPorts-1:0] up_fwd_req     [ NumPorts];
+  dat_flit_t                  up_fwd_data    [ NumPorts];
+  logic      [  NumPorts-1:0] up_fwd_last;
+  logic      [  NumPorts-1:0] up_fwd_allow   [ NumPorts];
+  logic      [  NumPorts-1:0] up_fwd_busy    [ NumPorts];
+  logic      [  NumPorts-1:0] up_fwd_gnt;
+  logic      [  NumPorts-1:0] up_fwd_cut     [ NumPorts];
 
   // Slice egress units
   logic      [  NumCores-1:0] dn_snp_req     [NumSlices];
@@ -142,6 +149,7 @@ module crw_xbar
   logic      [ NumDatSrc-1:0] po_dat_gnt     [ NumPorts];
   logic      [ NumDatSrc-1:0] po_dat_req2    [ NumPorts];
   logic      [ NumDatSrc-1:0] po_dat_gnt2    [ NumPorts];
+  logic      [ NumDatSrc-1:0] po_dat_cut     [ NumPorts];
 
   // Slice output units
   logic      [  NumPorts-1:0] so_req_req     [NumSlices];
@@ -154,6 +162,7 @@ module crw_xbar
   logic      [  NumPorts-1:0] so_dat_allow   [NumSlices];
   logic      [  NumPorts-1:0] so_dat_busy    [NumSlices];
   logic      [  NumPorts-1:0] so_dat_gnt     [NumSlices];
+  logic      [  NumPorts-1:0] so_dat_cut     [NumSlices];
 
   // ===========================================================================
   // Ports
@@ -187,6 +196,14 @@ module crw_xbar
         .dat_allow_i     (up_dat_allow[port]),
         .dat_busy_i      (up_dat_busy[port]),
         .dat_gnt_i       (up_dat_gnt[port]),
+        .dat_cut_o       (up_dat_cut[port]),
+        .fwd_req_o       (up_fwd_req[port]),
+        .fwd_data_o      (up_fwd_data[port]),
+        .fwd_last_o      (up_fwd_last[port]),
+        .fwd_allow_i     (up_fwd_allow[port]),
+        .fwd_busy_i      (up_fwd_busy[port]),
+        .fwd_gnt_i       (up_fwd_gnt[port]),
+        .fwd_cut_o       (up_fwd_cut[port]),
         .snp_src_req_i   (po_snp_req[port]),
         .snp_src_data_i  (dn_snp_data),
         .snp_src_allow_o (po_snp_allow[port]),
@@ -205,7 +222,8 @@ module crw_xbar
         .dat_src_alt_i   (src_dat_alt),
         .dat_src_gnt2_o  (po_dat_gnt2[port]),
         .dat_src_allow_o (po_dat_allow[port]),
-        .dat_src_busy_o  (po_dat_busy[port])
+        .dat_src_busy_o  (po_dat_busy[port]),
+        .dat_src_cut_i   (po_dat_cut[port])
     );
   end
 
@@ -266,7 +284,8 @@ module crw_xbar
         .dat_src_last_i (up_dat_last),
         .dat_src_allow_o(so_dat_allow[slice]),
         .dat_src_busy_o (so_dat_busy[slice]),
-        .dat_src_gnt_o  (so_dat_gnt[slice])
+        .dat_src_gnt_o  (so_dat_gnt[slice]),
+        .dat_src_cut_i  (so_dat_cut[slice])
     );
   end
 
@@ -280,6 +299,7 @@ module crw_xbar
         so_req_req[slice][port] = up_req_req[port][slice];
         so_rsp_req[slice][port] = up_rsp_req[port][slice];
         so_dat_req[slice][port] = up_dat_req[port][slice];
+        so_dat_cut[slice][port] = up_dat_cut[port][slice];
       end
     end
   end
@@ -293,18 +313,20 @@ module crw_xbar
         po_rsp_req[port][2*NumSlices+slice] = dn_ret2_req[slice][port];
         po_dat_req[port][slice]           = dn_dat_req[slice][port];
         po_dat_req2[port][slice]          = dn_dat_req2[slice][port];
+        po_dat_cut[port][slice]           = 1'b0;
       end
       for (int src = 0; src < NumPorts; src++) begin
-        po_dat_req[port][NumSlices+src]  = up_dat_req[src][NumSlices+port];
+        po_dat_req[port][NumSlices+src]  = up_fwd_req[src][port];
         po_dat_req2[port][NumSlices+src] = 1'b0;
+        po_dat_cut[port][NumSlices+src]  = up_fwd_cut[src][port];
       end
     end
   end
 
   always_comb begin
     for (int src = 0; src < NumPorts; src++) begin
-      src_dat_data[NumSlices+src]  = up_dat_data[src];
-      src_dat_last[NumSlices+src]  = up_dat_last[src];
+      src_dat_data[NumSlices+src]  = up_fwd_data[src];
+      src_dat_last[NumSlices+src]  = up_fwd_last[src];
       src_dat_data2[NumSlices+src] = '0;
       src_dat_last2[NumSlices+src] = 1'b1;
     end
@@ -330,7 +352,7 @@ module crw_xbar
         up_dat_allow[port][slice] = so_dat_allow[slice][port];
       end
       for (int dest = 0; dest < NumPorts; dest++) begin
-        up_dat_allow[port][NumSlices+dest] = po_dat_allow[dest][NumSlices+port];
+        up_fwd_allow[port][dest] = po_dat_allow[dest][NumSlices+port];
       end
     end
   end
@@ -341,7 +363,7 @@ module crw_xbar
         up_dat_busy[port][slice] = so_dat_busy[slice][port];
       end
       for (int dest = 0; dest < NumPorts; dest++) begin
-        up_dat_busy[port][NumSlices+dest] = po_dat_busy[dest][NumSlices+port];
+        up_fwd_busy[port][dest] = po_dat_busy[dest][NumSlices+port];
       end
     end
   end
@@ -378,13 +400,14 @@ module crw_xbar
       up_req_gnt[port] = 1'b0;
       up_rsp_gnt[port] = 1'b0;
       up_dat_gnt[port] = 1'b0;
+      up_fwd_gnt[port] = 1'b0;
       for (int slice = 0; slice < NumSlices; slice++) begin
         up_req_gnt[port] |= so_req_gnt[slice][port];
         up_rsp_gnt[port] |= so_rsp_gnt[slice][port];
         up_dat_gnt[port] |= so_dat_gnt[slice][port];
       end
       for (int dest = 0; dest < NumPorts; dest++) begin
-        up_dat_gnt[port] |= po_dat_gnt[dest][NumSlices+port];
+        up_fwd_gnt[port] |= po_dat_gnt[dest][NumSlices+port];
       end
     end
   end
@@ -427,7 +450,7 @@ module crw_xbar
     a_no_credit_before_init :
     assert property (@(posedge clk) disable iff (!rst_n)
                      port_out[port].req_credit || port_out[port].rsp_credit ||
-                     port_out[port].dat_credit |-> init_done_q);
+                     port_out[port].dat_credit || port_out[port].fwd_credit |-> init_done_q);
     if (port >= NumCores) begin : g_io
       a_io_never_snooped :
       assert property (@(posedge clk) disable iff (!rst_n) !port_out[port].snp_valid);

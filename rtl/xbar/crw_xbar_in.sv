@@ -33,7 +33,10 @@ module crw_xbar_in #(
     output logic                req2_last_o,
     input  logic                gnt2_i,
     // messages that left this cycle, two when both offers won
-    output logic  [        1:0] consumed_o
+    output logic  [        1:0] consumed_o,
+    // sender gone: a started message with no beat left here ends
+    input  logic                stop_i,
+    output logic  [NumDest-1:0] cut_o
 );
 
   // ===========================================================================
@@ -126,6 +129,12 @@ module crw_xbar_in #(
   assign opened_dest = (gnt_i && !prim_last ? prim_dest : '0) |
                        (gnt2_i && !sec_last ? sec_dest : '0);
   assign consumed_o = 2'(gnt_i) + 2'(gnt2_i);
+
+  // Open messages whose next beat is neither buffered nor arriving
+  logic [NumDest-1:0] pending;
+
+  assign pending = buffered | (arrival_valid_i ? arrival_dest_i : '0);
+  assign cut_o   = stop_i ? (open_q & ~pending) : '0;
 
   // ===========================================================================
   // Slot writes
@@ -443,7 +452,7 @@ module crw_xbar_in #(
       end else if (took_rr) begin
         pointer_q <= rr_gnt;
       end
-      open_q <= (open_q & ~fired_dest) | opened_dest;
+      open_q <= (open_q & ~fired_dest & ~cut_o) | opened_dest;
       if (cand != '0) begin
         if (use_free && ((cand & busy_i) != '0)) begin
           skip_q <= skip_q + 1'b1;
@@ -500,6 +509,10 @@ module crw_xbar_in #(
   ) && $onehot0(
       next_sec.dest
   ));
+  // A cut message has nothing that could still leave
+  a_cut_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((req_o | req2_o | opened_dest) & cut_o) == '0);
   a_next_has_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
                    next_prim.valid == (next_prim.slot != '0) && next_sec.valid == (next_sec.slot != '0));

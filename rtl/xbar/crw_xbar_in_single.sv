@@ -21,7 +21,10 @@ module crw_xbar_in_single #(
     input  logic                gnt_i,
     // credits start when enabled and follow every message or beat taken
     input  logic                credit_enable_i,
-    output logic                credit_o
+    output logic                credit_o,
+    // sender gone: a started message with no beat left here ends
+    input  logic                stop_i,
+    output logic  [NumDest-1:0] cut_o
 );
 
   logic  [        1:0] consumed;
@@ -51,7 +54,9 @@ module crw_xbar_in_single #(
       .req2_data_o    (data2_unused),
       .req2_last_o    (last2_unused),
       .gnt2_i         (1'b0),
-      .consumed_o     (consumed)
+      .consumed_o     (consumed),
+      .stop_i         (stop_i),
+      .cut_o          (cut_o)
   );
 
   crw_credit_init #(

@@ -66,7 +66,9 @@ module crw_xbar_link
     input  logic       [    NumPorts-1:0] dat_src_last_i,
     output logic       [    NumPorts-1:0] dat_src_allow_o,
     output logic       [    NumPorts-1:0] dat_src_busy_o,
-    output logic       [    NumPorts-1:0] dat_src_gnt_o
+    output logic       [    NumPorts-1:0] dat_src_gnt_o,
+    // ports whose started message will get no further beat
+    input  logic       [    NumPorts-1:0] dat_src_cut_i
 );
 
   localparam int unsigned CoreWidth = $clog2(NumCores);
@@ -150,6 +152,8 @@ module crw_xbar_link
   logic [NumCores-1:0] snp_drop_q;
   logic [         1:0] dat_consumed;
   logic rsp_last_unused;
+  logic [NumPorts-1:0] rsp_cut_unused;
+  logic [NumPorts-1:0] dat_cut_unused;
   logic snp_credit;
   logic rsp_credit;
   logic dat_credit;
@@ -198,7 +202,9 @@ module crw_xbar_link
       .req_last_o     (rsp_last_unused),
       .gnt_i          (rsp_gnt_i),
       .credit_enable_i(1'b1),
-      .credit_o       (rsp_credit)
+      .credit_o       (rsp_credit),
+      .stop_i         (1'b0),
+      .cut_o          (rsp_cut_unused)
   );
 
   // Lines to many cores leave here, so this input offers two destinations per cycle
@@ -224,7 +230,9 @@ module crw_xbar_link
       .req2_data_o    (dat_data2_o),
       .req2_last_o    (dat_last2_o),
       .gnt2_i         (dat_gnt2_i),
-      .consumed_o     (dat_consumed)
+      .consumed_o     (dat_consumed),
+      .stop_i         (1'b0),
+      .cut_o          (dat_cut_unused)
   );
 
   // Both DAT offers can leave in one cycle, so two entries may be freed at once
@@ -309,6 +317,7 @@ module crw_xbar_link
       .gnt_o         (req_src_gnt_o),
       .allow_o       (req_src_allow_o),
       .busy_o        (req_busy_unused),
+      .cut_i         ('0),
       .enable_i      (req_room),
       .sink_i        (1'b0),
       .credit_i      (req_credit_q),
@@ -335,6 +344,7 @@ module crw_xbar_link
       .gnt_o         (rsp_src_gnt_o),
       .allow_o       (rsp_src_allow_o),
       .busy_o        (rsp_busy_unused),
+      .cut_i         ('0),
       .enable_i      (1'b1),
       .sink_i        (1'b0),
       .credit_i      (rsp_credit_q),
@@ -360,6 +370,7 @@ module crw_xbar_link
       .gnt_o         (dat_src_gnt_o),
       .allow_o       (dat_src_allow_o),
       .busy_o        (dat_src_busy_o),
+      .cut_i         (dat_src_cut_i),
       .enable_i      (1'b1),
       .sink_i        (1'b0),
       .credit_i      (dat_credit_q),
@@ -384,7 +395,7 @@ module crw_xbar_link
   end
 
   logic unused_link;
-  assign unused_link = ^{rsp_last_unused, req_busy_unused, rsp_busy_unused, rsp_count_unused,
+  assign unused_link = ^{rsp_last_unused, rsp_cut_unused, dat_cut_unused, req_busy_unused, rsp_busy_unused, rsp_count_unused,
                          dat_count_unused, snp_q.targets};
 
   // ===========================================================================

@@ -8,6 +8,8 @@ module crw_xbar_out #(
     parameter  int unsigned CreditWidth = 5,
     // Inputs below NumSecond may also make secondary offers
     parameter  int unsigned NumSecond   = 0,
+    // A cut message is closed with fill_i rather than left after its first beat
+    parameter  bit          Fill        = 1'b0,
     localparam int unsigned IdxWidth    = (NumIn > 1) ? $clog2(NumIn) : 1,
     localparam int unsigned NumSrc      = NumIn + NumSecond,
     localparam int unsigned SrcWidth    = (NumSrc > 1) ? $clog2(NumSrc) : 1
@@ -28,6 +30,9 @@ module crw_xbar_out #(
     // output state for the inputs
     output logic  [      NumIn-1:0] allow_o,
     output logic  [      NumIn-1:0] busy_o,
+    // inputs whose started message will get no further beat, and its closing beat
+    input  logic  [      NumIn-1:0] cut_i,
+    input  data_t                   fill_i,
     // extra hold on the output besides its credit
     input  logic                    enable_i,
     // receiver gone: take every message without a credit and send none
@@ -50,6 +55,9 @@ module crw_xbar_out #(
   logic                lock_q;
   logic [IdxWidth-1:0] owner_q;
   logic [   NumIn-1:0] owner_vec;
+  logic                cut;
+  logic                fill_q;
+  logic                fill_fire;
 
   crw_credit #(
       .Width(CreditWidth)
@@ -69,7 +77,14 @@ module crw_xbar_out #(
 
   // A started two-beat message keeps the output until its last beat. A sinking output drains
   // its inputs at the usual rate, so their buffers free in order and return their own credits.
-  assign allow_o = ((credit_avail || sink_i) && enable_i) ? (lock_q ? owner_vec : '1) : '0;
+  assign allow_o = ((credit_avail || sink_i) && enable_i && !fill_q) ?
+                   (lock_q ? owner_vec : '1) : '0;
+
+  // Cut message
+  // The owner of the lock has stopped and holds no further beat. Without Fill the lock is
+  // dropped at once. With Fill the output first sends fill_i against a credit as the last beat.
+  assign cut = lock_q && !fill_q && cut_i[owner_q];
+  assign fill_fire = Fill && fill_q && (credit_avail || sink_i) && enable_i;
 
   // Inputs that offered to start a message here, seen by every other input a cycle later.
   // The inputs use busy_o only to order their next offers, and a same-cycle busy_o made the
@@ -178,7 +193,7 @@ module crw_xbar_out #(
   end
 
   assign sec_fire = sec_any;
-  assign fire     = prim_any || sec_fire;
+  assign fire     = prim_any || sec_fire || fill_fire;
   assign gnt_o    = prim_gnt;
   assign gnt2_o   = sec_gnt;
   assign gnt_idx  = prim_any ? prim_idx : sec_idx;
@@ -201,9 +216,16 @@ module crw_xbar_out #(
       valid_q <= 1'b0;
       lock_q  <= 1'b0;
       owner_q <= '0;
+      fill_q  <= 1'b0;
     end else begin
       valid_q <= fire;
-      if (fire) begin
+      if (fill_fire) begin
+        lock_q <= 1'b0;
+        fill_q <= 1'b0;
+      end else if (cut) begin
+        lock_q <= Fill;
+        fill_q <= Fill;
+      end else if (fire) begin
         lock_q  <= !gnt_last;
         owner_q <= gnt_idx;
       end
@@ -211,7 +233,9 @@ module crw_xbar_out #(
   end
 
   always_ff @(posedge clk) begin
-    if (fire) begin
+    if (fill_fire) begin
+      data_o <= fill_i;
+    end else if (fire) begin
       data_o <= sources[src_idx];
     end
   end
@@ -229,7 +253,15 @@ module crw_xbar_out #(
   a_send_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> (credit_avail || sink_i) && enable_i);
   a_no_interleave :
-  assert property (@(posedge clk) disable iff (!rst_n) fire && lock_q |-> gnt_idx == owner_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (prim_any || sec_fire) && lock_q |-> gnt_idx == owner_q);
+  // Only the input that holds the lock can be cut, and never while it sends
+  a_cut_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) (cut_i & ~(lock_q ? owner_vec : '0)) == '0);
+  a_cut_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !(prim_any || sec_fire));
+  a_fill_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q |-> Fill && lock_q);
   a_second_from_low_inputs :
   assert property (@(posedge clk) disable iff (!rst_n) (req2_i >> NumSecond) == '0);
   a_one_offer_per_input :

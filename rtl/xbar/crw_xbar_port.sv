@@ -12,114 +12,122 @@ module crw_xbar_port
     parameter  int unsigned CreditWidth = 5,
     localparam int unsigned NumPorts    = Cfg.NumCores + Cfg.NumIo,
     localparam int unsigned NumSlices   = Cfg.NumSlices,
-    localparam int unsigned NumDatDest  = NumSlices + NumPorts,
     localparam int unsigned NumRspSrc   = 3 * NumSlices,
     localparam int unsigned NumDatSrc   = NumSlices + NumPorts
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  port_in_t                   port_i,
-    output port_out_t                  port_o,
-    input  logic                       init_done_i,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  port_in_t                  port_i,
+    output port_out_t                 port_o,
+    input  logic                      init_done_i,
     // every slice treats the core of this port as snoop-disabled, registered
-    input  logic                       disabled_i,
+    input  logic                      disabled_i,
     // REQ toward the slices
-    output logic      [ NumSlices-1:0] req_req_o,
-    output req_flit_t                  req_data_o,
-    input  logic      [ NumSlices-1:0] req_allow_i,
-    input  logic                       req_gnt_i,
+    output logic      [NumSlices-1:0] req_req_o,
+    output req_flit_t                 req_data_o,
+    input  logic      [NumSlices-1:0] req_allow_i,
+    input  logic                      req_gnt_i,
     // RSP toward the slices
-    output logic      [ NumSlices-1:0] rsp_req_o,
-    output rsp_flit_t                  rsp_data_o,
-    input  logic      [ NumSlices-1:0] rsp_allow_i,
-    input  logic                       rsp_gnt_i,
-    // DAT toward the slices, then the ports
-    output logic      [NumDatDest-1:0] dat_req_o,
-    output dat_flit_t                  dat_data_o,
-    output logic                       dat_last_o,
-    input  logic      [NumDatDest-1:0] dat_allow_i,
-    input  logic      [NumDatDest-1:0] dat_busy_i,
-    input  logic                       dat_gnt_i,
+    output logic      [NumSlices-1:0] rsp_req_o,
+    output rsp_flit_t                 rsp_data_o,
+    input  logic      [NumSlices-1:0] rsp_allow_i,
+    input  logic                      rsp_gnt_i,
+    // DAT toward the slices
+    output logic      [NumSlices-1:0] dat_req_o,
+    output dat_flit_t                 dat_data_o,
+    output logic                      dat_last_o,
+    input  logic      [NumSlices-1:0] dat_allow_i,
+    input  logic      [NumSlices-1:0] dat_busy_i,
+    input  logic                      dat_gnt_i,
+    output logic      [NumSlices-1:0] dat_cut_o,
+    // forwarded CompData toward the ports
+    output logic      [ NumPorts-1:0] fwd_req_o,
+    output dat_flit_t                 fwd_data_o,
+    output logic                      fwd_last_o,
+    input  logic      [ NumPorts-1:0] fwd_allow_i,
+    input  logic      [ NumPorts-1:0] fwd_busy_i,
+    input  logic                      fwd_gnt_i,
+    output logic      [ NumPorts-1:0] fwd_cut_o,
     // SNP output, one source per slice
-    input  logic      [ NumSlices-1:0] snp_src_req_i,
-    input  snp_flit_t                  snp_src_data_i [NumSlices],
-    output logic      [ NumSlices-1:0] snp_src_allow_o,
-    output logic      [ NumSlices-1:0] snp_src_gnt_o,
+    input  logic      [NumSlices-1:0] snp_src_req_i,
+    input  snp_flit_t                 snp_src_data_i [NumSlices],
+    output logic      [NumSlices-1:0] snp_src_allow_o,
+    output logic      [NumSlices-1:0] snp_src_gnt_o,
     // RSP output, slices, then the first and then the second register of each retry manager
-    input  logic      [ NumRspSrc-1:0] rsp_src_req_i,
-    input  rsp_flit_t                  rsp_src_data_i [NumRspSrc],
-    output logic      [ NumRspSrc-1:0] rsp_src_allow_o,
-    output logic      [ NumRspSrc-1:0] rsp_src_gnt_o,
+    input  logic      [NumRspSrc-1:0] rsp_src_req_i,
+    input  rsp_flit_t                 rsp_src_data_i [NumRspSrc],
+    output logic      [NumRspSrc-1:0] rsp_src_allow_o,
+    output logic      [NumRspSrc-1:0] rsp_src_gnt_o,
     // DAT output, slices then ports, with secondary offers from the slices
-    input  logic      [ NumDatSrc-1:0] dat_src_req_i,
-    input  dat_flit_t                  dat_src_data_i [NumDatSrc],
-    input  logic      [ NumDatSrc-1:0] dat_src_last_i,
-    output logic      [ NumDatSrc-1:0] dat_src_gnt_o,
-    input  logic      [ NumDatSrc-1:0] dat_src_req2_i,
-    input  dat_flit_t                  dat_src_data2_i[NumDatSrc],
-    input  logic      [ NumDatSrc-1:0] dat_src_last2_i,
-    input  logic      [ NumDatSrc-1:0] dat_src_alt_i,
-    output logic      [ NumDatSrc-1:0] dat_src_gnt2_o,
-    output logic      [ NumDatSrc-1:0] dat_src_allow_o,
-    output logic      [ NumDatSrc-1:0] dat_src_busy_o
+    input  logic      [NumDatSrc-1:0] dat_src_req_i,
+    input  dat_flit_t                 dat_src_data_i [NumDatSrc],
+    input  logic      [NumDatSrc-1:0] dat_src_last_i,
+    output logic      [NumDatSrc-1:0] dat_src_gnt_o,
+    input  logic      [NumDatSrc-1:0] dat_src_req2_i,
+    input  dat_flit_t                 dat_src_data2_i[NumDatSrc],
+    input  logic      [NumDatSrc-1:0] dat_src_last2_i,
+    input  logic      [NumDatSrc-1:0] dat_src_alt_i,
+    output logic      [NumDatSrc-1:0] dat_src_gnt2_o,
+    output logic      [NumDatSrc-1:0] dat_src_allow_o,
+    output logic      [NumDatSrc-1:0] dat_src_busy_o,
+    input  logic      [NumDatSrc-1:0] dat_src_cut_i
 );
+
+  localparam int unsigned FwdDepth = xbar_fwd_depth(Cfg);
 
   // ===========================================================================
   // Port register
   // ===========================================================================
 
-  logic                       req_valid_q;
-  req_flit_t                  req_q;
-  logic      [ NumSlices-1:0] req_dest_q;
-  logic                       rsp_valid_q;
-  rsp_flit_t                  rsp_q;
-  logic      [ NumSlices-1:0] rsp_dest_q;
-  logic                       dat_valid_q;
-  dat_flit_t                  dat_q;
-  logic      [NumDatDest-1:0] dat_dest_q;
-  logic                       snp_credit_q;
-  logic                       rsp_credit_q;
-  logic                       dat_credit_q;
+  logic                      req_valid_q;
+  req_flit_t                 req_q;
+  logic      [NumSlices-1:0] req_dest_q;
+  logic                      rsp_valid_q;
+  rsp_flit_t                 rsp_q;
+  logic      [NumSlices-1:0] rsp_dest_q;
+  logic                      dat_valid_q;
+  logic                      fwd_valid_q;
+  dat_flit_t                 dat_q;
+  logic      [NumSlices-1:0] dat_dest_q;
+  logic      [ NumPorts-1:0] fwd_dest_q;
+  logic                      snp_credit_q;
+  logic                      rsp_credit_q;
+  logic                      dat_credit_q;
 
   // Destinations are decoded ahead of the register, so the arbitration cycle starts from a
   // one-hot destination
-  logic      [ NumSlices-1:0] req_dest_d;
-  logic      [ NumSlices-1:0] rsp_dest_d;
-  logic      [NumDatDest-1:0] dat_dest_d;
+  logic      [NumSlices-1:0] req_dest_d;
+  logic      [NumSlices-1:0] rsp_dest_d;
+  logic      [NumSlices-1:0] dat_dest_d;
+  logic      [ NumPorts-1:0] fwd_dest_d;
+  logic                      is_fwd;
+
+  // Forwards exist only at core ports. DAT for a node that is neither a port nor a slice, and
+  // DAT from a bridge to a port, go to the slice of the target's low bits, which flags it.
+  assign is_fwd = HasSnp && (int'(port_i.dat.tgt) < NumPorts);
 
   always_comb begin
     req_dest_d = '0;
     req_dest_d[slice_hash(port_i.req.addr)] = 1'b1;
     rsp_dest_d = '0;
     rsp_dest_d[port_i.rsp.tgt[SliceIdWidth-1:0]] = 1'b1;
-    // DAT for a node that is neither a port nor a slice goes to the slice of its low bits,
-    // which flags it
     dat_dest_d = '0;
+    dat_dest_d[port_i.dat.tgt[SliceIdWidth-1:0]] = 1'b1;
+    fwd_dest_d = '0;
     if (int'(port_i.dat.tgt) < NumPorts) begin
-      dat_dest_d[NumSlices+int'(port_i.dat.tgt)] = 1'b1;
-    end else begin
-      dat_dest_d[int'(port_i.dat.tgt[SliceIdWidth-1:0])] = 1'b1;
+      fwd_dest_d[port_i.dat.tgt] = 1'b1;
     end
   end
 
   // A disabled core may still forward data for a snoop that the home has already answered for
-  // it, and that data would reach a requester that no longer waits for it. Such a message is
-  // dropped here, both beats, and its credits are returned.
+  // it, and that data would reach a requester that no longer waits for it. Every forwarded beat
+  // of a disabled core is dropped here and its credit returned. A forward whose first beat got
+  // through is closed by the destination's output instead.
   logic fwd_drop;
-  logic fwd_drop_q;
   logic [CreditWidth-1:0] drop_owed_q;
   logic drop_credit;
 
-  assign fwd_drop = port_i.dat_valid && (int'(port_i.dat.tgt) < NumPorts) &&
-                    (port_i.dat.beat ? fwd_drop_q : disabled_i);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_drop_q <= 1'b0;
-    end else if (port_i.dat_valid && !port_i.dat.beat) begin
-      fwd_drop_q <= fwd_drop;
-    end
-  end
+  assign fwd_drop = port_i.dat_valid && is_fwd && disabled_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,7 +136,9 @@ module crw_xbar_port
       rsp_valid_q  <= 1'b0;
       rsp_dest_q   <= '0;
       dat_valid_q  <= 1'b0;
+      fwd_valid_q  <= 1'b0;
       dat_dest_q   <= '0;
+      fwd_dest_q   <= '0;
       snp_credit_q <= 1'b0;
       rsp_credit_q <= 1'b0;
       dat_credit_q <= 1'b0;
@@ -137,8 +147,10 @@ module crw_xbar_port
       req_dest_q   <= req_dest_d;
       rsp_valid_q  <= port_i.rsp_valid;
       rsp_dest_q   <= rsp_dest_d;
-      dat_valid_q  <= port_i.dat_valid && !fwd_drop;
+      dat_valid_q  <= port_i.dat_valid && !is_fwd;
+      fwd_valid_q  <= port_i.dat_valid && is_fwd && !fwd_drop;
       dat_dest_q   <= dat_dest_d;
+      fwd_dest_q   <= fwd_dest_d;
       snp_credit_q <= port_i.snp_credit;
       rsp_credit_q <= port_i.rsp_credit;
       dat_credit_q <= port_i.dat_credit;
@@ -155,11 +167,14 @@ module crw_xbar_port
   // Ingress buffers and credit returns
   // ===========================================================================
 
-  logic req_last_unused;
-  logic rsp_last_unused;
-  logic req_credit;
-  logic rsp_credit;
-  logic dat_credit;
+  logic                 req_last_unused;
+  logic                 rsp_last_unused;
+  logic [NumSlices-1:0] req_cut_unused;
+  logic [NumSlices-1:0] rsp_cut_unused;
+  logic                 req_credit;
+  logic                 rsp_credit;
+  logic                 dat_credit;
+  logic                 fwd_credit;
 
   // No credit leaves before every slice has finished its reset walk
   crw_xbar_in_single #(
@@ -180,7 +195,9 @@ module crw_xbar_port
       .req_last_o     (req_last_unused),
       .gnt_i          (req_gnt_i),
       .credit_enable_i(init_done_i),
-      .credit_o       (req_credit)
+      .credit_o       (req_credit),
+      .stop_i         (1'b0),
+      .cut_o          (req_cut_unused)
   );
 
   crw_xbar_in_single #(
@@ -201,13 +218,17 @@ module crw_xbar_port
       .req_last_o     (rsp_last_unused),
       .gnt_i          (rsp_gnt_i),
       .credit_enable_i(init_done_i),
-      .credit_o       (rsp_credit)
+      .credit_o       (rsp_credit),
+      .stop_i         (1'b0),
+      .cut_o          (rsp_cut_unused)
   );
 
+  // DAT for the home and forwarded CompData have buffers and credits of their own, so a
+  // forward destination that stops consuming never holds back what the core owes the home
   crw_xbar_in_single #(
       .data_t (dat_flit_t),
       .Depth  (Cfg.XbarDatDepth),
-      .NumDest(NumDatDest)
+      .NumDest(NumSlices)
   ) u_dat_in (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -222,8 +243,44 @@ module crw_xbar_port
       .req_last_o     (dat_last_o),
       .gnt_i          (dat_gnt_i),
       .credit_enable_i(init_done_i),
-      .credit_o       (dat_credit)
+      .credit_o       (dat_credit),
+      .stop_i         (disabled_i),
+      .cut_o          (dat_cut_o)
   );
+
+  if (HasSnp) begin : g_fwd
+    crw_xbar_in_single #(
+        .data_t (dat_flit_t),
+        .Depth  (FwdDepth),
+        .NumDest(NumPorts)
+    ) u_fwd_in (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .arrival_valid_i(fwd_valid_q),
+        .arrival_i      (dat_q),
+        .arrival_dest_i (fwd_dest_q),
+        .arrival_last_i (dat_q.last),
+        .allow_i        (fwd_allow_i),
+        .busy_i         (fwd_busy_i),
+        .req_o          (fwd_req_o),
+        .req_data_o     (fwd_data_o),
+        .req_last_o     (fwd_last_o),
+        .gnt_i          (fwd_gnt_i),
+        .credit_enable_i(init_done_i),
+        .credit_o       (fwd_credit),
+        .stop_i         (disabled_i),
+        .cut_o          (fwd_cut_o)
+    );
+  end else begin : g_no_fwd
+    assign fwd_req_o  = '0;
+    assign fwd_data_o = '0;
+    assign fwd_last_o = 1'b1;
+    assign fwd_credit = 1'b0;
+    assign fwd_cut_o  = '0;
+
+    logic unused_fwd;
+    assign unused_fwd = ^{fwd_valid_q, fwd_dest_q, fwd_allow_i, fwd_busy_i, fwd_gnt_i};
+  end
 
   // ===========================================================================
   // Egress arbiters and port output register
@@ -253,6 +310,7 @@ module crw_xbar_port
         .gnt_o         (snp_src_gnt_o),
         .allow_o       (snp_src_allow_o),
         .busy_o        (snp_busy_unused),
+        .cut_i         ('0),
         .enable_i      (1'b1),
         .sink_i        (disabled_i),
         .credit_i      (snp_credit_q),
@@ -294,6 +352,7 @@ module crw_xbar_port
       .gnt_o         (rsp_src_gnt_o),
       .allow_o       (rsp_src_allow_o),
       .busy_o        (rsp_busy_unused),
+      .cut_i         ('0),
       .enable_i      (1'b1),
       .sink_i        (disabled_i),
       .credit_i      (rsp_credit_q),
@@ -304,13 +363,25 @@ module crw_xbar_port
 
   logic                        dat_valid;
   dat_flit_t                   dat_flit;
+  dat_flit_t                   dat_fill;
   logic      [CreditWidth-1:0] dat_count_unused;
+
+  // Closing beat of a forward cut by its disabled sender, made from the first beat that the
+  // output register still holds
+  always_comb begin
+    dat_fill        = dat_flit;
+    dat_fill.beat   = 1'b1;
+    dat_fill.last   = 1'b1;
+    dat_fill.poison = 1'b1;
+    dat_fill.data   = '0;
+  end
 
   crw_xbar_out #(
       .data_t     (dat_flit_t),
       .NumIn      (NumDatSrc),
       .CreditWidth(CreditWidth),
-      .NumSecond  (NumSlices)
+      .NumSecond  (NumSlices),
+      .Fill       (1'b1)
   ) u_dat_out (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -325,6 +396,8 @@ module crw_xbar_port
       .gnt2_o        (dat_src_gnt2_o),
       .allow_o       (dat_src_allow_o),
       .busy_o        (dat_src_busy_o),
+      .cut_i         (dat_src_cut_i),
+      .fill_i        (dat_fill),
       .enable_i      (1'b1),
       .sink_i        (disabled_i),
       .credit_i      (dat_credit_q),
@@ -343,11 +416,12 @@ module crw_xbar_port
     port_o.dat        = dat_flit;
     port_o.req_credit = req_credit;
     port_o.rsp_credit = rsp_credit;
-    port_o.dat_credit = dat_credit || drop_credit;
+    port_o.dat_credit = dat_credit;
+    port_o.fwd_credit = fwd_credit || drop_credit;
   end
 
-  // Credits of dropped beats leave in cycles where the buffer returns none
-  assign drop_credit = !dat_credit && init_done_i && (drop_owed_q != '0);
+  // Credits of dropped beats leave in cycles where the forward buffer returns none
+  assign drop_credit = !fwd_credit && init_done_i && (drop_owed_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,8 +432,8 @@ module crw_xbar_port
   end
 
   logic unused_port;
-  assign unused_port = ^{req_last_unused, rsp_last_unused, rsp_busy_unused, rsp_count_unused,
-                         dat_count_unused, snp_credit_q};
+  assign unused_port = ^{req_last_unused, rsp_last_unused, req_cut_unused, rsp_cut_unused,
+                         rsp_busy_unused, rsp_count_unused, dat_count_unused, snp_credit_q};
 
   // ===========================================================================
   // Assertions
@@ -371,7 +445,11 @@ module crw_xbar_port
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_i.rsp_valid |-> int'(port_i.rsp.tgt) >= NodeSliceBase);
   a_drop_owed_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(drop_owed_q) <= Cfg.XbarDatDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(drop_owed_q) <= FwdDepth);
+  // Bridges never forward
+  a_fwd_from_core :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_i.dat_valid && int'(port_i.dat.tgt) < NumPorts |-> HasSnp);
   a_dat_to_node :
   assert property (@(posedge clk) disable iff (!rst_n)
                    port_i.dat_valid |-> int'(port_i.dat.tgt) < NumPorts ||
