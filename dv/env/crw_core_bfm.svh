@@ -3,6 +3,10 @@
 // =============================================================================
 
 class crw_core_bfm;
+  // Node IDs below this are ports, and the FWD credits that a core port returns
+  localparam int unsigned NumPortNodes = CrwCfgFull.NumCores + CrwCfgFull.NumIo;
+  localparam int unsigned HomeFwdDepth = xbar_fwd_depth(CrwCfgFull);
+
   typedef enum int {
     TxFree,
     TxQueued,
@@ -110,6 +114,7 @@ class crw_core_bfm;
   int unsigned      req_credits;
   int unsigned      rsp_credits;
   int unsigned      dat_credits;
+  int unsigned      fwd_credits;
   int unsigned      snp_owed;
   int unsigned      rsp_owed;
   int unsigned      dat_owed;
@@ -208,6 +213,7 @@ class crw_core_bfm;
     req_credits = 0;
     rsp_credits = 0;
     dat_credits = 0;
+    fwd_credits = 0;
     snp_owed = cfg.snp_depth;
     rsp_owed = cfg.rsp_depth;
     dat_owed = cfg.dat_depth;
@@ -253,6 +259,11 @@ class crw_core_bfm;
     end else begin
       set_line(line, state, cache[line].data, cache[line].poison);
     end
+  endfunction
+
+  // CompData to another port spends FWD credits (Interface Specification 4.2)
+  function bit is_forward(dat_flit_t flit);
+    return int'(flit.tgt) < NumPortNodes;
   endfunction
 
   function bit line_busy(line_addr_t line);
@@ -1308,18 +1319,39 @@ class crw_core_bfm;
     end
 
     // DAT
-    // With split_dat set, the beats after a first beat wait until the test clears it
-    if (dat_q.size() > 0 && dat_credits > 0 && !(split_dat && split_dat_held)) begin
+    // With split_dat set, the beats after a first beat wait until the test clears it.
+    // Forwarded CompData and DAT for the home spend credits of their own, so the oldest beat
+    // whose counter has a credit goes and a forward never holds back the home's DAT.
+    if (dat_q.size() > 0 && !(split_dat && split_dat_held)) begin
       int finish;
-      port.dat_valid = 1'b1;
-      port.dat = dat_q.pop_front();
-      split_dat_held = !port.dat.last;
-      finish = dat_q_txn.pop_front();
-      if (port.dat.op == DatCompData && port.dat.beat == 1'b0 && fwd_arrivals.size() > 0) begin
-        last_fwd_hold = sb.cycle - fwd_arrivals.pop_front();
+      int pick;
+      bit seen[2];
+      pick = -1;
+      seen = '{0, 0};
+      foreach (dat_q[index]) begin
+        bit fwd;
+        fwd = is_forward(dat_q[index]);
+        if (seen[fwd]) continue;
+        seen[fwd] = 1;
+        if (fwd ? fwd_credits > 0 : dat_credits > 0) begin
+          pick = index;
+          break;
+        end
       end
-      dat_credits--;
-      if (finish >= 0) free_txn(finish);
+      if (pick >= 0) begin
+        port.dat_valid = 1'b1;
+        port.dat = dat_q[pick];
+        dat_q.delete(pick);
+        split_dat_held = !port.dat.last;
+        finish = dat_q_txn[pick];
+        dat_q_txn.delete(pick);
+        if (port.dat.op == DatCompData && port.dat.beat == 1'b0 && fwd_arrivals.size() > 0) begin
+          last_fwd_hold = sb.cycle - fwd_arrivals.pop_front();
+        end
+        if (is_forward(port.dat)) fwd_credits--;
+        else dat_credits--;
+        if (finish >= 0) free_txn(finish);
+      end
     end
 
     // credit returns, withheld at random
@@ -1361,6 +1393,11 @@ class crw_core_bfm;
       dat_credits++;
       if (dat_credits > cfg.home_dat_depth)
         sb.fail(name(), $sformatf("holds %0d DAT credits", dat_credits));
+    end
+    if (port.fwd_credit) begin
+      fwd_credits++;
+      if (fwd_credits > HomeFwdDepth)
+        sb.fail(name(), $sformatf("holds %0d FWD credits", fwd_credits));
     end
     if (port.snp_valid) take_snoop(port.snp);
     if (port.rsp_valid) begin

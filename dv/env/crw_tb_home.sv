@@ -99,6 +99,7 @@ module crw_tb_home
   int unsigned           req_give    [   MaxCores];
   int unsigned           rsp_give    [   MaxCores];
   int unsigned           dat_give    [   MaxCores];
+  int unsigned           fwd_give    [   MaxCores];
   int unsigned           gen_busy    [  MaxSlices];
   int unsigned           wb_busy     [  MaxSlices];
   int unsigned           pending     [  MaxSlices] [NumRetryPools] [MaxCores];
@@ -537,6 +538,7 @@ module crw_tb_home
         req_give[core] = CrwCfgFull.XbarReqDepth;
         rsp_give[core] = CrwCfgFull.XbarRspDepth;
         dat_give[core] = CrwCfgFull.XbarDatDepth;
+        fwd_give[core] = xbar_fwd_depth(CrwCfgFull);
       end
       for (int slice = 0; slice < MaxSlices; slice++) begin
         mem_axi_req_o[slice] <= '0;
@@ -586,7 +588,8 @@ module crw_tb_home
           take_rsp(core, port.rsp);
         end
         if (port.dat_valid) begin
-          dat_give[core]++;
+          if (int'(port.dat.tgt) < CrwCfgFull.NumCores + CrwCfgFull.NumIo) fwd_give[core]++;
+          else dat_give[core]++;
           take_dat(core, port.dat);
         end
       end
@@ -715,6 +718,10 @@ module crw_tb_home
           if (dat_give[core] > 0) begin
             port.dat_credit = 1'b1;
             dat_give[core]--;
+          end
+          if (fwd_give[core] > 0) begin
+            port.fwd_credit = 1'b1;
+            fwd_give[core]--;
           end
         end
         if (snp_q[core].size() > 0 && snp_cred[core] > 0) begin
