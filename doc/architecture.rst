@@ -138,6 +138,15 @@ buffer and selects from it by destination (HN-R8). Messages from one source to
 one destination on one channel stay in order, and a two-beat DAT message holds
 its output for both beats.
 
+The DAT input of a core port has two buffers with credit counts of their own.
+The home buffer (``Cfg.XbarDatDepth`` beats) takes SnpRespData and WriteData
+for the slices, and the forward buffer (``xbar_fwd_depth``, half of
+``Cfg.XbarDatDepth`` and at least 2 beats) takes CompData for other ports.
+Each offers one beat per cycle, the home buffer to the slice links and the
+forward buffer to the port outputs, so a requester that stops consuming fills
+only the forward buffer and never holds back what the core owes the home
+(HN-R33). An I/O port has the home buffer only.
+
 Each input offers one message per cycle to its output arbiter, chosen a cycle
 ahead. A message whose first beat has left continues first, and the other
 destinations are then served in rotation. The DAT input of each slice carries
@@ -155,10 +164,17 @@ Each output arbiter finds its round-robin winner with a prefix OR of
 log2(inputs) levels, and each output has one data mux over its primary
 sources and the eight slice secondary sources.
 
-A core port drops the core-to-core DAT of its core once every slice treats
-that core as snoop-disabled. The decision is taken on the first beat and kept
-for the second, and the credits of the dropped beats are returned to the core
-in cycles where the input buffer returns none.
+A core port drops every core-to-core DAT beat of its core once every slice
+treats that core as snoop-disabled, and returns the credits of the dropped
+beats in cycles where the forward buffer returns none.
+
+From the same cycle each of the port's two DAT buffers reports every
+destination that has a started message with no further beat buffered or
+arriving. The output locked to that input then lets go (HN-R32). A slice link
+output drops the lock at once, so the slice gets the first beat alone. A port
+output first sends a closing beat made from the first beat that its output
+register still holds, with ``beat``, ``last`` and ``poison`` set and the data
+zero, against a credit as usual, and then drops the lock.
 
 The SNP, RSP and DAT outputs of that port then sink. Each allows every input
 without a credit, takes its messages as usual and sends none. Its credit

@@ -66,6 +66,10 @@ reasoning about a disabled core that returns no credit, are HN-R30.
 The late and short counts of errors that find a full error queue, which
 working a sustained error stream through crw_err_queue and crw_dat_err found,
 are HN-R31.
+The crossbar output that a core disabled between the two beats of a message
+held for ever is HN-R32, and the home DAT of an owner held behind its forwards
+to a requester that stopped consuming is HN-R33. Both came from fault reports
+with inputs given cycle by cycle.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -399,4 +403,24 @@ yet covered. The table is updated as the tests land.
 |        | far more than 32 cycles. A buffer error  |          | The tag and filter queues also |                                      |
 |        | that found the data lane queue full      |          | take no record that would hold |                                      |
 |        | waited in the same way.                  |          | more than 20 events.           |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R32 | Core D sends beat 0 of its SnpRespData   | high     | Once every slice treats a core | Unit xbar cut_to_slice and           |
+|        | to a slice and stops, and SNP_DISABLE[D] |          | as disabled, its port inputs   | cut_to_core, which fail without the  |
+|        | is set 0 to 20 cycles later. The slice   |          | report each started message    | fix.                                 |
+|        | link's DAT output stays locked to D's    |          | whose second beat is not in    |                                      |
+|        | input for good, so no later DAT reaches  |          | the crossbar, and the output   |                                      |
+|        | that slice and its Atomics and reads     |          | drops the lock. A slice output |                                      |
+|        | wait for ever. A core port's DAT output  |          | ends the message after beat 0. |                                      |
+|        | hangs in the same way when a forwarding  |          | A core port output closes a    |                                      |
+|        | core stops between the two beats of its  |          | forward with a poisoned beat 1 |                                      |
+|        | CompData.                                |          | (crw_xbar_in, crw_xbar_out,    |                                      |
+|        |                                          |          | crw_xbar_port).                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R33 | Core O forwards CompData to a requester  | high     | A core port keeps DAT for the  | Unit xbar fwd_stall, which fails     |
+|        | that has stopped consuming DAT. The      |          | home and forwarded CompData in | with the shared buffer and credit    |
+|        | forwards fill the one DAT buffer of O's  |          | buffers of their own, and      | count.                               |
+|        | crossbar port and hold every DAT credit  |          | forwards spend a FWD credit    |                                      |
+|        | of O, so O's SnpRespData waits in O      |          | counter of their own with its  |                                      |
+|        | until its snoops time out, O is disabled |          | own credit return (fwd_credit, |                                      |
+|        | and its dirty lines are served poisoned. |          | Interface Specification 4.2).  |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

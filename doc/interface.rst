@@ -1720,7 +1720,7 @@ collected.
 A disabled core may still forward CompData for a snoop that the home has
 already counted as answered, to a requester that no longer waits for it. The
 crossbar drops every CompData that a core sends to another port once every
-slice treats the sender as disabled, and returns its credits. This drop is not
+slice treats the sender as disabled, and returns its FWD credits. This drop is not
 logged, because the message names no home slice.
 
 A disabled core may also stop between the two beats of a message. Once every

@@ -156,6 +156,7 @@ which the test runners read, or in doc/verification.rst.
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
 - The memory read slot table logs an error that finds its error queue full only once the queue is empty, so it can reach the registers later than 32 cycles (mem_table_lost_latency).
+- A core that stops consuming DAT can fill a slice link's DAT buffer with that slice's CompData for it, and the slice's CompData to every other port then waits until the core consumes (found by reasoning, no test).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
 - Mutant row 69 is waived because no test reaches the placement of a disabled requester's Atomic that waits to send its DBID.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
