@@ -14,6 +14,7 @@ module tb_xbar;
   localparam int ReqDepth = Cfg.XbarReqDepth;
   localparam int RspDepth = Cfg.XbarRspDepth;
   localparam int DatDepth = Cfg.XbarDatDepth;
+  localparam int FwdDepth = xbar_fwd_depth(Cfg);
   localparam int SnpDepth = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkVic + Cfg.TrkIo;
   localparam int GrantBound = 16;
   // Crossbar cycles per direction in the unloaded hit budget
@@ -45,6 +46,20 @@ module tb_xbar;
   localparam int HungDeadline = 3000;
   // Cycles from the last slice's disable bit until the port takes nothing more: its register
   localparam int HungBound = 1;
+  // Core disabled between the two beats of a message in cut_to_slice and cut_to_core, the
+  // slice and the requester that the message goes to, and the lines the other ports send there
+  localparam int CutCore = 4;
+  localparam int CutSlice = 3;
+  localparam int CutRequester = 12;
+  localparam int CutLines = 4;
+  localparam int CutLate = 300;
+  // Owner that forwards to a requester holding its DAT input in fwd_stall, and what it sends
+  localparam int StallOwner = 5;
+  localparam int StallRequester = 8;
+  localparam int StallForwards = 6;
+  localparam int StallHomeLines = 20;
+  localparam int StallHold = 600;
+  localparam int StallHomeBound = 200;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -192,6 +207,7 @@ module tb_xbar;
   int        req_credit     [ NumPorts];
   int        rsp_credit     [ NumPorts];
   int        dat_credit     [ NumPorts];
+  int        fwd_credit     [ NumPorts];
 
   // Port receivers
   int        snp_occ        [ NumPorts];
@@ -239,9 +255,11 @@ module tb_xbar;
   int        xret_req       [ NumPorts];
   int        xret_rsp       [ NumPorts];
   int        xret_dat       [ NumPorts];
+  int        xret_fwd       [ NumPorts];
   int        left_req       [ NumPorts];
   int        left_rsp       [ NumPorts];
   int        left_dat       [ NumPorts];
+  int        left_fwd       [ NumPorts];
   int        xret_snp       [NumSlices];
   int        xret_srsp      [NumSlices];
   int        xret_sdat      [NumSlices];
@@ -304,6 +322,13 @@ module tb_xbar;
   bit     hung_seen_retry;
   bit     hung_seen_data;
   int     hung_blocked;
+
+  // Cut message and stalled forward tests
+  int     cut_seen;
+  bit     cut_fill_pending;
+  int     cut_disable_cycle;
+  dat_flit_t cut_first;
+  int     stall_home_last;
 
   // I/O port test
   int     io_open      [    NumIo] [NumSlices];
@@ -612,6 +637,14 @@ module tb_xbar;
         rsp_depth[HungCore] = 1;
         dat_depth[HungCore] = 2;
       end
+      "cut_to_slice", "cut_to_core", "fwd_stall": begin
+        traffic_cycles = 0;
+        /* verilator unroll_disable */
+        for (int port = 0; port < NumPorts; port++) begin
+          dat_depth[port] = 8;
+        end
+        dat_depth[StallRequester] = 4;
+      end
       "io_ports": begin
         traffic_cycles = 6000;
         port_req_rate  = 30;
@@ -665,7 +698,12 @@ module tb_xbar;
         return;
       end
       expected = exp_datf[src][port].pop_front();
-      left_dat[src]++;
+      // The closing beat of a cut forward spent no credit of its sender
+      if (cut_fill_pending && src == CutCore && exp_datf[src][port].size() == 0) begin
+        cut_fill_pending = 1'b0;
+      end else begin
+        left_fwd[src]++;
+      end
     end
     if (beat !== expected) begin
       fail($sformatf("DAT mismatch at port %0d: got %h expected %h", port, beat, expected));
@@ -885,7 +923,7 @@ module tb_xbar;
       end
 
       // Credits from the crossbar
-      if (out.req_credit || out.rsp_credit || out.dat_credit) begin
+      if (out.req_credit || out.rsp_credit || out.dat_credit || out.fwd_credit) begin
         if (!all_init) begin
           fail($sformatf("port %0d got a credit before every slice finished its walk", port));
         end
@@ -901,6 +939,10 @@ module tb_xbar;
       if (out.dat_credit) begin
         dat_credit[port]++;
         xret_dat[port]++;
+      end
+      if (out.fwd_credit) begin
+        fwd_credit[port]++;
+        xret_fwd[port]++;
       end
       if (test == "latency" && out.snp_valid && phase == 3) begin
         lat_result[3] = cyc - 1 - lat_sent;
@@ -977,8 +1019,13 @@ module tb_xbar;
         int src;
         progress();
         src = int'(in.dat.src);
+        // A message of a disabled core may end after its first beat
         if (slice_open[slice] >= 0 && slice_open[slice] != src) begin
-          fail($sformatf("DAT interleaved at slice %0d", slice));
+          if (slice_open[slice] < NumCores && port_gone[slice_open[slice]]) begin
+            cut_seen++;
+          end else begin
+            fail($sformatf("DAT interleaved at slice %0d", slice));
+          end
         end
         slice_open[slice] = in.dat.last ? -1 : src;
         if (src >= NumPorts || exp_datu[src][slice].size() == 0) begin
@@ -1158,23 +1205,45 @@ module tb_xbar;
         next_port[port].rsp       = rsp;
         exp_rspu[port][int'(rsp.tgt)-NodeSliceBase].push_back(rsp);
       end
-      if (send_dat[port].size() > 0 && dat_credit[port] > 0 && chance(send_rate)) begin
-        dat_flit_t beat;
-        beat = send_dat[port].pop_front();
-        dat_credit[port]--;
-        next_port[port].dat_valid = 1'b1;
-        next_port[port].dat       = beat;
-        if (int'(beat.tgt) >= NodeSliceBase) begin
-          exp_datu[port][int'(beat.tgt)-NodeSliceBase].push_back(beat);
-        end else if (test == "forward_disabled" && port < NumCores && FwdDisabled[port]) begin
-          // A dropped beat frees its credit without leaving the crossbar
-          fwd_dropped++;
-          left_dat[port]++;
-        end else if (port_gone[int'(beat.tgt)]) begin
-          sink_dropped++;
-          left_dat[port]++;
-        end else begin
-          exp_datf[port][int'(beat.tgt)].push_back(beat);
+      // The oldest beat whose counter has a credit, forwards and DAT for the home apart
+      if (send_dat[port].size() > 0 && chance(send_rate)) begin
+        int pick;
+        bit seen[2];
+        pick = -1;
+        seen = '{1'b0, 1'b0};
+        /* verilator unroll_disable */
+        foreach (send_dat[port][index]) begin
+          bit fwd;
+          fwd = int'(send_dat[port][index].tgt) < NumPorts;
+          if (!seen[fwd]) begin
+            seen[fwd] = 1'b1;
+            if (pick < 0 && (fwd ? fwd_credit[port] > 0 : dat_credit[port] > 0)) begin
+              pick = index;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          dat_flit_t beat;
+          beat = send_dat[port][pick];
+          send_dat[port].delete(pick);
+          next_port[port].dat_valid = 1'b1;
+          next_port[port].dat       = beat;
+          if (int'(beat.tgt) >= NodeSliceBase) begin
+            dat_credit[port]--;
+            exp_datu[port][int'(beat.tgt)-NodeSliceBase].push_back(beat);
+          end else begin
+            fwd_credit[port]--;
+            if (port < NumCores && port_gone[port]) begin
+              // A dropped beat frees its credit without leaving the crossbar
+              fwd_dropped++;
+              left_fwd[port]++;
+            end else if (port_gone[int'(beat.tgt)]) begin
+              sink_dropped++;
+              left_fwd[port]++;
+            end else begin
+              exp_datf[port][int'(beat.tgt)].push_back(beat);
+            end
+          end
         end
       end
     end
@@ -1894,10 +1963,196 @@ module tb_xbar;
       /* verilator unroll_disable */
       for (int src = 0; src < NumPorts; src++) begin
         hung_dropped += exp_datf[src][HungCore].size();
-        left_dat[src] += exp_datf[src][HungCore].size();
+        left_fwd[src] += exp_datf[src][HungCore].size();
         exp_datf[src][HungCore].delete();
       end
     end
+  endtask
+
+  // ===========================================================================
+  // Core disabled between two beats
+  // ===========================================================================
+
+  // The cut core sends the first beat of a two-beat message to a slice or to a requester core
+  // and stops. Every slice disables it 0 to 20 cycles after that beat has left the crossbar.
+  // The other ports then send lines to the same slice or core, which must all arrive within 300
+  // cycles, and then the cut core sends its second beat after all. A slice must get the first
+  // beat alone and the late beat alone, and the requester the first beat and a poisoned
+  // closing beat, with nothing late.
+  task automatic cut_traffic();
+    bit to_core;
+    int dest;
+    to_core = (test == "cut_to_core");
+    dest    = to_core ? CutRequester : NodeSliceBase + CutSlice;
+    case (phase)
+      0: begin
+        if (all_init && credits_home() && cyc > phase_cycle + 20) begin
+          queue_dat(1'b0, CutCore, dest, 2, to_core ? DatCompData : DatSnpRespData);
+          cut_first = send_dat[CutCore][0];
+          void'(send_dat[CutCore].pop_back());
+          phase       = 1;
+          phase_cycle = cyc;
+        end
+      end
+      1: begin
+        if ((to_core && port_open[CutRequester] == CutCore) ||
+            (!to_core && slice_open[CutSlice] == CutCore)) begin
+          phase       = 2;
+          phase_cycle = cyc + $urandom_range(20, 0);
+        end else if (cyc > phase_cycle + 100) begin
+          fail("the first beat of the cut message never arrived");
+          phase = 4;
+        end
+      end
+      2: begin
+        if (cyc >= phase_cycle && !disabled[0][CutCore]) begin
+          /* verilator unroll_disable */
+          for (int slice = 0; slice < NumSlices; slice++) begin
+            disabled[slice][CutCore] = 1'b1;
+          end
+          cut_disable_cycle = cyc;
+        end
+        if (dut_port_disabled[CutCore]) begin
+          port_gone[CutCore] = 1'b1;
+          if (to_core) begin
+            dat_flit_t fill;
+            fill        = cut_first;
+            fill.beat   = 1'b1;
+            fill.last   = 1'b1;
+            fill.poison = 1'b1;
+            fill.data   = '0;
+            exp_datf[CutCore][CutRequester].push_back(fill);
+            cut_fill_pending = 1'b1;
+          end
+          /* verilator unroll_disable */
+          for (int port = 0; port < NumPorts; port++) begin
+            if (port == CutCore || port == dest || (to_core && port >= NumCores)) begin
+              continue;
+            end
+            /* verilator unroll_disable */
+            for (int line = 0; line < CutLines; line++) begin
+              queue_dat(1'b0, port, dest, 2, to_core ? DatCompData : DatWriteData);
+            end
+          end
+          if (to_core) begin
+            /* verilator unroll_disable */
+            for (int slice = 0; slice < NumSlices; slice++) begin
+              queue_dat(1'b1, slice, CutRequester, 2, DatCompData);
+            end
+          end
+          phase       = 3;
+          phase_cycle = cyc;
+        end
+      end
+      3: begin
+        if (cyc == phase_cycle + CutLate) begin
+          int waiting;
+          waiting = 0;
+          /* verilator unroll_disable */
+          for (int port = 0; port < NumPorts; port++) begin
+            if (port == CutCore) begin
+              continue;
+            end
+            waiting += to_core ? exp_datf[port][CutRequester].size() :
+                                 exp_datu[port][CutSlice].size();
+            /* verilator unroll_disable */
+            foreach (send_dat[port][index]) begin
+              waiting += int'(int'(send_dat[port][index].tgt) == dest);
+            end
+          end
+          if (to_core) begin
+            /* verilator unroll_disable */
+            for (int slice = 0; slice < NumSlices; slice++) begin
+              waiting += exp_datd[slice][CutRequester].size() + send_sdat[slice].size();
+            end
+          end
+          $display("%s: %0d beats of other sources still waiting %0d cycles after the disable",
+                   test, waiting, CutLate);
+          if (waiting != 0) begin
+            fail("DAT of other sources held behind the message of the disabled core");
+          end
+          if (cut_fill_pending) begin
+            fail("no closing beat for the cut forward");
+          end
+          cut_first.beat   = 1'b1;
+          cut_first.last   = 1'b1;
+          cut_first.data   = random_beat();
+          send_dat[CutCore].push_back(cut_first);
+          phase = 4;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Forward destination that holds its DAT input
+  // ===========================================================================
+
+  // The requester has taken its 4 beats and stops consuming DAT. The owner sends it six
+  // forwarded lines, then 20 lines for the home. The home lines must reach the slices within
+  // 200 cycles while the forwards wait, and the forwards arrive once the requester consumes.
+  task automatic fwd_stall_traffic();
+    case (phase)
+      0: begin
+        if (all_init && credits_home() && cyc > phase_cycle + 20) begin
+          port_sink[StallRequester][2] = 0;
+          /* verilator unroll_disable */
+          for (int line = 0; line < StallForwards; line++) begin
+            queue_dat(1'b0, StallOwner, StallRequester, 2, DatCompData);
+          end
+          /* verilator unroll_disable */
+          for (int line = 0; line < StallHomeLines; line++) begin
+            queue_dat(1'b0, StallOwner, NodeSliceBase + (line % NumSlices), 2,
+                      (line % 2 == 0) ? DatSnpRespData : DatWriteData);
+          end
+          stall_home_last = -1;
+          phase       = 1;
+          phase_cycle = cyc;
+        end
+      end
+      1: begin
+        int waiting;
+        waiting = 0;
+        /* verilator unroll_disable */
+        for (int slice = 0; slice < NumSlices; slice++) begin
+          waiting += exp_datu[StallOwner][slice].size();
+        end
+        /* verilator unroll_disable */
+        foreach (send_dat[StallOwner][index]) begin
+          waiting += int'(int'(send_dat[StallOwner][index].tgt) >= NodeSliceBase);
+        end
+        if (waiting == 0 && stall_home_last < 0) begin
+          stall_home_last = cyc - phase_cycle;
+        end
+        if (cyc >= phase_cycle + StallHold) begin
+          $display("fwd_stall: %0d home lines of the owner delivered in %0d cycles, %0d forwarded beats still held for the requester",
+                   StallHomeLines, stall_home_last,
+                   exp_datf[StallOwner][StallRequester].size() + send_dat[StallOwner].size());
+          if (stall_home_last < 0 || stall_home_last > StallHomeBound) begin
+            fail($sformatf("home DAT of the owner held behind forwards to a stalled requester, %0d beats waiting",
+                           waiting));
+          end
+          if (dat_occ[StallRequester] != dat_depth[StallRequester]) begin
+            fail("the requester did not fill its DAT input");
+          end
+          port_sink[StallRequester][2] = 100;
+          phase       = 2;
+          phase_cycle = cyc;
+        end
+      end
+      2: begin
+        if (exp_datf[StallOwner][StallRequester].size() == 0 && send_dat[StallOwner].size() == 0) begin
+          phase = 3;
+        end else if (cyc > phase_cycle + 500) begin
+          fail("forwards to the requester not delivered after it resumed");
+          phase = 3;
+        end
+      end
+      default: begin
+      end
+    endcase
   endtask
 
   task automatic generate_traffic();
@@ -1915,6 +2170,8 @@ module tb_xbar;
         end
         hung_core_traffic();
       end
+      "cut_to_slice", "cut_to_core": cut_traffic();
+      "fwd_stall": fwd_stall_traffic();
       default: begin
         if (traffic_on) begin
           random_traffic();
@@ -1932,6 +2189,8 @@ module tb_xbar;
       "snoop_release": return phase == 3;
       "snoop_throughput": return phase == 2;
       "hung_core": return phase == 7;
+      "cut_to_slice", "cut_to_core": return phase == 4;
+      "fwd_stall": return phase == 3;
       default: return 1'b1;
     endcase
   endfunction
@@ -1944,7 +2203,8 @@ module tb_xbar;
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       if (xret_req[port] > ReqDepth + left_req[port] || xret_rsp[port] > RspDepth + left_rsp[port] ||
-          xret_dat[port] > DatDepth + left_dat[port]) begin
+          xret_dat[port] > DatDepth + left_dat[port] ||
+          xret_fwd[port] > fwd_depth_of(port) + left_fwd[port]) begin
         fail($sformatf("port %0d got back more credits than its messages freed", port));
       end
     end
@@ -2029,11 +2289,16 @@ module tb_xbar;
     return total;
   endfunction
 
+  // Bridges never forward and get no FWD credit
+  function automatic int fwd_depth_of(int port);
+    return (port < NumCores) ? FwdDepth : 0;
+  endfunction
+
   function automatic bit credits_home();
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       if (req_credit[port] != ReqDepth || rsp_credit[port] != RspDepth ||
-          dat_credit[port] != DatDepth) begin
+          dat_credit[port] != DatDepth || fwd_credit[port] != fwd_depth_of(port)) begin
         return 1'b0;
       end
     end
@@ -2156,6 +2421,10 @@ module tb_xbar;
       end
     end
     fwd_dropped      = 0;
+    cut_seen         = 0;
+    cut_fill_pending = 1'b0;
+    cut_disable_cycle = 0;
+    stall_home_last  = -1;
     sink_dropped     = 0;
     hung_first_cycle = 0;
     hung_last_cycle  = 0;
@@ -2184,6 +2453,7 @@ module tb_xbar;
       req_credit[port]    = 0;
       rsp_credit[port]    = 0;
       dat_credit[port]    = 0;
+      fwd_credit[port]    = 0;
       snp_occ[port]       = 0;
       rsp_occ[port]       = 0;
       dat_occ[port]       = 0;
@@ -2195,9 +2465,11 @@ module tb_xbar;
       xret_req[port]      = 0;
       xret_rsp[port]      = 0;
       xret_dat[port]      = 0;
+      xret_fwd[port]      = 0;
       left_req[port]      = 0;
       left_rsp[port]      = 0;
       left_dat[port]      = 0;
+      left_fwd[port]      = 0;
     end
     /* verilator unroll_disable */
     for (int slice = 0; slice < NumSlices; slice++) begin
@@ -2276,6 +2548,16 @@ module tb_xbar;
     end
     if (test == "forward_disabled" && sink_dropped == 0) begin
       fail("no message to a disabled core was dropped");
+    end
+    if (test == "cut_to_slice" || test == "cut_to_core") begin
+      $display("%s: bits set in cycle %0d, %0d messages ended after their first beat at slice %0d",
+               test, cut_disable_cycle, cut_seen, CutSlice);
+      if (test == "cut_to_slice" && cut_seen != 1) begin
+        fail($sformatf("slice saw %0d cut messages, expected 1", cut_seen));
+      end
+    end
+    if (test == "cut_to_core" && fwd_dropped != 1) begin
+      fail($sformatf("%0d late beats of the cut core dropped, expected 1", fwd_dropped));
     end
     if (test == "hung_core") begin
       $display("hung_core: bits set in cycles %0d to %0d, port dropped from cycle %0d, last message at the port in cycle %0d, %0d messages dropped",
