@@ -1015,6 +1015,13 @@ run on that tree with ``python3 dv/mutants/run_mutants.py --only 4 7 10 13 23
 64 63 65`` on two jobs, and all eight were killed by the tests named, in 486 s
 of wall-clock time. Row 51, a top-level row, was not run again.
 
+The DAT input of a crossbar core port was then split into a home buffer and a
+forward buffer. Row 17 now removes the FWD credit guard of the credits of
+dropped forward beats, row 43 clears the forward destination decode, and row
+42 keeps its text on the line it moved to. The three rows were run on that
+tree with ``python3 dv/mutants/run_mutants.py --only 17 42 43`` on two jobs,
+and all three were killed by the tests named, in 278 s of wall-clock time.
+
 The results are given in the following table, where the location is under
 ``rtl`` and gives the line of the tree of the last run of each row.
 
@@ -1037,7 +1044,7 @@ ID    Location                            Kind      Test                        
 14    slice/crw_atom.sv:133               control   atom_merge_fields             killed
 15    slice/crw_pipe_dwq.sv:161           control   interlock                     killed
 16    io/crw_io_wr.sv:319                 control   io_errors                     killed
-17    xbar/crw_xbar_port.sv:350           control   forward_disabled              killed
+17    xbar/crw_xbar_port.sv:424           control   forward_disabled              killed
 18    common/crw_ram_sp.sv:81             data      ram_synth/ram_sp_flops        killed
 19    slice/crw_atom.sv:95                data      atom_mixed                    killed
 20    common/crw_ram_sp.sv:74             control   ram_synth/ram_sp_flops        killed
@@ -1062,8 +1069,8 @@ ID    Location                            Kind      Test                        
 39    slice/crw_trk_vic.sv:196            control   victim_fields_small           killed
 40    slice/crw_trk_vic.sv:293            data      victim_fields                 killed
 41    xbar/crw_xbar_pick.sv:46            control   smoke                         killed
-42    xbar/crw_xbar_port.sv:150           data      smoke                         killed
-43    xbar/crw_xbar_port.sv:99            control   smoke                         killed
+42    xbar/crw_xbar_port.sv:162           data      smoke                         killed
+43    xbar/crw_xbar_port.sv:118           control   smoke                         killed
 44    slice/crw_trk_issue.sv:222          control   same_line_pileup              killed
 45    slice/crw_trk_issue.sv:227          data      same_line_pileup              killed
 46    io/crw_io_queue.sv:105              control   io_mixed                      killed
