@@ -2430,8 +2430,8 @@ address rules are functions in ``crw_io_pkg``.
 
 The bridge holds two issue slots for each slice, one for each I/O tracker that
 the slice keeps for it. A line request takes a free slot of its slice and
-carries the slot number as its ``txn``, so every RSP and DAT from the home
-finds its slot directly. A read frees its slot at the last CompData beat and a
+carries the slot number in bits 3:0 of its ``txn`` and the slot's generation
+in bits 7:4, so every RSP and DAT from the home finds its slot directly. A read frees its slot at the last CompData beat and a
 write at its Comp.
 
 Line requests wait in queues by slice, eight for reads and eight for writes
@@ -2568,6 +2568,15 @@ A ReadOnce slot is freed at the last CompData beat from the slice. When a
 core forwards the data, the slot is freed once both the last beat and the
 home's Comp have arrived (interface specification, section 4.10), so the I/O
 tracker of the forwarded read is free before the slot is used again.
+
+A read that receives both a forward and the home's CompData writes each beat
+from the first copy, using two beat flags of its slot. A poisoned home copy
+that comes first reserves the read's ``txn`` and moves the slot to its next
+generation (interface specification, section 5.3). Each slot counts the
+reservations made since the last 512-cycle tick and in the tick before, and
+those of the older count end at the next tick, so a reservation lasts 512 to
+1,024 cycles. A DAT message whose generation lies within the reserved ones
+below the current one is discarded.
 
 9.5 Synthesis
 -------------

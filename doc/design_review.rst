@@ -400,3 +400,16 @@ yet covered. The table is updated as the tests land.
 |        | that found the data lane queue full      |          | take no record that would hold |                                      |
 |        | waited in the same way.                  |          | more than 20 events.           |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R32 | Core 1 holds line A in E. Bridge 0 reads | high     | Each beat is taken from the    | Unit io io_two_compdata, which fails |
+|        | A, and core 1 forwards CompData for the  |          | first CompData that brings it. | without the fix.                     |
+|        | SnpOnce but sends its SnpResp after the  |          | A poisoned home copy that      |                                      |
+|        | snoop has timed out, so the home sends   |          | comes before any forward       |                                      |
+|        | the bridge its own poisoned CompData as  |          | reserves the read's txn for    |                                      |
+|        | well. The bridge wrote both copies into  |          | 512 to 1,024 cycles or until   |                                      |
+|        | the read buffer entry of the read's      |          | the forward ends, and the slot |                                      |
+|        | slot, the second over beats that were    |          | is reissued at once with the   |                                      |
+|        | already valid (a_fill_expected), and it  |          | next generation in txn bits    |                                      |
+|        | freed the slot on the home's copy, so a  |          | 7:4 (crw_io).                  |                                      |
+|        | forward arriving after that could fill   |          |                                |                                      |
+|        | the entry of the next read of the slot.  |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

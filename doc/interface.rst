@@ -1149,7 +1149,8 @@ A bridge has at most one request outstanding for each line and at most two
 for each slice, so requests for a line that is already outstanding wait for
 its completion. A read line is outstanding until both beats of its CompData
 have arrived, together with the home's Comp when a core forwarded them
-(section 4.10), and a write line until its Comp.
+(section 4.10), and a write line until its Comp. A read that receives two
+CompData is outstanding as given in section 5.3.
 
 AxLOCK is ignored, so an exclusive access is performed as a normal access and
 answered OKAY, never EXOKAY, and the manager sees its exclusive sequence fail.
@@ -1212,6 +1213,28 @@ OKAY once its W beats have been accepted. WUSER[0] on a beat whose strobes
 are all clear poisons nothing. Writes with different
 IDs, and reads against writes, have no order, as in AXI4. A read accepted
 after the B of a write returns that write's data or newer.
+
+5.3 Two CompData for one read
+-----------------------------
+
+A ReadOnce whose owner forwards and then times out receives two CompData
+(section 8.3), the forward and the home's copy, in either order. The home's
+copy is then poisoned. Each beat of the line is taken from the first CompData
+that brings it and the other copy is discarded, so R returns the line once.
+When the home's copy arrives first, R gives SLVERR with RUSER[0] set, even if
+the forward that follows is not poisoned. When the forward arrives first, the
+line stays outstanding until the home's copy has arrived.
+
+The bridge's ``txn`` holds the request's slot in bits 3:0 and the slot's
+generation in bits 7:4. A home CompData whose last beat is poisoned and which
+arrives before any forward leaves its ``txn`` reserved, because a forward may
+still follow, and the slot is reissued at once with its next generation. A
+reservation ends 512 to 1,024 cycles after it was made, which covers the 512
+cycles that section 8.3 leaves for the crossbar to deliver a forward sent
+before its owner was dropped. A forward with a reserved ``txn`` is discarded.
+A slot holds up to 15 reservations, and a read that would need one more keeps
+its slot, so its line stays outstanding, until the oldest has ended. A
+forward that arrives after its reservation has ended is outside these rules.
 
 ==============
 6 Memory ports
@@ -1717,7 +1740,7 @@ before it was dropped and to carry the CompAck back, so a requester that
 holds its DAT credits for longer can receive two CompData for one read. The
 line is placed poisoned in either case. A disabled requester receives
 neither. A ReadOnce has no CompAck and does not wait, so an I/O bridge can
-receive both the forward and the home's CompData.
+receive both the forward and the home's CompData (section 5.3).
 
 A disabled core may be hung and return no credit. Once every slice treats a
 core as disabled, the crossbar drops every message that it holds for that core

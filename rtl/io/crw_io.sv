@@ -30,6 +30,9 @@ module crw_io
   localparam int unsigned CreditWidth = 5;
   localparam int unsigned RspDepth = 4;
   localparam int unsigned DatDepth = 8;
+  localparam int unsigned TickWidth = 9;
+  localparam int unsigned GenWidth = TxnIdWidth - $clog2(IssueSlots);
+  localparam int unsigned MaxReserved = 2 ** GenWidth - 1;
 
   localparam node_id_t Node = node_id_t'(NodeIoBase + IoIndex);
 
@@ -37,6 +40,7 @@ module crw_io
   typedef logic [$clog2(Cfg.NumSlices)-1:0] slice_t;
   typedef logic [IssueWidth-1:0] entry_t;
   typedef logic [BurstWidth-1:0] burst_idx_t;
+  typedef logic [GenWidth-1:0] gen_t;
 
   issue_t                      rsp_slot;
   issue_t                      dat_slot;
@@ -45,6 +49,8 @@ module crw_io
   logic                        dat_fill;
   logic                        rd_comp;
   logic                        fwd_last;
+  logic       [IssueSlots-1:0] rsv_begin;
+  logic       [IssueSlots-1:0] hold_set;
 
   // ===========================================================================
   // Read and write halves
@@ -163,6 +169,9 @@ module crw_io
   logic       [   IssueSlots-1:0] slot_dbid_q;
   logic       [   IssueSlots-1:0] slot_fwd_data_q;
   logic       [   IssueSlots-1:0] slot_fwd_comp_q;
+  logic       [   IssueSlots-1:0] slot_got_q        [ BeatsPerLine];
+  gen_t                           slot_gen_q        [   IssueSlots];
+  logic       [   IssueSlots-1:0] slot_hold_q;
   entry_t                         slot_ctx_q        [   IssueSlots];
   burst_idx_t                     slot_burst_q      [   IssueSlots];
   logic       [   IssueSlots-1:0] slot_free_set;
@@ -335,7 +344,13 @@ module crw_io
       slot_dbid_q     <= '0;
       slot_fwd_data_q <= '0;
       slot_fwd_comp_q <= '0;
-      rd_first_q      <= 1'b1;
+      slot_got_q[0]   <= '0;
+      slot_got_q[1]   <= '0;
+      slot_hold_q     <= '0;
+      for (int slot = 0; slot < IssueSlots; slot++) begin
+        slot_gen_q[slot] <= '0;
+      end
+      rd_first_q <= 1'b1;
     end else begin
       if (fwd_last) begin
         slot_fwd_data_q[dat_slot] <= 1'b1;
@@ -343,10 +358,21 @@ module crw_io
       if (rd_comp) begin
         slot_fwd_comp_q[rsp_slot] <= 1'b1;
       end
+      if (fill_valid) begin
+        slot_got_q[port_i.dat.beat][dat_slot] <= 1'b1;
+      end
+      slot_hold_q <= (slot_hold_q | hold_set) & ~slot_free_set;
+      for (int slot = 0; slot < IssueSlots; slot++) begin
+        if (rsv_begin[slot]) begin
+          slot_gen_q[slot] <= slot_gen_q[slot] + 1'b1;
+        end
+      end
       if (issue) begin
         slot_dbid_q[issue_slot]     <= 1'b0;
         slot_fwd_data_q[issue_slot] <= 1'b0;
         slot_fwd_comp_q[issue_slot] <= 1'b0;
+        slot_got_q[0][issue_slot]   <= 1'b0;
+        slot_got_q[1][issue_slot]   <= 1'b0;
       end
       if (rsp_dbid) begin
         slot_dbid_q[rsp_slot] <= 1'b1;
@@ -388,7 +414,7 @@ module crw_io
       req_q.op      <= issue_read ? ReqReadOnce :
           (wr_slot_full[wr_entry] ? ReqWriteUniqueFull : ReqWriteUniquePtl);
       req_q.src <= Node;
-      req_q.txn <= txn_id_t'(issue_slot);
+      req_q.txn <= {slot_gen_q[issue_slot], issue_slot};
       req_q.addr <= {issue_line, LineOffWidth'(0)};
       req_q.granted <= 1'b0;
       req_q.part <= part_i;
@@ -431,7 +457,6 @@ module crw_io
   assign dat_slot   = issue_t'(port_i.dat.txn);
   assign rsp_comp   = port_i.rsp_valid && (port_i.rsp.op == RspComp);
   assign rsp_dbid   = port_i.rsp_valid && (port_i.rsp.op == RspDbid);
-  assign dat_fill   = port_i.dat_valid && (port_i.dat.op == DatCompData);
 
   assign comp_valid = rsp_comp && slot_write_q[rsp_slot];
   assign comp_burst = slot_burst_q[rsp_slot];
@@ -446,10 +471,86 @@ module crw_io
   // may arrive before or after the data. An error Comp ends a read alone.
   assign fail_valid = rsp_comp && !slot_write_q[rsp_slot] && comp_err;
   assign rd_comp    = rsp_comp && !slot_write_q[rsp_slot] && !comp_err;
-  assign fwd_last   = dat_fill && port_i.dat.last && (port_i.dat.src < node_id_t'(NodeIoBase));
   assign fail_entry = slot_ctx_q[rsp_slot];
-  assign fill_valid = dat_fill;
-  assign fill_entry = slot_ctx_q[dat_slot];
+
+  // ===========================================================================
+  // Second CompData of a ReadOnce
+  // ===========================================================================
+
+  // A snoop that times out after its owner forwarded gives the read two CompData, the forward
+  // and the home's poisoned copy, in either order. Each beat is taken from the first copy that
+  // brings it. A poisoned home copy with no forward yet reserves the read's txn, because the
+  // forward may still come, and the slot is reissued with its next generation. A reservation
+  // made between two ticks ends at the second tick after it. The reserved generations of a
+  // slot are the ones below its current one, and a slot that has run out keeps its read.
+  logic                  dat_current;
+  logic                  dat_reserved;
+  logic                  dat_last;
+  logic                  dat_forward;
+  logic                  home_last;
+  gen_t                  dat_age;
+  logic [ TickWidth-1:0] tick_q;
+  logic                  tick;
+  gen_t                  rsv_new_q    [IssueSlots];
+  gen_t                  rsv_old_q    [IssueSlots];
+  logic [    GenWidth:0] rsv_count    [IssueSlots];
+  logic [IssueSlots-1:0] rsv_room;
+
+  always_comb begin
+    for (int slot = 0; slot < IssueSlots; slot++) begin
+      rsv_count[slot] = rsv_new_q[slot] + rsv_old_q[slot];
+      rsv_room[slot]  = rsv_count[slot] < (GenWidth + 1)'(MaxReserved);
+    end
+  end
+
+  assign dat_age      = slot_gen_q[dat_slot] - port_i.dat.txn[TxnIdWidth-1:IssueWidth];
+  assign dat_current  = (dat_age == '0);
+  assign dat_reserved = !dat_current && ((GenWidth + 1)'(dat_age) <= rsv_count[dat_slot]);
+  assign dat_last     = port_i.dat_valid && (port_i.dat.op == DatCompData) && port_i.dat.last;
+  assign dat_forward  = (port_i.dat.src < node_id_t'(NodeIoBase));
+  assign dat_fill     = port_i.dat_valid && (port_i.dat.op == DatCompData) && dat_current;
+  assign fwd_last     = dat_last && dat_current && dat_forward;
+  assign home_last    = dat_last && dat_current && !dat_forward;
+  assign fill_valid   = dat_fill && !slot_got_q[port_i.dat.beat][dat_slot];
+  assign fill_entry   = slot_ctx_q[dat_slot];
+  assign tick         = (tick_q == '1);
+
+  always_comb begin
+    rsv_begin = '0;
+    hold_set  = '0;
+    for (int slot = 0; slot < IssueSlots; slot++) begin
+      if (slot_hold_q[slot] && rsv_room[slot] && !(fwd_last && (dat_slot == issue_t'(slot)))) begin
+        rsv_begin[slot] = 1'b1;
+      end
+    end
+    if (home_last && !slot_fwd_data_q[dat_slot] && port_i.dat.poison) begin
+      if (rsv_room[dat_slot]) begin
+        rsv_begin[dat_slot] = 1'b1;
+      end else begin
+        hold_set[dat_slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_q <= '0;
+      for (int slot = 0; slot < IssueSlots; slot++) begin
+        rsv_new_q[slot] <= '0;
+        rsv_old_q[slot] <= '0;
+      end
+    end else begin
+      tick_q <= tick_q + 1'b1;
+      for (int slot = 0; slot < IssueSlots; slot++) begin
+        if (tick) begin
+          rsv_old_q[slot] <= rsv_new_q[slot];
+          rsv_new_q[slot] <= gen_t'(rsv_begin[slot]);
+        end else begin
+          rsv_new_q[slot] <= rsv_new_q[slot] + gen_t'(rsv_begin[slot]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     slot_free_set = '0;
@@ -457,9 +558,11 @@ module crw_io
         (rd_comp && fwd_last && (dat_slot == rsp_slot))) begin
       slot_free_set[rsp_slot] = 1'b1;
     end
-    if ((dat_fill && port_i.dat.last && !fwd_last) || (fwd_last && slot_fwd_comp_q[dat_slot])) begin
+    if ((home_last && (slot_fwd_data_q[dat_slot] || !port_i.dat.poison)) ||
+        (fwd_last && (slot_fwd_comp_q[dat_slot] || slot_hold_q[dat_slot]))) begin
       slot_free_set[dat_slot] = 1'b1;
     end
+    slot_free_set |= rsv_begin;
   end
 
   logic rsp_credit;
@@ -506,7 +609,8 @@ module crw_io
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       port_i.rsp_valid |-> port_i.rsp.op inside {RspComp, RspDbid} &&
-      int'(rsp_slot) < IssueSlots && slot_valid_q[rsp_slot] &&
+      slot_valid_q[rsp_slot] &&
+      (port_i.rsp.txn[TxnIdWidth-1:IssueWidth] == slot_gen_q[rsp_slot]) &&
       port_i.rsp.tgt == Node);
   a_dbid_for_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -515,8 +619,15 @@ module crw_io
   assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> comp_err);
   a_dat_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_i.dat_valid |-> dat_fill && int'(dat_slot) < IssueSlots && slot_valid_q[dat_slot] &&
-      !slot_write_q[dat_slot] && port_i.dat.tgt == Node);
+      port_i.dat_valid |-> port_i.dat.op == DatCompData && port_i.dat.tgt == Node &&
+      (dat_current ? (slot_valid_q[dat_slot] && !slot_write_q[dat_slot]) :
+                     (dat_reserved && dat_forward)));
+  a_home_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      home_last |-> !slot_hold_q[dat_slot] && !slot_fwd_comp_q[dat_slot]);
+  a_hold_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_hold_q & ~(slot_valid_q & (~rsv_room | slot_free_set))) == '0);
   a_never_snooped :
   assert property (@(posedge clk) disable iff (!rst_n) !port_i.snp_valid);
   a_issue_free_slot :
@@ -551,8 +662,8 @@ module crw_io
 
   if (PerSlice != 2 || Cfg.NumSlices != 2 ** $clog2(
           Cfg.NumSlices
-      ) || IssueSlots != 2 ** IssueWidth || IssueSlots > 2 ** TxnIdWidth) begin : g_bad_cfg
-    $error("crw_io: expects two I/O trackers per bridge in every slice");
+      ) || IssueSlots != 2 ** IssueWidth || IssueSlots * 4 > 2 ** TxnIdWidth) begin : g_bad_cfg
+    $error("crw_io: expects two I/O trackers per bridge in every slice and spare txn bits");
   end
 
 endmodule

@@ -70,6 +70,10 @@ module tb_io;
   int unsigned slow_slice;
   int unsigned slow_slice_lat;
   int unsigned min_r_streak;
+  int unsigned dup_pct;
+  int unsigned dup_late_max;
+  int unsigned min_dup_reuse;
+  int unsigned min_dup_holds;
   longint unsigned reset_at;
 
   function automatic void fail(string what);
@@ -712,6 +716,9 @@ module tb_io;
   typedef struct {
     longint unsigned due;
     bit              is_dat;
+    bit              spare;
+    bit              home_first;
+    longint unsigned home_sent;
     rsp_flit_t       rsp;
     dat_flit_t       dat;
   } action_t;
@@ -727,6 +734,17 @@ module tb_io;
   int unsigned     bridge_dat_credits;
   int unsigned     home_outstanding;
 
+  // Reads that get both the forward and the home's poisoned copy
+  int unsigned     late_txn[int unsigned];
+  longint unsigned slot_req_cycle[16];
+  int unsigned     dup_fwd_first;
+  int unsigned     dup_home_first;
+  int unsigned     dup_reuse;
+  int unsigned     dup_holds;
+
+  // Reads that kept their slot because the slot had no reservation left
+  always @(posedge clk) if (rst_n && (u_dut.hold_set != '0)) dup_holds++;
+
   function automatic int unsigned latency(longint unsigned line);
     if (stall_lat != 0 && line == (region_base >> 6)) return stall_lat;
     if (slow_slice_lat != 0 && in_slow_slice(line)) return slow_slice_lat;
@@ -738,6 +756,7 @@ module tb_io;
     action_t a;
     a.due       = due;
     a.is_dat    = 0;
+    a.spare     = 0;
     a.rsp       = '0;
     a.rsp.op    = op;
     a.rsp.src   = slice_node(3'(t.slice));
@@ -769,6 +788,9 @@ module tb_io;
     if (!(req.op inside {ReqReadOnce, ReqWriteUniqueFull, ReqWriteUniquePtl}))
       fail($sformatf("REQ op %0d", req.op));
     if (home.exists(req.txn)) fail($sformatf("txn %0d reused while outstanding", req.txn));
+    if (late_txn.exists(req.txn))
+      fail($sformatf("txn %0d reused while a forward for it may still arrive", req.txn));
+    slot_req_cycle[req.txn%16] = cycle;
     foreach (home[k]) if ((home[k].req.addr >> 6) == line) fail($sformatf("second request to line %h", line));
     slice_count[t.slice]++;
     if (slice_count[t.slice] > PerSlice) fail($sformatf("slice %0d has %0d I/O requests", t.slice, slice_count[t.slice]));
@@ -785,31 +807,58 @@ module tb_io;
       end else begin
         version_t v;
         node_id_t sender;
+        bit       dup;
+        bit       home_first;
         v = current_line(line);
         sender = ($urandom_range(0, 1) == 0) ? slice_node(3'(t.slice)) : node_id_t'($urandom_range(0, 15));
-        // A forwarded ReadOnce also ends with a Comp from the home, which may
-        // arrive before or after the data
-        if (sender < NodeIoBase) begin
+        dup = (sender < NodeIoBase) && ($urandom_range(0, 99) < dup_pct);
+        home_first = dup && ($urandom_range(0, 1) == 0);
+        if (dup) begin
+          // The owner's SnpResp is late, so the home also serves the read and poisons the line.
+          // Its copy ends the request at the home, and the forward comes first or up to
+          // dup_late_max cycles after it.
+          version_t poisoned;
+          poisoned.start  = cycle;
+          poisoned.data   = v.data;
+          poisoned.poison = 1'b1;
+          versions[line].push_back(poisoned);
+          late_txn[req.txn] = 1;
+          if (home_first) dup_home_first++;
+          else dup_fwd_first++;
+        end else if (sender < NodeIoBase) begin
+          // A forwarded ReadOnce also ends with a Comp from the home, which may
+          // arrive before or after the data
           home[req.txn].ends_left = 2;
           schedule_rsp(RspComp, t, RespOk, due + $urandom_range(0, 6));
         end
-        for (int beat = 0; beat < 2; beat++) begin
-          action_t a;
-          a.due        = due + beat * $urandom_range(0, 3);
-          a.is_dat     = 1;
-          a.dat        = '0;
-          a.dat.op     = DatCompData;
-          a.dat.src    = sender;
-          a.dat.tgt    = BridgeNode;
-          a.dat.txn    = req.txn;
-          a.dat.dbid   = dbid_t'($urandom);
-          a.dat.state  = StI;
-          a.dat.beat   = beat[0];
-          a.dat.last   = beat[0];
-          a.dat.poison = v.poison;
-          a.dat.be     = '1;
-          a.dat.data   = v.data[256*beat+:256];
-          actions.push_back(a);
+        for (int copy = 0; copy < (dup ? 2 : 1); copy++) begin
+          bit              forward;
+          longint unsigned start;
+          forward = dup ? (home_first ? (copy == 1) : (copy == 0)) : (sender < NodeIoBase);
+          start   = due;
+          if (dup && copy == 1) start = due + (home_first ? $urandom_range(4, dup_late_max) :
+                                               $urandom_range(2, 40));
+          for (int beat = 0; beat < 2; beat++) begin
+            action_t a;
+            a.due        = start + beat * $urandom_range(0, 3);
+            a.is_dat     = 1;
+            a.spare      = dup && forward;
+            a.home_first = home_first;
+            a.home_sent  = Forever;
+            a.dat        = '0;
+            a.dat.op     = DatCompData;
+            a.dat.src    = forward ? sender : slice_node(3'(t.slice));
+            a.dat.tgt    = BridgeNode;
+            a.dat.txn    = req.txn;
+            a.dat.dbid   = dbid_t'($urandom);
+            a.dat.state  = StI;
+            a.dat.beat   = beat[0];
+            a.dat.last   = beat[0];
+            a.dat.poison = (dup && !forward) ? 1'b1 : v.poison;
+            a.dat.be     = '1;
+            a.dat.data   = v.data[256*beat+:256];
+            actions.push_back(a);
+          end
         end
       end
     end else begin
@@ -965,9 +1014,15 @@ module tb_io;
       begin
         bit rsp_sent;
         bit dat_sent;
+        bit spare_sent;
+        bit spare_late;
+        longint unsigned spare_home_sent;
         int pick_order[$];
         rsp_sent = 0;
         dat_sent = 0;
+        spare_sent = 0;
+        spare_late = 0;
+        spare_home_sent = Forever;
         pick_order.delete();
         for (int k = 0; k < actions.size(); k++) pick_order.push_back(k);
         pick_order.shuffle();
@@ -993,6 +1048,9 @@ module tb_io;
                 out.dat_valid = 1'b1;
                 out.dat       = actions[k].dat;
                 dat_sent      = 1;
+                spare_sent    = actions[k].spare;
+                spare_late    = actions[k].home_first;
+                spare_home_sent = actions[k].home_sent;
                 actions[k].due = Forever;
               end
             end
@@ -1018,11 +1076,23 @@ module tb_io;
             end
           end
         end
-        if (dat_sent) begin
+        if (dat_sent && spare_sent) begin
           bridge_dat_credits--;
           if (out.dat.last) begin
             int unsigned txn;
             txn = out.dat.txn;
+            late_txn.delete(txn);
+            if (spare_late && slot_req_cycle[txn%16] > spare_home_sent) dup_reuse++;
+          end
+        end else if (dat_sent) begin
+          bridge_dat_credits--;
+          if (out.dat.last) begin
+            int unsigned txn;
+            txn = out.dat.txn;
+            // the forward that follows the home's copy of this read learns when the copy left
+            foreach (actions[k]) begin
+              if (actions[k].spare && actions[k].dat.txn == out.dat.txn) actions[k].home_sent = cycle;
+            end
             home[txn].ends_left--;
             if (home[txn].ends_left == 0) begin
               slice_count[home[txn].slice]--;
@@ -1074,6 +1144,11 @@ module tb_io;
     r_last_cycle = 0;
     kinds_seen = '{0, 0, 0};
     home_outstanding = 0;
+    dup_fwd_first = 0;
+    dup_home_first = 0;
+    dup_reuse   = 0;
+    dup_holds   = 0;
+    foreach (slot_req_cycle[slot]) slot_req_cycle[slot] = 0;
     part        = 3'd5;
     region_base = 48'h0000_1234_0000;
     if (!$value$plusargs("bursts=%d", num_bursts)) num_bursts = 2000;
@@ -1104,6 +1179,10 @@ module tb_io;
     if (!$value$plusargs("slow_slice=%d", slow_slice)) slow_slice = 0;
     if (!$value$plusargs("slow_slice_lat=%d", slow_slice_lat)) slow_slice_lat = 0;
     if (!$value$plusargs("min_r_streak=%d", min_r_streak)) min_r_streak = 0;
+    if (!$value$plusargs("dup_pct=%d", dup_pct)) dup_pct = 0;
+    if (!$value$plusargs("dup_late_max=%d", dup_late_max)) dup_late_max = 200;
+    if (!$value$plusargs("min_dup_reuse=%d", min_dup_reuse)) min_dup_reuse = 0;
+    if (!$value$plusargs("min_dup_holds=%d", min_dup_holds)) min_dup_holds = 0;
 
     if (slow_slice_lat != 0) begin
       for (int round = 0; round < num_bursts / id_count; round++) make_slow_round(round);
@@ -1146,6 +1225,7 @@ module tb_io;
       seen_reads.delete();
       nodata_errors.delete();
       home.delete();
+      late_txn.delete();
       actions.delete();
       req_credit_due.delete();
       dat_credit_due.delete();
@@ -1187,6 +1267,11 @@ module tb_io;
                        stall_limit, bursts_done, total, home_outstanding));
     end
     repeat (50) @(posedge clk);
+
+    // Forwards that follow the home's copy of a read may still be on their way
+    for (int unsigned idle = 0; idle < dup_late_max + 100 && late_txn.size() != 0; idle++) begin
+      @(posedge clk);
+    end
 
     if (cycle >= watchdog) fail($sformatf("watchdog: %0d of %0d bursts done, %0d home requests open", bursts_done, total, home_outstanding));
     foreach (expect_writes[k]) begin
@@ -1252,6 +1337,14 @@ module tb_io;
                        total / id_count, round_passes, total / id_count * (id_count - 1)));
     end
     $display("longest run of R beats in consecutive cycles %0d", r_streak_max);
+    $display("reads with two CompData: forward first %0d, home first %0d, forward after its slot was reissued %0d, slot kept %0d",
+             dup_fwd_first, dup_home_first, dup_reuse, dup_holds);
+    if (dup_pct != 0 && (dup_fwd_first == 0 || dup_home_first == 0 || dup_reuse < min_dup_reuse ||
+                         dup_holds < min_dup_holds))
+      fail($sformatf("two-CompData reads: %0d forward first, %0d home first, %0d reissued, %0d kept, %0d and %0d needed",
+                     dup_fwd_first, dup_home_first, dup_reuse, dup_holds, min_dup_reuse,
+                     min_dup_holds));
+    if (late_txn.size() != 0) fail($sformatf("%0d forwards never sent", late_txn.size()));
     if (r_streak_max < min_r_streak)
       fail($sformatf("longest run of R beats %0d, under %0d", r_streak_max, min_r_streak));
     if (bursts_done != total) fail("not every burst completed");
