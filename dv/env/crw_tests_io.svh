@@ -829,11 +829,13 @@
   // atomics on the same 8 lines, so a line can change more than once while
   // a read is open
   task io_read_atomic_race();
-    line_addr_t      lines[$];
+    line_addr_t      lines    [$];
     longint unsigned stop;
-    atom_op_e        ops  [$];
+    atom_op_e        ops      [$];
+    int unsigned     min_beats;
     env.start();
-    ops = '{AtomAdd, AtomSwap, AtomOr, AtomSmin};
+    ops       = '{AtomAdd, AtomSwap, AtomOr, AtomSmin};
+    min_beats = 500;
     io_region_lines = 4;
     for (int index = 0; index < 2; index++) io_regions.push_back(io_region(io_region_lines));
     foreach (io_regions[index]) begin
@@ -844,8 +846,10 @@
     io_write_pct = 20;
     for (int core = 0; core < 4; core++) env.cores[core].pool = lines;
     for (int core = 0; core < 4; core++) env.cores[core].traffic = 1;
+    // The stream runs for its cycles and then on until the beats it must check have arrived,
+    // because the length of its bursts depends on the order in which operations complete
     stop = sb.cycle + cfg.cycles;
-    while (sb.cycle < stop) begin
+    while (sb.cycle < stop || env.ios[0].beats_checked + env.ios[1].beats_checked < min_beats) begin
       @(posedge env.vif.clk);
       io_traffic_step();
       for (int core = 4; core < 12; core++) begin
@@ -865,7 +869,8 @@
     env.wait_idle();
     foreach (env.ios[port]) env.ios[port].check_holders = 1;
     expect_at_least(env.ref_model.io_atomics, 100, "atomics completed");
-    expect_at_least(env.ios[0].beats_checked + env.ios[1].beats_checked, 500, "R beats checked");
+    expect_at_least(env.ios[0].beats_checked + env.ios[1].beats_checked, min_beats,
+                    "R beats checked");
     env.drain();
     io_read_regions();
     env.readback();
