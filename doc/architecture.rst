@@ -2588,20 +2588,20 @@ cells by unit are given in the following table.
 ===================  =======  ======================
 Unit                 Cells    Macros
 ===================  =======  ======================
-crw_io (own logic)     8,773
-Read line queue        3,961
-Write line queue       3,843
-crw_io_rd             16,159  6 fakeregfile_32x46
-crw_io_wr             19,624  6 fakeregfile_32x46
-Total                 52,360  12 fakeregfile_32x46
+crw_io (own logic)     9,798
+Read line queue        3,938
+Write line queue       3,795
+crw_io_rd             16,134  6 fakeregfile_32x46
+crw_io_wr             19,791  6 fakeregfile_32x46
+Total                 53,456  12 fakeregfile_32x46
 ===================  =======  ======================
 
-The netlist meets 2,500 ps at WC with 242.4 ps to spare, as written and after
+The netlist meets 2,500 ps at WC with 295.2 ps to spare, as written and after
 the gate sizing pass. The worst path starts at the registered write hold,
 passes through the oldest-ready pick, the slice arbiter and the issued line,
-and ends in the line compare that sets the wait slot of a read queue entry.
+and ends in the line compare that sets the wait slot of a write queue entry.
 
-The read unit is 95 cells larger than in the run before the per-burst
-response contexts of section 9.2. That run was made on an earlier tree, and
-the other units, which the contexts do not touch, differ from it by 21 to 197
-cells.
+The bridge's own logic is 1,025 cells larger than in the run before the
+reservations of section 9.4, which add 15 flops to each slot and a 9-bit tick
+counter. The other units, which the reservations do not touch, differ from
+that run by 23 to 167 cells.

@@ -139,7 +139,7 @@ only under a reset valid bit (doc/architecture.rst, section 8.8).
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
 | mem | 38,484 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +942.7 ps | dirty_victim_to_memory |
 | mnt | 4,559 | none | +1,123.8 ps | not possible |
-| io | 52,360 | 12 fakeregfile_32x46 | +242.4 ps | not run |
+| io | 53,456 | 12 fakeregfile_32x46 | +295.2 ps | not run |
 
 ## Known issues
 
@@ -162,7 +162,7 @@ which the test runners read, or in doc/verification.rst.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
 - Only trk_queue has been routed with its checks met, on an earlier tree. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
-- crw_io alone is 52,360 cells, over the 40,000 of one layout run, and crw_snp is 38 cells under it.
+- crw_io alone is 53,456 cells, over the 40,000 of one layout run, and crw_snp is 38 cells under it.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
