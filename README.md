@@ -149,7 +149,6 @@ below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
 - perf_atomic_stream fails by construction at 0.100 atomics per cycle: an atomic takes three passes and one of four merge-buffer entries.
-- io_read_atomic_race now runs its stream until its 500 R beats have been checked, and it stays listed until a run on this tree shows that it passes.
 - io_read_atomic_race at seed 538, outside the suite, fails a data check with both the current and the earlier bridge, and has not been looked into.
 - error_injection_dense fails on a_hit_onehot: with a flip in every third filter read, two filter ways hit one line.
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
