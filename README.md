@@ -149,7 +149,7 @@ below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
 - perf_atomic_stream fails by construction at 0.100 atomics per cycle: an atomic takes three passes and one of four merge-buffer entries.
-- io_read_atomic_race at seed 538, outside the suite, fails a data check with both the current and the earlier bridge, and has not been looked into.
+- io_read_atomic_race at seed 538, outside the suite, fails a data check of line e2f5403 at cycle 5,441 with every bridge tried, and its cause has not been found (io_read_atomic_race_seed538).
 - error_injection_dense fails on a_hit_onehot: with a flip in every third filter read, two filter ways hit one line.
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
