@@ -2449,8 +2449,8 @@ address rules are functions in ``crw_io_pkg``.
 
 The bridge holds two issue slots for each slice, one for each I/O tracker that
 the slice keeps for it. A line request takes a free slot of its slice and
-carries the slot number as its ``txn``, so every RSP and DAT from the home
-finds its slot directly. A read frees its slot at the last CompData beat and a
+carries the slot number in bits 3:0 of its ``txn`` and the slot's generation
+in bits 7:4, so every RSP and DAT from the home finds its slot directly. A read frees its slot at the last CompData beat and a
 write at its Comp.
 
 Line requests wait in queues by slice, eight for reads and eight for writes
@@ -2588,6 +2588,15 @@ core forwards the data, the slot is freed once both the last beat and the
 home's Comp have arrived (interface specification, section 4.10), so the I/O
 tracker of the forwarded read is free before the slot is used again.
 
+A read that receives both a forward and the home's CompData writes each beat
+from the first copy, using two beat flags of its slot. A poisoned home copy
+that comes first reserves the read's ``txn`` and moves the slot to its next
+generation (interface specification, section 5.3). Each slot counts the
+reservations made since the last 512-cycle tick and in the tick before, and
+those of the older count end at the next tick, so a reservation lasts 512 to
+1,024 cycles. A DAT message whose generation lies within the reserved ones
+below the current one is discarded.
+
 9.5 Synthesis
 -------------
 
@@ -2598,20 +2607,20 @@ cells by unit are given in the following table.
 ===================  =======  ======================
 Unit                 Cells    Macros
 ===================  =======  ======================
-crw_io (own logic)     8,773
-Read line queue        3,961
-Write line queue       3,843
-crw_io_rd             16,159  6 fakeregfile_32x46
-crw_io_wr             19,624  6 fakeregfile_32x46
-Total                 52,360  12 fakeregfile_32x46
+crw_io (own logic)     9,798
+Read line queue        3,938
+Write line queue       3,795
+crw_io_rd             16,134  6 fakeregfile_32x46
+crw_io_wr             19,791  6 fakeregfile_32x46
+Total                 53,456  12 fakeregfile_32x46
 ===================  =======  ======================
 
-The netlist meets 2,500 ps at WC with 242.4 ps to spare, as written and after
+The netlist meets 2,500 ps at WC with 295.2 ps to spare, as written and after
 the gate sizing pass. The worst path starts at the registered write hold,
 passes through the oldest-ready pick, the slice arbiter and the issued line,
-and ends in the line compare that sets the wait slot of a read queue entry.
+and ends in the line compare that sets the wait slot of a write queue entry.
 
-The read unit is 95 cells larger than in the run before the per-burst
-response contexts of section 9.2. That run was made on an earlier tree, and
-the other units, which the contexts do not touch, differ from it by 21 to 197
-cells.
+The bridge's own logic is 1,025 cells larger than in the run before the
+reservations of section 9.4, which add 15 flops to each slot and a 9-bit tick
+counter. The other units, which the reservations do not touch, differ from
+that run by 23 to 167 cells.

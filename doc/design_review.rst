@@ -73,6 +73,8 @@ The crossbar output that a core disabled between the two beats of a message
 held for ever is HN-R34, and the home DAT of an owner held behind its forwards
 to a requester that stopped consuming is HN-R35. Both came from fault reports
 with inputs given cycle by cycle.
+The second CompData of a ReadOnce whose owner timed out, which the I/O bridge
+wrote over a full read buffer entry, is HN-R36.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -451,4 +453,17 @@ yet covered. The table is updated as the tests land.
 |        | of O, so O's SnpRespData waits in O      |          | counter of their own with its  |                                      |
 |        | until its snoops time out, O is disabled |          | own credit return (fwd_credit, |                                      |
 |        | and its dirty lines are served poisoned. |          | Interface Specification 4.2).  |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R36 | Core 1 holds line A in E. Bridge 0 reads | high     | Each beat is taken from the    | Unit io io_two_compdata, which fails |
+|        | A, and core 1 forwards CompData for the  |          | first CompData that brings it. | without the fix.                     |
+|        | SnpOnce but sends its SnpResp after the  |          | A poisoned home copy that      |                                      |
+|        | snoop has timed out, so the home sends   |          | comes before any forward       |                                      |
+|        | the bridge its own poisoned CompData as  |          | reserves the read's txn for    |                                      |
+|        | well. The bridge wrote both copies into  |          | 512 to 1,024 cycles or until   |                                      |
+|        | the read buffer entry of the read's      |          | the forward ends, and the slot |                                      |
+|        | slot, the second over beats that were    |          | is reissued at once with the   |                                      |
+|        | already valid (a_fill_expected), and it  |          | next generation in txn bits    |                                      |
+|        | freed the slot on the home's copy, so a  |          | 7:4 (crw_io).                  |                                      |
+|        | forward arriving after that could fill   |          |                                |                                      |
+|        | the entry of the next read of the slot.  |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

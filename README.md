@@ -139,7 +139,7 @@ only under a reset valid bit (doc/architecture.rst, section 8.8).
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
 | mem | 38,484 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +942.7 ps | dirty_victim_to_memory |
 | mnt | 4,559 | none | +1,123.8 ps | not possible |
-| io | 52,360 | 12 fakeregfile_32x46 | +242.4 ps | not run |
+| io | 53,456 | 12 fakeregfile_32x46 | +295.2 ps | not run |
 
 ## Known issues
 
@@ -149,10 +149,9 @@ below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
 - perf_atomic_stream fails by construction at 0.100 atomics per cycle: an atomic takes three passes and one of four merge-buffer entries.
-- io_read_atomic_race fails its count of R beats (493 of 500 at seed 521): the count follows the burst sizes that its random stream draws, not the speed of the bridge.
-- io_read_atomic_race at seed 538, outside the suite, fails a data check with both the current and the earlier bridge, and has not been looked into.
+- io_read_atomic_race at seed 538, outside the suite, fails a data check of line e2f5403 at cycle 5,441 with every bridge tried, and its cause has not been found (io_read_atomic_race_seed538).
 - error_injection_dense fails on a_hit_onehot: with a flip in every third filter read, two filter ways hit one line.
-- An I/O ReadOnce whose forwarding owner goes silent can receive both the forward and the home's CompData, because a ReadOnce has no CompAck (readonce_forward_lost).
+- An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
 - The memory read slot table logs an error that finds its error queue full only once the queue is empty, so it can reach the registers later than 32 cycles (mem_table_lost_latency).
@@ -163,7 +162,7 @@ which the test runners read, or in doc/verification.rst.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
 - Only trk_queue has been routed with its checks met, on an earlier tree. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
-- crw_io alone is 52,360 cells, over the 40,000 of one layout run, and crw_snp is 2,182 cells under it.
+- crw_io alone is 53,456 cells, over the 40,000 of one layout run, and crw_snp is 2,182 cells under it.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
