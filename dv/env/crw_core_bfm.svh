@@ -160,6 +160,11 @@ class crw_core_bfm;
   int unsigned      stale_grants          [            int unsigned];
   longint unsigned  stale_messages;
 
+  // Requests that a core may not send, each answered by an error Comp
+  bit               probe                 [            int unsigned];
+  rsp_flit_t        probe_comp            [            int unsigned];
+  longint unsigned  probe_served;
+
   // counters
   longint unsigned  sent_reqs;
   longint unsigned  done_reqs;
@@ -218,6 +223,7 @@ class crw_core_bfm;
     partial.delete();
     snoop_log.delete();
     stale.delete();
+    probe.delete();
     stale_grants.delete();
     stalled = 0;
     disabled = 0;
@@ -450,6 +456,45 @@ class crw_core_bfm;
     txns[index].atom_compare = compare;
     ref_model.atomic_sent(crw_ref_model::atom_key(id, index), addr, op, dw, operand, compare);
     return index;
+  endfunction
+
+  // A request with an opcode that a core may not send. Its Comp is kept in
+  // probe_comp, and any other answer fails as a request that was served.
+  function int probe_request(req_op_e op, line_addr_t line);
+    int index;
+    index = alloc_txn(op, line);
+    if (index >= 0) probe[index] = 1;
+    return index;
+  endfunction
+
+  function void take_probe_rsp(int unsigned index, rsp_flit_t flit);
+    if (flit.op == RspComp) begin
+      probe_comp[index] = flit;
+      probe.delete(index);
+      free_txn(index);
+      return;
+    end
+    probe_served++;
+    sb.fail(name(), $sformatf(
+            "%s for request opcode %0d of line %h, which must end with an error Comp",
+            flit.op.name(), txns[index].op, txns[index].line));
+    if (flit.op == RspRetry) begin
+      probe.delete(index);
+      free_txn(index);
+    end
+  endfunction
+
+  function void take_probe_dat(int unsigned index, dat_flit_t flit);
+    if (flit.beat == 1'b0) begin
+      probe_served++;
+      sb.fail(name(), $sformatf(
+              "CompData from node %0d for request opcode %0d of line %h, which must end with an error Comp",
+              flit.src, txns[index].op, txns[index].line));
+    end
+    if (flit.last) begin
+      probe.delete(index);
+      free_txn(index);
+    end
   endfunction
 
   // Evict one line of any state; returns 0 when nothing could be evicted
@@ -785,6 +830,10 @@ class crw_core_bfm;
     if (flit.op != RspGrant) flit.txn = route_txn(flit.txn);
     index = flit.txn;
     if (flit.op != RspGrant && take_stale(flit.op.name(), index)) return;
+    if (flit.op != RspGrant && probe.exists(index) && txns[index].phase == TxSent) begin
+      take_probe_rsp(index, flit);
+      return;
+    end
     sb.rsp_seen[flit.op]++;
     if (flit.op == RspComp && txns[index].phase != TxFree) sb.comp_seen[txns[index].op]++;
     if (flit.op == RspDbid && txns[index].phase != TxFree) sb.dbid_seen[txns[index].op]++;
@@ -986,6 +1035,10 @@ class crw_core_bfm;
     flit.txn = route_txn(flit.txn);
     index = flit.txn;
     if (take_stale($sformatf("CompData beat %0d", flit.beat), index)) return;
+    if (probe.exists(index) && txns[index].phase == TxSent) begin
+      take_probe_dat(index, flit);
+      return;
+    end
     if (txns[index].phase != TxSent ||
         !(txns[index].op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqAtomic})) begin
       sb.fail(name(), $sformatf(

@@ -254,6 +254,7 @@ module crw_slice_props
   int unsigned                        bound;
   int                                 trace_slice;
   bit                                 txn_check;
+  bit                                 stray_ack_ok;
 
   // CompAcks owed by index, from the completions that name an entry. Keyed by
   // index rather than by requester and txn, so they hold with txn reuse too. A
@@ -291,6 +292,9 @@ module crw_slice_props
   // with +slice_props_reuse_ok, because two requests then share one key.
   initial begin
     txn_check = !$test$plusargs("slice_props_reuse_ok");
+    // A test that sends CompAcks for indexes that owe none, to see the home
+    // log them, keeps the check for indexes that do owe one
+    stray_ack_ok = $test$plusargs("slice_props_stray_ack_ok");
     bound = Bound;
     void'($value$plusargs("slice_bound=%d", bound));
     trace_slice = -1;
@@ -795,9 +799,9 @@ module crw_slice_props
         end
         if (ack_checked(
                 link_in_i.rsp.src
-            ) && (!owe_valid[link_in_i.rsp.dbid] ||
-                  (owe_src[link_in_i.rsp.dbid] != link_in_i.rsp.src) ||
-                  (owe_txn[link_in_i.rsp.dbid] != link_in_i.rsp.txn))) begin
+            ) && (owe_valid[link_in_i.rsp.dbid] ?
+                  ((owe_src[link_in_i.rsp.dbid] != link_in_i.rsp.src) ||
+                   (owe_txn[link_in_i.rsp.dbid] != link_in_i.rsp.txn)) : !stray_ack_ok)) begin
           fail(FailAck, $sformatf(
                "CompAck of node %0d txn %0d names index %0d, which owes it none",
                link_in_i.rsp.src,
