@@ -30,5 +30,6 @@ package crw_tb_pkg;
   `include "crw_tests_rules.svh"
   `include "crw_tests_cover.svh"
   `include "crw_tests_release2.svh"
+  `include "crw_tests_proterr.svh"
 
 endpackage

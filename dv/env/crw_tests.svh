@@ -10,6 +10,7 @@ typedef class crw_tests_mnt;
 typedef class crw_tests_rules;
 typedef class crw_tests_cover;
 typedef class crw_tests_release2;
+typedef class crw_tests_proterr;
 
 class crw_tests;
   crw_env        env;
@@ -72,6 +73,7 @@ class crw_tests;
         crw_tests_rules rules;
         crw_tests_cover cover_tests;
         crw_tests_release2 release2;
+        crw_tests_proterr proterr;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -110,6 +112,10 @@ class crw_tests;
         if (!found) begin
           release2 = new(env, this);
           release2.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          proterr = new(env, this);
+          proterr.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
