@@ -741,8 +741,9 @@ class crw_tests_proterr extends crw_tests_rules;
         if (env.cores[Writer].txns[wb_index].done_dbid == dbid_t'(dbid))
           dbid = WbFirst + (dbid - WbFirst + 1) % CrwCfgFull.TrkWb;
       end
-      what = $sformatf("WriteData to writeback tracker %0d without DBID, core%0d to slice %0d%s",
-                       dbid, core, slice, round >= 4 ? ", beside a WriteBack" : "");
+      what = $sformatf("WriteData to writeback tracker %0d without DBID, core%0d to slice %0d",
+                       dbid, core, slice);
+      if (round >= 4) what = {what, ", beside a WriteBack"};
       clear_all(slice);
       read_counts(slice, ue, ce);
       for (int beat = 0; beat < 2; beat++)
