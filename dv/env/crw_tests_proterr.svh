@@ -943,14 +943,17 @@ class crw_tests_proterr extends crw_tests_rules;
 
   // Owner core a holds the line E or M. A bridge reads it with one AXI read,
   // and a answers the SnpOnce with CompData (state I) to the bridge and
-  // SnpResp, fwded 1, 65 to 72 cycles after the snoop arrived, as the snoop
-  // times out. The bridge gets the forward and the home's own CompData,
-  // which is poisoned after a silent owner, and must return the line once:
-  // OKAY with the stored data, or SLVERR with RUSER set. Reads of the same
-  // AXI ID and of others that follow at once must return their own data.
+  // SnpResp, fwded 1, 65 to 72 cycles after the snoop arrived, around the
+  // time the snoop times out. Where it has timed out (SNP_DISABLE[a] set)
+  // the bridge gets the forward and the home's own CompData, which is
+  // poisoned after a silent owner, and must return the line once: OKAY with
+  // the owner's data, or SLVERR with RUSER set. Reads of the same AXI ID and
+  // of others that follow at once must return their own data.
   task readonce_forward_and_home();
+    int unsigned timed_out;
     start();
     sb.max_errors = 40;
+    timed_out = 0;
     for (int round = 0; round < 8; round++) begin
       int unsigned owner;
       int unsigned port;
@@ -962,6 +965,7 @@ class crw_tests_proterr extends crw_tests_rules;
       longint unsigned r_before;
       longint unsigned arrived;
       int unsigned done_before;
+      reg_data_t disabled;
       string what;
       owner = round;
       port = round % MaxIo;
@@ -988,9 +992,9 @@ class crw_tests_proterr extends crw_tests_rules;
       while (env.cores[owner].snoops_seen == seen_before) @(posedge env.vif.clk);
       arrived = sb.cycle;
 
-      // the owner is silent from the timeout on, so the line may be poisoned
+      // From the earliest timeout on the read may be served poisoned
       while (sb.cycle < arrived + BuildTimeout - 4) @(posedge env.vif.clk);
-      env.disable_core(owner);
+      env.ref_model.lost_line(line, 1'b0);
       while (env.cores[owner].snp_q.size() > 0 || env.cores[owner].dat_q.size() > 0 ||
              env.cores[owner].rsp_q.size() > 0)
         @(posedge env.vif.clk);
@@ -1010,7 +1014,18 @@ class crw_tests_proterr extends crw_tests_rules;
       env.wait_cycles(300);
       expect_eq(env.ios[port].r_seen - r_before, 8, {what, ": R beats of four two-beat reads"});
       expect_eq(env.ios[port].done_q.size() - done_before, 4, {what, ": reads completed"});
-      env.cores[owner].abandon(1'b1);
+
+      // A snoop that timed out has set the owner's SNP_DISABLE bit
+      read_hdr("CRW_SNP_DISABLE_OFFSET", disabled);
+      if (disabled & reg_data_t'(hdr_n("CRW_SNP_DISABLE_CORE_BIT", owner))) begin
+        timed_out++;
+        sb.info($sformatf("%s: the snoop timed out", what));
+        regs.snoop_disabled(owner);
+        env.disable_core(owner);
+        env.cores[owner].abandon(1'b1);
+      end else begin
+        sb.info($sformatf("%s: the answer was in time", what));
+      end
 
       // later reads of the bridge, the line itself included
       r_before = env.ios[port].r_seen;
@@ -1022,5 +1037,9 @@ class crw_tests_proterr extends crw_tests_rules;
       env.wait_cycles(100);
       expect_eq(env.ios[port].r_seen - r_before, 8, {what, ": R beats of the later reads"});
     end
+    sb.info($sformatf("%0d of 8 snoops timed out", timed_out));
+    if (timed_out == 0) sb.fail("test", "no snoop timed out, so the case was not exercised");
+    env.drain();
+    env.readback();
   endtask
 endclass
