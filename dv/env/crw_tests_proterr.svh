@@ -87,7 +87,9 @@ class crw_tests_proterr extends crw_tests_rules;
     pos = 8;
     while (pos < line.len() && line.getc(pos) == " ") pos++;
     name = "";
-    while (pos < line.len() && ident_char(line.getc(pos), name.len() == 0)) begin
+    while (pos < line.len() && ident_char(
+        line.getc(pos), name.len() == 0
+    )) begin
       name = add(name, line.getc(pos));
       pos++;
     end
@@ -95,7 +97,9 @@ class crw_tests_proterr extends crw_tests_rules;
       string param;
       param = "";
       pos++;
-      while (pos < line.len() && line.getc(pos) != ")") begin
+      while (pos < line.len() && line.getc(
+          pos
+      ) != ")") begin
         if (line.getc(pos) == ",") begin
           params.push_back(param);
           param = "";
@@ -112,7 +116,7 @@ class crw_tests_proterr extends crw_tests_rules;
       if (line.getc(pos) inside {"\n", "\r"}) break;
       body = add(body, line.getc(pos));
     end
-    header_body[name] = body;
+    header_body[name]   = body;
     header_params[name] = params;
   endfunction
 
@@ -130,9 +134,11 @@ class crw_tests_proterr extends crw_tests_rules;
       if (ident_char(c, 1'b1)) begin
         string name;
         string body;
-        string args[$];
+        string args [$];
         name = "";
-        while (pos < text.len() && ident_char(text.getc(pos), 1'b0)) begin
+        while (pos < text.len() && ident_char(
+            text.getc(pos), 1'b0
+        )) begin
           name = add(name, text.getc(pos));
           pos++;
         end
@@ -146,8 +152,10 @@ class crw_tests_proterr extends crw_tests_rules;
           while (pos < text.len() && text.getc(pos) == " ") pos++;
           pos++;
           depth = 0;
-          arg = "";
-          while (pos < text.len() && !(depth == 0 && text.getc(pos) == ")")) begin
+          arg   = "";
+          while (pos < text.len() && !(depth == 0 && text.getc(
+              pos
+          ) == ")")) begin
             if (text.getc(pos) == "(") depth++;
             if (text.getc(pos) == ")") depth--;
             if (depth == 0 && text.getc(pos) == ",") begin
@@ -165,7 +173,9 @@ class crw_tests_proterr extends crw_tests_rules;
         result = {result, "(", body, ")"};
         changed = 1;
       end else if (c >= "0" && c <= "9") begin
-        while (pos < text.len() && (ident_char(text.getc(pos), 1'b0))) begin
+        while (pos < text.len() && (ident_char(
+            text.getc(pos), 1'b0
+        ))) begin
           if (text.getc(pos) != "u") result = add(result, text.getc(pos));
           pos++;
         end
@@ -187,20 +197,24 @@ class crw_tests_proterr extends crw_tests_rules;
         string name;
         bit replaced;
         name = "";
-        while (pos < body.len() && ident_char(body.getc(pos), 1'b0)) begin
+        while (pos < body.len() && ident_char(
+            body.getc(pos), 1'b0
+        )) begin
           name = add(name, body.getc(pos));
           pos++;
         end
         replaced = 0;
         foreach (params[index]) begin
           if (params[index] == name && index < args.size()) begin
-            result = {result, "(", args[index], ")"};
+            result   = {result, "(", args[index], ")"};
             replaced = 1;
           end
         end
         if (!replaced) result = {result, name};
       end else if (body.getc(pos) >= "0" && body.getc(pos) <= "9") begin
-        while (pos < body.len() && ident_char(body.getc(pos), 1'b0)) begin
+        while (pos < body.len() && ident_char(
+            body.getc(pos), 1'b0
+        )) begin
           result = add(result, body.getc(pos));
           pos++;
         end
@@ -240,7 +254,9 @@ class crw_tests_proterr extends crw_tests_rules;
         string number;
         longint unsigned value;
         number = "";
-        while (pos < text.len() && ident_char(text.getc(pos), 1'b0)) begin
+        while (pos < text.len() && ident_char(
+            text.getc(pos), 1'b0
+        )) begin
           number = add(number, text.getc(pos));
           pos++;
         end
@@ -271,7 +287,11 @@ class crw_tests_proterr extends crw_tests_rules;
           sb.fail("test", $sformatf("include/crw_regs.h: cannot evaluate '%s'", text));
           return 0;
         end
-        while (ops.size() > 0 && precedence(ops[$]) >= precedence(op)) begin
+        while (ops.size() > 0 && precedence(
+            ops[$]
+        ) >= precedence(
+            op
+        )) begin
           longint unsigned right;
           right = values.pop_back();
           values.push_back(apply(ops.pop_back(), values.pop_back(), right));
@@ -334,8 +354,8 @@ class crw_tests_proterr extends crw_tests_rules;
   // interrupt bits unknown in the model so that the irq monitor waits for them
   task clear_all(int unsigned slice);
     for (int index = 0; index < MaxSlices; index++) begin
-      write(reg_addr_t'(hdr_n("CRW_ERR_STATUS_OFFSET", index)),
-            reg_data_t'(hdr("CRW_ERR_STATUS_VALID_MASK")), "record cleared");
+      write(reg_addr_t'(hdr_n("CRW_ERR_STATUS_OFFSET", index)), reg_data_t'(hdr(
+            "CRW_ERR_STATUS_VALID_MASK")), "record cleared");
     end
     write(reg_addr_t'(hdr("CRW_IRQ_STATUS_OFFSET")), 32'hFFFF_FFFF, "IRQ_STATUS cleared");
     regs.expect_event(slice);
@@ -348,11 +368,11 @@ class crw_tests_proterr extends crw_tests_rules;
   task expect_prot_record(int unsigned slice, bit addr_valid, addr_t addr, int unsigned code,
                           counts_t ue_before, counts_t ce_before, int unsigned ue_min,
                           int unsigned ue_max, string what);
-    reg_data_t status;
-    reg_data_t value;
-    counts_t   ue;
-    counts_t   ce;
-    string     problems;
+    reg_data_t   status;
+    reg_data_t   value;
+    counts_t     ue;
+    counts_t     ce;
+    string       problems;
     int unsigned prot;
     prot = int'(hdr("CRW_ERR_SRC_PROT"));
     problems = "";
@@ -364,8 +384,9 @@ class crw_tests_proterr extends crw_tests_rules;
       problems = {problems, $sformatf(" SEV %0d,", field(status, "CRW_ERR_STATUS_SEV"))};
     if (field(status, "CRW_ERR_STATUS_OVERFLOW") != 0) problems = {problems, " OVERFLOW set,"};
     if (field(status, "CRW_ERR_STATUS_ADDR_VALID") != addr_valid)
-      problems = {problems, $sformatf(
-                  " ADDR_VALID %0d,", field(status, "CRW_ERR_STATUS_ADDR_VALID"))};
+      problems = {
+        problems, $sformatf(" ADDR_VALID %0d,", field(status, "CRW_ERR_STATUS_ADDR_VALID"))
+      };
     if (addr_valid) begin
       reg_data_t high;
       read_hdr($sformatf("CRW_ERR_ADDR_LO_OFFSET(%0d)", slice), value);
@@ -399,8 +420,17 @@ class crw_tests_proterr extends crw_tests_rules;
     if (problems != "") begin
       sb.fail("test", $sformatf(
               "%s: expected a protocol error with code %0d%s in slice %0d, seen ERR_STATUS %h:%s",
-              what, code, addr_valid ? $sformatf(" at %h", addr) : " without address", slice,
-              status, problems.substr(0, problems.len() - 2)));
+              what,
+              code,
+              addr_valid ? $sformatf(
+                  " at %h", addr
+              ) : " without address",
+              slice,
+              status,
+              problems.substr(
+                  0, problems.len() - 2
+              )
+              ));
     end
   endtask
 
@@ -412,7 +442,9 @@ class crw_tests_proterr extends crw_tests_rules;
   task wait_bounded(int unsigned core, line_addr_t line, int unsigned limit, string what);
     int unsigned waited;
     waited = 0;
-    while (env.cores[core].line_busy(line) && waited < limit) begin
+    while (env.cores[core].line_busy(
+        line
+    ) && waited < limit) begin
       @(posedge env.vif.clk);
       waited++;
     end
@@ -421,8 +453,13 @@ class crw_tests_proterr extends crw_tests_rules;
       index = env.cores[core].line_txn[line];
       sb.fail("test", $sformatf(
               "%s: core%0d %s of line %h still open after %0d cycles (phase %s)",
-              what, core, env.cores[core].txns[index].op.name(), line, limit,
-              env.cores[core].txns[index].phase.name()));
+              what,
+              core,
+              env.cores[core].txns[index].op.name(),
+              line,
+              limit,
+              env.cores[core].txns[index].phase.name()
+              ));
       env.finish();
     end
   endtask
@@ -433,7 +470,7 @@ class crw_tests_proterr extends crw_tests_rules;
     rsp_flit_t comp;
     longint unsigned served;
     served = env.cores[core].probe_served;
-    index = env.cores[core].probe_request(op, line);
+    index  = env.cores[core].probe_request(op, line);
     issue(index >= 0, what);
     wait_bounded(core, line, DoneLimit, what);
     if (env.cores[core].probe_served != served) return;
@@ -446,8 +483,16 @@ class crw_tests_proterr extends crw_tests_rules;
     if (comp.err != RespErr || comp.state != StI || comp.src != slice_node(3'(crw_slice_of(line))))
       sb.fail("test", $sformatf(
               "%s: Comp with err %s state %s from node %0d, expected RespErr, I, node %0d",
-              what, comp.err.name(), crw_state_name(comp.state), comp.src,
-              slice_node(3'(crw_slice_of(line)))));
+              what,
+              comp.err.name(),
+              crw_state_name(
+                  comp.state
+              ),
+              comp.src,
+              slice_node(
+                  3'(crw_slice_of(line))
+              )
+              ));
   endtask
 
   // A core reads the line unique, stores, and a second core reads it
@@ -463,8 +508,12 @@ class crw_tests_proterr extends crw_tests_rules;
     env.wait_cycles(20);
     if (env.cores[core].req_credits != cfg.home_req_depth)
       sb.fail("test", $sformatf(
-              "%s: core%0d holds %0d REQ credits when idle, expected %0d", what, core,
-              env.cores[core].req_credits, cfg.home_req_depth));
+              "%s: core%0d holds %0d REQ credits when idle, expected %0d",
+              what,
+              core,
+              env.cores[core].req_credits,
+              cfg.home_req_depth
+              ));
   endtask
 
   // ===========================================================================
@@ -484,10 +533,10 @@ class crw_tests_proterr extends crw_tests_rules;
         counts_t ue;
         counts_t ce;
         string what;
-        core = (op * 2 + pick) % MaxCores;
+        core  = (op * 2 + pick) % MaxCores;
         slice = (op + pick * 3) % MaxSlices;
-        line = env.line_in_slice(slice);
-        what = $sformatf("REQ opcode %0d from core%0d to slice %0d", op, core, slice);
+        line  = env.line_in_slice(slice);
+        what  = $sformatf("REQ opcode %0d from core%0d to slice %0d", op, core, slice);
         clear_all(slice);
         read_counts(slice, ue, ce);
         probe(core, req_op_e'(op), line, what);
@@ -526,9 +575,9 @@ class crw_tests_proterr extends crw_tests_rules;
         counts_t ue;
         counts_t ce;
         string what;
-        core = (pick * 5 + round * 4) % MaxCores;
+        core  = (pick * 5 + round * 4) % MaxCores;
         slice = (pick * 3 + round) % MaxSlices;
-        line = env.line_in_slice(slice);
+        line  = env.line_in_slice(slice);
         if (round == 3) begin
           // a line that the LLC and another core hold, so a served request would snoop
           issue(env.cores[(core+1)%MaxCores].read_shared(line) >= 0, "ReadShared");
@@ -577,10 +626,11 @@ class crw_tests_proterr extends crw_tests_rules;
     env.mems[slice].extra_latency = 300;
     for (int index = 0; index < CrwCfgFull.TrkGen; index++)
       issue(env.cores[index%8].read_shared(env.line_in_slice(slice)) >= 0, "ReadShared");
-    foreach (wb_lines[index]) issue(env.cores[8+index].write_back(wb_lines[index]) >= 0, "WriteBack");
+    foreach (wb_lines[index])
+      issue(env.cores[8+index].write_back(wb_lines[index]) >= 0, "WriteBack");
     for (int port = 0; port < MaxIo; port++) begin
       for (int index = 0; index < 2; index++)
-        env.ios[port].read(6'(index), crw_line_addr(env.line_in_slice(slice)), 2, 1'b1);
+      env.ios[port].read(6'(index), crw_line_addr(env.line_in_slice(slice)), 2, 1'b1);
     end
     env.wait_cycles(200);
     env.mems[slice].extra_latency = 0;
@@ -601,7 +651,11 @@ class crw_tests_proterr extends crw_tests_rules;
     if (retries_after != retries_before)
       sb.fail("test", $sformatf(
               "%s: %0d of %0d general and %0d writeback requests were retried, so a tracker was held",
-              what, retries_after - retries_before, CrwCfgFull.TrkGen, CrwCfgFull.TrkWb));
+              what,
+              retries_after - retries_before,
+              CrwCfgFull.TrkGen,
+              CrwCfgFull.TrkWb
+              ));
   endtask
 
   // ===========================================================================
@@ -637,8 +691,8 @@ class crw_tests_proterr extends crw_tests_rules;
       string what;
       core = (dbid * 3) % MaxCores;
       slice = dbid % MaxSlices;
-      what = $sformatf("CompAck with unused index %0d from core%0d to slice %0d", dbid, core,
-                       slice);
+      what =
+          $sformatf("CompAck with unused index %0d from core%0d to slice %0d", dbid, core, slice);
       clear_all(slice);
       read_counts(slice, ue, ce);
       env.cores[core].push_rsp(stray_ack(core, slice, dbid), -1);
@@ -664,8 +718,9 @@ class crw_tests_proterr extends crw_tests_rules;
       tests.wait_ack_pending(Holder);
       held = env.cores[Holder].txns[index].done_dbid;
       if (held < AckFirst || held >= UnusedFirst)
-        sb.fail("test", $sformatf("the read of line %h completed with index %0d, not a CompAck-wait entry",
-                                  line, held));
+        sb.fail("test", $sformatf(
+                "the read of line %h completed with index %0d, not a CompAck-wait entry", line, held
+                ));
       issue(env.cores[Waiter].read_unique(queued, 1'b1) >= 0, "ReadUnique");
 
       for (int step = 0; step < 2; step++) begin
@@ -676,21 +731,28 @@ class crw_tests_proterr extends crw_tests_rules;
         string what;
         dbid = AckFirst + (held - AckFirst + 1 + step * 3) % (UnusedFirst - AckFirst);
         core = (round + step * 5 + 6) % MaxCores;
-        what = $sformatf("CompAck with index %0d of a CompAck-wait entry holding no read, core%0d to slice %0d",
-                         dbid, core, slice);
+        what = $sformatf(
+            "CompAck with index %0d of a CompAck-wait entry holding no read, core%0d to slice %0d",
+            dbid,
+            core,
+            slice
+        );
         clear_all(slice);
         read_counts(slice, ue, ce);
         if (env.cores[Holder].txns[index].phase != crw_core_bfm::TxAckWait)
           sb.fail("test", $sformatf("%s: core%0d's CompAck left before the case", what, Holder));
         env.cores[core].push_rsp(stray_ack(core, slice, dbid), -1);
         env.wait_cycles(RecordWait);
-        expect_prot_record(slice, 1'b0, '0, int'(hdr("CRW_ERR_SYND_PROT_UNEXPECTED")), ue, ce, 1,
-                           1, what);
+        expect_prot_record(slice, 1'b0, '0, int'(hdr("CRW_ERR_SYND_PROT_UNEXPECTED")), ue, ce, 1, 1,
+                           what);
       end
       if (!env.cores[Waiter].line_busy(queued))
         sb.fail("test", $sformatf(
                 "core%0d's ReadUnique of line %h completed before core%0d's CompAck was sent",
-                Waiter, queued, Holder));
+                Waiter,
+                queued,
+                Holder
+                ));
 
       // the held read ends on its own CompAck, which lets the queued one go
       env.cores[Holder].txns[index].ack_cycle = sb.cycle;
@@ -698,7 +760,8 @@ class crw_tests_proterr extends crw_tests_rules;
       wait_bounded(Holder, line, DoneLimit, "held read");
       wait_bounded(Waiter, queued, DoneLimit, "ReadUnique behind the held read");
       if (env.cores[Holder].state_of(line) != StI)
-        sb.fail("test", $sformatf("core%0d still holds line %h after the ReadUnique", Holder, line));
+        sb.fail("test", $sformatf("core%0d still holds line %h after the ReadUnique", Holder, line
+                ));
     end
     clear_all(0);
     env.drain();
@@ -737,7 +800,7 @@ class crw_tests_proterr extends crw_tests_rules;
         wb_index = env.cores[Writer].write_back(wb_line);
         issue(wb_index >= 0, "WriteBack");
         while (env.cores[Writer].txns[wb_index].phase != crw_core_bfm::TxDataOut)
-          @(posedge env.vif.clk);
+        @(posedge env.vif.clk);
         if (env.cores[Writer].txns[wb_index].done_dbid == dbid_t'(dbid))
           dbid = WbFirst + (dbid - WbFirst + 1) % CrwCfgFull.TrkWb;
       end
@@ -747,7 +810,7 @@ class crw_tests_proterr extends crw_tests_rules;
       clear_all(slice);
       read_counts(slice, ue, ce);
       for (int beat = 0; beat < 2; beat++)
-        data[beat*BeatWidth+:BeatWidth] = {8{32'hDEAD_0000 | 32'(round * 2 + beat)}};
+      data[beat*BeatWidth+:BeatWidth] = {8{32'hDEAD_0000 | 32'(round * 2 + beat)}};
       env.cores[core].push_dat(DatWriteData, slice_node(3'(slice)), txn_id_t'(210 + round),
                                dbid_t'(dbid), StI, data, 2'b00, 1'b0, -1, 1'b0, '1);
       env.wait_cycles(RecordWait);
@@ -765,10 +828,10 @@ class crw_tests_proterr extends crw_tests_rules;
 
       // WriteBacks that take the trackers next must place their own data
       for (int index = 0; index < CrwCfgFull.TrkWb; index++) begin
-        line_addr_t line;
+        line_addr_t  line;
         int unsigned writer;
         writer = 8 + index;
-        line = env.line_in_slice(slice);
+        line   = env.line_in_slice(slice);
         issue(env.cores[writer].read_unique(line, 1'b1) >= 0, "ReadUnique");
         wait_bounded(writer, line, DoneLimit, "ReadUnique");
         issue(env.cores[writer].write_back(line) >= 0, "WriteBack");
@@ -797,9 +860,19 @@ class crw_tests_proterr extends crw_tests_rules;
     issue(env.cores[b].read_shared(line) >= 0, "ReadShared");
     wait_bounded(b, line, DoneLimit, what);
     if (env.cores[a].state_of(line) != StS || env.cores[b].state_of(line) != StS)
-      sb.fail("test", $sformatf("%s: cores %0d and %0d hold line %h in %s and %s, expected S and S",
-                                what, a, b, line, crw_state_name(env.cores[a].state_of(line)),
-                                crw_state_name(env.cores[b].state_of(line))));
+      sb.fail("test", $sformatf(
+              "%s: cores %0d and %0d hold line %h in %s and %s, expected S and S",
+              what,
+              a,
+              b,
+              line,
+              crw_state_name(
+                  env.cores[a].state_of(line)
+              ),
+              crw_state_name(
+                  env.cores[b].state_of(line)
+              )
+              ));
     if (env.cores[a].forwards == forwards)
       sb.fail("test", $sformatf("%s: core%0d never forwarded", what, a));
     if (env.mems[slice].peek(line) === env.ref_model.value_of(line))
@@ -820,7 +893,7 @@ class crw_tests_proterr extends crw_tests_rules;
 
   function bit set_taken(int unsigned slice, int unsigned set);
     foreach (env.used_lines[line])
-      if (crw_slice_of(line) == slice && llc_set_of(line) == set) return 1;
+    if (crw_slice_of(line) == slice && llc_set_of(line) == set) return 1;
     return 0;
   endfunction
 
@@ -842,10 +915,9 @@ class crw_tests_proterr extends crw_tests_rules;
     mark = sb.cycle;
     if (range) mnt_setup_range(line, line);
     else
-      write(reg_addr_t'(hdr("CRW_MNT_SETWAY_OFFSET")),
-            reg_data_t'((slice << hdr("CRW_MNT_SETWAY_SLICE_SHIFT")) |
-                        (way << hdr("CRW_MNT_SETWAY_WAY_SHIFT")) |
-                        (llc_set_of(line) << hdr("CRW_MNT_SETWAY_SET_SHIFT"))), "MNT_SETWAY");
+      write(reg_addr_t'(hdr("CRW_MNT_SETWAY_OFFSET")), reg_data_t'((slice << hdr(
+            "CRW_MNT_SETWAY_SLICE_SHIFT")) | (way << hdr("CRW_MNT_SETWAY_WAY_SHIFT")) | (llc_set_of(
+            line) << hdr("CRW_MNT_SETWAY_SET_SHIFT"))), "MNT_SETWAY");
     mnt_start(op);
     mnt_wait(what);
 
@@ -853,8 +925,8 @@ class crw_tests_proterr extends crw_tests_rules;
     check_memory(one, what);
     snooped = coh.snooped_any(line, mark);
     if (op == MntCleanInvRange) begin
-      coh.expect_vec(coh.snooped(line, SnpInvalidate, mark), core_vec_t'((1 << a) | (1 << b)),
-                     {what, ": SnpInvalidate"});
+      coh.expect_vec(coh.snooped(line, SnpInvalidate, mark), core_vec_t'((1 << a) | (1 << b)), {
+                     what, ": SnpInvalidate"});
       coh.expect_vec(snooped, core_vec_t'((1 << a) | (1 << b)), {what, ": snooped cores"});
     end else begin
       // no owner is recorded, and a set/way command leaves the cores alone
@@ -866,9 +938,18 @@ class crw_tests_proterr extends crw_tests_rules;
       core = pick == 0 ? a : b;
       expected = (op == MntCleanInvRange) ? StI : StS;
       if (env.cores[core].state_of(line) != expected)
-        sb.fail("test", $sformatf("%s: core%0d holds line %h in %s, expected %s", what, core, line,
-                                  crw_state_name(env.cores[core].state_of(line)),
-                                  crw_state_name(expected)));
+        sb.fail("test", $sformatf(
+                "%s: core%0d holds line %h in %s, expected %s",
+                what,
+                core,
+                line,
+                crw_state_name(
+                    env.cores[core].state_of(line)
+                ),
+                crw_state_name(
+                    expected
+                )
+                ));
     end
     reads = reads_of(line);
     issue(env.cores[reader].read_shared(line) >= 0, "ReadShared");
@@ -891,8 +972,8 @@ class crw_tests_proterr extends crw_tests_rules;
       line_addr_t line;
       string what;
       slice = (pick * 3 + 2) % MaxSlices;
-      line = env.line_in_set(slice, empty_set(slice));
-      what = $sformatf("%s on line %h shared by cores 12 and 13", ops[pick].name(), line);
+      line  = env.line_in_set(slice, empty_set(slice));
+      what  = $sformatf("%s on line %h shared by cores 12 and 13", ops[pick].name(), line);
       shared_dirty(12, 13, line, what);
       clean_shared_line(ops[pick], 12, 13, 14, line, 0, what);
       env.drain();
@@ -904,8 +985,8 @@ class crw_tests_proterr extends crw_tests_rules;
     for (int core = 8; core < MaxCores; core++) env.cores[core].pool.delete();
     foreach (env.cores[core]) begin
       for (int index = env.cores[core].pool.size() - 1; index >= 0; index--)
-        if (contains(reserved, llc_set_of(env.cores[core].pool[index])))
-          env.cores[core].pool.delete(index);
+      if (contains(reserved, llc_set_of(env.cores[core].pool[index])))
+        env.cores[core].pool.delete(index);
     end
     env.traffic(1);
     for (int index = 0; index < 40; index++) begin
@@ -921,8 +1002,14 @@ class crw_tests_proterr extends crw_tests_rules;
       a = 8 + index % 4;
       b = 12 + (index / 4) % 4;
       op = ops[index%4];
-      what = $sformatf("command %0d under traffic, %s on line %h shared by cores %0d and %0d",
-                       index, op.name(), line, a, b);
+      what = $sformatf(
+          "command %0d under traffic, %s on line %h shared by cores %0d and %0d",
+          index,
+          op.name(),
+          line,
+          a,
+          b
+      );
       shared_dirty(a, b, line, what);
       clean_shared_line(op, a, b, 8 + (index + 1) % 4, line, 0, what);
       void'(env.cores[a].silent_drop(line));
@@ -973,8 +1060,13 @@ class crw_tests_proterr extends crw_tests_rules;
       delay = BuildTimeout + 1 + round * (BuildTimeout / 64);
       id = axi_id_t'(round + 1);
       line = env.line_in_slice(slice);
-      what = $sformatf("ReadOnce of line %h by bridge %0d, owner core%0d answering %0d cycles after the SnpOnce",
-                       line, port, owner, delay);
+      what = $sformatf(
+          "ReadOnce of line %h by bridge %0d, owner core%0d answering %0d cycles after the SnpOnce",
+          line,
+          port,
+          owner,
+          delay
+      );
       sb.info(what);
       issue(env.cores[owner].read_unique(line, round % 2 == 1) >= 0, "ReadUnique");
       wait_bounded(owner, line, DoneLimit, what);
@@ -997,7 +1089,7 @@ class crw_tests_proterr extends crw_tests_rules;
       env.ref_model.lost_line(line, 1'b0);
       while (env.cores[owner].snp_q.size() > 0 || env.cores[owner].dat_q.size() > 0 ||
              env.cores[owner].rsp_q.size() > 0)
-        @(posedge env.vif.clk);
+      @(posedge env.vif.clk);
       env.cores[owner].snoop_extra = 0;
       begin
         int unsigned waited;
@@ -1031,8 +1123,8 @@ class crw_tests_proterr extends crw_tests_rules;
       r_before = env.ios[port].r_seen;
       env.ios[port].read(id, crw_line_addr(line), 2, 1'b1);
       for (int index = 0; index < 3; index++)
-        env.ios[port].read(axi_id_t'(id + 8 * index), crw_line_addr(env.line_in_slice(slice)), 2,
-                           1'b1);
+      env.ios[port].read(axi_id_t'(id + 8 * index), crw_line_addr(env.line_in_slice(slice)), 2,
+                         1'b1);
       env.wait_idle();
       env.wait_cycles(100);
       expect_eq(env.ios[port].r_seen - r_before, 8, {what, ": R beats of the later reads"});
