@@ -1618,6 +1618,14 @@ The line buffers are not corrected in place, so every read of a failing
 buffer line logs its error again. Only the bytes that the ingress buffer line
 holds (its byte enables) are checked.
 
+A filter entry that is invalidated keeps its tag, so a parity error can turn
+an empty entry into a safe-form entry of a line that another way of the set
+now holds. A lookup of a line therefore takes an entry that is not in safe
+form ahead of one that is, and of several safe-form entries the lowest way.
+A lookup thus uses one entry of its line, and its pass invalidates the
+others. The entry that is kept covers the holders of the line (section 1.2),
+because it was written without an error or is in safe form itself.
+
 An error queue that is full never holds the pass or lookup that found the
 error, and the pass still applies its error actions. The tag and filter
 queues are full when they hold four records, or when the errors of the new

@@ -42,6 +42,8 @@ module crw_set_pipe
     input  logic      [    Ways-1:0]                 rd_unc_i,
     input  logic      [    Ways-1:0][ MetaKinds-1:0] rd_meta_err_i,
     input  logic      [    Ways-1:0][CheckWidth-1:0] rd_syndrome_i,
+    // entries whose hit yields to a hit of another way
+    input  logic      [    Ways-1:0]                 rd_yield_i,
     output logic      [    Ways-1:0]                 rd_hit_o,
     // P3 register
     output entry_t    [    Ways-1:0]                 p3_row_o,
@@ -146,9 +148,22 @@ module crw_set_pipe
     end
   end
 
+  logic [Ways-1:0] tag_hit;
+  logic [Ways-1:0] firm_hit;
+  logic [Ways-1:0] yield_hit;
+  logic [Ways-1:0] rd_drop;
+
   for (genvar w = 0; w < Ways; w++) begin : gen_way_hit
-    assign rd_hit_o[w] = rd_row_i[w].valid && (rd_row_i[w].tag == p1_tag_q);
+    assign tag_hit[w] = rd_row_i[w].valid && (rd_row_i[w].tag == p1_tag_q);
   end
+
+  // A yielding entry can be a stale copy of a line that another way holds,
+  // so it hits only where no other entry does, the lowest one of several.
+  // The others leave the row with the pass's write-back.
+  assign firm_hit  = tag_hit & ~rd_yield_i;
+  assign yield_hit = tag_hit & rd_yield_i;
+  assign rd_hit_o  = (firm_hit != '0) ? firm_hit : (yield_hit & ~(yield_hit - 1'b1));
+  assign rd_drop   = tag_hit & ~rd_hit_o;
 
   // ===========================================================================
   // P3 and P4 registers
@@ -161,7 +176,10 @@ module crw_set_pipe
 
   always_ff @(posedge clk) begin
     if (p2_valid_q) begin
-      p3_row_o      <= rd_row_i;
+      p3_row_o <= rd_row_i;
+      for (int w = 0; w < Ways; w++) begin
+        if (rd_drop[w]) p3_row_o[w].valid <= 1'b0;
+      end
       p3_tag_q      <= p1_tag_q;
       p3_set_o      <= p1_set_q;
       p3_ctx_o      <= p1_ctx_q;

@@ -140,6 +140,7 @@ module crw_sf
       .rd_unc_i     (rd_ue),
       .rd_meta_err_i(rd_par),
       .rd_syndrome_i(rd_syndrome),
+      .rd_yield_i   (rd_unknown),
       .rd_hit_o     (rd_hit),
       .p3_row_o     (p3_row_q),
       .p3_set_o     (p3_set_q),
@@ -197,14 +198,17 @@ module crw_sf
 
   always_ff @(posedge clk) begin
     if (p2_valid_q) begin
-      p3_unknown_q <= rd_unknown;
       p3_hit_way_q <= hit_way;
     end
   end
 
-  // Valid bits of the P3 row register
+  // Valid and safe-form bits of the P3 row register, which no longer holds a
+  // safe-form entry that yielded to its line's own entry
   always_comb begin
-    for (int w = 0; w < Ways; w++) p3_valid_vec_q[w] = p3_row_q[w].valid;
+    for (int w = 0; w < Ways; w++) begin
+      p3_valid_vec_q[w] = p3_row_q[w].valid;
+      p3_unknown_q[w]   = p3_row_q[w].valid && (p3_row_q[w].state.own == SfOwnUnknown);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -163,6 +163,7 @@ module crw_tag
       .rd_unc_i     (rd_ue_dirty),
       .rd_meta_err_i(rd_meta_err),
       .rd_syndrome_i(rd_syndrome),
+      .rd_yield_i   ('0),
       .rd_hit_o     (rd_hit),
       .p3_row_o     (p3_row_q),
       .p3_set_o     (p3_set_q),

@@ -9,4 +9,5 @@ rtl/slice/crw_sf_entry_dec.sv
 rtl/slice/crw_sf_victim.sv
 rtl/slice/crw_sf.sv
 dv/unit/sf/tb_sf_bench.sv
+dv/unit/sf/tb_sf_dup_bench.sv
 dv/unit/sf/tb_sf.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_sf.sv : Snoop filter error record tests
+// tb_sf.sv : Snoop filter error record and lookup tests
 // =============================================================================
 
 module tb_sf;
@@ -10,12 +10,16 @@ module tb_sf;
   logic  clk = 1'b0;
   logic  start_small = 1'b0;
   logic  start_full = 1'b0;
+  logic  start_dup = 1'b0;
   logic  done_small;
   logic  done_full;
+  logic  done_dup;
   int    errors_small;
   int    errors_full;
+  int    errors_dup;
   string name_small;
   string name_full;
+  string name_dup;
   string cfg;
   int    passes;
   int    flip_pct;
@@ -61,6 +65,16 @@ module tb_sf;
       .name_o      (name_full)
   );
 
+  tb_sf_dup_bench #(
+      .Cfg(CrwCfgSmall)
+  ) u_dup (
+      .clk     (clk),
+      .start_i (start_dup),
+      .done_o  (done_dup),
+      .errors_o(errors_dup),
+      .name_o  (name_dup)
+  );
+
   initial begin
     int errors;
     if (!$value$plusargs("cfg=%s", cfg)) cfg = "small";
@@ -71,7 +85,11 @@ module tb_sf;
 
     // The benches clear their done flags at time zero
     repeat (2) @(posedge clk);
-    if (cfg == "full") begin
+    if (cfg == "dup") begin
+      start_dup = 1'b1;
+      wait (done_dup);
+      errors = errors_dup;
+    end else if (cfg == "full") begin
       start_full = 1'b1;
       wait (done_full);
       errors = errors_full;
@@ -83,7 +101,9 @@ module tb_sf;
       $display("TEST FAILED: unknown cfg %s", cfg);
       $fatal(1, "bad cfg");
     end
-    if (errors == 0) begin
+    if (errors == 0 && cfg == "dup") begin
+      $display("TEST PASSED %s", cfg);
+    end else if (errors == 0) begin
       $display("TEST PASSED %s passes=%0d flip_pct=%0d flip_burst=%0d", cfg, passes, flip_pct,
                flip_burst);
     end else begin
