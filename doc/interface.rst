@@ -1630,11 +1630,9 @@ An error queue that is full never holds the pass or lookup that found the
 error, and the pass still applies its error actions. The tag and filter
 queues are full when they hold four records, or when the errors of the new
 record and those still queued in them would be more than 20. The data buffer
-queue is full when it holds four events. Their lost errors reach the
-registers at once, as section 7.8 gives. The memory slot table counts an error
-that finds its queue full, and the count reaches the error record as one
-lost-error event per error once the queue is empty, like any other event
-without location. Its count saturates at 0xFFFF.
+queue is full when it holds four events, and the memory slot table queue when
+it holds two. Their lost errors reach the registers at once, as section 7.8
+gives.
 
 8.2 Syndromes and codes
 -----------------------

@@ -49,7 +49,8 @@ module crw_mem_rd
     // error events
     output logic                        err_valid_o,
     output err_evt_t                    err_o,
-    input  logic                        err_ready_i
+    input  logic                        err_ready_i,
+    output err_lost_t                   err_lost_o
 );
 
   localparam int unsigned CountWidth = $clog2(Slots + 1);
@@ -527,7 +528,8 @@ module crw_mem_rd
       .rbuf_ue_i       (rbuf_rd_ue),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o),
-      .err_ready_i     (err_ready_i)
+      .err_ready_i     (err_ready_i),
+      .err_lost_o      (err_lost_o)
   );
 
   // ===========================================================================

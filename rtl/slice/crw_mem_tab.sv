@@ -50,18 +50,18 @@ module crw_mem_tab
     // error events
     output logic                       err_valid_o,
     output err_evt_t                   err_o,
-    input  logic                       err_ready_i
+    input  logic                       err_ready_i,
+    // slot table errors that found their queue full
+    output err_lost_t                  err_lost_o
 );
 
   localparam int unsigned ErrDepth = 2;
   localparam int unsigned LineCheckW = crw_ecc_pkg::secded_check_bits(LineAddrWidth);
   localparam int unsigned LineCodeW = LineAddrWidth + LineCheckW;
-  localparam int unsigned LostWidth = 16;
 
   // ERR_SYND of a read buffer error: bit 6 marks a line buffer, bit 3 the slot table
   localparam logic [7:0] SyndReadBuffer = 8'h40;
   localparam logic [7:0] SyndSlotTable = 8'h48;
-  localparam logic [7:0] SyndLost = 8'h80;
 
   typedef logic [SlotWidth-1:0] slot_t;
 
@@ -283,23 +283,16 @@ module crw_mem_tab
   // Slot table errors
   // ===========================================================================
 
-  // A corrected address is logged with it. A lost one is contained, because
-  // the line read for AR is poisoned, and a poisoned slot does not log it
-  // again on its later lookups.
-  typedef logic [LostWidth-1:0] lost_count_t;
-
-  logic        tab_err_push;
-  err_evt_t    tab_err_push_data;
-  logic        tab_err_full;
-  logic        tab_err_empty;
-  logic        tab_err_pop;
-  err_evt_t    tab_err_head;
-  logic        tab_err_lost;
-  lost_count_t tab_lost_ce_q;
-  lost_count_t tab_lost_ue_q;
-  logic        tab_lost_valid;
-  logic        tab_lost_pop;
-  err_evt_t    tab_lost_head;
+  // A corrected address is logged with it. An uncorrectable one is
+  // contained, because the line read for AR is poisoned, and a poisoned slot
+  // does not log it again on its later lookups.
+  logic     tab_err_push;
+  err_evt_t tab_err_push_data;
+  logic     tab_err_full;
+  logic     tab_err_empty;
+  logic     tab_err_pop;
+  err_evt_t tab_err_head;
+  logic     tab_err_lost;
 
   assign tab_err_push = (look_q[1] != LookNone) &&
                         (line_rd_ce || (line_rd_ue && !look_poison_q[1]));
@@ -331,37 +324,20 @@ module crw_mem_tab
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The lookups cannot stop, so an error that finds the queue full is counted
-  // by severity and leaves as an event without location once the queue is
-  // empty. A count held at its maximum stops there.
-  assign tab_err_lost   = tab_err_push && tab_err_full && !tab_err_pop;
-  assign tab_lost_valid = tab_err_empty && ((tab_lost_ce_q != '0) || (tab_lost_ue_q != '0));
+  // The lookups cannot stop, so an error that finds the queue full is not
+  // kept. It is counted past the queue, as the tag, filter and data errors
+  // are, so that it reaches the counters in time.
+  assign tab_err_lost = tab_err_push && tab_err_full && !tab_err_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tab_lost_ce_q <= '0;
-      tab_lost_ue_q <= '0;
+      err_lost_o <= '0;
     end else begin
-      tab_lost_ce_q <= count_lost(
-          tab_lost_ce_q, tab_err_lost && !line_rd_ue, tab_lost_pop && (tab_lost_ue_q == '0)
-      );
-      tab_lost_ue_q <= count_lost(
-          tab_lost_ue_q, tab_err_lost && line_rd_ue, tab_lost_pop && (tab_lost_ue_q != '0)
-      );
+      err_lost_o           <= '0;
+      err_lost_o.ce        <= err_lost_count_t'(tab_err_lost && !line_rd_ue);
+      err_lost_o.ue        <= err_lost_count_t'(tab_err_lost && line_rd_ue);
+      err_lost_o.contained <= tab_err_lost && line_rd_ue;
     end
-  end
-
-  function automatic lost_count_t count_lost(lost_count_t count, logic added, logic sent);
-    if (added && !sent) return (count == '1) ? count : count + 1'b1;
-    if (sent && !added) return count - 1'b1;
-    return count;
-  endfunction
-
-  always_comb begin
-    tab_lost_head          = '0;
-    tab_lost_head.src      = ErrSrcMem;
-    tab_lost_head.sev      = (tab_lost_ue_q != '0) ? SevContained : SevCorrected;
-    tab_lost_head.syndrome = SyndLost;
   end
 
   // ===========================================================================
@@ -412,12 +388,10 @@ module crw_mem_tab
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign err_valid_o = !buf_err_empty || !tab_err_empty || tab_lost_valid || rsp_evt_valid_q;
+  assign err_valid_o = !buf_err_empty || !tab_err_empty || rsp_evt_valid_q;
   assign buf_err_pop = err_ready_i && !buf_err_empty;
   assign tab_err_pop = err_ready_i && buf_err_empty && !tab_err_empty;
-  assign tab_lost_pop = err_ready_i && buf_err_empty && tab_lost_valid;
-  assign rsp_evt_pop  = err_ready_i && buf_err_empty && tab_err_empty && !tab_lost_valid &&
-                        rsp_evt_valid_q;
+  assign rsp_evt_pop = err_ready_i && buf_err_empty && tab_err_empty && rsp_evt_valid_q;
 
   always_comb begin
     err_o = rsp_evt_q;
@@ -425,8 +399,6 @@ module crw_mem_tab
       err_o = buf_err_head;
     end else if (!tab_err_empty) begin
       err_o = tab_err_head;
-    end else if (tab_lost_valid) begin
-      err_o = tab_lost_head;
     end
   end
 
@@ -446,7 +418,6 @@ module crw_mem_tab
   assert property (@(posedge clk) disable iff (!rst_n) buf_err_push |-> !buf_err_full || buf_err_pop);
   a_tab_err_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tab_err_lost && (tab_lost_ce_q != '1) && (tab_lost_ue_q != '1) |=>
-      (tab_lost_ce_q != '0) || (tab_lost_ue_q != '0));
+      tab_err_lost |=> (err_lost_o.ce != '0) || (err_lost_o.ue != '0));
 
 endmodule

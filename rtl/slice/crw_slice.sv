@@ -667,6 +667,7 @@ module crw_slice
   logic           mem_wr_poison;
   logic           mem_err_valid;
   err_evt_t       mem_err;
+  err_lost_t      mem_err_lost;
 
   crw_mem #(
       .Cfg      (Cfg),
@@ -703,7 +704,8 @@ module crw_slice
       .axi_req_o       (mem_axi_req_o),
       .axi_rsp_i       (mem_axi_rsp_i),
       .err_valid_o     (mem_err_valid),
-      .err_o           (mem_err)
+      .err_o           (mem_err),
+      .err_lost_o      (mem_err_lost)
   );
 
   // ===========================================================================
@@ -917,6 +919,7 @@ module crw_slice
     err_lost_o[ErrSrcTag]       = tag_err_lost;
     err_lost_o[ErrSrcSf]        = sf_err_lost;
     err_lost_o[ErrSrcDat]       = dat_err_lost;
+    err_lost_o[ErrSrcMem]       = mem_err_lost;
     err_valid_o[ErrSrcTag]      = tag_err_valid;
     err_evt_o[ErrSrcTag]        = tag_err;
     err_valid_o[ErrSrcDat]      = dat_err_valid;

@@ -20,6 +20,11 @@ module tb_datmem_mem
   localparam logic [7:0] SyndSlotTable = 8'h48;
   localparam logic [7:0] SyndLost = 8'h80;
 
+  // Cycles from an error at the unit's output to its counter, and the limit
+  // from its detection to the counter
+  localparam int unsigned CountDelay = 3;
+  localparam int unsigned LatencyLimit = 32;
+
   // ===========================================================================
   // Knobs
   // ===========================================================================
@@ -86,6 +91,7 @@ module tb_datmem_mem
   axi_rsp_t              axi_rsp;
   logic                  err_valid;
   err_evt_t              err;
+  err_lost_t             err_lost;
 
   crw_mem #(
       .Cfg(Cfg)
@@ -120,7 +126,8 @@ module tb_datmem_mem
       .axi_req_o       (axi_req),
       .axi_rsp_i       (axi_rsp),
       .err_valid_o     (err_valid),
-      .err_o           (err)
+      .err_o           (err),
+      .err_lost_o      (err_lost)
   );
 
   tb_datmem_axi #(
@@ -190,6 +197,9 @@ module tb_datmem_mem
   int unsigned     table_fills;
   int unsigned     table_events;
   int unsigned     table_lost;
+  longint unsigned table_detect   [          $];
+  longint unsigned table_latency_max;
+  int unsigned     table_late;
 
   // Lines read in a storm, whose events can reach the lane after their slot
   // was taken again
@@ -254,6 +264,27 @@ module tb_datmem_mem
            err.sev,
            err.addr_valid
            ));
+    end
+  endtask
+
+  // Slot table errors leave in the order of their detection, as events or
+  // as counts past the queue
+  task automatic table_out(int unsigned count);
+    repeat (count) begin
+      longint unsigned latency;
+      if (table_detect.size() == 0) begin
+        fail("slot table error out before its detection");
+        return;
+      end
+      latency = now - table_detect.pop_front() + CountDelay;
+      if (latency > table_latency_max) table_latency_max = latency;
+      if (latency > LatencyLimit) begin
+        table_late++;
+        if (table_late <= 5) begin
+          fail($sformatf("slot table error reached its counter %0d cycles after its detection",
+                         latency));
+        end
+      end
     end
   endtask
 
@@ -372,6 +403,9 @@ module tb_datmem_mem
       table_fills   = 0;
       table_events  = 0;
       table_lost    = 0;
+      table_late    = 0;
+      table_latency_max = 0;
+      table_detect.delete();
       u_axi.ar_hold = (table_bits != 0);
       for (int slot = 0; slot < Slots; slot++) begin
         slot_busy[slot]   = 0;
@@ -411,6 +445,9 @@ module tb_datmem_mem
       if (rbuf_rd_valid_in && int'(rbuf_rd_slot_in) < Slots && slot_table[rbuf_rd_slot_in]) begin
         table_reads++;
       end
+
+      // Slot table errors detected in the cycle
+      if (table_storm && u_dut.u_rd.u_tab.tab_err_push) table_detect.push_back(now);
 
       // Read accepted
       rd_taken = rd_valid && rd_ready;
@@ -537,13 +574,9 @@ module tb_datmem_mem
         key = {err.sev, err.addr};
         if (err.syndrome == SyndSlotTable) begin
           check_table_event();
+          if (table_storm) table_out(1);
         end else if (err.syndrome == SyndLost) begin
-          table_lost++;
-          if (!table_storm || err.src != ErrSrcMem || err.sev != SevCorrected || err.addr_valid) begin
-            fail($sformatf(
-                 "lost-error event src %0d sev %0d addr_valid %0d", err.src, err.sev, err.addr_valid
-                 ));
-          end
+          fail($sformatf("lost-error event on the lane, src %0d sev %0d", err.src, err.sev));
         end else begin
           if (err.src != ErrSrcMem || !err.addr_valid || err.set != llc_set_of(err.addr)) begin
             fail($sformatf("malformed event src %0d addr_valid %0d", err.src, err.addr_valid));
@@ -554,6 +587,22 @@ module tb_datmem_mem
             u_axi.exp_events[key]--;
           end
         end
+      end
+
+      // Slot table errors that found the queue full, single flips of a storm only
+      if (err_lost.ce != '0 || err_lost.ue != '0) begin
+        table_lost += int'(err_lost.ce) + int'(err_lost.ue);
+        if (!table_storm || err_lost.ce != 1 || err_lost.ue != 0 || err_lost.contained ||
+            err_lost.uncontained) begin
+          fail($sformatf(
+               "errors past the queue ce %0d ue %0d contained %0d uncontained %0d",
+               err_lost.ce,
+               err_lost.ue,
+               err_lost.contained,
+               err_lost.uncontained
+               ));
+        end
+        if (table_storm) table_out(int'(err_lost.ce) + int'(err_lost.ue));
       end
 
       // -----------------------------------------------------------------------
@@ -635,7 +684,7 @@ module tb_datmem_mem
 
       if (stopping && !rd_valid && !wr_rsv && rsv_held == 0 && busy_slots == 0 &&
           !rbuf_free && u_axi.reads.size() == 0 && u_axi.writes.size() == 0 &&
-          u_axi.aw_order.size() == 0 && !axi_rsp.b_valid && !err_valid &&
+          u_axi.aw_order.size() == 0 && !axi_rsp.b_valid && !err_valid && err_lost == '0 &&
           wr_avail == 5'(Entries)) begin
         int unsigned missing;
         missing = 0;
@@ -672,24 +721,32 @@ module tb_datmem_mem
           end
         end
         // Each read of a flipped table row is one lookup error, which leaves
-        // as its own event or as a lost-error event
+        // as its own event or is counted past the queue
         if (table_storm) begin
           int unsigned lookups;
           lookups = crw_ram_fault_pkg::rereads_of("buf", -1);
           if (table_events + table_lost != lookups) begin
             fail($sformatf(
-                 "%0d slot table events and %0d lost-error events for %0d lookups of flipped rows",
+                 "%0d slot table events and %0d errors past the queue for %0d lookups of flipped rows",
                  table_events,
                  table_lost,
                  lookups
                  ));
           end
           if (table_lost < min_table_lost) begin
-            fail($sformatf("only %0d lost-error events", table_lost));
+            fail($sformatf("only %0d errors counted past the queue", table_lost));
           end
           if (table_events == 0) fail("no slot table error was logged with its address");
-          $display("mem: %0d slot table events, %0d lost-error events, %0d lookups of flipped rows",
-                   table_events, table_lost, lookups);
+          if (table_detect.size() != 0) begin
+            fail($sformatf("%0d slot table errors never left the unit", table_detect.size()));
+          end
+          if (table_late != 0) begin
+            fail($sformatf("%0d slot table errors reached their counters after %0d cycles",
+                           table_late, LatencyLimit));
+          end
+          $display(
+              "mem: %0d slot table events, %0d errors past the queue, %0d lookups of flipped rows, worst latency %0d cycles",
+              table_events, table_lost, lookups, table_latency_max);
         end
         $display("mem: %0d reads, %0d writes, %0d raw, %0d waw, %0d events, max %0d/%0d in flight",
                  reads_done, writes_done, raw_hazards, waw_hazards, events_seen, u_axi.rd_out_max,
