@@ -784,6 +784,15 @@ entry whose line does not map to the
 slice was empty before the error and is never handed over. Each error leaves
 as one event on the filter source, lowest way first.
 
+A cleared entry keeps its tag, so a parity error in it can give a safe-form
+entry of a line that another way now holds. The hit compare in
+``crw_set_pipe`` therefore lets each safe-form entry yield (``rd_yield_i``).
+It hits only where no other way hits, the lowest of several safe-form hits is
+kept, and the entries that yielded are cleared in the P3 row, so the pass
+writes them back invalid and they are not offered for a hand-off. Clearing the
+tag at invalidation would not help, because every tag value is a line of the
+set. The tag unit ties ``rd_yield_i`` to zero.
+
 5.5 Snoop engine
 ----------------
 
@@ -993,9 +1002,9 @@ because the AR may go to another line, so the fill is delivered poisoned on
 both beats and the error is logged once as contained, with no address. A
 double-bit error found by another lookup leaves the data alone and drops the
 address from the event it serves. Both use syndrome 0x48. Table events wait in
-a two-entry queue, and because the lookups cannot be stopped, an event that
-finds it full is counted in a lost-error counter of its severity, which leaves
-as one event without address (syndrome 0x80) once the queue is empty. The
+a two-entry queue, and because the lookups cannot be stopped, an error that
+finds it full is counted past the queue in the next cycle, on the memory
+source's ``err_lost_t``, as the tag, filter and data errors are. The
 tracker index of each slot stays in flops, because a fill can be offered in
 the cycle after its last beat for any of the 32 slots.
 The table, its lookups, the response error queue and the read side's error
@@ -2372,6 +2381,13 @@ to spare, on the path from the P3 error bits through the event budget to the
 queue's write pointer. A first version that took the budget from the severity
 split of the lost count left 397.4 ps on the same path, so the budget is
 counted from the error bits alone.
+
+With the yield of safe-form hits (HN-R32), the filter unit takes 34,422
+cells, 15,070 of them in crw_sf and 7,790 in the error queue, with the same
+macros, 4,885 flops and 17,104 square microns. It meets 2,500 ps at WC with
+811.0 ps to spare, on the path from the array output through the tag compare
+and the yield to ``p3_unknown_o``, 36 levels. The netlist passes ``make gate-x``, and has not
+been run through ``make gate-test``.
 
 8.8 Registers without reset
 ---------------------------

@@ -66,6 +66,10 @@ reasoning about a disabled core that returns no credit, are HN-R30.
 The late and short counts of errors that find a full error queue, which
 working a sustained error stream through crw_err_queue and crw_dat_err found,
 are HN-R31.
+Two filter hits of one line after a parity error, which the top-level
+error_injection_dense run found, are HN-R32. The late count of slot table
+errors that find their queue full, found by reasoning and then shown by a
+unit test with a fast memory, is HN-R33.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -399,4 +403,27 @@ yet covered. The table is updated as the tests land.
 |        | far more than 32 cycles. A buffer error  |          | The tag and filter queues also |                                      |
 |        | that found the data lane queue full      |          | take no record that would hold |                                      |
 |        | waited in the same way.                  |          | more than 20 events.           |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R32 | Core 2 holds line A in filter way 0 of a | high     | An entry in safe form hits     | Unit sf stale_entry_dup_hit, which   |
+|        | set, and way 1 still has the tag of A    |          | only where no other way of the | fails without the fix.               |
+|        | from an entry that was cleared, because  |          | set holds the line, the lowest |                                      |
+|        | a cleared entry keeps its tag. A flip in |          | of several safe-form hits is   |                                      |
+|        | the presence or parity bits of way 1     |          | taken, and the pass            |                                      |
+|        | makes the read give way 1 in safe form   |          | invalidates the others         |                                      |
+|        | with the tag of A, so a lookup of A hits |          | (crw_set_pipe, crw_sf). A      |                                      |
+|        | ways 0 and 1. The hit select merges the  |          | cleared tag would still name a |                                      |
+|        | way numbers and states of both, and the  |          | real line of the set, so the   |                                      |
+|        | pass updates a wrong way. The top-level  |          | entry keeps it.                |                                      |
+|        | error_injection_dense run stops on       |          |                                |                                      |
+|        | a_hit_onehot in slice 1 at cycle 20,042. |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R33 | With a fast memory, a stream of reads    | medium   | An error that finds the slot   | Unit datmem mem_slot_table_stream,   |
+|        | whose slot table rows each hold a        |          | table queue full is counted at | which fails without the fix, and     |
+|        | single-bit flip gives a slot table error |          | once past the queue, under its | mem_slot_table_storm, both checking  |
+|        | on most lookups, and the two-entry error |          | own severity, through the      | the 32 cycles for every slot table   |
+|        | queue of the slot table stays full. An   |          | memory source's err_lost_t     | error. Unit ras lost.                |
+|        | error that found it full was counted and |          | into crw_ras_err               |                                      |
+|        | left as a lost-error event only once the |          | (crw_mem_tab).                 |                                      |
+|        | queue was empty, so it reached ERR_COUNT |          |                                |                                      |
+|        | more than 32 cycles after its detection. |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

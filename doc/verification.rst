@@ -1082,11 +1082,11 @@ ID    Location                            Kind      Test                        
 61    slice/crw_trk_cand.sv:97            control   basic_mix                     killed
 62    slice/crw_trk_issue.sv:251          control   basic_mix                     killed
 63    slice/crw_dat_mbuf.sv:662           control   mbuf_wdata_ce                 killed
-64    slice/crw_mem_tab.sv:337            control   mem_slot_table_storm          killed
+64    slice/crw_mem_tab.sv:330            control   mem_slot_table_storm          killed
 65    slice/crw_dat_mbuf.sv:481           data      mbuf_wdata_ue                 killed
 66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
 67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
-68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
+68    slice/crw_set_pipe.sv:157           control   tag/small_clean               killed
 69    slice/crw_trk_entry.sv:419          control   top/disabled_atomic_operand   waived, not reached by any test
 70    slice/crw_trk_cand.sv:118           control   starved_hold                  killed
 ====  ==================================  ========  ============================  ========================
@@ -1359,8 +1359,9 @@ trk_issue  26,611  none                   +514.0 ps    ``busy_set_i`` through th
 pipe       32,359  none                   +594.7 ps    ``mem_fill_trk_i`` through the deferred-write
                                                        queue, the header table and the delivery
                                                        select to ``egr_line_o``, 24 levels
-sf         34,053  4 fakeram7_256x256,    +894.9 ps    a P3 error bit through the event budget to
-                   16 fakeregfile_32x46                the error queue's write pointer, 16 levels
+sf         34,422  4 fakeram7_256x256,    +811.0 ps    the array output through the tag compare
+                   16 fakeregfile_32x46                and the yield of safe-form hits to
+                                                       ``p3_unknown_o``, 36 levels
 tag        28,247  4 fakeram7_256x256,    +921.3 ps    a P3 error bit through the error queue to
                    17 fakeregfile_32x46                its RAM's write enable, 17 levels
 snp        39,962  none                   +732.4 ps    ``dat_i`` through the answer match to

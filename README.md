@@ -120,7 +120,10 @@ timed at WC and 2,500 ps before placement (`make synth PNR_UNIT=<unit>`),
 except dat_arr, whose figures are from the synthesis step of its `make pnr`
 run on unchanged RTL. Each netlist other than io's, which has no gate
 testbench, then passed `make gate-x` and, where the unit is one RTL module,
-`make gate-test` with the test named. The flops
+`make gate-test` with the test named. The sf netlist of this tree has
+passed `make gate-x` only. The mem row is from the tree before the slot
+table's lost errors took the path past the queue, which has not been
+synthesized. The flops
 without reset that `make unreset-flops` lists are data registers, each read
 only under a reset valid bit (doc/architecture.rst, section 8.8).
 
@@ -132,7 +135,7 @@ only under a reset valid bit (doc/architecture.rst, section 8.8).
 | trk_issue | 26,611 | none | +514.0 ps | retry_grant_general |
 | pipe | 32,359 | none | +594.7 ps | read_unique_writeback |
 | tag | 28,247 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.3 ps | read_shared_miss_hit |
-| sf | 34,053 | 4 fakeram7_256x256, 16 fakeregfile_32x46 | +894.9 ps | snoop_dirty_forward_latency |
+| sf | 34,422 | 4 fakeram7_256x256, 16 fakeregfile_32x46 | +811.0 ps | not run on this netlist |
 | snp | 39,962 | none | +732.4 ps | snoop_dirty_forward_latency |
 | dat_arr | 22,171 | 48 fakeram7_256x256, 13 fakeregfile_32x46 | +274.6 ps | read_shared_miss_hit |
 | dat_buf | 27,354 | 13 fakeregfile_32x46, 15 fakeregfile_64x64 | +839.9 ps | read_unique_writeback |
@@ -155,7 +158,6 @@ which the test runners read, or in doc/verification.rst.
 - An I/O ReadOnce whose forwarding owner goes silent can receive both the forward and the home's CompData, because a ReadOnce has no CompAck (readonce_forward_lost).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
-- The memory read slot table logs an error that finds its error queue full only once the queue is empty, so it can reach the registers later than 32 cycles (mem_table_lost_latency).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
 - Mutant row 69 is waived because no test reaches the placement of a disabled requester's Atomic that waits to send its DBID.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
