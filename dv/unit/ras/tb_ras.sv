@@ -411,8 +411,9 @@ module tb_ras;
     end
   endtask
 
-  // Lost errors of the tag, filter and data sources beside the lanes, with
-  // thresholds low enough that one bundle crosses them
+  // Lost errors of the tag, filter, data and memory sources beside the
+  // lanes, with thresholds low enough that one bundle crosses them. The
+  // memory slot table loses at most one error a cycle.
   task automatic test_lost(int rounds);
     event_t lanes   [Cfg.NumSlices][NumErrLanes];
     lost_t  lost    [Cfg.NumSlices][  NumErrSrc];
@@ -432,12 +433,19 @@ module tb_ras;
         end
         foreach (lost[n, src]) begin
           lost[n][src] = '{default: 0};
-          if (src <= ErrSrcDat && $urandom_range(99, 0) < 30) begin
-            lost[n][src].ce = $urandom_range(src == ErrSrcTag ? 48 : 32, 0);
+          if (src <= ErrSrcMem && $urandom_range(99, 0) < 30) begin
+            lost[n][src].ce = $urandom_range(
+                src == ErrSrcTag ? 48 : (src == ErrSrcMem ? 1 : 32), 0
+            );
             if ($urandom_range(1, 0)) begin
-              lost[n][src].ue          = $urandom_range(16, 1);
+              lost[n][src].ue          = $urandom_range(src == ErrSrcMem ? 1 : 16, 1);
               lost[n][src].contained   = (src != ErrSrcSf) && $urandom_range(1, 0);
-              lost[n][src].uncontained = (src != ErrSrcDat) && !lost[n][src].contained;
+              lost[n][src].uncontained = (src < ErrSrcDat) && !lost[n][src].contained;
+              if (src == ErrSrcMem) begin
+                lost[n][src].ce          = 0;
+                lost[n][src].contained   = 1;
+                lost[n][src].uncontained = 0;
+              end
               if (src == ErrSrcTag && lost[n][src].ue > 1 && $urandom_range(1, 0)) begin
                 lost[n][src].contained   = 1;
                 lost[n][src].uncontained = 1;
