@@ -405,8 +405,8 @@ yet covered. The table is updated as the tests land.
 |        | waited in the same way.                  |          | more than 20 events.           |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R32 | Core 2 holds line A in filter way 0 of a | high     | An entry in safe form hits     | Unit sf stale_entry_dup_hit, which   |
-|        | set, and way 1 still has the tag of A    |          | only where no other way of the | fails without the fix.               |
-|        | from an entry that was cleared, because  |          | set holds the line, the lowest |                                      |
+|        | set, and way 1 still has the tag of A    |          | only where no other way of the | fails without the fix. Top-level     |
+|        | from an entry that was cleared, because  |          | set holds the line, the lowest | error_injection_dense.               |
 |        | a cleared entry keeps its tag. A flip in |          | of several safe-form hits is   |                                      |
 |        | the presence or parity bits of way 1     |          | taken, and the pass            |                                      |
 |        | makes the read give way 1 in safe form   |          | invalidates the others         |                                      |

@@ -154,7 +154,6 @@ which the test runners read, or in doc/verification.rst.
 - perf_atomic_stream fails by construction at 0.100 atomics per cycle: an atomic takes three passes and one of four merge-buffer entries.
 - io_read_atomic_race fails its count of R beats (493 of 500 at seed 521): the count follows the burst sizes that its random stream draws, not the speed of the bridge.
 - io_read_atomic_race at seed 538, outside the suite, fails a data check with both the current and the earlier bridge, and has not been looked into.
-- error_injection_dense fails on a_hit_onehot: with a flip in every third filter read, two filter ways hit one line.
 - An I/O ReadOnce whose forwarding owner goes silent can receive both the forward and the home's CompData, because a ReadOnce has no CompAck (readonce_forward_lost).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
