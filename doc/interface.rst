@@ -1662,15 +1662,21 @@ The line buffers are not corrected in place, so every read of a failing
 buffer line logs its error again. Only the bytes that the ingress buffer line
 holds (its byte enables) are checked.
 
+A filter entry that is invalidated keeps its tag, so a parity error can turn
+an empty entry into a safe-form entry of a line that another way of the set
+now holds. A lookup of a line therefore takes an entry that is not in safe
+form ahead of one that is, and of several safe-form entries the lowest way.
+A lookup thus uses one entry of its line, and its pass invalidates the
+others. The entry that is kept covers the holders of the line (section 1.2),
+because it was written without an error or is in safe form itself.
+
 An error queue that is full never holds the pass or lookup that found the
 error, and the pass still applies its error actions. The tag and filter
 queues are full when they hold four records, or when the errors of the new
 record and those still queued in them would be more than 20. The data buffer
-queue is full when it holds four events. Their lost errors reach the
-registers at once, as section 7.8 gives. The memory slot table counts an error
-that finds its queue full, and the count reaches the error record as one
-lost-error event per error once the queue is empty, like any other event
-without location. Its count saturates at 0xFFFF.
+queue is full when it holds four events, and the memory slot table queue when
+it holds two. Their lost errors reach the registers at once, as section 7.8
+gives.
 
 8.2 Syndromes and codes
 -----------------------
