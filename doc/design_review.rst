@@ -66,6 +66,9 @@ reasoning about a disabled core that returns no credit, are HN-R30.
 The late and short counts of errors that find a full error queue, which
 working a sustained error stream through crw_err_queue and crw_dat_err found,
 are HN-R31.
+Protocol errors at the slice link that were served or dropped without a
+record, found by directed input, are HN-R32 to HN-R34. A tracker assertion
+that fired on maintenance commands is HN-R35.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
@@ -399,4 +402,43 @@ yet covered. The table is updated as the tests land.
 |        | far more than 32 cycles. A buffer error  |          | The tag and filter queues also |                                      |
 |        | that found the data lane queue full      |          | take no record that would hold |                                      |
 |        | waited in the same way.                  |          | more than 20 events.           |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R32 | Core 3 sends a REQ with opcode 12. The   | low      | The REQ lane of                | Unit ingress req_refused, which      |
+|        | slice answers Comp with RespErr and      |          | crw_slice_ingress logs an      | fails without the fix.               |
+|        | returns the credit, but logs nothing, so |          | undefined opcode as code 1     |                                      |
+|        | the protocol error is neither recorded   |          | with the request's address,    |                                      |
+|        | nor counted.                             |          | under the lowest code that     |                                      |
+|        |                                          |          | applies.                       |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R33 | Core 3 sends WriteUniqueFull of line A.  | medium   | crw_slice_ingress checks the   | Unit ingress req_refused, which      |
+|        | The slice serves it as a bridge's write  |          | opcode of every request        | fails without the fix.               |
+|        | and sends DBID, so a core that then      |          | against its source node. A     |                                      |
+|        | sends no WriteData holds its tracker for |          | request not allowed from its   |                                      |
+|        | good. A core's ReadOnce gets CompData,   |          | node is logged as code 1 and   |                                      |
+|        | and a bridge's ReadShared is served as a |          | reaches the tracker as an      |                                      |
+|        | core's. Nothing is logged.               |          | undefined opcode, so it is     |                                      |
+|        |                                          |          | answered with Comp, RespErr    |                                      |
+|        |                                          |          | and state I, and is sent no    |                                      |
+|        |                                          |          | DBID.                          |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R34 | Core 2 sends a CompAck with dbid 60, or  | medium   | The tracker flags a CompAck    | Unit trk compack_unmatched and unit  |
+|        | one that names an empty CompAck-wait     |          | that ends no read, and gives   | ingress wdata_unexpected, which fail |
+|        | entry, and two beats of WriteData to a   |          | the ingress the trackers that  | without the fix. Unit trk            |
+|        | WriteBack tracker that has not sent      |          | wait for WriteData. The        | wdata_wait_dbid.                     |
+|        | DBID. The CompAck is dropped and the     |          | ingress drops WriteData for    |                                      |
+|        | WriteData is written into that tracker's |          | any other index. Both are      |                                      |
+|        | ingress line, and neither is logged.     |          | logged as code 3 without       |                                      |
+|        |                                          |          | address on the RSP and DAT     |                                      |
+|        |                                          |          | lanes (crw_trk,                |                                      |
+|        |                                          |          | crw_slice_ingress, crw_slice). |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R35 | Cores 1 and 2 share line A, which the    | low      | The lock rule that the         | Unit trk mnt_unlock_in_snoop, which  |
+|        | LLC holds dirty. CLEAN_INV_RANGE of A    |          | assertions check (lock_ok_o of | fails without the fix.               |
+|        | reads the way as a hit of its victim     |          | crw_trk_entry) lets a victim   |                                      |
+|        | tracker, which locks it, and snoops both |          | tracker's lock be released     |                                      |
+|        | cores. The read returns clean and the    |          | while it waits in TrkSnp,      |                                      |
+|        | pipe releases the lock while the tracker |          | because a maintenance read     |                                      |
+|        | waits for the snoop answers, and the     |          | does not wait for its snoops.  |                                      |
+|        | assertion a_unlock0_locked fires on      |          | Request trackers keep the rule |                                      |
+|        | correct operation.                       |          | of TrkPost and TrkMerge.       |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

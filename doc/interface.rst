@@ -545,6 +545,10 @@ logged.
 
 Cores send ReadShared, ReadUnique, CleanUnique, WriteBack, EvictClean and
 Atomic. The I/O bridges send ReadOnce, WriteUniqueFull and WriteUniquePtl.
+A request whose opcode its node does not send, and a request with an
+undefined opcode, is answered with an error completion (section 4.5) and
+logged as protocol error code 1. It is sent no DBID and has no other effect, so a WriteUnique from a
+core is never followed by WriteData.
 ReadShared and ReadUnique are sent from state I, CleanUnique from S,
 WriteBack from M or O, EvictClean from E or S, and Atomic from any state.
 While a CleanUnique is
@@ -1658,8 +1662,16 @@ Protocol  1 undefined opcode or a request not allowed from its node,
 ========  =====================================================================
 
 A request logs at most one protocol error on each arrival, with the lowest
-code that applies. An atomic with code 1 or 2 that is retried is logged when
-its resend is accepted.
+code that applies, so a request of a snoop-disabled core with code 1 or 2 is
+logged with that code. A request with code 1 or 2 that is retried is logged
+when its resend is accepted.
+
+Code 3 is logged without address in the record of the slice named by ``tgt``.
+It covers a SnpResp or SnpRespData for no snoop of that slice, a CompAck whose
+``dbid``, ``src`` and ``txn`` match no read that waits for its CompAck, and
+WriteData whose ``dbid`` names no tracker that has sent its DBID and still
+waits for the data. WriteData is logged once, on its last beat, and none of
+its beats is written.
 
 8.3 Snoop timeout and disabled cores
 ------------------------------------

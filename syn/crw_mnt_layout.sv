@@ -47,6 +47,8 @@ module crw_mnt_layout
     output logic                     wdata_valid_o,
     output dbid_t                    wdata_trk_o,
     output logic                     wdata_cancel_o,
+    input  dbid_vec_t                wdata_wait_i,
+    output logic                     wdata_unexp_o,
     output logic                     req_credit_o,
     output logic                     rsp_credit_o,
     output logic                     dat_credit_o,
@@ -124,6 +126,8 @@ module crw_mnt_layout
       .wdata_valid_o   (wdata_valid_o),
       .wdata_trk_o     (wdata_trk_o),
       .wdata_cancel_o  (wdata_cancel_o),
+      .wdata_wait_i    (wdata_wait_i),
+      .wdata_unexp_o   (wdata_unexp_o),
       .req_credit_o    (req_credit_o),
       .rsp_credit_o    (rsp_credit_o),
       .dat_credit_o    (dat_credit_o)

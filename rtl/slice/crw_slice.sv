@@ -111,6 +111,9 @@ module crw_slice
   logic            wdata_valid;
   dbid_t           wdata_trk;
   logic            wdata_cancel;
+  dbid_vec_t       wdata_wait;
+  logic            wdata_unexp;
+  logic            ack_miss;
   logic            req_credit;
   logic            rsp_credit;
   logic            dat_credit;
@@ -150,6 +153,8 @@ module crw_slice
       .wdata_valid_o   (wdata_valid),
       .wdata_trk_o     (wdata_trk),
       .wdata_cancel_o  (wdata_cancel),
+      .wdata_wait_i    (wdata_wait),
+      .wdata_unexp_o   (wdata_unexp),
       .req_credit_o    (req_credit),
       .rsp_credit_o    (rsp_credit),
       .dat_credit_o    (dat_credit)
@@ -237,6 +242,8 @@ module crw_slice
       .ack_src_i        (ack_src),
       .ack_txn_i        (ack_txn),
       .ack_dbid_i       (ack_dbid),
+      .ack_miss_o       (ack_miss),
+      .wdata_wait_o     (wdata_wait),
       .wdata_valid_i    (wdata_valid),
       .wdata_trk_i      (wdata_trk),
       .wdata_cancel_i   (wdata_cancel),
@@ -482,7 +489,8 @@ module crw_slice
                                     (grant_unres || (txn_reuse && !rej_valid));
 
   always_comb begin
-    prot_any           = {prot_valid[2:1], req_prot} | {snp_prot_dat, snp_prot_rsp, 1'b0};
+    prot_any           = {prot_valid[2:1], req_prot} | {snp_prot_dat, snp_prot_rsp, 1'b0} |
+                         {wdata_unexp, ack_miss, 1'b0};
     prot_addr_valid    = 3'b001;
     prot_addr[0]       = link_i.req.addr;
     prot_addr[1]       = '0;

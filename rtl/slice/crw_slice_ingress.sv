@@ -40,6 +40,9 @@ module crw_slice_ingress
     output logic            wdata_valid_o,
     output dbid_t           wdata_trk_o,
     output logic            wdata_cancel_o,
+    // trackers that wait for WriteData, and WriteData that none waits for
+    input  dbid_vec_t       wdata_wait_i,
+    output logic            wdata_unexp_o,
     // credits returned to the crossbar
     output logic            req_credit_o,
     output logic            rsp_credit_o,
@@ -52,8 +55,25 @@ module crw_slice_ingress
   localparam logic [7:0] CodeMisaligned = 8'd2;
   localparam logic [7:0] CodeDisabled = 8'd4;
 
+  // Request not allowed from its node, passed on as an undefined opcode
+  localparam req_op_e OpRefused = req_op_e'(4'hF);
+
   function automatic logic from_disabled(node_id_t src, core_vec_t off);
     return (src < node_id_t'(MaxCores)) && off[src[CoreIdxWidth-1:0]];
+  endfunction
+
+  // Opcodes that each kind of node sends
+  function automatic logic op_allowed(req_op_e op, node_id_t src);
+    logic from_core;
+    logic from_io;
+    logic core_op;
+    logic io_op;
+    from_core = src < node_id_t'(MaxCores);
+    from_io = (src >= node_id_t'(NodeIoBase)) && (src < node_id_t'(NodeIoBase + MaxIo));
+    core_op = (op == ReqReadShared) || (op == ReqReadUnique) || (op == ReqCleanUnique) ||
+              (op == ReqWriteBack) || (op == ReqEvictClean) || (op == ReqAtomic);
+    io_op = (op == ReqReadOnce) || (op == ReqWriteUniqueFull) || (op == ReqWriteUniquePtl);
+    return (from_core && core_op) || (from_io && io_op);
   endfunction
 
   // ===========================================================================
@@ -71,8 +91,20 @@ module crw_slice_ingress
   assign rsp_dis = link_i.rsp_valid && from_disabled(link_i.rsp.src, disabled_i);
   assign dat_dis = link_i.dat_valid && from_disabled(link_i.dat.src, disabled_i);
 
+  // A request refused at the port takes the error Comp pass of an undefined
+  // opcode, so it gets no DBID and no tracker waits for its WriteData
+  logic req_refused;
+
+  assign req_refused = !op_allowed(link_i.req.op, link_i.req.src);
+
   assign req_valid_o = link_i.req_valid && !req_dis;
-  assign req_o = link_i.req;
+
+  always_comb begin
+    req_o = link_i.req;
+    if (req_refused) begin
+      req_o.op = OpRefused;
+    end
+  end
 
   assign ack_valid_o = link_i.rsp_valid && !rsp_dis && (link_i.rsp.op == RspCompAck);
   assign ack_src_o = link_i.rsp.src;
@@ -85,15 +117,17 @@ module crw_slice_ingress
   assign rsp_known = (link_i.rsp.op == RspCompAck) || (link_i.rsp.op == RspSnpResp);
   assign dat_known = (link_i.dat.op == DatWriteData) || (link_i.dat.op == DatSnpRespData);
 
-  // An atomic that is answered with an error Comp is logged as it arrives
+  // A refused request or bad atomic is logged as it arrives, under the lowest code
   logic req_atom_bad;
+  logic req_code_opcode;
 
-  assign req_atom_bad = link_i.req_valid && !req_dis && (link_i.req.op == ReqAtomic) &&
-                        !atom_ok(link_i.req);
+  assign req_atom_bad = (link_i.req.op == ReqAtomic) && !atom_ok(link_i.req);
+  assign req_code_opcode = req_refused ||
+                           ((link_i.req.op == ReqAtomic) && !atom_op_known(link_i.req));
 
-  assign prot_valid_o[0] = req_dis || req_atom_bad;
-  assign prot_code_o[0] = req_dis ? CodeDisabled :
-                          (atom_op_known(link_i.req) ? CodeMisaligned : CodeOpcode);
+  assign prot_valid_o[0] = link_i.req_valid && (req_dis || req_refused || req_atom_bad);
+  assign prot_code_o[0] = req_code_opcode ? CodeOpcode :
+                          (req_atom_bad ? CodeMisaligned : CodeDisabled);
   assign prot_valid_o[1] = rsp_dis || (link_i.rsp_valid && !rsp_known);
   assign prot_code_o[1] = rsp_dis ? CodeDisabled : CodeOpcode;
   assign prot_valid_o[2] = (dat_dis && link_i.dat.last) || (link_i.dat_valid && !dat_known &&
@@ -106,12 +140,18 @@ module crw_slice_ingress
 
   localparam int unsigned TrkWidth = $clog2(NumTrk);
 
+  logic                wdata_in;
+  logic                wdata_expected;
   logic                wdata_beat;
   logic [TrkWidth-1:0] beat_idx;
   logic [  NumTrk-1:0] first_seen_q;
   logic [  NumTrk-1:0] first_cancel_q;
 
-  assign wdata_beat       = link_i.dat_valid && !dat_dis && (link_i.dat.op == DatWriteData);
+  // WriteData for a tracker that has sent no DBID is dropped and logged on its last beat
+  assign wdata_in         = link_i.dat_valid && !dat_dis && (link_i.dat.op == DatWriteData);
+  assign wdata_expected   = wdata_wait_i[link_i.dat.dbid];
+  assign wdata_beat       = wdata_in && wdata_expected;
+  assign wdata_unexp_o    = wdata_in && !wdata_expected && link_i.dat.last;
 
   assign beat_idx         = TrkWidth'(link_i.dat.dbid);
 

@@ -32,7 +32,9 @@ module crw_trk
     input  node_id_t                         ack_src_i,
     input  txn_id_t                          ack_txn_i,
     input  dbid_t                            ack_dbid_i,
-    // WriteData complete in the ingress buffer
+    output logic                             ack_miss_o,
+    // trackers that wait for WriteData, and WriteData complete in the ingress buffer
+    output dbid_vec_t                        wdata_wait_o,
     input  logic                             wdata_valid_i,
     input  dbid_t                            wdata_trk_i,
     input  logic                             wdata_cancel_i,
@@ -253,9 +255,16 @@ module crw_trk
   logic unused_exp_fill;
   assign unused_exp_fill = res_i.exp_fill;
 
-  // CompAck hits are taken in the entries
-  logic unused_ack_hits;
-  assign unused_ack_hits = ^ack_trk_vec;
+  // A CompAck that ends no read is dropped and logged
+  logic ackw_match;
+
+  assign ack_miss_o = ack_valid_i && (ack_trk_vec == '0) && !ackw_match;
+
+  // Entries of a disabled requester are left out, because the ingress drops its data
+  always_comb begin
+    wdata_wait_o = '0;
+    wdata_wait_o[NumTrk-1:0] = wdata_ok_vec & ~gone_vec;
+  end
 
   assign res_left = res_i.exp_dlv || res_i.exp_wdata || res_i.exp_ack || res_i.lock;
 
@@ -296,6 +305,7 @@ module crw_trk
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),
       .ack_dbid_i   (ack_dbid_i),
+      .ackw_match_o (ackw_match),
       .busy_i       (busy_vec),
       .line_i       (line_vec),
       .src_i        (src_vec),

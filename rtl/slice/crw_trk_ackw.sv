@@ -32,6 +32,7 @@ module crw_trk_ackw
     input  dbid_t                    ack_dbid_i,
     input  core_vec_t                disabled_i,
     output logic       [ NumAck-1:0] hit_o,
+    output logic                     ack_match_o,
     // line queue
     input  logic       [ NumAck-1:0] link_i,
     input  dbid_t                    link_succ_i,
@@ -84,6 +85,8 @@ module crw_trk_ackw
       resv_vec[k] = resv_valid_i && (free_idx_o == AckIdxW'(k));
     end
   end
+
+  assign ack_match_o = |ack_hit;
 
   // ===========================================================================
   // Entries

@@ -634,7 +634,10 @@ module crw_trk_entry
   assign link_state_o = (state_q == TrkLink);
   assign wait_o       = (state_q == TrkWait);
   assign snp_o        = (state_q == TrkSnp);
-  assign lock_ok_o    = ((state_q == TrkPost) || (state_q == TrkMerge)) && lock_q;
+  // The data read of a maintenance pass does not wait for its snoop answers,
+  // so a victim tracker's lock can be released while it is in TrkSnp
+  assign lock_ok_o    = ((state_q == TrkPost) || (state_q == TrkMerge) ||
+                         (Victim && (state_q == TrkSnp))) && lock_q;
   assign dlv_ok_o     = (state_q == TrkPost) && exp_dlv_q;
   assign wdata_ok_o   = (state_q == TrkData) || ((state_q == TrkPost) && exp_wdata_q) ||
                         ((state_q != TrkFree) && src_gone);

@@ -30,6 +30,7 @@ module crw_trk_queue
     input  node_id_t                       ack_src_i,
     input  txn_id_t                        ack_txn_i,
     input  dbid_t                          ack_dbid_i,
+    output logic                           ackw_match_o,
     // entry fields and state
     input  logic       [       NumTrk-1:0] busy_i,
     input  line_addr_t                     line_i       [ NumTrk],
@@ -283,6 +284,7 @@ module crw_trk_queue
       .ack_dbid_i     (ack_dbid_i),
       .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
+      .ack_match_o    (ackw_match_o),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx_o),
       .live_o         (ackw_live_o),

@@ -72,6 +72,8 @@ module tb_trk_env
   node_id_t                         ack_src;
   txn_id_t                          ack_txn;
   dbid_t                            ack_dbid;
+  logic                             ack_miss;
+  dbid_vec_t                        wdata_wait;
   logic                             res_fwd;
   logic                             hold_set;
   dbid_t                            hold_trk;
@@ -124,6 +126,11 @@ module tb_trk_env
   core_idx_t                        vic_owner;
 
   core_vec_t                        disabled = '0;
+
+  // Maintenance requests, driven by the directed lock case only
+  logic                             mnt_valid = 1'b0;
+  mnt_req_t                         mnt_req = '0;
+  logic                             mnt_ready;
   logic                             ack_en_q;
   logic                             even_q;
   logic                             egr_ok_q;
@@ -149,6 +156,8 @@ module tb_trk_env
       .ack_src_i     (ack_src),
       .ack_txn_i     (ack_txn),
       .ack_dbid_i    (ack_dbid),
+      .ack_miss_o    (ack_miss),
+      .wdata_wait_o  (wdata_wait),
       .wdata_valid_i (wdata_valid),
       .wdata_trk_i   (wdata_trk),
       .wdata_cancel_i(wdata_cancel),
@@ -172,9 +181,9 @@ module tb_trk_env
       .vic_owner_i   (vic_owner),
       .vic_free_o    (vic_free),
       .vic_trk_o     (vic_trk),
-      .mnt_valid_i   (1'b0),
-      .mnt_req_i     ('0),
-      .mnt_ready_o   (),
+      .mnt_valid_i   (mnt_valid),
+      .mnt_req_i     (mnt_req),
+      .mnt_ready_o   (mnt_ready),
       .mnt_live_o    (),
       .snp_done_valid_i (snp_done_valid),
       .snp_done_trk_i   (snp_done_trk),
@@ -1707,6 +1716,10 @@ module tb_trk_env
   node_id_t  stage_ack_src   = '0;
   txn_id_t   stage_ack_txn   = '0;
   dbid_t     stage_ack_dbid  = '0;
+  logic      stage_wdata_valid = 1'b0;
+  dbid_t     stage_wdata_trk   = '0;
+  logic      stage_unlock_valid = 1'b0;
+  dbid_t     stage_unlock_trk   = '0;
 
   // Every pass is answered five cycles after its issue as a read that
   // expects its CompAck, and a speculative pass killed in the next cycle
@@ -1730,9 +1743,15 @@ module tb_trk_env
     ack_src   <= stage_ack_src;
     ack_txn   <= stage_ack_txn;
     ack_dbid  <= stage_ack_dbid;
+    wdata_valid   <= stage_wdata_valid;
+    wdata_trk     <= stage_wdata_trk;
+    wdata_cancel  <= 1'b0;
+    unlock_valid  <= {1'b0, stage_unlock_valid};
+    unlock_trk[0] <= stage_unlock_trk;
+    unlock_trk[1] <= '0;
     res_fwd   <= 1'b0;
     rsp_ready <= !directed_rsp_stall;
-    mbuf_free <= 1'b1;
+    mbuf_free <= !directed_mbuf_full;
     egr_ok_q  <= 1'b1;
     rsp_ok_q  <= 1'b1;
     even_q    <= !even_q;
@@ -1964,6 +1983,7 @@ module tb_trk_env
   endtask
 
   `include "tb_trk_starve.svh"
+  `include "tb_trk_port.svh"
 
   // ===========================================================================
   // Directed cases: snoops and atomics of disabled cores
@@ -1972,6 +1992,8 @@ module tb_trk_env
   int dbid_cycle[NumSrc];
   // Holds the directed cases' response output, so a DBID waits in its tracker
   bit directed_rsp_stall = 1'b0;
+  // Takes every merge buffer entry, so an Atomic cannot send its DBID
+  bit directed_mbuf_full = 1'b0;
 
   always @(posedge clk) begin
     if (rsp_valid && rsp_ready && (rsp.op == RspDbid) && (int'(rsp.tgt) < NumSrc))
@@ -2300,6 +2322,8 @@ module tb_trk_env
     for (int k = 0; k < reads; k++) send_ack(node_id_t'(2 + k), txn_id_t'(9), line[k]);
     repeat (40) @(negedge clk);
     if (live_count != 0) fail($sformatf("%0d trackers live at the end", live_count));
+    if (ack_miss_seen != 0)
+      fail($sformatf("%0d CompAcks of waiting reads flagged as matching none", ack_miss_seen));
     $display("TEST PASSED %s after %0d cycles", test, cyc);
     $finish;
   endtask
@@ -2471,6 +2495,22 @@ module tb_trk_env
     end
     if (test == "txn_reuse_open") begin
       txn_reuse_open();
+      wait (1'b0);
+    end
+    if (test == "compack_unmatched") begin
+      compack_unmatched();
+      wait (1'b0);
+    end
+    if (test == "wdata_wait_dbid") begin
+      wdata_wait_dbid();
+      wait (1'b0);
+    end
+    if (test == "atomic_disabled_mbuf_wait") begin
+      atomic_disabled_mbuf_wait();
+      wait (1'b0);
+    end
+    if (test == "mnt_unlock_in_snoop") begin
+      mnt_unlock_in_snoop();
       wait (1'b0);
     end
     set_profile();
