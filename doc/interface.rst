@@ -547,8 +547,8 @@ Cores send ReadShared, ReadUnique, CleanUnique, WriteBack, EvictClean and
 Atomic. The I/O bridges send ReadOnce, WriteUniqueFull and WriteUniquePtl.
 A request whose opcode its node does not send, and a request with an
 undefined opcode, is answered with an error completion (section 4.5) and
-logged as protocol error code 1. It is sent no DBID and has no other effect, so a WriteUnique from a
-core is never followed by WriteData.
+logged as protocol error code 1. It is sent no DBID and has no other effect,
+so a WriteUnique from a core is never followed by WriteData.
 ReadShared and ReadUnique are sent from state I, CleanUnique from S,
 WriteBack from M or O, EvictClean from E or S, and Atomic from any state.
 While a CleanUnique is

@@ -939,10 +939,13 @@ Every RTL file of the block now belongs to a unit whose testbench builds it.
 wall-clock time beside the other checks. Every named test passed with no fault
 selected, 67 mutants were killed, none was proved equivalent, and row 69 was
 waived. Row 69 survived disabled_atomic_operand once an Atomic disabled after
-its DBID got its own branch in crw_trk_entry, and no tracker unit test reaches
+its DBID got its own branch in crw_trk_entry, and no tracker unit test reached
 the branch it changes either (a requester disabled while its Atomic waits in
-TrkDbid with snooped data), so its waiver gives that reason. Row 54 was
-killed only after the check of section 4.4 was added.
+TrkDbid with snooped data). The tracker unit test atomic_mbuf_wait
+was then written for it, and the row alone
+(``python3 dv/mutants/run_mutants.py --only 69``, 258 s of wall-clock time)
+was killed by that test. Row 54 was killed only after the check of section
+4.4 was added.
 
 The tracker was then split into its four units. Rows 25 and 37 to 40 follow
 their lines into those units, and rows 44 and 45 are the request table's draw
@@ -1087,7 +1090,7 @@ ID    Location                            Kind      Test                        
 66    slice/crw_pipe_dlv.sv:210           control   miss_stream                   killed
 67    slice/crw_dat_egr.sv:217            data      datmem/dat_egress             killed
 68    slice/crw_set_pipe.sv:146           control   tag/small_clean               killed
-69    slice/crw_trk_entry.sv:419          control   top/disabled_atomic_operand   waived, not reached by any test
+69    slice/crw_trk_entry.sv:419          control   atomic_mbuf_wait              killed
 70    slice/crw_trk_cand.sv:118           control   starved_hold                  killed
 ====  ==================================  ========  ============================  ========================
 
@@ -1183,6 +1186,12 @@ Rows        Test                What the testbench lacked, and what the test add
                                 alone. The test now fails when any of the four cores that take
                                 part holds no copy of a line of the range and is sent a snoop
                                 for it after the command starts.
+69          trk                 No test disabled a requester while its Atomic waited in TrkDbid
+            atomic_mbuf_wait    with snooped data, because a held response output takes the
+                                DBID out of the tracker. The test leaves no merge buffer entry
+                                free, so the Atomic holds its DBID, and disables its requester
+                                there. The collected line must be placed unpoisoned by one
+                                placement pass, with no read pass and no DBID.
 70          trk starved_hold    No test timed a linked or speculative pass to a starved
                                 candidate's set into the cycle in which the set frees. A read
                                 is stored behind a busy set and dropped as the candidate, and

@@ -2505,8 +2505,8 @@ module tb_trk_env
       wdata_wait_dbid();
       wait (1'b0);
     end
-    if (test == "atomic_disabled_mbuf_wait") begin
-      atomic_disabled_mbuf_wait();
+    if (test == "atomic_mbuf_wait") begin
+      atomic_mbuf_wait();
       wait (1'b0);
     end
     if (test == "mnt_unlock_in_snoop") begin

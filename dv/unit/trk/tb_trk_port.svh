@@ -218,7 +218,7 @@
   // entry is free, so the Atomic waits in its tracker without sending DBID.
   // Core 1 is disabled there, so the Atomic is not performed, and the
   // collected line is placed unpoisoned with no read pass and no DBID.
-  task automatic atomic_disabled_mbuf_wait();
+  task automatic atomic_mbuf_wait();
     localparam int Src = 1;
     line_addr_t line;
     int         trk;

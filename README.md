@@ -105,7 +105,7 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Cover points of the test plan | every bin hit | 484 of 484 bins hit, 89 excluded | `make coverage` |
 | Proofs of the common blocks and the slice at depth 35 | every check passes | 25 of 25 | `make formal` |
 | Deeper slice proofs, covers and completion bound | every check passes | not run on this tree | `make formal-slice` |
-| One-line RTL mutants | every mutant killed or proved, at most two waived | 67 of 68 killed, row 69 waived | `make mutants` |
+| One-line RTL mutants | every mutant killed or proved, at most two waived | 67 of 68 killed, row 69 then waived; row 69 killed when run alone | `make mutants`, `dv/mutants/run_mutants.py --only 69` |
 | Protocol model, two runs | no violation, under five minutes each | no violation; not met on time, 510 s and 590 s at a load average near 30 | `make model` (protocol part) |
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
@@ -157,7 +157,6 @@ which the test runners read, or in doc/verification.rst.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
 - The memory read slot table logs an error that finds its error queue full only once the queue is empty, so it can reach the registers later than 32 cycles (mem_table_lost_latency).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
-- Mutant row 69 is waived because no test reaches the placement of a disabled requester's Atomic that waits to send its DBID.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
