@@ -155,6 +155,8 @@ which the test runners read, or in doc/verification.rst.
 - An I/O ReadOnce whose forwarding owner goes silent can receive both the forward and the home's CompData, because a ReadOnce has no CompAck (readonce_forward_lost).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
+- WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
+- A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - The memory read slot table logs an error that finds its error queue full only once the queue is empty, so it can reach the registers later than 32 cycles (mem_table_lost_latency).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
