@@ -2122,8 +2122,14 @@ before.
 the stock ASAP7 flow through detailed route and the final report, with the
 config and SDC of every other top. The unit is built from its wrapper
 ``syn/crw_<unit>_layout.sv``, which instantiates it at ``CrwCfgLayout`` with
-its own ports as the top ports, so the SDC gives every port but the clock a
-delay of 20% of the period (500 ps) on input and on output. The split is
+its own ports as the top ports. The SDC gives every port but the clock a
+maximum delay of 20% of the period (500 ps) on input and on output, a
+minimum input delay of 32 ps and a minimum output delay of -13 ps, drives
+every input from a BUFx2 and loads every output with 3 fF. The minimum delays
+are the clock-to-Q of the fastest flop and the hold of the receiving flop at
+BC, from the platform's Liberty files (``syn/constraints.sdc`` names the cells
+and arcs). They are taken from the ideal clock edge, so the unit's own clock
+insertion delay counts against input hold. The 500 ps budget is
 taken because a path between two units leaves a register in one and reaches a
 register in the other, so the two budgets together leave 60% of the cycle for
 the logic that each side adds, and the whole path is timed again in the slice
@@ -2185,10 +2191,18 @@ wrapper io have none. The pipe's ports add up to 5,738 bits, against 386 for
 the tag unit, and the flow has not been run on it, so whether the pins fit the edge
 of a die at the config's utilization is not known.
 
+Until clock-tree synthesis the reset nets are unbuffered, so the SDC sets a
+false path from ``rst_n`` and, on the full top, from the last stage of the
+reset synchronizer. The path between the two stages is always timed. The
+flow's hook before clock-tree synthesis (``syn/cts_reset.tcl``) removes both
+exceptions, so clock-tree synthesis, global route and the stages after them
+repair and time recovery and removal, and the routed SDC holds neither.
+
 After the flow, ``syn/pnr_check.tcl`` loads the final database with the
-extracted parasitics and fails unless every check of the following table is
-met. It also fails when a result, the SPEF or the router's DRC report is
-missing, and when a corner has no timed path. ``make pnr`` then runs the
+extracted parasitics, removes the reset exceptions again if any is left, and
+fails unless every check of the following table is met. It also fails when a
+result, the SPEF or the router's DRC report is missing, and when a check has
+no timed path at a corner. ``make pnr`` then runs the
 reset-from-X simulation of the synthesized netlist (Crewel-HN Verification,
 section 5).
 
@@ -2203,6 +2217,11 @@ Port delays                     ``check_setup`` reports no input or output
                                 endpoint
 Setup, WC and BC                worst slack 0 ps or more
 Hold, WC and BC                 worst slack 0 ps or more
+Recovery, WC and BC             worst slack 0 ps or more
+Removal, WC and BC              worst slack 0 ps or more
+Reset exceptions                a recovery and a removal check from
+                                ``rst_n`` (and from the synchronizer's last
+                                stage on the full top) at each corner
 ==============================  ==========================================
 
 The fakeram7 macros have one timing model, which the config gives to both
@@ -2213,7 +2232,9 @@ The tracker queue unit (trk_queue) is the first unit that the flow has
 taken through detailed route and the checks above, with ``make pnr
 PNR_UNIT=trk_queue NUM_CORES=6`` on the tree at the start of the tracker
 changes of section 5.1 (its disable mark, starved entries and helper
-functions were merged after the run). Its 6,107 port bits did not fit the
+functions were merged after the run). That run used the earlier SDC, with
+equal minimum and maximum port delays, no driver or load, and the reset
+exceptions kept to the end, so recovery and removal were not timed. Its 6,107 port bits did not fit the
 edge of a die at 40% utilization with pins on M4 and M5 (PPL-0024), so the
 config floorplans trk_queue at 25% and trk_state and trk_issue at 30%, and
 places pins on M6 and M7 as well. The results are given in the following

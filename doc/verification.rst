@@ -1342,7 +1342,8 @@ CompAck by its index as well as its IDs.
 
 The netlists of this tree have the sizes and setup slack of the following
 table, from the ``1_3_sta`` log of ``make synth PNR_UNIT=<unit>`` at WC and
-2,500 ps. The slack was the same as written and after floorplan-stage sizing
+2,500 ps, with the earlier SDC, which set no port driver, load or minimum
+delay. The slack was the same as written and after floorplan-stage sizing
 in every unit, with no failing endpoint.
 
 =========  ======  =====================  ===========  ============================================

@@ -142,3 +142,11 @@ export MACRO_PLACE_HALO  = 6 6
 # too narrow to strap (PDN-0179).
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
+
+# =============================================================================
+# Clock-tree synthesis
+# =============================================================================
+
+# The reset exceptions of constraints.sdc are removed here, so that recovery
+# and removal are repaired and timed from this stage on
+export PRE_CTS_TCL = $(CRW_ROOT)/syn/cts_reset.tcl

@@ -7,6 +7,18 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2500
 set io_delay   [expr {$clk_period * 0.2}]
 
+# Minimum port delays are those of the fastest neighbouring flop at BC, from
+# asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib. The input delay is the CLK to QN
+# fall of DFFHQNx1_ASAP7_75t_R at 5 ps clock slew and 0.72 fF (32.2 ps). The
+# output delay is minus the larger D hold_rising fall constraint of
+# DFFHQNx1_ASAP7_75t_R and DFFASRHQNx1_ASAP7_75t_R at 20 ps data and clock
+# slew (12.3 ps and 12.7 ps).
+set input_delay_min   32
+set output_delay_min -13
+
+set port_driver       BUFx2_ASAP7_75t_R
+set port_load         3
+
 # =============================================================================
 # Clock
 # =============================================================================
@@ -17,23 +29,24 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port delays
 # =============================================================================
 
-set_input_delay  $io_delay -clock clk [all_inputs -no_clocks]
-set_output_delay $io_delay -clock clk [all_outputs]
+# Both limits are taken from the ideal clock edge at the port, so the unit's
+# own clock insertion delay counts against input hold and output setup.
+set_input_delay  -max $io_delay         -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $input_delay_min  -clock clk [all_inputs -no_clocks]
+set_output_delay -max $io_delay         -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
 
 # =============================================================================
 # Exceptions
 # =============================================================================
 
-# Reset recovery and removal are not timed. rst_n and the synchronized reset
-# reach every flop unbuffered until placement builds their trees, so these
-# checks mean nothing before then. The full top must contain its synchronizer,
-# so an empty match there is an error rather than a silent gap.
-set_false_path -from [get_ports rst_n]
+# Recovery and removal are not timed before clock-tree synthesis, because
+# rst_n and the synchronized reset reach every flop unbuffered until placement
+# builds their trees. cts_reset.tcl removes both exceptions before CTS, and
+# pnr_check.tcl checks at sign-off that they are gone.
+source $::env(CRW_ROOT)/syn/reset_timing.tcl
 
-if {$::env(DESIGN_NAME) eq "crw_hn_full"} {
-  set reset_sync_flops [get_cells -hierarchical {*u_rst_sync.stages_q*}]
-  if {[llength $reset_sync_flops] == 0} {
-    error "constraints.sdc: reset synchronizer flops not found"
-  }
-  set_false_path -from $reset_sync_flops
-}
+reset_exceptions set_false_path

@@ -36,6 +36,12 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# The routed SDC is written after clock-tree synthesis, which drops the reset
+# exceptions. Any that a later stage put back are removed here as well.
+source $::env(CRW_ROOT)/syn/reset_timing.tcl
+reset_exceptions unset_path_exceptions
+sta::set_recovery_removal_checks_enabled 1
+
 set block [ord::get_db_block]
 figure "design" [$block getName]
 figure "clock period (ps)" [format %.0f [get_property [get_clocks clk] period]]
@@ -129,20 +135,60 @@ figure "timing endpoints" $endpoint_count
 require [expr {$endpoint_count > 0}] "no timing endpoints"
 
 # =============================================================================
-# Setup and hold at each corner
+# Slack at each corner
 # =============================================================================
 
+# The worst path of each path group is sorted by its check. Recovery and
+# removal are reported apart from setup and hold, and a check with no timed
+# path fails, as an empty path set would otherwise read as a huge slack.
 foreach corner $::env(CORNERS) {
-  foreach {check min_max} {setup -max hold -min} {
-    set wns [sta::worst_slack $min_max -corner $corner]
-    set tns [sta::total_negative_slack $min_max -corner $corner]
-    figure "$corner $check WNS (ps)" [format %.1f $wns]
-    figure "$corner $check TNS (ps)" [format %.1f $tns]
-    # An empty path set reads as a huge slack, which must not pass
-    require [expr {abs($wns) < 1e6}] "$corner $check has no timed path"
-    require [expr {$wns >= 0}] "$corner $check WNS [format %.1f $wns] ps"
-    report_checks -path_delay [string trimleft $min_max -] -corner $corner -group_path_count 3 \
-      -fields {fanout cap slew} -digits 1 > $::env(REPORTS_DIR)/pnr_check_${corner}_$check.rpt
+  foreach {min_max data_check reset_check} {max setup recovery min hold removal} {
+    set worst [dict create]
+    foreach path [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 1 \
+                    -endpoint_path_count 1 -sort_by_slack] {
+      set check [expr {[$path check_role] in {recovery removal} ? $reset_check : $data_check}]
+      set slack [get_property $path slack]
+      if {![dict exists $worst $check] || $slack < [dict get $worst $check]} {
+        dict set worst $check $slack
+      }
+    }
+
+    foreach check [list $data_check $reset_check] {
+      if {![dict exists $worst $check]} {
+        figure "$corner $check WNS (ps)" "no timed path"
+        lappend failures "$corner $check has no timed path"
+        continue
+      }
+      set wns [dict get $worst $check]
+      figure "$corner $check WNS (ps)" [format %.1f $wns]
+      require [expr {abs($wns) < 1e6}] "$corner $check has no timed path"
+      require [expr {$wns >= 0}] "$corner $check WNS [format %.1f $wns] ps"
+    }
+
+    set tns [sta::total_negative_slack -$min_max -corner $corner]
+    figure "$corner $min_max TNS (ps)" [format %.1f $tns]
+
+    report_checks -path_delay $min_max -corner $corner -group_path_count 3 \
+      -fields {fanout cap slew} -digits 1 > $::env(REPORTS_DIR)/pnr_check_${corner}_$data_check.rpt
+    report_checks -path_delay $min_max -corner $corner -to [all_registers -async_pins] \
+      -group_path_count 3 -fields {fanout cap slew} -digits 1 \
+      > $::env(REPORTS_DIR)/pnr_check_${corner}_$reset_check.rpt
+  }
+
+  # A recovery and a removal check from each reset source show that no reset
+  # exception is left
+  set reset_sources [list rst_n [get_ports rst_n]]
+  foreach cell [reset_release_flops] {
+    lappend reset_sources [get_full_name $cell] $cell
+  }
+  foreach {name source} $reset_sources {
+    set checks {}
+    foreach path [find_timing_paths -from $source -path_delay min_max -scenes $corner \
+                    -group_path_count 1] {
+      lappend checks [$path check_role]
+    }
+    require [expr {"recovery" in $checks && "removal" in $checks}] \
+      "$corner has no recovery and removal check from $name"
   }
 }
 

@@ -57,8 +57,9 @@ if [ "$stage" = sta ]; then
   flow run RUN_SCRIPT="$syn_dir/sta_synth.tcl" RUN_LOG_NAME_STEM=1_3_sta
 fi
 
-# Routed nets, router DRC, port delays and slack at every corner. The verdict
-# line is required, so a check that stops early fails.
+# Routed nets, router DRC, port delays, and setup, hold, recovery and removal
+# slack at every corner. The verdict line is required, so a check that stops
+# early fails.
 if [ "$stage" = pnr ]; then
   flow run RUN_SCRIPT="$syn_dir/pnr_check.tcl" RUN_LOG_NAME_STEM=6_pnr_check
   grep -q "^pnr_check: PASS" "$build/logs/asap7/crw_${PNR_UNIT:?}_layout/base/6_pnr_check.log"

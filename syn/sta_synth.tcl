@@ -1,5 +1,5 @@
 # =============================================================================
-# sta_synth.tcl : setup timing of the synthesized netlist
+# sta_synth.tcl : setup and hold timing of the synthesized netlist
 # =============================================================================
 
 set syn_dir [file dirname [file normalize [info script]]]
@@ -35,11 +35,12 @@ if {[info exists ::env(CRW_STA_MODULE)]} {
   load_design 1_synth.odb 1_synth.sdc
 }
 
-# Setup timing is reported twice. The first pass times the netlist as written,
+# Timing is reported twice. The first pass times the netlist as written,
 # where every net is still unbuffered. The second follows the floorplan stage
-# of the flow and resizes gates on failing paths without buffering and without
-# wire delay, so that long logic stands out from high-fanout nets that the
-# placement stages will buffer.
+# of the flow and resizes gates on failing setup paths without buffering and
+# without wire delay, so that long logic stands out from high-fanout nets that
+# the placement stages will buffer. Hold is reported at each corner with
+# ideal clocks, which times the port delays and the direct flop-to-flop paths.
 
 # =============================================================================
 # Path summary
@@ -79,7 +80,7 @@ proc path_summary { path } {
   return [list [llength $cells] $units]
 }
 
-proc report_setup { stem title } {
+proc report_netlist_timing { stem title } {
   set out [open $::env(REPORTS_DIR)/$stem.rpt w]
 
   puts $out "$title"
@@ -89,6 +90,10 @@ proc report_setup { stem title } {
   puts $out "worst slack       [format %.1f [sta::time_sta_ui [sta::worst_slack_cmd max]]]"
   puts $out "total neg slack   [format %.1f [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]"
   puts $out "failing endpoints [sta::endpoint_violation_count max]"
+  foreach corner $::env(CORNERS) {
+    puts $out [format "%-17s %.1f" "hold slack $corner" [sta::worst_slack -min -corner $corner]]
+  }
+  puts $out "hold failing      [sta::endpoint_violation_count min]"
   puts $out "endpoints         [llength [sta::endpoints]]"
   puts $out ""
 
@@ -107,6 +112,8 @@ to [get_full_name [get_property $path endpoint]]"
 
   report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 \
     > $::env(REPORTS_DIR)/${stem}_paths.rpt
+  report_checks -path_delay min -group_path_count 5 -fields {fanout cap slew} -digits 1 \
+    > $::env(REPORTS_DIR)/${stem}_hold_paths.rpt
   puts [exec cat $::env(REPORTS_DIR)/$stem.rpt]
 }
 
@@ -114,7 +121,7 @@ to [get_full_name [get_property $path endpoint]]"
 # Netlist as written
 # =============================================================================
 
-report_setup synth_timing$stem_tag "netlist as written"
+report_netlist_timing synth_timing$stem_tag "netlist as written"
 report_checks -path_delay max -unconstrained -group_path_count 1 -digits 1 \
   > $::env(REPORTS_DIR)/synth_unconstrained$stem_tag.rpt
 
@@ -126,5 +133,5 @@ if {[env_var_equals CRW_STA_RESIZE 0]} {
   puts "sta_synth.tcl: resizing skipped, CRW_STA_RESIZE is 0"
 } else {
   repair_timing_helper -setup -skip_last_gasp -sequence "unbuffer,sizeup,swap"
-  report_setup synth_timing_sized$stem_tag "after floorplan-stage sizing, no buffering, no wire delay"
+  report_netlist_timing synth_timing_sized$stem_tag "after floorplan-stage sizing, no buffering, no wire delay"
 }

@@ -110,13 +110,14 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
-| trk_queue routed, WC and BC | every net routed, no DRC, no negative slack | met on an earlier tree (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC); its RTL has changed since | `make pnr PNR_UNIT=trk_queue` |
+| trk_queue routed, WC and BC | every net routed, no DRC, no negative slack | met on an earlier tree (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC), before recovery, removal and minimum port delays were timed; its RTL has changed since | `make pnr PNR_UNIT=trk_queue` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | Units with a netlist run from X in Icarus | every control output known after reset | 13 of 13 passed | `make gate-x PNR_UNIT=<unit>` |
 | Units with a netlist in every slice, one top-level test | passes | 12 of 12 passed; mnt wraps four modules and cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized on this tree at layout sizes, alone, and
-timed at WC and 2,500 ps before placement (`make synth PNR_UNIT=<unit>`),
+timed at WC and 2,500 ps before placement (`make synth PNR_UNIT=<unit>`)
+with the earlier SDC, which set no port driver, load or minimum delay,
 except dat_arr, whose figures are from the synthesis step of its `make pnr`
 run on unchanged RTL. Each netlist other than io's, which has no gate
 testbench, then passed `make gate-x` and, where the unit is one RTL module,
@@ -164,6 +165,7 @@ which the test runners read, or in doc/verification.rst.
 - Only trk_queue has been routed with its checks met, on an earlier tree. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
 - crw_io alone is 52,360 cells, over the 40,000 of one layout run, and crw_snp is 38 cells under it.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
+- Hold between units is not checked: each unit is closed alone against minimum port delays, and the slice has not been assembled from the routed units with their clock trees.
 - The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
 - The reset-from-X runs catch a flop without reset only where its value reaches a control output in a short sequence (gate_x_masked_flops).
