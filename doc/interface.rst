@@ -66,7 +66,9 @@ Target                   Definition
 =======================  ======================================================
 Throughput               At least 3.6 lines per cycle completed by the block
                          with 16 requesters each keeping 8 random LLC read hits
-                         outstanding.
+                         outstanding. The reads are ReadShared of lines that
+                         the LLC holds with no owner recorded, so no snoop is
+                         sent.
 Read hit latency         At most 18 cycles from the cycle in which a ReadShared
                          or ReadUnique is valid on ``core_in_i`` to the cycle in
                          which its first CompData beat is valid on
@@ -435,9 +437,10 @@ CompAck-wait  48 to 55     Reads whose data has left, until their CompAck
 Unused        56 to 63     Never sent
 ============  ===========  =============================================
 
-In every build the trackers take indexes 0 to *T* - 1 and the CompAck-wait
-entries *T* to *T* + *A* - 1, where *T* is the tracker count and *A* is
-``Cfg.AckWait``, and *T* + *A* must not exceed 64. The small simulation build
+Every build keeps the order of this table, with the pool sizes of its
+configuration. In every build the trackers take indexes 0 to *T* - 1 and the
+CompAck-wait entries *T* to *T* + *A* - 1, where *T* is the tracker count and
+*A* is ``Cfg.AckWait``, and *T* + *A* must not exceed 64. The small simulation build
 has *T* = 11 and *A* = 2 (indexes 11 and 12), and the formal build *T* = 6 and
 *A* = 1 (index 6).
 
@@ -541,7 +544,8 @@ SnpResp that reports the forward the read counts as sent, and after one that
 does not, it counts as unsent until the home has sent the data. The request
 is logged when it is accepted and is otherwise served as usual. A reuse after
 the completion has been sent cannot be told from a legal one and is not
-logged.
+logged. Each slice checks only the reads that it holds, so a reuse whose
+earlier read is held by another slice is not logged.
 
 Cores send ReadShared, ReadUnique, CleanUnique, WriteBack, EvictClean and
 Atomic. The I/O bridges send ReadOnce, WriteUniqueFull and WriteUniquePtl.
@@ -606,7 +610,9 @@ SnpRespData      DAT  core, home            Copy or dirty data for a snoop
 ===============  ===  ====================  ==================================
 
 The field values of each RSP message are given in the following table. A
-field shown as 0 is driven to 0 and ignored by the receiver.
+field shown as 0 is driven to 0 and ignored by the receiver. A field that a
+row of this table or the next does not name is undefined and ignored by the
+receiver.
 
 =========  =========  =========  =======  ==========  ===========  ======================
 Message    src        tgt        txn      dbid        state        Other
@@ -703,6 +709,11 @@ SnpMakeInvalid  0     ->I          ->I          ->I          ->I      ->I
 SnpClean        0     D ->S        D ->S        ->S          ->S      ->I
 ==============  ====  ===========  ===========  ===========  =======  =====
 
+A core may also answer SnpShared in two other ways, and the home follows the
+``fwded`` and ``copy`` bits of its SnpResp. A core in E may forward F(S)
+without D when ``copy`` is set, and a core in S may forward F(S). Both end in
+S.
+
 The SnpRespData of an E line (SnpShared with a copy) is clean, and every other
 SnpRespData carries dirty data. SnpMakeInvalid discards dirty data. A core
 whose WriteBack of the line is waiting for DBID or Grant answers from its
@@ -733,7 +744,8 @@ for ReadUnique only when the owner is the only other holder.
 The ReadShared flow is given in the following table. The snoop carries
 ``copy`` = 1 when the requester's partition allocates on memory fill (policy
 AllocFill or AllocBoth) and 0 otherwise, so the O state is reached whenever
-the LLC does not want the line.
+the LLC does not want the line. The copy bit follows ALLOC alone, whatever the
+way mask.
 
 =====  ====================  ==========================  =======  =====================
 Case   Filter before         Snoop and data              R state  Filter after
@@ -792,9 +804,12 @@ accept Comp or CompData for an upgrade.
 Case   Filter before                  Snoop and data              R state  Filter after
 =====  =============================  ==========================  =======  ================
 CU1    R in *P*, *O* empty            None. Comp.                 E        {R}, unique R
-CU2    R in *P*, *O* not empty        SnpInvalidate to *O*. Comp  E        {R}, unique R
-                                      after every answer. Dirty
-                                      data is placed as in RU3.
+CU2    R in *P*, *O* not empty        SnpInvalidate to *O*, or    E        {R}, unique R
+                                      SnpMakeInvalid when no
+                                      owner but R is recorded.
+                                      Comp after every answer.
+                                      Dirty data is placed as in
+                                      RU3.
 CU3    R not in *P*, or unknown       Served as ReadUnique.       E or M   {R}, unique R
                                       CompData.
 =====  =============================  ==========================  =======  ================
@@ -1066,8 +1081,9 @@ WriteBack's pass, so no data is lost.
 4.14 Back-invalidation
 ----------------------
 
-A pass that needs a new filter entry in a full set evicts the entry with the
-fewest present cores, lowest way on a tie. The evicting pass reuses the way at
+A new entry takes the lowest invalid way of its set. A pass that needs a new
+filter entry in a full set evicts the entry with the fewest present cores,
+lowest way on a tie. The evicting pass reuses the way at
 once, and a victim tracker then sends SnpInvalidate for the evicted line to
 every core in its *P* (every core when the entry had a parity error). Each
 core answers and is left in I. Dirty data is written to the LLC when the line
@@ -1657,18 +1673,22 @@ Protocol  1 undefined opcode or a request not allowed from its node,
           been sent in full (section 4.3)
 ========  =====================================================================
 
-A request logs at most one protocol error on each arrival, with the lowest
-code that applies. An atomic with code 1 or 2 that is retried is logged when
-its resend is accepted.
+A REQ with an undefined opcode is answered with Comp, err RespErr, and
+logged with code 1. A request logs at most one protocol error on each
+arrival, with the lowest code that applies. An atomic with code 1 or 2 that
+is retried is logged when its resend is accepted.
 
 8.3 Snoop timeout and disabled cores
 ------------------------------------
 
-A snoop that is not answered by every target within 4,096 to 4,608 cycles of
-leaving the slice times out. A snoop answered within 4,096 cycles never times
-out, and one unanswered after 4,608 cycles always has. The slice logs the
-timeout, treats each silent target as having answered SnpResp I with no data,
-and poisons the line when a silent target was the recorded owner or the entry
+A snoop that is not answered by every target within ``Cfg.SnpTimeout`` to
+``Cfg.SnpTimeout`` x 9/8 cycles of leaving the slice (4,096 to 4,608 in the
+full build) times out. A snoop answered within ``Cfg.SnpTimeout`` cycles never
+times out, and one unanswered after ``Cfg.SnpTimeout`` x 9/8 cycles always
+has. An answer that reaches the slice in the cycle in which its snoop times
+out is late, and is dropped and logged. The slice logs the timeout, treats
+each silent target as having answered SnpResp I with no data, and poisons the
+line when a silent target was the recorded owner or the entry
 was unknown. The data that the tracker then delivers, and the line it writes,
 are poisoned. Where no data was collected, the tracker writes the line
 poisoned to the LLC, or to memory where it is not allocated, before it serves

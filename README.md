@@ -91,12 +91,12 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
 | 16 requesters with 8 LLC read hits outstanding each, 8-beat core DAT buffers | at least 3.6 lines per cycle | 3.808 lines per cycle | `make test` (perf_hit_throughput) |
 | The same with the protocol's minimum of 4 beats | at least 3.6 lines per cycle | 3.732 lines per cycle | `make test` (perf_hit_throughput_min_dat) |
-| Miss streaming into one slice | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
+| Miss streaming, 32 ReadShared misses to new lines of one slice kept outstanding, memory answering in 48 cycles | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
 | Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 100.0% of the clean run | `make test` (error_injection_target, error_injection_clean) |
 | Errors that find their queue full | every error in ERR_COUNT within 32 cycles | met, 624 tag and 624 filter errors counted past the queue, the oldest 18 cycles after detection | `make test` (ras_error_stream) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
-| Atomics to different lines of one slice | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
+| Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
 | Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 50,888 cycles | `make test` (flush_under_traffic) |
 | Top-level tests | every test passes or is listed | 172 passed, 3 listed failures | `make test` |
 | Unit tests | every test passes or is listed | 165 passed, 2 listed failures | `make test` |
@@ -165,6 +165,7 @@ which the test runners read, or in doc/verification.rst.
 - Only trk_queue has been routed with its checks met, on an earlier tree. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
 - crw_io alone is 52,360 cells, over the 40,000 of one layout run, and crw_snp is 38 cells under it.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
+- The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
 - Hold between units is not checked: each unit is closed alone against minimum port delays, and the slice has not been assembled from the routed units with their clock trees.
 - The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
