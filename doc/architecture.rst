@@ -2291,8 +2291,9 @@ Whole run                                56 min
 
 With the reset exceptions put back after loading the same routed database,
 ``syn/pnr_check.tcl`` reported no timed recovery or removal path at either
-corner and failed. The synthesized netlist of the run then passed
-``make gate-x`` in 400 cycles with no unknown output.
+corner and failed. The synthesized and the routed netlist of the run
+(``GATE_NETLIST=6_final.v``) each passed ``make gate-x`` in 400 cycles with
+no unknown output.
 
 8.6 Tag unit layout
 -------------------

@@ -1378,7 +1378,8 @@ mnt        4,559   none                   +1,123.8 ps  ``link_i`` through the in
 
 The routed netlist of trk_queue (``6_final.v`` of its ``make pnr`` run,
 ``GATE_NETLIST=6_final.v``) passed in 83 cycles as well, on the tree before
-the CompAck matching by index. No other routed netlist has been simulated. As a check of each testbench,
+the CompAck matching by index, and that of mnt, from its run on this tree,
+passed in 400 cycles. No other routed netlist has been simulated. As a check of each testbench,
 one or more deliberate test bugs were run on copies of the netlist or the
 testbench in the build folder, and each of the following was expected to
 fail. Most tie the asynchronous reset pin of one named flop to its inactive
