@@ -128,6 +128,11 @@ CRW_UTILIZATION_trk_queue = 25
 CRW_UTILIZATION_trk_state = 30
 CRW_UTILIZATION_trk_issue = 30
 
+# The merge buffer's 27 register files with their 6 um halos take about
+# 14,000 um2, twice its standard cells at placement density. At 40% the macro
+# placer found no room for the cells (MPL-0065).
+CRW_UTILIZATION_dat_mbuf  = 20
+
 export CORE_UTILIZATION  = $(or $(CRW_UTILIZATION_$(PNR_UNIT)),40)
 export IO_PLACER_H       = M4 M6
 export IO_PLACER_V       = M5 M7
