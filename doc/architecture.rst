@@ -2295,6 +2295,11 @@ corner and failed. The synthesized and the routed netlist of the run
 (``GATE_NETLIST=6_final.v``) each passed ``make gate-x`` in 400 cycles with
 no unknown output.
 
+The merge buffer unit (dat_mbuf) stopped in macro placement at 40%
+utilization (MPL-0065). Its 27 register files with their 6 um halos take
+about 14,000 um2, twice the area that its standard cells need at the
+placement density, so the config floorplans it at 20%.
+
 8.6 Tag unit layout
 -------------------
 
