@@ -112,6 +112,7 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
 | trk_queue routed, WC and BC | every net routed, no DRC, no negative slack | met on an earlier tree (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC), before recovery, removal and minimum port delays were timed; its RTL has changed since | `make pnr PNR_UNIT=trk_queue` |
 | mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met, figures in the routed-unit table below | `make pnr PNR_UNIT=mnt` |
+| dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished: clock-tree synthesis ended at -397.7 ps hold into the write data of the register files, after 8,486 hold buffers; the run was in global route when this table was written | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | Units with a netlist run from X in Icarus | every control output known after reset | 13 of 13 passed | `make gate-x PNR_UNIT=<unit>` |
 | Units with a netlist in every slice, one top-level test | passes | 12 of 12 passed; mnt wraps four modules and cannot be run | `make gate-test GATE_UNIT=<unit>` |
@@ -174,7 +175,7 @@ which the test runners read, or in doc/verification.rst.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
+- Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the dat_mbuf layout at -397.7 ps of hold into its register files, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
 - crw_io alone is 52,360 cells, over the 40,000 of one layout run, and crw_snp is 38 cells under it.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
