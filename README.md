@@ -91,12 +91,12 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
 | 16 requesters with 8 LLC read hits outstanding each, 8-beat core DAT buffers | at least 3.6 lines per cycle | 3.808 lines per cycle | `make test` (perf_hit_throughput) |
 | The same with the protocol's minimum of 4 beats | at least 3.6 lines per cycle | 3.732 lines per cycle | `make test` (perf_hit_throughput_min_dat) |
-| Miss streaming into one slice | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
+| Miss streaming, 32 ReadShared misses to new lines of one slice kept outstanding, memory answering in 48 cycles | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
 | Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 100.0% of the clean run | `make test` (error_injection_target, error_injection_clean) |
 | Errors that find their queue full | every error in ERR_COUNT within 32 cycles | met, 624 tag and 624 filter errors counted past the queue, the oldest 18 cycles after detection | `make test` (ras_error_stream) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
-| Atomics to different lines of one slice | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
+| Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
 | Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 50,888 cycles | `make test` (flush_under_traffic) |
 | Top-level tests | every test passes or is listed | 172 passed, 3 listed failures | `make test` |
 | Unit tests | every test passes or is listed | 165 passed, 2 listed failures | `make test` |
@@ -110,13 +110,16 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
-| trk_queue routed, WC and BC | every net routed, no DRC, no negative slack | met on an earlier tree (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC); its RTL has changed since | `make pnr PNR_UNIT=trk_queue` |
+| trk_queue routed, WC and BC | every net routed, no DRC, no negative slack | met on an earlier tree (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC), before recovery, removal and minimum port delays were timed; its RTL has changed since | `make pnr PNR_UNIT=trk_queue` |
+| mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met, figures in the routed-unit table below | `make pnr PNR_UNIT=mnt` |
+| dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished: clock-tree synthesis ended at -397.7 ps hold into the write data of the register files, after 8,486 hold buffers; the run was in global route when this table was written | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | Units with a netlist run from X in Icarus | every control output known after reset | 13 of 13 passed | `make gate-x PNR_UNIT=<unit>` |
 | Units with a netlist in every slice, one top-level test | passes | 12 of 12 passed; mnt wraps four modules and cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized on this tree at layout sizes, alone, and
-timed at WC and 2,500 ps before placement (`make synth PNR_UNIT=<unit>`),
+timed at WC and 2,500 ps before placement (`make synth PNR_UNIT=<unit>`)
+with the earlier SDC, which set no port driver, load or minimum delay,
 except dat_arr, whose figures are from the synthesis step of its `make pnr`
 run on unchanged RTL. Each netlist other than io's, which has no gate
 testbench, then passed `make gate-x` and, where the unit is one RTL module,
@@ -144,10 +147,21 @@ only under a reset valid bit (doc/architecture.rst, section 8.8).
 | mnt | 4,559 | none | +1,123.8 ps | not possible |
 | io | 53,456 | 12 fakeregfile_32x46 | +295.2 ps | not run |
 
+The units laid out on this tree with `make pnr PNR_UNIT=<unit> NUM_CORES=4`,
+on a frozen copy of the tree beside the other builds of the machine, gave the
+figures of the following table from `syn/pnr_check.tcl`. Slack is given at
+WC and BC, and the time and memory are those of the whole run and of its
+largest step.
+
+| Unit | Cells | Macros | Routed nets | DRC | Setup | Hold | Recovery | Removal | Time | Memory |
+|---|---|---|---|---|---|---|---|---|---|---|
+| mnt | 5,613 | none | 6,718 of 6,718 | 0 | +1,041.5 / +1,291.3 ps | +6.4 / +11.7 ps | +1,523.8 / +1,780.6 ps | +11.8 / +17.5 ps | 56 min | 2.9 GB |
+
 ## Known issues
 
-The block is not at release 1.0: one unit of the layout slice has been routed,
-on an earlier tree, and the full-size synthesis has not finished. Each item
+The block is not at release 1.0: two units of the layout slice have been
+routed, one of them on an earlier tree, and the full-size synthesis has not
+finished. Each item
 below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
@@ -163,9 +177,11 @@ which the test runners read, or in doc/verification.rst.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- Only trk_queue has been routed with its checks met, on an earlier tree. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
+- Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the dat_mbuf layout at -397.7 ps of hold into its register files, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
 - crw_io alone is 53,456 cells, over the 40,000 of one layout run, and crw_snp is 2,182 cells under it.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
+- The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
+- Hold between units is not checked: each unit is closed alone against minimum port delays, and the slice has not been assembled from the routed units with their clock trees.
 - The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
 - The reset-from-X runs catch a flop without reset only where its value reaches a control output in a short sequence (gate_x_masked_flops).
