@@ -1747,8 +1747,7 @@ A snoop that is not answered by every target within ``Cfg.SnpTimeout`` to
 ``Cfg.SnpTimeout`` x 9/8 cycles of leaving the slice (4,096 to 4,608 in the
 full build) times out. A snoop answered within ``Cfg.SnpTimeout`` cycles never
 times out, and one unanswered after ``Cfg.SnpTimeout`` x 9/8 cycles always
-has. An answer that reaches the slice in the cycle in which its snoop times
-out is late, and is dropped and logged. The slice logs the timeout, treats
+has. The slice logs the timeout, treats
 each silent target as having answered SnpResp I with no data, and poisons the
 line when a silent target was the recorded owner or the entry
 was unknown. The data that the tracker then delivers, and the line it writes,
@@ -1795,8 +1794,7 @@ slice treats the core as disabled, the crossbar ends each message of the core
 whose first beat has left the core's crossbar port and whose second beat has
 not reached it, so that no output waits for that beat. A SnpRespData or
 WriteData to a slice ends after its first beat, and the slice receives beat 0
-alone. The slice discards that half line, and a snoop whose SnpRespData was cut
-counts as answered without data. A second beat that the core sends later
+alone, and discards it as given below. A second beat that the core sends later
 reaches the slice alone and is dropped there as a message from a disabled
 core. A forwarded CompData is completed by the crossbar with a second beat that
 repeats the fields of the first with ``beat``, ``last`` and ``poison`` set and
