@@ -71,8 +71,8 @@ core disabled between its beats, both found by probing the ports of the block,
 are HN-R32 and HN-R33.
 The crossbar output that a core disabled between the two beats of a message
 held for ever is HN-R34, and the home DAT of an owner held behind its forwards
-to a requester that stopped consuming is HN-R35. Both came from fault reports
-with inputs given cycle by cycle.
+to a requester that stopped consuming is HN-R35. Both were found from inputs
+worked cycle by cycle at the ports.
 The second CompData of a ReadOnce whose owner timed out, which the I/O bridge
 wrote over a full read buffer entry, is HN-R36.
 Two filter hits of one line after a parity error, which the top-level
