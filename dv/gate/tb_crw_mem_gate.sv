@@ -23,6 +23,7 @@ module tb_crw_mem_gate;
   localparam int BeatWidth = 256;
   localparam int AxiIdWidth = 6;
   localparam int ErrorWidth = 78;
+  localparam int LostWidth = 14;
   localparam int AxiReqWidth = 453;
   localparam int AxiRspWidth = 279;
   localparam int AxWidth = 79;
@@ -85,6 +86,7 @@ module tb_crw_mem_gate;
   reg  [AxiRspWidth-1:0] axi_rsp_i;
   wire                   err_valid_o;
   wire [ ErrorWidth-1:0] err_o;
+  wire [  LostWidth-1:0] err_lost_o;
 
   crw_mem_layout u_dut (
       .clk             (clk),
@@ -117,7 +119,8 @@ module tb_crw_mem_gate;
       .axi_req_o       (axi_req_o),
       .axi_rsp_i       (axi_rsp_i),
       .err_valid_o     (err_valid_o),
-      .err_o           (err_o)
+      .err_o           (err_o),
+      .err_lost_o      (err_lost_o)
   );
 
   // =========================================================================
@@ -136,7 +139,7 @@ module tb_crw_mem_gate;
   wire [AxiIdWidth-1:0] aw_id = axi_req_o[ReqAw+AxId+:AxiIdWidth];
 
   // Outputs that must be known on every falling edge after reset
-  wire [2*SlotWidth+8-1:0] control = {
+  wire [2*SlotWidth+LostWidth+8-1:0] control = {
     rd_ready_o,
     rd_ready_o ? rd_slot_o : {SlotWidth{1'b0}},
     fill_valid_o,
@@ -147,7 +150,8 @@ module tb_crw_mem_gate;
     b_ready,
     ar_valid,
     r_ready,
-    err_valid_o
+    err_valid_o,
+    err_lost_o
   };
 
   // Fields read only with their valids
@@ -189,6 +193,10 @@ module tb_crw_mem_gate;
       if (err_valid_o === 1'b1) begin
         errors = errors + 1;
         $display("ERROR cycle %0d: error event on clean traffic", cycle);
+      end
+      if (err_lost_o !== '0) begin
+        errors = errors + 1;
+        $display("ERROR cycle %0d: lost error count %h on clean traffic", cycle, err_lost_o);
       end
     end
   end
