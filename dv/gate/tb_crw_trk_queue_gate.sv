@@ -49,6 +49,7 @@ module tb_crw_trk_queue_gate;
   reg  [           NodeWidth-1:0] ack_src_i;
   reg  [            TxnWidth-1:0] ack_txn_i;
   reg  [           DbidWidth-1:0] ack_dbid_i;
+  wire                            ackw_match_o;
   reg  [              NumTrk-1:0] busy_i;
   reg  [    NumTrk*LineWidth-1:0] line_i;
   reg  [    NumTrk*NodeWidth-1:0] src_i;
@@ -97,6 +98,7 @@ module tb_crw_trk_queue_gate;
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),
       .ack_dbid_i   (ack_dbid_i),
+      .ackw_match_o (ackw_match_o),
       .busy_i       (busy_i),
       .line_i       (line_i),
       .src_i        (src_i),
@@ -145,7 +147,7 @@ module tb_crw_trk_queue_gate;
 
   // Outputs that must be known on every falling edge after reset, and the
   // fields that are read only with their valids
-  wire [NumTrk*4+NumAck+NumNode+9-1:0] control = {
+  wire [NumTrk*4+NumAck+NumNode+10-1:0] control = {
     rej_valid_o,
     grant_unres_o,
     reserve_o,
@@ -153,6 +155,7 @@ module tb_crw_trk_queue_gate;
     alloc_o,
     link_valid_o,
     kill_valid_o,
+    ackw_match_o,
     wake_o,
     move_o,
     node_live_o,
@@ -177,6 +180,7 @@ module tb_crw_trk_queue_gate;
   integer unknown_cycles;
   integer cycle;
   integer checked;
+  integer match_cycles;
 
   initial begin
     checking       = 1'b0;
@@ -184,6 +188,7 @@ module tb_crw_trk_queue_gate;
     unknown_cycles = 0;
     cycle          = 0;
     checked        = 0;
+    match_cycles   = 0;
   end
 
   always @(negedge clk) begin
@@ -197,6 +202,7 @@ module tb_crw_trk_queue_gate;
               "ERROR cycle %0d: unknown outputs, control %h qualified %h", cycle, control, qualified
           );
       end
+      if (ackw_match_o === 1'b1) match_cycles = match_cycles + 1;
     end
   end
 
@@ -365,6 +371,11 @@ module tb_crw_trk_queue_gate;
     ack_src_i   = NodeWidth'(0);
     ack_txn_i   = TxnWidth'(1);
     ack_dbid_i  = DbidWidth'(NumTrk + held);
+    @(negedge clk);
+    if (ackw_match_o !== 1'b1) begin
+      errors = errors + 1;
+      $display("ERROR CompAck for index %0d matched no CompAck-wait entry", NumTrk + held);
+    end
     next_cycle();
     idle();
     repeat (HoldCycles) next_cycle();
@@ -382,6 +393,10 @@ module tb_crw_trk_queue_gate;
       next_cycle();
     end
     repeat (DrainCycles) next_cycle();
+    if (match_cycles != 1) begin
+      errors = errors + 1;
+      $display("ERROR %0d cycles with a CompAck match, expected one", match_cycles);
+    end
 
     $display("cycles %0d, checked %0d, cycles with unknown outputs %0d, other errors %0d", cycle,
              checked, unknown_cycles, errors);
