@@ -25,6 +25,7 @@ module tb_crw_mnt_gate;
   localparam int NodeWidth = 5;
   localparam int TxnWidth = 8;
   localparam int DbidWidth = 6;
+  localparam int DbidVecWidth = 64;
   localparam int BeatWidth = 256;
   localparam int BeatBytes = 32;
   localparam int CodeWidth = 8;
@@ -58,6 +59,8 @@ module tb_crw_mnt_gate;
   localparam logic [1:0] DatCompData = 2'd0;
   localparam logic [1:0] DatWriteData = 2'd1;
   localparam logic [NodeWidth-1:0] SliceNode = 5'd24;
+  localparam logic [DbidWidth-1:0] WriteTrk = 6'd5;
+  localparam logic [DbidWidth-1:0] IdleTrk = 6'd6;
 
   // =========================================================================
   // Ports
@@ -99,6 +102,8 @@ module tb_crw_mnt_gate;
   wire                           wdata_valid_o;
   wire [          DbidWidth-1:0] wdata_trk_o;
   wire                           wdata_cancel_o;
+  reg  [       DbidVecWidth-1:0] wdata_wait_i;
+  wire                           wdata_unexp_o;
   wire                           req_credit_o;
   wire                           rsp_credit_o;
   wire                           dat_credit_o;
@@ -161,6 +166,8 @@ module tb_crw_mnt_gate;
       .wdata_valid_o   (wdata_valid_o),
       .wdata_trk_o     (wdata_trk_o),
       .wdata_cancel_o  (wdata_cancel_o),
+      .wdata_wait_i    (wdata_wait_i),
+      .wdata_unexp_o   (wdata_unexp_o),
       .req_credit_o    (req_credit_o),
       .rsp_credit_o    (rsp_credit_o),
       .dat_credit_o    (dat_credit_o),
@@ -196,7 +203,7 @@ module tb_crw_mnt_gate;
 
   // Outputs that must be known on every falling edge after reset. The beat
   // ready reads the beat's target for a drop, so it is read only with the beat.
-  wire [2*Channels+17-1:0] control = {
+  wire [2*Channels+18-1:0] control = {
     init_valid_o,
     init_tag_valid_o,
     init_done_o,
@@ -210,6 +217,7 @@ module tb_crw_mnt_gate;
     prot_valid_o,
     ibuf_wr_valid_o,
     wdata_valid_o,
+    wdata_unexp_o,
     req_credit_o,
     rsp_credit_o,
     dat_credit_o,
@@ -262,6 +270,8 @@ module tb_crw_mnt_gate;
   integer unknown_cycles;
   integer cycle;
   integer checked;
+  integer wdata_lines;
+  integer wdata_drops;
 
   initial begin
     checking       = 1'b0;
@@ -269,6 +279,8 @@ module tb_crw_mnt_gate;
     unknown_cycles = 0;
     cycle          = 0;
     checked        = 0;
+    wdata_lines    = 0;
+    wdata_drops    = 0;
   end
 
   always @(negedge clk) begin
@@ -280,6 +292,8 @@ module tb_crw_mnt_gate;
         if (unknown_cycles <= 10)
           $display("ERROR cycle %0d: unknown outputs, control %b", cycle, control);
       end
+      if (wdata_valid_o === 1'b1) wdata_lines = wdata_lines + 1;
+      if (wdata_unexp_o === 1'b1) wdata_drops = wdata_drops + 1;
     end
   end
 
@@ -310,6 +324,7 @@ module tb_crw_mnt_gate;
       pipe_rsp_i       = 'x;
       trk_valid_i      = 1'bx;
       trk_rsp_i        = 'x;
+      wdata_wait_i     = 'x;
       egr_valid_i      = 1'bx;
       egr_beat_i       = 'x;
       evt_valid_i      = 'x;
@@ -363,6 +378,7 @@ module tb_crw_mnt_gate;
           2: seen = wdata_valid_o === 1'b1;
           3: seen = rsp_valid_o === 1'b1;
           4: seen = dat_valid_o === 1'b1;
+          5: seen = wdata_unexp_o === 1'b1;
           default: seen = err_valid_o[0] === 1'b1;
         endcase
         if (!seen) next_cycle();
@@ -384,10 +400,11 @@ module tb_crw_mnt_gate;
 
     // Reset
     repeat (ResetCycles) next_cycle();
-    rst_n       = 1'b1;
-    slice_id_i  = 3'd0;
-    ras_ctl_i   = '0;
-    mnt_ready_i = 1'b0;
+    rst_n        = 1'b1;
+    slice_id_i   = 3'd0;
+    ras_ctl_i    = '0;
+    mnt_ready_i  = 1'b0;
+    wdata_wait_i = '0;
     idle();
     checking   = 1'b1;
 
@@ -451,13 +468,16 @@ module tb_crw_mnt_gate;
     };
     expect_flag("CompAck", 1);
     idle();
+
+    // Tracker WriteTrk waits for WriteData until its line is passed on
+    wdata_wait_i[WriteTrk] = 1'b1;
     link_i[LinkDatValid] = 1'b1;
     link_i[LinkDat+:DatWidth] = {
       DatWriteData,
       NodeWidth'(2),
       SliceNode,
       TxnWidth'(3),
-      DbidWidth'(5),
+      WriteTrk,
       3'd0,
       1'b0,
       1'b0,
@@ -473,7 +493,7 @@ module tb_crw_mnt_gate;
       NodeWidth'(2),
       SliceNode,
       TxnWidth'(3),
-      DbidWidth'(5),
+      WriteTrk,
       3'd0,
       1'b1,
       1'b1,
@@ -483,7 +503,45 @@ module tb_crw_mnt_gate;
       {BeatBytes{1'b1}},
       {8{$urandom}}
     };
+    next_cycle();
+    idle();
     expect_flag("WriteData line", 2);
+    wdata_wait_i = '0;
+
+    // WriteData for a tracker that waits for none is dropped on its last beat
+    link_i[LinkDatValid] = 1'b1;
+    link_i[LinkDat+:DatWidth] = {
+      DatWriteData,
+      NodeWidth'(2),
+      SliceNode,
+      TxnWidth'(4),
+      IdleTrk,
+      3'd0,
+      1'b0,
+      1'b0,
+      1'b0,
+      1'b0,
+      2'd0,
+      {BeatBytes{1'b1}},
+      {8{$urandom}}
+    };
+    next_cycle();
+    link_i[LinkDat+:DatWidth] = {
+      DatWriteData,
+      NodeWidth'(2),
+      SliceNode,
+      TxnWidth'(4),
+      IdleTrk,
+      3'd0,
+      1'b1,
+      1'b1,
+      1'b0,
+      1'b0,
+      2'd0,
+      {BeatBytes{1'b1}},
+      {8{$urandom}}
+    };
+    expect_flag("unexpected WriteData flag", 5);
     idle();
 
     // Link credits for the egress, a Comp from the tracker and one CompData beat
@@ -523,9 +581,14 @@ module tb_crw_mnt_gate;
     evt_addr_valid_i = 3'b001;
     evt_addr_i       = {3{$urandom, 16'd0}};
     evt_code_i       = {Channels{8'd3}};
-    expect_flag("protocol error event", 5);
+    expect_flag("protocol error event", 6);
     idle();
     repeat (DrainCycles) next_cycle();
+    if (wdata_lines != 1 || wdata_drops != 1) begin
+      errors = errors + 1;
+      $display("ERROR %0d WriteData lines passed and %0d dropped, expected one of each",
+               wdata_lines, wdata_drops);
+    end
 
     $display("cycles %0d, checked %0d, cycles with unknown outputs %0d, other errors %0d", cycle,
              checked, unknown_cycles, errors);
