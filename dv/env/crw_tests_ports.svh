@@ -215,8 +215,14 @@ class crw_tests_ports extends crw_tests_release;
   // and in time. The line that core 4 held dirty is poisoned for a later
   // reader, because its SnpRespData never arrived whole.
   task disabled_mid_message(bit in_compdata);
+    localparam int unsigned Hung = 4;
     int unsigned delays[$] = '{0, 1, 6, 13, 20};
     foreach (delays[index]) hang_point(delays[index], in_compdata);
+
+    // Software resets the hung core, which stays disabled and quiet, so that
+    // the beat it still holds is not counted as open work
+    env.cores[Hung].abandon(1'b1);
+    env.cores[Hung].stalled = 0;
     env.wait_idle();
     env.drain();
     env.readback();
