@@ -82,6 +82,13 @@ unit test with a fast memory, is HN-R38.
 Protocol errors at the slice link that were served or dropped without a
 record, found by directed input, are HN-R39 to HN-R41. A tracker assertion
 that fired on maintenance commands is HN-R42.
+The top-level tests disabled_mid_snpdata and disabled_mid_fwd_compdata
+(HN-R33, HN-R34), slow_requester_forwards (HN-R35), snoop_answer_at_expiry
+and snoop_answer_at_expiry_victim (HN-R32), readonce_forward_and_home
+(HN-R36), prot_undefined_opcode, prot_wrong_source, prot_stray_compack and
+prot_stray_wdata (HN-R39 to HN-R41) and mnt_clean_inv_shared_dirty (HN-R42)
+were written from the Interface Specification, and each failed on the tree
+before these fixes.
 The other cases found no fault. Every refusal that the pipe's acknowledge made
 is still made before the offer, for the stored, linked and speculative sources
 alike. The stored candidate is checked against the busy sets in the cycle it
