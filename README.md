@@ -112,7 +112,7 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
 | trk_queue routed, WC and BC | every net routed, no DRC, no negative slack | met on an earlier tree (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC), before recovery, removal and minimum port delays were timed; its RTL has changed since | `make pnr PNR_UNIT=trk_queue` |
 | mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met, figures in the routed-unit table below | `make pnr PNR_UNIT=mnt` |
-| dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished: clock-tree synthesis ended at -397.7 ps hold into the write data of the register files, after 8,486 hold buffers; the run was in global route when this table was written | `make pnr PNR_UNIT=dat_mbuf` |
+| dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not met after two runs: at 40% utilization macro placement found no room (MPL-0065), and at 20% clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) after 8,486 buffers with -397.7 ps hold into the write data of the register files | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | Units with a netlist run from X in Icarus | every control output known after reset | 13 of 13 passed | `make gate-x PNR_UNIT=<unit>` |
 | Units with a netlist in every slice, one top-level test | passes | 12 of 12 passed; mnt wraps four modules and cannot be run | `make gate-test GATE_UNIT=<unit>` |
@@ -147,7 +147,7 @@ only under a reset valid bit (doc/architecture.rst, section 8.8).
 | mnt | 4,559 | none | +1,123.8 ps | not possible |
 | io | 53,456 | 12 fakeregfile_32x46 | +295.2 ps | not run |
 
-The units laid out on this tree with `make pnr PNR_UNIT=<unit> NUM_CORES=4`,
+The units laid out on this tree with `make pnr PNR_UNIT=<unit>` (NUM_CORES=2),
 on a frozen copy of the tree beside the other builds of the machine, gave the
 figures of the following table from `syn/pnr_check.tcl`. Slack is given at
 WC and BC, and the time and memory are those of the whole run and of its
@@ -155,7 +155,7 @@ largest step.
 
 | Unit | Cells | Macros | Routed nets | DRC | Setup | Hold | Recovery | Removal | Time | Memory |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mnt | 5,613 | none | 6,718 of 6,718 | 0 | +1,041.5 / +1,291.3 ps | +6.4 / +11.7 ps | +1,523.8 / +1,780.6 ps | +11.8 / +17.5 ps | 56 min | 2.9 GB |
+| mnt | 5,913 | none | 7,081 of 7,081 | 0 | +807.8 / +1,194.5 ps | +7.6 / +10.2 ps | +1,608.4 / +1,804.9 ps | +11.1 / +17.7 ps | 32 min | 2.3 GB |
 
 ## Known issues
 
@@ -177,7 +177,7 @@ which the test runners read, or in doc/verification.rst.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the dat_mbuf layout at -397.7 ps of hold into its register files, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
+- Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the dat_mbuf layout stops there at its hold buffer limit with -397.7 ps of hold into its register files after two runs, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
 - crw_io alone is 53,456 cells, over the 40,000 of one layout run, and crw_snp is 2,182 cells under it.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
