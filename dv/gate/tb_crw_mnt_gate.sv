@@ -302,6 +302,26 @@ module tb_crw_mnt_gate;
   // =========================================================================
 
   // Inputs change shortly after the rising edge, as flop outputs would
+  // One beat of a full WriteData line from core 2
+  function automatic [DatWidth-1:0] wdata_beat(input integer txn, input integer trk,
+                                               input second);
+    wdata_beat = {
+      DatWriteData,
+      NodeWidth'(2),
+      SliceNode,
+      TxnWidth'(txn),
+      DbidWidth'(trk),
+      3'd0,
+      second,
+      second,
+      1'b0,
+      1'b0,
+      2'd0,
+      {BeatBytes{1'b1}},
+      {8{$urandom}}
+    };
+  endfunction
+
   task automatic next_cycle;
     begin
       @(posedge clk);
@@ -472,37 +492,9 @@ module tb_crw_mnt_gate;
     // Tracker WriteTrk waits for WriteData until its line is passed on
     wdata_wait_i[WriteTrk] = 1'b1;
     link_i[LinkDatValid] = 1'b1;
-    link_i[LinkDat+:DatWidth] = {
-      DatWriteData,
-      NodeWidth'(2),
-      SliceNode,
-      TxnWidth'(3),
-      WriteTrk,
-      3'd0,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
-      2'd0,
-      {BeatBytes{1'b1}},
-      {8{$urandom}}
-    };
+    link_i[LinkDat+:DatWidth] = wdata_beat(3, WriteTrk, 1'b0);
     next_cycle();
-    link_i[LinkDat+:DatWidth] = {
-      DatWriteData,
-      NodeWidth'(2),
-      SliceNode,
-      TxnWidth'(3),
-      WriteTrk,
-      3'd0,
-      1'b1,
-      1'b1,
-      1'b0,
-      1'b0,
-      2'd0,
-      {BeatBytes{1'b1}},
-      {8{$urandom}}
-    };
+    link_i[LinkDat+:DatWidth] = wdata_beat(3, WriteTrk, 1'b1);
     next_cycle();
     idle();
     expect_flag("WriteData line", 2);
@@ -510,37 +502,9 @@ module tb_crw_mnt_gate;
 
     // WriteData for a tracker that waits for none is dropped on its last beat
     link_i[LinkDatValid] = 1'b1;
-    link_i[LinkDat+:DatWidth] = {
-      DatWriteData,
-      NodeWidth'(2),
-      SliceNode,
-      TxnWidth'(4),
-      IdleTrk,
-      3'd0,
-      1'b0,
-      1'b0,
-      1'b0,
-      1'b0,
-      2'd0,
-      {BeatBytes{1'b1}},
-      {8{$urandom}}
-    };
+    link_i[LinkDat+:DatWidth] = wdata_beat(4, IdleTrk, 1'b0);
     next_cycle();
-    link_i[LinkDat+:DatWidth] = {
-      DatWriteData,
-      NodeWidth'(2),
-      SliceNode,
-      TxnWidth'(4),
-      IdleTrk,
-      3'd0,
-      1'b1,
-      1'b1,
-      1'b0,
-      1'b0,
-      2'd0,
-      {BeatBytes{1'b1}},
-      {8{$urandom}}
-    };
+    link_i[LinkDat+:DatWidth] = wdata_beat(4, IdleTrk, 1'b1);
     expect_flag("unexpected WriteData flag", 5);
     idle();
 
