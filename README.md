@@ -114,37 +114,37 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met, figures in the routed-unit table below | `make pnr PNR_UNIT=mnt` |
 | dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not met after two runs: at 40% utilization macro placement found no room (MPL-0065), and at 20% clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) after 8,486 buffers with -397.7 ps hold into the write data of the register files | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
-| Units with a netlist run from X in Icarus | every control output known after reset | 13 of 13 passed | `make gate-x PNR_UNIT=<unit>` |
-| Units with a netlist in every slice, one top-level test | passes | 12 of 12 passed; mnt wraps four modules and cannot be run | `make gate-test GATE_UNIT=<unit>` |
+| Units with a netlist run from X in Icarus | every control output known after reset | 13 of 13 passed, seven on netlists of this tree (trk_queue, trk_state, tag, sf, snp, mem, mnt, and mnt also routed) and six on netlists of earlier trees with the same RTL | `make gate-x PNR_UNIT=<unit>` |
+| Units with a netlist in every slice, one top-level test | passes | snp passed on this tree; trk_queue, trk_state, tag, sf and mem not run on their netlists of this tree; the six others passed on earlier trees with the same RTL; mnt wraps four modules and cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
-The layout units were synthesized on this tree at layout sizes, alone, and
-timed at WC and 2,500 ps before placement (`make synth PNR_UNIT=<unit>`)
-with the earlier SDC, which set no port driver, load or minimum delay,
-except dat_arr, whose figures are from the synthesis step of its `make pnr`
-run on unchanged RTL. Each netlist other than io's, which has no gate
-testbench, then passed `make gate-x` and, where the unit is one RTL module,
-`make gate-test` with the test named. The sf netlist of this tree has
-passed `make gate-x` only. The mem row is from the tree before the slot
-table's lost errors took the path past the queue, which has not been
-synthesized. The flops
-without reset that `make unreset-flops` lists are data registers, each read
-only under a reset valid bit (doc/architecture.rst, section 8.8).
+The layout units were synthesized at layout sizes, alone, and timed at WC and
+2,500 ps before placement (`make synth PNR_UNIT=<unit>`). The trk_queue,
+trk_state, tag, mem and mnt rows are from this tree with the port drivers,
+loads and minimum delays of syn/constraints.sdc, and their netlists passed
+`make gate-x`; at BC before placement, with ideal clocks, mem shows -8.7 ps
+and tag -1.7 ps of hold. The sf, snp and io rows are from this tree with the
+earlier SDC, which set no port driver, load or minimum delay, and the sf and
+snp netlists passed `make gate-x`, the snp netlist also `make gate-test` with
+the test named. The other rows, and their gate-test column, are from an
+earlier tree on which their RTL was the same; dat_arr's figures come from the synthesis step of its `make pnr` run.
+The flops without reset that `make unreset-flops` lists are data registers,
+each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 
 | Unit | Cells | Macros | WC slack | gate-test |
 |---|---|---|---|---|
-| trk_queue | 18,373 | none | +717.4 ps | retry_grant_general |
-| trk_state | 37,568 | none | +1,172.4 ps | retry_grant_general |
+| trk_queue | 18,184 | none | +753.9 ps | not run on this netlist |
+| trk_state | 37,369 | none | +943.2 ps | not run on this netlist |
 | trk_vic | 23,107 | none | +1,010.0 ps | dirty_victim_to_memory |
 | trk_issue | 26,611 | none | +514.0 ps | retry_grant_general |
 | pipe | 32,359 | none | +594.7 ps | read_unique_writeback |
-| tag | 28,247 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.3 ps | read_shared_miss_hit |
+| tag | 28,356 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.6 ps | not run on this netlist |
 | sf | 34,422 | 4 fakeram7_256x256, 16 fakeregfile_32x46 | +811.0 ps | not run on this netlist |
 | snp | 37,818 | none | +710.9 ps | snoop_dirty_forward_latency |
 | dat_arr | 22,171 | 48 fakeram7_256x256, 13 fakeregfile_32x46 | +274.6 ps | read_shared_miss_hit |
 | dat_buf | 27,354 | 13 fakeregfile_32x46, 15 fakeregfile_64x64 | +839.9 ps | read_unique_writeback |
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
-| mem | 38,484 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +942.7 ps | dirty_victim_to_memory |
-| mnt | 4,559 | none | +1,123.8 ps | not possible |
+| mem | 38,369 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +894.8 ps | not run on this netlist |
+| mnt | 4,698 | none | +1,096.8 ps | not possible |
 | io | 53,456 | 12 fakeregfile_32x46 | +295.2 ps | not run |
 
 The units laid out on this tree with `make pnr PNR_UNIT=<unit>` (NUM_CORES=2),
