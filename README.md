@@ -83,7 +83,8 @@ runs to its end and any failure fails the run.
 The following figures were measured on this tree by the make target named,
 except where a row says that a figure is from an earlier tree. The test,
 coverage, proof and mutant figures come from one `.ci/run` on a clean clone
-with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
+with an empty HOME, which passed in 2,678 s on eight cores beside a layout run
+and three unit synthesis runs.
 
 | Figure | Required | Measured | Target |
 |---|---|---|---|
@@ -98,14 +99,14 @@ with an empty HOME, which passed in 1,228 s on eight cores beside a layout run.
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
 | Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
 | Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 50,888 cycles | `make test` (flush_under_traffic) |
-| Top-level tests | every test passes or is listed | 172 passed, 3 listed failures | `make test` |
-| Unit tests | every test passes or is listed | 165 passed, 2 listed failures | `make test` |
-| RTL lines over the unit and top-level tests | at least 90% | 98.9% of 5,005 lines | `make coverage` |
-| RTL branches over the unit and top-level tests | at least 90% | 98.4% of 1,833 branches | `make coverage` |
+| Top-level tests | every test passes or is listed | 182 passed, 1 listed failure | `make test` |
+| Unit tests | every test passes or is listed | 182 passed, 2 listed failures | `make test` |
+| RTL lines over the unit and top-level tests | at least 90% | 99.1% of 5,084 lines | `make coverage` |
+| RTL branches over the unit and top-level tests | at least 90% | 98.6% of 1,848 branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 484 of 484 bins hit, 89 excluded | `make coverage` |
 | Proofs of the common blocks and the slice at depth 35 | every check passes | 25 of 25 | `make formal` |
 | Deeper slice proofs, covers and completion bound | every check passes | not run on this tree | `make formal-slice` |
-| One-line RTL mutants | every mutant killed or proved, at most two waived | 67 of 68 killed, row 69 then waived; row 69 killed when run alone | `make mutants`, `dv/mutants/run_mutants.py --only 69` |
+| One-line RTL mutants | every mutant killed or proved, at most two waived | 68 of 68 killed | `make mutants` |
 | Protocol model, two runs | no violation, under five minutes each | no violation; not met on time, 510 s and 590 s at a load average near 30 | `make model` (protocol part) |
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
@@ -186,7 +187,7 @@ which the test runners read, or in doc/verification.rst.
 - The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
 - The reset-from-X runs catch a flop without reset only where its value reaches a control output in a short sequence (gate_x_masked_flops).
-- The RTL is 23,911 lines, over the 16,000 to 20,000 of the requirements.
+- The RTL is 24,280 lines, over the 16,000 to 20,000 of the requirements.
 - Two pipe unit tests, hit_stream_egr4 and miss_stream_egr4, fail as sizing runs of a four-line egress.
 - The slice proofs are bounded (depth 35 and 37), the completion bound holds only for the first request after reset, and the harness leaves out atomics, I/O, maintenance, errors and disabled cores.
 - The bound slice properties check the filter superset only on changed lines and bound completion loosely (doc/verification.rst, section 3.6).
