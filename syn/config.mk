@@ -155,3 +155,8 @@ export MACRO_ROWS_HALO_Y = 3
 # The reset exceptions of constraints.sdc are removed here, so that recovery
 # and removal are repaired and timed from this stage on
 export PRE_CTS_TCL = $(CRW_ROOT)/syn/cts_reset.tcl
+
+# The port delays move to sinks of the built tree before timing is repaired,
+# so the flow's repair is run from the hook after clock-tree synthesis
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(CRW_ROOT)/syn/cts_io.tcl

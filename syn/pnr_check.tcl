@@ -130,6 +130,19 @@ close $handle
 figure "constraint warnings" [expr {$constraint_text eq "" ? 0 : [llength [split $constraint_text \n]]}]
 require [expr {$constraint_text eq ""}] "constraint warnings in $constraint_file"
 
+# Every port delay of the routed SDC must be taken from a sink of the unit's
+# clock tree (io_timing.tcl), never from the ideal clock edge
+set handle [open $::env(RESULTS_DIR)/6_final.sdc r]
+set sdc_lines [split [read $handle] \n]
+close $handle
+set port_delays [lsearch -all -regexp $sdc_lines {^set_(input|output)_delay }]
+set unreferenced [lsearch -all -regexp -not [lmap i $port_delays {lindex $sdc_lines $i}] {-reference_pin }]
+figure "port delays" [llength $port_delays]
+figure "port delays without sink" [llength $unreferenced]
+require [expr {[llength $port_delays] > 0}] "no port delays in 6_final.sdc"
+require [expr {[llength $unreferenced] == 0}] \
+  "[llength $unreferenced] port delays of 6_final.sdc not taken from a clock-tree sink"
+
 set endpoint_count [llength [sta::endpoints]]
 figure "timing endpoints" $endpoint_count
 require [expr {$endpoint_count > 0}] "no timing endpoints"
