@@ -2156,8 +2156,19 @@ minimum input delay of 32 ps and a minimum output delay of -13 ps, drives
 every input from a BUFx2 and loads every output with 3 fF. The minimum delays
 are the clock-to-Q of the fastest flop and the hold of the receiving flop at
 BC, from the platform's Liberty files (``syn/constraints.sdc`` names the cells
-and arcs). They are taken from the ideal clock edge, so the unit's own clock
-insertion delay counts against input hold. The 500 ps budget is
+and arcs). Until clock-tree synthesis every delay is taken from the ideal
+clock edge. After it, the flow's hook ``syn/cts_io.tcl`` takes each input
+delay from the arrival of the clock at the earliest sink of the unit's own
+tree and each output delay from the latest sink (``syn/io_timing.tcl``),
+widens every delay by a 20 ps skew margin, and only then runs the flow's
+timing repair. A neighbouring unit's flops are clocked by a tree built in the
+same way, which the slice tree balances with this one, so its launch and
+capture come at about the same time as this unit's own. From the ideal edge
+instead, the whole insertion delay of a large unit counted against input
+hold, and the merge buffer's clock-tree synthesis stopped at its limit of
+hold buffers. The reference sink is propagated at every corner, so one SDC
+serves WC and BC, and the margin stands for the difference between the trees
+of two units. The 500 ps budget is
 taken because a path between two units leaves a register in one and reaches a
 register in the other, so the two budgets together leave 60% of the cycle for
 the logic that each side adds, and the whole path is timed again in the slice
@@ -2242,7 +2253,8 @@ Routed nets                     every signal net with two or more pins
 Router DRC                      no violation in the final DRC report
 Port delays                     ``check_setup`` reports no input or output
                                 without a delay and no unconstrained
-                                endpoint
+                                endpoint, and every input and output delay
+                                of the routed SDC names a clock-tree sink
 Setup, WC and BC                worst slack 0 ps or more
 Hold, WC and BC                 worst slack 0 ps or more
 Recovery, WC and BC             worst slack 0 ps or more
