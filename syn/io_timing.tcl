@@ -8,9 +8,8 @@
 # tree. Inputs take the earliest sink, which is the hardest case for hold into
 # this unit, and outputs take the latest sink, the hardest case for hold out of
 # it. The reference pin is propagated at every corner, so one SDC serves WC and
-# BC. The skew margin stands for the difference between the trees of two units.
-
-set io_skew_margin 20
+# BC. The skew margin of io_values.tcl stands for the difference between the
+# trees of two units.
 
 # =============================================================================
 # Earliest and latest sinks

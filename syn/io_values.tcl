@@ -14,5 +14,9 @@ set io_delay   [expr {$clk_period * 0.2}]
 set input_delay_min   32
 set output_delay_min -13
 
+# Widening of every port delay once it is taken from a clock-tree sink
+# (io_timing.tcl), for the skew between the trees of two units
+set io_skew_margin    20
+
 set port_driver       BUFx2_ASAP7_75t_R
 set port_load         3
