@@ -2168,7 +2168,10 @@ instead, the whole insertion delay of a large unit counted against input
 hold, and the merge buffer's clock-tree synthesis stopped at its limit of
 hold buffers. The reference sink is propagated at every corner, so one SDC
 serves WC and BC, and the margin stands for the difference between the trees
-of two units. The 500 ps budget is
+of two units. A path from an input straight to an output touches no sink of
+the unit's tree and runs between the flops of two neighbours, so the hook
+takes it out of the unit's hold check, and its hold is timed on the
+assembled slice. The 500 ps budget is
 taken because a path between two units leaves a register in one and reaches a
 register in the other, so the two budgets together leave 60% of the cycle for
 the logic that each side adds, and the whole path is timed again in the slice

@@ -63,5 +63,11 @@ proc io_reference_delays {} {
   set_output_delay -min [expr {$output_delay_min - $io_skew_margin}] -clock clk \
     -reference_pin [get_pins $late] -add_delay $outputs
 
+  # A path from an input straight to an output runs between the flops of two
+  # neighbouring units and touches no sink of this tree, so the two references
+  # would charge it this tree's skew and both margins. Its hold is a matter of
+  # the neighbours' trees and is timed on the assembled slice (slice_hold.tcl).
+  set_false_path -hold -from $inputs -to $outputs
+
   puts "io_timing.tcl: inputs referenced to $early, outputs to $late"
 }
