@@ -42,6 +42,7 @@ class crw_tests_ports extends crw_tests_release;
       "disabled_mid_snpdata":          disabled_mid_message(1'b0);
       "disabled_mid_fwd_compdata":     disabled_mid_message(1'b1);
       "slow_requester_forwards":       slow_requester_forwards();
+      "stalled_requester_slice_dat":   stalled_requester_slice_dat();
       "snoop_answer_at_expiry":        snoop_answer_at_expiry(1'b0);
       "snoop_answer_at_expiry_victim": snoop_answer_at_expiry(1'b1);
       default:                         found = 0;
@@ -183,6 +184,50 @@ class crw_tests_ports extends crw_tests_release;
     copy = 0;
     return 0;
   endfunction
+
+  // Cycle of the last CompData beat that reached a core for one txn since a
+  // cycle, or 0
+  function longint unsigned last_beat_cycle(int unsigned core, int unsigned txn,
+                                            longint unsigned since);
+    foreach (env.port_log[core][index]) begin
+      crw_env::port_msg_t entry;
+      entry = env.port_log[core][index];
+      if (entry.cycle >= since && entry.channel == "DAT" && entry.op == "DatCompData" &&
+          entry.txn == txn && entry.beat == 1)
+        return entry.cycle;
+    end
+    return 0;
+  endfunction
+
+  // One ReadShared, timed from its REQ to its last CompData beat at the core
+  task timed_read(int unsigned core, line_addr_t line, longint unsigned bound, string what,
+                  output int txn, output longint unsigned sent, output longint unsigned latency,
+                  output bit late);
+    longint unsigned last;
+    sent = 0;
+    latency = 0;
+    late = 1;
+    txn = env.cores[core].read_shared(line);
+    issue(txn >= 0, what);
+    if (txn < 0) return;
+    for (int guard = 0; guard < 100; guard++) begin
+      if (env.cores[core].txns[txn].phase != crw_core_bfm::TxQueued) break;
+      @(posedge env.vif.clk);
+    end
+    if (env.cores[core].txns[txn].phase == crw_core_bfm::TxQueued) begin
+      sb.fail("test", $sformatf("%s: core%0d's REQ for line %h was not sent", what, core, line));
+      return;
+    end
+    sent = env.cores[core].txns[txn].sent_cycle;
+    last = 0;
+    while (last == 0 && sb.cycle <= sent + bound) begin
+      @(posedge env.vif.clk);
+      last = last_beat_cycle(core, txn, sent);
+    end
+    if (last == 0) return;
+    latency = last - sent;
+    late = latency > bound;
+  endtask
 
   task start_range(line_addr_t line, logic [31:0] command);
     addr_t addr;
@@ -540,6 +585,281 @@ class crw_tests_ports extends crw_tests_release;
       issue(env.cores[Reader].read_shared(lines[index]) >= 0, "ReadShared after the forwards");
       wait_line_limit(Reader, lines[index], ServiceBound, "ReadShared after the forwards");
       expect_poison(Reader, lines[index], 2'b00, "ReadShared after the forwards");
+    end
+    read_reg(crw_ref_regs::SnpDisable, data);
+    expect_eq(data, 0, "SNP_DISABLE at the end");
+    expect_no_errors("end of the test");
+    env.wait_idle();
+    env.drain();
+    env.readback();
+  endtask
+
+  // ===========================================================================
+  // Slice CompData behind a requester that stops consuming DAT
+  // ===========================================================================
+
+  // Core 10 takes two CompData of slice 1 into its 4-beat DAT buffer and
+  // stops consuming DAT. It then reads XbarDatDepth / 2 + 2 fresh lines of
+  // slice 6, alternately ReadShared and ReadUnique, which memory serves, so
+  // their CompData can fill the slice link's DAT buffer and two lines are
+  // left in the slice. Core 11 then reads, one at a time, lines of slice 6
+  // that it left in the LLC with no holder. While core 10 still holds its
+  // credits, each of those reads must deliver its last beat within
+  // ReadBound cycles of its REQ. Core 10 consumes again Hold cycles after
+  // the first of them, and then every read of both cores must complete once,
+  // unpoisoned and with the reference data, and no error may be logged.
+  task stalled_requester_slice_dat();
+    localparam int unsigned Stalled = 10;
+    localparam int unsigned Reader = 11;
+    localparam int unsigned LineSlice = 6;
+    localparam int unsigned FillSlice = 1;
+    localparam int unsigned ReaderReads = 4;
+    localparam int unsigned Hold = 1000;
+
+    // An unloaded read hit reaches its first CompData beat within 18 cycles of
+    // its REQ (section 1.3), and the egress sends the second beat in the next
+    // cycle
+    localparam int unsigned HitLatency = 18;
+    localparam int unsigned ReadBound = HitLatency + 1;
+
+    int unsigned stalled_reads;
+    int unsigned kept;
+    line_addr_t filled[2];
+    line_addr_t stalled_lines[$];
+    line_addr_t reader_lines[$];
+    int stalled_txns[$];
+    int reader_txns[$];
+    longint unsigned reader_sent[$];
+    longint unsigned stalled_since;
+    longint unsigned first_read;
+    longint unsigned resumed;
+    longint unsigned base_reads;
+    longint unsigned hit_reads;
+    longint unsigned retries;
+    longint unsigned worst;
+    int held;
+    logic [31:0] data;
+
+    stalled_reads = BuildCfg.XbarDatDepth / 2 + 2;
+    env.start();
+    log_all();
+    env.log_ports = 1;
+    if (cfg.dat_depth != 4)
+      sb.fail("test", $sformatf(
+              "the stalled core's DAT buffer is %0d beats, the case needs 4", cfg.dat_depth));
+
+    // The stalled reads keep a general tracker while their data is in the
+    // slice or they find no CompAck-wait entry, and the reader needs one more
+    kept = stalled_reads > BuildCfg.AckWait + 2 ? stalled_reads - BuildCfg.AckWait : 2;
+    if (kept >= BuildCfg.TrkGen)
+      sb.fail("test", $sformatf(
+              "%0d stalled reads can hold %0d of the %0d general trackers of a slice",
+              stalled_reads,
+              kept,
+              BuildCfg.TrkGen
+              ));
+
+    // lines of distinct LLC and filter sets, so no read evicts another
+    for (int index = 0; index < ReaderReads; index++)
+      reader_lines.push_back(env.line_in_set(LineSlice, index));
+    for (int index = 0; index < stalled_reads; index++)
+      stalled_lines.push_back(env.line_in_set(LineSlice, ReaderReads + index));
+
+    // the reader's lines in the LLC (PART_CFG AllocBoth), with no holder
+    preload(Reader, reader_lines);
+
+    // the stalled core's DAT buffer fills and stays full
+    env.cores[Stalled].hold_dat_credits = 1;
+    foreach (filled[index]) begin
+      filled[index] = env.line_in_slice(FillSlice);
+      issue_wait(Stalled, env.cores[Stalled].read_shared(filled[index]), filled[index],
+                 "ReadShared into the DAT buffer");
+    end
+    if (env.cores[Stalled].dat_free != 0 || env.cores[Stalled].dat_owed != cfg.dat_depth)
+      sb.fail("test", $sformatf(
+              "core %0d holds %0d of its %0d DAT buffer beats, and the home %0d credits",
+              Stalled,
+              env.cores[Stalled].dat_owed,
+              cfg.dat_depth,
+              env.cores[Stalled].dat_free
+              ));
+
+    // the stalled core's reads of slice 6
+    env.cores[Stalled].record = 1;
+    env.cores[Reader].record  = 1;
+    env.cores[Reader].done_q.delete();
+    stalled_since = sb.cycle;
+    base_reads = env.mems[LineSlice].reads_accepted;
+    retries = sb.retries_seen[LineSlice][PoolGen];
+    foreach (stalled_lines[index]) begin
+      int txn;
+      if (index % 2 == 0) txn = env.cores[Stalled].read_shared(stalled_lines[index]);
+      else txn = env.cores[Stalled].read_unique(stalled_lines[index], 1'b0);
+      issue(txn >= 0, "read of the stalled core");
+      stalled_txns.push_back(txn);
+    end
+    for (int guard = 0; guard < 2000; guard++) begin
+      if (env.mems[LineSlice].reads_accepted - base_reads == stalled_reads &&
+          env.mems[LineSlice].reads_open() == 0)
+        break;
+      @(posedge env.vif.clk);
+    end
+    if (env.mems[LineSlice].reads_accepted - base_reads != stalled_reads ||
+        env.mems[LineSlice].reads_open() != 0) begin
+      sb.fail("test", $sformatf(
+              "memory of slice %0d served %0d of the %0d reads of core %0d",
+              LineSlice,
+              env.mems[LineSlice].reads_accepted - base_reads,
+              stalled_reads,
+              Stalled
+              ));
+      stop_hung();
+    end
+
+    // fills into the egress and the slice link
+    env.wait_cycles(50);
+    foreach (stalled_lines[index]) begin
+      expect_open(Stalled, stalled_lines[index], "read of the stalled core before the reader");
+      expect_no_compdata(Stalled, stalled_txns[index], stalled_since,
+                         "read of the stalled core before the reader");
+    end
+    sb.info($sformatf(
+            "core %0d holds %0d reads of slice %0d (%0d beats) without a DAT credit since cycle %0d, memory answered them by cycle %0d",
+            Stalled,
+            stalled_reads,
+            LineSlice,
+            2 * stalled_reads,
+            stalled_since,
+            sb.cycle - 50
+            ));
+
+    // the reader's hits while the stalled core holds its credits
+    hit_reads = env.mems[LineSlice].reads_accepted;
+    first_read = sb.cycle;
+    worst = 0;
+    held = -1;
+    foreach (reader_lines[index]) begin
+      int txn;
+      longint unsigned sent;
+      longint unsigned latency;
+      bit late;
+      timed_read(Reader, reader_lines[index], ReadBound, "ReadShared of the reader", txn, sent,
+                 latency, late);
+      reader_txns.push_back(txn);
+      reader_sent.push_back(sent);
+      if (late) begin
+        held = index;
+        sb.fail("test", $sformatf(
+                "core %0d's ReadShared of line %h sent at cycle %0d has no whole CompData %0d cycles later, while core %0d holds %0d reads of slice %0d without a DAT credit",
+                Reader,
+                reader_lines[index],
+                sent,
+                ReadBound,
+                Stalled,
+                stalled_reads,
+                LineSlice
+                ));
+        break;
+      end
+      if (latency > worst) worst = latency;
+      env.wait_cycles(10);
+    end
+    sb.info($sformatf(
+            "MEASURE stalled_hits=%0d of %0d reads of core %0d within %0d cycles while core %0d held its DAT credits, worst %0d",
+            held < 0 ? ReaderReads : held,
+            ReaderReads,
+            Reader,
+            ReadBound,
+            Stalled,
+            worst
+            ));
+
+    // the stalled core has received nothing and consumes again
+    while (sb.cycle < first_read + Hold) @(posedge env.vif.clk);
+    foreach (stalled_lines[index])
+      expect_no_compdata(Stalled, stalled_txns[index], stalled_since,
+                         "read of the stalled core while it holds its credits");
+    expect_eq(sb.retries_seen[LineSlice][PoolGen] - retries, 0,
+              "Retries from the general pool of slice 6 while core 10 held its DAT credits");
+    if (held >= 0 && !env.cores[Reader].line_busy(reader_lines[held]))
+      sb.info($sformatf(
+              "core %0d's late read of line %h completed before cycle %0d",
+              Reader,
+              reader_lines[held],
+              sb.cycle
+              ));
+    env.cores[Stalled].hold_dat_credits = 0;
+    resumed = sb.cycle;
+    sb.info($sformatf("core %0d consumes DAT again at cycle %0d", Stalled, resumed));
+    foreach (stalled_lines[index])
+      wait_line_limit(Stalled, stalled_lines[index], ServiceBound, "read of the stalled core");
+    if (held >= 0) begin
+      longint unsigned last;
+      wait_line_limit(Reader, reader_lines[held], ServiceBound, "late ReadShared of the reader");
+      last = last_beat_cycle(Reader, reader_txns[held], reader_sent[held]);
+      sb.info($sformatf(
+              "MEASURE held_read=%0d cycles from REQ at %0d to the last beat at %0d, %0d cycles after core %0d consumed again",
+              last - reader_sent[held],
+              reader_sent[held],
+              last,
+              last - resumed,
+              Stalled
+              ));
+    end
+
+    // the reads that were not sent, once the stalled core consumes
+    for (int index = held + 1; held >= 0 && index < ReaderReads; index++) begin
+      int txn;
+      longint unsigned sent;
+      longint unsigned latency;
+      bit late;
+      timed_read(Reader, reader_lines[index], ReadBound,
+                 "ReadShared of the reader after the resume", txn, sent, latency, late);
+      reader_txns.push_back(txn);
+      reader_sent.push_back(sent);
+      if (late)
+        sb.fail("test", $sformatf(
+                "core %0d's ReadShared of line %h sent at cycle %0d after the resume has no whole CompData %0d cycles later",
+                Reader,
+                reader_lines[index],
+                sent,
+                ReadBound
+                ));
+      env.wait_cycles(10);
+    end
+    foreach (reader_lines[index])
+      wait_line_limit(Reader, reader_lines[index], ServiceBound, "ReadShared of the reader");
+    expect_eq(env.mems[LineSlice].reads_accepted, hit_reads, "memory reads of the reader's hits");
+
+    // one whole clean CompData for every read
+    env.wait_cycles(100);
+    foreach (stalled_lines[index]) begin
+      int unsigned messages;
+      int unsigned beats;
+      env.compdata_count(Stalled, stalled_txns[index], stalled_since, messages, beats);
+      if (messages != 1 || beats != 2)
+        sb.fail("test", $sformatf(
+                "line %h: %0d CompData messages and %0d beats to core %0d",
+                stalled_lines[index],
+                messages,
+                beats,
+                Stalled
+                ));
+      expect_poison(Stalled, stalled_lines[index], 2'b00, "read of the stalled core");
+    end
+    foreach (reader_lines[index]) begin
+      int unsigned messages;
+      int unsigned beats;
+      env.compdata_count(Reader, reader_txns[index], reader_sent[index], messages, beats);
+      if (messages != 1 || beats != 2)
+        sb.fail("test", $sformatf(
+                "line %h: %0d CompData messages and %0d beats to core %0d",
+                reader_lines[index],
+                messages,
+                beats,
+                Reader
+                ));
+      expect_poison(Reader, reader_lines[index], 2'b00, "ReadShared of the reader");
     end
     read_reg(crw_ref_regs::SnpDisable, data);
     expect_eq(data, 0, "SNP_DISABLE at the end");
