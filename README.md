@@ -171,7 +171,7 @@ which the test runners read, or in doc/verification.rst.
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
-- A core that stops consuming DAT can fill a slice link's DAT buffer with that slice's CompData for it, and the slice's CompData to every other port then waits until the core consumes (found by reasoning, no test).
+- A core that stops consuming DAT can fill a slice link's DAT buffer with that slice's CompData for it, and the slice's CompData to every other port then waits until the core consumes, so a hit of another core took 1,016 cycles (stalled_requester_slice_dat).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - mnt_clean_inv_shared_dirty at CrwCfgSmall (make test-small) ran past its 2,400 s limit without a result, which has not been looked into.
