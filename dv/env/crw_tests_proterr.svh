@@ -880,20 +880,36 @@ class crw_tests_proterr extends crw_tests_rules;
   endtask
 
   // An LLC set of the slice that no line of the test uses yet, so that the
-  // first line installed in it takes way 0
-  function int unsigned empty_set(int unsigned slice);
-    int unsigned set;
-    do set = rng.below(BuildLlcSets); while (set_taken(slice, set));
-    return set;
+  // first line installed in it takes way 0. The set is drawn from a list of
+  // the free ones, and the test stops when there is none, because a draw
+  // repeated until a set is free spins without a cycle passing once the
+  // lines of the test cover every set, where the watchdog cannot end it.
+  function int unsigned empty_set(int unsigned slice, string what);
+    bit          taken[int unsigned];
+    int unsigned free [$];
+    foreach (env.used_lines[line]) if (crw_slice_of(line) == slice) taken[llc_set_of(line)] = 1;
+    for (int unsigned set = 0; set < BuildLlcSets; set++)
+    if (!taken.exists(set)) free.push_back(set);
+    if (free.size() == 0) begin
+      sb.fail("test", $sformatf(
+              "%s: every LLC set of slice %0d holds a line of the test", what, slice));
+      env.finish();
+      return 0;
+    end
+    return free[rng.below(free.size())];
   endfunction
 
   static function int unsigned llc_set_of(line_addr_t line);
     return int'(line % BuildLlcSets);
   endfunction
 
-  function bit set_taken(int unsigned slice, int unsigned set);
-    foreach (env.used_lines[line])
-    if (crw_slice_of(line) == slice && llc_set_of(line) == set) return 1;
+  function bit shares_set(line_addr_t lines[$], line_addr_t line);
+    int unsigned slice;
+    int unsigned set;
+    slice = crw_slice_of(line);
+    set   = llc_set_of(line);
+    foreach (lines[index])
+    if (crw_slice_of(lines[index]) == slice && llc_set_of(lines[index]) == set) return 1;
     return 0;
   endfunction
 
@@ -962,8 +978,8 @@ class crw_tests_proterr extends crw_tests_rules;
   // shared by two cores and dirty in the LLC, then 40 such commands while
   // cores 0 to 7 run traffic on lines of their own
   task mnt_clean_inv_shared_dirty();
-    mnt_op_e ops[4];
-    int unsigned reserved[$];
+    mnt_op_e    ops     [4];
+    line_addr_t commands[$];
     start();
     log_all_cores();
     ops = '{MntCleanInvRange, MntCleanRange, MntCleanSetWay, MntCleanInvSetWay};
@@ -972,33 +988,33 @@ class crw_tests_proterr extends crw_tests_rules;
       line_addr_t line;
       string what;
       slice = (pick * 3 + 2) % MaxSlices;
-      line  = env.line_in_set(slice, empty_set(slice));
+      line  = env.line_in_set(slice, empty_set(slice, ops[pick].name()));
       what  = $sformatf("%s on line %h shared by cores 12 and 13", ops[pick].name(), line);
       shared_dirty(12, 13, line, what);
       clean_shared_line(ops[pick], 12, 13, 14, line, 0, what);
       env.drain();
     end
 
-    // Traffic lines keep out of the LLC sets of the command lines
-    for (int index = 0; index < 40; index++) reserved.push_back(rng.below(BuildLlcSets));
+    // Command lines take free sets first, and traffic lines keep out of them
+    for (int index = 0; index < 40; index++) begin
+      int unsigned slice;
+      slice = (index * 5 + 1) % MaxSlices;
+      commands.push_back(env.line_in_set(slice, empty_set(slice, $sformatf("command %0d", index))));
+    end
     tests.private_pools(24, 0);
     for (int core = 8; core < MaxCores; core++) env.cores[core].pool.delete();
     foreach (env.cores[core]) begin
       for (int index = env.cores[core].pool.size() - 1; index >= 0; index--)
-      if (contains(reserved, llc_set_of(env.cores[core].pool[index])))
-        env.cores[core].pool.delete(index);
+      if (shares_set(commands, env.cores[core].pool[index])) env.cores[core].pool.delete(index);
     end
     env.traffic(1);
     for (int index = 0; index < 40; index++) begin
-      int unsigned slice;
       int unsigned a;
       int unsigned b;
       line_addr_t line;
       mnt_op_e op;
       string what;
-      slice = (index * 5 + 1) % MaxSlices;
-      while (set_taken(slice, reserved[index])) reserved[index] = rng.below(BuildLlcSets);
-      line = env.line_in_set(slice, reserved[index]);
+      line = commands[index];
       a = 8 + index % 4;
       b = 12 + (index / 4) % 4;
       op = ops[index%4];
