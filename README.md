@@ -174,7 +174,6 @@ which the test runners read, or in doc/verification.rst.
 - A core that stops consuming DAT can fill a slice link's DAT buffer with that slice's CompData for it, and the slice's CompData to every other port then waits until the core consumes (found by reasoning, no test).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
-- mnt_clean_inv_shared_dirty at CrwCfgSmall (make test-small) ran past its 2,400 s limit without a result, which has not been looked into.
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
 - The clean-clone `.ci/run` of this tree took 2,678 s beside a layout run and three synthesis runs, over the half hour that CI aims at; it has not been timed alone on this tree.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
