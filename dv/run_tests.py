@@ -257,7 +257,9 @@ def run_one(binary, name, plusargs, log_dir, timeout, coverage=False):
             seed = match.group(1)
     if not any(arg.startswith("+test=") for arg in plusargs):
         plusargs = ["+test=" + name] + plusargs
-    command = [binary, "+verilator+rand+reset+2", "+verilator+seed+" + seed] + plusargs
+    # Line-buffered, so that a run killed at the wall-clock limit keeps its last messages
+    command = ["stdbuf", "-oL", "-eL", binary, "+verilator+rand+reset+2",
+               "+verilator+seed+" + seed] + plusargs
     if coverage:
         # An old file would stand in for a run that wrote none
         data = os.path.join(log_dir, name + ".dat")
