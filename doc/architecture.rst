@@ -2200,8 +2200,17 @@ mnt        crw_mnt_layout         crw_mnt with the slice's link ingress and
                                   crw_snp_prot)
 trk        crw_trk_layout         the whole tracker, a synthesis check of the
                                   paths between its units, never laid out
-io         crw_io_layout          one I/O bridge with its line queues,
-                                  reorder buffer and write slots
+io_rd      crw_io_rd_layout       the I/O bridge's read half, its burst
+                                  table, line walker and reorder buffer
+                                  (6 fakeregfile_32x46)
+io_wr      crw_io_wr_layout       the I/O bridge's write half, its burst
+                                  table, line slots (6 fakeregfile_32x46)
+                                  and WriteData sender
+io_queue   crw_io_queue_layout    the I/O bridge's read and write line
+                                  queues
+io         crw_io_layout          the whole I/O bridge, a synthesis check
+                                  of the paths between its units, never
+                                  laid out
 trk_pipe   crw_trk_pipe_layout    the tracker with the pipe, a synthesis
                                   check of the paths between them, never
                                   laid out
@@ -2213,9 +2222,13 @@ logic of ``crw_slice`` and ``crw_trk`` themselves, which is placed in the
 block's top: the slice's two-stage hold of the timeout's disable set, its
 selection of the protocol error codes and its output packing, and the
 tracker's decoders between its four units. ``crw_dat`` holds no logic of its
-own. Every layout unit has a gate-level testbench (Crewel-HN Verification,
-section 5.1). The synthesis checks trk and trk_pipe and the I/O bridge
-wrapper io have none. The pipe's ports add up to 5,738 bits, against 386 for
+own. The units io_rd, io_wr and io_queue hold ``crw_io_rd``, ``crw_io_wr``
+and the two ``crw_io_queue`` instances of one bridge. The rest of ``crw_io``
+is its own logic (the issue slots, the REQ register, the credit counters, the
+slice arbiters and the reservations of section 9.4), which is in none of the
+units and is not laid out (section 9.5). Every layout unit has a gate-level
+testbench (Crewel-HN Verification, section 5.1). The synthesis checks trk,
+trk_pipe and io have none. The pipe's ports add up to 5,738 bits, against 386 for
 the tag unit, and the flow has not been run on it, so whether the pins fit the edge
 of a die at the config's utilization is not known.
 
@@ -2476,7 +2489,8 @@ reset, or in a pipeline stage whose valid bit is reset, and is read only under
 it, so its value after reset is never used. The RAM wrappers reset neither the
 array nor the output register (section 6.6). The registers of each layout unit
 that ``make unreset-flops`` lists are given in the following table. The
-victim pool has none, and dat_arr and io were not listed.
+victim pool and the I/O line queues (io_queue) have none, and dat_arr and io
+were not listed.
 
 =========  ====================================  ===========================================
 Unit       Registers                             Read only with
@@ -2507,6 +2521,16 @@ dat_buf    egress slot data and read stages,     the slot valid bits and the rea
            ingress read stages, error queue      valids, the queue count
            entries
 mnt        egress RSP queue entries              the queue count
+io_rd      burst table entries, beat addresses   the burst's live bit, the entry's valid bit,
+           of the response contexts, entry and   the walker's active bit, the stage valids
+           walker lines, R stage fields, FIFO    and the FIFO counts
+           entries
+io_wr      burst table entries, assembly         the burst's live bit, the assembly's active
+           address and slots, merge stage        bit, the merge stage valid, the slot's free
+           fields, slot lines, bursts, byte      bit, ``b_valid_o``, the send stage valids
+           enables, poison and full flags, B     and the FIFO counts
+           register, WriteData stage fields,
+           FIFO entries
 =========  ====================================  ===========================================
 
 ==============
@@ -2699,3 +2723,36 @@ The bridge's own logic is 1,025 cells larger than in the run before the
 reservations of section 9.4, which add 15 flops to each slot and a 9-bit tick
 counter. The other units, which the reservations do not touch, differ from
 that run by 23 to 167 cells.
+
+The bridge is past the 40,000 cells of one layout run, so ``make pnr`` takes
+it as three units along its module boundaries (section 8.5). Each was
+synthesized alone from its wrapper with ``make synth PNR_UNIT=<unit>
+NUM_CORES=1`` and timed at WC before placement. The results are given in the
+following table. Every unit meets 2,500 ps with no failing endpoint, as
+written and after floorplan-stage sizing, with the same worst slack.
+
+========  =======  ===================  ===========  ======================================
+Unit      Cells    Macros               WC slack     Worst path
+========  =======  ===================  ===========  ======================================
+io_rd     16,026   6 fakeregfile_32x46  +1,199.8 ps  a reorder buffer entry's valid bit
+                                                     through the response pick to a burst
+                                                     context's valid bit, 23 levels
+io_wr     19,721   6 fakeregfile_32x46  +1,306.4 ps  the read pointer of the AW order FIFO
+                                                     to ``w_ready_o``, 15 levels
+io_queue   7,898   none                 +995.0 ps    ``wr_hold_i`` through the
+                                                     oldest-ready pick to
+                                                     ``wr_pick_valid_o``, 10 levels
+========  =======  ===================  ===========  ======================================
+
+The three units hold 43,645 cells. The bridge's own logic is written in
+``crw_io`` itself rather than in a module of its own, so no wrapper can take
+it without the two halves, and its 9,798 cells are in no layout unit. The
+worst path of the whole bridge leaves io_wr at the registered write hold,
+passes the pick of io_queue and the slice arbiter of that logic, and returns
+to io_queue in the line compare. With port budgets of 500 ps at each unit it
+is therefore timed whole only by ``make synth PNR_UNIT=io``.
+
+Before placement, with ideal clocks, hold at BC misses by 10.8 ps in io_rd
+and by 1.9 ps in io_wr. In io_rd the failing paths run from ``fill_data_i``
+and ``fill_poison_i`` straight into the write data of the reorder buffer's
+register files, so the flow's hold repair must add delay on 257 input ports.

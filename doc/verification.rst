@@ -1304,6 +1304,24 @@ mnt        reset walk to its end, scrub passes at an         walk done within 1,
 pipe       init done, then four ReadShared decision passes   a pass result and a memory read for
            of distinct lines, with the tag and filter        every pass
            answering each lookup with a miss
+io_rd      four one-line reads of distinct IDs, each         every line pushed with its address and
+           pushed, taken, filled and returned, two reads     held in its entry, every R beat with its
+           of one ID filled younger first, one read ended    data, ID and last flag, the reads of one
+           by an error completion, one malformed burst       ID in AR order, two SLVERR beats marked
+                                                             in ``user`` for the error, one SLVERR
+                                                             beat of zeros for the malformed burst
+io_wr      four full-line writes, each pushed, taken,        every line pushed with its address, its
+           given a DBID, sent and completed, one write       slot full and not held, both WriteData
+           ended by an error Comp without a DBID, one        beats with their fields and data, a B
+           write without strobes                             with its ID for every burst, SLVERR for
+                                                             the error, no request for the write
+                                                             without strobes
+io_queue   five reads into four slice queues, each popped    each queue offers its oldest ready entry,
+           with its issue, a write that waits on a slot      a waiting or held write is offered only
+           and is then held by its owner, a read issued      after its slot is freed or its hold
+           for the line of a queued write                    released, the issued read makes the
+                                                             write of its line wait, no offer at the
+                                                             end
 =========  ================================================  =========================================
 
 The following table gives the runs on the synthesized netlist of each unit,
@@ -1335,7 +1353,13 @@ mnt        this      400     passed, after the testbench read the egress beat
                              ready only with a beat (below)
 pipe       this      187     passed, after the testbench's pass request was
                              given the package's width (below)
+io_rd      this      118     passed
+io_wr      this      112     passed
+io_queue   this      72      passed
 =========  ========  ======  ===================================================
+
+The io units were synthesized with ``NUM_CORES=1``, and their testbenches are
+new with this tree.
 
 Besides their new ports, four testbenches needed changes. The ID reuse flag of
 trk_state now compares the IDs of the request being allocated with those of
@@ -1401,7 +1425,8 @@ one or more deliberate test bugs were run on copies of the netlist or the
 testbench in the build folder, and each of the following was expected to
 fail. Most tie the asynchronous reset pin of one named flop to its inactive
 level in a copy of the netlist. They were run on the netlists of earlier
-trees and not again on this tree.
+trees and not again on this tree, except those of the io units, which were
+run on this tree.
 
 =========  ==================================================  ===========================================
 Unit       Deliberate test bug                                 Result
@@ -1430,6 +1455,11 @@ snp        the same, with the timeout added                    failed, 5,010 cyc
 mnt        no reset on bit 0 of the egress RSP credit count    failed, 35 cycles with unknown outputs,
                                                                no Comp on the link
 pipe       no reset on the pipe's odd-cycle phase flag         failed, 296 cycles with unknown outputs
+io_rd      no reset on the live bit of burst entry 0           failed, 772 cycles with unknown outputs,
+                                                               no line pushed
+io_wr      no set on the free bit of write slot 0              failed, 679 cycles with unknown outputs,
+                                                               no B
+io_queue   no reset on the queued bit of write queue entry 3   failed, 69 cycles with unknown outputs
 =========  ==================================================  ===========================================
 
 The bugs that passed show the limit of a short run. The unknown tick made
@@ -1550,6 +1580,15 @@ mnt        144          egress RSP queue entries
 trk_vic    0            none
 trk_issue  744          request table entries, response fields
 snp        2,368        line of each snoop tracker, send queue entries
+io_rd      2,781        burst table entries, beat addresses of the response
+                        contexts, entry and walker lines, R stage fields,
+                        walk order and R FIFO entries, RAM read register
+io_wr      3,605        burst table entries, assembly address and slots,
+                        merge stage fields, slot lines, bursts, byte
+                        enables, poison and full flags, B register,
+                        WriteData stage fields, FIFO entries, RAM read
+                        register
+io_queue   0            none
 =========  ===========  =====================================================
 
 5.4 What is not run
@@ -1558,8 +1597,11 @@ snp        2,368        line of each snoop tracker, send queue entries
 No netlist of the whole block has run a test or been started from X, for the
 memory reason of section 5.2. The routed netlist of a unit has been simulated
 only for trk_queue, from X, on an earlier tree. The deliberate test bugs of
-section 5.1 were not run on the netlists of this tree. The io unit has no
-reset-from-X testbench and was not synthesized.
+section 5.1 were not run on the netlists of this tree, except those of the
+io units. The whole-bridge wrapper io has no reset-from-X testbench. The io
+units have no run in the top-level testbench, because ``make gate-test``
+puts a netlist in place of a module of the slice, and the bridges are
+outside the slices.
 
 
 =========================
