@@ -743,7 +743,7 @@ module tb_io;
   int unsigned     dup_holds;
 
   // Reads that kept their slot because the slot had no reservation left
-  always @(posedge clk) if (rst_n && (u_dut.hold_set != '0)) dup_holds++;
+  always @(posedge clk) if (rst_n && (u_dut.u_issue.hold_set != '0)) dup_holds++;
 
   function automatic int unsigned latency(longint unsigned line);
     if (stall_lat != 0 && line == (region_base >> 6)) return stall_lat;
