@@ -2206,8 +2206,10 @@ io_rd      crw_io_rd_layout       the I/O bridge's read half, its burst
 io_wr      crw_io_wr_layout       the I/O bridge's write half, its burst
                                   table, line slots (6 fakeregfile_32x46)
                                   and WriteData sender
-io_queue   crw_io_queue_layout    the I/O bridge's read and write line
-                                  queues
+io_issue   crw_io_issue_layout    the I/O bridge's issue slots, read and
+                                  write line queues, slice arbiters, REQ
+                                  register, credit counters and
+                                  reservations
 io         crw_io_layout          the whole I/O bridge, a synthesis check
                                   of the paths between its units, never
                                   laid out
@@ -2222,11 +2224,9 @@ logic of ``crw_slice`` and ``crw_trk`` themselves, which is placed in the
 block's top: the slice's two-stage hold of the timeout's disable set, its
 selection of the protocol error codes and its output packing, and the
 tracker's decoders between its four units. ``crw_dat`` holds no logic of its
-own. The units io_rd, io_wr and io_queue hold ``crw_io_rd``, ``crw_io_wr``
-and the two ``crw_io_queue`` instances of one bridge. The rest of ``crw_io``
-is its own logic (the issue slots, the REQ register, the credit counters, the
-slice arbiters and the reservations of section 9.4), which is in none of the
-units and is not laid out (section 9.5). Every layout unit has a gate-level
+own. The units io_rd, io_wr and io_issue hold ``crw_io_rd``, ``crw_io_wr``
+and ``crw_io_issue``, the three modules of one bridge, and ``crw_io`` only
+connects them. Every layout unit has a gate-level
 testbench (Crewel-HN Verification, section 5.1). The synthesis checks trk,
 trk_pipe and io have none. The pipe's ports add up to 5,738 bits, against 386 for
 the tag unit, and the flow has not been run on it, so whether the pins fit the edge
@@ -2489,8 +2489,7 @@ reset, or in a pipeline stage whose valid bit is reset, and is read only under
 it, so its value after reset is never used. The RAM wrappers reset neither the
 array nor the output register (section 6.6). The registers of each layout unit
 that ``make unreset-flops`` lists are given in the following table. The
-victim pool and the I/O line queues (io_queue) have none, and dat_arr and io
-were not listed.
+victim pool has none, and dat_arr and io were not listed.
 
 =========  ====================================  ===========================================
 Unit       Registers                             Read only with
@@ -2531,6 +2530,8 @@ io_wr      burst table entries, assembly         the burst's live bit, the assem
            enables, poison and full flags, B     and the FIFO counts
            register, WriteData stage fields,
            FIFO entries
+io_issue   slot lines, contexts, bursts and      the slot's valid bit, the REQ valid
+           write flags, REQ register fields
 =========  ====================================  ===========================================
 
 ==============
@@ -2539,9 +2540,11 @@ io_wr      burst table entries, assembly         the burst's live bit, the assem
 
 Each of the two ``crw_io`` instances turns one AXI4 slave port into line
 requests on one crossbar port, node 16 or 17. The read half and the write half
-are separate units (``crw_io_rd``, ``crw_io_wr``) that share the REQ output,
-the credit counters and a table of issue slots. Burst decoding and the beat
-address rules are functions in ``crw_io_pkg``.
+are separate modules (``crw_io_rd``, ``crw_io_wr``) that share a third,
+``crw_io_issue``, which holds the issue slots, the line queues, the REQ output,
+the credit counters and the decode of RSP and DAT from the home. ``crw_io``
+only connects the three. Burst decoding and the beat address rules are
+functions in ``crw_io_pkg``.
 
 9.1 Issue slots and line queues
 -------------------------------
@@ -2725,7 +2728,7 @@ counter. The other units, which the reservations do not touch, differ from
 that run by 23 to 167 cells.
 
 The bridge is past the 40,000 cells of one layout run, so ``make pnr`` takes
-it as three units along its module boundaries (section 8.5). Each was
+it as three units, one for each of its modules (section 8.5). Each was
 synthesized alone from its wrapper with ``make synth PNR_UNIT=<unit>
 NUM_CORES=1`` and timed at WC before placement. The results are given in the
 following table. Every unit meets 2,500 ps with no failing endpoint, as
@@ -2739,20 +2742,25 @@ io_rd     16,026   6 fakeregfile_32x46  +1,199.8 ps  a reorder buffer entry's va
                                                      context's valid bit, 23 levels
 io_wr     19,721   6 fakeregfile_32x46  +1,306.4 ps  the read pointer of the AW order FIFO
                                                      to ``w_ready_o``, 15 levels
-io_queue   7,898   none                 +995.0 ps    ``wr_hold_i`` through the
-                                                     oldest-ready pick to
-                                                     ``wr_pick_valid_o``, 10 levels
+io_issue  18,357   none                 +1.9 ps      ``wr_slot_hold_i`` through the
+                                                     oldest-ready pick, the slice arbiter
+                                                     and the issued line to the wait slot
+                                                     of a write queue entry, 44 levels
 ========  =======  ===================  ===========  ======================================
 
-The three units hold 43,645 cells. The bridge's own logic is written in
-``crw_io`` itself rather than in a module of its own, so no wrapper can take
-it without the two halves, and its 9,798 cells are in no layout unit. The
-worst path of the whole bridge leaves io_wr at the registered write hold,
-passes the pick of io_queue and the slice arbiter of that logic, and returns
-to io_queue in the line compare. With port budgets of 500 ps at each unit it
-is therefore timed whole only by ``make synth PNR_UNIT=io``.
+The io_rd and io_wr runs were made before ``crw_io_issue`` was added and
+were not repeated, because the RTL of neither unit has changed since. In
+io_issue the two line queues take 4,073 and 4,025 cells and the rest of
+``crw_io_issue`` 10,259. The three units hold 54,104 cells.
+
+The worst path of io_issue is the worst path of the whole bridge, which
+starts at the registered write hold in io_wr. In the unit it starts at an
+input and is charged the 500 ps input budget, although ``wr_slot_hold_i`` is
+formed in io_wr by an 8:1 select of registers. Placement and wire delay are
+not in these figures, and with 1.9 ps to spare this path will need the
+flow's timing repair.
 
 Before placement, with ideal clocks, hold at BC misses by 10.8 ps in io_rd
-and by 1.9 ps in io_wr. In io_rd the failing paths run from ``fill_data_i``
+and by 1.9 ps in io_wr, and io_issue meets it with 33.4 ps. In io_rd the failing paths run from ``fill_data_i``
 and ``fill_poison_i`` straight into the write data of the reorder buffer's
 register files, so the flow's hold repair must add delay on 257 input ports.

@@ -1025,6 +1025,12 @@ dropped forward beats, row 43 clears the forward destination decode, and row
 tree with ``python3 dv/mutants/run_mutants.py --only 17 42 43`` on two jobs,
 and all three were killed by the tests named, in 278 s of wall-clock time.
 
+Rows 9 and 21 follow the bridge's issue logic from ``crw_io.sv`` into
+``crw_io_issue.sv`` with the same text. The seven rows of the io unit (3, 9,
+16, 21 and 46 to 48) were run on this tree with ``python3
+dv/mutants/run_mutants.py --only 3 9 16 21 46 47 48`` on one job, and all
+seven were killed by the tests named, in 166 s of wall-clock time.
+
 The results are given in the following table, where the location is under
 ``rtl`` and gives the line of the tree of the last run of each row.
 
@@ -1039,7 +1045,7 @@ ID    Location                            Kind      Test                        
 6     common/crw_rr_arb.sv:37             control   rr_arb                        killed
 7     slice/crw_mem_rd.sv:125             control   mem_basic                     killed
 8     slice/crw_dat_err.sv:139            data      dat_correct                   killed
-9     io/crw_io.sv:220                    control   io_mixed                      killed
+9     io/crw_io_issue.sv:168              control   io_mixed                      killed
 10    slice/crw_mem_rd.sv:272             control   mem_basic                     killed
 11    slice/crw_atom.sv:202               data      atom_mixed                    killed
 12    common/crw_secded_enc.sv:36         data      secded64                      killed
@@ -1051,7 +1057,7 @@ ID    Location                            Kind      Test                        
 18    common/crw_ram_sp.sv:81             data      ram_synth/ram_sp_flops        killed
 19    slice/crw_atom.sv:95                data      atom_mixed                    killed
 20    common/crw_ram_sp.sv:74             control   ram_synth/ram_sp_flops        killed
-21    io/crw_io.sv:344                    control   io_mixed                      killed
+21    io/crw_io_issue.sv:298              control   io_mixed                      killed
 22    slice/crw_atom.sv:189               data      atom_mixed                    killed
 23    slice/crw_mem_rd.sv:479             data      mem_basic                     killed
 24    slice/crw_tag.sv:294                data      small_clean                   killed
@@ -1316,12 +1322,14 @@ io_wr      four full-line writes, each pushed, taken,        every line pushed w
            write without strobes                             with its ID for every burst, SLVERR for
                                                              the error, no request for the write
                                                              without strobes
-io_queue   five reads into four slice queues, each popped    each queue offers its oldest ready entry,
-           with its issue, a write that waits on a slot      a waiting or held write is offered only
-           and is then held by its owner, a read issued      after its slot is freed or its hold
-           for the line of a queued write                    released, the issued read makes the
-                                                             write of its line wait, no offer at the
-                                                             end
+io_issue   four reads into four slices, each taken, sent     every take of its entry and the REQ of
+           and filled, a read that waits on the slot of its  the slot of its slice, both fills of each
+           line, a full-line write given a DBID, WriteData   read, the waiting read and the held write
+           and Comp, a held partial write ended by an error  taken only after the slot is freed or the
+           Comp without a DBID, a read ended by an error     hold released, DBID, Comp, drop and fail
+           Comp, a read of a freed slot                      with their slots, WriteData passed to the
+                                                             port, an RSP or DAT credit for every
+                                                             message and for the reset depth
 =========  ================================================  =========================================
 
 The following table gives the runs on the synthesized netlist of each unit,
@@ -1355,7 +1363,7 @@ pipe       this      187     passed, after the testbench's pass request was
                              given the package's width (below)
 io_rd      this      118     passed
 io_wr      this      112     passed
-io_queue   this      72      passed
+io_issue   this      105     passed
 =========  ========  ======  ===================================================
 
 The io units were synthesized with ``NUM_CORES=1``, and their testbenches are
@@ -1459,7 +1467,8 @@ io_rd      no reset on the live bit of burst entry 0           failed, 772 cycle
                                                                no line pushed
 io_wr      no set on the free bit of write slot 0              failed, 679 cycles with unknown outputs,
                                                                no B
-io_queue   no reset on the queued bit of write queue entry 3   failed, 69 cycles with unknown outputs
+io_issue   no reset on the valid bit of issue slot 0           failed, 393 cycles with unknown outputs,
+                                                               no REQ
 =========  ==================================================  ===========================================
 
 The bugs that passed show the limit of a short run. The unknown tick made
@@ -1588,7 +1597,8 @@ io_wr      3,605        burst table entries, assembly address and slots,
                         enables, poison and full flags, B register,
                         WriteData stage fields, FIFO entries, RAM read
                         register
-io_queue   0            none
+io_issue   856          slot lines, contexts, bursts and write flags, REQ
+                        register fields
 =========  ===========  =====================================================
 
 5.4 What is not run

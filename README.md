@@ -115,12 +115,12 @@ and three unit synthesis runs.
 | mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met, figures in the routed-unit table below | `make pnr PNR_UNIT=mnt` |
 | dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not met after two runs: at 40% utilization macro placement found no room (MPL-0065), and at 20% clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) after 8,486 buffers with -397.7 ps hold into the write data of the register files | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
-| Units with a netlist run from X in Icarus | every control output known after reset | 16 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, tag, sf, snp, mem, mnt, io_rd, io_wr, io_queue, and mnt also routed) and six on netlists of earlier trees with the same RTL | `make gate-x PNR_UNIT=<unit>` |
+| Units with a netlist run from X in Icarus | every control output known after reset | 16 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, tag, sf, snp, mem, mnt, io_rd, io_wr, io_issue, and mnt also routed) and six on netlists of earlier trees with the same RTL | `make gate-x PNR_UNIT=<unit>` |
 | Units with a netlist in every slice, one top-level test | passes | snp passed on this tree; trk_queue, trk_state, tag, sf and mem not run on their netlists of this tree; the six others passed on earlier trees with the same RTL; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized at layout sizes, alone, and timed at WC and
 2,500 ps before placement (`make synth PNR_UNIT=<unit>`). The trk_queue,
-trk_state, tag, mem, mnt, io_rd, io_wr and io_queue rows are from this tree
+trk_state, tag, mem, mnt, io_rd, io_wr and io_issue rows are from this tree
 with the port drivers, loads and minimum delays of syn/constraints.sdc, and
 their netlists passed `make gate-x`; at BC before placement, with ideal
 clocks, mem shows -8.7 ps, tag -1.7 ps, io_rd -10.8 ps and io_wr -1.9 ps of
@@ -150,7 +150,7 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | io | 53,456 | 12 fakeregfile_32x46 | +295.2 ps | not run |
 | io_rd | 16,026 | 6 fakeregfile_32x46 | +1,199.8 ps | not possible |
 | io_wr | 19,721 | 6 fakeregfile_32x46 | +1,306.4 ps | not possible |
-| io_queue | 7,898 | none | +995.0 ps | not possible |
+| io_issue | 18,357 | none | +1.9 ps | not possible |
 
 The units laid out on this tree with `make pnr PNR_UNIT=<unit>` (NUM_CORES=2),
 on a frozen copy of the tree beside the other builds of the machine, gave the
@@ -185,7 +185,7 @@ which the test runners read, or in doc/verification.rst.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
 - Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the dat_mbuf layout stops there at its hold buffer limit with -397.7 ps of hold into its register files after two runs, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
-- crw_io (53,456 cells) is laid out as io_rd, io_wr and io_queue, but its own 9,798 cells are in no unit and the units cannot run in the top-level testbench, and crw_snp is 2,182 cells under the 40,000 of one layout run.
+- crw_io (53,456 cells) is laid out as io_rd, io_wr and io_issue, which cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
 - Hold between units is not checked: each unit is closed alone against minimum port delays, and the slice has not been assembled from the routed units with their clock trees.
