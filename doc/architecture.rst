@@ -2702,30 +2702,27 @@ below the current one is discarded.
 9.5 Synthesis
 -------------
 
-``make synth PNR_UNIT=io NUM_CORES=2`` synthesizes one bridge from its
+``make synth PNR_UNIT=io NUM_CORES=1`` synthesizes one bridge from its
 wrapper ``crw_io_layout`` and times the netlist at WC before placement. The
-cells by unit are given in the following table.
+cells by module are given in the following table.
 
 ===================  =======  ======================
-Unit                 Cells    Macros
+Module               Cells    Macros
 ===================  =======  ======================
-crw_io (own logic)     9,798
-Read line queue        3,938
-Write line queue       3,795
-crw_io_rd             16,134  6 fakeregfile_32x46
-crw_io_wr             19,791  6 fakeregfile_32x46
-Total                 53,456  12 fakeregfile_32x46
+crw_io and wrapper         2
+crw_io_issue          10,738
+Read line queue        3,878
+Write line queue       3,822
+crw_io_rd             15,998  6 fakeregfile_32x46
+crw_io_wr             19,689  6 fakeregfile_32x46
+Total                 54,127  12 fakeregfile_32x46
 ===================  =======  ======================
 
-The netlist meets 2,500 ps at WC with 295.2 ps to spare, as written and after
-the gate sizing pass. The worst path starts at the registered write hold,
-passes through the oldest-ready pick, the slice arbiter and the issued line,
-and ends in the line compare that sets the wait slot of a write queue entry.
-
-The bridge's own logic is 1,025 cells larger than in the run before the
-reservations of section 9.4, which add 15 flops to each slot and a 9-bit tick
-counter. The other units, which the reservations do not touch, differ from
-that run by 23 to 167 cells.
+The netlist meets 2,500 ps at WC with 169.8 ps to spare, as written and after
+the gate sizing pass. The worst path starts at the registered write hold in
+``crw_io_wr``, passes through the oldest-ready pick, the slice arbiter and
+the issued line, and ends in the line compare that sets the wait slot of a
+write queue entry, 47 levels in all.
 
 The bridge is past the 40,000 cells of one layout run, so ``make pnr`` takes
 it as three units, one for each of its modules (section 8.5). Each was
@@ -2756,11 +2753,13 @@ io_issue the two line queues take 4,073 and 4,025 cells and the rest of
 The worst path of io_issue is the worst path of the whole bridge, which
 starts at the registered write hold in io_wr. In the unit it starts at an
 input and is charged the 500 ps input budget, although ``wr_slot_hold_i`` is
-formed in io_wr by an 8:1 select of registers. Placement and wire delay are
-not in these figures, and with 1.9 ps to spare this path will need the
-flow's timing repair.
+formed in io_wr by an 8:1 select of registers. In the whole bridge the same
+path has 169.8 ps to spare. Placement and wire delay are not in these
+figures, and with 1.9 ps to spare this path will need the flow's timing
+repair in io_issue.
 
 Before placement, with ideal clocks, hold at BC misses by 10.8 ps in io_rd
-and by 1.9 ps in io_wr, and io_issue meets it with 33.4 ps. In io_rd the failing paths run from ``fill_data_i``
+and by 1.9 ps in io_wr, and io_issue meets it with 33.4 ps. The whole bridge
+misses by 10.8 ps on the same paths as io_rd. In io_rd the failing paths run from ``fill_data_i``
 and ``fill_poison_i`` straight into the write data of the reorder buffer's
 register files, so the flow's hold repair must add delay on 257 input ports.

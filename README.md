@@ -124,10 +124,11 @@ trk_state, tag, mem, mnt, io_rd, io_wr and io_issue rows are from this tree
 with the port drivers, loads and minimum delays of syn/constraints.sdc, and
 their netlists passed `make gate-x`; at BC before placement, with ideal
 clocks, mem shows -8.7 ps, tag -1.7 ps, io_rd -10.8 ps and io_wr -1.9 ps of
-hold. The sf, snp and io rows are from this tree with the
-earlier SDC, which set no port driver, load or minimum delay, and the sf and
-snp netlists passed `make gate-x`, the snp netlist also `make gate-test` with
-the test named. The other rows, and their gate-test column, are from an
+hold. The io row is from this tree with the same SDC, shows -10.8 ps of hold
+at BC on the paths of io_rd, and has no reset-from-X testbench. The sf and
+snp rows are from this tree with the earlier SDC, which set no port driver,
+load or minimum delay, and the sf and snp netlists passed `make gate-x`, the
+snp netlist also `make gate-test` with the test named. The other rows, and their gate-test column, are from an
 earlier tree on which their RTL was the same; dat_arr's figures come from the synthesis step of its `make pnr` run.
 The flops without reset that `make unreset-flops` lists are data registers,
 each read only under a reset valid bit (doc/architecture.rst, section 8.8).
@@ -147,7 +148,7 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
 | mem | 38,369 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +894.8 ps | not run on this netlist |
 | mnt | 4,698 | none | +1,096.8 ps | not possible |
-| io | 53,456 | 12 fakeregfile_32x46 | +295.2 ps | not run |
+| io | 54,127 | 12 fakeregfile_32x46 | +169.8 ps | not run |
 | io_rd | 16,026 | 6 fakeregfile_32x46 | +1,199.8 ps | not possible |
 | io_wr | 19,721 | 6 fakeregfile_32x46 | +1,306.4 ps | not possible |
 | io_issue | 18,357 | none | +1.9 ps | not possible |
@@ -185,7 +186,7 @@ which the test runners read, or in doc/verification.rst.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
 - Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the dat_mbuf layout stops there at its hold buffer limit with -397.7 ps of hold into its register files after two runs, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
-- crw_io (53,456 cells) is laid out as io_rd, io_wr and io_issue, which cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
+- crw_io (54,127 cells) is laid out as io_rd, io_wr and io_issue, which cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
 - Hold between units is not checked: each unit is closed alone against minimum port delays, and the slice has not been assembled from the routed units with their clock trees.
