@@ -2214,8 +2214,19 @@ mnt        crw_mnt_layout         crw_mnt with the slice's link ingress and
                                   crw_snp_prot)
 trk        crw_trk_layout         the whole tracker, a synthesis check of the
                                   paths between its units, never laid out
-io         crw_io_layout          one I/O bridge with its line queues,
-                                  reorder buffer and write slots
+io_rd      crw_io_rd_layout       the I/O bridge's read half, its burst
+                                  table, line walker and reorder buffer
+                                  (6 fakeregfile_32x46)
+io_wr      crw_io_wr_layout       the I/O bridge's write half, its burst
+                                  table, line slots (6 fakeregfile_32x46)
+                                  and WriteData sender
+io_issue   crw_io_issue_layout    the I/O bridge's issue slots, read and
+                                  write line queues, slice arbiters, REQ
+                                  register, credit counters and
+                                  reservations
+io         crw_io_layout          the whole I/O bridge, a synthesis check
+                                  of the paths between its units, never
+                                  laid out
 trk_pipe   crw_trk_pipe_layout    the tracker with the pipe, a synthesis
                                   check of the paths between them, never
                                   laid out
@@ -2227,9 +2238,11 @@ logic of ``crw_slice`` and ``crw_trk`` themselves, which is placed in the
 block's top: the slice's two-stage hold of the timeout's disable set, its
 selection of the protocol error codes and its output packing, and the
 tracker's decoders between its four units. ``crw_dat`` holds no logic of its
-own. Every layout unit has a gate-level testbench (Crewel-HN Verification,
-section 5.1). The synthesis checks trk and trk_pipe and the I/O bridge
-wrapper io have none. The pipe's ports add up to 5,738 bits, against 386 for
+own. The units io_rd, io_wr and io_issue hold ``crw_io_rd``, ``crw_io_wr``
+and ``crw_io_issue``, the three modules of one bridge, and ``crw_io`` only
+connects them. Every layout unit has a gate-level
+testbench (Crewel-HN Verification, section 5.1). The synthesis checks trk,
+trk_pipe and io have none. The pipe's ports add up to 5,738 bits, against 386 for
 the tag unit, and the flow has not been run on it, so whether the pins fit the edge
 of a die at the config's utilization is not known.
 
@@ -2522,6 +2535,18 @@ dat_buf    egress slot data and read stages,     the slot valid bits and the rea
            ingress read stages, error queue      valids, the queue count
            entries
 mnt        egress RSP queue entries              the queue count
+io_rd      burst table entries, beat addresses   the burst's live bit, the entry's valid bit,
+           of the response contexts, entry and   the walker's active bit, the stage valids
+           walker lines, R stage fields, FIFO    and the FIFO counts
+           entries
+io_wr      burst table entries, assembly         the burst's live bit, the assembly's active
+           address and slots, merge stage        bit, the merge stage valid, the slot's free
+           fields, slot lines, bursts, byte      bit, ``b_valid_o``, the send stage valids
+           enables, poison and full flags, B     and the FIFO counts
+           register, WriteData stage fields,
+           FIFO entries
+io_issue   slot lines, contexts, bursts and      the slot's valid bit, the REQ valid
+           write flags, REQ register fields
 =========  ====================================  ===========================================
 
 ==============
@@ -2530,9 +2555,11 @@ mnt        egress RSP queue entries              the queue count
 
 Each of the two ``crw_io`` instances turns one AXI4 slave port into line
 requests on one crossbar port, node 16 or 17. The read half and the write half
-are separate units (``crw_io_rd``, ``crw_io_wr``) that share the REQ output,
-the credit counters and a table of issue slots. Burst decoding and the beat
-address rules are functions in ``crw_io_pkg``.
+are separate modules (``crw_io_rd``, ``crw_io_wr``) that share a third,
+``crw_io_issue``, which holds the issue slots, the line queues, the REQ output,
+the credit counters and the decode of RSP and DAT from the home. ``crw_io``
+only connects the three. Burst decoding and the beat address rules are
+functions in ``crw_io_pkg``.
 
 9.1 Issue slots and line queues
 -------------------------------
@@ -2690,27 +2717,64 @@ below the current one is discarded.
 9.5 Synthesis
 -------------
 
-``make synth PNR_UNIT=io NUM_CORES=2`` synthesizes one bridge from its
+``make synth PNR_UNIT=io NUM_CORES=1`` synthesizes one bridge from its
 wrapper ``crw_io_layout`` and times the netlist at WC before placement. The
-cells by unit are given in the following table.
+cells by module are given in the following table.
 
 ===================  =======  ======================
-Unit                 Cells    Macros
+Module               Cells    Macros
 ===================  =======  ======================
-crw_io (own logic)     9,798
-Read line queue        3,938
-Write line queue       3,795
-crw_io_rd             16,134  6 fakeregfile_32x46
-crw_io_wr             19,791  6 fakeregfile_32x46
-Total                 53,456  12 fakeregfile_32x46
+crw_io and wrapper         2
+crw_io_issue          10,738
+Read line queue        3,878
+Write line queue       3,822
+crw_io_rd             15,998  6 fakeregfile_32x46
+crw_io_wr             19,689  6 fakeregfile_32x46
+Total                 54,127  12 fakeregfile_32x46
 ===================  =======  ======================
 
-The netlist meets 2,500 ps at WC with 295.2 ps to spare, as written and after
-the gate sizing pass. The worst path starts at the registered write hold,
-passes through the oldest-ready pick, the slice arbiter and the issued line,
-and ends in the line compare that sets the wait slot of a write queue entry.
+The netlist meets 2,500 ps at WC with 169.8 ps to spare, as written and after
+the gate sizing pass. The worst path starts at the registered write hold in
+``crw_io_wr``, passes through the oldest-ready pick, the slice arbiter and
+the issued line, and ends in the line compare that sets the wait slot of a
+write queue entry, 47 levels in all.
 
-The bridge's own logic is 1,025 cells larger than in the run before the
-reservations of section 9.4, which add 15 flops to each slot and a 9-bit tick
-counter. The other units, which the reservations do not touch, differ from
-that run by 23 to 167 cells.
+The bridge is past the 40,000 cells of one layout run, so ``make pnr`` takes
+it as three units, one for each of its modules (section 8.5). Each was
+synthesized alone from its wrapper with ``make synth PNR_UNIT=<unit>
+NUM_CORES=1`` and timed at WC before placement. The results are given in the
+following table. Every unit meets 2,500 ps with no failing endpoint, as
+written and after floorplan-stage sizing, with the same worst slack.
+
+========  =======  ===================  ===========  ======================================
+Unit      Cells    Macros               WC slack     Worst path
+========  =======  ===================  ===========  ======================================
+io_rd     16,026   6 fakeregfile_32x46  +1,199.8 ps  a reorder buffer entry's valid bit
+                                                     through the response pick to a burst
+                                                     context's valid bit, 23 levels
+io_wr     19,721   6 fakeregfile_32x46  +1,306.4 ps  the read pointer of the AW order FIFO
+                                                     to ``w_ready_o``, 15 levels
+io_issue  18,357   none                 +1.9 ps      ``wr_slot_hold_i`` through the
+                                                     oldest-ready pick, the slice arbiter
+                                                     and the issued line to the wait slot
+                                                     of a write queue entry, 44 levels
+========  =======  ===================  ===========  ======================================
+
+The io_rd and io_wr runs were made before ``crw_io_issue`` was added and
+were not repeated, because the RTL of neither unit has changed since. In
+io_issue the two line queues take 4,073 and 4,025 cells and the rest of
+``crw_io_issue`` 10,259. The three units hold 54,104 cells.
+
+The worst path of io_issue is the worst path of the whole bridge, which
+starts at the registered write hold in io_wr. In the unit it starts at an
+input and is charged the 500 ps input budget, although ``wr_slot_hold_i`` is
+formed in io_wr by an 8:1 select of registers. In the whole bridge the same
+path has 169.8 ps to spare. Placement and wire delay are not in these
+figures, and with 1.9 ps to spare this path will need the flow's timing
+repair in io_issue.
+
+Before placement, with ideal clocks, hold at BC misses by 10.8 ps in io_rd
+and by 1.9 ps in io_wr, and io_issue meets it with 33.4 ps. The whole bridge
+misses by 10.8 ps on the same paths as io_rd. In io_rd the failing paths run from ``fill_data_i``
+and ``fill_poison_i`` straight into the write data of the reorder buffer's
+register files, so the flow's hold repair must add delay on 257 input ports.

@@ -1025,6 +1025,12 @@ dropped forward beats, row 43 clears the forward destination decode, and row
 tree with ``python3 dv/mutants/run_mutants.py --only 17 42 43`` on two jobs,
 and all three were killed by the tests named, in 278 s of wall-clock time.
 
+Rows 9 and 21 follow the bridge's issue logic from ``crw_io.sv`` into
+``crw_io_issue.sv`` with the same text. The seven rows of the io unit (3, 9,
+16, 21 and 46 to 48) were run on this tree with ``python3
+dv/mutants/run_mutants.py --only 3 9 16 21 46 47 48`` on one job, and all
+seven were killed by the tests named, in 166 s of wall-clock time.
+
 The results are given in the following table, where the location is under
 ``rtl`` and gives the line of the tree of the last run of each row.
 
@@ -1039,7 +1045,7 @@ ID    Location                            Kind      Test                        
 6     common/crw_rr_arb.sv:37             control   rr_arb                        killed
 7     slice/crw_mem_rd.sv:125             control   mem_basic                     killed
 8     slice/crw_dat_err.sv:139            data      dat_correct                   killed
-9     io/crw_io.sv:220                    control   io_mixed                      killed
+9     io/crw_io_issue.sv:168              control   io_mixed                      killed
 10    slice/crw_mem_rd.sv:272             control   mem_basic                     killed
 11    slice/crw_atom.sv:202               data      atom_mixed                    killed
 12    common/crw_secded_enc.sv:36         data      secded64                      killed
@@ -1051,7 +1057,7 @@ ID    Location                            Kind      Test                        
 18    common/crw_ram_sp.sv:81             data      ram_synth/ram_sp_flops        killed
 19    slice/crw_atom.sv:95                data      atom_mixed                    killed
 20    common/crw_ram_sp.sv:74             control   ram_synth/ram_sp_flops        killed
-21    io/crw_io.sv:344                    control   io_mixed                      killed
+21    io/crw_io_issue.sv:298              control   io_mixed                      killed
 22    slice/crw_atom.sv:189               data      atom_mixed                    killed
 23    slice/crw_mem_rd.sv:479             data      mem_basic                     killed
 24    slice/crw_tag.sv:294                data      small_clean                   killed
@@ -1304,6 +1310,26 @@ mnt        reset walk to its end, scrub passes at an         walk done within 1,
 pipe       init done, then four ReadShared decision passes   a pass result and a memory read for
            of distinct lines, with the tag and filter        every pass
            answering each lookup with a miss
+io_rd      four one-line reads of distinct IDs, each         every line pushed with its address and
+           pushed, taken, filled and returned, two reads     held in its entry, every R beat with its
+           of one ID filled younger first, one read ended    data, ID and last flag, the reads of one
+           by an error completion, one malformed burst       ID in AR order, two SLVERR beats marked
+                                                             in ``user`` for the error, one SLVERR
+                                                             beat of zeros for the malformed burst
+io_wr      four full-line writes, each pushed, taken,        every line pushed with its address, its
+           given a DBID, sent and completed, one write       slot full and not held, both WriteData
+           ended by an error Comp without a DBID, one        beats with their fields and data, a B
+           write without strobes                             with its ID for every burst, SLVERR for
+                                                             the error, no request for the write
+                                                             without strobes
+io_issue   four reads into four slices, each taken, sent     every take of its entry and the REQ of
+           and filled, a read that waits on the slot of its  the slot of its slice, both fills of each
+           line, a full-line write given a DBID, WriteData   read, the waiting read and the held write
+           and Comp, a held partial write ended by an error  taken only after the slot is freed or the
+           Comp without a DBID, a read ended by an error     hold released, DBID, Comp, drop and fail
+           Comp, a read of a freed slot                      with their slots, WriteData passed to the
+                                                             port, an RSP or DAT credit for every
+                                                             message and for the reset depth
 =========  ================================================  =========================================
 
 The following table gives the runs on the synthesized netlist of each unit,
@@ -1335,7 +1361,13 @@ mnt        this      400     passed, after the testbench read the egress beat
                              ready only with a beat (below)
 pipe       this      187     passed, after the testbench's pass request was
                              given the package's width (below)
+io_rd      this      118     passed
+io_wr      this      112     passed
+io_issue   this      105     passed
 =========  ========  ======  ===================================================
+
+The io units were synthesized with ``NUM_CORES=1``, and their testbenches are
+new with this tree.
 
 Besides their new ports, four testbenches needed changes. The ID reuse flag of
 trk_state now compares the IDs of the request being allocated with those of
@@ -1401,7 +1433,8 @@ one or more deliberate test bugs were run on copies of the netlist or the
 testbench in the build folder, and each of the following was expected to
 fail. Most tie the asynchronous reset pin of one named flop to its inactive
 level in a copy of the netlist. They were run on the netlists of earlier
-trees and not again on this tree.
+trees and not again on this tree, except those of the io units, which were
+run on this tree.
 
 =========  ==================================================  ===========================================
 Unit       Deliberate test bug                                 Result
@@ -1430,6 +1463,12 @@ snp        the same, with the timeout added                    failed, 5,010 cyc
 mnt        no reset on bit 0 of the egress RSP credit count    failed, 35 cycles with unknown outputs,
                                                                no Comp on the link
 pipe       no reset on the pipe's odd-cycle phase flag         failed, 296 cycles with unknown outputs
+io_rd      no reset on the live bit of burst entry 0           failed, 772 cycles with unknown outputs,
+                                                               no line pushed
+io_wr      no set on the free bit of write slot 0              failed, 679 cycles with unknown outputs,
+                                                               no B
+io_issue   no reset on the valid bit of issue slot 0           failed, 393 cycles with unknown outputs,
+                                                               no REQ
 =========  ==================================================  ===========================================
 
 The bugs that passed show the limit of a short run. The unknown tick made
@@ -1550,6 +1589,16 @@ mnt        144          egress RSP queue entries
 trk_vic    0            none
 trk_issue  744          request table entries, response fields
 snp        2,368        line of each snoop tracker, send queue entries
+io_rd      2,781        burst table entries, beat addresses of the response
+                        contexts, entry and walker lines, R stage fields,
+                        walk order and R FIFO entries, RAM read register
+io_wr      3,605        burst table entries, assembly address and slots,
+                        merge stage fields, slot lines, bursts, byte
+                        enables, poison and full flags, B register,
+                        WriteData stage fields, FIFO entries, RAM read
+                        register
+io_issue   856          slot lines, contexts, bursts and write flags, REQ
+                        register fields
 =========  ===========  =====================================================
 
 5.4 What is not run
@@ -1558,8 +1607,11 @@ snp        2,368        line of each snoop tracker, send queue entries
 No netlist of the whole block has run a test or been started from X, for the
 memory reason of section 5.2. The routed netlist of a unit has been simulated
 only for trk_queue, from X, on an earlier tree. The deliberate test bugs of
-section 5.1 were not run on the netlists of this tree. The io unit has no
-reset-from-X testbench and was not synthesized.
+section 5.1 were not run on the netlists of this tree, except those of the
+io units. The whole-bridge wrapper io has no reset-from-X testbench. The io
+units have no run in the top-level testbench, because ``make gate-test``
+puts a netlist in place of a module of the slice, and the bridges are
+outside the slices.
 
 
 =========================
