@@ -2318,37 +2318,36 @@ with the testbench of the current tree on the same run's netlists, and both
 the synthesized netlist and the routed one (``GATE_NETLIST=6_final.v``)
 passed in 83 cycles (Crewel-HN Verification, section 5.1).
 
-The maintenance unit (mnt) is the first unit taken through the flow with the
-minimum port delays and with recovery and removal timed from clock-tree
-synthesis on, with ``make pnr PNR_UNIT=mnt NUM_CORES=4`` on a frozen copy of
-this tree beside the other builds of the machine. Clock-tree synthesis found
-446 hold endpoints failing, the worst a removal check from ``rst_n`` at
--90.3 ps, and inserted 704 hold buffers, most of them on input paths, because
-the minimum input delay is taken from the ideal clock edge while the unit's
-own clock arrives about 70 ps later at BC. Global route added 16 more. The
-results are given in the following table, from ``syn/pnr_check.tcl`` on the
-routed database with extracted parasitics.
+The maintenance unit (mnt) was laid out with ``make pnr PNR_UNIT=mnt
+NUM_CORES=2`` on a frozen copy of this tree beside three other layout runs,
+with the port delays taken from its clock tree after clock-tree synthesis.
+The hook took the inputs from the earliest sink, at about 124 ps at WC, and
+the outputs from the latest, and the repair that followed found no setup or
+hold endpoint failing. Global route found none either. An earlier run of the
+hook that also timed the unit's input-to-output paths for hold failed on 680
+of them, the link lanes that cross the unit without a register, and stopped at
+the hold buffer limit (RSZ-0060). The results are given in the following
+table, from ``syn/pnr_check.tcl`` on the routed database with extracted
+parasitics.
 
 =======================================  ======================================
 Figure                                   Value
 =======================================  ======================================
-Cells after synthesis                    4,559
-Standard cells after route               5,613, no macro
-Signal nets                              6,718, none unrouted
-Router DRC violations                    0, after 4 iterations (831 after the
+Cells after synthesis                    4,698
+Standard cells after route               5,100, no macro
+Signal nets                              6,268, none unrouted
+Router DRC violations                    0, after 4 iterations (876 after the
                                          first)
-Setup WNS, WC and BC                     +1,041.5 ps and +1,291.3 ps
-Hold WNS, WC and BC                      +6.4 ps and +11.7 ps
-Recovery WNS, WC and BC                  +1,523.8 ps and +1,780.6 ps
-Removal WNS, WC and BC                   +11.8 ps and +17.5 ps
-Detailed route                           40 min, 2.9 GB peak
-Whole run                                56 min
+Setup WNS, WC and BC                     +802.0 ps and +1,166.3 ps
+Hold WNS, WC and BC                      +32.7 ps and +17.8 ps
+Recovery WNS, WC and BC                  +1,439.2 ps and +1,705.1 ps
+Removal WNS, WC and BC                   +10.5 ps and +7.2 ps
+Detailed route                           46 min, 2.2 GB peak
+Whole run                                64 min of flow steps
 =======================================  ======================================
 
-With the reset exceptions put back after loading the same routed database,
-``syn/pnr_check.tcl`` reported no timed recovery or removal path at either
-corner and failed. The synthesized and the routed netlist of the run
-(``GATE_NETLIST=6_final.v``) each passed ``make gate-x`` in 400 cycles with
+The synthesized and the routed netlist of the run
+(``GATE_NETLIST=6_final.v``) each passed ``make gate-x`` in 402 cycles with
 no unknown output.
 
 The merge buffer unit (dat_mbuf) stopped in macro placement at 40%
