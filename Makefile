@@ -19,7 +19,8 @@ SLANG          := slang --quiet --error-limit=50
 
 .PHONY: all lint lint-sim lint-syn lint-layout test test-unit test-top test-small \
         elab elab-full elab-small \
-        coverage model formal formal-slice mutants synth floorplan pnr gate-x gate-test unreset-flops clean
+        coverage model formal formal-slice mutants synth floorplan pnr gate-x gate-test unreset-flops \
+        slice-hold clean
 .PHONY: lint-sim-verilator lint-sim-slang lint-syn-verilator lint-syn-slang \
         lint-layout-verilator lint-layout-slang lint-units
 
@@ -225,6 +226,48 @@ gate-test:
 	  --out $(GATE_UNIT_BUILD) --cells $(abspath $(ASAP7_VLT_MODELS))
 	python3 dv/run_tests.py --cfg CrwCfgLayout --slice-file-list $(GATE_UNIT_BUILD)/slice.f \
 	  --build-dir $(GATE_UNIT_BUILD)/test --jobs 1 --build-jobs $(JOBS) --only $(GATE_TEST)
+
+# =============================================================================
+# Timing between the layout units of one slice (outside CI)
+# =============================================================================
+
+# The slice is assembled from the routed netlist and parasitics of every unit in
+# PNR_BUILD_<unit>, its glue mapped to WC cells, and timed by syn/slice_hold.tcl
+# at each corner. SLICE_HOLD_PARTIAL=1 takes a unit without a routed result
+# from its synthesized netlist with an ideal clock, or leaves it out, and then
+# fails whatever the slack, as it is no sign-off.
+SLICE_UNITS := trk_queue trk_state trk_vic trk_issue pipe tag sf snp dat_arr dat_buf dat_mbuf mem mnt
+$(foreach unit,$(SLICE_UNITS),$(eval PNR_BUILD_$(unit) ?= $(abspath $(CURDIR)/..)/crw_flow/pnr_$(unit)))
+SLICE_HOLD_BUILD   ?= $(abspath $(CURDIR)/..)/crw_flow/slice_hold
+SLICE_HOLD_PARTIAL ?= 0
+STA                ?= $(shell command -v sta)
+ASAP7_LIBS         := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLICE_GLUE_LIBS    := $(addprefix $(ASAP7_LIBS)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                        asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                        asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                        asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                        asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SLICE_NETLIST_DIR   = $(SLICE_HOLD_BUILD)/netlist
+SLICE_HOLD_LOGS     = $(SLICE_HOLD_BUILD)/logs/asap7/crw_slice_layout/base
+
+slice-hold:
+	rm -rf $(SLICE_NETLIST_DIR)
+	mkdir -p $(SLICE_NETLIST_DIR)
+	CRW_ROOT=$(CURDIR) SLICE_NETLIST_DIR=$(SLICE_NETLIST_DIR) SLICE_UNITS="$(SLICE_UNITS)" \
+	  SLICE_LIBS="$(SLICE_GLUE_LIBS)" SLICE_DFF_LIB=$(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  yosys -m slang -q -l $(SLICE_NETLIST_DIR)/yosys.log -c syn/slice_netlist.tcl
+	python3 syn/slice_netlist.py --dir $(SLICE_NETLIST_DIR) --units $(SLICE_UNITS)
+	for corner in WC BC; do \
+	  env -u MAKEFLAGS -u MFLAGS CRW_ROOT=$(CURDIR) SLICE_HOLD_CORNER=$$corner \
+	    SLICE_HOLD_PARTIAL=$(SLICE_HOLD_PARTIAL) SLICE_NETLIST_DIR=$(SLICE_NETLIST_DIR) \
+	    SLICE_UNIT_BUILDS="$(foreach unit,$(SLICE_UNITS),$(unit)=$(PNR_BUILD_$(unit)))" \
+	    make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_TOP=layout \
+	      WORK_HOME=$(SLICE_HOLD_BUILD) NUM_CORES=2 OPENROAD_EXE=$(STA) \
+	      run RUN_SCRIPT=$(CURDIR)/syn/slice_hold.tcl RUN_LOG_NAME_STEM=slice_hold_$$corner || exit 1; \
+	done
+	grep -h "^slice_hold [A-Z]*: " $(SLICE_HOLD_LOGS)/slice_hold_WC.log $(SLICE_HOLD_LOGS)/slice_hold_BC.log
+	grep -q "^slice_hold WC: PASS$$" $(SLICE_HOLD_LOGS)/slice_hold_WC.log
+	grep -q "^slice_hold BC: PASS$$" $(SLICE_HOLD_LOGS)/slice_hold_BC.log
 
 clean:
 	rm -rf $(BUILD)
