@@ -77,6 +77,7 @@ runs to its end and any failure fails the run.
 | `make pnr PNR_UNIT=<unit>`, `make gate-x PNR_UNIT=<unit>` | the stock flow through route on one unit of the layout slice with the routed-design checks, and the synthesized netlist of that unit run from X in Icarus (outside CI) |
 | `make gate-test GATE_UNIT=<unit>` | the synthesized netlist of one layout unit in all eight slices of the top-level testbench at CrwCfgLayout, the rest in RTL, through one top-level test in Verilator (outside CI) |
 | `make unreset-flops PNR_UNIT=<unit>` | the flops without reset in a unit's netlist, by RTL module and register (outside CI) |
+| `make slice-hold` | setup and hold at WC and BC on the paths between the units of the layout slice, assembled from the routed netlist, parasitics and clock tree of each unit in `PNR_BUILD_<unit>`, with the slice tree taken to balance the units (outside CI). With `SLICE_HOLD_PARTIAL=1` a unit that is not routed is timed from its synthesized netlist with an ideal clock, and the target fails |
 
 ## Results
 
