@@ -235,7 +235,9 @@ gate-test:
 # PNR_BUILD_<unit>, its glue mapped to WC cells, and timed by syn/slice_hold.tcl
 # at each corner. SLICE_HOLD_PARTIAL=1 takes a unit without a routed result
 # from its synthesized netlist with an ideal clock, or leaves it out, and then
-# fails whatever the slack, as it is no sign-off.
+# fails whatever the slack, as it is no sign-off. The flow's run target starts
+# OpenSTA in place of openroad, which would need the LEF of every cell to link
+# the unit netlists.
 SLICE_UNITS := trk_queue trk_state trk_vic trk_issue pipe tag sf snp dat_arr dat_buf dat_mbuf mem mnt
 $(foreach unit,$(SLICE_UNITS),$(eval PNR_BUILD_$(unit) ?= $(abspath $(CURDIR)/..)/crw_flow/pnr_$(unit)))
 SLICE_HOLD_BUILD   ?= $(abspath $(CURDIR)/..)/crw_flow/slice_hold
