@@ -230,11 +230,17 @@ foreach {min_max check} {max setup min hold} {
     if {[dict get $worst $kind] eq "none" || $slack < [dict get $worst $kind]} {
       dict set worst $kind $slack
     }
+    if {$kind eq "between" && (![dict exists $pairs "$from -> $to"]
+                               || $slack < [lindex [dict get $pairs "$from -> $to"] 0])} {
+      set count [expr {[dict exists $pairs "$from -> $to"] ? [lindex [dict get $pairs "$from -> $to"] 1] : 0}]
+      dict set pairs "$from -> $to" [list $slack $count]
+    }
     if {$slack < 0} {
       dict set tns $kind [expr {[dict get $tns $kind] + $slack}]
       dict incr violations $kind
       if {$kind eq "between"} {
-        dict incr pairs "$from -> $to"
+        dict set pairs "$from -> $to" [list [lindex [dict get $pairs "$from -> $to"] 0] \
+                                          [expr {[lindex [dict get $pairs "$from -> $to"] 1] + 1}]]
       }
     }
   }
@@ -249,8 +255,11 @@ foreach {min_max check} {max setup min hold} {
     figure "$check TNS $label (ps)" [format %.1f [dict get $tns $kind]]
     figure "$check failing endpoints $label" [dict get $violations $kind]
   }
-  dict for {pair count} $pairs {
-    figure "  $check failing endpoints $pair" $count
+  # Unit pairs of the worst path at each endpoint, worst first
+  set ranked [lsort -real -index 1 [lmap {pair value} $pairs {list $pair [lindex $value 0] [lindex $value 1]}]]
+  foreach entry [lrange $ranked 0 11] {
+    lassign $entry pair slack count
+    figure "  $check $pair (ps, failing)" [format "%.1f, %d" $slack $count]
   }
 
   set wns [dict get $worst between]
