@@ -2353,14 +2353,36 @@ no unknown output.
 The merge buffer unit (dat_mbuf) stopped in macro placement at 40%
 utilization (MPL-0065). Its 27 register files with their 6 um halos take
 about 14,000 um2, twice the area that its standard cells need at the
-placement density, so the config floorplans it at 20%.
+placement density, so the config floorplans it at 20%. At 20%, with the port
+delays still taken from the ideal clock edge, clock-tree synthesis stopped at
+its hold buffer limit (RSZ-0060) after 8,486 buffers with -397.7 ps left on
+the write data of the register files. With the delays taken from the unit's
+clock tree, the repair after clock-tree synthesis found 1,574 hold endpoints
+failing, the worst at -107.9 ps on the same pins, and met hold with 3,930
+buffers. Global route met setup and added 11 hold buffers. Detailed route was
+not started in that run, because it would have shared the machine's memory
+with the tag unit's and with the checks of the tree.
+
+The tracker queue unit (trk_queue) was run again on this tree with the same
+port delay model. Neither clock-tree synthesis nor global route found a setup
+or hold endpoint failing. Detailed route was stopped after 17 minutes at
+6.6 GB, beside the tag unit's detailed route, because the two would not have
+fitted the machine's memory together.
 
 8.6 Tag unit layout
 -------------------
 
-``make pnr PNR_UNIT=tag`` has been run three times, and detailed route has
+``make pnr PNR_UNIT=tag`` has been run four times, and detailed route has
 been stopped each time before its end, so the sign-off checks of section 8.5
-have not run and the unit is not closed. The last run was made on the tree
+have not run and the unit is not closed. The fourth run, on this tree with
+``NUM_CORES=3`` and the port delays taken from the unit's clock tree, gave
+28,356 cells after synthesis. The inputs were referenced to the clock pin of
+a tag RAM macro, the earliest sink. The repair after clock-tree synthesis
+found 468 hold endpoints failing, the worst a removal check at -62.0 ps, and
+met hold with 655 buffers, and global route met setup and added 7 hold
+buffers. Detailed route was stopped after about 50 minutes, at 40% of its first
+iteration with 1,661 violations open and 12.4 GB held, so that the checks of
+the tree could run. The third run was made on the tree
 before the tracker and data unit splits, which leave the tag unit unchanged,
 with ``NUM_CORES=4`` on the shared project machine. Its power grid stage first
 failed with PDN-0179, because the tag unit's 17 register files of its error
