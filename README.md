@@ -84,8 +84,9 @@ runs to its end and any failure fails the run.
 The following figures were measured on this tree by the make target named,
 except where a row says that a figure is from an earlier tree. The test,
 coverage, proof and mutant figures come from one `.ci/run` on a clean clone
-with an empty HOME, which passed in 2,678 s on eight cores beside a layout run
-and three unit synthesis runs.
+with an empty HOME, which passed in 2,332 s on eight cores with no other run
+of the machine using its cores. The tree differs from the one that was run
+only in README.md and doc/architecture.rst.
 
 | Figure | Required | Measured | Target |
 |---|---|---|---|
@@ -100,7 +101,7 @@ and three unit synthesis runs.
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
 | Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
 | Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 50,888 cycles | `make test` (flush_under_traffic) |
-| Top-level tests | every test passes or is listed | 182 passed, 1 listed failure | `make test` |
+| Top-level tests | every test passes or is listed | 182 passed, 2 listed failures | `make test` |
 | Unit tests | every test passes or is listed | 182 passed, 2 listed failures | `make test` |
 | RTL lines over the unit and top-level tests | at least 90% | 99.1% of 5,084 lines | `make coverage` |
 | RTL branches over the unit and top-level tests | at least 90% | 98.6% of 1,848 branches | `make coverage` |
@@ -112,12 +113,14 @@ and three unit synthesis runs.
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
-| trk_queue routed, WC and BC | every net routed, no DRC, no negative slack | met on an earlier tree (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC), before recovery, removal and minimum port delays were timed; its RTL has changed since | `make pnr PNR_UNIT=trk_queue` |
+| trk_queue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished on this tree: clock-tree synthesis and global route found no setup or hold endpoint failing, and detailed route was stopped after 17 minutes for memory beside the tag run; met on an earlier tree with other RTL and without recovery, removal or minimum port delays (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC) | `make pnr PNR_UNIT=trk_queue` |
 | mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met, figures in the routed-unit table below | `make pnr PNR_UNIT=mnt` |
-| dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not met after two runs: at 40% utilization macro placement found no room (MPL-0065), and at 20% clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) after 8,486 buffers with -397.7 ps hold into the write data of the register files | `make pnr PNR_UNIT=dat_mbuf` |
+| dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after three runs: at 40% utilization macro placement found no room (MPL-0065); at 20% with port delays from the ideal clock edge clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) with -397.7 ps; with port delays from the unit's clock tree clock-tree synthesis met hold with 3,930 buffers and global route met setup and hold, and detailed route was not started for memory | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
+| tag routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after four runs: on this tree clock-tree synthesis met hold with 655 buffers and global route met setup and hold, and detailed route was stopped after about 50 minutes at 40% of its first iteration, with 1,661 violations open and 12.4 GB held, so that the checks of the tree could run | `make pnr PNR_UNIT=tag` |
+| Paths between the units of the layout slice, WC and BC | no negative setup or hold slack | not met: only mnt is routed, so the check ran in its partial mode with seven units synthesized and five without a netlist of this tree; between units +299.0 ps setup at WC and +32.2 ps hold at BC, and on the slice's port paths -41.2 ps setup at WC and -3.7 ps hold at BC | `make slice-hold` |
 | Units with a netlist run from X in Icarus | every control output known after reset | 16 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, tag, sf, snp, mem, mnt, io_rd, io_wr, io_issue, and mnt also routed) and six on netlists of earlier trees with the same RTL | `make gate-x PNR_UNIT=<unit>` |
-| Units with a netlist in every slice, one top-level test | passes | snp passed on this tree; trk_queue, trk_state, tag, sf and mem not run on their netlists of this tree; the six others passed on earlier trees with the same RTL; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
+| Units with a netlist in every slice, one top-level test | passes | trk_queue, trk_state, tag, mem and snp passed on their netlists of this tree, the six others on earlier trees with the same RTL; trk_queue and trk_state run without the slice properties, which read signals that their netlists do not keep; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized at layout sizes, alone, and timed at WC and
 2,500 ps before placement (`make synth PNR_UNIT=<unit>`). The trk_queue,
@@ -125,7 +128,8 @@ trk_state, tag, mem, mnt, io_rd, io_wr and io_issue rows are from this tree
 with the port drivers, loads and minimum delays of syn/constraints.sdc, and
 their netlists passed `make gate-x`; at BC before placement, with ideal
 clocks, mem shows -8.7 ps, tag -1.7 ps, io_rd -10.8 ps and io_wr -1.9 ps of
-hold. The io row is from this tree with the same SDC, shows -10.8 ps of hold
+hold. The trk_queue, trk_state, tag and mem netlists also passed
+`make gate-test` with the test named. The io row is from this tree with the same SDC, shows -10.8 ps of hold
 at BC on the paths of io_rd, and has no reset-from-X testbench. The sf and
 snp rows are from this tree with the earlier SDC, which set no port driver,
 load or minimum delay, and the sf and snp netlists passed `make gate-x`, the
@@ -136,39 +140,40 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 
 | Unit | Cells | Macros | WC slack | gate-test |
 |---|---|---|---|---|
-| trk_queue | 18,184 | none | +753.9 ps | not run on this netlist |
-| trk_state | 37,369 | none | +943.2 ps | not run on this netlist |
+| trk_queue | 18,184 | none | +753.9 ps | retry_grant_general |
+| trk_state | 37,369 | none | +943.2 ps | retry_grant_general |
 | trk_vic | 23,107 | none | +1,010.0 ps | dirty_victim_to_memory |
 | trk_issue | 26,611 | none | +514.0 ps | retry_grant_general |
 | pipe | 32,359 | none | +594.7 ps | read_unique_writeback |
-| tag | 28,356 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.6 ps | not run on this netlist |
+| tag | 28,356 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.6 ps | read_shared_miss_hit |
 | sf | 34,422 | 4 fakeram7_256x256, 16 fakeregfile_32x46 | +811.0 ps | not run on this netlist |
 | snp | 37,818 | none | +710.9 ps | snoop_dirty_forward_latency |
 | dat_arr | 22,171 | 48 fakeram7_256x256, 13 fakeregfile_32x46 | +274.6 ps | read_shared_miss_hit |
 | dat_buf | 27,354 | 13 fakeregfile_32x46, 15 fakeregfile_64x64 | +839.9 ps | read_unique_writeback |
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
-| mem | 38,369 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +894.8 ps | not run on this netlist |
+| mem | 38,369 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +894.8 ps | dirty_victim_to_memory |
 | mnt | 4,698 | none | +1,096.8 ps | not possible |
 | io | 54,127 | 12 fakeregfile_32x46 | +169.8 ps | not run |
 | io_rd | 16,026 | 6 fakeregfile_32x46 | +1,199.8 ps | not possible |
 | io_wr | 19,721 | 6 fakeregfile_32x46 | +1,306.4 ps | not possible |
 | io_issue | 18,357 | none | +1.9 ps | not possible |
 
-The units laid out on this tree with `make pnr PNR_UNIT=<unit>` (NUM_CORES=2),
-on a frozen copy of the tree beside the other builds of the machine, gave the
-figures of the following table from `syn/pnr_check.tcl`. Slack is given at
-WC and BC, and the time and memory are those of the whole run and of its
+The units laid out on this tree with `make pnr PNR_UNIT=<unit>` on a frozen
+copy of the tree, beside three other layout runs, gave the figures of the
+following table from `syn/pnr_check.tcl`. After clock-tree synthesis the
+flow takes each port delay from a sink of the unit's own clock tree, with a
+20 ps skew margin (doc/architecture.rst, section 8.5). Slack is given at WC
+and BC, and the time and memory are those of the flow's steps and of its
 largest step.
 
 | Unit | Cells | Macros | Routed nets | DRC | Setup | Hold | Recovery | Removal | Time | Memory |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mnt | 5,913 | none | 7,081 of 7,081 | 0 | +807.8 / +1,194.5 ps | +7.6 / +10.2 ps | +1,608.4 / +1,804.9 ps | +11.1 / +17.7 ps | 32 min | 2.3 GB |
+| mnt | 5,100 | none | 6,268 of 6,268 | 0 | +802.0 / +1,166.3 ps | +32.7 / +17.8 ps | +1,439.2 / +1,705.1 ps | +10.5 / +7.2 ps | 64 min (NUM_CORES=2) | 2.2 GB |
 
 ## Known issues
 
-The block is not at release 1.0: two units of the layout slice have been
-routed, one of them on an earlier tree, and the full-size synthesis has not
-finished. Each item
+The block is not at release 1.0: one unit of the layout slice has been
+routed on this tree, and the full-size synthesis has not finished. Each item
 below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
@@ -181,19 +186,21 @@ which the test runners read, or in doc/verification.rst.
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
-- The clean-clone `.ci/run` of this tree took 2,678 s beside a layout run and three synthesis runs, over the half hour that CI aims at; it has not been timed alone on this tree.
+- The clean-clone `.ci/run` of this tree took 2,332 s with the machine to itself, over the half hour that CI aims at.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- Only mnt and trk_queue have been routed with their checks met, trk_queue on an earlier tree without recovery, removal or minimum port delays. The dat_arr layout ends clock-tree synthesis at -505.6 ps, the dat_mbuf layout stops there at its hold buffer limit with -397.7 ps of hold into its register files after two runs, the tag layout was stopped three times in detailed route for memory, and the other units have not been laid out.
-- crw_io (54,127 cells) is laid out as io_rd, io_wr and io_issue, which cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
+- Of the layout units only mnt has been routed on this tree. The tag and trk_queue runs were stopped in detailed route for memory and dat_mbuf's before it, each after clock-tree synthesis and global route met setup and hold; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; trk_state, trk_vic, trk_issue, pipe, sf, snp, dat_buf, mem, io_rd, io_wr and io_issue have not been laid out with the port delays of this tree.
+- crw_io (54,127 cells) is split for layout into io_rd, io_wr and io_issue. None of them has been laid out, their netlists cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
-- Hold between units is not checked: each unit is closed alone against minimum port delays, and the slice has not been assembled from the routed units with their clock trees.
+- Paths between units have been timed only in part: `make slice-hold` ran in its partial mode with mnt routed, seven units synthesized with ideal clocks and five without a netlist of this tree, the logic between units unplaced, parasitics on the driving side only, the slice tree taken to balance the units exactly, and recovery and removal between units not timed.
+- On the slice's port paths the partial `make slice-hold` run shows -41.2 ps of setup at WC from `ras_ctl_i.snp_disabled` through the slice's own OR into the tracker entries, and -3.7 ps of hold at BC from `link_i` through mnt's feedthrough into dat_mbuf's register-file write data, whose synthesized netlist has had no hold repair.
+- The 1,624 cells of `crw_slice` and `crw_trk` themselves, 32 of them flops, belong to no layout unit, so no layout run places or times them.
 - The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
 - The reset-from-X runs catch a flop without reset only where its value reaches a control output in a short sequence (gate_x_masked_flops).
-- The RTL is 24,280 lines, over the 16,000 to 20,000 of the requirements.
+- The RTL is 24,431 lines, over the 16,000 to 20,000 of the requirements.
 - Two pipe unit tests, hit_stream_egr4 and miss_stream_egr4, fail as sizing runs of a four-line egress.
 - The slice proofs are bounded (depth 35 and 37), the completion bound holds only for the first request after reset, and the harness leaves out atomics, I/O, maintenance, errors and disabled cores.
 - The bound slice properties check the filter superset only on changed lines and bound completion loosely (doc/verification.rst, section 3.6).
