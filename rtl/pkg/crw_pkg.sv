@@ -36,6 +36,27 @@ package crw_pkg;
     return (cfg.XbarDatDepth > 4) ? cfg.XbarDatDepth / 2 : 2;
   endfunction
 
+  // Slice link RSP and DAT buffers: entries of each port's own, then a shared part
+  localparam int unsigned LinkRspOwn = 2;
+  localparam int unsigned LinkDatOwn = 2;
+
+  function automatic int unsigned link_rsp_depth(cfg_t cfg);
+    return (cfg.NumCores + cfg.NumIo) * LinkRspOwn + cfg.XbarRspDepth;
+  endfunction
+
+  function automatic int unsigned link_dat_depth(cfg_t cfg);
+    return (cfg.NumCores + cfg.NumIo) * LinkDatOwn + cfg.XbarDatDepth;
+  endfunction
+
+  // Most entries that one port may hold: its own and half the shared part
+  function automatic int unsigned link_rsp_cap(cfg_t cfg);
+    return LinkRspOwn + cfg.XbarRspDepth / 2;
+  endfunction
+
+  function automatic int unsigned link_dat_cap(cfg_t cfg);
+    return LinkDatOwn + cfg.XbarDatDepth / 2;
+  endfunction
+
   // Full-size build
   localparam cfg_t CrwCfgFull = '{
       NumCores     : 16,
@@ -149,6 +170,7 @@ package crw_pkg;
 
   localparam int unsigned MaxCores      = 16;
   localparam int unsigned MaxIo         = 2;
+  localparam int unsigned MaxPorts      = MaxCores + MaxIo;
   localparam int unsigned MaxSlices     = 8;
   localparam int unsigned NodeIdWidth   = 5;
   localparam int unsigned TxnIdWidth    = 8;
@@ -175,6 +197,7 @@ package crw_pkg;
   typedef logic [LineWidth-1:0] line_t;
   typedef logic [2*BeatBytes-1:0] line_be_t;
   typedef logic [MaxCores-1:0] core_vec_t;
+  typedef logic [MaxPorts-1:0] port_vec_t;
   typedef logic [MaxLlcSetW-1:0] llc_set_t;
   typedef logic [MaxLlcWayW-1:0] llc_way_t;
   typedef logic [MaxLlcWays-1:0] llc_way_vec_t;
@@ -452,8 +475,8 @@ package crw_pkg;
     logic                     dat_valid;
     dat_flit_t                dat;
     logic                     snp_credit;
-    logic                     rsp_credit;
-    logic                     dat_credit;
+    port_vec_t                rsp_credit;
+    port_vec_t                dat_credit;
     logic [NumRetryPools-1:0] grant_pend;
     unreserve_t [NumRetryPools-1:0] unreserve;
   } slice_in_t;
