@@ -1,16 +1,32 @@
 // =============================================================================
-// crw_slice_egress.sv : Slice link output queues and credits
+// crw_slice_egress.sv : Slice link output queues and per-port room
 // =============================================================================
 
 module crw_slice_egress
   import crw_pkg::*;
 #(
-    parameter type rsp_t = crw_pkg::rsp_flit_t,
-    parameter type dat_t = crw_pkg::dat_flit_t
+    parameter cfg_t        Cfg        = CrwCfgFull,
+    parameter type         rsp_t      = crw_pkg::rsp_flit_t,
+    parameter type         dat_t      = crw_pkg::dat_flit_t,
+    parameter type         pass_req_t = crw_pkg::pass_req_t,
+    // Cycle after its commitment in which a line reservation is given back. A
+    // pass pushes its line in P8 and a fill in its take cycle or two later.
+    parameter int unsigned PassHold   = 8,
+    parameter int unsigned FillHold   = 2
 ) (
     input  logic      clk,
     input  logic      rst_n,
     input  core_vec_t disabled_i,
+    // CompData commitments and pushes into the data egress
+    input  logic      pass_valid_i,
+    input  pass_req_t pass_i,
+    input  logic      fill_take_i,
+    input  node_id_t  fill_src_i,
+    input  logic      push_valid_i,
+    input  node_id_t  push_tgt_i,
+    input  logic      push_one_beat_i,
+    output port_vec_t dat_room_o,
+    output port_vec_t rsp_room_o,
     // pipe completions, reserved in P0
     input  logic      pipe_rsv_i,
     input  logic      pipe_cancel_i,
@@ -26,8 +42,8 @@ module crw_slice_egress
     input  dat_t      egr_beat_i,
     output logic      egr_ready_o,
     // link
-    input  logic      rsp_credit_i,
-    input  logic      dat_credit_i,
+    input  port_vec_t rsp_credit_i,
+    input  port_vec_t dat_credit_i,
     output logic      rsp_valid_o,
     output rsp_t      rsp_o,
     output logic      dat_valid_o,
@@ -37,34 +53,223 @@ module crw_slice_egress
   localparam int unsigned RspDepth = 4;
   localparam int unsigned CountWidth = $clog2(RspDepth + 1);
   localparam int unsigned SumWidth = CountWidth + 1;
-  localparam int unsigned CreditWidth = 5;
+  localparam int unsigned LineBeats = 2;
+  // A line pushed in its take cycle is counted twice until its reservation ends
+  localparam int unsigned DatWidth = $clog2(link_dat_cap(Cfg) + 2 * LineBeats + 1);
+  localparam int unsigned RspWidth = $clog2(link_rsp_cap(Cfg) + 2);
+  localparam int unsigned SubWidth = 3;
+
+  typedef logic [DatWidth-1:0] dat_count_t;
+  typedef logic [RspWidth-1:0] rsp_count_t;
+  typedef logic [SubWidth-1:0] sub_t;
 
   function automatic logic to_disabled(node_id_t tgt, core_vec_t off);
     return (tgt < node_id_t'(MaxCores)) && off[tgt[CoreIdxWidth-1:0]];
   endfunction
 
+  function automatic logic port_bit(port_vec_t vec, node_id_t port);
+    return (port < node_id_t'(MaxPorts)) && vec[port];
+  endfunction
+
+  function automatic port_vec_t port_hot(logic valid, node_id_t port);
+    port_vec_t hot;
+    for (int index = 0; index < MaxPorts; index++) begin
+      hot[index] = valid && (port == node_id_t'(index));
+    end
+    return hot;
+  endfunction
+
+  // A disabled core is sent nothing more, so its owed counts follow its link
+  // counts and its room stays open. A response to it is dropped at the head,
+  // so its RSP owed count is its link count.
+  port_vec_t disabled_ports;
+
+  assign disabled_ports = port_vec_t'(disabled_i);
+
+  // ===========================================================================
+  // Line reservations
+  // ===========================================================================
+
+  typedef struct packed {
+    logic     valid;
+    node_id_t port;
+  } hold_t;
+
+  pass_kind_t pass_kind;
+  logic       pass_egr;
+  logic       dat_commit;
+  node_id_t   dat_commit_port;
+  hold_t      pass_hold_q     [PassHold];
+  hold_t      fill_hold_q     [FillHold];
+  port_vec_t  pass_release;
+  port_vec_t  fill_release;
+
+  assign pass_kind       = pass_kind_of(pass_i);
+  assign pass_egr        = pass_valid_i && pass_kind.egr;
+  assign dat_commit      = pass_egr || fill_take_i;
+  assign dat_commit_port = pass_egr ? pass_i.req.src : fill_src_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < PassHold; stage++) begin
+        pass_hold_q[stage] <= '0;
+      end
+      for (int stage = 0; stage < FillHold; stage++) begin
+        fill_hold_q[stage] <= '0;
+      end
+    end else begin
+      pass_hold_q[0] <= '{valid: pass_egr, port: pass_i.req.src};
+      for (int stage = 1; stage < PassHold; stage++) begin
+        pass_hold_q[stage] <= pass_hold_q[stage-1];
+      end
+      fill_hold_q[0] <= '{valid: fill_take_i, port: fill_src_i};
+      for (int stage = 1; stage < FillHold; stage++) begin
+        fill_hold_q[stage] <= fill_hold_q[stage-1];
+      end
+    end
+  end
+
+  assign pass_release = port_hot(pass_hold_q[PassHold-1].valid, pass_hold_q[PassHold-1].port);
+  assign fill_release = port_hot(fill_hold_q[FillHold-1].valid, fill_hold_q[FillHold-1].port);
+
+  // ===========================================================================
+  // DAT beats
+  // ===========================================================================
+
+  logic       dat_sent_open_q;
+  logic       dat_drop_open_q;
+  node_id_t   dat_open_tgt_q;
+  logic       dat_drop;
+  port_vec_t  dat_link_room;
+  port_vec_t  unused_dat_link_open;
+  dat_count_t dat_link_count       [MaxPorts];
+  dat_count_t dat_owe_count        [MaxPorts];
+  sub_t       dat_link_sub         [MaxPorts];
+  sub_t       dat_owe_sub          [MaxPorts];
+
+  // A CompData to a snoop-disabled core is dropped whole. One whose first beat
+  // has left is finished, because the crossbar holds its route until the last beat.
+  assign dat_drop = dat_drop_open_q || (!dat_sent_open_q && to_disabled(
+      egr_beat_i.tgt, disabled_i
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_sent_open_q <= 1'b0;
+      dat_drop_open_q <= 1'b0;
+      dat_open_tgt_q  <= '0;
+    end else if (egr_valid_i) begin
+      dat_sent_open_q <= !dat_drop && !egr_beat_i.last;
+      dat_drop_open_q <= dat_drop && !egr_beat_i.last;
+      dat_open_tgt_q  <= egr_beat_i.tgt;
+    end
+  end
+
+  assign egr_ready_o = dat_drop || port_bit(dat_link_room, egr_beat_i.tgt);
+  assign dat_valid_o = egr_valid_i && !dat_drop;
+  assign dat_o       = egr_beat_i;
+
+  // The owed count of a disabled core is loaded from flops only, with the
+  // one beat that a started line can still send it, to keep the send off the
+  // room path
+  dat_count_t dat_disabled_owe[MaxPorts];
+  port_vec_t  dat_open_hot;
+
+  assign dat_open_hot = port_hot(dat_sent_open_q, dat_open_tgt_q);
+
+  always_comb begin
+    for (int port = 0; port < MaxPorts; port++) begin
+      dat_disabled_owe[port] = dat_link_count[port] + dat_count_t'(dat_open_hot[port]);
+      dat_link_sub[port] = sub_t'(dat_credit_i[port]);
+      dat_owe_sub[port]  = sub_t'(dat_credit_i[port]) +
+                           (pass_release[port] ? sub_t'(LineBeats) : '0) +
+                           (fill_release[port] ? sub_t'(LineBeats) : '0);
+    end
+  end
+
+  assign unused_dat_link_open = '0;
+
+  // Beats in the link, not yet credited
+  crw_port_count #(
+      .Cfg       (Cfg),
+      .Own       (LinkDatOwn),
+      .Cap       (link_dat_cap(Cfg)),
+      .Shared    (Cfg.XbarDatDepth),
+      .Need      (1),
+      .Width     (DatWidth),
+      .SubWidth  (SubWidth),
+      .AddWidth  (2),
+      .CheckBound(1'b1)
+  ) u_dat_link (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sub_i       (dat_link_sub),
+      .load_i      ('0),
+      .load_value_i(dat_link_count),
+      .a_valid_i   (dat_valid_o),
+      .a_port_i    (egr_beat_i.tgt),
+      .a_count_i   (2'd1),
+      .b_valid_i   (1'b0),
+      .b_port_i    ('0),
+      .b_count_i   ('0),
+      .open_i      (unused_dat_link_open),
+      .count_o     (dat_link_count),
+      .room_o      (dat_link_room)
+  );
+
+  // Beats owed to each port: reserved lines, the data egress and the link
+  crw_port_count #(
+      .Cfg       (Cfg),
+      .Own       (LinkDatOwn),
+      .Cap       (link_dat_cap(Cfg)),
+      .Shared    (Cfg.XbarDatDepth),
+      .Need      (LineBeats),
+      .Width     (DatWidth),
+      .SubWidth  (SubWidth),
+      .AddWidth  (2),
+      .CheckBound(1'b0)
+  ) u_dat_owe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sub_i       (dat_owe_sub),
+      .load_i      (disabled_ports),
+      .load_value_i(dat_disabled_owe),
+      .a_valid_i   (dat_commit),
+      .a_port_i    (dat_commit_port),
+      .a_count_i   (2'(LineBeats)),
+      .b_valid_i   (push_valid_i),
+      .b_port_i    (push_tgt_i),
+      .b_count_i   (push_one_beat_i ? 2'd1 : 2'(LineBeats)),
+      .open_i      (disabled_ports),
+      .count_o     (dat_owe_count),
+      .room_o      (dat_room_o)
+  );
+
   // ===========================================================================
   // RSP queue
   // ===========================================================================
 
-  logic                   rspq_push;
-  rsp_t                   rspq_push_data;
-  logic                   rspq_pop;
-  logic                   rspq_empty;
-  logic                   rspq_full;
-  logic [CreditWidth-1:0] unused_rsp_credits;
-  logic [ CountWidth-1:0] rspq_count;
-  logic [ CountWidth-1:0] rsv_q;
-  logic                   rsp_credit_avail;
+  port_vec_t                  rsp_link_room;
+  logic                       rspq_push;
+  rsp_t                       rspq_push_data;
+  logic                       rspq_pop;
+  logic                       rspq_empty;
+  logic                       rspq_full;
+  logic      [CountWidth-1:0] rspq_count;
+  logic      [CountWidth-1:0] rsv_q;
+  logic                       trk_accept;
 
   // The tracker leaves one entry for a reservation made in the same cycle
-  logic [   SumWidth-1:0] rspq_claimed;
+  logic      [  SumWidth-1:0] rspq_claimed;
 
-  assign rspq_claimed   = SumWidth'(rspq_count) + SumWidth'(rsv_q);
-  assign pipe_rsv_ok_o  = rspq_claimed < SumWidth'(RspDepth);
-  assign trk_ready_o    = !pipe_valid_i && (rspq_claimed < SumWidth'(RspDepth - 1));
+  assign rspq_claimed = SumWidth'(rspq_count) + SumWidth'(rsv_q);
+  assign pipe_rsv_ok_o = rspq_claimed < SumWidth'(RspDepth);
+  assign trk_ready_o = !pipe_valid_i && (rspq_claimed < SumWidth'(RspDepth - 1)) && port_bit(
+      rsp_room_o, trk_rsp_i.tgt
+  );
+  assign trk_accept = trk_valid_i && trk_ready_o;
 
-  assign rspq_push      = pipe_valid_i || (trk_valid_i && trk_ready_o);
+  assign rspq_push = pipe_valid_i || trk_accept;
   assign rspq_push_data = pipe_valid_i ? pipe_rsp_i : trk_rsp_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,68 +296,161 @@ module crw_slice_egress
       .count_o    (rspq_count)
   );
 
-  crw_credit #(
-      .Width(CreditWidth)
-  ) u_rsp_credit (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .take_i (rsp_valid_o),
-      .give_i (rsp_credit_i),
-      .avail_o(rsp_credit_avail),
-      .count_o(unused_rsp_credits)
+  // Destinations of the pipe reservations, in pass order
+  logic                      rsv_end;
+  node_id_t                  rsv_head;
+  logic                      rsv_dest_full;
+  logic                      rsv_dest_empty;
+  logic     [CountWidth-1:0] unused_rsv_dest_count;
+
+  assign rsv_end = pipe_valid_i || pipe_cancel_i;
+
+  crw_fifo #(
+      .data_t(node_id_t),
+      .Depth (RspDepth)
+  ) u_rsv_dest (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (pipe_rsv_i),
+      .push_data_i(pass_i.req.src),
+      .full_o     (rsv_dest_full),
+      .pop_i      (rsv_end),
+      .pop_data_o (rsv_head),
+      .empty_o    (rsv_dest_empty),
+      .count_o    (unused_rsv_dest_count)
   );
 
-  // A response to a snoop-disabled core is dropped at the head without a credit
+  // A response to a snoop-disabled core is dropped at the head
   logic rsp_drop;
 
   assign rsp_drop    = !rspq_empty && to_disabled(rsp_o.tgt, disabled_i);
-  assign rspq_pop    = !rspq_empty && (rsp_credit_avail || rsp_drop);
+  assign rspq_pop    = !rspq_empty && (rsp_drop || port_bit(rsp_link_room, rsp_o.tgt));
   assign rsp_valid_o = rspq_pop && !rsp_drop;
 
   // ===========================================================================
-  // DAT beats
+  // RSP room
   // ===========================================================================
 
-  logic                   dat_credit_avail;
-  logic [CreditWidth-1:0] unused_dat_credits;
-  logic                   dat_sent_open_q;
-  logic                   dat_drop_open_q;
-  logic                   dat_drop;
+  port_vec_t  rsp_cancel;
+  port_vec_t  unused_rsp_link_open;
+  rsp_count_t rsp_link_count       [MaxPorts];
+  rsp_count_t rsp_owe_count        [MaxPorts];
+  sub_t       rsp_link_sub         [MaxPorts];
+  sub_t       rsp_owe_sub          [MaxPorts];
 
-  // A CompData to a snoop-disabled core is dropped whole. One whose first beat
-  // has left is finished, because the crossbar holds its route until the last beat.
-  assign dat_drop = dat_drop_open_q || (!dat_sent_open_q && to_disabled(
-      egr_beat_i.tgt, disabled_i
-  ));
+  assign rsp_cancel = port_hot(pipe_cancel_i, rsv_head);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dat_sent_open_q <= 1'b0;
-      dat_drop_open_q <= 1'b0;
-    end else if (egr_valid_i) begin
-      dat_sent_open_q <= !dat_drop && !egr_beat_i.last;
-      dat_drop_open_q <= dat_drop && !egr_beat_i.last;
+  always_comb begin
+    for (int port = 0; port < MaxPorts; port++) begin
+      rsp_link_sub[port] = sub_t'(rsp_credit_i[port]);
+      rsp_owe_sub[port]  = sub_t'(rsp_credit_i[port]) + sub_t'(rsp_cancel[port]);
     end
   end
 
-  crw_credit #(
-      .Width(CreditWidth)
-  ) u_dat_credit (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .take_i (dat_valid_o),
-      .give_i (dat_credit_i),
-      .avail_o(dat_credit_avail),
-      .count_o(unused_dat_credits)
+  assign unused_rsp_link_open = '0;
+
+  // Messages in the link, not yet credited
+  crw_port_count #(
+      .Cfg       (Cfg),
+      .Own       (LinkRspOwn),
+      .Cap       (link_rsp_cap(Cfg)),
+      .Shared    (Cfg.XbarRspDepth),
+      .Need      (1),
+      .Width     (RspWidth),
+      .SubWidth  (SubWidth),
+      .AddWidth  (1),
+      .CheckBound(1'b1)
+  ) u_rsp_link (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sub_i       (rsp_link_sub),
+      .load_i      ('0),
+      .load_value_i(rsp_link_count),
+      .a_valid_i   (rsp_valid_o),
+      .a_port_i    (rsp_o.tgt),
+      .a_count_i   (1'b1),
+      .b_valid_i   (1'b0),
+      .b_port_i    ('0),
+      .b_count_i   ('0),
+      .open_i      (unused_rsp_link_open),
+      .count_o     (rsp_link_count),
+      .room_o      (rsp_link_room)
   );
 
-  assign egr_ready_o = dat_credit_avail || dat_drop;
-  assign dat_valid_o = egr_valid_i && !dat_drop;
-  assign dat_o       = egr_beat_i;
+  // Messages owed to each port: pipe reservations, the queue and the link.
+  // A pipe reservation and a tracker response can both commit in one cycle,
+  // so the room is for two.
+  crw_port_count #(
+      .Cfg       (Cfg),
+      .Own       (LinkRspOwn),
+      .Cap       (link_rsp_cap(Cfg)),
+      .Shared    (Cfg.XbarRspDepth),
+      .Need      (2),
+      .Width     (RspWidth),
+      .SubWidth  (SubWidth),
+      .AddWidth  (1),
+      .CheckBound(1'b0)
+  ) u_rsp_owe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sub_i       (rsp_owe_sub),
+      .load_i      (disabled_ports),
+      .load_value_i(rsp_link_count),
+      .a_valid_i   (pipe_rsv_i),
+      .a_port_i    (pass_i.req.src),
+      .a_count_i   (1'b1),
+      .b_valid_i   (trk_accept),
+      .b_port_i    (trk_rsp_i.tgt),
+      .b_count_i   (1'b1),
+      .open_i      (disabled_ports),
+      .count_o     (rsp_owe_count),
+      .room_o      (rsp_room_o)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  logic unused_signals;
+  assign unused_signals = ^{rsv_dest_full, unused_rsv_dest_count, pass_kind};
+
+  // Reserved beats of each port, kept for the push check only
+  logic      [DatWidth-1:0] rsv_beats_q       [MaxPorts];
+  port_vec_t                commit_hot;
+  port_vec_t                push_hot;
+  logic      [DatWidth-1:0] push_beats;
+  logic                     push_tgt_disabled;
+
+  assign commit_hot        = port_hot(dat_commit, dat_commit_port);
+  assign push_hot          = port_hot(push_valid_i, push_tgt_i);
+  assign push_beats        = push_one_beat_i ? DatWidth'(1) : DatWidth'(LineBeats);
+  assign push_tgt_disabled = to_disabled(push_tgt_i, disabled_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < MaxPorts; port++) begin
+        rsv_beats_q[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < MaxPorts; port++) begin
+        rsv_beats_q[port] <= rsv_beats_q[port] +
+                             (commit_hot[port] ? DatWidth'(LineBeats) : '0) -
+                             (pass_release[port] ? DatWidth'(LineBeats) : '0) -
+                             (fill_release[port] ? DatWidth'(LineBeats) : '0);
+      end
+    end
+  end
+
+  logic [DatWidth-1:0] push_rsv;
+
+  always_comb begin
+    push_rsv = '0;
+    for (int port = 0; port < MaxPorts; port++) begin
+      if (push_hot[port]) begin
+        push_rsv = rsv_beats_q[port] + (commit_hot[port] ? DatWidth'(LineBeats) : '0);
+      end
+    end
+  end
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
@@ -166,12 +464,62 @@ module crw_slice_egress
   assert property (@(posedge clk) disable iff (!rst_n) rspq_claimed <= SumWidth'(RspDepth));
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) rspq_push |-> !rspq_full);
-  a_beat_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_valid_i |-> egr_ready_o);
-  a_send_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_valid_o |-> dat_credit_avail);
   a_open_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(dat_sent_open_q && dat_drop_open_q));
+
+  // The in-order queues never wait on a destination
+  a_beat_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_valid_i |-> egr_ready_o);
+  a_rsp_head_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !rspq_empty |-> rspq_pop);
+
+  // Commitments only with room, at most one line per cycle
+  a_pass_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_rsv_i == (pass_valid_i && pass_kind.rsp));
+  a_one_line_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pass_egr && fill_take_i));
+  a_pass_dat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_egr |-> port_bit(
+      dat_room_o, pass_i.req.src
+  ));
+  a_fill_dat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take_i |-> port_bit(
+      dat_room_o, fill_src_i
+  ));
+  a_pass_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_rsv_i |-> port_bit(
+      rsp_room_o, pass_i.req.src
+  ));
+
+  // A push finds a live reservation of its port
+  a_push_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push_valid_i && !push_tgt_disabled |-> push_rsv >= push_beats);
+  a_push_port :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid_i |-> |push_hot);
+
+  // Reservations end in pass order, and a completion goes where it was reserved
+  a_rsv_one_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pipe_valid_i && pipe_cancel_i));
+  a_rsv_dest_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_end |-> !rsv_dest_empty);
+  a_rsv_dest :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_valid_i |-> pipe_rsp_i.tgt == rsv_head);
+
+  // What a port is owed includes what its link holds
+  for (genvar port = 0; port < MaxPorts; port++) begin : g_owe
+    a_dat_owe_covers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dat_owe_count[port] >= dat_link_count[port]);
+    a_rsp_owe_covers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rsp_owe_count[port] >= rsp_link_count[port]);
+  end
+
+  // Snoop-disable is cleared only by reset
+  a_disabled_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ($past(disabled_i) & ~disabled_i) == '0);
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

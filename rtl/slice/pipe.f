@@ -17,5 +17,6 @@ rtl/slice/crw_pipe.sv
 rtl/slice/crw_atom.sv
 rtl/slice/crw_dat_mbuf.sv
 rtl/slice/crw_slice_ingress.sv
+rtl/slice/crw_port_count.sv
 rtl/slice/crw_slice_egress.sv
 rtl/slice/crw_slice.sv
