@@ -4,7 +4,10 @@
 
 module crw_trk_layout
   import crw_pkg::*;
-(
+#(
+    localparam int unsigned NumTrkLayout =
+        CrwCfgLayout.TrkGen + CrwCfgLayout.TrkWb + CrwCfgLayout.TrkIo + CrwCfgLayout.TrkVic
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic         [ SliceIdWidth-1:0] slice_id_i,
@@ -32,6 +35,11 @@ module crw_trk_layout
     input  logic                             iss_ready_i,
     input  logic                             iss_egr_ok_i,
     input  logic                             iss_rsp_ok_i,
+    input  port_vec_t                        dat_room_i,
+    input  port_vec_t                        rsp_room_i,
+    input  dbid_t                            fill_trk_i,
+    output node_id_t                         fill_src_o,
+    output logic         [ NumTrkLayout-1:0] fill_room_o,
     input  logic         [              1:0] busy_valid_i,
     input  llc_set_t                         busy_set_i       [2],
     output logic                             kill_valid_o,
@@ -109,6 +117,11 @@ module crw_trk_layout
       .iss_ready_i(iss_ready_i),
       .iss_egr_ok_i(iss_egr_ok_i),
       .iss_rsp_ok_i(iss_rsp_ok_i),
+      .dat_room_i(dat_room_i),
+      .rsp_room_i(rsp_room_i),
+      .fill_trk_i(fill_trk_i),
+      .fill_src_o(fill_src_o),
+      .fill_room_o(fill_room_o),
       .busy_valid_i(busy_valid_i),
       .busy_set_i(busy_set_i),
       .kill_valid_o(kill_valid_o),

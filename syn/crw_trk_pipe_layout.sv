@@ -4,7 +4,10 @@
 
 module crw_trk_pipe_layout
   import crw_pkg::*;
-(
+#(
+    localparam int unsigned NumTrkLayout =
+        CrwCfgLayout.TrkGen + CrwCfgLayout.TrkWb + CrwCfgLayout.TrkIo + CrwCfgLayout.TrkVic
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic         [ SliceIdWidth-1:0] slice_id_i,
@@ -51,6 +54,10 @@ module crw_trk_pipe_layout
     input  logic                             mbuf_done_valid_i,
     input  dbid_t                            mbuf_done_trk_i,
     output dbid_vec_t                        mbuf_release_o,
+    input  port_vec_t                        dat_room_i,
+    input  port_vec_t                        rsp_room_i,
+    output node_id_t                         fill_src_o,
+    output logic         [ NumTrkLayout-1:0] fill_room_o,
     output logic                             trk_rsp_valid_o,
     output rsp_flit_t                        trk_rsp_o,
     input  logic                             rsp_ready_i,
@@ -202,6 +209,11 @@ module crw_trk_pipe_layout
       .iss_ready_i      (iss_ready),
       .iss_egr_ok_i     (iss_egr_ok),
       .iss_rsp_ok_i     (iss_rsp_ok),
+      .dat_room_i       (dat_room_i),
+      .rsp_room_i       (rsp_room_i),
+      .fill_trk_i       (mem_fill_trk_i),
+      .fill_src_o       (fill_src_o),
+      .fill_room_o      (fill_room_o),
       .busy_valid_i     (busy_valid),
       .busy_set_i       (busy_set),
       .kill_valid_o     (kill_valid),

@@ -30,6 +30,7 @@ module tb_crw_mem_gate;
   localparam int WWidth = 290;
   localparam int BWidth = 8;
   localparam int RWidth = 266;
+  localparam int NumTrk = 48;
 
   // Request fields, from the least significant bit
   localparam int ReqRReady = 0;
@@ -69,6 +70,7 @@ module tb_crw_mem_gate;
   wire                   fill_poison_o;
   wire                   fill_direct_o;
   wire [  LineWidth-1:0] fill_line_o;
+  reg  [     NumTrk-1:0] fill_room_i;
   reg                    rbuf_rd_valid_i;
   reg  [  SlotWidth-1:0] rbuf_rd_slot_i;
   wire                   rbuf_rd_valid_o;
@@ -103,6 +105,7 @@ module tb_crw_mem_gate;
       .fill_poison_o   (fill_poison_o),
       .fill_direct_o   (fill_direct_o),
       .fill_line_o     (fill_line_o),
+      .fill_room_i     (fill_room_i),
       .rbuf_rd_valid_i (rbuf_rd_valid_i),
       .rbuf_rd_slot_i  (rbuf_rd_slot_i),
       .rbuf_rd_valid_o (rbuf_rd_valid_o),
@@ -219,6 +222,7 @@ module tb_crw_mem_gate;
       rd_addr_i        = 'x;
       rd_trk_i         = 'x;
       fill_ready_i     = 1'bx;
+      fill_room_i      = 'x;
       rbuf_rd_valid_i  = 1'bx;
       rbuf_rd_slot_i   = 'x;
       rbuf_free_i      = 1'bx;
@@ -239,6 +243,7 @@ module tb_crw_mem_gate;
       rd_addr_i             = 'x;
       rd_trk_i              = 'x;
       fill_ready_i          = 1'b1;
+      fill_room_i           = '1;
       rbuf_rd_valid_i       = 1'b0;
       rbuf_rd_slot_i        = 'x;
       rbuf_free_i           = 1'b0;

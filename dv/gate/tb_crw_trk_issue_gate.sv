@@ -37,8 +37,10 @@ module tb_crw_trk_issue_gate;
   localparam int PassWidth = 123;
   localparam int RspWidth = 36;
   localparam int CountWidth = 8;
+  localparam int Ports = 18;
 
   localparam logic [OpWidth-1:0] ReqReadShared = 4'd0;
+  localparam logic [NumTrk-1:0] VicMask = {NumVic{1'b1}} << (NumTrk - NumVic);
 
   // =========================================================================
   // Ports
@@ -96,6 +98,11 @@ module tb_crw_trk_issue_gate;
   wire                         link_iss_o;
   wire                         spec_iss_o;
   wire [           NumTrk-1:0] stored_iss_o;
+  reg  [            Ports-1:0] dat_room_i;
+  reg  [            Ports-1:0] rsp_room_i;
+  reg  [        DbidWidth-1:0] fill_trk_i;
+  wire [        NodeWidth-1:0] fill_src_o;
+  wire [           NumTrk-1:0] fill_room_o;
   wire [           NumTrk-1:0] dbid_o;
   wire [           NumTrk-1:0] comp_o;
   wire                         mbuf_alloc_o;
@@ -162,6 +169,11 @@ module tb_crw_trk_issue_gate;
       .link_iss_o      (link_iss_o),
       .spec_iss_o      (spec_iss_o),
       .stored_iss_o    (stored_iss_o),
+      .dat_room_i      (dat_room_i),
+      .rsp_room_i      (rsp_room_i),
+      .fill_trk_i      (fill_trk_i),
+      .fill_src_o      (fill_src_o),
+      .fill_room_o     (fill_room_o),
       .dbid_o          (dbid_o),
       .comp_o          (comp_o),
       .mbuf_alloc_o    (mbuf_alloc_o),
@@ -205,8 +217,10 @@ module tb_crw_trk_issue_gate;
     live_count_o
   };
 
-  // Fields read only with their valids
-  wire [PassWidth+DbidWidth+ReqWidth+1+RspWidth-1:0] qualified = {
+  // Fields read only with their valids, and the fill outputs of live entries
+  wire [PassWidth+DbidWidth+ReqWidth+1+RspWidth+NodeWidth+NumTrk-1:0] qualified = {
+    busy_i[fill_trk_i] ? fill_src_o : {NodeWidth{1'b0}},
+    fill_room_o & (busy_i | VicMask),
     iss_valid_o ? iss_o : {PassWidth{1'b0}},
     mbuf_alloc_o ? {mbuf_alloc_trk_o, mbuf_alloc_req_o, mbuf_poison_o} :
                    {(DbidWidth + ReqWidth + 1) {1'b0}},
@@ -324,6 +338,9 @@ module tb_crw_trk_issue_gate;
       iss_ready_i   = 1'bx;
       iss_egr_ok_i  = 1'bx;
       iss_rsp_ok_i  = 1'bx;
+      dat_room_i    = 'x;
+      rsp_room_i    = 'x;
+      fill_trk_i    = 'x;
       rsp_ready_i   = 1'bx;
       lk_set_i      = 'x;
     end
@@ -368,6 +385,9 @@ module tb_crw_trk_issue_gate;
       iss_ready_i   = 1'b1;
       iss_egr_ok_i  = 1'b1;
       iss_rsp_ok_i  = 1'b1;
+      dat_room_i    = '1;
+      rsp_room_i    = '1;
+      fill_trk_i    = '0;
       rsp_ready_i   = 1'b1;
     end
   endtask

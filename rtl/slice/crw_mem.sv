@@ -5,52 +5,54 @@
 module crw_mem
   import crw_pkg::*;
 #(
-    parameter cfg_t Cfg       = CrwCfgFull,
-    parameter type  axi_req_t = crw_pkg::axi_req_t,
-    parameter type  axi_rsp_t = crw_pkg::axi_rsp_t
+    parameter  cfg_t        Cfg       = CrwCfgFull,
+    parameter  type         axi_req_t = crw_pkg::axi_req_t,
+    parameter  type         axi_rsp_t = crw_pkg::axi_rsp_t,
+    localparam int unsigned NumTrk    = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
+    input  logic                   clk,
+    input  logic                   rst_n,
     // line read
-    input  logic            rd_valid_i,
-    output logic            rd_ready_o,
+    input  logic                   rd_valid_i,
+    output logic                   rd_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // line offset is ignored
-    input  addr_t           rd_addr_i,
+    input  addr_t                  rd_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  dbid_t           rd_trk_i,
-    output logic      [4:0] rd_slot_o,
+    input  dbid_t                  rd_trk_i,
+    output logic      [       4:0] rd_slot_o,
     // fill notification
-    output logic            fill_valid_o,
-    input  logic            fill_ready_i,
-    output logic      [4:0] fill_slot_o,
-    output dbid_t           fill_trk_o,
-    output logic            fill_poison_o,
-    output logic            fill_direct_o,
-    output line_t           fill_line_o,
+    output logic                   fill_valid_o,
+    input  logic                   fill_ready_i,
+    output logic      [       4:0] fill_slot_o,
+    output dbid_t                  fill_trk_o,
+    output logic                   fill_poison_o,
+    output logic                   fill_direct_o,
+    output line_t                  fill_line_o,
+    input  logic      [NumTrk-1:0] fill_room_i,
     // read buffer port and release
-    input  logic            rbuf_rd_valid_i,
-    input  logic      [4:0] rbuf_rd_slot_i,
-    output logic            rbuf_rd_valid_o,
-    output line_t           rbuf_rd_data_o,
-    output logic      [1:0] rbuf_rd_poison_o,
-    input  logic            rbuf_free_i,
-    input  logic      [4:0] rbuf_free_slot_i,
+    input  logic                   rbuf_rd_valid_i,
+    input  logic      [       4:0] rbuf_rd_slot_i,
+    output logic                   rbuf_rd_valid_o,
+    output line_t                  rbuf_rd_data_o,
+    output logic      [       1:0] rbuf_rd_poison_o,
+    input  logic                   rbuf_free_i,
+    input  logic      [       4:0] rbuf_free_slot_i,
     // line write with reservation
-    output logic      [4:0] wr_avail_o,
-    input  logic            wr_rsv_i,
-    input  logic            wr_valid_i,
+    output logic      [       4:0] wr_avail_o,
+    input  logic                   wr_rsv_i,
+    input  logic                   wr_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // line offset is ignored
-    input  addr_t           wr_addr_i,
+    input  addr_t                  wr_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  line_t           wr_data_i,
-    input  logic            wr_poison_i,
+    input  line_t                  wr_data_i,
+    input  logic                   wr_poison_i,
     // AXI4 master
-    output axi_req_t        axi_req_o,
-    input  axi_rsp_t        axi_rsp_i,
+    output axi_req_t               axi_req_o,
+    input  axi_rsp_t               axi_rsp_i,
     // error events
-    output logic            err_valid_o,
-    output err_evt_t        err_o,
-    output err_lost_t       err_lost_o
+    output logic                   err_valid_o,
+    output err_evt_t               err_o,
+    output err_lost_t              err_lost_o
 );
 
   localparam int unsigned WrIdxWidth = (Cfg.MemWr > 1) ? $clog2(Cfg.MemWr) : 1;
@@ -92,6 +94,7 @@ module crw_mem
       .fill_poison_o   (fill_poison_o),
       .fill_direct_o   (fill_direct_o),
       .fill_line_o     (fill_line_o),
+      .fill_room_i     (fill_room_i),
       .rbuf_rd_valid_i (rbuf_rd_valid_i),
       .rbuf_rd_slot_i  (rbuf_rd_slot_i),
       .rbuf_rd_valid_o (rbuf_rd_valid_o),

@@ -8,7 +8,8 @@ module crw_mem_rd
     parameter  cfg_t        Cfg        = CrwCfgFull,
     localparam int unsigned Slots      = Cfg.MemRd,
     localparam int unsigned SlotWidth  = (Slots > 1) ? $clog2(Slots) : 1,
-    localparam int unsigned WrIdxWidth = (Cfg.MemWr > 1) ? $clog2(Cfg.MemWr) : 1
+    localparam int unsigned WrIdxWidth = (Cfg.MemWr > 1) ? $clog2(Cfg.MemWr) : 1,
+    localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -31,6 +32,7 @@ module crw_mem_rd
     output logic                        fill_poison_o,
     output logic                        fill_direct_o,
     output line_t                       fill_line_o,
+    input  logic       [    NumTrk-1:0] fill_room_i,
     // read buffer port and release
     input  logic                        rbuf_rd_valid_i,
     input  logic       [           4:0] rbuf_rd_slot_i,
@@ -407,6 +409,9 @@ module crw_mem_rd
   end
 
   assign fill_slot_o = 5'(fill_slot_q);
+
+  logic unused_fill_room;
+  assign unused_fill_room = ^fill_room_i;
 
   // Line of an early fill from the beat registers
   logic  direct_q;

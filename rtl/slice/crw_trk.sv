@@ -5,12 +5,13 @@
 module crw_trk
   import crw_pkg::*;
 #(
-    parameter cfg_t Cfg        = CrwCfgFull,
-    parameter type  req_t      = crw_pkg::req_flit_t,
-    parameter type  rsp_t      = crw_pkg::rsp_flit_t,
-    parameter type  pass_req_t = crw_pkg::pass_req_t,
-    parameter type  pass_res_t = crw_pkg::pass_res_t,
-    parameter type  mnt_req_t  = crw_pkg::mnt_req_t
+    parameter  cfg_t        Cfg        = CrwCfgFull,
+    parameter  type         req_t      = crw_pkg::req_flit_t,
+    parameter  type         rsp_t      = crw_pkg::rsp_flit_t,
+    parameter  type         pass_req_t = crw_pkg::pass_req_t,
+    parameter  type         pass_res_t = crw_pkg::pass_res_t,
+    parameter  type         mnt_req_t  = crw_pkg::mnt_req_t,
+    localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -44,6 +45,12 @@ module crw_trk
     input  logic                             iss_ready_i,
     input  logic                             iss_egr_ok_i,
     input  logic                             iss_rsp_ok_i,
+    // egress room per port, and the requester and room of the offered fill
+    input  port_vec_t                        dat_room_i,
+    input  port_vec_t                        rsp_room_i,
+    input  dbid_t                            fill_trk_i,
+    output node_id_t                         fill_src_o,
+    output logic         [       NumTrk-1:0] fill_room_o,
     // LLC sets of passes that have not written their row
     input  logic         [              1:0] busy_valid_i,
     input  llc_set_t                         busy_set_i       [2],
@@ -103,7 +110,6 @@ module crw_trk
     output logic         [              7:0] live_count_o
 );
 
-  localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
   localparam int unsigned NumAck = Cfg.AckWait;
   localparam int unsigned NumNode = NumTrk + NumAck;
   localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1;
@@ -550,6 +556,11 @@ module crw_trk
       .iss_ready_i     (iss_ready_i),
       .iss_egr_ok_i    (iss_egr_ok_i),
       .iss_rsp_ok_i    (iss_rsp_ok_i),
+      .dat_room_i      (dat_room_i),
+      .rsp_room_i      (rsp_room_i),
+      .fill_trk_i      (fill_trk_i),
+      .fill_src_o      (fill_src_o),
+      .fill_room_o     (fill_room_o),
       .iss_fire_o      (iss_fire),
       .link_iss_o      (link_iss),
       .spec_iss_o      (spec_iss),

@@ -72,6 +72,12 @@ module crw_trk_issue
     output logic                            link_iss_o,
     output logic                            spec_iss_o,
     output logic         [      NumTrk-1:0] stored_iss_o,
+    // egress room per port, and the requester of the offered fill
+    input  port_vec_t                       dat_room_i,
+    input  port_vec_t                       rsp_room_i,
+    input  dbid_t                           fill_trk_i,
+    output node_id_t                        fill_src_o,
+    output logic         [      NumTrk-1:0] fill_room_o,
     // DBID and upgrade Comp responses
     output logic         [      NumTrk-1:0] dbid_o,
     output logic         [      NumTrk-1:0] comp_o,
@@ -134,6 +140,14 @@ module crw_trk_issue
       hit = hit | (live[k] && (lines[k] == line));
     end
     return hit;
+  endfunction
+
+  // Room of one port. Node ids past the ports have none.
+  function automatic logic port_room(port_vec_t room, node_id_t node);
+    logic [(1 << NodeIdWidth)-1:0] wide;
+    wide = '0;
+    wide[MaxPorts-1:0] = room;
+    return wide[node];
   endfunction
 
   // ===========================================================================
@@ -419,6 +433,22 @@ module crw_trk_issue
 
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o       = rsp_q;
+
+  // ===========================================================================
+  // Fill room
+  // ===========================================================================
+
+  // Victim trackers have no requester and never wait for a fill
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      fill_room_o[i] = VicMask[i] || port_room(dat_room_i, src_i[i]);
+    end
+  end
+
+  assign fill_src_o = src_i[trk_idx_t'(fill_trk_i)];
+
+  logic unused_rsp_room;
+  assign unused_rsp_room = ^rsp_room_i;
 
   // ===========================================================================
   // Way locks

@@ -15,6 +15,7 @@ module tb_datmem_mem
 
   localparam int unsigned Slots = Cfg.MemRd;
   localparam int unsigned Entries = Cfg.MemWr;
+  localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
   localparam int unsigned MaxLines = 256;
   localparam int unsigned DrainMax = 20000;
   localparam logic [7:0] SyndSlotTable = 8'h48;
@@ -70,6 +71,7 @@ module tb_datmem_mem
   logic                  fill_poison;
   logic                  fill_direct;
   line_t                 fill_line;
+  logic     [NumTrk-1:0] fill_room;
   logic                  rbuf_rd_valid;
   logic            [4:0] rbuf_rd_slot;
   logic                  rbuf_now_roll;
@@ -110,6 +112,7 @@ module tb_datmem_mem
       .fill_poison_o   (fill_poison),
       .fill_direct_o   (fill_direct),
       .fill_line_o     (fill_line),
+      .fill_room_i     (fill_room),
       .rbuf_rd_valid_i (rbuf_rd_valid_in),
       .rbuf_rd_slot_i  (rbuf_rd_slot_in),
       .rbuf_rd_valid_o (rbuf_rd_valid_out),
@@ -129,6 +132,8 @@ module tb_datmem_mem
       .err_o           (err),
       .err_lost_o      (err_lost)
   );
+
+  initial fill_room = '1;
 
   tb_datmem_axi #(
       .MaxReads (Slots),

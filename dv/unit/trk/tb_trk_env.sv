@@ -136,6 +136,11 @@ module tb_trk_env
   logic                             egr_ok_q;
   logic                             rsp_ok_q;
   logic                             iss_ready;
+  port_vec_t                        dat_room;
+  port_vec_t                        rsp_room;
+  dbid_t                            fill_trk;
+  node_id_t                         fill_src;
+  logic         [       NumTrk-1:0] fill_room;
 
   crw_trk #(
       .Cfg(Cfg)
@@ -166,6 +171,11 @@ module tb_trk_env
       .iss_ready_i   (iss_ready),
       .iss_egr_ok_i  (egr_ok_q),
       .iss_rsp_ok_i  (rsp_ok_q),
+      .dat_room_i    (dat_room),
+      .rsp_room_i    (rsp_room),
+      .fill_trk_i    (fill_trk),
+      .fill_src_o    (fill_src),
+      .fill_room_o   (fill_room),
       .busy_valid_i  (busy_valid),
       .busy_set_i    (busy_set),
       .kill_valid_o  (kill_valid),
@@ -211,6 +221,12 @@ module tb_trk_env
       .rsp_ready_i   (rsp_ready),
       .live_count_o  (live_count)
   );
+
+  initial begin
+    dat_room = '1;
+    rsp_room = '1;
+    fill_trk = '0;
+  end
 
   // The pipe takes a pass on even cycles only, and every pass offered is taken
   assign iss_ready = ack_en_q && even_q;
