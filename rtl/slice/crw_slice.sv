@@ -26,6 +26,8 @@ module crw_slice
     output err_lost_t                     err_lost_o   [  NumErrSrc]
 );
 
+  localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
+
   // ===========================================================================
   // Maintenance: reset walk, commands and scrubber
   // ===========================================================================
@@ -68,7 +70,7 @@ module crw_slice
   core_vec_t disabled;
   core_vec_t snp_disable_set;
   core_vec_t disable_held;
-  core_vec_t disable_hold_q[DisableHold];
+  core_vec_t disable_hold_q  [DisableHold];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,6 +176,11 @@ module crw_slice
   logic                             iss_ready;
   logic                             iss_egr_ok;
   logic                             iss_rsp_ok;
+  port_vec_t                        dat_room;
+  port_vec_t                        rsp_room;
+  node_id_t                         fill_src;
+  dbid_t                            mem_fill_trk;
+  logic         [       NumTrk-1:0] fill_room;
   logic         [              1:0] busy_valid;
   llc_set_t                         busy_set          [2];
   logic                             kill_valid;
@@ -252,6 +259,11 @@ module crw_slice
       .iss_ready_i      (iss_ready),
       .iss_egr_ok_i     (iss_egr_ok),
       .iss_rsp_ok_i     (iss_rsp_ok),
+      .dat_room_i       (dat_room),
+      .rsp_room_i       (rsp_room),
+      .fill_trk_i       (mem_fill_trk),
+      .fill_src_o       (fill_src),
+      .fill_room_o      (fill_room),
       .busy_valid_i     (busy_valid),
       .busy_set_i       (busy_set),
       .kill_valid_o     (kill_valid),
@@ -283,16 +295,16 @@ module crw_slice
       .dlv_trk_i        (dlv_trk),
       .unlock_valid_i   (unlock_valid),
       .unlock_trk_i     (unlock_trk),
-      .mbuf_free_i        (mbuf_free),
-      .mbuf_alloc_o       (mbuf_alloc),
-      .mbuf_alloc_trk_o   (mbuf_alloc_trk),
-      .mbuf_alloc_req_o   (mbuf_alloc_req),
-      .mbuf_poison_o(mbuf_poison),
-      .mbuf_done_valid_i  (mbuf_done_valid),
-      .mbuf_done_trk_i    (mbuf_done_trk),
-      .free_o             (trk_free),
-      .mbuf_release_o     (mbuf_release),
-      .line_vic_o         (trk_line_vic),
+      .mbuf_free_i      (mbuf_free),
+      .mbuf_alloc_o     (mbuf_alloc),
+      .mbuf_alloc_trk_o (mbuf_alloc_trk),
+      .mbuf_alloc_req_o (mbuf_alloc_req),
+      .mbuf_poison_o    (mbuf_poison),
+      .mbuf_done_valid_i(mbuf_done_valid),
+      .mbuf_done_trk_i  (mbuf_done_trk),
+      .free_o           (trk_free),
+      .mbuf_release_o   (mbuf_release),
+      .line_vic_o       (trk_line_vic),
       .rsp_valid_o      (trk_rsp_valid),
       .rsp_o            (trk_rsp),
       .rsp_ready_i      (trk_rsp_ready),
@@ -483,7 +495,7 @@ module crw_slice
 
   // A request is logged once, under the lowest code that applies. A bad atomic or a reused
   // ID that is retried is logged when its resend is accepted.
-  logic req_prot;
+  logic           req_prot;
 
   assign req_prot = prot_valid[0] ? !(req_valid && rej_valid) :
                                     (grant_unres || (txn_reuse && !rej_valid));
@@ -491,10 +503,10 @@ module crw_slice
   always_comb begin
     prot_any           = {prot_valid[2:1], req_prot} | {snp_prot_dat, snp_prot_rsp, 1'b0} |
                          {wdata_unexp, ack_miss, 1'b0};
-    prot_addr_valid    = 3'b001;
-    prot_addr[0]       = link_i.req.addr;
-    prot_addr[1]       = '0;
-    prot_addr[2]       = '0;
+    prot_addr_valid = 3'b001;
+    prot_addr[0] = link_i.req.addr;
+    prot_addr[1] = '0;
+    prot_addr[2] = '0;
     prot_event_code[0] = prot_valid[0] ? prot_code[0] :
                          (grant_unres ? CodeUnreserved : CodeTxnReuse);
     prot_event_code[1] = prot_valid[1] ? prot_code[1] : CodeUnexpected;
@@ -648,34 +660,33 @@ module crw_slice
   // Memory master
   // ===========================================================================
 
-  logic           mem_rd_valid;
-  logic           mem_rd_ready;
-  addr_t          mem_rd_addr;
-  dbid_t          mem_rd_trk;
-  logic     [4:0] mem_rd_slot;
-  logic           mem_fill_valid;
-  logic           mem_fill_ready;
-  logic     [4:0] mem_fill_slot;
-  dbid_t          mem_fill_trk;
-  logic           mem_fill_poison;
-  logic           mem_fill_direct;
-  line_t          mem_fill_line;
-  logic           rbuf_rd_valid;
-  logic     [4:0] rbuf_rd_slot;
-  logic           rbuf_rd_data_valid;
-  line_t          rbuf_rd_data;
-  logic     [1:0] rbuf_rd_poison;
-  logic           rbuf_free;
-  logic     [4:0] rbuf_free_slot;
-  logic     [4:0] mem_wr_avail;
-  logic           mem_wr_rsv;
-  logic           mem_wr_valid;
-  addr_t          mem_wr_addr;
-  line_t          mem_wr_data;
-  logic           mem_wr_poison;
-  logic           mem_err_valid;
-  err_evt_t       mem_err;
-  err_lost_t      mem_err_lost;
+  logic            mem_rd_valid;
+  logic            mem_rd_ready;
+  addr_t           mem_rd_addr;
+  dbid_t           mem_rd_trk;
+  logic      [4:0] mem_rd_slot;
+  logic            mem_fill_valid;
+  logic            mem_fill_ready;
+  logic      [4:0] mem_fill_slot;
+  logic            mem_fill_poison;
+  logic            mem_fill_direct;
+  line_t           mem_fill_line;
+  logic            rbuf_rd_valid;
+  logic      [4:0] rbuf_rd_slot;
+  logic            rbuf_rd_data_valid;
+  line_t           rbuf_rd_data;
+  logic      [1:0] rbuf_rd_poison;
+  logic            rbuf_free;
+  logic      [4:0] rbuf_free_slot;
+  logic      [4:0] mem_wr_avail;
+  logic            mem_wr_rsv;
+  logic            mem_wr_valid;
+  addr_t           mem_wr_addr;
+  line_t           mem_wr_data;
+  logic            mem_wr_poison;
+  logic            mem_err_valid;
+  err_evt_t        mem_err;
+  err_lost_t       mem_err_lost;
 
   crw_mem #(
       .Cfg      (Cfg),
@@ -696,6 +707,7 @@ module crw_slice
       .fill_poison_o   (mem_fill_poison),
       .fill_direct_o   (mem_fill_direct),
       .fill_line_o     (mem_fill_line),
+      .fill_room_i     (fill_room),
       .rbuf_rd_valid_i (rbuf_rd_valid),
       .rbuf_rd_slot_i  (rbuf_rd_slot),
       .rbuf_rd_valid_o (rbuf_rd_data_valid),
@@ -858,29 +870,40 @@ module crw_slice
   dat_flit_t link_dat;
 
   crw_slice_egress #(
-      .rsp_t(rsp_flit_t),
-      .dat_t(dat_flit_t)
+      .Cfg       (Cfg),
+      .rsp_t     (rsp_flit_t),
+      .dat_t     (dat_flit_t),
+      .pass_req_t(pass_req_t)
   ) u_egress (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .disabled_i   (disabled),
-      .pipe_rsv_i   (pipe_rsv),
-      .pipe_cancel_i(pipe_cancel),
-      .pipe_rsv_ok_o(pipe_rsv_ok),
-      .pipe_valid_i (pipe_rsp_valid),
-      .pipe_rsp_i   (pipe_rsp),
-      .trk_valid_i  (trk_rsp_valid),
-      .trk_rsp_i    (trk_rsp),
-      .trk_ready_o  (trk_rsp_ready),
-      .egr_valid_i  (egr_valid),
-      .egr_beat_i   (egr_beat),
-      .egr_ready_o  (egr_ready),
-      .rsp_credit_i (link_i.rsp_credit),
-      .dat_credit_i (link_i.dat_credit),
-      .rsp_valid_o  (link_rsp_valid),
-      .rsp_o        (link_rsp),
-      .dat_valid_o  (link_dat_valid),
-      .dat_o        (link_dat)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .disabled_i     (disabled),
+      .pass_valid_i   (iss_valid),
+      .pass_i         (iss),
+      .fill_take_i    (mem_fill_valid && mem_fill_ready),
+      .fill_src_i     (fill_src),
+      .push_valid_i   (egr_push),
+      .push_tgt_i     (egr_line.hdr.tgt),
+      .push_one_beat_i(egr_line.one_beat),
+      .dat_room_o     (dat_room),
+      .rsp_room_o     (rsp_room),
+      .pipe_rsv_i     (pipe_rsv),
+      .pipe_cancel_i  (pipe_cancel),
+      .pipe_rsv_ok_o  (pipe_rsv_ok),
+      .pipe_valid_i   (pipe_rsp_valid),
+      .pipe_rsp_i     (pipe_rsp),
+      .trk_valid_i    (trk_rsp_valid),
+      .trk_rsp_i      (trk_rsp),
+      .trk_ready_o    (trk_rsp_ready),
+      .egr_valid_i    (egr_valid),
+      .egr_beat_i     (egr_beat),
+      .egr_ready_o    (egr_ready),
+      .rsp_credit_i   (link_i.rsp_credit),
+      .dat_credit_i   (link_i.dat_credit),
+      .rsp_valid_o    (link_rsp_valid),
+      .rsp_o          (link_rsp),
+      .dat_valid_o    (link_dat_valid),
+      .dat_o          (link_dat)
   );
 
   always_comb begin
