@@ -54,6 +54,15 @@ module crw_mnt_layout
     output logic                     dat_credit_o,
 
     // link egress
+    input  logic      pass_valid_i,
+    input  pass_req_t pass_i,
+    input  logic      fill_take_i,
+    input  node_id_t  fill_src_i,
+    input  logic      push_valid_i,
+    input  node_id_t  push_tgt_i,
+    input  logic      push_one_beat_i,
+    output port_vec_t dat_room_o,
+    output port_vec_t rsp_room_o,
     input  logic      pipe_rsv_i,
     input  logic      pipe_cancel_i,
     output logic      pipe_rsv_ok_o,
@@ -133,27 +142,38 @@ module crw_mnt_layout
       .dat_credit_o    (dat_credit_o)
   );
 
-  crw_slice_egress u_egress (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .disabled_i   (disabled_i),
-      .pipe_rsv_i   (pipe_rsv_i),
-      .pipe_cancel_i(pipe_cancel_i),
-      .pipe_rsv_ok_o(pipe_rsv_ok_o),
-      .pipe_valid_i (pipe_valid_i),
-      .pipe_rsp_i   (pipe_rsp_i),
-      .trk_valid_i  (trk_valid_i),
-      .trk_rsp_i    (trk_rsp_i),
-      .trk_ready_o  (trk_ready_o),
-      .egr_valid_i  (egr_valid_i),
-      .egr_beat_i   (egr_beat_i),
-      .egr_ready_o  (egr_ready_o),
-      .rsp_credit_i (link_i.rsp_credit),
-      .dat_credit_i (link_i.dat_credit),
-      .rsp_valid_o  (rsp_valid_o),
-      .rsp_o        (rsp_o),
-      .dat_valid_o  (dat_valid_o),
-      .dat_o        (dat_o)
+  crw_slice_egress #(
+      .Cfg(CrwCfgLayout)
+  ) u_egress (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .disabled_i     (disabled_i),
+      .pass_valid_i   (pass_valid_i),
+      .pass_i         (pass_i),
+      .fill_take_i    (fill_take_i),
+      .fill_src_i     (fill_src_i),
+      .push_valid_i   (push_valid_i),
+      .push_tgt_i     (push_tgt_i),
+      .push_one_beat_i(push_one_beat_i),
+      .dat_room_o     (dat_room_o),
+      .rsp_room_o     (rsp_room_o),
+      .pipe_rsv_i     (pipe_rsv_i),
+      .pipe_cancel_i  (pipe_cancel_i),
+      .pipe_rsv_ok_o  (pipe_rsv_ok_o),
+      .pipe_valid_i   (pipe_valid_i),
+      .pipe_rsp_i     (pipe_rsp_i),
+      .trk_valid_i    (trk_valid_i),
+      .trk_rsp_i      (trk_rsp_i),
+      .trk_ready_o    (trk_ready_o),
+      .egr_valid_i    (egr_valid_i),
+      .egr_beat_i     (egr_beat_i),
+      .egr_ready_o    (egr_ready_o),
+      .rsp_credit_i   (link_i.rsp_credit),
+      .dat_credit_i   (link_i.dat_credit),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_o          (rsp_o),
+      .dat_valid_o    (dat_valid_o),
+      .dat_o          (dat_o)
   );
 
   crw_snp_prot u_prot (

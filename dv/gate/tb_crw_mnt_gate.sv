@@ -13,7 +13,8 @@ module tb_crw_mnt_gate;
   localparam int InitCycles = 1024;
   localparam int ScrubInterval = 16;
   localparam int ScrubCycles = 96;
-  localparam int Credits = 2;
+  localparam int LinkDatCap = 6;
+  localparam int HoldCycles = 10;
   localparam int WaitCycles = 16;
   localparam int DrainCycles = 16;
 
@@ -31,23 +32,28 @@ module tb_crw_mnt_gate;
   localparam int CodeWidth = 8;
   localparam int RasCtlWidth = 148;
   localparam int MntReqWidth = 56;
-  localparam int LinkWidth = 447;
+  localparam int LinkWidth = 481;
   localparam int ReqWidth = 74;
   localparam int RspWidth = 36;
   localparam int DatWidth = 323;
   localparam int ErrorWidth = 78;
+  localparam int PassWidth = 123;
+  localparam int Ports = 18;
   localparam int ScrubIntervalWidth = 24;
 
   // Link fields, from the least significant bit
   localparam int LinkDatCredit = 8;
-  localparam int LinkRspCredit = 9;
-  localparam int LinkSnpCredit = 10;
-  localparam int LinkDat = 11;
+  localparam int LinkRspCredit = LinkDatCredit + Ports;
+  localparam int LinkSnpCredit = LinkRspCredit + Ports;
+  localparam int LinkDat = LinkSnpCredit + 1;
   localparam int LinkDatValid = LinkDat + DatWidth;
   localparam int LinkRsp = LinkDatValid + 1;
   localparam int LinkRspValid = LinkRsp + RspWidth;
   localparam int LinkReq = LinkRspValid + 1;
   localparam int LinkReqValid = LinkReq + ReqWidth;
+
+  // Requester of a pass, from the least significant bit
+  localparam int PassSrc = 108;
 
   // Register block fields, from the least significant bit
   localparam int CtlScrubInterval = 107;
@@ -107,6 +113,15 @@ module tb_crw_mnt_gate;
   wire                           req_credit_o;
   wire                           rsp_credit_o;
   wire                           dat_credit_o;
+  reg                            pass_valid_i;
+  reg  [          PassWidth-1:0] pass_i;
+  reg                            fill_take_i;
+  reg  [          NodeWidth-1:0] fill_src_i;
+  reg                            push_valid_i;
+  reg  [          NodeWidth-1:0] push_tgt_i;
+  reg                            push_one_beat_i;
+  wire [              Ports-1:0] dat_room_o;
+  wire [              Ports-1:0] rsp_room_o;
   reg                            pipe_rsv_i;
   reg                            pipe_cancel_i;
   wire                           pipe_rsv_ok_o;
@@ -171,6 +186,15 @@ module tb_crw_mnt_gate;
       .req_credit_o    (req_credit_o),
       .rsp_credit_o    (rsp_credit_o),
       .dat_credit_o    (dat_credit_o),
+      .pass_valid_i    (pass_valid_i),
+      .pass_i          (pass_i),
+      .fill_take_i     (fill_take_i),
+      .fill_src_i      (fill_src_i),
+      .push_valid_i    (push_valid_i),
+      .push_tgt_i      (push_tgt_i),
+      .push_one_beat_i (push_one_beat_i),
+      .dat_room_o      (dat_room_o),
+      .rsp_room_o      (rsp_room_o),
       .pipe_rsv_i      (pipe_rsv_i),
       .pipe_cancel_i   (pipe_cancel_i),
       .pipe_rsv_ok_o   (pipe_rsv_ok_o),
@@ -202,8 +226,9 @@ module tb_crw_mnt_gate;
   always #(ClockPeriod / 2.0) clk = ~clk;
 
   // Outputs that must be known on every falling edge after reset. The beat
-  // ready reads the beat's target for a drop, so it is read only with the beat.
-  wire [2*Channels+18-1:0] control = {
+  // and response readies read their message's target, so each is read only
+  // with its message.
+  wire [2*Channels+17+2*Ports-1:0] control = {
     init_valid_o,
     init_tag_valid_o,
     init_done_o,
@@ -222,7 +247,8 @@ module tb_crw_mnt_gate;
     rsp_credit_o,
     dat_credit_o,
     pipe_rsv_ok_o,
-    trk_ready_o,
+    dat_room_o,
+    rsp_room_o,
     rsp_valid_o,
     dat_valid_o,
     err_valid_o
@@ -252,12 +278,13 @@ module tb_crw_mnt_gate;
     end
   end
 
-  wire [SfSetWidth+MntReqWidth+ReqWidth+NodeWidth+TxnWidth+DbidWidth+DbidWidth+1+1+BeatWidth+BeatBytes+1+DbidWidth+1+RspWidth+DatWidth-1:0] qualified = {
+  wire [SfSetWidth+MntReqWidth+ReqWidth+NodeWidth+TxnWidth+DbidWidth+DbidWidth+1+1+1+BeatWidth+BeatBytes+1+DbidWidth+1+RspWidth+DatWidth-1:0] qualified = {
     init_valid_o ? init_set_o : {SfSetWidth{1'b0}},
     mnt_valid_o ? mnt_req_o : {MntReqWidth{1'b0}},
     req_valid_o ? req_o : {ReqWidth{1'b0}},
     ack_valid_o ? {ack_src_o, ack_txn_o, ack_dbid_o} : {(NodeWidth + TxnWidth + DbidWidth) {1'b0}},
     egr_valid_i ? egr_ready_o : 1'b0,
+    trk_valid_i ? trk_ready_o : 1'b0,
     ibuf_wr_valid_o ? {ibuf_wr_idx_o, ibuf_wr_beat_o, ibuf_wr_data_o, ibuf_wr_be_o, ibuf_wr_poison_o} :
                       {(DbidWidth + 1 + BeatWidth + BeatBytes + 1) {1'b0}},
     wdata_valid_o ? {wdata_trk_o, wdata_cancel_o} : {(DbidWidth + 1) {1'b0}},
@@ -303,8 +330,7 @@ module tb_crw_mnt_gate;
 
   // Inputs change shortly after the rising edge, as flop outputs would
   // One beat of a full WriteData line from core 2
-  function automatic [DatWidth-1:0] wdata_beat(input integer txn, input integer trk,
-                                               input second);
+  function automatic [DatWidth-1:0] wdata_beat(input integer txn, input integer trk, input second);
     wdata_beat = {
       DatWriteData,
       NodeWidth'(2),
@@ -338,6 +364,13 @@ module tb_crw_mnt_gate;
       mnt_live_i       = 1'bx;
       link_i           = 'x;
       snp_dat_accept_i = 1'bx;
+      pass_valid_i     = 1'bx;
+      pass_i           = 'x;
+      fill_take_i      = 1'bx;
+      fill_src_i       = 'x;
+      push_valid_i     = 1'bx;
+      push_tgt_i       = 'x;
+      push_one_beat_i  = 1'bx;
       pipe_rsv_i       = 1'bx;
       pipe_cancel_i    = 1'bx;
       pipe_valid_i     = 1'bx;
@@ -358,29 +391,36 @@ module tb_crw_mnt_gate;
   // error event; data inputs stay unknown
   task automatic idle;
     begin
-      disabled_i            = '0;
-      mnt_live_i            = 1'b0;
-      link_i                = 'x;
-      link_i[7:0]           = '0;
-      link_i[LinkDatCredit] = 1'b0;
-      link_i[LinkRspCredit] = 1'b0;
-      link_i[LinkSnpCredit] = 1'b0;
-      link_i[LinkDatValid]  = 1'b0;
-      link_i[LinkRspValid]  = 1'b0;
-      link_i[LinkReqValid]  = 1'b0;
-      snp_dat_accept_i      = 1'b0;
-      pipe_rsv_i            = 1'b0;
-      pipe_cancel_i         = 1'b0;
-      pipe_valid_i          = 1'b0;
-      pipe_rsp_i            = 'x;
-      trk_valid_i           = 1'b0;
-      trk_rsp_i             = 'x;
-      egr_valid_i           = 1'b0;
-      egr_beat_i            = 'x;
-      evt_valid_i           = '0;
-      evt_addr_valid_i      = 'x;
-      evt_addr_i            = 'x;
-      evt_code_i            = 'x;
+      disabled_i                   = '0;
+      mnt_live_i                   = 1'b0;
+      link_i                       = 'x;
+      link_i[7:0]                  = '0;
+      link_i[LinkDatCredit+:Ports] = '0;
+      link_i[LinkRspCredit+:Ports] = '0;
+      link_i[LinkSnpCredit]        = 1'b0;
+      link_i[LinkDatValid]         = 1'b0;
+      link_i[LinkRspValid]         = 1'b0;
+      link_i[LinkReqValid]         = 1'b0;
+      snp_dat_accept_i             = 1'b0;
+      pass_valid_i                 = 1'b0;
+      pass_i                       = 'x;
+      fill_take_i                  = 1'b0;
+      fill_src_i                   = 'x;
+      push_valid_i                 = 1'b0;
+      push_tgt_i                   = 'x;
+      push_one_beat_i              = 1'bx;
+      pipe_rsv_i                   = 1'b0;
+      pipe_cancel_i                = 1'b0;
+      pipe_valid_i                 = 1'b0;
+      pipe_rsp_i                   = 'x;
+      trk_valid_i                  = 1'b0;
+      trk_rsp_i                    = 'x;
+      egr_valid_i                  = 1'b0;
+      egr_beat_i                   = 'x;
+      evt_valid_i                  = '0;
+      evt_addr_valid_i             = 'x;
+      evt_addr_i                   = 'x;
+      evt_code_i                   = 'x;
     end
   endtask
 
@@ -413,6 +453,7 @@ module tb_crw_mnt_gate;
 
   integer wait_cycle;
   integer scrubs;
+  integer line;
 
   initial begin
     rst_n = 1'b0;
@@ -508,18 +549,53 @@ module tb_crw_mnt_gate;
     expect_flag("unexpected WriteData flag", 5);
     idle();
 
-    // Link credits for the egress, a Comp from the tracker and one CompData beat
-    repeat (Credits) begin
-      link_i[LinkRspCredit] = 1'b1;
-      link_i[LinkDatCredit] = 1'b1;
-      next_cycle();
-    end
-    idle();
+    // A Comp from the tracker to core 1, sent with no credit returned
     trk_valid_i = 1'b1;
     trk_rsp_i = {
       RspComp, SliceNode, NodeWidth'(1), TxnWidth'(7), DbidWidth'(0), 3'd1, 1'b0, 1'b0, 2'd0, 2'd0
     };
     expect_flag("Comp on the link", 3);
+    idle();
+
+    // Reads for core 1 take its DAT room once its link allotment is reserved,
+    // core 2 keeps its room, and the room comes back when the reservations end
+    @(negedge clk);
+    if (dat_room_o[1] !== 1'b1 || dat_room_o[2] !== 1'b1) begin
+      errors = errors + 1;
+      $display("ERROR DAT room %b before the reads", dat_room_o);
+    end
+    next_cycle();
+    for (line = 0; line * 2 < LinkDatCap; line = line + 1) begin
+      pass_valid_i = 1'b1;
+      pass_i = '0;
+      pass_i[PassSrc+:NodeWidth] = NodeWidth'(1);
+      next_cycle();
+    end
+    idle();
+    next_cycle();
+    @(negedge clk);
+    if (dat_room_o[1] !== 1'b0 || dat_room_o[2] !== 1'b1) begin
+      errors = errors + 1;
+      $display("ERROR DAT room %b after the allotment of core 1", dat_room_o);
+    end
+    next_cycle();
+    repeat (HoldCycles) next_cycle();
+    @(negedge clk);
+    if (dat_room_o[1] !== 1'b1) begin
+      errors = errors + 1;
+      $display("ERROR no DAT room for core 1 after its reservations");
+    end
+    next_cycle();
+
+    // A one-beat line for core 1, reserved and pushed in one cycle, then sent
+    // at once, and its credit
+    pass_valid_i = 1'b1;
+    pass_i = '0;
+    pass_i[PassSrc+:NodeWidth] = NodeWidth'(1);
+    push_valid_i = 1'b1;
+    push_tgt_i = NodeWidth'(1);
+    push_one_beat_i = 1'b1;
+    next_cycle();
     idle();
     egr_valid_i = 1'b1;
     egr_beat_i = {
@@ -530,7 +606,7 @@ module tb_crw_mnt_gate;
       DbidWidth'(0),
       3'd1,
       1'b0,
-      1'b0,
+      1'b1,
       1'b0,
       1'b0,
       2'd0,
@@ -538,6 +614,9 @@ module tb_crw_mnt_gate;
       {8{$urandom}}
     };
     expect_flag("CompData on the link", 4);
+    idle();
+    link_i[LinkDatCredit+1] = 1'b1;
+    next_cycle();
     idle();
 
     // A protocol error event on the REQ lane
