@@ -658,6 +658,74 @@ push slot belongs to a fill taken two cycles earlier waits for the later push.
 A fill pushed at once keeps its header poison for the LLC copy, because the
 header table is then looked up for the next fill.
 
+The link of a slice buffers its RSP and DAT for every port in one buffer per
+channel, and a port may stop consuming for as long as it likes. The slice
+therefore commits a message to a port only when the link is known to have
+room for it (``crw_slice_egress``), and data that cannot be committed stays
+where it is, in the LLC, the memory read buffer or the tracker. The data
+egress FIFO and the RSP queue, which lie between the commitment and the link,
+then send their heads in the cycle they are presented, so a port that stops
+consuming never holds back a message to another port. The link buffer of each
+channel holds entries of each port's own and a shared part, as given in the
+following table.
+
+=======  ==========================  ============================  ======================
+Channel  Own entries of a port       Most entries of one port      Shared part
+=======  ==========================  ============================  ======================
+DAT      2 beats (``LinkDatOwn``)    6 beats (``link_dat_cap``)    ``Cfg.XbarDatDepth``
+RSP      2 (``LinkRspOwn``)          4 (``link_rsp_cap``)          ``Cfg.XbarRspDepth``
+=======  ==========================  ============================  ======================
+
+For every port and channel the egress counts the entries owed to the port,
+which are those committed and not yet credited back by the link. More entries
+fit a port when its count stays within its own entries, or within its most
+entries while the shared part used by all ports (the sum of each count above
+its own entries) stays within the shared part. The events that change the
+counts are given in the following table.
+
+==============================================  ==========  ====================================
+Event                                           Change      Port
+==============================================  ==========  ====================================
+Pass at P0 with ``pass_kind_of().egr``          +2 DAT      ``req.src``
+Fill taken by the pipe                          +2 DAT      Requester of the fill's tracker
+End of a line reservation                       -2 DAT      Port of the reservation
+Line pushed into the data egress FIFO           +1 or +2    ``tgt`` of the line header
+Pass at P0 with ``pass_kind_of().rsp``          +1 RSP      ``req.src``
+Pipe reservation cancelled (``rsp_cancel_o``)   -1 RSP      Port of the reservation
+Tracker response taken into the RSP queue       +1 RSP      ``tgt``
+Link credit (``dat_credit``, ``rsp_credit``)    -1          Port of the bit
+==============================================  ==========  ====================================
+
+A line reservation ends in the last cycle in which its line can be pushed,
+P8 for a pass (``PassHold``, 8 cycles) and two cycles after the take for a
+fill (``FillHold``). It is held for this fixed time because a push does not
+name its reservation. A read that does not deliver therefore keeps its port's
+room until its P8, and a fill pushed in its take cycle is counted twice for
+two cycles. Both only delay that port. Pipe reservations end in pass order,
+so a four-entry FIFO of their ports tells whose reservation a cancel or a
+completion ends.
+
+The room outputs ``dat_room_o`` and ``rsp_room_o`` hold one bit per port and
+are registered from the next counts, so the room of a cycle includes every
+commitment of the cycle before. A DAT bit is set while one more line fits,
+because passes issue in even cycles and fills are taken in odd cycles, so at
+most one line is committed in a cycle. An RSP bit is set while two more
+messages fit, because a pipe reservation and a tracker response can commit in
+the same cycle. A tracker response is taken only while the RSP bit of its
+target is set. The shared part used is summed in a balanced tree from the
+counts less their decrements of the cycle, and the growth of the at most two
+ports that gain entries is added after the tree, which keeps the tracker's
+offer and the fill take off the tree.
+
+A snoop-disabled core is sent nothing more. Its counts are loaded from the
+entries that its link holds, with the one beat that a started CompData can
+still send it, and its room bits stay set. Its messages are dropped at the
+head of the queues. The egress also counts the entries that the link holds
+for each port, and sends a head only when the link has room for its port.
+Assertions check that a head is never held back this way, that every
+commitment finds its room, and that every push finds a live reservation of
+its port.
+
 A pass that lacks a resource found only in P4 aborts, and the tracker replays
 it later. The resources checked in P4 are a memory read slot for a miss, a
 memory write-buffer entry for a dirty victim or a WriteBack that goes to
@@ -954,7 +1022,8 @@ lines in order. Because the array is read only while both slots are taken,
 a line read in cycle t is needed at cycle t + 2 at the earliest, when its row
 arrives from the array output register and is sent from there while it is
 written into its slot. The egress therefore sends one beat in every cycle
-that it holds a line and the link is ready, one-beat lines included. A push
+that it holds a line, one-beat lines included, because the link always has
+room for its head (section 5.2). A push
 into an empty egress presents its first beat in the same cycle, and a
 one-beat line that leaves in its arrival cycle is not stored. A line written
 into the array in cycle t can be read from cycle t + 1.
@@ -1597,7 +1666,7 @@ Signal                  Dir  Type           Description
 ``egr_free_o``          out  logic [3:0]    Free egress lines
 ``egr_valid_o``         out  logic          Egress beat valid
 ``egr_beat_o``          out  dat_flit_t     Egress beat
-``egr_ready_i``         in   logic          Link credit available
+``egr_ready_i``         in   logic          Link room for the head beat
 ``egr_last_o``          out  logic          Last beat of a line left in the cycle before
 ``egr_last_trk_o``      out  dbid_t         Its tracker
 ``err_valid_o``         out  logic          Error event
@@ -2555,7 +2624,8 @@ dat_mbuf   crw_atom stage and output fields,     the stage valids of crw_atom an
 dat_buf    egress slot data and read stages,     the slot valid bits and the read stage
            ingress read stages, error queue      valids, the queue count
            entries
-mnt        egress RSP queue entries              the queue count
+mnt        egress RSP queue entries and ports    the queue counts
+           of the pipe reservations
 io_rd      burst table entries, beat addresses   the burst's live bit, the entry's valid bit,
            of the response contexts, entry and   the walker's active bit, the stage valids
            walker lines, R stage fields, FIFO    and the FIFO counts

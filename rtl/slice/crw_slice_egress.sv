@@ -79,9 +79,8 @@ module crw_slice_egress
     return hot;
   endfunction
 
-  // A disabled core is sent nothing more, so its owed counts follow its link
-  // counts and its room stays open. A response to it is dropped at the head,
-  // so its RSP owed count is its link count.
+  // A disabled core is sent nothing more, so its owed counts follow what its
+  // link holds and its room stays set
   port_vec_t disabled_ports;
 
   assign disabled_ports = port_vec_t'(disabled_i);
@@ -118,11 +117,11 @@ module crw_slice_egress
         fill_hold_q[stage] <= '0;
       end
     end else begin
-      pass_hold_q[0] <= '{valid: pass_egr, port: pass_i.req.src};
+      pass_hold_q[0] <= '{valid: pass_egr, port: pass_egr ? pass_i.req.src : '0};
       for (int stage = 1; stage < PassHold; stage++) begin
         pass_hold_q[stage] <= pass_hold_q[stage-1];
       end
-      fill_hold_q[0] <= '{valid: fill_take_i, port: fill_src_i};
+      fill_hold_q[0] <= '{valid: fill_take_i, port: fill_take_i ? fill_src_i : '0};
       for (int stage = 1; stage < FillHold; stage++) begin
         fill_hold_q[stage] <= fill_hold_q[stage-1];
       end
@@ -141,11 +140,10 @@ module crw_slice_egress
   node_id_t   dat_open_tgt_q;
   logic       dat_drop;
   port_vec_t  dat_link_room;
-  port_vec_t  unused_dat_link_open;
-  dat_count_t dat_link_count       [MaxPorts];
-  dat_count_t dat_owe_count        [MaxPorts];
-  sub_t       dat_link_sub         [MaxPorts];
-  sub_t       dat_owe_sub          [MaxPorts];
+  dat_count_t dat_link_count  [MaxPorts];
+  dat_count_t dat_owe_count   [MaxPorts];
+  sub_t       dat_link_sub    [MaxPorts];
+  sub_t       dat_owe_sub     [MaxPorts];
 
   // A CompData to a snoop-disabled core is dropped whole. One whose first beat
   // has left is finished, because the crossbar holds its route until the last beat.
@@ -187,8 +185,6 @@ module crw_slice_egress
     end
   end
 
-  assign unused_dat_link_open = '0;
-
   // Beats in the link, not yet credited
   crw_port_count #(
       .Cfg       (Cfg),
@@ -212,7 +208,7 @@ module crw_slice_egress
       .b_valid_i   (1'b0),
       .b_port_i    ('0),
       .b_count_i   ('0),
-      .open_i      (unused_dat_link_open),
+      .open_i      ('0),
       .count_o     (dat_link_count),
       .room_o      (dat_link_room)
   );
@@ -332,11 +328,10 @@ module crw_slice_egress
   // ===========================================================================
 
   port_vec_t  rsp_cancel;
-  port_vec_t  unused_rsp_link_open;
-  rsp_count_t rsp_link_count       [MaxPorts];
-  rsp_count_t rsp_owe_count        [MaxPorts];
-  sub_t       rsp_link_sub         [MaxPorts];
-  sub_t       rsp_owe_sub          [MaxPorts];
+  rsp_count_t rsp_link_count[MaxPorts];
+  rsp_count_t rsp_owe_count [MaxPorts];
+  sub_t       rsp_link_sub  [MaxPorts];
+  sub_t       rsp_owe_sub   [MaxPorts];
 
   assign rsp_cancel = port_hot(pipe_cancel_i, rsv_head);
 
@@ -346,8 +341,6 @@ module crw_slice_egress
       rsp_owe_sub[port]  = sub_t'(rsp_credit_i[port]) + sub_t'(rsp_cancel[port]);
     end
   end
-
-  assign unused_rsp_link_open = '0;
 
   // Messages in the link, not yet credited
   crw_port_count #(
@@ -372,7 +365,7 @@ module crw_slice_egress
       .b_valid_i   (1'b0),
       .b_port_i    ('0),
       .b_count_i   ('0),
-      .open_i      (unused_rsp_link_open),
+      .open_i      ('0),
       .count_o     (rsp_link_count),
       .room_o      (rsp_link_room)
   );
