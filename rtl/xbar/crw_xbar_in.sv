@@ -3,14 +3,18 @@
 // =============================================================================
 
 module crw_xbar_in #(
-    parameter  type         data_t    = logic,
-    parameter  int unsigned Depth     = 4,
-    parameter  int unsigned NumDest   = 8,
+    parameter  type         data_t     = logic,
+    parameter  int unsigned Depth      = 4,
+    parameter  int unsigned NumDest    = 8,
+    // Most messages that one destination may hold, which the sender keeps to
+    parameter  int unsigned DestDepth  = Depth,
     // Offer a second message, for another destination, at lower priority
-    parameter  bit          DualOffer = 1'b0,
-    localparam int unsigned IdxWidth  = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned SkipWidth = 2,
-    localparam int unsigned NumOpt    = 5
+    parameter  bit          DualOffer  = 1'b0,
+    localparam int unsigned IdxWidth   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned RankWidth  = (DestDepth > 1) ? $clog2(DestDepth) : 1,
+    localparam int unsigned CountWidth = $clog2(DestDepth + 1),
+    localparam int unsigned SkipWidth  = 2,
+    localparam int unsigned NumOpt     = 5
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -32,8 +36,9 @@ module crw_xbar_in #(
     output data_t               req2_data_o,
     output logic                req2_last_o,
     input  logic                gnt2_i,
-    // messages that left this cycle, two when both offers won
+    // messages that left this cycle, two when both offers won, and their destinations
     output logic  [        1:0] consumed_o,
+    output logic  [NumDest-1:0] left_o,
     // sender gone: a started message with no beat left here ends
     input  logic                stop_i,
     output logic  [NumDest-1:0] cut_o
@@ -43,47 +48,46 @@ module crw_xbar_in #(
   // State
   // ===========================================================================
 
-  // Slot storage. slot_ahead_q[e] holds the older slots with the destination of e.
-  logic  [    Depth-1:0] slot_valid_q;
-  data_t                 slot_data_q  [Depth];
-  logic  [  NumDest-1:0] slot_dest_q  [Depth];
-  logic  [    Depth-1:0] slot_last_q;
-  logic  [    Depth-1:0] slot_ahead_q [Depth];
+  // Slot storage. slot_rank_q[e] counts the older slots with the destination of e, so the
+  // oldest message of a destination has rank zero.
+  logic  [     Depth-1:0] slot_valid_q;
+  data_t                  slot_data_q  [  Depth];
+  logic  [   NumDest-1:0] slot_dest_q  [  Depth];
+  logic  [     Depth-1:0] slot_last_q;
+  logic  [ RankWidth-1:0] slot_rank_q  [  Depth];
+  logic  [CountWidth-1:0] dest_count_q [NumDest];
 
   // Offers chosen one cycle ahead
-  logic                  prim_valid_q;
-  logic  [ IdxWidth-1:0] prim_idx_q;
-  logic  [  NumDest-1:0] prim_dest_q;
-  logic                  sec_valid_q;
-  logic  [ IdxWidth-1:0] sec_idx_q;
-  logic  [  NumDest-1:0] sec_dest_q;
+  logic                   prim_valid_q;
+  logic  [  IdxWidth-1:0] prim_idx_q;
+  logic  [   NumDest-1:0] prim_dest_q;
+  logic                   sec_valid_q;
+  logic  [  IdxWidth-1:0] sec_idx_q;
+  logic  [   NumDest-1:0] sec_dest_q;
 
   // Destinations with a message whose last beat has not left, and pick pointer
-  logic  [  NumDest-1:0] open_q;
-  logic  [  NumDest-1:0] pointer_q;
-  logic  [SkipWidth-1:0] skip_q;
+  logic  [   NumDest-1:0] open_q;
+  logic  [   NumDest-1:0] pointer_q;
+  logic  [ SkipWidth-1:0] skip_q;
 
   // ===========================================================================
   // Offers of this cycle
   // ===========================================================================
 
-  logic  [  NumDest-1:0] buffered;
-  logic  [    Depth-1:0] prim_vec;
-  logic  [    Depth-1:0] sec_vec;
-  logic                  from_pick;
-  logic                  from_arrival;
-  logic                  prim_valid;
-  logic  [  NumDest-1:0] prim_dest;
-  logic                  prim_last;
-  logic  [  NumDest-1:0] sec_dest;
-  logic                  sec_last;
+  logic  [   NumDest-1:0] buffered;
+  logic  [     Depth-1:0] prim_vec;
+  logic  [     Depth-1:0] sec_vec;
+  logic                   from_pick;
+  logic                   from_arrival;
+  logic                   prim_valid;
+  logic  [   NumDest-1:0] prim_dest;
+  logic                   prim_last;
+  logic  [   NumDest-1:0] sec_dest;
+  logic                   sec_last;
 
   always_comb begin
-    buffered = '0;
-    for (int slot = 0; slot < Depth; slot++) begin
-      if (slot_valid_q[slot]) begin
-        buffered |= slot_dest_q[slot];
-      end
+    for (int dest = 0; dest < NumDest; dest++) begin
+      buffered[dest] = dest_count_q[dest] != '0;
     end
   end
 
@@ -129,6 +133,7 @@ module crw_xbar_in #(
   assign opened_dest = (gnt_i && !prim_last ? prim_dest : '0) |
                        (gnt2_i && !sec_last ? sec_dest : '0);
   assign consumed_o = 2'(gnt_i) + 2'(gnt2_i);
+  assign left_o = fired_dest;
 
   // Open messages whose next beat is neither buffered nor arriving
   logic [NumDest-1:0] pending;
@@ -140,10 +145,12 @@ module crw_xbar_in #(
   // Slot writes
   // ===========================================================================
 
-  logic [   Depth-1:0] free_vec;
-  logic [IdxWidth-1:0] free_idx;
-  logic                store_arrival;
-  logic [   Depth-1:0] pop_vec;
+  logic [    Depth-1:0] free_vec;
+  logic [ IdxWidth-1:0] free_idx;
+  logic                 store_arrival;
+  logic [    Depth-1:0] pop_vec;
+  logic [  NumDest-1:0] pop_dest;
+  logic [RankWidth-1:0] arrival_rank;
 
   // Lowest free slot. Credits guarantee one whenever the arrival must be stored.
   always_comb begin
@@ -160,28 +167,45 @@ module crw_xbar_in #(
 
   assign store_arrival = arrival_valid_i && !(from_arrival && gnt_i);
   assign pop_vec       = (gnt2_i ? sec_vec : '0) | ((from_pick && gnt_i) ? prim_vec : '0);
+  assign pop_dest      = (gnt2_i ? sec_dest : '0) | ((from_pick && gnt_i) ? prim_dest : '0);
+
+  // The arrival ranks behind every stored message of its destination that stays
+  always_comb begin
+    arrival_rank = '0;
+    for (int dest = 0; dest < NumDest; dest++) begin
+      if (arrival_dest_i[dest]) begin
+        arrival_rank |= RankWidth'(dest_count_q[dest] - CountWidth'(pop_dest[dest]));
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
       slot_last_q  <= '0;
       for (int slot = 0; slot < Depth; slot++) begin
-        slot_dest_q[slot]  <= '0;
-        slot_ahead_q[slot] <= '0;
+        slot_dest_q[slot] <= '0;
+        slot_rank_q[slot] <= '0;
+      end
+      for (int dest = 0; dest < NumDest; dest++) begin
+        dest_count_q[dest] <= '0;
       end
     end else begin
       slot_valid_q <= (slot_valid_q & ~pop_vec) | (store_arrival ? free_vec : '0);
+      // Only the oldest message of a destination leaves, so the others move up one rank
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (!pop_vec[slot] && (slot_dest_q[slot] & pop_dest) != '0) begin
+          slot_rank_q[slot] <= slot_rank_q[slot] - 1'b1;
+        end
+      end
+      for (int dest = 0; dest < NumDest; dest++) begin
+        dest_count_q[dest] <= dest_count_q[dest] + CountWidth'(store_arrival && arrival_dest_i[dest])
+                              - CountWidth'(pop_dest[dest]);
+      end
       if (store_arrival) begin
         slot_dest_q[free_idx] <= arrival_dest_i;
         slot_last_q[free_idx] <= arrival_last_i;
-        for (int slot = 0; slot < Depth; slot++) begin
-          slot_ahead_q[free_idx][slot] <= slot_valid_q[slot] &&
-                                          ((slot_dest_q[slot] & arrival_dest_i) != '0);
-          // A reused slot is younger than every waiting message
-          if (slot != int'(free_idx)) begin
-            slot_ahead_q[slot][free_idx] <= 1'b0;
-          end
-        end
+        slot_rank_q[free_idx] <= arrival_rank;
       end
     end
   end
@@ -202,6 +226,7 @@ module crw_xbar_in #(
   logic               base_arrival;
   logic [  Depth-1:0] base_head;
   logic [NumDest-1:0] base_dest;
+  logic [NumDest-1:0] offered_dest;
   logic [  Depth-1:0] prim_pos;
   logic [  Depth-1:0] prim_next;
   logic [  Depth-1:0] sec_next;
@@ -209,13 +234,18 @@ module crw_xbar_in #(
   assign base_slots   = slot_valid_q & ~prim_vec & ~sec_vec;
   assign base_arrival = arrival_valid_i && !from_arrival;
   assign prim_pos     = from_pick ? prim_vec : free_vec;
+  assign offered_dest = (prim_valid_q ? prim_dest_q : '0) | (sec_valid_q ? sec_dest_q : '0);
 
+  // Behind an offered message the head of its destination has rank one
   always_comb begin
-    base_dest = base_arrival ? arrival_dest_i : '0;
     for (int slot = 0; slot < Depth; slot++) begin
-      base_head[slot] = base_slots[slot] && ((slot_ahead_q[slot] & base_slots) == '0);
-      if (base_slots[slot]) begin
-        base_dest |= slot_dest_q[slot];
+      base_head[slot] = base_slots[slot] &&
+                        (slot_rank_q[slot] == RankWidth'((slot_dest_q[slot] & offered_dest) != '0));
+    end
+    base_dest = base_arrival ? arrival_dest_i : '0;
+    for (int dest = 0; dest < NumDest; dest++) begin
+      if (dest_count_q[dest] > CountWidth'(offered_dest[dest])) begin
+        base_dest[dest] = 1'b1;
       end
     end
   end
@@ -463,6 +493,17 @@ module crw_xbar_in #(
     end
   end
 
+  // Stored messages of one destination, for the checks
+  function automatic int stored_count(logic [NumDest-1:0] dest, logic [Depth-1:0] valid,
+                                      logic [NumDest-1:0] slot_dest[Depth]);
+    int count;
+    count = 0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      count += int'(valid[slot] && (slot_dest[slot] & dest) != '0);
+    end
+    return count;
+  endfunction
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -495,10 +536,30 @@ module crw_xbar_in #(
                    sec_valid_q |-> slot_valid_q[sec_idx_q] && slot_dest_q[sec_idx_q] == sec_dest_q);
   a_prim_is_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   prim_valid_q |-> (slot_ahead_q[prim_idx_q] & slot_valid_q) == '0);
+                   prim_valid_q |-> slot_rank_q[prim_idx_q] == '0);
   a_sec_is_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sec_valid_q |-> (slot_ahead_q[sec_idx_q] & slot_valid_q) == '0);
+                   sec_valid_q |-> slot_rank_q[sec_idx_q] == '0);
+  // A sender that keeps to DestDepth never stores past the widest rank
+  a_dest_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   store_arrival |-> int'(arrival_rank) == int'(stored_count(
+      arrival_dest_i, slot_valid_q & ~pop_vec, slot_dest_q
+  )) && int'(arrival_rank) < DestDepth);
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_rank_check
+    a_rank_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slot_valid_q[slot] |-> int'(slot_rank_q[slot]) < int'(stored_count(
+        slot_dest_q[slot], slot_valid_q, slot_dest_q
+    )));
+  end
+  for (genvar dest = 0; dest < NumDest; dest++) begin : g_count_check
+    a_dest_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     int'(dest_count_q[dest]) == int'(stored_count(
+        NumDest'(1) << dest, slot_valid_q, slot_dest_q
+    )));
+  end
   a_next_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       next_prim.slot

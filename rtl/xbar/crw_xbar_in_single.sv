@@ -28,6 +28,7 @@ module crw_xbar_in_single #(
 );
 
   logic  [        1:0] consumed;
+  logic  [NumDest-1:0] left_unused;
   logic  [NumDest-1:0] req2_unused;
   data_t               data2_unused;
   logic                last2_unused;
@@ -55,6 +56,7 @@ module crw_xbar_in_single #(
       .req2_last_o    (last2_unused),
       .gnt2_i         (1'b0),
       .consumed_o     (consumed),
+      .left_o         (left_unused),
       .stop_i         (stop_i),
       .cut_o          (cut_o)
   );
@@ -70,6 +72,6 @@ module crw_xbar_in_single #(
   );
 
   logic unused_second;
-  assign unused_second = ^{req2_unused, data2_unused, last2_unused, consumed[1]};
+  assign unused_second = ^{req2_unused, data2_unused, last2_unused, consumed[1], left_unused};
 
 endmodule

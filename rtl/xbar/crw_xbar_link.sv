@@ -74,6 +74,10 @@ module crw_xbar_link
   localparam int unsigned CoreWidth = $clog2(NumCores);
   // One snoop slot per tracker of the slice, because a tracker has at most one snoop out
   localparam int unsigned SnpSlots = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkVic + Cfg.TrkIo;
+  localparam int unsigned RspDepth = link_rsp_depth(Cfg);
+  localparam int unsigned DatDepth = link_dat_depth(Cfg);
+  localparam int unsigned RspCap = link_rsp_cap(Cfg);
+  localparam int unsigned DatCap = link_dat_cap(Cfg);
 
   // ===========================================================================
   // Slice link register
@@ -149,14 +153,20 @@ module crw_xbar_link
   // Egress buffers and credit returns
   // ===========================================================================
 
-  logic [NumCores-1:0] snp_drop_q;
-  logic [         1:0] dat_consumed;
-  logic rsp_last_unused;
-  logic [NumPorts-1:0] rsp_cut_unused;
-  logic [NumPorts-1:0] dat_cut_unused;
-  logic snp_credit;
-  logic rsp_credit;
-  logic dat_credit;
+  logic      [NumCores-1:0] snp_drop_q;
+  logic                     snp_credit;
+  logic      [NumPorts-1:0] rsp_left;
+  logic      [NumPorts-1:0] dat_left;
+  port_vec_t                rsp_return_q;
+  port_vec_t                dat_return_q;
+  logic      [         1:0] rsp_consumed_unused;
+  logic      [         1:0] dat_consumed_unused;
+  logic                     rsp_last_unused;
+  logic      [NumPorts-1:0] rsp_req2_unused;
+  rsp_flit_t                rsp_data2_unused;
+  logic                     rsp_last2_unused;
+  logic      [NumPorts-1:0] rsp_cut_unused;
+  logic      [NumPorts-1:0] dat_cut_unused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,10 +194,14 @@ module crw_xbar_link
       .credit_o       (snp_credit)
   );
 
-  crw_xbar_in_single #(
-      .data_t (rsp_flit_t),
-      .Depth  (Cfg.XbarRspDepth),
-      .NumDest(NumPorts)
+  // The slice reserves room per port before it sends, so the RSP and DAT buffers never refuse
+  // an arrival and their credits go back per port
+  crw_xbar_in #(
+      .data_t   (rsp_flit_t),
+      .Depth    (RspDepth),
+      .NumDest  (NumPorts),
+      .DestDepth(RspCap),
+      .DualOffer(1'b0)
   ) u_rsp_in (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -201,8 +215,12 @@ module crw_xbar_link
       .req_data_o     (rsp_data_o),
       .req_last_o     (rsp_last_unused),
       .gnt_i          (rsp_gnt_i),
-      .credit_enable_i(1'b1),
-      .credit_o       (rsp_credit),
+      .req2_o         (rsp_req2_unused),
+      .req2_data_o    (rsp_data2_unused),
+      .req2_last_o    (rsp_last2_unused),
+      .gnt2_i         (1'b0),
+      .consumed_o     (rsp_consumed_unused),
+      .left_o         (rsp_left),
       .stop_i         (1'b0),
       .cut_o          (rsp_cut_unused)
   );
@@ -210,8 +228,9 @@ module crw_xbar_link
   // Lines to many cores leave here, so this input offers two destinations per cycle
   crw_xbar_in #(
       .data_t   (dat_flit_t),
-      .Depth    (Cfg.XbarDatDepth),
+      .Depth    (DatDepth),
       .NumDest  (NumPorts),
+      .DestDepth(DatCap),
       .DualOffer(1'b1)
   ) u_dat_in (
       .clk            (clk),
@@ -230,35 +249,36 @@ module crw_xbar_link
       .req2_data_o    (dat_data2_o),
       .req2_last_o    (dat_last2_o),
       .gnt2_i         (dat_gnt2_i),
-      .consumed_o     (dat_consumed),
+      .consumed_o     (dat_consumed_unused),
+      .left_o         (dat_left),
       .stop_i         (1'b0),
       .cut_o          (dat_cut_unused)
   );
 
-  // Both DAT offers can leave in one cycle, so two entries may be freed at once
-  crw_credit_init #(
-      .Depth     (Cfg.XbarDatDepth),
-      .MaxConsume(2)
-  ) u_dat_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable_i  (1'b1),
-      .consumed_i(dat_consumed),
-      .credit_o  (dat_credit)
-  );
+  // Both DAT offers can leave in one cycle, always for two ports, so one bit per port carries
+  // every credit of the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_return_q <= '0;
+      dat_return_q <= '0;
+    end else begin
+      rsp_return_q <= port_vec_t'(rsp_left);
+      dat_return_q <= port_vec_t'(dat_left);
+    end
+  end
 
   // ===========================================================================
   // Retry manager
   // ===========================================================================
 
-  logic [NumRetryPools-1:0] grant_pend;
-  logic [NumRetryPools-1:0] grant_pend_q;
+  logic       [NumRetryPools-1:0] grant_pend;
+  logic       [NumRetryPools-1:0] grant_pend_q;
   unreserve_t [NumRetryPools-1:0] unreserve;
   unreserve_t [NumRetryPools-1:0] unreserve_q;
-  logic                     req_valid;
-  req_flit_t                req_flit;
-  logic [  CreditWidth-1:0] req_credit_count;
-  logic                     req_room;
+  logic                           req_valid;
+  req_flit_t                      req_flit;
+  logic       [  CreditWidth-1:0] req_credit_count;
+  logic                           req_room;
 
   crw_xbar_retry #(
       .Cfg        (Cfg),
@@ -302,7 +322,7 @@ module crw_xbar_link
   // Ingress arbiters and slice link output register
   // ===========================================================================
 
-  logic      [NumPorts-1:0] req_busy_unused;
+  logic [NumPorts-1:0] req_busy_unused;
 
   crw_xbar_out_single #(
       .data_t     (req_flit_t),
@@ -388,15 +408,17 @@ module crw_xbar_link
     link_o.dat_valid  = dat_valid;
     link_o.dat        = dat_flit;
     link_o.snp_credit = snp_credit;
-    link_o.rsp_credit = rsp_credit;
-    link_o.dat_credit = dat_credit;
+    link_o.rsp_credit = rsp_return_q;
+    link_o.dat_credit = dat_return_q;
     link_o.grant_pend = grant_pend_q;
     link_o.unreserve  = unreserve_q;
   end
 
   logic unused_link;
-  assign unused_link = ^{rsp_last_unused, rsp_cut_unused, dat_cut_unused, req_busy_unused, rsp_busy_unused, rsp_count_unused,
-                         dat_count_unused, snp_q.targets};
+  assign unused_link = ^{rsp_last_unused, rsp_req2_unused, rsp_data2_unused, rsp_last2_unused,
+                         rsp_consumed_unused, dat_consumed_unused, rsp_cut_unused, dat_cut_unused,
+                         req_busy_unused, rsp_busy_unused, rsp_count_unused, dat_count_unused,
+                         snp_q.targets};
 
   // ===========================================================================
   // Assertions
@@ -413,6 +435,79 @@ module crw_xbar_link
   a_no_traffic_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
                    link_i.snp_valid || link_i.rsp_valid || link_i.dat_valid |-> link_i.init_done);
+
+  // Entries that the slice has sent and not yet had back, per port
+  // One bit above the deeper buffer, so an overrun shows before the count wraps
+  localparam int unsigned HeldWidth = $clog2(((DatDepth > RspDepth) ? DatDepth : RspDepth) + 1) + 1;
+
+  logic [HeldWidth-1:0] rsp_held_q     [NumPorts];
+  logic [HeldWidth-1:0] dat_held_q     [NumPorts];
+  int                   rsp_held_total;
+  int                   dat_held_total;
+  int                   rsp_held_tgt;
+  int                   dat_held_tgt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        rsp_held_q[port] <= '0;
+        dat_held_q[port] <= '0;
+      end
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        rsp_held_q[port] <= rsp_held_q[port] +
+                            HeldWidth'(link_i.rsp_valid && int'(link_i.rsp.tgt) == port) -
+                            HeldWidth'(rsp_return_q[port]);
+        dat_held_q[port] <= dat_held_q[port] +
+                            HeldWidth'(link_i.dat_valid && int'(link_i.dat.tgt) == port) -
+                            HeldWidth'(dat_return_q[port]);
+      end
+    end
+  end
+
+  always_comb begin
+    rsp_held_total = 0;
+    dat_held_total = 0;
+    rsp_held_tgt   = 0;
+    dat_held_tgt   = 0;
+    for (int port = 0; port < NumPorts; port++) begin
+      rsp_held_total += int'(rsp_held_q[port]);
+      dat_held_total += int'(dat_held_q[port]);
+      if (int'(link_i.rsp.tgt) == port) begin
+        rsp_held_tgt = int'(rsp_held_q[port]);
+      end
+      if (int'(link_i.dat.tgt) == port) begin
+        dat_held_tgt = int'(dat_held_q[port]);
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_held_check
+    a_rsp_held_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rsp_held_q[port]) <= int'(RspCap));
+    a_dat_held_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(dat_held_q[port]) <= int'(DatCap));
+  end
+  a_rsp_held_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_held_total <= int'(RspDepth));
+  a_dat_held_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_held_total <= int'(DatDepth));
+
+  // Every arrival must find a free entry, so the slice sends only into room it has counted
+  a_rsp_arrival_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_i.rsp_valid |-> rsp_held_total < int'(RspDepth) &&
+                   rsp_held_tgt < int'(RspCap));
+  a_dat_arrival_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   link_i.dat_valid |-> dat_held_total < int'(DatDepth) &&
+                   dat_held_tgt < int'(DatCap));
+  if (NumPorts < MaxPorts) begin : g_port_range
+    a_credit_to_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rsp_return_q[MaxPorts-1:NumPorts] == '0 &&
+                     dat_return_q[MaxPorts-1:NumPorts] == '0);
+  end
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
