@@ -16,6 +16,11 @@ module tb_xbar;
   localparam int DatDepth = Cfg.XbarDatDepth;
   localparam int FwdDepth = xbar_fwd_depth(Cfg);
   localparam int SnpDepth = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkVic + Cfg.TrkIo;
+  // Slice link RSP and DAT buffers toward the ports
+  localparam int LinkRspDepth = link_rsp_depth(Cfg);
+  localparam int LinkDatDepth = link_dat_depth(Cfg);
+  localparam int LinkRspCap = link_rsp_cap(Cfg);
+  localparam int LinkDatCap = link_dat_cap(Cfg);
   localparam int GrantBound = 16;
   // Crossbar cycles per direction in the unloaded hit budget
   localparam int LatencyBudget = 2;
@@ -60,6 +65,14 @@ module tb_xbar;
   localparam int StallHomeLines = 20;
   localparam int StallHold = 600;
   localparam int StallHomeBound = 200;
+  // Slice that streams RSP and DAT to every port in link_stall while one port takes nothing
+  localparam int LinkSlice = 1;
+  localparam int LinkStalled = 9;
+  localparam int LinkHeld = 12;
+  localparam int LinkWarmup = 100;
+  localparam int LinkWindow = 1000;
+  // One RSP and one DAT beat per cycle, the rate of the slice link
+  localparam real LinkRate = 1.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,13 +144,13 @@ module tb_xbar;
   end
 
   // Cycle in which each slice link and retry manager, and then every port, act on the disable bits
-  core_vec_t dut_link_disabled[NumSlices];
+  core_vec_t dut_link_disabled [NumSlices];
   core_vec_t dut_port_disabled;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice_probe
-    assign dut_sreq_count[slice]    = u_dut.g_link[slice].u_link.req_credit_count;
-    assign dut_srsp_count[slice]    = u_dut.g_link[slice].u_link.rsp_count_unused;
-    assign dut_sdat_count[slice]    = u_dut.g_link[slice].u_link.dat_count_unused;
+    assign dut_sreq_count[slice] = u_dut.g_link[slice].u_link.req_credit_count;
+    assign dut_srsp_count[slice] = u_dut.g_link[slice].u_link.rsp_count_unused;
+    assign dut_sdat_count[slice] = u_dut.g_link[slice].u_link.dat_count_unused;
     assign dut_link_disabled[slice] = u_dut.g_link[slice].u_link.snp_drop_q &
                                       u_dut.g_link[slice].u_link.u_retry.disabled_q;
   end
@@ -152,9 +165,11 @@ module tb_xbar;
   // port starts to sink is dropped there
   logic [2:0] dut_hung_out_held;
 
-  assign dut_hung_out_held = {u_dut.g_port[HungCore].u_port.u_dat_out.valid_q,
-                              u_dut.g_port[HungCore].u_port.u_rsp_out.u_out.valid_q,
-                              u_dut.g_port[HungCore].u_port.g_snp.u_snp_out.u_out.valid_q};
+  assign dut_hung_out_held = {
+    u_dut.g_port[HungCore].u_port.u_dat_out.valid_q,
+    u_dut.g_port[HungCore].u_port.u_rsp_out.u_out.valid_q,
+    u_dut.g_port[HungCore].u_port.g_snp.u_snp_out.u_out.valid_q
+  };
 
   // A Grant for the hung core waiting in either offer register of its slice's retry manager
   logic dut_hung_grant_held;
@@ -236,8 +251,11 @@ module tb_xbar;
   rsp_flit_t send_srsp      [NumSlices] [        $];
   dat_flit_t send_sdat      [NumSlices] [        $];
   int        snp_credit     [NumSlices];
-  int        srsp_credit    [NumSlices];
-  int        sdat_credit    [NumSlices];
+  // Entries each slice has sent or reserved toward a port and not had back
+  int        srsp_owe       [NumSlices] [ NumPorts];
+  int        sdat_owe       [NumSlices] [ NumPorts];
+  bit        sdat_cont      [NumSlices];
+  int        sdat_cont_at   [NumSlices];
 
   // Expected messages per source, destination and channel, in order
   req_flit_t exp_req        [ NumPorts] [NumSlices] [$];
@@ -261,11 +279,11 @@ module tb_xbar;
   int        left_dat       [ NumPorts];
   int        left_fwd       [ NumPorts];
   int        xret_snp       [NumSlices];
-  int        xret_srsp      [NumSlices];
-  int        xret_sdat      [NumSlices];
+  int        xret_srsp      [NumSlices] [ NumPorts];
+  int        xret_sdat      [NumSlices] [ NumPorts];
   int        snp_done       [NumSlices];
-  int        left_srsp      [NumSlices];
-  int        left_sdat      [NumSlices];
+  int        left_srsp      [NumSlices] [ NumPorts];
+  int        left_sdat      [NumSlices] [ NumPorts];
 
   // Retry and Grant
   typedef struct packed {
@@ -273,69 +291,74 @@ module tb_xbar;
     logic    pool;
   } retry_t;
 
-  retry_t exp_retry    [NumSlices] [NumCores] [       $];
-  int     rej_total    [NumSlices] [NumPools];
-  int     res_total    [NumSlices] [NumPools];
-  int     grant_total  [NumSlices] [NumPools];
-  int     grant_seen   [NumSlices] [NumPools];
-  int     retry_wait   [NumSlices] [NumCores] [NumPools];
-  int     window_start [NumSlices] [NumCores] [NumPools];
-  int     max_window;
-  int     retries_seen;
-  bit     pend_model_q [NumSlices] [NumPools];
-  int     pend_stable  [NumSlices] [NumPools];
+  retry_t    exp_retry         [NumSlices] [ NumCores] [       $];
+  int        rej_total         [NumSlices] [ NumPools];
+  int        res_total         [NumSlices] [ NumPools];
+  int        grant_total       [NumSlices] [ NumPools];
+  int        grant_seen        [NumSlices] [ NumPools];
+  int        retry_wait        [NumSlices] [ NumCores] [NumPools];
+  int        window_start      [NumSlices] [ NumCores] [NumPools];
+  int        max_window;
+  int        retries_seen;
+  bit        pend_model_q      [NumSlices] [ NumPools];
+  int        pend_stable       [NumSlices] [ NumPools];
 
   // Directed tests
-  int     phase;
-  int     phase_cycle;
-  int     mark_first;
-  int     mark_last;
-  int     mark_count;
-  int     lat_sent;
-  int     lat_result   [        6];
-  int     lines_seen;
+  int        phase;
+  int        phase_cycle;
+  int        mark_first;
+  int        mark_last;
+  int        mark_count;
+  int        lat_sent;
+  int        lat_result        [        6];
+  int        lines_seen;
 
   // Snoop tests
-  int     snp_sent_cyc [int];
-  int     snp_wait_max;
-  int     snp_stream   [NumSlices];
-  int     snp_starved  [NumSlices];
-  int     snp_stream_next;
-  bit     snp_stalled;
+  int        snp_sent_cyc      [int];
+  int        snp_wait_max;
+  int        snp_stream        [NumSlices];
+  int        snp_starved       [NumSlices];
+  int        snp_stream_next;
+  bit        snp_stalled;
 
   // Ports whose core every slice treats as disabled, and per SNP, RSP and DAT the credits each
   // port returned and the messages or beats it received
-  bit     port_gone    [ NumPorts];
-  int     port_returned[ NumPorts] [        3];
-  int     port_taken   [ NumPorts] [        3];
-  int     sink_dropped;
+  bit        port_gone         [ NumPorts];
+  int        port_returned     [ NumPorts] [        3];
+  int        port_taken        [ NumPorts] [        3];
+  int        sink_dropped;
 
   // Hung core test
-  int     hung_first_cycle;
-  int     hung_last_cycle;
-  int     hung_gone_cycle;
-  int     hung_arrival;
-  int     hung_dropped;
-  bit     hung_slice_done [NumSlices];
-  int     hung_grants  [NumSlices] [NumPools];
-  bit     hung_seen_grant;
-  bit     hung_seen_retry;
-  bit     hung_seen_data;
-  int     hung_blocked;
+  int        hung_first_cycle;
+  int        hung_last_cycle;
+  int        hung_gone_cycle;
+  int        hung_arrival;
+  int        hung_dropped;
+  bit        hung_slice_done   [NumSlices];
+  int        hung_grants       [NumSlices] [ NumPools];
+  bit        hung_seen_grant;
+  bit        hung_seen_retry;
+  bit        hung_seen_data;
+  int        hung_blocked;
 
   // Cut message and stalled forward tests
-  int     cut_seen;
-  bit     cut_fill_pending;
-  int     cut_disable_cycle;
+  int        cut_seen;
+  bit        cut_fill_pending;
+  int        cut_disable_cycle;
   dat_flit_t cut_first;
-  int     stall_home_last;
+  int        stall_home_last;
+
+  // Slice link test
+  int        link_next_port;
+  int        link_rsp_seen;
+  int        link_dat_seen;
 
   // I/O port test
-  int     io_open      [    NumIo] [NumSlices];
-  int     io_req_sent  [    NumIo];
-  int     io_req_seen  [    NumIo];
-  int     io_rsp_seen  [    NumIo];
-  int     io_dat_seen  [    NumIo];
+  int        io_open           [    NumIo] [NumSlices];
+  int        io_req_sent       [    NumIo];
+  int        io_req_seen       [    NumIo];
+  int        io_rsp_seen       [    NumIo];
+  int        io_dat_seen       [    NumIo];
 
   // ===========================================================================
   // Helpers
@@ -637,6 +660,11 @@ module tb_xbar;
         rsp_depth[HungCore] = 1;
         dat_depth[HungCore] = 2;
       end
+      "link_stall": begin
+        traffic_cycles         = 0;
+        rsp_depth[LinkStalled] = 2;
+        dat_depth[LinkStalled] = 4;
+      end
       "cut_to_slice", "cut_to_core", "fwd_stall": begin
         traffic_cycles = 0;
         /* verilator unroll_disable */
@@ -691,7 +719,10 @@ module tb_xbar;
         return;
       end
       expected = exp_datd[src][port].pop_front();
-      left_sdat[src]++;
+      left_sdat[src][port]++;
+      if (test == "link_stall" && src == LinkSlice && port != LinkStalled && link_counting()) begin
+        link_dat_seen++;
+      end
     end else begin
       if (src >= NumPorts || exp_datf[src][port].size() == 0) begin
         fail($sformatf("unexpected DAT at port %0d from node %0d", port, src));
@@ -779,8 +810,8 @@ module tb_xbar;
     rsp_flit_t rsp;
   } arrived_grant_t;
 
-  arrived_grant_t arrived[$];
-  int             last_granted [NumSlices] [NumPools];
+  arrived_grant_t arrived     [        $];
+  int             last_granted[NumSlices] [NumPools];
 
   function automatic int round_place(arrived_grant_t grant);
     int slice;
@@ -883,7 +914,11 @@ module tb_xbar;
             if (out.rsp !== exp_rspd[slice][port].pop_front()) begin
               fail($sformatf("RSP mismatch at port %0d from slice %0d", port, slice));
             end
-            left_srsp[slice]++;
+            left_srsp[slice][port]++;
+            if (test == "link_stall" && slice == LinkSlice && port != LinkStalled &&
+                link_counting()) begin
+              link_rsp_seen++;
+            end
             if (port >= NumCores) begin
               io_rsp_seen[port-NumCores]++;
             end
@@ -1045,18 +1080,28 @@ module tb_xbar;
         end
       end
 
-      // Credits from the crossbar
+      // Credits from the crossbar, RSP and DAT per port
       if (in.snp_credit) begin
         snp_credit[slice]++;
         xret_snp[slice]++;
       end
-      if (in.rsp_credit) begin
-        srsp_credit[slice]++;
-        xret_srsp[slice]++;
-      end
-      if (in.dat_credit) begin
-        sdat_credit[slice]++;
-        xret_sdat[slice]++;
+      /* verilator unroll_disable */
+      for (int port = 0; port < MaxPorts; port++) begin
+        if (port >= NumPorts) begin
+          if (in.rsp_credit[port] || in.dat_credit[port]) begin
+            fail($sformatf("slice %0d got a credit for port %0d, which does not exist", slice, port
+                 ));
+          end
+          continue;
+        end
+        if (in.rsp_credit[port]) begin
+          srsp_owe[slice][port]--;
+          xret_srsp[slice][port]++;
+        end
+        if (in.dat_credit[port]) begin
+          sdat_owe[slice][port]--;
+          xret_sdat[slice][port]++;
+        end
       end
     end
   endtask
@@ -1065,12 +1110,12 @@ module tb_xbar;
   // Receivers: consumption and credit return
   // ===========================================================================
 
-  port_in_t   next_port [ NumPorts];
+  port_in_t next_port[NumPorts];
   slice_out_t next_slice[NumSlices];
 
   // Credits staged in the last two steps, counted once they reach the ports
   bit staged_credit[NumPorts][3];
-  bit staged_older [NumPorts][3];
+  bit staged_older[NumPorts][3];
 
   task automatic sink_ports();
     /* verilator unroll_disable */
@@ -1078,7 +1123,7 @@ module tb_xbar;
       // the crossbar ignores what a dropped port returns
       /* verilator unroll_disable */
       for (int chan = 0; chan < 3; chan++) begin
-        if (staged_older[port][chan] && !((port < NumCores) && dut_port_disabling[port % NumCores]))
+        if (staged_older[port][chan] && !((port < NumCores) && dut_port_disabling[port%NumCores]))
           port_returned[port][chan]++;
         staged_older[port][chan]  = staged_credit[port][chan];
         staged_credit[port][chan] = 1'b0;
@@ -1132,7 +1177,9 @@ module tb_xbar;
           io_open[int'(req.src)-NumCores][slice]--;
         end
         if (int'(req.src) < NumCores &&
-            ((test == "hung_core" && int'(req.src) == HungCore) || chance(reject_rate))) begin
+            ((test == "hung_core" && int'(req.src) == HungCore) || chance(
+                reject_rate
+            ))) begin
           retry_t entry;
           entry.txn  = req.txn;
           entry.pool = 1'($urandom());
@@ -1208,7 +1255,7 @@ module tb_xbar;
       // The oldest beat whose counter has a credit, forwards and DAT for the home apart
       if (send_dat[port].size() > 0 && chance(send_rate)) begin
         int pick;
-        bit seen[2];
+        bit seen [2];
         pick = -1;
         seen = '{1'b0, 1'b0};
         /* verilator unroll_disable */
@@ -1275,34 +1322,107 @@ module tb_xbar;
         end
         snp_next_id++;
       end
-      if (send_srsp[slice].size() > 0 && srsp_credit[slice] > 0 && chance(send_rate)) begin
-        rsp_flit_t rsp;
-        rsp = send_srsp[slice].pop_front();
-        srsp_credit[slice]--;
-        next_slice[slice].rsp_valid = 1'b1;
-        next_slice[slice].rsp       = rsp;
-        if (port_gone[int'(rsp.tgt)]) begin
-          sink_dropped++;
-          left_srsp[slice]++;
-        end else begin
-          exp_rspd[slice][int'(rsp.tgt)].push_back(rsp);
+      if (send_srsp[slice].size() > 0 && chance(send_rate)) begin
+        int pick;
+        pick = first_fitting(slice, 1'b0);
+        if (pick >= 0) begin
+          rsp_flit_t rsp;
+          rsp = send_srsp[slice][pick];
+          send_srsp[slice].delete(pick);
+          srsp_owe[slice][int'(rsp.tgt)]++;
+          next_slice[slice].rsp_valid = 1'b1;
+          next_slice[slice].rsp       = rsp;
+          if (port_gone[int'(rsp.tgt)]) begin
+            sink_dropped++;
+            left_srsp[slice][int'(rsp.tgt)]++;
+          end else begin
+            exp_rspd[slice][int'(rsp.tgt)].push_back(rsp);
+          end
         end
       end
-      if (send_sdat[slice].size() > 0 && sdat_credit[slice] > 0 && chance(send_rate)) begin
-        dat_flit_t beat;
-        beat = send_sdat[slice].pop_front();
-        sdat_credit[slice]--;
-        next_slice[slice].dat_valid = 1'b1;
-        next_slice[slice].dat       = beat;
-        if (port_gone[int'(beat.tgt)]) begin
-          sink_dropped++;
-          left_sdat[slice]++;
-        end else begin
-          exp_datd[slice][int'(beat.tgt)].push_back(beat);
+      // A line reserves room for both its beats with its first, and its second beat follows
+      if (send_sdat[slice].size() > 0 && chance(send_rate)) begin
+        int pick;
+        pick = sdat_cont[slice] ? sdat_cont_at[slice] : first_fitting(slice, 1'b1);
+        if (pick >= 0) begin
+          dat_flit_t beat;
+          beat = send_sdat[slice][pick];
+          send_sdat[slice].delete(pick);
+          if (!sdat_cont[slice]) begin
+            sdat_owe[slice][int'(beat.tgt)] += beat.last ? 1 : 2;
+          end
+          sdat_cont[slice]            = !beat.last;
+          sdat_cont_at[slice]         = pick;
+          next_slice[slice].dat_valid = 1'b1;
+          next_slice[slice].dat       = beat;
+          if (port_gone[int'(beat.tgt)]) begin
+            sink_dropped++;
+            left_sdat[slice][int'(beat.tgt)]++;
+          end else begin
+            exp_datd[slice][int'(beat.tgt)].push_back(beat);
+          end
         end
       end
     end
   endtask
+
+  // Room in the link for more entries to one port: its own entries, then the shared part up to
+  // the cap of one port
+  function automatic bit link_fits(int owe[NumPorts], int port, int count, int own, int cap,
+                                   int shared);
+    int used;
+    if (owe[port] + count <= own) begin
+      return 1'b1;
+    end
+    if (owe[port] + count > cap) begin
+      return 1'b0;
+    end
+    used = 0;
+    /* verilator unroll_disable */
+    for (int other = 0; other < NumPorts; other++) begin
+      used += (owe[other] > own) ? owe[other] - own : 0;
+    end
+    used += owe[port] + count - ((owe[port] > own) ? owe[port] : own);
+    return used <= shared;
+  endfunction
+
+  // Oldest queued message of a slice whose port has room, keeping each port's messages in order
+  function automatic int first_fitting(int slice, bit dat);
+    bit blocked[NumPorts];
+    int owe[NumPorts];
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      blocked[port] = 1'b0;
+      owe[port]     = dat ? sdat_owe[slice][port] : srsp_owe[slice][port];
+    end
+    if (dat) begin
+      /* verilator unroll_disable */
+      foreach (send_sdat[slice][index]) begin
+        int port;
+        int beats;
+        port = int'(send_sdat[slice][index].tgt);
+        if (send_sdat[slice][index].beat || blocked[port]) begin
+          continue;
+        end
+        beats = send_sdat[slice][index].last ? 1 : 2;
+        if (link_fits(owe, port, beats, LinkDatOwn, LinkDatCap, DatDepth)) begin
+          return index;
+        end
+        blocked[port] = 1'b1;
+      end
+    end else begin
+      /* verilator unroll_disable */
+      foreach (send_srsp[slice][index]) begin
+        int port;
+        port = int'(send_srsp[slice][index].tgt);
+        if (!blocked[port] && link_fits(owe, port, 1, LinkRspOwn, LinkRspCap, RspDepth)) begin
+          return index;
+        end
+        blocked[port] = 1'b1;
+      end
+    end
+    return -1;
+  endfunction
 
   // ===========================================================================
   // Traffic
@@ -1510,13 +1630,13 @@ module tb_xbar;
       4: begin
         next_slice[5].rsp = new_rsp(NodeSliceBase + 5, 7, 1'b1);
         exp_rspd[5][7].push_back(next_slice[5].rsp);
-        srsp_credit[5]--;
+        srsp_owe[5][7]++;
       end
       default: begin
         queue_dat(1'b1, 5, 7, 1, DatCompData);
         next_slice[5].dat = send_sdat[5].pop_front();
         exp_datd[5][7].push_back(next_slice[5].dat);
-        sdat_credit[5]--;
+        sdat_owe[5][7]++;
       end
     endcase
   endtask
@@ -1578,8 +1698,12 @@ module tb_xbar;
       $display("MEASURE %s slice=%0d snoops_per_cycle=%0.3f target=%0.1f", what, slice,
                real'(snp_stream[slice]) / real'(StreamCycles), SnpLinkRate);
       if (real'(snp_stream[slice]) < SnpLinkRate * real'(StreamCycles)) begin
-        fail($sformatf("slice %0d snooped %0d times in %0d cycles, below the link rate", slice,
-                       snp_stream[slice], StreamCycles));
+        fail($sformatf(
+             "slice %0d snooped %0d times in %0d cycles, below the link rate",
+             slice,
+             snp_stream[slice],
+             StreamCycles
+             ));
       end
     end
   endtask
@@ -1625,7 +1749,7 @@ module tb_xbar;
             targets = core_vec_t'($urandom());
             targets[StallCore] = 1'b0;
             if (targets == '0) begin
-              targets[$urandom_range(StallCore - 1, 0)] = 1'b1;
+              targets[$urandom_range(StallCore-1, 0)] = 1'b1;
             end
             if (held < SnpTrackers && chance(50)) begin
               targets[StallCore] = 1'b1;
@@ -1680,8 +1804,12 @@ module tb_xbar;
           /* verilator unroll_disable */
           for (int slice = 0; slice < NumSlices; slice++) begin
             if (exp_snp[slice][StallCore].size() != SnpTrackers) begin
-              fail($sformatf("slice %0d has %0d snoops for the stalled core, expected %0d", slice,
-                             exp_snp[slice][StallCore].size(), SnpTrackers));
+              fail($sformatf(
+                   "slice %0d has %0d snoops for the stalled core, expected %0d",
+                   slice,
+                   exp_snp[slice][StallCore].size(),
+                   SnpTrackers
+                   ));
             end
           end
           port_sink[StallCore][0] = 100;
@@ -1719,13 +1847,19 @@ module tb_xbar;
             fail("snoops to the free core held back by the stalled one");
           end
           if (exp_snp[Source][StallCore].size() != held) begin
-            fail($sformatf("stalled core got %0d snoops with %0d credits",
-                           Count - exp_snp[Source][StallCore].size(), snp_depth[StallCore]));
+            fail($sformatf(
+                 "stalled core got %0d snoops with %0d credits",
+                 Count - exp_snp[Source][StallCore].size(),
+                 snp_depth[StallCore]
+                 ));
           end
           if (snp_done[Source] != Count - held || xret_snp[Source] != SnpDepth + Count - held ||
               snp_credit[Source] != SnpDepth - held) begin
-            fail($sformatf("slice credits %0d back for %0d snoops fully taken", xret_snp[Source] -
-                           SnpDepth, snp_done[Source]));
+            fail($sformatf(
+                 "slice credits %0d back for %0d snoops fully taken",
+                 xret_snp[Source] - SnpDepth,
+                 snp_done[Source]
+                 ));
           end
           port_sink[StallCore][0] = 100;
           phase                   = 2;
@@ -1955,8 +2089,8 @@ module tb_xbar;
       /* verilator unroll_disable */
       for (int slice = 0; slice < NumSlices; slice++) begin
         hung_dropped += exp_rspd[slice][HungCore].size() + exp_datd[slice][HungCore].size();
-        left_srsp[slice] += exp_rspd[slice][HungCore].size();
-        left_sdat[slice] += exp_datd[slice][HungCore].size();
+        left_srsp[slice][HungCore] += exp_rspd[slice][HungCore].size();
+        left_sdat[slice][HungCore] += exp_datd[slice][HungCore].size();
         exp_rspd[slice][HungCore].delete();
         exp_datd[slice][HungCore].delete();
       end
@@ -2074,9 +2208,9 @@ module tb_xbar;
           if (cut_fill_pending) begin
             fail("no closing beat for the cut forward");
           end
-          cut_first.beat   = 1'b1;
-          cut_first.last   = 1'b1;
-          cut_first.data   = random_beat();
+          cut_first.beat = 1'b1;
+          cut_first.last = 1'b1;
+          cut_first.data = random_beat();
           send_dat[CutCore].push_back(cut_first);
           phase = 4;
         end
@@ -2108,8 +2242,8 @@ module tb_xbar;
                       (line % 2 == 0) ? DatSnpRespData : DatWriteData);
           end
           stall_home_last = -1;
-          phase       = 1;
-          phase_cycle = cyc;
+          phase           = 1;
+          phase_cycle     = cyc;
         end
       end
       1: begin
@@ -2127,19 +2261,22 @@ module tb_xbar;
           stall_home_last = cyc - phase_cycle;
         end
         if (cyc >= phase_cycle + StallHold) begin
-          $display("fwd_stall: %0d home lines of the owner delivered in %0d cycles, %0d forwarded beats still held for the requester",
-                   StallHomeLines, stall_home_last,
-                   exp_datf[StallOwner][StallRequester].size() + send_dat[StallOwner].size());
+          $display(
+              "fwd_stall: %0d home lines of the owner delivered in %0d cycles, %0d forwarded beats still held for the requester",
+              StallHomeLines, stall_home_last,
+              exp_datf[StallOwner][StallRequester].size() + send_dat[StallOwner].size());
           if (stall_home_last < 0 || stall_home_last > StallHomeBound) begin
-            fail($sformatf("home DAT of the owner held behind forwards to a stalled requester, %0d beats waiting",
-                           waiting));
+            fail($sformatf(
+                 "home DAT of the owner held behind forwards to a stalled requester, %0d beats waiting",
+                 waiting
+                 ));
           end
           if (dat_occ[StallRequester] != dat_depth[StallRequester]) begin
             fail("the requester did not fill its DAT input");
           end
           port_sink[StallRequester][2] = 100;
-          phase       = 2;
-          phase_cycle = cyc;
+          phase                        = 2;
+          phase_cycle                  = cyc;
         end
       end
       2: begin
@@ -2148,6 +2285,83 @@ module tb_xbar;
         end else if (cyc > phase_cycle + 500) begin
           fail("forwards to the requester not delivered after it resumed");
           phase = 3;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Slice link with one port that takes nothing
+  // ===========================================================================
+
+  function automatic bit link_counting();
+    return phase == 1 && cyc >= phase_cycle + LinkWarmup &&
+           cyc < phase_cycle + LinkWarmup + LinkWindow;
+  endfunction
+
+  function automatic int link_other_port();
+    int port;
+    port           = link_next_port;
+    link_next_port = (link_next_port + 1) % NumPorts;
+    if (link_next_port == LinkStalled) begin
+      link_next_port = (link_next_port + 1) % NumPorts;
+    end
+    return port;
+  endfunction
+
+  // The stalled port takes two RSPs and two lines and then nothing. Its slice queues more for
+  // it than the link may hold and streams RSP and DAT to every other port at the link rate. The
+  // link must hold exactly its cap for the stalled port while the stream leaves at full rate.
+  task automatic link_stall_traffic();
+    case (phase)
+      0: begin
+        if (all_init && credits_home() && cyc > phase_cycle + 20) begin
+          port_sink[LinkStalled][1] = 0;
+          port_sink[LinkStalled][2] = 0;
+          /* verilator unroll_disable */
+          for (int count = 0; count < LinkHeld; count++) begin
+            send_srsp[LinkSlice].push_back(new_rsp(NodeSliceBase + LinkSlice, LinkStalled, 1'b1));
+            queue_dat(1'b1, LinkSlice, LinkStalled, 2, DatCompData);
+          end
+          link_next_port = (LinkStalled + 1) % NumPorts;
+          phase          = 1;
+          phase_cycle    = cyc;
+        end
+      end
+      1: begin
+        if (cyc < phase_cycle + LinkWarmup + LinkWindow) begin
+          while (send_srsp[LinkSlice].size() < LinkHeld + 8) begin
+            send_srsp[LinkSlice].push_back(new_rsp(
+                                           NodeSliceBase + LinkSlice, link_other_port(), 1'b1));
+          end
+          while (send_sdat[LinkSlice].size() < 2 * LinkHeld + 8) begin
+            queue_dat(1'b1, LinkSlice, link_other_port(), 2, DatCompData);
+          end
+        end else begin
+          $display("MEASURE link_stall rsp_per_cycle=%0.3f dat_beats_per_cycle=%0.3f target=%0.1f",
+                   real'(link_rsp_seen) / real'(LinkWindow),
+                   real'(link_dat_seen) / real'(LinkWindow), LinkRate);
+          $display(
+              "link_stall: port %0d got %0d RSPs and %0d beats, link holds %0d RSPs and %0d beats for it",
+              LinkStalled, xret_srsp[LinkSlice][LinkStalled], xret_sdat[LinkSlice][LinkStalled],
+              srsp_owe[LinkSlice][LinkStalled], sdat_owe[LinkSlice][LinkStalled]);
+          if (real'(link_rsp_seen) < LinkRate * real'(LinkWindow) ||
+              real'(link_dat_seen) < LinkRate * real'(LinkWindow)) begin
+            fail("messages to free ports held back by the stalled port");
+          end
+          if (srsp_owe[LinkSlice][LinkStalled] != LinkRspCap ||
+              sdat_owe[LinkSlice][LinkStalled] != LinkDatCap) begin
+            fail("the link did not hold its cap of entries for the stalled port");
+          end
+          if (xret_srsp[LinkSlice][LinkStalled] != rsp_depth[LinkStalled] ||
+              xret_sdat[LinkSlice][LinkStalled] != dat_depth[LinkStalled]) begin
+            fail("stalled port credits differ from the entries it took");
+          end
+          port_sink[LinkStalled][1] = 100;
+          port_sink[LinkStalled][2] = 100;
+          phase                     = 2;
         end
       end
       default: begin
@@ -2172,6 +2386,7 @@ module tb_xbar;
       end
       "cut_to_slice", "cut_to_core": cut_traffic();
       "fwd_stall": fwd_stall_traffic();
+      "link_stall": link_stall_traffic();
       default: begin
         if (traffic_on) begin
           random_traffic();
@@ -2191,6 +2406,7 @@ module tb_xbar;
       "hung_core": return phase == 7;
       "cut_to_slice", "cut_to_core": return phase == 4;
       "fwd_stall": return phase == 3;
+      "link_stall": return phase == 2;
       default: return 1'b1;
     endcase
   endfunction
@@ -2200,11 +2416,15 @@ module tb_xbar;
   // ===========================================================================
 
   task automatic check_invariants();
+    int srsp_total;
+    int sdat_total;
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       if (xret_req[port] > ReqDepth + left_req[port] || xret_rsp[port] > RspDepth + left_rsp[port] ||
           xret_dat[port] > DatDepth + left_dat[port] ||
-          xret_fwd[port] > fwd_depth_of(port) + left_fwd[port]) begin
+          xret_fwd[port] > fwd_depth_of(
+              port
+          ) + left_fwd[port]) begin
         fail($sformatf("port %0d got back more credits than its messages freed", port));
       end
     end
@@ -2213,9 +2433,38 @@ module tb_xbar;
       if (xret_snp[slice] > SnpDepth + snp_done[slice]) begin
         fail($sformatf("slice %0d SNP credit returned before every target took the snoop", slice));
       end
-      if (xret_srsp[slice] > RspDepth + left_srsp[slice] ||
-          xret_sdat[slice] > DatDepth + left_sdat[slice]) begin
-        fail($sformatf("slice %0d got back more credits than its messages freed", slice));
+      // A port credit comes back in the cycle its entry reaches the port, or later for a port
+      // that sinks
+      srsp_total = 0;
+      sdat_total = 0;
+      /* verilator unroll_disable */
+      for (int port = 0; port < NumPorts; port++) begin
+        srsp_total += srsp_owe[slice][port];
+        sdat_total += sdat_owe[slice][port];
+        if (xret_srsp[slice][port] > left_srsp[slice][port] ||
+            xret_sdat[slice][port] > left_sdat[slice][port]) begin
+          fail($sformatf(
+               "slice %0d got back more credits for port %0d than its entries freed", slice, port));
+        end else if (!port_gone[port] && (xret_srsp[slice][port] != left_srsp[slice][port] ||
+                                          xret_sdat[slice][port] != left_sdat[slice][port])) begin
+          fail($sformatf(
+               "slice %0d credits for port %0d behind the entries that left: RSP %0d of %0d, DAT %0d of %0d",
+               slice,
+               port,
+               xret_srsp[slice][port],
+               left_srsp[slice][port],
+               xret_sdat[slice][port],
+               left_sdat[slice][port]
+               ));
+        end
+        if (srsp_owe[slice][port] < 0 || sdat_owe[slice][port] < 0) begin
+          fail($sformatf("slice %0d got a credit for port %0d with nothing sent there", slice, port
+               ));
+        end
+      end
+      if (srsp_total > LinkRspDepth || sdat_total > LinkDatDepth) begin
+        fail($sformatf(
+             "slice %0d holds %0d RSPs and %0d beats in its link", slice, srsp_total, sdat_total));
       end
 
       // grant_pend follows the retries not yet covered by a reservation, after settling
@@ -2298,15 +2547,22 @@ module tb_xbar;
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
       if (req_credit[port] != ReqDepth || rsp_credit[port] != RspDepth ||
-          dat_credit[port] != DatDepth || fwd_credit[port] != fwd_depth_of(port)) begin
+          dat_credit[port] != DatDepth || fwd_credit[port] != fwd_depth_of(
+              port
+          )) begin
         return 1'b0;
       end
     end
     /* verilator unroll_disable */
     for (int slice = 0; slice < NumSlices; slice++) begin
-      if (snp_credit[slice] != SnpDepth || srsp_credit[slice] != RspDepth ||
-          sdat_credit[slice] != DatDepth) begin
+      if (snp_credit[slice] != SnpDepth) begin
         return 1'b0;
+      end
+      /* verilator unroll_disable */
+      for (int port = 0; port < NumPorts; port++) begin
+        if (srsp_owe[slice][port] != 0 || sdat_owe[slice][port] != 0) begin
+          return 1'b0;
+        end
       end
     end
     return 1'b1;
@@ -2370,23 +2626,23 @@ module tb_xbar;
   // ===========================================================================
 
   initial begin
-    cyc           = 0;
-    errors        = 0;
-    traffic_on    = 1'b0;
-    draining      = 1'b0;
-    last_progress = 0;
-    delivered     = 0;
-    snp_next_id   = 0;
-    max_window    = 0;
-    retries_seen  = 0;
-    phase         = 0;
-    phase_cycle   = 0;
-    mark_first    = 0;
-    mark_last     = 0;
-    mark_count    = 0;
-    lat_sent      = -1;
-    lines_seen    = 0;
-    all_init      = 1'b0;
+    cyc             = 0;
+    errors          = 0;
+    traffic_on      = 1'b0;
+    draining        = 1'b0;
+    last_progress   = 0;
+    delivered       = 0;
+    snp_next_id     = 0;
+    max_window      = 0;
+    retries_seen    = 0;
+    phase           = 0;
+    phase_cycle     = 0;
+    mark_first      = 0;
+    mark_last       = 0;
+    mark_count      = 0;
+    lat_sent        = -1;
+    lines_seen      = 0;
+    all_init        = 1'b0;
     snp_wait_max    = 0;
     snp_stream_next = 0;
     snp_stalled     = 1'b0;
@@ -2420,21 +2676,24 @@ module tb_xbar;
         hung_grants[slice][pool] = 0;
       end
     end
-    fwd_dropped      = 0;
-    cut_seen         = 0;
-    cut_fill_pending = 1'b0;
+    fwd_dropped       = 0;
+    cut_seen          = 0;
+    cut_fill_pending  = 1'b0;
     cut_disable_cycle = 0;
-    stall_home_last  = -1;
-    sink_dropped     = 0;
-    hung_first_cycle = 0;
-    hung_last_cycle  = 0;
-    hung_gone_cycle  = 0;
-    hung_arrival     = -1;
-    hung_dropped     = 0;
-    hung_seen_grant  = 1'b0;
-    hung_seen_retry  = 1'b0;
-    hung_seen_data   = 1'b0;
-    hung_blocked     = 0;
+    stall_home_last   = -1;
+    link_next_port    = 0;
+    link_rsp_seen     = 0;
+    link_dat_seen     = 0;
+    sink_dropped      = 0;
+    hung_first_cycle  = 0;
+    hung_last_cycle   = 0;
+    hung_gone_cycle   = 0;
+    hung_arrival      = -1;
+    hung_dropped      = 0;
+    hung_seen_grant   = 1'b0;
+    hung_seen_retry   = 1'b0;
+    hung_seen_data    = 1'b0;
+    hung_blocked      = 0;
     // Disabled before reset, so the crossbar never counts a credit of these ports
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
@@ -2483,14 +2742,19 @@ module tb_xbar;
       init_cycle[slice]     = $urandom_range(80, 20);
       slice_ready[slice]    = 1'b0;
       snp_credit[slice]     = 0;
-      srsp_credit[slice]    = 0;
-      sdat_credit[slice]    = 0;
+      sdat_cont[slice]      = 1'b0;
+      sdat_cont_at[slice]   = 0;
       xret_snp[slice]       = 0;
-      xret_srsp[slice]      = 0;
-      xret_sdat[slice]      = 0;
       snp_done[slice]       = 0;
-      left_srsp[slice]      = 0;
-      left_sdat[slice]      = 0;
+      /* verilator unroll_disable */
+      for (int port = 0; port < NumPorts; port++) begin
+        srsp_owe[slice][port]  = 0;
+        sdat_owe[slice][port]  = 0;
+        xret_srsp[slice][port] = 0;
+        xret_sdat[slice][port] = 0;
+        left_srsp[slice][port] = 0;
+        left_sdat[slice][port] = 0;
+      end
       /* verilator unroll_disable */
       for (int pool = 0; pool < NumPools; pool++) begin
         rej_total[slice][pool]    = 0;
@@ -2543,6 +2807,24 @@ module tb_xbar;
     if (outstanding() != 0 || !credits_home()) begin
       fail("messages or credits left after the drain");
     end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      /* verilator unroll_disable */
+      for (int port = 0; port < NumPorts; port++) begin
+        if (xret_srsp[slice][port] != left_srsp[slice][port] ||
+            xret_sdat[slice][port] != left_sdat[slice][port]) begin
+          fail($sformatf(
+               "slice %0d port %0d: %0d/%0d RSP/DAT credits for %0d/%0d entries",
+               slice,
+               port,
+               xret_srsp[slice][port],
+               xret_sdat[slice][port],
+               left_srsp[slice][port],
+               left_sdat[slice][port]
+               ));
+        end
+      end
+    end
     if (test == "forward_disabled" && fwd_dropped < 200) begin
       fail($sformatf("only %0d forwarded beats of disabled cores", fwd_dropped));
     end
@@ -2560,14 +2842,18 @@ module tb_xbar;
       fail($sformatf("%0d late beats of the cut core dropped, expected 1", fwd_dropped));
     end
     if (test == "hung_core") begin
-      $display("hung_core: bits set in cycles %0d to %0d, port dropped from cycle %0d, last message at the port in cycle %0d, %0d messages dropped",
-               hung_first_cycle, hung_last_cycle, hung_gone_cycle, hung_arrival, hung_dropped);
+      $display(
+          "hung_core: bits set in cycles %0d to %0d, port dropped from cycle %0d, last message at the port in cycle %0d, %0d messages dropped",
+          hung_first_cycle, hung_last_cycle, hung_gone_cycle, hung_arrival, hung_dropped);
       if (!hung_seen_grant || !hung_seen_retry || !hung_seen_data) begin
         fail("a Grant, two Retries and CompData were not all held for the hung core");
       end
       if (hung_gone_cycle > hung_last_cycle + HungBound) begin
-        fail($sformatf("port of the hung core dropped %0d cycles after the last bit, bound %0d",
-                       hung_gone_cycle - hung_last_cycle, HungBound));
+        fail($sformatf(
+             "port of the hung core dropped %0d cycles after the last bit, bound %0d",
+             hung_gone_cycle - hung_last_cycle,
+             HungBound
+             ));
       end
       if (hung_dropped == 0) begin
         fail("nothing held for the hung core was dropped");
