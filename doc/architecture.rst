@@ -153,16 +153,46 @@ destinations are then served in rotation. The DAT input of each slice carries
 most of the block's data, so it makes a second, lower-priority offer to
 another destination. An output takes a secondary offer only when no primary
 offer asks for it. Both offers of a slice may win in one cycle, at two
-different outputs, and the link then frees two buffer entries and owes the
-slice two DAT credits, which it returns one per cycle. No grant depends on a
-grant at another output, so each output decides from the offers alone. Among
-primary offers, an output first serves inputs that have no secondary offer,
-because those inputs have no other chance in that cycle. Core-to-core DAT for
-direct forwarding uses the same output arbiters as slice DAT.
+different outputs, and the link then frees two buffer entries. No grant
+depends on a grant at another output, so each output decides from the offers
+alone. Among primary offers, an output first serves inputs that have no
+secondary offer, because those inputs have no other chance in that cycle.
+Core-to-core DAT for direct forwarding uses the same output arbiters as slice
+DAT.
 
 Each output arbiter finds its round-robin winner with a prefix OR of
 log2(inputs) levels, and each output has one data mux over its primary
 sources and the eight slice secondary sources.
+
+The RSP and DAT buffers of a slice link are flow-controlled per destination
+port. Every port owns ``LinkRspOwn`` RSP entries and ``LinkDatOwn`` DAT beats
+(two of each), and the ports share a further ``Cfg.XbarRspDepth`` entries and
+``Cfg.XbarDatDepth`` beats. One port may hold at most its own entries and half
+of the shared part. The slice counts, per port, the entries that it has sent
+and not had back, and it sends a message only when the message fits these
+limits. The link therefore accepts every arrival, and a port that stops
+consuming holds no more than its cap, so the messages of the same slice to the
+other ports keep the full link rate. For each entry that leaves for port p,
+including one taken by a sinking output, the link sets bit p of
+``rsp_credit`` or ``dat_credit`` toward the slice in the next cycle. The two
+DAT entries that can leave in one cycle always go to two different ports, so
+both credits are returned together. Each entry holds its rank among the
+entries of its port, and the oldest entry of a port is the one with rank
+zero. The figures of the slice link buffers are given in the following table.
+
+====================================  =====  =====  ======  =======================
+Figure                                Full   Small  Layout  Package function
+====================================  =====  =====  ======  =======================
+RSP entries per slice link            40     38     40      ``link_rsp_depth``
+DAT beats per slice link              44     40     44      ``link_dat_depth``
+RSP entries held for one port, most   4      3      4       ``link_rsp_cap``
+DAT beats held for one port, most     6      4      6       ``link_dat_cap``
+====================================  =====  =====  ======  =======================
+
+With one port that takes no RSP or DAT, the messages of the same slice to the
+other ports leave at 1.0 RSP and 1.0 DAT beat per cycle, and the link holds
+exactly the cap for the stalled port (unit test ``link_stall`` of
+``make test``).
 
 A core port drops every core-to-core DAT beat of its core once every slice
 treats that core as snoop-disabled, and returns the credits of the dropped
@@ -329,6 +359,10 @@ No credit leaves a crossbar port before every slice has finished its
 reset-time walk. The crossbar then returns the port buffer depths one credit
 per cycle.
 
+The slice links return no RSP or DAT credit after reset. A slice starts with
+every entry of both link buffers free and counts them per port (section 4.1),
+so the link returns only the credits of entries that leave.
+
 4.5 Ports and link fields
 -------------------------
 
@@ -341,15 +375,15 @@ Signal           Dir  Type                      Description
 ``core_out_o``   out  port_out_t [NumCores]     Core ports, home to core
 ``io_in_i``      in   port_in_t [NumIo]         I/O bridges, bridge to home
 ``io_out_o``     out  port_out_t [NumIo]        I/O bridges, home to bridge
-``slice_in_o``   out  slice_in_t [NumSlices]    Slice links, 443 bits each
+``slice_in_o``   out  slice_in_t [NumSlices]    Slice links, 481 bits each
 ``slice_out_i``  in   slice_out_t [NumSlices]   Slice links, 477 bits each
 ``disabled_i``   in   core_vec_t [NumSlices]    Cores each slice treats as
                                                 snoop-disabled
 ===============  ===  ========================  ===================================
 
 A slice link carries the port channels plus the retry manager signals. The
-fields that a slice link adds to the port structures are given in the
-following table.
+fields that a slice link adds to the port structures, or widens, are given in
+the following table.
 
 =================  =========  =====  ===========================================
 Field              Direction  Width  Description
@@ -358,6 +392,8 @@ Field              Direction  Width  Description
                                      writeback pool
 ``unreserve``      to slice   2 x 3  Reservations of each pool given back, 0
                                      to 4
+``rsp_credit``     to slice   18     One RSP credit per destination port
+``dat_credit``     to slice   18     One DAT credit per destination port
 ``snp.targets``    to xbar    16     Target vector of the snoop
 ``rej_valid``      to xbar    1      A request was rejected
 ``rej``            to xbar    15     Rejected request {src, txn, pool}
