@@ -9,10 +9,10 @@ module crw_slice_egress
     parameter type         rsp_t      = crw_pkg::rsp_flit_t,
     parameter type         dat_t      = crw_pkg::dat_flit_t,
     parameter type         pass_req_t = crw_pkg::pass_req_t,
-    // Cycle after its commitment in which a line reservation is given back. A
-    // pass pushes its line in P8 and a fill in its take cycle or two later.
-    parameter int unsigned PassHold   = 8,
-    parameter int unsigned FillHold   = 2
+    parameter type         pass_res_t = crw_pkg::pass_res_t,
+    // Cycles from P0 to the pass outcome out of P4, and to the P8 push
+    parameter int unsigned PassResult = 5,
+    parameter int unsigned PassHold   = 8
 ) (
     input  logic      clk,
     input  logic      rst_n,
@@ -20,9 +20,12 @@ module crw_slice_egress
     // CompData commitments and pushes into the data egress
     input  logic      pass_valid_i,
     input  pass_req_t pass_i,
+    input  logic      res_valid_i,
+    input  pass_res_t res_i,
     input  logic      fill_take_i,
     input  node_id_t  fill_src_i,
     input  logic      push_valid_i,
+    input  logic      push_claim_i,
     input  node_id_t  push_tgt_i,
     input  logic      push_one_beat_i,
     output port_vec_t dat_room_o,
@@ -54,8 +57,7 @@ module crw_slice_egress
   localparam int unsigned CountWidth = $clog2(RspDepth + 1);
   localparam int unsigned SumWidth = CountWidth + 1;
   localparam int unsigned LineBeats = 2;
-  // A line pushed in its take cycle is counted twice until its reservation ends
-  localparam int unsigned DatWidth = $clog2(link_dat_cap(Cfg) + 2 * LineBeats + 1);
+  localparam int unsigned DatWidth = $clog2(link_dat_cap(Cfg) + LineBeats + 1);
   localparam int unsigned RspWidth = $clog2(link_rsp_cap(Cfg) + 2);
   localparam int unsigned SubWidth = 3;
 
@@ -94,42 +96,90 @@ module crw_slice_egress
     node_id_t port;
   } hold_t;
 
+  logic       phase_odd_q;
   pass_kind_t pass_kind;
   logic       pass_egr;
+  logic       pass_no_dlv;
   logic       dat_commit;
   node_id_t   dat_commit_port;
   hold_t      pass_hold_q     [PassHold];
-  hold_t      fill_hold_q     [FillHold];
+  hold_t      fill_hold_q     [       2];
+  hold_t      fill_head;
+  logic       fill_end;
+  logic       fill_direct;
   port_vec_t  pass_release;
   port_vec_t  fill_release;
 
+  // Passes issue in even cycles and fills are taken in odd cycles. This phase
+  // starts even at reset, as the pipe's does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_odd_q <= 1'b0;
+    end else begin
+      phase_odd_q <= !phase_odd_q;
+    end
+  end
+
   assign pass_kind       = pass_kind_of(pass_i);
   assign pass_egr        = pass_valid_i && pass_kind.egr;
-  assign dat_commit      = pass_egr || fill_take_i;
+  assign dat_commit      = pass_egr || (fill_take_i && !fill_direct);
   assign dat_commit_port = pass_egr ? pass_i.req.src : fill_src_i;
+
+  // A pass holds its line until its P8 push, or until its outcome shows that
+  // it delivers nothing in P8
+  assign pass_no_dlv     = !((res_i.status == PassDone) && res_i.exp_dlv && !res_i.exp_fill);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < PassHold; stage++) begin
         pass_hold_q[stage] <= '0;
       end
-      for (int stage = 0; stage < FillHold; stage++) begin
-        fill_hold_q[stage] <= '0;
-      end
     end else begin
       pass_hold_q[0] <= '{valid: pass_egr, port: pass_egr ? pass_i.req.src : '0};
       for (int stage = 1; stage < PassHold; stage++) begin
         pass_hold_q[stage] <= pass_hold_q[stage-1];
       end
-      fill_hold_q[0] <= '{valid: fill_take_i, port: fill_take_i ? fill_src_i : '0};
-      for (int stage = 1; stage < FillHold; stage++) begin
-        fill_hold_q[stage] <= fill_hold_q[stage-1];
-      end
+      pass_hold_q[PassResult].valid <= pass_hold_q[PassResult-1].valid && !pass_no_dlv;
     end
   end
 
-  assign pass_release = port_hot(pass_hold_q[PassHold-1].valid, pass_hold_q[PassHold-1].port);
-  assign fill_release = port_hot(fill_hold_q[FillHold-1].valid, fill_hold_q[FillHold-1].port);
+  assign pass_release = port_hot(
+      pass_hold_q[PassResult-1].valid && pass_no_dlv, pass_hold_q[PassResult-1].port
+  ) | port_hot(
+      pass_hold_q[PassHold-1].valid, pass_hold_q[PassHold-1].port
+  );
+
+  // Fills are pushed in take order, in their take cycle or two cycles later, so
+  // every push in an odd cycle ends the oldest fill reservation, claimed by
+  // the merge buffer or not
+  assign fill_end = push_valid_i && phase_odd_q;
+  assign fill_head = fill_hold_q[0].valid ? fill_hold_q[0] : '{
+          valid: fill_take_i,
+          port: fill_src_i
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_hold_q[0] <= '0;
+      fill_hold_q[1] <= '0;
+    end else begin
+      hold_t fill_next[2];
+      fill_next = fill_hold_q;
+      if (fill_take_i) begin
+        fill_next[fill_hold_q[0].valid] = '{valid: 1'b1, port: fill_src_i};
+      end
+      if (fill_end) begin
+        fill_next[0] = fill_next[1];
+        fill_next[1] = '0;
+      end
+      fill_hold_q <= fill_next;
+    end
+  end
+
+  // A fill pushed in its take cycle adds only its beats, so that no count
+  // falls below zero before the adds of the cycle
+  assign fill_direct  = fill_end && !fill_hold_q[0].valid;
+  assign fill_release = port_hot(fill_end && fill_hold_q[0].valid, fill_hold_q[0].port);
 
   // ===========================================================================
   // DAT beats
@@ -163,7 +213,8 @@ module crw_slice_egress
     end
   end
 
-  assign egr_ready_o = dat_drop || port_bit(dat_link_room, egr_beat_i.tgt);
+  // The owed counts leave room in the link for every beat of the data egress
+  assign egr_ready_o = 1'b1;
   assign dat_valid_o = egr_valid_i && !dat_drop;
   assign dat_o       = egr_beat_i;
 
@@ -233,7 +284,7 @@ module crw_slice_egress
       .a_valid_i   (dat_commit),
       .a_port_i    (dat_commit_port),
       .a_count_i   (2'(LineBeats)),
-      .b_valid_i   (push_valid_i),
+      .b_valid_i   (push_valid_i && !push_claim_i),
       .b_port_i    (push_tgt_i),
       .b_count_i   (push_one_beat_i ? 2'd1 : 2'(LineBeats)),
       .open_i      (disabled_ports),
@@ -405,45 +456,13 @@ module crw_slice_egress
   // ===========================================================================
 
   logic unused_signals;
-  assign unused_signals = ^{rsv_dest_full, unused_rsv_dest_count, pass_kind};
+  assign unused_signals = ^{rsv_dest_full, unused_rsv_dest_count, pass_kind, res_i};
 
-  // Reserved beats of each port, kept for the push check only
-  logic      [DatWidth-1:0] rsv_beats_q       [MaxPorts];
-  port_vec_t                commit_hot;
-  port_vec_t                push_hot;
-  logic      [DatWidth-1:0] push_beats;
-  logic                     push_tgt_disabled;
+  logic pass_push;
+  logic fill_push;
 
-  assign commit_hot        = port_hot(dat_commit, dat_commit_port);
-  assign push_hot          = port_hot(push_valid_i, push_tgt_i);
-  assign push_beats        = push_one_beat_i ? DatWidth'(1) : DatWidth'(LineBeats);
-  assign push_tgt_disabled = to_disabled(push_tgt_i, disabled_i);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int port = 0; port < MaxPorts; port++) begin
-        rsv_beats_q[port] <= '0;
-      end
-    end else begin
-      for (int port = 0; port < MaxPorts; port++) begin
-        rsv_beats_q[port] <= rsv_beats_q[port] +
-                             (commit_hot[port] ? DatWidth'(LineBeats) : '0) -
-                             (pass_release[port] ? DatWidth'(LineBeats) : '0) -
-                             (fill_release[port] ? DatWidth'(LineBeats) : '0);
-      end
-    end
-  end
-
-  logic [DatWidth-1:0] push_rsv;
-
-  always_comb begin
-    push_rsv = '0;
-    for (int port = 0; port < MaxPorts; port++) begin
-      if (push_hot[port]) begin
-        push_rsv = rsv_beats_q[port] + (commit_hot[port] ? DatWidth'(LineBeats) : '0);
-      end
-    end
-  end
+  assign pass_push = push_valid_i && !push_claim_i && !phase_odd_q;
+  assign fill_push = push_valid_i && !push_claim_i && phase_odd_q;
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
@@ -461,8 +480,10 @@ module crw_slice_egress
   assert property (@(posedge clk) disable iff (!rst_n) !(dat_sent_open_q && dat_drop_open_q));
 
   // The in-order queues never wait on a destination
-  a_beat_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) egr_valid_i |-> egr_ready_o);
+  a_beat_link_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_valid_o |-> port_bit(
+      dat_link_room, egr_beat_i.tgt
+  ));
   a_rsp_head_room :
   assert property (@(posedge clk) disable iff (!rst_n) !rspq_empty |-> rspq_pop);
 
@@ -486,11 +507,25 @@ module crw_slice_egress
   ));
 
   // A push finds a live reservation of its port
-  a_push_reserved :
+  a_pass_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid_i |-> !phase_odd_q);
+  a_fill_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take_i |-> phase_odd_q);
+  a_pass_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   push_valid_i && !push_tgt_disabled |-> push_rsv >= push_beats);
+                   pass_hold_q[PassResult-1].valid |-> res_valid_i);
+  a_pass_push_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_push |-> pass_hold_q[PassHold-1].valid &&
+                   (pass_hold_q[PassHold-1].port == push_tgt_i));
+  a_fill_push_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_end |-> fill_head.valid);
+  a_fill_push_port :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> fill_head.port == push_tgt_i);
+  a_fill_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take_i |-> !fill_hold_q[1].valid);
   a_push_port :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid_i |-> |push_hot);
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid_i |-> push_tgt_i < node_id_t'(MaxPorts));
 
   // Reservations end in pass order, and a completion goes where it was reserved
   a_rsv_one_end :

@@ -13,6 +13,7 @@ module tb_egress;
   localparam int RspShared = Cfg.XbarRspDepth;
   localparam int EgrLines = 6;
   localparam int PassPush = 8;
+  localparam int PassResult = 5;
   localparam int FillLate = 2;
   localparam int PipeDone = 5;
   localparam int PipeCancel = 4;
@@ -68,9 +69,12 @@ module tb_egress;
   core_vec_t disabled = '0;
   logic      pass_valid = 1'b0;
   pass_req_t pass = '0;
+  logic      res_valid = 1'b0;
+  pass_res_t res = '0;
   logic      fill_take = 1'b0;
   node_id_t  fill_src = '0;
   logic      push_valid = 1'b0;
+  logic      push_claim = 1'b0;
   node_id_t  push_tgt = '0;
   logic      push_one_beat = 1'b0;
   port_vec_t dat_room;
@@ -97,16 +101,20 @@ module tb_egress;
       .Cfg       (Cfg),
       .rsp_t     (rsp_flit_t),
       .dat_t     (dat_flit_t),
-      .pass_req_t(pass_req_t)
+      .pass_req_t(pass_req_t),
+      .pass_res_t(pass_res_t)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .disabled_i     (disabled),
       .pass_valid_i   (pass_valid),
       .pass_i         (pass),
+      .res_valid_i    (res_valid),
+      .res_i          (res),
       .fill_take_i    (fill_take),
       .fill_src_i     (fill_src),
       .push_valid_i   (push_valid),
+      .push_claim_i   (push_claim),
       .push_tgt_i     (push_tgt),
       .push_one_beat_i(push_one_beat),
       .dat_room_o     (dat_room),
@@ -165,16 +173,23 @@ module tb_egress;
   // Reservation releases and scheduled pipe events, by cycle
   typedef struct packed {
     logic     one_beat;
+    logic     claim;
     node_id_t tgt;
   } push_t;
 
-  node_id_t  release_at         [int]      [$];
-  push_t     push_at            [int]      [$];
-  node_id_t  done_at            [int]      [$];
-  node_id_t  cancel_at          [int]      [$];
+  pass_res_t res_at            [int];
+
+  node_id_t  release_at        [int] [$];
+  push_t     push_at           [int] [$];
+  node_id_t  done_at           [int] [$];
+  node_id_t  cancel_at         [int] [$];
   int        lines_pending = 0;
   bit        fill_now = 1'b0;
   bit        trk_taken = 1'b0;
+  bit        phase_odd = 1'b0;
+
+  // The pipe's phase, even in the first cycle after reset
+  always @(posedge clk) phase_odd <= rst_n && !phase_odd;
 
   // Data egress model, one beat per cycle from its head
   dat_flit_t egr_fifo           [       $];
@@ -226,14 +241,17 @@ module tb_egress;
     node_id_t port;
     bit       even;
     bit       late_busy;
-    even          = (cycle % 2) == 0;
+    even          = !phase_odd;
     pass_valid    = 1'b0;
     pass          = '0;
     pipe_rsv      = 1'b0;
     fill_take     = 1'b0;
     fill_src      = '0;
     push_valid    = 1'b0;
+    push_claim    = 1'b0;
     push_tgt      = '0;
+    res_valid     = 1'b0;
+    res           = '0;
     push_one_beat = 1'b0;
     pipe_valid    = 1'b0;
     pipe_rsp      = '0;
@@ -243,8 +261,13 @@ module tb_egress;
     // Pushes and pipe completions scheduled by earlier commitments
     if (push_at.exists(cycle) && push_at[cycle].size() != 0) begin
       push_valid    = 1'b1;
+      push_claim    = push_at[cycle][0].claim;
       push_tgt      = push_at[cycle][0].tgt;
       push_one_beat = push_at[cycle][0].one_beat;
+    end
+    if (res_at.exists(cycle)) begin
+      res_valid = 1'b1;
+      res       = res_at[cycle];
     end
     if (done_at.exists(cycle)) begin
       pipe_valid   = 1'b1;
@@ -284,6 +307,7 @@ module tb_egress;
         if (!late_busy && chance(50)) begin
           fill_now      = 1'b1;
           push_valid    = 1'b1;
+          push_claim    = test != "stalled_port" && chance(10);
           push_tgt      = port;
           push_one_beat = 1'b0;
         end
@@ -466,15 +490,39 @@ module tb_egress;
 
     // Commitments and pushes
     kind = pass_kind_of(pass);
+    if (pass_valid) begin
+      pass_res_t outcome;
+      int        pick;
+      outcome     = '0;
+      outcome.trk = pass.trk;
+      pick        = $urandom_range(99);
+      if (kind.egr && (test == "stalled_port" || pick < 70)) begin
+        // a hit, pushed in P8, at times claimed by the merge buffer
+        outcome.status  = PassDone;
+        outcome.exp_dlv = 1'b1;
+        push_at[cycle+PassPush].push_back('{one_beat: test != "stalled_port" && chance(10),
+                                          claim: 1'b0, tgt: pass.req.src});
+        lines_pending++;
+        release_at[cycle+PassPush].push_back(pass.req.src);
+      end else if (kind.egr && pick < 80) begin
+        // a merge's read, whose line the merge buffer takes
+        outcome.status = PassDone;
+        push_at[cycle+PassPush].push_back('{one_beat: 1'b0, claim: 1'b1, tgt: pass.req.src});
+        release_at[cycle+PassResult].push_back(pass.req.src);
+      end else begin
+        // a miss, an abort or a read that waits for snoops
+        outcome.status   = (pick < 90) ? PassDone : PassAbort;
+        outcome.exp_dlv  = chance(50);
+        outcome.exp_fill = outcome.exp_dlv && chance(80);
+        if (outcome.exp_dlv && !outcome.exp_fill && outcome.status == PassDone)
+          outcome.status = PassAbort;
+        if (kind.egr) release_at[cycle+PassResult].push_back(pass.req.src);
+      end
+      res_at[cycle+PassResult] = outcome;
+    end
     if (pass_valid && kind.egr) begin
       dat_owe[pass.req.src] += 2;
       dat_commits[pass.req.src]++;
-      release_at[cycle+PassPush].push_back(pass.req.src);
-      if (chance(test == "stalled_port" ? 100 : 80)) begin
-        push_at[cycle+PassPush].push_back('{one_beat: test != "stalled_port" && chance(10),
-                                          tgt: pass.req.src});
-        lines_pending++;
-      end
     end
     if (pipe_rsv) begin
       rsp_owe[pass.req.src] += 1;
@@ -485,20 +533,26 @@ module tb_egress;
     if (fill_take) begin
       dat_owe[fill_src] += 2;
       dat_commits[fill_src]++;
-      release_at[cycle+FillLate].push_back(fill_src);
-      if (!fill_now) begin
-        push_at[cycle+FillLate].push_back('{one_beat: 1'b0, tgt: fill_src});
+      if (fill_now) begin
+        release_at[cycle].push_back(fill_src);
+      end else begin
+        push_at[cycle+FillLate].push_back(
+            '{one_beat: 1'b0, claim: test != "stalled_port" && chance(10), tgt: fill_src});
+        release_at[cycle+FillLate].push_back(fill_src);
         lines_pending++;
       end
     end
     if (push_valid) begin
-      dat_owe[push_tgt] += push_one_beat ? 1 : 2;
-      add_line(push_tgt, push_one_beat);
+      if (!push_claim) begin
+        dat_owe[push_tgt] += push_one_beat ? 1 : 2;
+        add_line(push_tgt, push_one_beat);
+      end
       if (!fill_now) begin
+        if (!push_at[cycle][0].claim || phase_odd) lines_pending--;
         void'(push_at[cycle].pop_front());
-        lines_pending--;
       end
     end
+    res_at.delete(cycle);
     if (release_at.exists(cycle)) begin
       foreach (release_at[cycle][k]) dat_owe[release_at[cycle][k]] -= 2;
       release_at.delete(cycle);
@@ -577,7 +631,7 @@ module tb_egress;
     end
     return egr_fifo.size() == 0 && rspq_model.size() == 0 && !trk_valid && lines_pending == 0 &&
            push_at.size() == 0 && done_at.size() == 0 && cancel_at.size() == 0 &&
-           release_at.size() == 0;
+           release_at.size() == 0 && res_at.size() == 0;
   endfunction
 
   initial begin
