@@ -567,10 +567,42 @@ The tracker offers a pass only when the pipe can take it, and every offer is
 taken in the cycle it is made. The pipe publishes three signals that do not
 depend on the offer (section 5.2), and the tracker decodes the pass kinds of
 each of its three sources with the package function ``pass_kind_of`` and
-checks them against those signals before the select. A source that does not
-fit holds back the sources below it, so no pass is taken out of its order. The select's output therefore goes to the
-pipe only, and the entries are updated from a path that stays inside the
-tracker.
+checks them against those signals before the select. A source that lacks one
+of these pipe resources holds back the sources below it, so no pass is taken
+out of its order. The select's output therefore goes to the pipe only, and the
+entries are updated from a path that stays inside the tracker.
+
+A port may stop consuming DAT or RSP for as long as it likes, so the slice
+egress also publishes, per port, whether one more CompData line
+(``dat_room_i``) and two more responses (``rsp_room_i``) fit in the crossbar
+link for that port. Both are registered in the egress and count every
+commitment up to the previous cycle. A pass fits only when the pipe resource
+and the room of its requester are both there, and the tracker checks this
+exactly for each of its three sources. A stored entry is a candidate only when
+its requester has room for every kind of pass that its operation and phase
+allow next, which is a line for a read pass, an atomic's fetch or its
+placement, and a response slot for the decision pass of an EvictClean or an
+atomic. The stored candidate therefore always has room. A linked request whose
+requester lacks room is not offered and becomes ready in its entry, and an
+arriving request whose requester lacks room is not offered speculatively, so
+a port without room never holds back a pass of another requester. An entry that waits for room does not
+count as waiting in the starvation marks, so it is neither marked starved nor
+kept as a starved candidate.
+
+DBID and tracker Comp responses leave through one response register. Only
+entries whose requester has RSP room are candidates, and the register is
+offered on ``rsp_valid_o`` only while its entry still asks for the response,
+because a victim hold, a disabled requester or a full merge buffer can take
+the request back. A response takes effect when the egress takes it
+(``rsp_valid_o`` and ``rsp_ready_i``), and only then does its entry leave the
+Dbid or Comp state and a merge take its merge buffer entry. The egress holds
+``rsp_ready_i`` low while the target has no room. A response that is not
+taken is replaced by the next candidate in the following cycle, and its entry
+stays a candidate, so a port without room holds back no response to another
+port. The interface specification orders no responses of different
+transactions of one requester, and the Comp of a WriteUnique is asked for
+only after its WriteData has arrived, which follows its DBID.
+
 Each pass reads the 16-bit way-lock mask of its set from the trackers. A
 locked way is not replaced, and a pass that would read or write a locked way
 aborts and is replayed.
@@ -1001,6 +1033,23 @@ register still holds the last beat, which is the first cycle of the offer
 unless R stalls. A fill that cannot be offered at once is offered from the
 read buffer after its last beat is written.
 
+A fill is offered only while its tracker has room (``fill_room_i``, the DAT
+room of the tracker's requester, from crw_trk). A filled slot whose tracker
+has no room is left out of the fill arbiter, and the direct and early offers
+check the room of their slot in the same way. The offer register holds the
+fill until it is taken (``fill_valid_o`` and ``fill_ready_i``), and
+``fill_valid_o`` is that register gated by the room of its tracker in the
+same cycle, because the egress reserves the fill's line only at the take. An
+offer whose room is lost before the take is withdrawn. Its slot goes back to
+filled and is offered again through the arbiter from the read buffer, never
+with its line, and the read-buffer rules above apply to it unchanged. A slot
+enters the offer state at an offer and leaves it only at the take or the
+withdrawal, so it is in that state exactly while the register holds it, and
+nothing outside crw_mem changes before the take. A fill for a port that has
+stopped consuming data therefore waits in the read buffer and holds back no
+fill of another tracker. The tracker of every slot is read from the slot's
+flops for this, and the room is one selection of ``fill_room_i`` per slot.
+
 The line address of each read slot is held under SECDED(49,42) in a 32 x 49
 register file (``crw_ram_1r1w`` held on macros), which gives the address two cycles after it
 is asked for. The file has one read per cycle, given in this order: a
@@ -1412,6 +1461,12 @@ Signal                  Dir  Type                   Description
 ``iss_valid_o``         out  logic                  Pass offered to P0, independent of ack
 ``iss_o``               out  pass_req_t             Offered pass
 ``iss_ack_i``           in   logic                  Pass taken into P0
+``dat_room_i``          in   port_vec_t             One more CompData line fits, per port
+``rsp_room_i``          in   port_vec_t             Two more responses fit, per port
+``fill_trk_i``          in   dbid_t                 Tracker of the fill offered by crw_mem
+``fill_src_o``          out  node_id_t              Requester of that tracker
+``fill_room_o``         out  logic [48]             DAT room of each tracker's requester,
+                                                    set for victim trackers
 ``busy_valid_i``        in   logic [1:0]            Older passes in P0 to P4
 ``busy_set_i``          in   llc_set_t [2]          Their LLC sets
 ``kill_valid_o``        out  logic                  Speculative pass hit the CAM, kill in P1
@@ -1446,9 +1501,11 @@ Signal                  Dir  Type                   Description
 ``mbuf_done_trk_i``     in   dbid_t                 Its tracker
 ``mbuf_done_dlv_i``     in   logic                  An atomic's CompData entered the egress
 ``free_o``              out  dbid_vec_t             Trackers that free in this cycle
-``rsp_valid_o``         out  logic                  RSP egress (DBID, tracker Comp)
+``rsp_valid_o``         out  logic                  RSP egress (DBID, tracker Comp), may
+                                                    drop before it is taken
 ``rsp_o``               out  rsp_t                  Response flit
-``rsp_ready_i``         in   logic                  RSP egress ready
+``rsp_ready_i``         in   logic                  RSP egress ready, low while the
+                                                    target has no room
 ``live_count_o``        out  logic [7:0]            Live trackers, for monitors
 ======================  ===  =====================  =========================================
 
@@ -1495,9 +1552,10 @@ the atomic operation and width. A row is written in the cycle its request is
 accepted and is never written again while the tracker is live. A victim
 tracker has no row, and its line offset is kept in crw_trk_vic.
 
-The table has two read ports, each addressed by a candidate register. The
-read timing is given in the following table, where cycle t is the cycle in
-which the picker chooses the entry and loads the candidate register.
+The table has two read ports, one addressed by the issue candidate register
+and one by the response register. The read timing is given in the following
+table, where cycle t is the cycle in which the picker chooses the entry and
+loads the candidate register.
 
 =============  ============================  ==========================================
 Reader         Cycle t                       Cycle t+1
@@ -1507,9 +1565,10 @@ Issue          round-robin pick over ready   table read at the register, entry c
                starved entries next, or the
                linked request when none is
                ready
-RSP egress     round-robin pick over DBID    table read at the register, entry checked
-               and Comp requests, Comp       against its request bit, response loaded
-               first                         and merge-buffer entry taken with the DBID
+RSP egress     round-robin pick over DBID    entry checked against its request bit,
+               and Comp requests whose       response loaded, table read at the
+               requester has RSP room,       response register and merge-buffer entry
+               Comp first                    taken when the DBID is taken
 =============  ============================  ==========================================
 
 The candidate is checked again in cycle t+1 with that cycle's ready or request
@@ -1667,13 +1726,15 @@ Signal                  Dir  Type           Description
 ``rd_addr_i``           in   addr_t         Line address
 ``rd_trk_i``            in   dbid_t         Requesting tracker
 ``rd_slot_o``           out  logic [4:0]    Read-buffer slot taken
-``fill_valid_o``        out  logic          Both beats of a read have been taken
+``fill_valid_o``        out  logic          Both beats of a read have been taken and
+                                             its tracker has room
 ``fill_ready_i``        in   logic          Fill taken
 ``fill_slot_o``         out  logic [4:0]    Slot
 ``fill_trk_o``          out  dbid_t         Tracker
 ``fill_poison_o``       out  logic          Line poisoned (RUSER or error response)
 ``fill_direct_o``       out  logic          The line is offered with the fill
 ``fill_line_o``         out  line_t         Line of a fill offered with its line
+``fill_room_i``         in   logic [48]     DAT room of each tracker's requester
 ``rbuf_rd_valid_i``     in   logic          Read-buffer line read
 ``rbuf_rd_slot_i``      in   logic [4:0]    Slot
 ``rbuf_rd_valid_o``     out  logic          Line read result, two cycles later

@@ -95,6 +95,8 @@ module crw_mem_rd
   dbid_t                   fill_slot_trk;
   dbid_t                   r_slot_trk;
   dbid_t                   in_slot_trk;
+  dbid_t                   slot_trk      [Slots];
+  logic        [Slots-1:0] slot_room;
 
   logic        [Slots-1:0] free_vec;
   logic        [Slots-1:0] ready_vec;
@@ -108,11 +110,21 @@ module crw_mem_rd
   // Slot allocation
   // ===========================================================================
 
+  // Room of a tracker. Indices past the trackers have none.
+  function automatic logic room_of(logic [NumTrk-1:0] room, dbid_t trk);
+    logic [(1 << DbidWidth)-1:0] wide;
+    wide = '0;
+    wide[NumTrk-1:0] = room;
+    return wide[trk];
+  endfunction
+
+  // A filled slot whose tracker has no room waits in the read buffer
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
+      slot_room[slot]  = room_of(fill_room_i, slot_trk[slot]);
       free_vec[slot]   = (state_q[slot] == SlotFree);
       ready_vec[slot]  = (state_q[slot] == SlotReady);
-      filled_vec[slot] = (state_q[slot] == SlotFilled) && !rsp_pend[slot];
+      filled_vec[slot] = (state_q[slot] == SlotFilled) && !rsp_pend[slot] && slot_room[slot];
     end
   end
 
@@ -353,6 +365,8 @@ module crw_mem_rd
   logic              fill_direct;
   logic              fill_early;
   logic              fill_fire;
+  logic              fill_valid_q;
+  logic              fill_withdraw;
   slot_t             fill_slot_q;
   logic  [Slots-1:0] line_poison;
 
@@ -368,6 +382,12 @@ module crw_mem_rd
       .gnt_valid_o(fill_gnt_valid)
   );
 
+  // The offer holds until it is taken, and is withdrawn in the first cycle its
+  // tracker has no room, because the egress counts a fill's line only at the
+  // take. The slot then goes back to filled and is offered again from the read
+  // buffer.
+  assign fill_valid_o = fill_valid_q && room_of(fill_room_i, fill_trk_o);
+  assign fill_withdraw = fill_valid_q && !fill_valid_o;
   assign fill_fire = fill_valid_o && fill_ready_i;
   assign line_poison = poison_lo_q | poison_hi_q | tab_poison;
   assign fill_load = fill_gnt_valid && (!fill_valid_o || fill_ready_i);
@@ -377,41 +397,38 @@ module crw_mem_rd
   // that could not go early is offered after its last beat is written. A line
   // with an error response waits until its event has read the slot's line
   // address, so that the slot cannot be freed and taken again before that.
-  assign fill_direct = r_done_late && !r_line_err && !fill_gnt_valid &&
+  assign fill_direct = r_done_late && !r_line_err && slot_room[r_slot] && !fill_gnt_valid &&
                        (!fill_valid_o || fill_ready_i);
-  assign fill_early  = r_last_in && !r_in_err && !fill_gnt_valid && !fill_direct &&
-                       (!fill_valid_o || fill_ready_i);
+  assign fill_early  = r_last_in && !r_in_err && slot_room[r_in_slot] && !fill_gnt_valid &&
+                       !fill_direct && (!fill_valid_o || fill_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_valid_o  <= 1'b0;
+      fill_valid_q  <= 1'b0;
       fill_slot_q   <= '0;
       fill_trk_o    <= '0;
       fill_poison_o <= 1'b0;
     end else if (fill_load) begin
-      fill_valid_o  <= 1'b1;
+      fill_valid_q  <= 1'b1;
       fill_slot_q   <= fill_gnt_idx;
       fill_trk_o    <= fill_slot_trk;
       fill_poison_o <= line_poison[fill_gnt_idx];
     end else if (fill_direct) begin
-      fill_valid_o  <= 1'b1;
+      fill_valid_q  <= 1'b1;
       fill_slot_q   <= r_slot;
       fill_trk_o    <= r_slot_trk;
       fill_poison_o <= poison_lo_q[r_slot] || r_line_err || r_q.user[0] || tab_poison[r_slot];
     end else if (fill_early) begin
-      fill_valid_o  <= 1'b1;
+      fill_valid_q  <= 1'b1;
       fill_slot_q   <= r_in_slot;
       fill_trk_o    <= in_slot_trk;
       fill_poison_o <= r_in_poison;
-    end else if (fill_fire) begin
-      fill_valid_o <= 1'b0;
+    end else if (fill_fire || fill_withdraw) begin
+      fill_valid_q <= 1'b0;
     end
   end
 
   assign fill_slot_o = 5'(fill_slot_q);
-
-  logic unused_fill_room;
-  assign unused_fill_room = ^fill_room_i;
 
   // Line of an early fill from the beat registers
   logic  direct_q;
@@ -422,7 +439,7 @@ module crw_mem_rd
       direct_q <= 1'b0;
     end else if (fill_early) begin
       direct_q <= r_in_beat0_q;
-    end else if (fill_fire || (r_valid_i && r_ready_o)) begin
+    end else if (fill_fire || fill_withdraw || (r_valid_i && r_ready_o)) begin
       direct_q <= 1'b0;
     end
   end
@@ -512,6 +529,7 @@ module crw_mem_rd
       .r_trk_o         (r_slot_trk),
       .fill_slot_i     (fill_gnt_idx),
       .fill_trk_o      (fill_slot_trk),
+      .slot_trk_o      (slot_trk),
       .ar_gnt_valid_i  (ar_gnt_valid),
       .ar_gnt_idx_i    (ar_gnt_idx),
       .ar_queue_count_i(ar_queue_count),
@@ -586,6 +604,8 @@ module crw_mem_rd
           SlotFillReg: begin
             if (fill_fire && (fill_slot_q == slot_t'(slot))) begin
               state_q[slot] <= SlotDone;
+            end else if (fill_withdraw && (fill_slot_q == slot_t'(slot))) begin
+              state_q[slot] <= SlotFilled;
             end
           end
           SlotDone: begin
@@ -608,6 +628,17 @@ module crw_mem_rd
   logic                  r_fire_last;
 
   assign r_fire_last = r_valid_i && r_ready_o && r_i.last;
+
+  // A slot is in SlotFillReg exactly while it is held in the offer register
+  logic [Slots-1:0] fill_reg_vec;
+  logic [Slots-1:0] fill_offer_vec;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      fill_reg_vec[slot]   = (state_q[slot] == SlotFillReg);
+      fill_offer_vec[slot] = fill_valid_q && (fill_slot_q == slot_t'(slot));
+    end
+  end
 
   // Independent record of IDs between AR and the last R beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -632,7 +663,7 @@ module crw_mem_rd
   ));
   a_fill_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
+      fill_valid_o && !fill_ready_i |=> fill_valid_q && $stable(
       fill_slot_o
   ) && $stable(
       fill_trk_o
@@ -672,6 +703,19 @@ module crw_mem_rd
   a_table_poison_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid_o && tab_poison[fill_slot_q] |-> fill_poison_o);
+  a_fill_reg_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_reg_vec == fill_offer_vec);
+  a_fill_trk_of_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid_q |-> fill_trk_o == slot_trk[fill_slot_q]);
+  a_fill_offer_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_load |-> slot_room[fill_gnt_idx]) and (fill_direct |-> slot_room[r_slot]) and
+      (fill_early |-> slot_room[r_in_slot]));
+  a_withdraw_refilled :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_withdraw |=> state_q[$past(
+      fill_slot_q
+  )] == SlotFilled);
   a_rbuf_read_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       rbuf_rd_valid_i |-> int'(rbuf_rd_slot_i) < Slots &&

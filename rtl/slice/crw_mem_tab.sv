@@ -25,6 +25,7 @@ module crw_mem_tab
     output dbid_t                      r_trk_o,
     input  logic       [SlotWidth-1:0] fill_slot_i,
     output dbid_t                      fill_trk_o,
+    output dbid_t                      slot_trk_o      [Slots],
     // line lookups for AR
     input  logic                       ar_gnt_valid_i,
     input  logic       [SlotWidth-1:0] ar_gnt_idx_i,
@@ -265,19 +266,43 @@ module crw_mem_tab
     end
   end
 
+  // Every slot's tracker is also read at a fixed index, for the fill room of
+  // each slot
+  localparam int unsigned TrkReads = 3 + Slots;
+
+  slot_t [TrkReads-1:0] trk_rd_slot;
+  dbid_t [TrkReads-1:0] trk_rd;
+
+  always_comb begin
+    trk_rd_slot[0] = fill_slot_i;
+    trk_rd_slot[1] = r_slot_i;
+    trk_rd_slot[2] = in_slot_i;
+    for (int slot = 0; slot < Slots; slot++) begin
+      trk_rd_slot[3+slot] = slot_t'(slot);
+    end
+  end
+
   crw_ram_flop #(
       .data_t   (dbid_t),
       .Depth    (Slots),
-      .ReadPorts(3)
+      .ReadPorts(TrkReads)
   ) u_slot_trk (
       .clk      (clk),
       .rst_n    (rst_n),
       .wr_en_i  (accept_i),
       .wr_addr_i(alloc_slot_i),
       .wr_data_i(trk_i),
-      .rd_addr_i({in_slot_i, r_slot_i, fill_slot_i}),
-      .rd_data_o({in_trk_o, r_trk_o, fill_trk_o})
+      .rd_addr_i(trk_rd_slot),
+      .rd_data_o(trk_rd)
   );
+
+  assign fill_trk_o = trk_rd[0];
+  assign r_trk_o    = trk_rd[1];
+  assign in_trk_o   = trk_rd[2];
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_trk
+    assign slot_trk_o[slot] = trk_rd[3+slot];
+  end
 
   // ===========================================================================
   // Slot table errors

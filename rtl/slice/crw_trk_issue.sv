@@ -150,12 +150,35 @@ module crw_trk_issue
     return wide[node];
   endfunction
 
+  // Passes an entry can make next, decoded from its operation and phase alone.
+  // An atomic's decision pass is counted as a response, because an atomic
+  // that is answered with an error Comp is known only from its table row.
+  function automatic logic may_egr(req_op_e op, pass_phase_e phase);
+    logic read_op;
+    logic merge_kind;
+    read_op = (op == ReqReadShared) || (op == ReqReadUnique) || (op == ReqCleanUnique) ||
+        (op == ReqReadOnce);
+    merge_kind = (op == ReqAtomic) || (op == ReqWriteUniquePtl);
+    return (read_op && (phase != PhPlace)) || (merge_kind && (phase == PhRead)) ||
+        ((op == ReqAtomic) && (phase == PhPlace));
+  endfunction
+
+  function automatic logic may_rsp(req_op_e op, pass_phase_e phase);
+    return (phase == PhDecide) && ((op == ReqEvictClean) || (op == ReqAtomic));
+  endfunction
+
   // ===========================================================================
   // Signals
   // ===========================================================================
 
+  // egress room of each entry's requester
+  trk_vec_t                   dat_room_trk;
+  trk_vec_t                   rsp_room_trk;
+  trk_vec_t                   room_ok;
+
   // issue
   trk_vec_t                   ready;
+  trk_vec_t                   iss_wait;
   trk_vec_t                   pick_vec;
   trk_idx_t                   pick_idx;
   logic                       pick_valid;
@@ -164,6 +187,13 @@ module crw_trk_issue
   logic                       spec_busy;
   logic                       link_offer;
   logic                       link_ready;
+  logic                       link_room;
+  logic                       pick_dat_room;
+  logic                       pick_rsp_room;
+  logic                       link_dat_room;
+  logic                       link_rsp_room;
+  logic                       spec_dat_room;
+  logic                       spec_rsp_room;
   trk_vec_t                   link_next;
   logic                       spec_offer;
   pass_req_t                  pick_pass;
@@ -182,15 +212,18 @@ module crw_trk_issue
 
   // DBID and Comp responses
   trk_vec_t                   rsp_req;
+  trk_vec_t                   rsp_loaded;
   trk_vec_t                   rsp_cand;
   trk_idx_t                   rsp_idx;
   logic                       rsp_any;
   logic                       rsp_load;
   logic                       rsp_comp;
-  logic                       comp_load;
-  logic                       dbid_load;
   dbid_t                      dbid_trk;
+  logic                       rsp_live;
+  logic                       rsp_take;
   logic                       rsp_valid_q;
+  trk_idx_t                   rsp_trk_q;
+  logic                       rsp_comp_q;
   rsp_t                       rsp_q;
 
   // ===========================================================================
@@ -224,7 +257,7 @@ module crw_trk_issue
   );
 
   assign table_rd_idx[TableIss] = pick_idx;
-  assign table_rd_idx[TableRsp] = rsp_idx;
+  assign table_rd_idx[TableRsp] = rsp_trk_q;
 
   // Request of a tracker, from its entry and one table read. A victim tracker
   // has no table row, and only its line offset is kept.
@@ -247,6 +280,25 @@ module crw_trk_issue
   endfunction
 
   // ===========================================================================
+  // Egress room
+  // ===========================================================================
+
+  // An entry whose next pass could take an egress line or a response slot for
+  // a requester without room is not a candidate, so a stalled port never holds
+  // the picks of other requesters. Victim trackers send nothing to a port.
+  always_comb begin
+    for (int i = 0; i < NumTrk; i++) begin
+      dat_room_trk[i] = VicMask[i] || port_room(dat_room_i, src_i[i]);
+      rsp_room_trk[i] = VicMask[i] || port_room(rsp_room_i, src_i[i]);
+      room_ok[i] = VicMask[i] || ((!may_egr(op_i[i], phase_i[i]) || dat_room_trk[i]) &&
+                                  (!may_rsp(op_i[i], phase_i[i]) || rsp_room_trk[i]));
+    end
+  end
+
+  assign fill_room_o = dat_room_trk;
+  assign fill_src_o = src_i[trk_idx_t'(fill_trk_i)];
+
+  // ===========================================================================
   // Issue
   // ===========================================================================
 
@@ -257,13 +309,16 @@ module crw_trk_issue
   // stage. Picked from ready alone it would be offered a cycle later, and
   // in a miss stream that cycle is the pipe's next slot.
   assign link_ready = link_valid_i && !link_spec_i && !link_match_i &&
-      (link_req_i.op != ReqWriteBack);
+      (link_req_i.op != ReqWriteBack) && link_room;
   assign link_next = link_ready ? trk_vec_t'(dbid_onehot(link_idx_i)) : '0;
 
-  // A queued entry whose set has a pass in P1 to P4 waits
+  // A queued entry whose set has a pass in P1 to P4 waits. An entry without
+  // room does not count as waiting, so it is neither marked starved nor held
+  // as a starved candidate.
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
-      ready[i] = queued_i[i] && !set_busy(set_idx_t'(line_i[i]), busy_valid_i, busy_set_i);
+      iss_wait[i] = queued_i[i] && room_ok[i];
+      ready[i] = iss_wait[i] && !set_busy(set_idx_t'(line_i[i]), busy_valid_i, busy_set_i);
     end
   end
 
@@ -276,7 +331,7 @@ module crw_trk_issue
       .req_i       (ready),
       .first_i     (vic_first_i),
       .next_i      (link_next),
-      .wait_i      (queued_i),
+      .wait_i      (iss_wait),
       .take_i      (iss_fire_o && (iss_src == IssStored)),
       .cand_valid_o(pick_valid),
       .cand_o      (pick_vec),
@@ -288,7 +343,7 @@ module crw_trk_issue
 
   assign link_busy = set_busy(set_of(link_req_i.addr), busy_valid_i, busy_set_i);
   assign link_offer = link_valid_i && !link_spec_i && !link_match_i &&
-      (link_req_i.op != ReqWriteBack) && !link_busy && !victim_line(
+      (link_req_i.op != ReqWriteBack) && link_room && !link_busy && !victim_line(
       link_req_i.addr[AddrWidth-1:LineOffWidth], vic_live_i, vic_line_i
   );
 
@@ -333,15 +388,33 @@ module crw_trk_issue
     spec_pass.spec = 1'b1;
   end
 
-  // Each source is checked against the pipe's resources ahead of the select,
-  // so that no pass decode follows the select on the way to the entries.
-  assign pick_fits = pass_fits(pick_pass, iss_egr_ok_i, iss_rsp_ok_i);
-  assign link_fits = pass_fits(link_pass, iss_egr_ok_i, iss_rsp_ok_i);
-  assign spec_fits = pass_fits(spec_pass, iss_egr_ok_i, iss_rsp_ok_i);
+  // Each source is checked against the pipe's resources and its requester's
+  // room ahead of the select, so that no pass decode follows the select on the
+  // way to the entries. The arriving request adds one room mux on its source,
+  // beside the decode of its operation.
+  assign pick_dat_room = port_room(dat_room_i, pick_pass.req.src);
+  assign pick_rsp_room = port_room(rsp_room_i, pick_pass.req.src);
+  assign link_dat_room = port_room(dat_room_i, link_req_i.src);
+  assign link_rsp_room = port_room(rsp_room_i, link_req_i.src);
+  assign spec_dat_room = port_room(dat_room_i, req_i.src);
+  assign spec_rsp_room = port_room(rsp_room_i, req_i.src);
+
+  assign link_room = pass_fits(link_pass, link_dat_room, link_rsp_room);
+  assign pick_fits = pass_fits(
+      pick_pass, iss_egr_ok_i && pick_dat_room, iss_rsp_ok_i && pick_rsp_room
+  );
+  assign link_fits = pass_fits(
+      link_pass, iss_egr_ok_i && link_dat_room, iss_rsp_ok_i && link_rsp_room
+  );
+  assign spec_fits = pass_fits(
+      spec_pass, iss_egr_ok_i && spec_dat_room, iss_rsp_ok_i && spec_rsp_room
+  );
 
   // Stored entries go first, then the request that arrived last cycle once
   // its CAM result is known clean, then the request arriving now. A source
-  // that does not fit holds back the ones below it.
+  // that lacks a pipe resource holds back the ones below it. A linked request
+  // without room at its requester is left to its entry, so that it holds back
+  // no other requester, and a stored candidate always has room.
   always_comb begin
     if (pick_valid) begin
       iss_src = IssStored;
@@ -370,9 +443,12 @@ module crw_trk_issue
   // ===========================================================================
 
   // Upgrade completions go ahead of DBIDs. The response is picked a cycle
-  // ahead and loaded while the candidate is still eligible, so that its fields
-  // and the merge buffer's request are read at a registered index.
-  assign rsp_req = dbid_req_i | comp_req_i;
+  // ahead from the entries whose requester has room, and loaded while the
+  // candidate is still eligible, so that its fields are read at a registered
+  // index. The entry is told, and a merge takes its buffer entry, only when
+  // the egress takes the response.
+  assign rsp_loaded = rsp_valid_q ? trk_vec_t'(1) << rsp_trk_q : '0;
+  assign rsp_req = (dbid_req_i | comp_req_i) & rsp_room_trk & ~rsp_loaded;
 
   crw_trk_cand #(
       .N(NumTrk)
@@ -389,26 +465,35 @@ module crw_trk_issue
       .cand_idx_o  (rsp_idx)
   );
 
-  assign rsp_load         = rsp_any && (!rsp_valid_q || rsp_ready_i);
-  assign rsp_comp         = comp_req_i[rsp_idx];
-  assign comp_load        = rsp_load && rsp_comp;
-  assign dbid_load        = rsp_load && !rsp_comp;
-  assign dbid_trk         = dbid_t'(rsp_idx);
-  assign dbid_o           = dbid_load ? rsp_cand : '0;
-  assign comp_o           = comp_load ? rsp_cand : '0;
+  // The loaded response is offered only while its entry still asks for it,
+  // because a victim hold, a disabled requester or a full merge buffer can
+  // take the request back. A response that is not taken is replaced by the
+  // next candidate, and its entry stays a candidate, so a port without room
+  // never holds back responses to other ports.
+  assign rsp_live = rsp_valid_q && (rsp_comp_q ? comp_req_i[rsp_trk_q] : dbid_req_i[rsp_trk_q]);
+  assign rsp_take = rsp_live && rsp_ready_i;
+  assign rsp_load = rsp_any;
+  assign rsp_comp = comp_req_i[rsp_idx];
+  assign dbid_trk = dbid_t'(rsp_idx);
+  assign dbid_o = (rsp_take && !rsp_comp_q) ? rsp_loaded : '0;
+  assign comp_o = (rsp_take && rsp_comp_q) ? rsp_loaded : '0;
 
   // A merge takes its buffer entry with the DBID
-  assign mbuf_alloc_o     = dbid_load && merge_i[rsp_idx];
-  assign mbuf_alloc_trk_o = dbid_trk;
-  assign mbuf_alloc_req_o = req_of(rsp_idx, table_rd[TableRsp], '0);
-  assign mbuf_poison_o    = poison_i[rsp_idx];
+  assign mbuf_alloc_o = rsp_take && !rsp_comp_q && merge_i[rsp_trk_q];
+  assign mbuf_alloc_trk_o = dbid_t'(rsp_trk_q);
+  assign mbuf_alloc_req_o = req_of(rsp_trk_q, table_rd[TableRsp], '0);
+  assign mbuf_poison_o = poison_i[rsp_trk_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
+      rsp_trk_q   <= '0;
+      rsp_comp_q  <= 1'b0;
     end else if (rsp_load) begin
       rsp_valid_q <= 1'b1;
-    end else if (rsp_ready_i) begin
+      rsp_trk_q   <= rsp_idx;
+      rsp_comp_q  <= rsp_comp;
+    end else if (rsp_take || !rsp_live) begin
       rsp_valid_q <= 1'b0;
     end
   end
@@ -431,24 +516,8 @@ module crw_trk_issue
     end
   end
 
-  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_valid_o = rsp_live;
   assign rsp_o       = rsp_q;
-
-  // ===========================================================================
-  // Fill room
-  // ===========================================================================
-
-  // Victim trackers have no requester and never wait for a fill
-  always_comb begin
-    for (int i = 0; i < NumTrk; i++) begin
-      fill_room_o[i] = VicMask[i] || port_room(dat_room_i, src_i[i]);
-    end
-  end
-
-  assign fill_src_o = src_i[trk_idx_t'(fill_trk_i)];
-
-  logic unused_rsp_room;
-  assign unused_rsp_room = ^rsp_room_i;
 
   // ===========================================================================
   // Way locks
@@ -499,11 +568,24 @@ module crw_trk_issue
   a_iss_set_free :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pick_valid || link_offer || spec_offer |-> !iss_busy);
-  a_rsp_hold_data :
+  a_pick_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pass_fits(
+      pick_pass, pick_dat_room, pick_rsp_room
+  ));
+  a_iss_room :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_o |-> pass_fits(
+      iss_o, port_room(dat_room_i, iss_o.req.src), port_room(rsp_room_i, iss_o.req.src)
+  ));
+  a_rsp_load_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid_o && !rsp_ready_i |-> !dbid_load && !comp_load);
-  a_rsp_hold_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o && !rsp_ready_i |=> rsp_valid_o);
+    rsp_load |-> ((rsp_cand & ~rsp_room_trk) == '0) && ((rsp_cand & rsp_loaded) == '0));
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_live && !rsp_ready_i && !rsp_load |=> rsp_valid_q && (rsp_q == $past(
+      rsp_q
+  )) && (rsp_trk_q == $past(
+      rsp_trk_q
+  )));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -30,70 +30,76 @@ module tb_datmem_mem
   // Knobs
   // ===========================================================================
 
-  int unsigned           rd_pct = 40;
-  int unsigned           wr_pct = 20;
-  int unsigned           rsv_max = 4;
-  int unsigned           lines = 64;
-  int unsigned           fill_ready_pct = 80;
-  int unsigned           poison_pct = 10;
-  int unsigned           free_delay = 4;
-  longint unsigned       cycles = 6000;
-  int unsigned           min_reads = 100;
-  int unsigned           min_writes = 0;
-  int unsigned           min_raw = 0;
-  int unsigned           min_waw = 0;
-  int unsigned           min_rd_err = 0;
-  int unsigned           min_wr_err = 0;
-  int unsigned           min_reorders = 10;
-  int unsigned           rbuf_now_pct = 0;
-  int unsigned           min_rbuf_now = 0;
-  int unsigned           min_direct = 0;
-  bit                    expect_full = 0;
-  int unsigned           table_bits = 0;
-  int unsigned           table_slot = 5;
-  int unsigned           table_hold = 8;
-  bit                    table_storm = 0;
-  int unsigned           min_table_lost = 0;
+  int unsigned                  rd_pct = 40;
+  int unsigned                  wr_pct = 20;
+  int unsigned                  rsv_max = 4;
+  int unsigned                  lines = 64;
+  int unsigned                  fill_ready_pct = 80;
+  int unsigned                  poison_pct = 10;
+  int unsigned                  free_delay = 4;
+  longint unsigned              cycles = 6000;
+  int unsigned                  min_reads = 100;
+  int unsigned                  min_writes = 0;
+  int unsigned                  min_raw = 0;
+  int unsigned                  min_waw = 0;
+  int unsigned                  min_rd_err = 0;
+  int unsigned                  min_wr_err = 0;
+  int unsigned                  min_reorders = 10;
+  int unsigned                  rbuf_now_pct = 0;
+  int unsigned                  min_rbuf_now = 0;
+  int unsigned                  min_direct = 0;
+  bit                           expect_full = 0;
+  int unsigned                  table_bits = 0;
+  int unsigned                  table_slot = 5;
+  int unsigned                  table_hold = 8;
+  bit                           table_storm = 0;
+  int unsigned                  min_table_lost = 0;
+  int unsigned                  room_pct = 100;
+  int unsigned                  room_stall_pct = 0;
+  int unsigned                  room_stall_len = 0;
+  int unsigned                  min_withdrawn = 0;
+  int unsigned                  min_withdrawn_direct = 0;
+  int unsigned                  min_room_bypass = 0;
 
   // ===========================================================================
   // Device under test and memory model
   // ===========================================================================
 
-  logic                  rd_valid;
-  logic                  rd_ready;
-  addr_t                 rd_addr;
-  dbid_t                 rd_trk;
-  logic            [4:0] rd_slot;
-  logic                  fill_valid;
-  logic                  fill_ready;
-  logic            [4:0] fill_slot;
-  dbid_t                 fill_trk;
-  logic                  fill_poison;
-  logic                  fill_direct;
-  line_t                 fill_line;
-  logic     [NumTrk-1:0] fill_room;
-  logic                  rbuf_rd_valid;
-  logic            [4:0] rbuf_rd_slot;
-  logic                  rbuf_now_roll;
-  logic                  rbuf_now;
-  logic                  rbuf_rd_valid_in;
-  logic            [4:0] rbuf_rd_slot_in;
-  logic                  rbuf_rd_valid_out;
-  line_t                 rbuf_rd_data;
-  logic            [1:0] rbuf_rd_poison;
-  logic                  rbuf_free;
-  logic            [4:0] rbuf_free_slot;
-  logic            [4:0] wr_avail;
-  logic                  wr_rsv;
-  logic                  wr_valid;
-  addr_t                 wr_addr;
-  line_t                 wr_data;
-  logic                  wr_poison;
-  axi_req_t              axi_req;
-  axi_rsp_t              axi_rsp;
-  logic                  err_valid;
-  err_evt_t              err;
-  err_lost_t             err_lost;
+  logic                         rd_valid;
+  logic                         rd_ready;
+  addr_t                        rd_addr;
+  dbid_t                        rd_trk;
+  logic            [       4:0] rd_slot;
+  logic                         fill_valid;
+  logic                         fill_ready;
+  logic            [       4:0] fill_slot;
+  dbid_t                        fill_trk;
+  logic                         fill_poison;
+  logic                         fill_direct;
+  line_t                        fill_line;
+  logic            [NumTrk-1:0] fill_room;
+  logic                         rbuf_rd_valid;
+  logic            [       4:0] rbuf_rd_slot;
+  logic                         rbuf_now_roll;
+  logic                         rbuf_now;
+  logic                         rbuf_rd_valid_in;
+  logic            [       4:0] rbuf_rd_slot_in;
+  logic                         rbuf_rd_valid_out;
+  line_t                        rbuf_rd_data;
+  logic            [       1:0] rbuf_rd_poison;
+  logic                         rbuf_free;
+  logic            [       4:0] rbuf_free_slot;
+  logic            [       4:0] wr_avail;
+  logic                         wr_rsv;
+  logic                         wr_valid;
+  addr_t                        wr_addr;
+  line_t                        wr_data;
+  logic                         wr_poison;
+  axi_req_t                     axi_req;
+  axi_rsp_t                     axi_rsp;
+  logic                         err_valid;
+  err_evt_t                     err;
+  err_lost_t                    err_lost;
 
   crw_mem #(
       .Cfg(Cfg)
@@ -133,8 +139,6 @@ module tb_datmem_mem
       .err_lost_o      (err_lost)
   );
 
-  initial fill_room = '1;
-
   tb_datmem_axi #(
       .MaxReads (Slots),
       .MaxWrites(Entries)
@@ -154,61 +158,74 @@ module tb_datmem_mem
     longint unsigned due;
   } action_t;
 
-  line_addr_t      pool          [   MaxLines];
-  line_t           ref_data      [line_addr_t];
-  logic            ref_poison    [line_addr_t];
-  int              rd_pending    [line_addr_t];
-  int              wr_inflight   [line_addr_t];
-  line_addr_t      aw_line       [    Entries];
+  line_addr_t            pool              [   MaxLines];
+  line_t                 ref_data          [line_addr_t];
+  logic                  ref_poison        [line_addr_t];
+  int                    rd_pending        [line_addr_t];
+  int                    wr_inflight       [line_addr_t];
+  line_addr_t            aw_line           [    Entries];
 
-  bit              slot_busy     [      Slots];
-  bit              slot_filled   [      Slots];
-  line_addr_t      slot_line     [      Slots];
-  dbid_t           slot_trk      [      Slots];
-  line_t           slot_data     [      Slots];
-  logic            slot_poison   [      Slots];
-  logic            slot_error    [      Slots];
-  bit              slot_table    [      Slots];
+  bit                    slot_busy         [      Slots];
+  bit                    slot_filled       [      Slots];
+  line_addr_t            slot_line         [      Slots];
+  dbid_t                 slot_trk          [      Slots];
+  line_t                 slot_data         [      Slots];
+  logic                  slot_poison       [      Slots];
+  logic                  slot_error        [      Slots];
+  bit                    slot_table        [      Slots];
 
-  line_addr_t      cur_line;
-  line_t           cur_data;
-  logic            cur_poison;
+  line_addr_t            cur_line;
+  line_t                 cur_data;
+  logic                  cur_poison;
 
-  action_t         rbuf_reads    [          $];
-  action_t         rbuf_checks   [          $];
-  action_t         frees         [          $];
+  action_t               rbuf_reads        [          $];
+  action_t               rbuf_checks       [          $];
+  action_t               frees             [          $];
 
-  longint unsigned now;
-  int unsigned     rsv_held;
-  int unsigned     busy_slots;
-  bit              stopping;
-  bit              saw_full;
-  int unsigned     reads_done;
-  int unsigned     writes_done;
-  int unsigned     raw_hazards;
-  int unsigned     waw_hazards;
-  int unsigned     events_seen;
-  int unsigned     now_reads;
-  int unsigned     line_fills;
-  int unsigned     errors = 0;
+  longint unsigned       now;
+  int unsigned           rsv_held;
+  int unsigned           busy_slots;
+  bit                    stopping;
+  bit                    saw_full;
+  int unsigned           reads_done;
+  int unsigned           writes_done;
+  int unsigned           raw_hazards;
+  int unsigned           waw_hazards;
+  int unsigned           events_seen;
+  int unsigned           now_reads;
+  int unsigned           line_fills;
+  int unsigned           errors = 0;
 
   // Slot table flips planted in one slot's row while AR is stalled
-  string           bench_path;
-  bit              planted;
-  line_addr_t      table_line;
-  longint unsigned table_release;
-  int unsigned     table_reads;
-  int unsigned     table_ars;
-  int unsigned     table_fills;
-  int unsigned     table_events;
-  int unsigned     table_lost;
-  longint unsigned table_detect   [          $];
-  longint unsigned table_latency_max;
-  int unsigned     table_late;
+  string                 bench_path;
+  bit                    planted;
+  line_addr_t            table_line;
+  longint unsigned       table_release;
+  int unsigned           table_reads;
+  int unsigned           table_ars;
+  int unsigned           table_fills;
+  int unsigned           table_events;
+  int unsigned           table_lost;
+  longint unsigned       table_detect      [          $];
+  longint unsigned       table_latency_max;
+  int unsigned           table_late;
 
   // Lines read in a storm, whose events can reach the lane after their slot
   // was taken again
-  bit              storm_lines    [line_addr_t];
+  bit                    storm_lines       [line_addr_t];
+
+  // Fill room of each tracker, and the offers that lost it before their take
+  longint unsigned       room_stall_until  [     NumTrk];
+  bit                    slot_arrived      [      Slots];
+  int unsigned           slot_withdrawn    [      Slots];
+  bit                    offer_held;
+  logic            [4:0] offer_slot;
+  dbid_t                 offer_trk;
+  logic                  offer_direct;
+  int unsigned           withdrawn;
+  int unsigned           withdrawn_direct;
+  int unsigned           reoffered;
+  int unsigned           room_bypass;
 
   task automatic fail(string message);
     errors++;
@@ -286,8 +303,8 @@ module tb_datmem_mem
       if (latency > LatencyLimit) begin
         table_late++;
         if (table_late <= 5) begin
-          fail($sformatf("slot table error reached its counter %0d cycles after its detection",
-                         latency));
+          fail($sformatf(
+               "slot table error reached its counter %0d cycles after its detection", latency));
         end
       end
     end
@@ -335,6 +352,12 @@ module tb_datmem_mem
     if ($value$plusargs("table_hold=%d", value)) table_hold = value;
     if ($test$plusargs("table_storm")) table_storm = 1;
     if ($value$plusargs("min_table_lost=%d", value)) min_table_lost = value;
+    if ($value$plusargs("room_pct=%d", value)) room_pct = value;
+    if ($value$plusargs("room_stall_pct=%d", value)) room_stall_pct = value;
+    if ($value$plusargs("room_stall_len=%d", value)) room_stall_len = value;
+    if ($value$plusargs("min_withdrawn=%d", value)) min_withdrawn = value;
+    if ($value$plusargs("min_withdrawn_direct=%d", value)) min_withdrawn_direct = value;
+    if ($value$plusargs("min_room_bypass=%d", value)) min_room_bypass = value;
     if ($value$plusargs("mem_latency=%d", value)) u_axi.latency = value;
     if ($value$plusargs("mem_jitter=%d", value)) u_axi.jitter = value;
     if ($value$plusargs("mem_ready_pct=%d", value)) begin
@@ -390,32 +413,41 @@ module tb_datmem_mem
       wr_data        <= '0;
       wr_poison      <= 1'b0;
       done_o         <= 1'b0;
-      now           = 0;
-      rsv_held      = 0;
-      busy_slots    = 0;
-      stopping      = 0;
-      saw_full      = 0;
-      reads_done    = 0;
-      writes_done   = 0;
-      raw_hazards   = 0;
-      waw_hazards   = 0;
-      events_seen   = 0;
-      now_reads     = 0;
-      line_fills    = 0;
-      planted       = 0;
-      table_reads   = 0;
-      table_ars     = 0;
-      table_fills   = 0;
-      table_events  = 0;
-      table_lost    = 0;
-      table_late    = 0;
+      fill_room      <= '1;
+      offer_held       = 0;
+      withdrawn        = 0;
+      withdrawn_direct = 0;
+      reoffered        = 0;
+      room_bypass      = 0;
+      for (int trk = 0; trk < NumTrk; trk++) room_stall_until[trk] = 0;
+      now               = 0;
+      rsv_held          = 0;
+      busy_slots        = 0;
+      stopping          = 0;
+      saw_full          = 0;
+      reads_done        = 0;
+      writes_done       = 0;
+      raw_hazards       = 0;
+      waw_hazards       = 0;
+      events_seen       = 0;
+      now_reads         = 0;
+      line_fills        = 0;
+      planted           = 0;
+      table_reads       = 0;
+      table_ars         = 0;
+      table_fills       = 0;
+      table_events      = 0;
+      table_lost        = 0;
+      table_late        = 0;
       table_latency_max = 0;
       table_detect.delete();
       u_axi.ar_hold = (table_bits != 0);
       for (int slot = 0; slot < Slots; slot++) begin
-        slot_busy[slot]   = 0;
+        slot_busy[slot] = 0;
         slot_filled[slot] = 0;
-        slot_table[slot]  = 0;
+        slot_table[slot] = 0;
+        slot_arrived[slot] = 0;
+        slot_withdrawn[slot] = 0;
       end
       rbuf_reads.delete();
       rbuf_checks.delete();
@@ -467,6 +499,8 @@ module tb_datmem_mem
           slot_data[rd_slot]   = cur_data;
           slot_poison[rd_slot] = cur_poison;
           slot_table[rd_slot]  = 0;
+          slot_arrived[rd_slot]   = 0;
+          slot_withdrawn[rd_slot] = 0;
           busy_slots++;
           // Every slot row of a storm gets a single flip, so that every
           // lookup reports an error
@@ -482,8 +516,48 @@ module tb_datmem_mem
         end
       end
 
+      // Fill room. An offer is made only for a tracker with room, and a held
+      // offer goes away only at its take or when its tracker loses its room.
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last && int'(axi_rsp.r.id) < Slots) begin
+        slot_arrived[axi_rsp.r.id] = 1;
+      end
+      if (fill_valid && !fill_room[fill_trk]) begin
+        fail($sformatf(
+             "fill of slot %0d offered for tracker %0d, which has no room", fill_slot, fill_trk));
+      end
+      if (offer_held && !(fill_valid && fill_slot == offer_slot)) begin
+        if (fill_room[offer_trk]) begin
+          fail($sformatf(
+               "offer of slot %0d withdrawn while tracker %0d has room", offer_slot, offer_trk));
+        end
+        slot_withdrawn[offer_slot]++;
+        withdrawn++;
+        if (offer_direct) withdrawn_direct++;
+      end
+      offer_held   = fill_valid && !fill_ready;
+      offer_slot   = fill_slot;
+      offer_trk    = fill_trk;
+      offer_direct = fill_direct;
+
       // Fill notification
       if (fill_valid && fill_ready) begin
+        if (int'(fill_slot) < Slots) begin
+          for (int slot = 0; slot < Slots; slot++) begin
+            if (slot != int'(fill_slot) && slot_busy[slot] && !slot_filled[slot] &&
+                slot_arrived[slot] && !fill_room[slot_trk[slot]]) begin
+              room_bypass++;
+              break;
+            end
+          end
+          if (slot_withdrawn[fill_slot] != 0) begin
+            reoffered += slot_withdrawn[fill_slot];
+            if (fill_direct) begin
+              fail($sformatf("withdrawn fill of slot %0d offered again with its line", fill_slot));
+            end
+          end
+          slot_arrived[fill_slot]   = 0;
+          slot_withdrawn[fill_slot] = 0;
+        end
         if (int'(fill_slot) >= Slots || !slot_busy[fill_slot] || slot_filled[fill_slot]) begin
           fail($sformatf("fill for slot %0d which waits for no fill", fill_slot));
         end else begin
@@ -659,11 +733,17 @@ module tb_datmem_mem
           rd_pending[cur_line]++;
           rd_valid <= 1'b1;
           rd_addr  <= {cur_line, LineOffWidth'(0)};
-          rd_trk   <= dbid_t'($urandom_range(47));
+          rd_trk   <= dbid_t'($urandom_range(NumTrk - 1));
         end
       end
 
       fill_ready <= chance(fill_ready_pct);
+      for (int trk = 0; trk < NumTrk; trk++) begin
+        if (room_stall_until[trk] <= now && chance(room_stall_pct)) begin
+          room_stall_until[trk] = now + room_stall_len;
+        end
+        fill_room[trk] <= (room_stall_until[trk] <= now) && chance(room_pct);
+      end
       rbuf_now_roll <= chance(rbuf_now_pct);
 
       rbuf_rd_valid <= 1'b0;
@@ -705,6 +785,22 @@ module tb_datmem_mem
         if (now_reads < min_rbuf_now) fail($sformatf("only %0d same-cycle fill reads", now_reads));
         if (line_fills < min_direct)
           fail($sformatf("only %0d fills offered with their line", line_fills));
+        if (withdrawn < min_withdrawn || withdrawn_direct < min_withdrawn_direct) begin
+          fail($sformatf(
+               "only %0d offers withdrawn, %0d of them with their line", withdrawn, withdrawn_direct
+               ));
+        end
+        if (reoffered != withdrawn) begin
+          fail($sformatf("%0d withdrawn fills taken later, %0d withdrawn", reoffered, withdrawn));
+        end
+        if (room_bypass < min_room_bypass) begin
+          fail($sformatf("only %0d fills taken past a filled slot without room", room_bypass));
+        end
+        if (room_pct != 100 || room_stall_pct != 0) begin
+          $display(
+              "mem: %0d offers withdrawn, %0d with their line, %0d fills past a slot without room",
+              withdrawn, withdrawn_direct, room_bypass);
+        end
         if (expect_full && (u_axi.rd_out_max != Slots || !saw_full)) begin
           fail($sformatf("at most %0d reads in flight", u_axi.rd_out_max));
         end
@@ -746,8 +842,11 @@ module tb_datmem_mem
             fail($sformatf("%0d slot table errors never left the unit", table_detect.size()));
           end
           if (table_late != 0) begin
-            fail($sformatf("%0d slot table errors reached their counters after %0d cycles",
-                           table_late, LatencyLimit));
+            fail($sformatf(
+                 "%0d slot table errors reached their counters after %0d cycles",
+                 table_late,
+                 LatencyLimit
+                 ));
           end
           $display(
               "mem: %0d slot table events, %0d errors past the queue, %0d lookups of flipped rows, worst latency %0d cycles",

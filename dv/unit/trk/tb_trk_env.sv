@@ -85,7 +85,7 @@ module tb_trk_env
   pass_req_t                        iss;
   logic                             iss_ack;
   logic         [              1:0] busy_valid;
-  llc_set_t                         busy_set     [2];
+  llc_set_t                         busy_set               [2];
   logic                             kill_valid;
   dbid_t                            kill_trk;
   llc_set_t                         lk_set;
@@ -95,10 +95,11 @@ module tb_trk_env
   logic                             dlv_valid;
   dbid_t                            dlv_trk;
   logic         [              1:0] unlock_valid;
-  dbid_t                            unlock_trk   [2];
+  dbid_t                            unlock_trk             [2];
   logic                             rsp_valid;
   rsp_flit_t                        rsp;
   logic                             rsp_ready;
+  logic                             rsp_ready_q;
   logic         [              7:0] live_count;
   logic                             mbuf_free;
   logic                             mbuf_alloc;
@@ -145,68 +146,68 @@ module tb_trk_env
   crw_trk #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slice_id_i    (SliceId),
-      .disabled_i    (disabled),
-      .req_valid_i   (req_valid),
-      .req_i         (req),
-      .rej_valid_o   (rej_valid),
-      .rej_o         (rej),
-      .txn_reuse_o   (txn_reuse),
-      .grant_pend_i  (grant_pend),
-      .reserve_o     (reserve),
-      .unreserve_i   ('0),
-      .ack_valid_i   (ack_valid),
-      .ack_src_i     (ack_src),
-      .ack_txn_i     (ack_txn),
-      .ack_dbid_i    (ack_dbid),
-      .ack_miss_o    (ack_miss),
-      .wdata_wait_o  (wdata_wait),
-      .wdata_valid_i (wdata_valid),
-      .wdata_trk_i   (wdata_trk),
-      .wdata_cancel_i(wdata_cancel),
-      .iss_valid_o   (iss_valid),
-      .iss_o         (iss),
-      .iss_ready_i   (iss_ready),
-      .iss_egr_ok_i  (egr_ok_q),
-      .iss_rsp_ok_i  (rsp_ok_q),
-      .dat_room_i    (dat_room),
-      .rsp_room_i    (rsp_room),
-      .fill_trk_i    (fill_trk),
-      .fill_src_o    (fill_src),
-      .fill_room_o   (fill_room),
-      .busy_valid_i  (busy_valid),
-      .busy_set_i    (busy_set),
-      .kill_valid_o  (kill_valid),
-      .kill_trk_o    (kill_trk),
-      .lk_set_i      (lk_set),
-      .lk_mask_o     (lk_mask),
-      .res_valid_i   (res_valid),
-      .res_i         (res),
-      .res_fwd_i     (res_fwd),
-      .vic_addr_i    (vic_addr),
-      .vic_targets_i (vic_targets),
-      .vic_own_i     (vic_own),
-      .vic_owner_i   (vic_owner),
-      .vic_free_o    (vic_free),
-      .vic_trk_o     (vic_trk),
-      .mnt_valid_i   (mnt_valid),
-      .mnt_req_i     (mnt_req),
-      .mnt_ready_o   (mnt_ready),
-      .mnt_live_o    (),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slice_id_i       (SliceId),
+      .disabled_i       (disabled),
+      .req_valid_i      (req_valid),
+      .req_i            (req),
+      .rej_valid_o      (rej_valid),
+      .rej_o            (rej),
+      .txn_reuse_o      (txn_reuse),
+      .grant_pend_i     (grant_pend),
+      .reserve_o        (reserve),
+      .unreserve_i      ('0),
+      .ack_valid_i      (ack_valid),
+      .ack_src_i        (ack_src),
+      .ack_txn_i        (ack_txn),
+      .ack_dbid_i       (ack_dbid),
+      .ack_miss_o       (ack_miss),
+      .wdata_wait_o     (wdata_wait),
+      .wdata_valid_i    (wdata_valid),
+      .wdata_trk_i      (wdata_trk),
+      .wdata_cancel_i   (wdata_cancel),
+      .iss_valid_o      (iss_valid),
+      .iss_o            (iss),
+      .iss_ready_i      (iss_ready),
+      .iss_egr_ok_i     (egr_ok_q),
+      .iss_rsp_ok_i     (rsp_ok_q),
+      .dat_room_i       (dat_room),
+      .rsp_room_i       (rsp_room),
+      .fill_trk_i       (fill_trk),
+      .fill_src_o       (fill_src),
+      .fill_room_o      (fill_room),
+      .busy_valid_i     (busy_valid),
+      .busy_set_i       (busy_set),
+      .kill_valid_o     (kill_valid),
+      .kill_trk_o       (kill_trk),
+      .lk_set_i         (lk_set),
+      .lk_mask_o        (lk_mask),
+      .res_valid_i      (res_valid),
+      .res_i            (res),
+      .res_fwd_i        (res_fwd),
+      .vic_addr_i       (vic_addr),
+      .vic_targets_i    (vic_targets),
+      .vic_own_i        (vic_own),
+      .vic_owner_i      (vic_owner),
+      .vic_free_o       (vic_free),
+      .vic_trk_o        (vic_trk),
+      .mnt_valid_i      (mnt_valid),
+      .mnt_req_i        (mnt_req),
+      .mnt_ready_o      (mnt_ready),
+      .mnt_live_o       (),
       .snp_done_valid_i (snp_done_valid),
       .snp_done_trk_i   (snp_done_trk),
       .snp_done_fwded_i (snp_done_fwded),
       .snp_done_data_i  (snp_done_data),
       .snp_done_poison_i(snp_done_poison),
-      .hold_set_o    (hold_set),
-      .hold_trk_o    (hold_trk),
-      .hold_dbid_o   (hold_dbid),
-      .dlv_valid_i   (dlv_valid),
-      .dlv_trk_i     (dlv_trk),
-      .unlock_valid_i(unlock_valid),
-      .unlock_trk_i  (unlock_trk),
+      .hold_set_o       (hold_set),
+      .hold_trk_o       (hold_trk),
+      .hold_dbid_o      (hold_dbid),
+      .dlv_valid_i      (dlv_valid),
+      .dlv_trk_i        (dlv_trk),
+      .unlock_valid_i   (unlock_valid),
+      .unlock_trk_i     (unlock_trk),
       .mbuf_free_i      (mbuf_free),
       .mbuf_alloc_o     (mbuf_alloc),
       .mbuf_alloc_trk_o (mbuf_alloc_trk),
@@ -216,21 +217,22 @@ module tb_trk_env
       .mbuf_done_trk_i  (mbuf_done_trk),
       .free_o           (trk_free),
       .mbuf_release_o   (mbuf_release),
-      .rsp_valid_o   (rsp_valid),
-      .rsp_o         (rsp),
-      .rsp_ready_i   (rsp_ready),
-      .live_count_o  (live_count)
+      .rsp_valid_o      (rsp_valid),
+      .rsp_o            (rsp),
+      .rsp_ready_i      (rsp_ready),
+      .live_count_o     (live_count)
   );
-
-  initial begin
-    dat_room = '1;
-    rsp_room = '1;
-    fill_trk = '0;
-  end
 
   // The pipe takes a pass on even cycles only, and every pass offered is taken
   assign iss_ready = ack_en_q && even_q;
   assign iss_ack   = iss_valid;
+
+  // The egress takes a response only while its target has room
+  assign rsp_ready = rsp_ready_q && port_has(rsp_room, rsp.tgt);
+
+  function automatic bit port_has(port_vec_t room, node_id_t node);
+    return (int'(node) < MaxPorts) && room[node];
+  endfunction
 
   // ===========================================================================
   // Test profile
@@ -248,6 +250,10 @@ module tb_trk_env
   int ack_en_pct;
   int fit_pct;
   int rsp_ready_pct;
+  int room_pct;
+  int stall_pct;
+  int stall_len;
+  int min_bypass;
   int busy_inj_pct;
   int lock_pct;
   int cancel_pct;
@@ -287,6 +293,10 @@ module tb_trk_env
     ack_en_pct     = 90;
     fit_pct        = 90;
     rsp_ready_pct  = 80;
+    room_pct       = 100;
+    stall_pct      = 0;
+    stall_len      = 0;
+    min_bypass     = 0;
     busy_inj_pct   = 20;
     lock_pct       = 30;
     cancel_pct     = 20;
@@ -392,17 +402,17 @@ module tb_trk_env
         min_abort    = 1500;
       end
       "spec_kill": begin
-        grant_lag  = 0;
-        req_pct    = 25;
-        num_lines  = 6;
-        num_sets   = 6;
-        ack_en_pct = 100;
-        dlv_hi     = 6;
-        ack_hi     = 6;
-        unlock_hi  = 6;
-        wdata_hi   = 6;
-        min_spec   = 400;
-        min_kill   = 100;
+        grant_lag      = 0;
+        req_pct        = 25;
+        num_lines      = 6;
+        num_sets       = 6;
+        ack_en_pct     = 100;
+        dlv_hi         = 6;
+        ack_hi         = 6;
+        unlock_hi      = 6;
+        wdata_hi       = 6;
+        min_spec       = 400;
+        min_kill       = 100;
         traffic_cycles = 24000;
       end
       "ackwait_pressure": begin
@@ -426,6 +436,13 @@ module tb_trk_env
         ack_hi      = 300;
         min_moved   = 300;
         min_ackfull = 1000;
+      end
+      "room_mix": begin
+        room_pct   = 85;
+        stall_pct  = 1;
+        stall_len  = 300;
+        min_bypass = 2000;
+        min_dbid   = 300;
       end
       "reset_traffic": begin
         num_resets = 2;
@@ -558,23 +575,25 @@ module tb_trk_env
     int due;
   } event_t;
 
-  mreq_t      reqs          [int];
+  mreq_t      reqs              [int];
   int         next_id;
-  int         dbid_holder   [NumTrk];
-  int         dbid_prev_free[NumTrk];
-  int         rsv           [     2];
-  int         pend          [     2] [NumSrc];
-  int         grant_ptr     [     2];
-  int         src_out       [NumSrc];
-  bit         txn_busy      [NumSrc] [   256];
-  retried_t   retried       [     $];
-  resend_t    resends       [     $];
-  pass_t      passes        [     $];
-  event_t     events        [     $];
-  line_addr_t lines         [     $];
-  victim_t    victims       [     $];
-  int         vic_last      = -Never;
-  int         post_late     [     $];
+  int         dbid_holder       [  NumTrk];
+  int         dbid_prev_free    [  NumTrk];
+  int         rsv               [       2];
+  int         pend              [       2] [NumSrc];
+  int         grant_ptr         [       2];
+  int         src_out           [  NumSrc];
+  bit         txn_busy          [  NumSrc] [   256];
+  retried_t   retried           [       $];
+  resend_t    resends           [       $];
+  pass_t      passes            [       $];
+  event_t     events            [       $];
+  line_addr_t lines             [       $];
+  victim_t    victims           [       $];
+  int         vic_last = -Never;
+  int         post_late         [       $];
+  int         stall_until       [MaxPorts];
+  int         comp_late         [       $];
 
   // what was driven into the current cycle
   bit         drv_req;
@@ -584,24 +603,26 @@ module tb_trk_env
   bit         drv_res_abort;
   bit         drv_res_fwd;
   int         drv_dlv;
-  int         drv_unlock    [     2];
+  int         drv_unlock        [       2];
   int         drv_wdata;
   int         drv_merge;
   int         drv_ack;
-  bit         rsp_hold;
+  bit         rsp_shown;
   rsp_flit_t  rsp_prev;
+  port_vec_t  rsp_room_last;
 
   int         cyc;
   int         last_progress;
   int         traffic_end;
-  int         reset_at      [     $];
-  bit         pend_hist     [     2] [     $];
+  int         reset_at          [       $];
+  bit         pend_hist         [       2] [     $];
 
   // statistics
   int n_acc, n_done, n_rej_gen, n_rej_wb, n_grant, n_spec, n_kill, n_abort;
   int n_moved, n_ackfull, n_depth, n_dbid, n_lock, n_iss, n_io, n_resets;
   int n_hold_full;
   int n_vic;
+  int n_bypass;
 
   task automatic fail(string message);
     $display("TEST FAILED %s: cycle %0d: %s", test, cyc, message);
@@ -642,6 +663,7 @@ module tb_trk_env
     events.delete();
     victims.delete();
     post_late.delete();
+    comp_late.delete();
     for (int d = 0; d < NumTrk; d++) begin
       dbid_holder[d]    = -1;
       dbid_prev_free[d] = 0;
@@ -668,45 +690,50 @@ module tb_trk_env
     drv_wdata     = -1;
     drv_ack       = -1;
     drv_merge     = -1;
-    rsp_hold      = 1'b0;
+    rsp_shown     = 1'b0;
+    rsp_room_last = '1;
+    foreach (stall_until[p]) stall_until[p] = 0;
     last_progress = cyc;
   endtask
 
   task automatic drive_idle();
-    req_valid     <= 1'b0;
-    req           <= '0;
-    grant_pend    <= '0;
-    ack_valid     <= 1'b0;
-    ack_src       <= '0;
-    ack_txn       <= '0;
-    ack_dbid      <= '0;
-    wdata_valid   <= 1'b0;
-    wdata_trk     <= '0;
-    wdata_cancel  <= 1'b0;
-    busy_valid    <= '0;
-    busy_set[0]   <= '0;
-    busy_set[1]   <= '0;
-    lk_set        <= '0;
-    res_valid     <= 1'b0;
-    res           <= '0;
-    res_fwd       <= 1'b0;
-    dlv_valid     <= 1'b0;
-    dlv_trk       <= '0;
-    unlock_valid  <= '0;
-    unlock_trk[0] <= '0;
-    unlock_trk[1] <= '0;
+    req_valid       <= 1'b0;
+    req             <= '0;
+    grant_pend      <= '0;
+    ack_valid       <= 1'b0;
+    ack_src         <= '0;
+    ack_txn         <= '0;
+    ack_dbid        <= '0;
+    wdata_valid     <= 1'b0;
+    wdata_trk       <= '0;
+    wdata_cancel    <= 1'b0;
+    busy_valid      <= '0;
+    busy_set[0]     <= '0;
+    busy_set[1]     <= '0;
+    lk_set          <= '0;
+    res_valid       <= 1'b0;
+    res             <= '0;
+    res_fwd         <= 1'b0;
+    dlv_valid       <= 1'b0;
+    dlv_trk         <= '0;
+    unlock_valid    <= '0;
+    unlock_trk[0]   <= '0;
+    unlock_trk[1]   <= '0;
     mbuf_free       <= 1'b0;
     mbuf_done_valid <= 1'b0;
     mbuf_done_trk   <= '0;
-    rsp_ready     <= 1'b0;
-    vic_addr      <= '0;
-    vic_targets   <= '0;
-    vic_own       <= SfOwnNone;
-    vic_owner     <= '0;
-    ack_en_q      <= 1'b0;
-    even_q        <= 1'b0;
-    egr_ok_q      <= 1'b0;
-    rsp_ok_q      <= 1'b0;
+    rsp_ready_q     <= 1'b0;
+    dat_room        <= '1;
+    rsp_room        <= '1;
+    fill_trk        <= '0;
+    vic_addr        <= '0;
+    vic_targets     <= '0;
+    vic_own         <= SfOwnNone;
+    vic_owner       <= '0;
+    ack_en_q        <= 1'b0;
+    even_q          <= 1'b0;
+    egr_ok_q        <= 1'b0;
+    rsp_ok_q        <= 1'b0;
   endtask
 
   // ===========================================================================
@@ -903,7 +930,7 @@ module tb_trk_env
         bmax_all++;
       end
     end
-    lower    = bmin_all + ((eligible > NumAck - moved_live) ? eligible - (NumAck - moved_live) : 0);
+    lower = bmin_all + ((eligible > NumAck - moved_live) ? eligible - (NumAck - moved_live) : 0);
     if (int'(live_count) < lower || int'(live_count) > bmax_all - must_free) begin
       fail($sformatf("live count %0d outside [%0d, %0d]", live_count, lower, bmax_all - must_free));
     end
@@ -1053,18 +1080,25 @@ module tb_trk_env
       fail($sformatf("victim pass of trk %0d for another line", iss.trk));
     if (iss.targets != victims[index].targets || iss.vic_own != victims[index].own ||
         iss.vic_owner != victims[index].owner) begin
-      fail($sformatf("victim pass of trk %0d carries %h %s %0d, allocated with %h %s %0d",
-                     iss.trk, iss.targets, iss.vic_own.name(), iss.vic_owner,
-                     victims[index].targets, victims[index].own.name(), victims[index].owner));
+      fail($sformatf(
+           "victim pass of trk %0d carries %h %s %0d, allocated with %h %s %0d",
+           iss.trk,
+           iss.targets,
+           iss.vic_own.name(),
+           iss.vic_owner,
+           victims[index].targets,
+           victims[index].own.name(),
+           victims[index].owner
+           ));
     end
     victims[index].issued = 1'b1;
-    pass.id     = -1;
-    pass.trk    = int'(iss.trk);
-    pass.spec   = 1'b0;
-    pass.issue  = c;
-    pass.killed = 1'b0;
-    pass.set    = set_of_line(victims[index].line);
-    pass.victim = 1'b1;
+    pass.id               = -1;
+    pass.trk              = int'(iss.trk);
+    pass.spec             = 1'b0;
+    pass.issue            = c;
+    pass.killed           = 1'b0;
+    pass.set              = set_of_line(victims[index].line);
+    pass.victim           = 1'b1;
     passes.push_back(pass);
   endtask
 
@@ -1075,6 +1109,9 @@ module tb_trk_env
     n_iss++;
     if (!iss_ready || !pass_fits(iss, egr_ok_q, rsp_ok_q))
       fail("pass offered that the pipe cannot take");
+    if (!pass_fits(iss, port_has(dat_room, iss.req.src), port_has(rsp_room, iss.req.src)))
+      fail($sformatf("pass offered for src %0d, whose egress has no room for it", iss.req.src));
+    if (stalled_pending(int'(iss.req.src))) n_bypass++;
     if (iss.victim) begin
       check_victim_issue(c);
       return;
@@ -1095,8 +1132,11 @@ module tb_trk_env
     foreach (victims[k]) begin
       if (victims[k].line == reqs[id].line && iss.phase == PhDecide &&
           c >= victims[k].alloc + VicSlack && c < victims[k].done) begin
-        fail($sformatf("request %0d made its filter pass while victim trk %0d of its line was live",
-                       id, victims[k].trk));
+        fail($sformatf(
+             "request %0d made its filter pass while victim trk %0d of its line was live",
+             id,
+             victims[k].trk
+             ));
       end
     end
     bind_dbid(id, int'(iss.trk), c);
@@ -1109,8 +1149,8 @@ module tb_trk_env
       want = (reqs[id].hw_step == HwFetch) ? PhRead :
              (reqs[id].hw_step == HwPlace) ? PhPlace : PhDecide;
       if (!(reqs[id].hw_step inside {HwDecide, HwFetch, HwPlace}) || iss.phase != want)
-        fail($sformatf("request %0d issued a %s pass at step %0d", id, iss.phase.name(),
-                       reqs[id].hw_step));
+        fail($sformatf(
+             "request %0d issued a %s pass at step %0d", id, iss.phase.name(), reqs[id].hw_step));
     end
     if (reqs[id].flit.op == ReqWriteBack) begin
       if (!reqs[id].wdata_in || reqs[id].wdata_at >= c) fail("WriteBack issued before its data");
@@ -1142,49 +1182,82 @@ module tb_trk_env
     passes.push_back(pass);
   endtask
 
+  // A response is offered for a request that waits for it, and is loaded only
+  // for a target with RSP room. One that is not taken may be replaced by
+  // another, and only a taken response moves its request on.
   task automatic check_rsp(int c);
     int id;
-    bit was_held;
-    if (rsp_hold && (!rsp_valid || rsp != rsp_prev)) fail("DBID response changed while stalled");
-    was_held = rsp_hold;
-    rsp_hold = rsp_valid && !rsp_ready;
+    bit fresh;
+    // A tracker whose Comp is taken frees in the next cycle
+    foreach (comp_late[k]) complete(comp_late[k], c);
+    comp_late.delete();
+    fresh = rsp_valid && (!rsp_shown || rsp != rsp_prev);
+    rsp_shown = rsp_valid;
     rsp_prev = rsp;
-    // A WriteUnique's tracker frees once its Comp is loaded, which is the
-    // cycle it first appears, even while the Comp waits for the egress
-    if (rsp_valid && !was_held && rsp.op == RspComp) begin
+    if (rsp_valid) begin
+      if (fresh && !port_has(rsp_room_last, rsp.tgt))
+        fail($sformatf("response loaded for tgt %0d, which had no RSP room", rsp.tgt));
+      if (rsp.src != slice_node(SliceId) || rsp.err != RespOk) fail("bad response fields");
       id = find_req(rsp.tgt, rsp.txn);
-      if (id < 0 || !home_write_op(reqs[id].flit) || reqs[id].hw_step != HwComp ||
-          reqs[id].flit.op == ReqAtomic)
-        fail($sformatf("Comp for tgt %0d txn %0d, which waits for none", rsp.tgt, rsp.txn));
-      if (rsp.src != slice_node(SliceId) || rsp.err != RespOk || rsp.state != StI)
-        fail("bad Comp response fields");
-      bind_dbid(id, int'(rsp.dbid), c);
-      complete(id, c);
-      return;
+      if (rsp.op == RspComp) begin
+        if (id < 0 || !home_write_op(
+                reqs[id].flit
+            ) || reqs[id].hw_step != HwComp || reqs[id].flit.op == ReqAtomic || rsp.state != StI)
+          fail($sformatf("Comp for tgt %0d txn %0d, which waits for none", rsp.tgt, rsp.txn));
+      end else if (rsp.op != RspDbid) begin
+        fail("bad DBID response fields");
+      end else if (id >= 0 && home_write_op(reqs[id].flit)) begin
+        if (reqs[id].hw_step != HwDbid)
+          fail($sformatf("DBID for request %0d at step %0d", id, reqs[id].hw_step));
+      end else if (id < 0 || reqs[id].flit.op != ReqWriteBack) begin
+        fail($sformatf("DBID for unknown WriteBack tgt %0d txn %0d", rsp.tgt, rsp.txn));
+      end else if (reqs[id].dbid_sent) begin
+        fail("second DBID for one WriteBack");
+      end else if (!is_head(id)) begin
+        fail($sformatf("DBID for request %0d behind a live request to its line", id));
+      end
     end
-    if (!(rsp_valid && rsp_ready) || rsp.op == RspComp) return;
-    if (rsp.op != RspDbid || rsp.src != slice_node(SliceId) || rsp.err != RespOk)
-      fail("bad DBID response fields");
-    id = find_req(rsp.tgt, rsp.txn);
-    if (id >= 0 && home_write_op(reqs[id].flit)) begin
-      if (reqs[id].hw_step != HwDbid)
-        fail($sformatf("DBID for request %0d at step %0d", id, reqs[id].hw_step));
-      bind_dbid(id, int'(rsp.dbid), c);
+    rsp_room_last = rsp_room;
+    if (!(rsp_valid && rsp_ready)) return;
+    if (stalled_pending(int'(rsp.tgt))) n_bypass++;
+    bind_dbid(id, int'(rsp.dbid), c);
+    if (rsp.op == RspComp) begin
+      comp_late.push_back(id);
+    end else if (home_write_op(reqs[id].flit)) begin
       reqs[id].hw_step = HwData;
       reqs[id].cancel  = 1'b0;
       add_event(EvWdata, id, c + between(2, 8));
       n_dbid++;
-      return;
+    end else begin
+      reqs[id].dbid_sent = 1'b1;
+      reqs[id].cancel    = chance(cancel_pct);
+      add_event(EvWdata, id, c + between(wdata_lo, wdata_hi));
+      n_dbid++;
     end
-    if (id < 0 || reqs[id].flit.op != ReqWriteBack)
-      fail($sformatf("DBID for unknown WriteBack tgt %0d txn %0d", rsp.tgt, rsp.txn));
-    if (reqs[id].dbid_sent) fail("second DBID for one WriteBack");
-    if (!is_head(id)) fail($sformatf("DBID for request %0d behind a live request to its line", id));
-    bind_dbid(id, int'(rsp.dbid), c);
-    reqs[id].dbid_sent = 1'b1;
-    reqs[id].cancel    = chance(cancel_pct);
-    add_event(EvWdata, id, c + between(wdata_lo, wdata_hi));
-    n_dbid++;
+  endtask
+
+  // Whether another port's request waits in a stall window
+  function automatic bit stalled_pending(int src);
+    foreach (reqs[k]) begin
+      int other = int'(reqs[k].flit.src);
+      if (other != src && other < MaxPorts && stall_until[other] > cyc && reqs[k].st == StPending)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Room of each port for the next cycle. A port in a stall window has
+  // neither DAT nor RSP room.
+  task automatic drive_room(int nc);
+    port_vec_t dat;
+    port_vec_t rsp;
+    for (int p = 0; p < MaxPorts; p++) begin
+      if (stall_until[p] <= nc && chance(stall_pct)) stall_until[p] = nc + stall_len;
+      dat[p] = stall_until[p] <= nc && chance(room_pct);
+      rsp[p] = stall_until[p] <= nc && chance(room_pct);
+    end
+    dat_room <= dat;
+    rsp_room <= rsp;
   endtask
 
   // A read's filter pass reserves a CompAck-wait entry unless its snoop asks an
@@ -1192,8 +1265,7 @@ module tb_trk_env
   task automatic check_hold(int id);
     bit want;
     int live_resv;
-    want = res.exp_ack && !drv_res_fwd &&
-           (res.as_read || reqs[id].flit.op != ReqCleanUnique);
+    want = res.exp_ack && !drv_res_fwd && (res.as_read || reqs[id].flit.op != ReqCleanUnique);
     live_resv = 0;
     foreach (reqs[k]) if (reqs[k].resv) live_resv++;
     if (hold_set && !want) fail($sformatf("request %0d reserved a CompAck-wait entry", id));
@@ -1204,15 +1276,17 @@ module tb_trk_env
     if (hold_set) begin
       foreach (reqs[k]) begin
         if (reqs[k].resv && reqs[k].hold == int'(hold_dbid))
-          fail($sformatf("index %0d reserved for %0d while request %0d holds it", hold_dbid, id, k));
+          fail($sformatf("index %0d reserved for %0d while request %0d holds it", hold_dbid, id, k
+               ));
       end
       reqs[id].resv = 1'b1;
       reqs[id].hold = int'(hold_dbid);
     end else if (want) begin
       n_hold_full++;
       if (live_resv < NumAck)
-        fail($sformatf("request %0d kept its tracker with %0d of %0d entries reserved", id,
-                       live_resv, NumAck));
+        fail($sformatf(
+             "request %0d kept its tracker with %0d of %0d entries reserved", id, live_resv, NumAck
+             ));
     end
   endtask
 
@@ -1347,8 +1421,8 @@ module tb_trk_env
     if (!mbuf_free) fail("merge buffer entry taken while none is free");
     id = find_req(mbuf_alloc_req.src, mbuf_alloc_req.txn);
     if (id < 0 || !merge_op(reqs[id].flit) || reqs[id].hw_step != HwDbid)
-      fail($sformatf("merge buffer entry taken for src %0d txn %0d", mbuf_alloc_req.src,
-                     mbuf_alloc_req.txn));
+      fail($sformatf(
+           "merge buffer entry taken for src %0d txn %0d", mbuf_alloc_req.src, mbuf_alloc_req.txn));
     if (mbuf_alloc_req != reqs[id].flit) fail("merge buffer entry carries a different request");
   endtask
 
@@ -1490,18 +1564,18 @@ module tb_trk_env
     drv_ack       = (pick[EvAck] >= 0) ? events[pick[EvAck]].id : -1;
     drv_merge     = (pick[EvMerge] >= 0) ? events[pick[EvMerge]].id : -1;
 
-    dlv_valid     <= drv_dlv >= 0;
-    dlv_trk       <= (drv_dlv >= 0) ? dbid_t'(reqs[drv_dlv].hold) : '0;
-    unlock_valid  <= {drv_unlock[1] >= 0, drv_unlock[0] >= 0};
-    unlock_trk[0] <= (drv_unlock[0] >= 0) ? dbid_t'(reqs[drv_unlock[0]].dbid) : '0;
-    unlock_trk[1] <= (drv_unlock[1] >= 0) ? dbid_t'(reqs[drv_unlock[1]].dbid) : '0;
-    wdata_valid   <= drv_wdata >= 0;
-    wdata_trk     <= (drv_wdata >= 0) ? dbid_t'(reqs[drv_wdata].dbid) : '0;
-    wdata_cancel  <= (drv_wdata >= 0) ? reqs[drv_wdata].cancel : 1'b0;
-    ack_valid     <= drv_ack >= 0;
-    ack_src       <= (drv_ack >= 0) ? reqs[drv_ack].flit.src : '0;
-    ack_txn       <= (drv_ack >= 0) ? reqs[drv_ack].flit.txn : '0;
-    ack_dbid      <= (drv_ack >= 0) ? dbid_t'(reqs[drv_ack].hold) : '0;
+    dlv_valid       <= drv_dlv >= 0;
+    dlv_trk         <= (drv_dlv >= 0) ? dbid_t'(reqs[drv_dlv].hold) : '0;
+    unlock_valid    <= {drv_unlock[1] >= 0, drv_unlock[0] >= 0};
+    unlock_trk[0]   <= (drv_unlock[0] >= 0) ? dbid_t'(reqs[drv_unlock[0]].dbid) : '0;
+    unlock_trk[1]   <= (drv_unlock[1] >= 0) ? dbid_t'(reqs[drv_unlock[1]].dbid) : '0;
+    wdata_valid     <= drv_wdata >= 0;
+    wdata_trk       <= (drv_wdata >= 0) ? dbid_t'(reqs[drv_wdata].dbid) : '0;
+    wdata_cancel    <= (drv_wdata >= 0) ? reqs[drv_wdata].cancel : 1'b0;
+    ack_valid       <= drv_ack >= 0;
+    ack_src         <= (drv_ack >= 0) ? reqs[drv_ack].flit.src : '0;
+    ack_txn         <= (drv_ack >= 0) ? reqs[drv_ack].flit.txn : '0;
+    ack_dbid        <= (drv_ack >= 0) ? dbid_t'(reqs[drv_ack].hold) : '0;
     mbuf_done_valid <= drv_merge >= 0;
     mbuf_done_trk   <= (drv_merge >= 0) ? dbid_t'(reqs[drv_merge].dbid) : '0;
     mbuf_free       <= chance(85);
@@ -1520,7 +1594,7 @@ module tb_trk_env
   task automatic allocate_victim(int nc, line_addr_t own_line, inout pass_res_t result);
     victim_t    victim;
     line_addr_t line;
-    line_addr_t taken[$];
+    line_addr_t taken  [$];
     bit         used;
     do begin
       line = line_addr_t'({$urandom, $urandom});
@@ -1536,7 +1610,7 @@ module tb_trk_env
           foreach (victims[v]) if (victims[v].line == reqs[k].line) used = 1'b1;
           if (!used) taken.push_back(reqs[k].line);
         end
-        if (taken.size() != 0) line = taken[$urandom_range(taken.size() - 1)];
+        if (taken.size() != 0) line = taken[$urandom_range(taken.size()-1)];
       end
     end
     victim.trk     = int'(vic_trk);
@@ -1550,10 +1624,10 @@ module tb_trk_env
     victims.push_back(victim);
     result.vic_alloc = 1'b1;
     result.vic_trk   = vic_trk;
-    vic_addr        <= addr_t'({line, LineOffWidth'(0)});
-    vic_targets     <= victim.targets;
-    vic_own         <= victim.own;
-    vic_owner       <= victim.owner;
+    vic_addr    <= addr_t'({line, LineOffWidth'(0)});
+    vic_targets <= victim.targets;
+    vic_own     <= victim.own;
+    vic_owner   <= victim.owner;
   endtask
 
   task automatic drive_pipe(int nc);
@@ -1669,7 +1743,8 @@ module tb_trk_env
     even_q    <= (nc % 2) == 0;
     egr_ok_q  <= chance(fit_pct);
     rsp_ok_q  <= chance(fit_pct);
-    rsp_ready <= chance(rsp_ready_pct);
+    rsp_ready_q <= chance(rsp_ready_pct);
+    drive_room(nc);
   endtask
 
   // Lock probes go to a locked set, a locked set with one bit flipped, or
@@ -1713,35 +1788,39 @@ module tb_trk_env
     int          issued;
   } directed_pass_t;
 
-  directed_pass_t directed_passes[$];
-  line_addr_t     issued_lines   [$];
-  directed_pass_t answered       [$];
+  directed_pass_t directed_passes           [          $];
+  line_addr_t     issued_lines              [          $];
+  directed_pass_t answered                  [          $];
 
   // Results of the next passes, in order, given by a directed case. Passes
   // beyond them are reads that expect their CompAck.
-  pass_res_t      script_res     [$];
+  pass_res_t      script_res                [          $];
+  // Results of the passes of given lines, ahead of the ordered ones
+  pass_res_t      script_line               [line_addr_t];
   // Whether each scripted result is a read pass whose snoop asks its owner to forward
-  bit             script_fwd     [$];
+  bit             script_fwd                [          $];
   // index named by the last completion of each line's read
-  dbid_t          hold_of_line   [line_addr_t];
+  dbid_t          hold_of_line              [line_addr_t];
 
   // inputs set by the directed tasks and driven at the next clock edge
-  logic      stage_req_valid = 1'b0;
-  req_flit_t stage_req       = '0;
-  logic      stage_ack_valid = 1'b0;
-  node_id_t  stage_ack_src   = '0;
-  txn_id_t   stage_ack_txn   = '0;
-  dbid_t     stage_ack_dbid  = '0;
-  logic      stage_wdata_valid = 1'b0;
-  dbid_t     stage_wdata_trk   = '0;
-  logic      stage_unlock_valid = 1'b0;
-  dbid_t     stage_unlock_trk   = '0;
+  logic           stage_req_valid = 1'b0;
+  req_flit_t      stage_req = '0;
+  logic           stage_ack_valid = 1'b0;
+  node_id_t       stage_ack_src = '0;
+  txn_id_t        stage_ack_txn = '0;
+  dbid_t          stage_ack_dbid = '0;
+  logic           stage_wdata_valid = 1'b0;
+  dbid_t          stage_wdata_trk = '0;
+  logic           stage_unlock_valid = 1'b0;
+  dbid_t          stage_unlock_trk = '0;
+  port_vec_t      stage_dat_room = '1;
+  port_vec_t      stage_rsp_room = '1;
 
   // Every pass is answered five cycles after its issue as a read that
   // expects its CompAck, and a speculative pass killed in the next cycle
   // is answered as killed
-  line_addr_t hold_line_q;
-  bit         hold_seen_q = 1'b0;
+  line_addr_t     hold_line_q;
+  bit             hold_seen_q = 1'b0;
 
   task automatic directed_drive();
     pass_res_t result;
@@ -1753,25 +1832,27 @@ module tb_trk_env
       drive_idle();
       return;
     end
-    req_valid <= stage_req_valid;
-    req       <= stage_req;
-    ack_valid <= stage_ack_valid;
-    ack_src   <= stage_ack_src;
-    ack_txn   <= stage_ack_txn;
-    ack_dbid  <= stage_ack_dbid;
+    req_valid     <= stage_req_valid;
+    req           <= stage_req;
+    ack_valid     <= stage_ack_valid;
+    ack_src       <= stage_ack_src;
+    ack_txn       <= stage_ack_txn;
+    ack_dbid      <= stage_ack_dbid;
     wdata_valid   <= stage_wdata_valid;
     wdata_trk     <= stage_wdata_trk;
     wdata_cancel  <= 1'b0;
     unlock_valid  <= {1'b0, stage_unlock_valid};
     unlock_trk[0] <= stage_unlock_trk;
     unlock_trk[1] <= '0;
-    res_fwd   <= 1'b0;
-    rsp_ready <= !directed_rsp_stall;
-    mbuf_free <= !directed_mbuf_full;
-    egr_ok_q  <= 1'b1;
-    rsp_ok_q  <= 1'b1;
-    even_q    <= !even_q;
-    ack_en_q  <= pipe_on;
+    res_fwd       <= 1'b0;
+    rsp_ready_q   <= !directed_rsp_stall;
+    dat_room      <= stage_dat_room;
+    rsp_room      <= stage_rsp_room;
+    mbuf_free     <= !directed_mbuf_full;
+    egr_ok_q      <= 1'b1;
+    rsp_ok_q      <= 1'b1;
+    even_q        <= !even_q;
+    ack_en_q      <= pipe_on;
 
     if (kill_valid) begin
       foreach (directed_passes[k]) begin
@@ -1781,18 +1862,21 @@ module tb_trk_env
     end
     if (iss_valid) begin
       directed_passes.push_back('{trk: iss.trk, line: line_of(iss.req.addr), due: cyc + 4,
-                                  killed: 1'b0, phase: iss.phase, poison: iss.poison,
-                                  wdata: iss.wdata_valid, issued: cyc});
+                                killed: 1'b0, phase: iss.phase, poison: iss.poison,
+                                wdata: iss.wdata_valid, issued: cyc});
     end
-    result = '0;
+    result  = '0;
     forward = 1'b0;
-    answer = directed_passes.size() != 0 && directed_passes[0].due == cyc;
+    answer  = directed_passes.size() != 0 && directed_passes[0].due == cyc;
     if (answer) begin
       result.trk = directed_passes[0].trk;
       if (directed_passes[0].killed) begin
         result.status = PassKilled;
       end else begin
-        if (script_res.size() != 0) begin
+        if (script_line.exists(directed_passes[0].line)) begin
+          result = script_line[directed_passes[0].line];
+          result.trk = directed_passes[0].trk;
+        end else if (script_res.size() != 0) begin
           result = script_res.pop_front();
           result.trk = directed_passes[0].trk;
           if (script_fwd.size() != 0) forward = script_fwd.pop_front();
@@ -1881,7 +1965,7 @@ module tb_trk_env
     second_line[SetW-1:0] = SetW'(9);
 
     // reset with every input idle, then the pipe's resources free
-    directed = 1'b1;
+    directed              = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -1928,8 +2012,10 @@ module tb_trk_env
     send_read(Other, txn_id_t'(9), second_line);
     wait_passes(second_line, (test == "compack_skip_control") ? 2 : 1, 500, found);
     if (!found)
-      fail({"core 2's read of line B never issued: the CompAck of core 1's read of B was taken ",
-            "for the read of A, which had ended when core 1 was disabled"});
+      fail({
+           "core 2's read of line B never issued: the CompAck of core 1's read of B was taken ",
+           "for the read of A, which had ended when core 1 was disabled"
+           });
     repeat (10) @(negedge clk);
     send_ack(Other, txn_id_t'(9), second_line);
     repeat (40) @(negedge clk);
@@ -1957,7 +2043,7 @@ module tb_trk_env
     line           = line_addr_t'({$urandom, $urandom});
     line[SetW-1:0] = SetW'(9);
 
-    directed = 1'b1;
+    directed       = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
@@ -1988,8 +2074,10 @@ module tb_trk_env
     send_read(Later, txn_id_t'(7), line);
     wait_passes(line, 2, 500, found);
     if (!found)
-      fail({"core 3's read of line B never issued: core 1's read of B, queued when core 1 ",
-            "was disabled, still waits for a CompAck from the reset core"});
+      fail({
+           "core 3's read of line B never issued: core 1's read of B, queued when core 1 ",
+           "was disabled, still waits for a CompAck from the reset core"
+           });
     repeat (10) @(negedge clk);
     send_ack(Later, txn_id_t'(7), line);
     repeat (40) @(negedge clk);
@@ -2000,6 +2088,7 @@ module tb_trk_env
 
   `include "tb_trk_starve.svh"
   `include "tb_trk_port.svh"
+  `include "tb_trk_room.svh"
 
   // ===========================================================================
   // Directed cases: snoops and atomics of disabled cores
@@ -2105,16 +2194,16 @@ module tb_trk_env
     localparam int Late = 2;
     localparam int Slow = 3;
     localparam int Gone = 6;
-    line_addr_t lines[4];
-    int         srcs[4] = '{Early, Late, Slow, Gone};
-    int         trks[4];
+    line_addr_t lines   [4];
+    int         srcs    [4] = '{Early, Late, Slow, Gone};
+    int         trks    [4];
     int         done_at;
     bit         found;
     req_flit_t  flit;
 
     directed_start();
     foreach (lines[k]) begin
-      lines[k] = directed_line(2 + 5 * k);
+      lines[k]  = directed_line(2 + 5 * k);
       flit      = '0;
       flit.op   = ReqReadShared;
       flit.src  = node_id_t'(srcs[k]);
@@ -2143,8 +2232,13 @@ module tb_trk_env
 
     for (int k = 0; k < 3; k++) begin
       if (passes_in(lines[k], PhPlace) != 1)
-        fail($sformatf("core %0d's read placed its poisoned line %0d times, expected once",
-                       srcs[k], passes_in(lines[k], PhPlace)));
+        fail($sformatf(
+             "core %0d's read placed its poisoned line %0d times, expected once",
+             srcs[k],
+             passes_in(
+                 lines[k], PhPlace
+             )
+             ));
     end
     if (passes_in(lines[0], PhRead) != 0)
       fail("core 1's read made its read pass after its CompAck had arrived");
@@ -2152,20 +2246,26 @@ module tb_trk_env
       fail("core 2's read made its read pass ahead of its CompAck, 100 cycles after the snoop");
     if (passes_in(lines[3], PhRead) != 0 || passes_in(lines[3], PhPlace) != 0)
       fail("core 6's read made a pass after core 6 was disabled");
-    if (live_count != 1) fail($sformatf("%0d trackers live, expected core 3's read alone", live_count));
+    if (live_count != 1)
+      fail($sformatf("%0d trackers live, expected core 3's read alone", live_count));
 
     while (cyc < done_at + 1530) begin
       @(negedge clk);
       if (passes_in(lines[2], PhRead) != 0)
-        fail($sformatf("core 3's read made its read pass %0d cycles after the snoop answer",
-                       cyc - done_at));
+        fail($sformatf(
+             "core 3's read made its read pass %0d cycles after the snoop answer", cyc - done_at));
     end
     while (cyc < done_at + 2100 && passes_in(lines[2], PhRead) == 0) @(negedge clk);
     if (passes_in(lines[2], PhRead) != 1)
       fail("core 3's read did not make its read pass within 2,100 cycles of the snoop answer");
     else
-      $display("%s: read pass %0d cycles after the snoop answer", test,
-               first_in(lines[2], PhRead) - done_at);
+      $display(
+          "%s: read pass %0d cycles after the snoop answer",
+          test,
+          first_in(
+              lines[2], PhRead
+          ) - done_at
+      );
     repeat (10) @(negedge clk);
     send_ack(node_id_t'(Slow), txn_id_t'(3), lines[2]);
     directed_end();
@@ -2200,10 +2300,10 @@ module tb_trk_env
   // read pass fetches an old line, and each merge buffer entry is released
   // when its requester is disabled.
   task automatic atomic_disabled_after_dbid();
-    line_addr_t lines[3];
-    int         srcs[3] = '{1, 4, 5};
-    bit         data[3] = '{1'b1, 1'b0, 1'b0};
-    bit         poison[3] = '{1'b0, 1'b0, 1'b1};
+    line_addr_t lines    [3];
+    int         srcs     [3] = '{1, 4, 5};
+    bit         data     [3] = '{1'b1, 1'b0, 1'b0};
+    bit         poison   [3] = '{1'b0, 1'b0, 1'b1};
     int         trk;
     int         released;
 
@@ -2214,7 +2314,8 @@ module tb_trk_env
       atomic_snooped(srcs[k], txn_id_t'(k + 8), lines[k], trk);
       snoop_done(trk, 1'b0, data[k], poison[k]);
       for (int cycle = 0; cycle < 40 && dbid_cycle[srcs[k]] < 0; cycle++) @(negedge clk);
-      if (dbid_cycle[srcs[k]] < 0) fail($sformatf("core %0d's Atomic was never sent DBID", srcs[k]));
+      if (dbid_cycle[srcs[k]] < 0)
+        fail($sformatf("core %0d's Atomic was never sent DBID", srcs[k]));
       repeat (5) @(negedge clk);
       disabled[srcs[k]] <= 1'b1;
       released = 0;
@@ -2226,16 +2327,27 @@ module tb_trk_env
         fail($sformatf("core %0d's merge buffer entry was not released at its disable", srcs[k]));
       repeat (100) @(negedge clk);
       if (passes_in(lines[k], PhRead) != 0)
-        fail($sformatf("core %0d's Atomic fetched its old line after its requester was disabled",
-                       srcs[k]));
+        fail($sformatf(
+             "core %0d's Atomic fetched its old line after its requester was disabled", srcs[k]));
       if (passes_in(lines[k], PhPlace) != int'(data[k] || poison[k]))
-        fail($sformatf("core %0d's Atomic made %0d placement passes, expected %0d", srcs[k],
-                       passes_in(lines[k], PhPlace), int'(data[k] || poison[k])));
+        fail($sformatf(
+             "core %0d's Atomic made %0d placement passes, expected %0d",
+             srcs[k],
+             passes_in(
+                 lines[k], PhPlace
+             ),
+             int'(data[k] || poison[k])
+             ));
       foreach (answered[p]) begin
         if (answered[p].line == lines[k] && answered[p].phase == PhPlace &&
             (answered[p].poison != poison[k] || !answered[p].wdata))
-          fail($sformatf("core %0d's placement pass has poison %0d and line %0d, expected %0d and 1",
-                         srcs[k], answered[p].poison, answered[p].wdata, poison[k]));
+          fail($sformatf(
+               "core %0d's placement pass has poison %0d and line %0d, expected %0d and 1",
+               srcs[k],
+               answered[p].poison,
+               answered[p].wdata,
+               poison[k]
+               ));
       end
       if (live_count != 0)
         fail($sformatf("%0d trackers live after core %0d's Atomic", live_count, srcs[k]));
@@ -2265,13 +2377,16 @@ module tb_trk_env
     if (passes_in(line, PhRead) != 0)
       fail("core 1's Atomic fetched its old line after its requester was disabled");
     if (passes_in(line, PhPlace) != 1)
-      fail($sformatf("core 1's Atomic made %0d placement passes, expected 1",
-                     passes_in(line, PhPlace)));
+      fail($sformatf(
+           "core 1's Atomic made %0d placement passes, expected 1", passes_in(line, PhPlace)));
     foreach (answered[p]) begin
       if (answered[p].line == line && answered[p].phase == PhPlace &&
           (answered[p].poison || !answered[p].wdata))
-        fail($sformatf("core 1's placement pass has poison %0d and line %0d, expected 0 and 1",
-                       answered[p].poison, answered[p].wdata));
+        fail($sformatf(
+             "core 1's placement pass has poison %0d and line %0d, expected 0 and 1",
+             answered[p].poison,
+             answered[p].wdata
+             ));
     end
     if (live_count != 0) fail($sformatf("%0d trackers live after core 1's Atomic", live_count));
     directed_end();
@@ -2362,7 +2477,7 @@ module tb_trk_env
   task automatic txn_reuse_open();
     localparam node_id_t Core = node_id_t'(1);
     localparam txn_id_t Txn = txn_id_t'(5);
-    line_addr_t line[3];
+    line_addr_t line  [3];
     bit         found;
 
     for (int k = 0; k < 3; k++) begin
@@ -2415,7 +2530,8 @@ module tb_trk_env
     if (directed) begin
       directed_drive();
       cyc++;
-    end else if (!started) begin
+    end else
+    if (!started) begin
     end else if (!rst_n) begin
       if (running) model_reset();
       drive_idle();
@@ -2466,6 +2582,11 @@ module tb_trk_env
       fail($sformatf("only %0d cycles with a lock probed, need %0d", n_lock, min_lock));
     if (n_resets < num_resets) fail("reset under traffic did not run");
     if (n_vic < min_vic) fail($sformatf("only %0d victim passes, need %0d", n_vic, min_vic));
+    if (n_bypass < min_bypass)
+      fail(
+          $sformatf(
+          "only %0d passes and responses while another port stalled, need %0d", n_bypass, min_bypass
+          ));
   endtask
 
   initial begin
@@ -2525,6 +2646,10 @@ module tb_trk_env
       atomic_mbuf_wait();
       wait (1'b0);
     end
+    if (test == "room_stall") begin
+      room_stall();
+      wait (1'b0);
+    end
     if (test == "mnt_unlock_in_snoop") begin
       mnt_unlock_in_snoop();
       wait (1'b0);
@@ -2558,6 +2683,7 @@ module tb_trk_env
     n_io = 0;
     n_resets = 0;
     n_vic = 0;
+    n_bypass = 0;
     next_id = 0;
     model_reset();
     started     = 1'b1;
@@ -2581,6 +2707,7 @@ module tb_trk_env
              n_acc, n_done, n_iss, n_spec, n_kill, n_abort);
     $display("%s: rejects %0d/%0d granted %0d dbid %0d moves %0d", test, n_rej_gen, n_rej_wb,
              n_grant, n_dbid, n_moved);
+    $display("%s: passes and responses past a stalled port %0d", test, n_bypass);
     $display("%s: ackw-full cycles %0d reads kept their tracker %0d depth %0d io %0d resets %0d",
              test, n_ackfull, n_hold_full, n_depth, n_io, n_resets);
     final_checks();
