@@ -112,6 +112,13 @@ module fv_slice
   assign store_core = stim_i[26:25];
   assign store_line = stim_i[27];
 
+  // Link credits that the abstract crossbar may return, one bit per port
+  port_vec_t rsp_free_go;
+  port_vec_t dat_free_go;
+
+  assign rsp_free_go = stim_i[28+:MaxPorts];
+  assign dat_free_go = stim_i[28+MaxPorts+:MaxPorts];
+
   // ===========================================================================
   // Slice under test
   // ===========================================================================
@@ -157,19 +164,38 @@ module fv_slice
   // Credits in both directions
   // ===========================================================================
 
-  // Credits that the slice has returned for its REQ, RSP and DAT inputs
-  logic [3:0] req_cred_q;
-  logic [3:0] rsp_cred_q;
-  logic [3:0] dat_cred_q;
-  // Credits still owed to the slice for its SNP, RSP and DAT outputs, which
-  // the abstract crossbar sinks at once
-  logic [3:0] snp_owed_q;
-  logic [3:0] rsp_owed_q;
-  logic [3:0] dat_owed_q;
+  localparam int unsigned LinkWidth = 3;
 
-  logic       req_send;
-  logic       rsp_send;
-  logic       dat_send;
+  typedef logic [LinkWidth-1:0] link_count_t;
+
+  // Credits that the slice has returned for its REQ, RSP and DAT inputs
+  logic        [3:0] req_cred_q;
+  logic        [3:0] rsp_cred_q;
+  logic        [3:0] dat_cred_q;
+  // SNP credits still owed to the slice, which the abstract crossbar sinks at once
+  logic        [3:0] snp_owed_q;
+  // RSP and DAT entries of each port that the abstract crossbar has taken and
+  // not yet credited. It may keep any port's credits for ever, and returns
+  // them at once in the bounded run.
+  link_count_t       rsp_held_q [MaxPorts];
+  link_count_t       dat_held_q [MaxPorts];
+  port_vec_t         rsp_free;
+  port_vec_t         dat_free;
+  port_vec_t         rsp_sent;
+  port_vec_t         dat_sent;
+
+  always_comb begin
+    for (int port = 0; port < MaxPorts; port++) begin
+      rsp_free[port] = (rsp_held_q[port] != '0) && (Prompt || rsp_free_go[port]);
+      dat_free[port] = (dat_held_q[port] != '0) && (Prompt || dat_free_go[port]);
+      rsp_sent[port] = link_out.rsp_valid && (link_out.rsp.tgt == node_id_t'(port));
+      dat_sent[port] = link_out.dat_valid && (link_out.dat.tgt == node_id_t'(port));
+    end
+  end
+
+  logic req_send;
+  logic rsp_send;
+  logic dat_send;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,15 +203,21 @@ module fv_slice
       rsp_cred_q <= '0;
       dat_cred_q <= '0;
       snp_owed_q <= 4'(NumTrk);
-      rsp_owed_q <= 4'(Cfg.XbarRspDepth);
-      dat_owed_q <= 4'(Cfg.XbarDatDepth);
+      for (int port = 0; port < MaxPorts; port++) begin
+        rsp_held_q[port] <= '0;
+        dat_held_q[port] <= '0;
+      end
     end else begin
       req_cred_q <= req_cred_q + 4'(link_out.req_credit) - 4'(req_send);
       rsp_cred_q <= rsp_cred_q + 4'(link_out.rsp_credit) - 4'(rsp_send);
       dat_cred_q <= dat_cred_q + 4'(link_out.dat_credit) - 4'(dat_send);
       snp_owed_q <= snp_owed_q + 4'(link_out.snp_valid) - 4'(snp_owed_q != '0);
-      rsp_owed_q <= rsp_owed_q + 4'(link_out.rsp_valid) - 4'(rsp_owed_q != '0);
-      dat_owed_q <= dat_owed_q + 4'(link_out.dat_valid) - 4'(dat_owed_q != '0);
+      for (int port = 0; port < MaxPorts; port++) begin
+        rsp_held_q[port] <= rsp_held_q[port] + LinkWidth'(rsp_sent[port]) -
+                            LinkWidth'(rsp_free[port]);
+        dat_held_q[port] <= dat_held_q[port] + LinkWidth'(dat_sent[port]) -
+                            LinkWidth'(dat_free[port]);
+      end
     end
   end
 
@@ -475,8 +507,8 @@ module fv_slice
     link_in.dat_valid  = dat_send;
     link_in.dat        = dat_flit;
     link_in.snp_credit = (snp_owed_q != '0);
-    link_in.rsp_credit = (rsp_owed_q != '0);
-    link_in.dat_credit = (dat_owed_q != '0);
+    link_in.rsp_credit = rsp_free;
+    link_in.dat_credit = dat_free;
     for (int pool = 0; pool < NumRetryPools; pool++) begin
       link_in.grant_pend[pool] = (rej_cnt_q[pool] != '0);
     end
@@ -997,6 +1029,41 @@ module fv_slice
     end
   end
 
+  // The slice sends each port no more than its part of the link buffers
+  logic ok_link_room;
+
+  always_comb begin
+    int unsigned rsp_shared;
+    int unsigned dat_shared;
+    rsp_shared   = 0;
+    dat_shared   = 0;
+    ok_link_room = 1'b1;
+    for (int port = 0; port < MaxPorts; port++) begin
+      if ((rsp_held_q[port] > LinkWidth'(link_rsp_cap(
+              Cfg
+          ))) || (dat_held_q[port] > LinkWidth'(link_dat_cap(
+              Cfg
+          )))) begin
+        ok_link_room = 1'b0;
+      end
+      if (rsp_held_q[port] > LinkWidth'(LinkRspOwn)) begin
+        rsp_shared += int'(rsp_held_q[port]) - LinkRspOwn;
+      end
+      if (dat_held_q[port] > LinkWidth'(LinkDatOwn)) begin
+        dat_shared += int'(dat_held_q[port]) - LinkDatOwn;
+      end
+    end
+    if ((rsp_shared > Cfg.XbarRspDepth) || (dat_shared > Cfg.XbarDatDepth)) begin
+      ok_link_room = 1'b0;
+    end
+  end
+
+  // The RSP queue head never waits on its destination. The data egress sends
+  // every beat at once, so u_link_room checks its room.
+  logic ok_rsp_flow;
+
+  assign ok_rsp_flow = u_slice.u_egress.rspq_empty || u_slice.u_egress.rspq_pop;
+
   // Completion within the bound
   logic ok_bound;
 
@@ -1145,6 +1212,16 @@ module fv_slice
       .clk   (clk),
       .enable(rst_n),
       .ok    (ok_snp)
+  );
+  fv_check u_link_room (
+      .clk   (clk),
+      .enable(rst_n),
+      .ok    (ok_link_room)
+  );
+  fv_check u_rsp_flow (
+      .clk   (clk),
+      .enable(rst_n),
+      .ok    (ok_rsp_flow)
   );
   fv_check u_reach (
       .clk   (clk),
