@@ -14,7 +14,6 @@ module tb_crw_mnt_gate;
   localparam int ScrubInterval = 16;
   localparam int ScrubCycles = 96;
   localparam int LinkDatCap = 6;
-  localparam int HoldCycles = 10;
   localparam int WaitCycles = 16;
   localparam int DrainCycles = 16;
 
@@ -38,6 +37,7 @@ module tb_crw_mnt_gate;
   localparam int DatWidth = 323;
   localparam int ErrorWidth = 78;
   localparam int PassWidth = 123;
+  localparam int ResWidth = 43;
   localparam int Ports = 18;
   localparam int ScrubIntervalWidth = 24;
 
@@ -52,8 +52,9 @@ module tb_crw_mnt_gate;
   localparam int LinkReq = LinkRspValid + 1;
   localparam int LinkReqValid = LinkReq + ReqWidth;
 
-  // Requester of a pass, from the least significant bit
+  // Requester of a pass and delivery of its outcome, from the least significant bit
   localparam int PassSrc = 108;
+  localparam int ResExpDlv = 34;
 
   // Register block fields, from the least significant bit
   localparam int CtlScrubInterval = 107;
@@ -115,9 +116,12 @@ module tb_crw_mnt_gate;
   wire                           dat_credit_o;
   reg                            pass_valid_i;
   reg  [          PassWidth-1:0] pass_i;
+  reg                            res_valid_i;
+  reg  [           ResWidth-1:0] res_i;
   reg                            fill_take_i;
   reg  [          NodeWidth-1:0] fill_src_i;
   reg                            push_valid_i;
+  reg                            push_claim_i;
   reg  [          NodeWidth-1:0] push_tgt_i;
   reg                            push_one_beat_i;
   wire [              Ports-1:0] dat_room_o;
@@ -188,9 +192,12 @@ module tb_crw_mnt_gate;
       .dat_credit_o    (dat_credit_o),
       .pass_valid_i    (pass_valid_i),
       .pass_i          (pass_i),
+      .res_valid_i     (res_valid_i),
+      .res_i           (res_i),
       .fill_take_i     (fill_take_i),
       .fill_src_i      (fill_src_i),
       .push_valid_i    (push_valid_i),
+      .push_claim_i    (push_claim_i),
       .push_tgt_i      (push_tgt_i),
       .push_one_beat_i (push_one_beat_i),
       .dat_room_o      (dat_room_o),
@@ -355,6 +362,14 @@ module tb_crw_mnt_gate;
     end
   endtask
 
+  // Rising edges since reset, so that passes go in even cycles, as the pipe
+  // issues them
+  integer since_reset;
+
+  initial since_reset = 0;
+
+  always @(posedge clk) if (rst_n === 1'b1) since_reset = since_reset + 1;
+
   task automatic unknown_inputs;
     begin
       slice_id_i       = 'x;
@@ -366,9 +381,12 @@ module tb_crw_mnt_gate;
       snp_dat_accept_i = 1'bx;
       pass_valid_i     = 1'bx;
       pass_i           = 'x;
+      res_valid_i      = 1'bx;
+      res_i            = 'x;
       fill_take_i      = 1'bx;
       fill_src_i       = 'x;
       push_valid_i     = 1'bx;
+      push_claim_i     = 1'bx;
       push_tgt_i       = 'x;
       push_one_beat_i  = 1'bx;
       pipe_rsv_i       = 1'bx;
@@ -404,9 +422,12 @@ module tb_crw_mnt_gate;
       snp_dat_accept_i             = 1'b0;
       pass_valid_i                 = 1'b0;
       pass_i                       = 'x;
+      res_valid_i                  = 1'b0;
+      res_i                        = 'x;
       fill_take_i                  = 1'b0;
       fill_src_i                   = 'x;
       push_valid_i                 = 1'b0;
+      push_claim_i                 = 1'bx;
       push_tgt_i                   = 'x;
       push_one_beat_i              = 1'bx;
       pipe_rsv_i                   = 1'b0;
@@ -557,42 +578,60 @@ module tb_crw_mnt_gate;
     expect_flag("Comp on the link", 3);
     idle();
 
-    // Reads for core 1 take its DAT room once its link allotment is reserved,
-    // core 2 keeps its room, and the room comes back when the reservations end
+    // Reads for core 1, issued in even cycles, take its DAT room once its link
+    // allotment is reserved, and core 2 keeps its room. Their outcomes show no
+    // delivery, so the room comes back with them.
     @(negedge clk);
     if (dat_room_o[1] !== 1'b1 || dat_room_o[2] !== 1'b1) begin
       errors = errors + 1;
       $display("ERROR DAT room %b before the reads", dat_room_o);
     end
-    next_cycle();
+    if (since_reset % 2 != 0) next_cycle();
     for (line = 0; line * 2 < LinkDatCap; line = line + 1) begin
       pass_valid_i = 1'b1;
       pass_i = '0;
       pass_i[PassSrc+:NodeWidth] = NodeWidth'(1);
       next_cycle();
+      idle();
+      if (line * 2 + 2 < LinkDatCap) next_cycle();
     end
-    idle();
-    next_cycle();
-    @(negedge clk);
-    if (dat_room_o[1] !== 1'b0 || dat_room_o[2] !== 1'b1) begin
-      errors = errors + 1;
-      $display("ERROR DAT room %b after the allotment of core 1", dat_room_o);
+    for (line = 0; line * 2 < LinkDatCap; line = line + 1) begin
+      res_valid_i = 1'b1;
+      res_i = '0;
+      if (line == 0) begin
+        @(negedge clk);
+        if (dat_room_o[1] !== 1'b0 || dat_room_o[2] !== 1'b1) begin
+          errors = errors + 1;
+          $display("ERROR DAT room %b after the allotment of core 1", dat_room_o);
+        end
+      end
+      next_cycle();
+      idle();
+      next_cycle();
     end
-    next_cycle();
-    repeat (HoldCycles) next_cycle();
     @(negedge clk);
     if (dat_room_o[1] !== 1'b1) begin
       errors = errors + 1;
-      $display("ERROR no DAT room for core 1 after its reservations");
+      $display("ERROR no DAT room for core 1 after the outcomes");
     end
     next_cycle();
 
-    // A one-beat line for core 1, reserved and pushed in one cycle, then sent
-    // at once, and its credit
+    // A read of core 1 that delivers one beat in P8, sent at once, and its credit
+    if (since_reset % 2 != 0) next_cycle();
     pass_valid_i = 1'b1;
     pass_i = '0;
     pass_i[PassSrc+:NodeWidth] = NodeWidth'(1);
+    next_cycle();
+    idle();
+    repeat (4) next_cycle();
+    res_valid_i = 1'b1;
+    res_i = '0;
+    res_i[ResExpDlv] = 1'b1;
+    next_cycle();
+    idle();
+    repeat (2) next_cycle();
     push_valid_i = 1'b1;
+    push_claim_i = 1'b0;
     push_tgt_i = NodeWidth'(1);
     push_one_beat_i = 1'b1;
     next_cycle();
