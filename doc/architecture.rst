@@ -764,13 +764,17 @@ Tracker response taken into the RSP queue       +1 RSP      ``tgt``
 Link credit (``dat_credit``, ``rsp_credit``)    -1          Port of the bit
 ==============================================  ==========  ====================================
 
-A line reservation ends in the last cycle in which its line can be pushed,
-P8 for a pass (``PassHold``, 8 cycles) and two cycles after the take for a
-fill (``FillHold``). It is held for this fixed time because a push does not
-name its reservation. A read that does not deliver therefore keeps its port's
-room until its P8, and a fill pushed in its take cycle is counted twice for
-two cycles. Both only delay that port. Pipe reservations end in pass order,
-so a four-entry FIFO of their ports tells whose reservation a cancel or a
+A pass's line reservation ends in its P8 (``PassHold``, 8 cycles after P0),
+the cycle of its push, unless the pass outcome registered out of P4
+(``PassResult``, 5 cycles after P0) shows that the pass delivers nothing in
+P8, in which case it ends with the outcome. It is kept to P8 for a completed
+read that expects its data and no fill and for an atomic's placement, which
+are the passes that can deliver in P8. A fill's reservation ends at its push. Fills are pushed in take order, in their
+take cycle or two cycles later and always in odd cycles, while passes push in
+even cycles, so each push in an odd cycle ends the oldest fill reservation. A
+push that the merge buffer claims ends its reservation and adds no beats,
+because it never reaches the link. Pipe reservations end in pass order, so a
+four-entry FIFO of their ports tells whose reservation a cancel or a
 completion ends.
 
 The room outputs ``dat_room_o`` and ``rsp_room_o`` hold one bit per port and
@@ -785,14 +789,19 @@ counts less their decrements of the cycle, and the growth of the at most two
 ports that gain entries is added after the tree, which keeps the tracker's
 offer and the fill take off the tree.
 
+The data egress FIFO sends every beat in the cycle it is presented
+(``egr_ready_o`` is tied high), because its lines were committed with room.
+The RSP queue sends its head when the link has room for the head's port. The
+egress also counts the entries that the link holds for each port, for the
+snoop-disabled cores and for the assertions. Assertions check that every DAT
+beat finds room in the link for its port, that the RSP head never waits, that
+every commitment finds its room, and that every push finds the live
+reservation of its port.
+
 A snoop-disabled core is sent nothing more. Its counts are loaded from the
 entries that its link holds, with the one beat that a started CompData can
 still send it, and its room bits stay set. Its messages are dropped at the
-head of the queues. The egress also counts the entries that the link holds
-for each port, and sends a head only when the link has room for its port.
-Assertions check that a head is never held back this way, that every
-commitment finds its room, and that every push finds a live reservation of
-its port.
+head of the queues.
 
 A pass that lacks a resource found only in P4 aborts, and the tracker replays
 it later. The resources checked in P4 are a memory read slot for a miss, a
@@ -1761,7 +1770,7 @@ Signal                  Dir  Type           Description
 ``egr_free_o``          out  logic [3:0]    Free egress lines
 ``egr_valid_o``         out  logic          Egress beat valid
 ``egr_beat_o``          out  dat_flit_t     Egress beat
-``egr_ready_i``         in   logic          Link room for the head beat
+``egr_ready_i``         in   logic          Beat taken, tied high in the slice
 ``egr_last_o``          out  logic          Last beat of a line left in the cycle before
 ``egr_last_trk_o``      out  dbid_t         Its tracker
 ``err_valid_o``         out  logic          Error event

@@ -396,9 +396,12 @@ SnpResp. DAT messages from the cores are sent one at a time, beat 0 first.
 The harness also acts as the retry manager. It counts the rejections that the
 slice reports, raises ``grant_pend`` while any are uncovered, keeps every
 ``reserve`` as a reservation, and lets any retried request of that pool be
-resent with ``granted`` set while a reservation is held. The SNP, RSP and DAT
-credits of the slice's outputs are returned one per cycle, because the
-abstract crossbar sinks every message at once. The abstract memory accepts
+resent with ``granted`` set while a reservation is held. The SNP credits of
+the slice's outputs are returned one per cycle, because the abstract crossbar
+sinks every message at once. It counts the RSP and DAT entries that the slice
+has sent to each port and returns their credits, per port, in any cycle that
+the stimulus chooses (and at once in the bounded run), so any port may keep
+its credits for ever. The abstract memory accepts
 every AR and AW, answers reads in order with two beats and writes with one B,
 and chooses its delay freely.
 
@@ -452,6 +455,10 @@ Check                  Property
                        that line pending at its targets
 ``u_bound``            4. With the bounded environment, no accepted request stays
                        outstanding for ``Bound`` cycles
+``u_link_room``        The RSP and DAT entries that the slice has sent to a port and
+                       not had credited stay within the port's link allotment, and the
+                       shared part used by all ports within its size
+``u_rsp_flow``         The head of the slice's RSP queue leaves in every cycle
 ``u_reach``            The cover point chosen by ``Reach`` is never reached, a check that
                        must fail
 =====================  ==================================================================
