@@ -769,11 +769,12 @@ the cycle of its push, unless the pass outcome registered out of P4
 (``PassResult``, 5 cycles after P0) shows that the pass delivers nothing in
 P8, in which case it ends with the outcome. It is kept to P8 for a completed
 read that expects its data and no fill and for an atomic's placement, which
-are the passes that can deliver in P8. A fill's reservation ends at its push. Fills are pushed in take order, in their
-take cycle or two cycles later and always in odd cycles, while passes push in
-even cycles, so each push in an odd cycle ends the oldest fill reservation. A
-push that the merge buffer claims ends its reservation and adds no beats,
-because it never reaches the link. Pipe reservations end in pass order, so a
+are the passes that can deliver in P8. A fill's reservation ends at its
+push. Fills are pushed in take order, in their take cycle or two cycles later
+and always in odd cycles, while passes push in even cycles, so each push in an
+odd cycle ends the oldest fill reservation. A push that the merge buffer
+claims ends its reservation and adds no beats, because it never reaches the
+link. Pipe reservations end in pass order, so a
 four-entry FIFO of their ports tells whose reservation a cancel or a
 completion ends.
 
