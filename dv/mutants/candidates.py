@@ -25,7 +25,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 # top-level testbench (top).
 UNITS = [
     (r"rtl/common/", "common", "common"), (r"rtl/io/", "io", "io"), (r"rtl/ras/", "ras", "ras"),
-    (r"rtl/xbar/crw_xbar_retry\.sv", "retry", "retry"), (r"rtl/xbar/", "xbar", "xbar"),
+    (r"rtl/xbar/crw_xbar_retry(_[a-z]+)?\.sv", "retry", "retry"), (r"rtl/xbar/", "xbar", "xbar"),
     (r"rtl/slice/crw_atom\.sv", "atom", "atom"),
     (r"rtl/slice/crw_dat_egr\.sv", "dat_egr", "datmem"),
     (r"rtl/slice/crw_dat_corr\.sv", "dat_corr", "datmem"),

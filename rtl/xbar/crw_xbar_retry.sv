@@ -45,18 +45,22 @@ module crw_xbar_retry
   localparam int unsigned ReqDepth = Cfg.XbarReqDepth;
   localparam int unsigned QueueDepth = 4 * ReqDepth;
   localparam int unsigned QueueWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned EntryWidth = TxnIdWidth + PoolWidth;
   localparam int unsigned RoomSlack = 4;
   localparam int unsigned SentWidth = TxnIdWidth + 1;
-  localparam int unsigned TotalWidth = SentWidth + CoreWidth;
   localparam int unsigned OwedWidth = 8;
   localparam int unsigned RoomWidth = QueueWidth + CreditWidth + 2;
   localparam int unsigned PassWidth = 5;
   // Grants of a pool that a core may have seen leave before a second Grant is loaded beside its
-  // own, so that it is still granted within 16 if the second one overtakes it
-  localparam int unsigned PassLimit = 14;
+  // own, so that it is still granted within 16 if the second one overtakes it. The count is
+  // registered and misses the two Grants that may leave in the cycle of the load, so the limit
+  // is 12 rather than 14.
+  localparam int unsigned PassLimit = 12;
+  // Cycles without allow after which a core RSP output counts as stalled
+  localparam int unsigned StallCycles = 32;
+  localparam int unsigned StallWidth = $clog2(StallCycles + 1);
 
   typedef struct packed {
-    logic [CoreWidth-1:0] core;
     txn_id_t              txn;
     logic [PoolWidth-1:0] pool;
   } retry_entry_t;
@@ -67,9 +71,9 @@ module crw_xbar_retry
 
   // The slice drops every REQ of a disabled core in the cycle it arrives. Both are registered
   // together, so a resend after a Grant is matched against the same view of the disable bits.
-  logic [NumCores-1:0] disabled_q;
-  logic                resend_q;
-  logic [NumCores-1:0] resend_core_q;
+  logic [ NumCores-1:0] disabled_q;
+  logic                 resend_q;
+  logic [ NumCores-1:0] resend_core_q;
   logic [PoolWidth-1:0] resend_pool_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,7 +83,7 @@ module crw_xbar_retry
       resend_core_q <= '0;
       resend_pool_q <= '0;
     end else begin
-      disabled_q    <= disabled_i;
+      disabled_q <= disabled_i;
       resend_q      <= req_valid_i && req_i.granted && (int'(req_i.src) < NumCores) &&
                        !disabled_i[req_i.src[CoreWidth-1:0]];
       resend_core_q <= NumCores'(1) << req_i.src[CoreWidth-1:0];
@@ -92,40 +96,92 @@ module crw_xbar_retry
   assign unused_req = ^{req_i};
 
   // ===========================================================================
-  // Retry queue
+  // Stalled RSP outputs
+  // ===========================================================================
+
+  // Both registers are sources of the same core RSP outputs, so allow_i stands for both
+  logic [StallWidth-1:0] quiet_q [NumCores];
+  logic [  NumCores-1:0] stalled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        quiet_q[core] <= '0;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (allow_i[core]) begin
+          quiet_q[core] <= '0;
+        end else if (quiet_q[core] != StallWidth'(StallCycles)) begin
+          quiet_q[core] <= quiet_q[core] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      stalled[core] = (quiet_q[core] == StallWidth'(StallCycles));
+    end
+  end
+
+  // ===========================================================================
+  // Rejection store
   // ===========================================================================
 
   logic                          push;
   retry_entry_t                  push_entry;
-  logic                          queue_full;
-  logic                          queue_empty;
-  logic                          pop;
+  logic         [  NumCores-1:0] retry_ready;
+  logic                          head_valid;
+  logic         [ CoreWidth-1:0] head_core;
   retry_entry_t                  head;
-  logic         [QueueWidth-1:0] queue_count;
+  logic                          lend;
+  logic                          retry_sent;
+  logic                          retry_back;
   logic                          discard;
+  retry_entry_t                  discard_entry;
+  logic         [QueueWidth-1:0] queue_count;
+  logic                          queue_full;
 
   // I/O requests are never rejected, so only core rejections are recorded
   assign push            = rej_valid_i && (int'(rej_i.src) < NumCores);
-  assign push_entry.core = rej_i.src[CoreWidth-1:0];
   assign push_entry.txn  = rej_i.txn;
   assign push_entry.pool = rej_i.pool[PoolWidth-1:0];
 
-  crw_fifo #(
-      .data_t(retry_entry_t),
-      .Depth (QueueDepth)
-  ) u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push_i     (push),
-      .push_data_i(push_entry),
-      .full_o     (queue_full),
-      .pop_i      (pop),
-      .pop_data_o (head),
-      .empty_o    (queue_empty),
-      .count_o    (queue_count)
+  // A Retry is loaded only for a core whose RSP output allows now
+  logic [NumCores-1:0] core_allow;
+
+  assign core_allow  = allow_i[NumCores-1:0];
+  assign retry_ready = core_allow & ~stalled & ~disabled_q;
+
+  crw_xbar_retry_store #(
+      .NumCores (NumCores),
+      .Depth    (QueueDepth),
+      .DataWidth(EntryWidth)
+  ) u_store (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_i        (push),
+      .push_core_i   (rej_i.src[CoreWidth-1:0]),
+      .push_data_i   (push_entry),
+      .ready_i       (retry_ready),
+      .drop_i        (disabled_q),
+      .offer_valid_o (head_valid),
+      .offer_core_o  (head_core),
+      .offer_data_o  (head),
+      .lend_i        (lend),
+      .sent_i        (retry_sent),
+      .back_i        (retry_back),
+      .discard_o     (discard),
+      .discard_data_o(discard_entry),
+      .count_o       (queue_count),
+      .full_o        (queue_full)
   );
 
-  // REQs to the slice are held while the queue could not take a rejection of every REQ the
+  logic unused_discard;
+  assign unused_discard = ^discard_entry.txn;
+
+  // REQs to the slice are held while the store could not take a rejection of every REQ the
   // slice may still hold. RoomSlack covers the registered hold (one send and one rejection
   // before it acts), the send it lets through, and a rejection reported a cycle after its credit.
   logic [RoomWidth-1:0] room_need;
@@ -142,54 +198,6 @@ module crw_xbar_retry
   end
 
   // ===========================================================================
-  // Pending grants
-  // ===========================================================================
-
-  // Per pool, the retries and the reservations not yet granted. Per core and pool, the
-  // retries already sent to the offer register and not yet granted, and the Grants sent and
-  // not yet used by a resend.
-  logic [TotalWidth-1:0] total_q   [NumRetryPools];
-  logic [ OwedWidth-1:0] owed_q    [NumRetryPools];
-  logic [ SentWidth-1:0] sent_q    [NumRetryPools] [NumCores];
-  logic [ SentWidth-1:0] out_q     [NumRetryPools] [NumCores];
-  logic [  NumCores-1:0] sent_any  [NumRetryPools];
-  logic [  NumCores-1:0] core_ptr_q[NumRetryPools];
-  logic [  NumCores-1:0] core_pick [NumRetryPools];
-  logic [  NumCores-1:0] core_next [NumRetryPools];
-  logic [  NumCores-1:0] next_any  [NumRetryPools];
-
-  // A reservation that finds no retried core is kept and granted to the next one
-  always_comb begin
-    for (int pool = 0; pool < NumRetryPools; pool++) begin
-      grant_pend_o[pool] = total_q[pool] > TotalWidth'(owed_q[pool]);
-      for (int core = 0; core < NumCores; core++) begin
-        sent_any[pool][core] = (sent_q[pool][core] != '0) && !disabled_q[core];
-      end
-    end
-  end
-
-  for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_pick
-    crw_xbar_pick #(
-        .N(NumCores)
-    ) u_core_pick (
-        .req_i (sent_any[pool]),
-        .last_i(core_ptr_q[pool]),
-        .gnt_o (core_pick[pool])
-    );
-
-    // The core after the first pick in the same round, for a Grant beside the first
-    assign next_any[pool] = sent_any[pool] & ~core_pick[pool];
-
-    crw_xbar_pick #(
-        .N(NumCores)
-    ) u_core_next (
-        .req_i (next_any[pool]),
-        .last_i(core_ptr_q[pool]),
-        .gnt_o (core_next[pool])
-    );
-  end
-
-  // ===========================================================================
   // Offer register
   // ===========================================================================
 
@@ -202,22 +210,36 @@ module crw_xbar_retry
   logic                 load;
   logic                 take;
   logic                 cancel;
+  logic                 back;
   logic                 retry_behind_q;
 
   logic                 offer2_valid_q;
   rsp_t                 offer2_q;
   logic [ NumCores-1:0] offer2_dest_q;
   logic                 cancel2;
+  logic                 back2;
   logic                 leave2;
   logic [PoolWidth-1:0] offer2_pool;
+
+  logic [OwedWidth-1:0] owed           [NumRetryPools];
+  logic [ NumCores-1:0] pending        [NumRetryPools];
+  logic [ NumCores-1:0] core_pick      [NumRetryPools];
+  logic [ NumCores-1:0] second_core    [NumRetryPools];
+  logic [PassWidth-1:0] first_pass     [NumRetryPools];
+
+  // An offer to a disabled core is never sent and is replaced at once, because that core may
+  // never return the RSP credit it needs. An offer to a stalled core is given back the same
+  // way, so that it holds back no message for another core.
+  assign cancel      = offer_valid_q && ((offer_dest_q & disabled_q) != '0);
+  assign back        = offer_valid_q && !cancel && ((offer_dest_q & stalled) != '0);
+  assign cancel2     = offer2_valid_q && ((offer2_dest_q & disabled_q) != '0);
+  assign back2       = offer2_valid_q && !cancel2 && ((offer2_dest_q & stalled) != '0);
+  assign leave2      = gnt2_i || cancel2 || back2;
+  assign offer2_pool = offer2_q.pool[PoolWidth-1:0];
 
   // A Grant of a pool is not loaded beside a waiting Grant of the same pool in the other
   // register, so at most one Grant can overtake another
   logic [NumRetryPools-1:0] second_waits;
-
-  assign cancel2     = offer2_valid_q && ((offer2_dest_q & disabled_q) != '0);
-  assign leave2      = gnt2_i || cancel2;
-  assign offer2_pool = offer2_q.pool[PoolWidth-1:0];
 
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
@@ -225,13 +247,10 @@ module crw_xbar_retry
     end
   end
 
-  // A queued rejection of a disabled core is discarded at the head without a Retry
-  assign discard = !queue_empty && disabled_q[head.core];
-
   always_comb begin
-    kind_avail[0] = !queue_empty && !disabled_q[head.core];
+    kind_avail[0] = head_valid;
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      kind_avail[1+pool] = (owed_q[pool] != '0) && (sent_any[pool] != '0) && !second_waits[pool];
+      kind_avail[1+pool] = (owed[pool] != '0) && (pending[pool] != '0) && !second_waits[pool];
     end
   end
 
@@ -243,13 +262,16 @@ module crw_xbar_retry
       .gnt_o (kind_pick)
   );
 
-  // The offer is refilled when it leaves, so one message can go every cycle. An offer to a
-  // disabled core is never sent and is replaced at once, because that core may never return
-  // the RSP credit it needs and would hold every later Retry and Grant of this slice.
-  assign cancel = offer_valid_q && ((offer_dest_q & disabled_q) != '0);
-  assign load   = !offer_valid_q || gnt_i || cancel;
+  // The offer is refilled when it leaves, so one message can go every cycle
+  assign load = !offer_valid_q || gnt_i || cancel || back;
   assign take = load && (kind_avail != '0);
-  assign pop  = (take && kind_pick[0]) || discard;
+  assign lend = take && kind_pick[0];
+
+  // A Retry stays in the store until it leaves, and one given back keeps its place there. A
+  // Retry withdrawn from a disabled core leaves the store as if sent, because the disable
+  // clears it from the core's sent count.
+  assign retry_sent = (gnt_i || cancel) && (offer_q.op == RspRetry);
+  assign retry_back = back && (offer_q.op == RspRetry);
 
   logic [CoreWidth-1:0] grant_core[NumRetryPools];
 
@@ -275,10 +297,10 @@ module crw_xbar_retry
     offer_dest_d  = '0;
     if (kind_pick[0]) begin
       offer_d.op              = RspRetry;
-      offer_d.tgt             = node_id_t'(head.core);
+      offer_d.tgt             = node_id_t'(head_core);
       offer_d.txn             = head.txn;
       offer_d.pool            = pool_e'(head.pool);
-      offer_dest_d[head.core] = 1'b1;
+      offer_dest_d[head_core] = 1'b1;
     end else begin
       offer_d.op = RspGrant;
       for (int pool = 0; pool < NumRetryPools; pool++) begin
@@ -303,15 +325,11 @@ module crw_xbar_retry
   logic [NumRetryPools-1:0] first_takes;
   logic [NumRetryPools-1:0] first_waits;
   logic [     NumCores-1:0] retry_core;
-  logic [     NumCores-1:0] second_core [NumRetryPools];
-  logic [    PassWidth-1:0] first_pass  [NumRetryPools];
   logic [NumRetryPools-1:0] second_avail;
   logic [NumRetryPools-1:0] pool2_ptr_q;
   logic [NumRetryPools-1:0] pool2_pick;
   logic                     load2;
   logic                     take2;
-  logic [    PassWidth-1:0] pass_q      [NumRetryPools] [NumCores];
-  logic [    SentWidth-1:0] wait_q      [NumRetryPools] [NumCores];
 
   // A Grant must not reach a core before the Retry it answers, so no Grant goes to the core
   // of a Retry held in the first register
@@ -320,17 +338,10 @@ module crw_xbar_retry
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
       first_takes[pool] = take && kind_pick[1+pool];
-      first_waits[pool] = offer_valid_q && !gnt_i && !cancel && (offer_q.op == RspGrant) &&
-                          (int'(offer_q.pool) == pool);
-      second_core[pool] = first_takes[pool] ? core_next[pool] : core_pick[pool];
-      first_pass[pool]  = '0;
-      for (int core = 0; core < NumCores; core++) begin
-        if (core_pick[pool][core]) begin
-          first_pass[pool] |= pass_q[pool][core];
-        end
-      end
+      first_waits[pool]  = offer_valid_q && !gnt_i && !cancel && !back &&
+                           (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
       second_avail[pool] = (second_core[pool] != '0) && ((second_core[pool] & retry_core) == '0) &&
-                           (owed_q[pool] > OwedWidth'(first_takes[pool])) && !first_waits[pool] &&
+                           (owed[pool] > OwedWidth'(first_takes[pool])) && !first_waits[pool] &&
                            (!first_takes[pool] || (first_pass[pool] <= PassWidth'(PassLimit)));
     end
   end
@@ -395,7 +406,7 @@ module crw_xbar_retry
       if (load) begin
         offer_valid_q  <= take;
         offer_dest_q   <= offer_dest_d;
-        retry_behind_q <= take && kind_pick[0] && retry_behind_d;
+        retry_behind_q <= lend && retry_behind_d;
         if (take) begin
           kind_ptr_q <= kind_pick;
         end
@@ -421,202 +432,112 @@ module crw_xbar_retry
     end
   end
 
-  assign req_o = (offer_valid_q && !cancel && !retry_behind_q) ?
-                 (NumPorts'(offer_dest_q) & allow_i) : '0;
-  assign req_data_o  = offer_q;
-  assign req2_o      = (offer2_valid_q && !cancel2) ? (NumPorts'(offer2_dest_q) & allow2_i) : '0;
+  assign req_o       = (offer_valid_q && !cancel && !back && !retry_behind_q) ?
+                       (NumPorts'(offer_dest_q) & allow_i) : '0;
+  assign req_data_o = offer_q;
+  assign req2_o      = (offer2_valid_q && !cancel2 && !back2) ?
+                       (NumPorts'(offer2_dest_q) & allow2_i) : '0;
   assign req2_data_o = offer2_q;
 
   // ===========================================================================
-  // Grants each waiting core has seen leave
+  // Pool counts and Grant round
   // ===========================================================================
 
-  // Per core and pool, the Retries that have left and not yet been answered by a Grant that
-  // has left, and the Grants to other cores that have left since its last Retry or Grant
   logic [NumRetryPools-1:0] left_grants[2];
   logic [     NumCores-1:0] left_dest  [2];
-  logic                     left_retry;
-
-  assign left_dest[0] = offer_dest_q;
-  assign left_dest[1] = offer2_dest_q;
-  assign left_retry   = gnt_i && (offer_q.op == RspRetry);
-
-  always_comb begin
-    for (int pool = 0; pool < NumRetryPools; pool++) begin
-      left_grants[0][pool] = gnt_i && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
-      left_grants[1][pool] = gnt2_i && (int'(offer2_pool) == pool);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int pool = 0; pool < NumRetryPools; pool++) begin
-        for (int core = 0; core < NumCores; core++) begin
-          pass_q[pool][core] <= '0;
-          wait_q[pool][core] <= '0;
-        end
-      end
-    end else begin
-      for (int pool = 0; pool < NumRetryPools; pool++) begin
-        for (int core = 0; core < NumCores; core++) begin
-          logic                 own_grant;
-          logic                 own_retry;
-          logic [PassWidth-1:0] others;
-          logic [SentWidth-1:0] wait_next;
-          logic [PassWidth:0]   pass_sum;
-          own_grant = (left_grants[0][pool] && left_dest[0][core]) ||
-                      (left_grants[1][pool] && left_dest[1][core]);
-          own_retry = left_retry && (int'(offer_q.pool) == pool) && left_dest[0][core];
-          others    = PassWidth'(left_grants[0][pool] && !left_dest[0][core]) +
-                      PassWidth'(left_grants[1][pool] && !left_dest[1][core]);
-          wait_next = wait_q[pool][core] + SentWidth'(own_retry) - SentWidth'(own_grant);
-          pass_sum  = {1'b0, pass_q[pool][core]} + {1'b0, others};
-          if (disabled_q[core]) begin
-            wait_q[pool][core] <= '0;
-            pass_q[pool][core] <= '0;
-          end else begin
-            wait_q[pool][core] <= wait_next;
-            if (own_grant || (own_retry && (wait_q[pool][core] == '0))) begin
-              pass_q[pool][core] <= (wait_next != '0) ? others : '0;
-            end else if (wait_q[pool][core] != '0) begin
-              pass_q[pool][core] <= pass_sum[PassWidth] ? '1 : pass_sum[PassWidth-1:0];
-            end else begin
-              pass_q[pool][core] <= '0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Counters
-  // ===========================================================================
-
+  logic                     retry_left;
   logic [NumRetryPools-1:0] granted;
   logic [NumRetryPools-1:0] granted2;
   logic [NumRetryPools-1:0] recorded;
   logic [NumRetryPools-1:0] dropped;
   logic [NumRetryPools-1:0] resent;
-  unreserve_t               spare        [NumRetryPools];
-  logic [   TotalWidth-1:0] excess       [NumRetryPools];
-  logic [   TotalWidth-1:0] spare_limit  [NumRetryPools];
   logic [NumRetryPools-1:0] withdrawn;
   logic [NumRetryPools-1:0] withdrawn2;
-  logic [   TotalWidth-1:0] sent_cleared [NumRetryPools];
-  logic [   TotalWidth-1:0] out_reclaimed[NumRetryPools];
-  logic [   TotalWidth-1:0] release_q    [NumRetryPools];
-  logic [              1:0] grant_count  [NumRetryPools];
-  logic [              1:0] cancel_count [NumRetryPools];
+  logic [NumRetryPools-1:0] returned;
+  logic [NumRetryPools-1:0] returned2;
+
+  assign left_dest[0] = offer_dest_q;
+  assign left_dest[1] = offer2_dest_q;
+  assign retry_left   = gnt_i && (offer_q.op == RspRetry);
 
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      granted[pool]    = take && kind_pick[1+pool];
-      granted2[pool]   = take2 && pool2_pick[pool];
-      recorded[pool]   = push && (int'(push_entry.pool) == pool);
-      dropped[pool]    = discard && (int'(head.pool) == pool);
-      resent[pool]     = resend_q && (int'(resend_pool_q) == pool);
-      excess[pool]     = (TotalWidth'(owed_q[pool]) > total_q[pool]) ?
-                         (TotalWidth'(owed_q[pool]) - total_q[pool]) : '0;
-      spare_limit[pool] = (excess[pool] < release_q[pool]) ? excess[pool] : release_q[pool];
-      spare[pool]      = (spare_limit[pool] > TotalWidth'(UnreserveMax)) ?
-                         unreserve_t'(UnreserveMax) : unreserve_t'(spare_limit[pool]);
-      withdrawn[pool]  = cancel && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
-      withdrawn2[pool] = cancel2 && (int'(offer2_pool) == pool);
-      grant_count[pool]  = 2'(granted[pool]) + 2'(granted2[pool]);
-      cancel_count[pool] = 2'(withdrawn[pool]) + 2'(withdrawn2[pool]);
+      left_grants[0][pool] = gnt_i && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
+      left_grants[1][pool] = gnt2_i && (int'(offer2_pool) == pool);
+      granted[pool]        = first_takes[pool];
+      granted2[pool]       = take2 && pool2_pick[pool];
+      recorded[pool]       = push && (int'(push_entry.pool) == pool);
+      dropped[pool]        = discard && (int'(discard_entry.pool) == pool);
+      resent[pool]         = resend_q && (int'(resend_pool_q) == pool);
+      withdrawn[pool]      = cancel && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
+      withdrawn2[pool]     = cancel2 && (int'(offer2_pool) == pool);
+      returned[pool]       = back && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
+      returned2[pool]      = back2 && (int'(offer2_pool) == pool);
     end
   end
 
-  // Retries and Grants of a disabled core. Its counts are zero one cycle after the bit is
-  // seen and stay zero while it is set, so these sums are nonzero once per disable.
-  always_comb begin
-    for (int pool = 0; pool < NumRetryPools; pool++) begin
-      sent_cleared[pool]  = '0;
-      out_reclaimed[pool] = '0;
-      for (int core = 0; core < NumCores; core++) begin
-        if (disabled_q[core]) begin
-          sent_cleared[pool]  += TotalWidth'(sent_q[pool][core]);
-          out_reclaimed[pool] += TotalWidth'(out_q[pool][core]);
-        end
-      end
-    end
-  end
+  crw_xbar_retry_pool #(
+      .NumCores (NumCores),
+      .SentWidth(SentWidth),
+      .OwedWidth(OwedWidth)
+  ) u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .disabled_i   (disabled_q),
+      .stalled_i    (stalled),
+      .recorded_i   (recorded),
+      .dropped_i    (dropped),
+      .reserve_i    (reserve_i),
+      .resent_i     (resent),
+      .resend_core_i(resend_core_q),
+      .retry_lent_i (lend),
+      .retry_core_i (head_core),
+      .retry_pool_i (head.pool),
+      .retry_back_i (retry_back),
+      .back_pool_i  (offer_q.pool[PoolWidth-1:0]),
+      .granted_i    (granted),
+      .granted2_i   (granted2),
+      .withdrawn_i  (withdrawn),
+      .withdrawn2_i (withdrawn2),
+      .returned_i   (returned),
+      .returned2_i  (returned2),
+      .offer_dest_i (left_dest),
+      .grant_left_i (left_grants),
+      .grant_pend_o (grant_pend_o),
+      .unreserve_o  (unreserve_o),
+      .owed_o       (owed),
+      .pending_o    (pending),
+      .core_pick_o  (core_pick),
+      .second_core_o(second_core)
+  );
 
-  // Reservations beyond the retries still waiting are handed back to the slice's pool, up to
-  // UnreserveMax per cycle and up to the number of retries and Grants that disabled cores left
-  // behind. The slice may still reserve for those retries later, because its own count of them
-  // is not lowered. A spare that no disable explains is kept for the next retried core.
-  always_comb begin
-    for (int pool = 0; pool < NumRetryPools; pool++) begin
-      unreserve_o[pool] = spare[pool];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int pool = 0; pool < NumRetryPools; pool++) begin
-        total_q[pool]    <= '0;
-        owed_q[pool]     <= '0;
-        release_q[pool]  <= '0;
-        core_ptr_q[pool] <= '0;
-        for (int core = 0; core < NumCores; core++) begin
-          sent_q[pool][core] <= '0;
-          out_q[pool][core]  <= '0;
-        end
-      end
-    end else begin
-      for (int pool = 0; pool < NumRetryPools; pool++) begin
-        total_q[pool] <= total_q[pool] + TotalWidth'(recorded[pool]) -
-                         TotalWidth'(grant_count[pool]) - TotalWidth'(dropped[pool]) -
-                         sent_cleared[pool];
-        owed_q[pool]  <= owed_q[pool] + OwedWidth'(reserve_i[pool]) -
-                         OwedWidth'(grant_count[pool]) - OwedWidth'(spare[pool]) +
-                         OwedWidth'(out_reclaimed[pool]) + OwedWidth'(cancel_count[pool]);
-        release_q[pool] <= release_q[pool] + TotalWidth'(dropped[pool]) + sent_cleared[pool] +
-                           out_reclaimed[pool] + TotalWidth'(cancel_count[pool]) -
-                           TotalWidth'(spare[pool]);
-        // The round moves past the last core granted this cycle
-        if (granted2[pool]) begin
-          core_ptr_q[pool] <= second_core[pool];
-        end else if (granted[pool]) begin
-          core_ptr_q[pool] <= core_pick[pool];
-        end
-        for (int core = 0; core < NumCores; core++) begin
-          logic sent_up;
-          logic sent_down;
-          logic sent_down2;
-          sent_up    = pop && !discard && (int'(head.pool) == pool) && (int'(head.core) == core);
-          sent_down  = granted[pool] && core_pick[pool][core];
-          sent_down2 = granted2[pool] && second_core[pool][core];
-          if (disabled_q[core]) begin
-            sent_q[pool][core] <= '0;
-          end else begin
-            sent_q[pool][core] <= sent_q[pool][core] + SentWidth'(sent_up) -
-                                  SentWidth'(sent_down) - SentWidth'(sent_down2);
-          end
-        end
-        for (int core = 0; core < NumCores; core++) begin
-          logic own_left;
-          own_left = (left_grants[0][pool] && left_dest[0][core]) ||
-                     (left_grants[1][pool] && left_dest[1][core]);
-          if (disabled_q[core]) begin
-            out_q[pool][core] <= '0;
-          end else if (own_left) begin
-            if (!(resent[pool] && resend_core_q[core] && (out_q[pool][core] != '0))) begin
-              out_q[pool][core] <= out_q[pool][core] + 1'b1;
-            end
-          end else if (resent[pool] && resend_core_q[core] && (out_q[pool][core] != '0)) begin
-            out_q[pool][core] <= out_q[pool][core] - 1'b1;
-          end
-        end
-      end
-    end
-  end
+  crw_xbar_retry_pass #(
+      .NumCores (NumCores),
+      .SentWidth(SentWidth),
+      .PassWidth(PassWidth)
+  ) u_pass (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .disabled_i  (disabled_q),
+      .retry_left_i(retry_left),
+      .retry_pool_i(offer_q.pool[PoolWidth-1:0]),
+      .grant_left_i(left_grants),
+      .left_dest_i (left_dest),
+      .core_pick_i (core_pick),
+      .first_pass_o(first_pass)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  // An offer that stays in its register while its core RSP output does not allow
+  logic offer_unallowed;
+  logic offer2_unallowed;
+
+  assign offer_unallowed = offer_valid_q && !load && ((NumPorts'(offer_dest_q) & allow_i) == '0);
+  assign offer2_unallowed = offer2_valid_q && !load2 &&
+                            ((NumPorts'(offer2_dest_q) & allow2_i) == '0);
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
@@ -639,59 +560,24 @@ module crw_xbar_retry
   assert property (@(posedge clk) disable iff (!rst_n) offer2_valid_q |-> $onehot(offer2_dest_q));
   a_offer2_grant :
   assert property (@(posedge clk) disable iff (!rst_n) offer2_valid_q |-> offer2_q.op == RspGrant);
+  a_one_allow :
+  assert property (@(posedge clk) disable iff (!rst_n) allow2_i == allow_i);
+  a_retry_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) lend |-> core_allow[head_core]);
+  a_no_load_to_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (offer_dest_d & stalled) == '0);
+  a_no_load2_to_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) take2 |-> (offer2_dest_d & stalled) == '0);
+  // No offer for a core that does not allow stays longer than StallCycles, so it holds back
+  // the messages for other cores at most that long
+  a_unallowed_offer_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) not (offer_unallowed [* StallCycles + 1]));
+  a_unallowed_offer2_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) not (offer2_unallowed [* StallCycles + 1]));
 
   for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_check
-    a_total_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> total_q[pool] != '0);
-    a_total_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) total_q[pool] != '1);
-    a_owed_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> owed_q[pool] != '0);
-    a_owed_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) owed_q[pool] != '1);
-    a_grant_has_retry :
-    assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> $onehot(
-        core_pick[pool]
-    ));
-    a_release_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) release_q[pool] != '1);
-    a_spare_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     OwedWidth'(spare[pool]) <= owed_q[pool] - OwedWidth'(grant_count[pool]));
-    a_owed_covers_both :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     OwedWidth'(grant_count[pool]) <= owed_q[pool]);
-    a_second_has_retry :
-    assert property (@(posedge clk) disable iff (!rst_n) granted2[pool] |-> $onehot(
-        second_core[pool]
-    ));
-    a_pair_cores_differ :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     granted[pool] && granted2[pool] |-> (core_pick[pool] & second_core[pool]) == '0);
     a_no_grant_beside_waiting :
     assert property (@(posedge clk) disable iff (!rst_n) granted[pool] |-> !second_waits[pool]);
-    a_reclaim_fits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     out_reclaimed[pool] < TotalWidth'(2 ** OwedWidth - 1 - int'(owed_q[pool])));
-    for (genvar core = 0; core < NumCores; core++) begin : g_core_check
-      a_sent_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n) sent_q[pool][core] != '1);
-      a_out_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n) out_q[pool][core] != '1);
-      a_no_grant_to_disabled :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       granted[pool] |-> !(core_pick[pool][core] && disabled_q[core]));
-      a_no_second_to_disabled :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       granted2[pool] |-> !(second_core[pool][core] && disabled_q[core]));
-      // A Grant never leaves ahead of the Retry it answers
-      a_grant_after_retry :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       ((left_grants[0][pool] && left_dest[0][core]) ||
-                        (left_grants[1][pool] && left_dest[1][core])) |-> wait_q[pool][core] != '0);
-      a_wait_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_q[pool][core] != '1);
-    end
   end
   /* verilator lint_on SYNCASYNCNET */
 
