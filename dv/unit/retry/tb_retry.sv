@@ -11,6 +11,7 @@ module tb_retry;
   localparam int NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
   localparam int MaxOpen = 6;
   localparam int DrainLimit = 20000;
+  localparam int GrantBound = 16;
   localparam logic [SliceIdWidth-1:0] SliceId = 3'd4;
 
   // ===========================================================================
@@ -24,6 +25,13 @@ module tb_retry;
   int        req_pct = 70;
   int        hold_min = 40;
   int        hold_max = 400;
+  // A core whose RSP output stops allowing for good. After cycle hung_from it stops in the first
+  // cycle in which an offer register holds a message for it (of kind hung_kind), so that the
+  // message is caught there.
+  int        hung = -1;
+  longint    hung_from = 0;
+  string     hung_kind = "any";
+  bit        hung_on = 0;
   int        errors = 0;
   longint    now = 0;
 
@@ -181,6 +189,20 @@ module tb_retry;
   int       requests;
   int       reserves;
   int       releases;
+  // Grants of each pool seen at the cores, and per core and pool the Retries not yet granted,
+  // oldest first, each with the count at its arrival and its rank among the core's waiting
+  // Retries. The k-th waiting Retry must be granted within k times GrantBound Grants.
+  typedef struct {
+    int start;
+    int rank;
+  } waiting_t;
+
+  int       grant_seen [2];
+  retried_t retry_due  [NumCores] [$];
+  waiting_t retry_wait [NumCores] [2] [$];
+  int       max_window;
+  int       hung_flow;
+  int       live_flow;
 
   function automatic bit pool_of(req_op_e op);
     return (op == ReqWriteBack) || (op == ReqEvictClean);
@@ -216,24 +238,111 @@ module tb_retry;
 
     // Core RSP outputs take the offer at random
     for (int port = 0; port < NumPorts; port++) allow[port] = chance(80);
+    if (hung >= 0 && !hung_on && now >= hung_from && (hung_from == 0 || offer_held(hung))) begin
+      hung_on = 1;
+      $display("%s: core %0d stops at cycle %0d", test, hung, now);
+    end
+    if (hung_now()) allow[hung] = 1'b0;
     take_offer  = chance(66) && !hold_offers;
     take_offer2 = chance(66) && !hold_offers;
   endtask
 
-  // A Retry or Grant that leaves toward a core
+  function automatic bit hung_now();
+    return hung_on;
+  endfunction
+
+  // An offer register holds a message of hung_kind for the core
+  function automatic bit offer_held(int core);
+    bit first;
+    bit second;
+    first  = u_retry.offer_valid_q && u_retry.offer_dest_q[core] &&
+             (hung_kind == "any" || (hung_kind == "grant") == (u_retry.offer_q.op == RspGrant));
+    second = u_retry.offer2_valid_q && u_retry.offer2_dest_q[core] && hung_kind != "retry";
+    return first || second;
+  endfunction
+
+  // The Grant bound holds for every core that consumes and is not disabled
+  function automatic bit bound_checked(int core);
+    return core != hung && !disabled[core] && !disabled_next[core];
+  endfunction
+
+  // A Retry or Grant that leaves toward a core. Those that leave in one cycle are counted in
+  // the order of the first and then the second register, which is the order of the round.
   task automatic observe_offer(logic [NumPorts-1:0] dest, rsp_flit_t data);
     int core;
+    int pool;
+    int waited;
     core = int'(data.tgt);
+    pool = int'(data.pool);
     if (core >= NumCores || !dest[core]) fail("Retry or Grant to a core not offered");
     // The manager sees the bit one cycle late, so an offer may still leave in that cycle
     if (off_cycles[core] > 1) fail($sformatf("Retry or Grant sent to disabled core %0d", core));
+    if (hung_now()) begin
+      if (core == hung) hung_flow++;
+      else live_flow++;
+    end
     if (data.op == RspRetry) begin
       retries++;
+      // Retries to one core follow the order of its rejections
+      if (bound_checked(core)) begin
+        if (retry_due[core].size() == 0) begin
+          fail($sformatf("Retry to core %0d with no rejection waiting", core));
+        end else if (retry_due[core][0].txn != data.txn ||
+                     retry_due[core][0].pool != data.pool) begin
+          fail($sformatf("Retry to core %0d for txn %0d pool %0d, expected txn %0d pool %0d", core,
+                         data.txn, data.pool, retry_due[core][0].txn, retry_due[core][0].pool));
+        end
+        if (retry_due[core].size() != 0) void'(retry_due[core].pop_front());
+      end
+      retry_wait[core][pool].push_back('{start: grant_seen[pool],
+                                         rank: retry_wait[core][pool].size() + 1});
     end else if (data.op == RspGrant) begin
       grants++;
       grants_held[core][data.pool]++;
+      grant_seen[pool]++;
+      if (retry_wait[core][pool].size() != 0) begin
+        waiting_t oldest;
+        oldest = retry_wait[core][pool].pop_front();
+        waited = grant_seen[pool] - oldest.start;
+        if (bound_checked(core) && waited > GrantBound * oldest.rank) begin
+          fail($sformatf(
+               "core %0d granted after %0d Grants of pool %0d, rank %0d",
+               core,
+               waited,
+               pool,
+               oldest.rank
+               ));
+        end
+        if (bound_checked(core) && oldest.rank == 1 && waited > max_window) max_window = waited;
+      end else if (bound_checked(core)) begin
+        fail($sformatf("Grant to core %0d pool %0d before its Retry", core, pool));
+      end
     end else begin
       fail("offer is neither Retry nor Grant");
+    end
+  endtask
+
+  // The oldest waiting Retry has the earliest limit. Once that many Grants have gone to other
+  // cores, its own Grant can only come late.
+  task automatic check_bound();
+    for (int core = 0; core < NumCores; core++) begin
+      for (int pool = 0; pool < 2; pool++) begin
+        if (!bound_checked(core)) begin
+          retry_wait[core][pool].delete();
+          retry_due[core].delete();
+        end else if (retry_wait[core][pool].size() != 0 &&
+                     grant_seen[pool] - retry_wait[core][pool][0].start >=
+                     GrantBound * retry_wait[core][pool][0].rank) begin
+          fail($sformatf(
+               "core %0d passed over by %0d Grants of pool %0d, rank %0d",
+               core,
+               grant_seen[pool] - retry_wait[core][pool][0].start,
+               pool,
+               retry_wait[core][pool][0].rank
+               ));
+          retry_wait[core][pool][0].start = grant_seen[pool];
+        end
+      end
     end
   endtask
 
@@ -252,6 +361,7 @@ module tb_retry;
         busy_next[acc_idx] = 1'b1;
       end else if (rej_valid) begin
         retried[core].push_back('{txn: req.txn, pool: pool_of(req.op)});
+        retry_due[core].push_back('{txn: req.txn, pool: pool_of(req.op)});
       end else begin
         fail("REQ neither accepted nor rejected");
       end
@@ -316,6 +426,7 @@ module tb_retry;
     for (int core = 0; core < NumCores; core++) begin
       off_cycles[core] = disabled[core] ? off_cycles[core] + 1 : 0;
     end
+    check_bound();
   endtask
 
   assign gnt  = (offer != '0) && take_offer;
@@ -336,9 +447,9 @@ module tb_retry;
     end
     if (reserved != 0) fail($sformatf("%s: %0d reservations left in the pools", what, reserved));
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      if (u_retry.total_q[pool] != '0 || u_retry.owed_q[pool] != '0) begin
+      if (u_retry.u_pool.total_q[pool] != '0 || u_retry.u_pool.owed_q[pool] != '0) begin
         fail($sformatf("%s: pool %0d has %0d retries and %0d reservations counted", what, pool,
-                       u_retry.total_q[pool], u_retry.owed_q[pool]));
+                       u_retry.u_pool.total_q[pool], u_retry.u_pool.owed_q[pool]));
       end
     end
     if (grant_pend != '0) fail($sformatf("%s: a grant is still pending", what));
@@ -377,6 +488,37 @@ module tb_retry;
     end
     run_for(64);
     check_idle(what);
+  endtask
+
+  // Every core but the hung one finishes what it waits for once new requests stop
+  task automatic wait_live(string what);
+    int waited;
+    bit idle;
+    traffic_on = 0;
+    waited = 0;
+    idle = 0;
+    while (!idle && waited < DrainLimit) begin
+      idle = 1;
+      for (int core = 0; core < NumCores; core++) begin
+        if (core != hung && !stalled[core] && (open_count[core] != 0 || retried[core].size() != 0))
+          idle = 0;
+      end
+      if (!idle) run_for(1);
+      waited++;
+    end
+    if (!idle) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (core != hung && (open_count[core] != 0 || retried[core].size() != 0)) begin
+          fail($sformatf(
+               "%s: core %0d still has %0d retried and %0d open requests",
+               what,
+               core,
+               retried[core].size(),
+               open_count[core]
+               ));
+        end
+      end
+    end
   endtask
 
   // A core stops sending and is disabled some cycles later, as a timeout would, so Grants
@@ -573,6 +715,9 @@ module tb_retry;
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("req_pct=%d", req_pct));
+    void'($value$plusargs("hung=%d", hung));
+    void'($value$plusargs("hung_from=%d", hung_from));
+    void'($value$plusargs("hung_kind=%s", hung_kind));
     req_valid  = 1'b0;
     req        = '0;
     busy       = '0;
@@ -593,6 +738,10 @@ module tb_retry;
     unreserves = 0;
     dropped    = 0;
     requests   = 0;
+    max_window = 0;
+    hung_flow  = 0;
+    live_flow  = 0;
+    grant_seen = '{0, 0};
     for (int core = 0; core < NumCores; core++) begin
       open_count[core]     = 0;
       next_txn[core]       = 0;
@@ -658,10 +807,32 @@ module tb_retry;
         run_for(cycles);
         drain("after the core is enabled again");
       end
+      // One core's RSP output stops allowing for good while every core keeps its traffic, and
+      // the other cores' Retries and Grants must still flow within the Grant bound. The core is
+      // disabled at the end, which releases what it was owed.
+      "hung_rsp": begin
+        if (hung < 0 || hung >= NumCores) fail("hung_rsp needs +hung=<core>");
+        traffic_on = 1;
+        run_for(cycles);
+        if (!hung_on) begin
+          fail($sformatf("no %s offer for core %0d was held to stop it", hung_kind, hung));
+        end
+        if (live_flow == 0) fail("no Retry or Grant reached another core");
+        wait_live("behind the hung core");
+        $display("%s: %0d Retries and Grants to other cores, %0d to core %0d after it hung", test,
+                 live_flow, hung_flow, hung);
+        if (hung_flow != 0) begin
+          fail($sformatf("%0d Retries and Grants reached hung core %0d", hung_flow, hung));
+        end
+        stalled[hung] = 1;
+        disabled_next[hung] = 1'b1;
+        drain("after the hung core is disabled");
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
     if (retries == 0 || grants == 0) fail("no Retry or no Grant was sent");
+    $display("%s: at most %0d Grants of a pool from a first Retry to its Grant", test, max_window);
     if (errors == 0) begin
       $display(
           "TEST PASSED %s: %0d requests, %0d accepted, %0d retries, %0d grants, %0d given back, %0d dropped",

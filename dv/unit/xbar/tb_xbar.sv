@@ -156,7 +156,8 @@ module tb_xbar;
                               u_dut.g_port[HungCore].u_port.u_rsp_out.u_out.valid_q,
                               u_dut.g_port[HungCore].u_port.g_snp.u_snp_out.u_out.valid_q};
 
-  // A Grant for the hung core waiting in either offer register of its slice's retry manager
+  // A Grant owed to the hung core by its slice's retry manager, waiting in either offer
+  // register or, once the stalled core has given it back, pending in the Grant round
   logic dut_hung_grant_held;
 
   assign dut_hung_grant_held =
@@ -164,7 +165,9 @@ module tb_xbar;
        u_dut.g_link[HungSlice].u_link.u_retry.offer_q.op == RspGrant &&
        int'(u_dut.g_link[HungSlice].u_link.u_retry.offer_q.tgt) == HungCore) ||
       (u_dut.g_link[HungSlice].u_link.u_retry.offer2_valid_q &&
-       int'(u_dut.g_link[HungSlice].u_link.u_retry.offer2_q.tgt) == HungCore);
+       int'(u_dut.g_link[HungSlice].u_link.u_retry.offer2_q.tgt) == HungCore) ||
+      (u_dut.g_link[HungSlice].u_link.u_retry.u_pool.sent_q[0][HungCore] != '0) ||
+      (u_dut.g_link[HungSlice].u_link.u_retry.u_pool.sent_q[1][HungCore] != '0);
 
   // ===========================================================================
   // Test knobs
@@ -710,12 +713,20 @@ module tb_xbar;
     end
   endtask
 
+  // The Grant bound is kept for every core that consumes RSP. Once the hung core stops, the
+  // other cores are granted while it waits.
+  function automatic bit bound_kept(int core);
+    return !(test == "hung_core" && core == HungCore && phase >= 1);
+  endfunction
+
   task automatic check_retry(int port, rsp_flit_t rsp);
     int     slice;
     int     pool;
+    bit     kept;
     retry_t expected;
     slice = int'(rsp.src) - NodeSliceBase;
     pool  = int'(rsp.pool);
+    kept  = bound_kept(port);
     if (port >= NumCores || slice < 0 || pool >= NumPools || int'(rsp.tgt) != port) begin
       fail($sformatf("bad Retry or Grant at port %0d: %h", port, rsp));
       return;
@@ -755,7 +766,7 @@ module tb_xbar;
              "Grant to core %0d from slice %0d pool %0d without a Retry", port, slice, pool));
         return;
       end
-      if (grant_seen[slice][pool] - window_start[slice][port][pool] > GrantBound) begin
+      if (kept && grant_seen[slice][pool] - window_start[slice][port][pool] > GrantBound) begin
         fail($sformatf(
              "core %0d granted after %0d grants of slice %0d pool %0d",
              port,
@@ -764,7 +775,7 @@ module tb_xbar;
              pool
              ));
       end
-      if (grant_seen[slice][pool] - window_start[slice][port][pool] > max_window) begin
+      if (kept && grant_seen[slice][pool] - window_start[slice][port][pool] > max_window) begin
         max_window = grant_seen[slice][pool] - window_start[slice][port][pool];
       end
       retry_wait[slice][port][pool]--;
@@ -2240,6 +2251,7 @@ module tb_xbar;
         end
         /* verilator unroll_disable */
         for (int core = 0; core < NumCores; core++) begin
+          if (!bound_kept(core)) continue;
           if (retry_wait[slice][core][pool] > 0 &&
               grant_seen[slice][pool] - window_start[slice][core][pool] >= GrantBound) begin
             fail($sformatf(
