@@ -250,32 +250,57 @@ disabled.
 -----------------
 
 The crossbar holds the retry manager of each slice. A core request that the
-slice rejects is queued, and the manager sends Retry for it and counts it in
-its pool (general or writeback). I/O requests are never rejected. The queue
-holds 16 entries (four times ``Cfg.XbarReqDepth``). REQs to the slice are held
-at the crossbar while the queue could not take a rejection of every REQ that
-the slice may still hold, so no rejection is lost.
+slice rejects is recorded in the rejection store, and the manager sends Retry
+for it and counts it in its pool (general or writeback). I/O requests are
+never rejected. The store holds 16 entries (four times ``Cfg.XbarReqDepth``),
+and an entry stays in it until its Retry has left. REQs to the slice are held
+at the crossbar while the store could not take a rejection of every REQ that
+the slice may still hold, so no rejection is lost. The store keeps the age
+order of its entries, and the oldest entry whose core RSP output allows is
+loaded for sending. Retries to one core therefore leave in the order of their
+rejections, and a core that does not allow holds back no Retry for another.
 
 ``grant_pend`` is asserted for a pool while it has rejections not yet covered
 by a reservation. The tracker answers with ``reserve``, and the manager then
 sends Grant to the next core whose Retry has left, in round-robin order over
 the 16 cores. A reservation that finds no retried core yet (its Retry is still
-queued) is kept as a spare and granted to the next retried core. Retry and
-Grant messages share one offer register toward the core RSP outputs, which is
-refilled as it leaves, so one message can go every cycle. A second register
+in the store) is kept as a spare and granted to the next retried core. Retry
+and Grant messages share one offer register toward the core RSP outputs, which
+is refilled as it leaves, so one message can go every cycle. A second register
 carries Grants only, to the next core of the round after the first register's
 Grant or to the first core of the round, so two Grants can leave in one cycle
 when released reservations are reassigned. Each is a source of its own at the
 core RSP outputs. Three rules keep the order that the cores see. No Grant goes
 to the core of a Retry held in the first register. A Grant of a pool is loaded
 into the first register only while the second holds no waiting Grant of that
-pool. A Retry loaded beside an older waiting Grant of
-its pool waits until that Grant has left. A Grant of a pool is not loaded
-into the second register beside a waiting one, so a Grant can be overtaken
-only by the Grant loaded with it. Per core and pool the manager counts the
-Grants of others that have left since the core's last Retry or Grant, and a
-pair is loaded only while the first core has seen at most 14, so a core that
-is overtaken is still granted within 16 Grants as they reach the cores.
+pool. A Retry loaded beside an older waiting Grant of its pool waits until that
+Grant has left. A Grant of a pool is not loaded into the second register beside
+a waiting one, so a Grant can be overtaken only by the Grant loaded with it.
+Per core and pool the manager counts the Grants of others that have left since
+the core's last Retry or Grant, and a pair is loaded only while the first core
+has seen at most 14, so a core that is overtaken is still granted within 16
+Grants as they reach the cores.
+
+A core RSP output that has not allowed for 32 consecutive cycles counts as
+stalled. An offer for a stalled core is given back in that cycle. A Retry
+returns to its place in the store, and a Grant returns its reservation and the
+core's pending count, so nothing is lost. No offer is loaded for a stalled
+core, and the Grant round passes over it. An offer for a core that does not
+allow therefore holds back the messages for other cores for at most 32 cycles.
+A core whose RSP output does not stall between its Retry and its Grant keeps
+the 16-Grant bound. A core that stalls loses it, because the other cores are
+granted while it waits.
+
+The manager is split into the modules given in the following table.
+
+========================  ==============================================
+Module                    Contents
+========================  ==============================================
+``crw_xbar_retry``        Offer registers, stall detection, REQ hold
+``crw_xbar_retry_store``  Rejection store, age order, discard
+``crw_xbar_retry_pool``   Pool and core counts, Grant round, spares
+``crw_xbar_retry_pass``   Grants each waiting core has seen leave
+========================  ==============================================
 
 The manager also releases everything that waits on a snoop-disabled core. It
 takes the slice's view of the disabled cores (the register block's
@@ -288,8 +313,9 @@ table.
 ===============================  =============================================
 Held for the core                Release
 ===============================  =============================================
-Rejection still in the queue     Discarded at the head without a Retry, and
+Rejection still in the store     Discarded without a Retry, one per cycle, and
                                  taken off the pool count
+Retry in the offer register      Withdrawn, and its entry is discarded
 Retries sent and not granted     Taken off the pool count, never granted
 Grant in the offer register      Withdrawn, and its reservation becomes spare
 Grants sent and not resent       Their reservations become spare

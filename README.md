@@ -185,7 +185,7 @@ which the test runners read, or in doc/verification.rst.
 - A core that stops consuming DAT can fill a slice link's DAT buffer with that slice's CompData for it, and the slice's CompData to every other port then waits until the core consumes, so a hit of another core took 1,016 cycles (stalled_requester_slice_dat).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
-- The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
+- The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first waits (retry_pair_gap).
 - The clean-clone `.ci/run` of this tree took 2,332 s with the machine to itself, over the half hour that CI aims at.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
@@ -197,7 +197,7 @@ which the test runners read, or in doc/verification.rst.
 - Paths between units have been timed only in part: `make slice-hold` ran in its partial mode with mnt routed, seven units synthesized with ideal clocks and five without a netlist of this tree, the logic between units unplaced, parasitics on the driving side only, the slice tree taken to balance the units exactly, and recovery and removal between units not timed.
 - On the slice's port paths the partial `make slice-hold` run shows -41.2 ps of setup at WC from `ras_ctl_i.snp_disabled` through the slice's own OR into the tracker entries, and -3.7 ps of hold at BC from `link_i` through mnt's feedthrough into dat_mbuf's register-file write data, whose synthesized netlist has had no hold repair.
 - The 1,624 cells of `crw_slice` and `crw_trk` themselves, 32 of them flops, belong to no layout unit, so no layout run places or times them.
-- The crossbar has not been synthesized since its second Grant register, and crw_xbar_retry.sv holds about 680 lines.
+- The crossbar has not been synthesized since its second Grant register.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
 - The reset-from-X runs catch a flop without reset only where its value reaches a control output in a short sequence (gate_x_masked_flops).
 - The RTL is 24,431 lines, over the 16,000 to 20,000 of the requirements.
