@@ -40,6 +40,7 @@ class crw_core_bfm;
     bit              had_copy;
     longint unsigned ack_cycle;
     longint unsigned grants_at_retry;
+    longint unsigned retry_cycle;
     dbid_t           done_dbid;
     int unsigned     retry_rank;
     atom_op_e        atom_op;
@@ -93,22 +94,22 @@ class crw_core_bfm;
   crw_rng           rng;
   virtual crw_tb_if vif;
 
-  cline_t           cache                 [            line_addr_t];
-  int unsigned      line_txn              [            line_addr_t];
-  txn_t             txns                  [                    256];
+  cline_t           cache                      [            line_addr_t];
+  int unsigned      line_txn                   [            line_addr_t];
+  txn_t             txns                       [                    256];
   int unsigned      busy;
   int unsigned      next_txn;
   int unsigned      txn_limit;
 
-  int unsigned      req_q                 [                      $];
-  rsp_flit_t        rsp_q                 [                      $];
-  int               rsp_q_txn             [                      $];
-  dat_flit_t        dat_q                 [                      $];
-  int               dat_q_txn             [                      $];
-  snp_entry_t       snp_q                 [                      $];
-  int unsigned      ack_q                 [                      $];
-  int unsigned      wdata_q               [                      $];
-  int unsigned      retry_q               [MaxSlices*NumRetryPools] [$];
+  int unsigned      req_q                      [                      $];
+  rsp_flit_t        rsp_q                      [                      $];
+  int               rsp_q_txn                  [                      $];
+  dat_flit_t        dat_q                      [                      $];
+  int               dat_q_txn                  [                      $];
+  snp_entry_t       snp_q                      [                      $];
+  int unsigned      ack_q                      [                      $];
+  int unsigned      wdata_q                    [                      $];
+  int unsigned      retry_q                    [MaxSlices*NumRetryPools] [$];
 
   // credits this core may spend, and credits it owes the home
   int unsigned      req_credits;
@@ -135,15 +136,16 @@ class crw_core_bfm;
   bit               hold_snp_credits;
   bit               hold_dat_credits;
   bit               hold_rsp_credits;
+  longint unsigned  rsp_held_cycle;
   bit               fwd_resp_withheld;
   bit               hold_atomic_operand;
-  int unsigned      held_operands         [                      $];
+  int unsigned      held_operands              [                      $];
   longint unsigned  withheld_answers;
   bit               stalled;
   bit               disabled;
   longint unsigned  disabled_cycle;
   bit               log_snoops;
-  snoop_seen_t      snoop_log             [                      $];
+  snoop_seen_t      snoop_log                  [                      $];
   int unsigned      snoop_extra;
   int unsigned      ack_extra;
   int unsigned      wdata_extra;
@@ -151,23 +153,23 @@ class crw_core_bfm;
   bit               hold_rsp;
   bit               split_dat;
   bit               split_dat_held;
-  int unsigned      txn_alias             [            int unsigned];
+  int unsigned      txn_alias[int unsigned];
   int unsigned      rsp_delay;
-  rsp_flit_t        rsp_in_q              [                      $];
-  longint unsigned  rsp_in_ready          [                      $];
+  rsp_flit_t        rsp_in_q                   [                      $];
+  longint unsigned  rsp_in_ready               [                      $];
   longint unsigned  last_ack_sent;
   longint unsigned  last_fill_cycle;
   part_id_t         part;
-  line_addr_t       pool                  [                      $];
-  done_t            done_q                [                      $];
+  line_addr_t       pool                       [                      $];
+  done_t            done_q                     [                      $];
   bit               partial[int unsigned];
-  bit               stale                 [            int unsigned];
-  int unsigned      stale_grants          [            int unsigned];
+  bit               stale[int unsigned];
+  int unsigned      stale_grants[int unsigned];
   longint unsigned  stale_messages;
 
   // Requests that a core may not send, each answered by an error Comp
-  bit               probe                 [            int unsigned];
-  rsp_flit_t        probe_comp            [            int unsigned];
+  bit               probe[int unsigned];
+  rsp_flit_t        probe_comp[int unsigned];
   longint unsigned  probe_served;
 
   // counters
@@ -178,7 +180,7 @@ class crw_core_bfm;
   longint unsigned  stores;
   longint unsigned  forwards;
   longint unsigned  crossings;
-  longint unsigned  fwd_arrivals          [                      $];
+  longint unsigned  fwd_arrivals               [                      $];
   longint unsigned  last_fwd_hold;
 
   function new(int unsigned id, crw_tb_cfg cfg, crw_scoreboard sb, virtual crw_tb_if vif);
@@ -231,7 +233,7 @@ class crw_core_bfm;
     stale.delete();
     probe.delete();
     stale_grants.delete();
-    stalled = 0;
+    stalled  = 0;
     disabled = 0;
     held_operands.delete();
   endfunction
@@ -327,8 +329,8 @@ class crw_core_bfm;
         txns[index].buf_state = StI;
         txns[index].had_copy = cache.exists(line);
         txns[index].cov_own = int'(state_of(line));
-        txns[index].cov_others = int'(crw_coverage::others_of(
-            ref_model.holders_of(line), id, ref_model, line));
+        txns[index].cov_others =
+            int'(crw_coverage::others_of(ref_model.holders_of(line), id, ref_model, line));
         txns[index].cov_reads = sb.cov.mem_reads_of(line);
         line_txn[line] = index;
         busy++;
@@ -372,10 +374,13 @@ class crw_core_bfm;
       logic [63:0] mask;
       mask = txns[index].atom_dw ? '1 : 64'hFFFF_FFFF;
       sb.cov.atomic(txns[index].atom_op, txns[index].atom_dw, txns[index].poison[0],
-                    crw_ref_model::atom_alu(txns[index].atom_op, txns[index].atom_dw,
-                                            txns[index].data[63:0], txns[index].atom_operand,
-                                            txns[index].atom_compare)
-                    != (txns[index].data[63:0] & mask), source);
+                    crw_ref_model::atom_alu(
+                    txns[index].atom_op,
+                    txns[index].atom_dw,
+                    txns[index].data[63:0],
+                    txns[index].atom_operand,
+                    txns[index].atom_compare
+                    ) != (txns[index].data[63:0] & mask), source);
     end
   endfunction
 
@@ -488,7 +493,10 @@ class crw_core_bfm;
     probe_served++;
     sb.fail(name(), $sformatf(
             "%s for request opcode %0d of line %h, which must end with an error Comp",
-            flit.op.name(), txns[index].op, txns[index].line));
+            flit.op.name(),
+            txns[index].op,
+            txns[index].line
+            ));
     if (flit.op == RspRetry) begin
       probe.delete(index);
       free_txn(index);
@@ -500,7 +508,10 @@ class crw_core_bfm;
       probe_served++;
       sb.fail(name(), $sformatf(
               "CompData from node %0d for request opcode %0d of line %h, which must end with an error Comp",
-              flit.src, txns[index].op, txns[index].line));
+              flit.src,
+              txns[index].op,
+              txns[index].line
+              ));
     end
     if (flit.last) begin
       probe.delete(index);
@@ -609,7 +620,8 @@ class crw_core_bfm;
     snoops_seen++;
     if (log_snoops) snoop_log.push_back('{sb.cycle, flit.op, line, flit.fwd, flit.copy});
     if (disabled && sb.cycle > disabled_cycle + 64) begin
-      sb.fail(name(), $sformatf("%s for line %h sent to a snoop-disabled core", flit.op.name(), line));
+      sb.fail(name(), $sformatf("%s for line %h sent to a snoop-disabled core", flit.op.name(), line
+              ));
     end
     if (snp_free == 0) sb.fail(name(), $sformatf("SNP for line %h without a credit", line));
     else snp_free--;
@@ -736,9 +748,9 @@ class crw_core_bfm;
       push_dat(DatSnpRespData, flit.src, '0, flit.htid, after, data, poison, 1'b0, -1, 1'b0, '1);
     end
     sb.cov.snoop(flit.op, held, after, forward, flit.copy, to_home,
-                 from_buffer ? crw_coverage::CrossBeforeDbid :
-                 (line_busy(line) && txns[line_txn[line]].op == ReqWriteBack) ?
-                 crw_coverage::CrossAfterDbid : crw_coverage::CrossNone);
+                 from_buffer ? crw_coverage::CrossBeforeDbid : (line_busy(line
+                 ) && txns[line_txn[line]].op == ReqWriteBack) ? crw_coverage::CrossAfterDbid :
+                     crw_coverage::CrossNone);
     rsp = '0;
     rsp.op = RspSnpResp;
     rsp.src = node;
@@ -953,6 +965,7 @@ class crw_core_bfm;
         sb.cov.flow(RspRetry, flit.pool, txns[index].op, 0);
         txns[index].phase = TxRetried;
         txns[index].grants_at_retry = sb.grants_seen[txns[index].slice][txns[index].pool];
+        txns[index].retry_cycle = sb.cycle;
         txns[index].retry_rank = retry_q[retry_list].size() + 1;
         retry_q[retry_list].push_back(index);
         retries++;
@@ -972,8 +985,9 @@ class crw_core_bfm;
         slice = flit.src - NodeSliceBase;
         sb.grants_seen[slice][flit.pool]++;
         retry_list = slice * NumRetryPools + int'(flit.pool);
-        if (retry_q[retry_list].size() == 0 && stale_grants.exists(retry_list) &&
-            stale_grants[retry_list] > 0) begin
+        if (retry_q[retry_list].size() == 0 && stale_grants.exists(
+                retry_list
+            ) && stale_grants[retry_list] > 0) begin
           stale_grants[retry_list]--;
           void'(take_stale("Grant", -1));
           return;
@@ -989,8 +1003,10 @@ class crw_core_bfm;
         if (waited > sb.worst_grant_wait) sb.worst_grant_wait = waited;
         // Grants are counted as they arrive, not as the home sent them, so a
         // few may have left before this Retry. Withheld RSP credits delay them
-        // without bound, and the check is then skipped.
-        if (cfg.core_bp == 0 && waited > 16 * txns[index].retry_rank + 4) begin
+        // without bound, and the check is then skipped, also for a core that
+        // held its credits at any time since this Retry.
+        if (cfg.core_bp == 0 && rsp_held_cycle < txns[index].retry_cycle &&
+            waited > 16 * txns[index].retry_rank + 4) begin
           sb.fail(name(), $sformatf(
                   "retried %s (line %h) granted after %0d grants of its pool, rank %0d",
                   txns[index].op.name(),
@@ -1180,7 +1196,9 @@ class crw_core_bfm;
     cover_done(index, 1'b1);
     ref_model.atomic_reply = seen;
     problem = ref_model.atomic(
-        crw_ref_model::atom_key(id, index),
+        crw_ref_model::atom_key(
+            id, index
+        ),
         txns[index].addr,
         txns[index].atom_op,
         txns[index].atom_dw,
@@ -1309,14 +1327,35 @@ class crw_core_bfm;
 
   // Aligned operand of either width, any listed operation
   function void random_atomic(line_addr_t line);
-    atom_op_e ops[$] = '{AtomAdd, AtomAnd, AtomOr, AtomXor, AtomSwap, AtomCas, AtomSmin, AtomSmax,
-                         AtomUmin, AtomUmax};
-    logic     dw;
-    addr_t    addr;
-    dw = rng.percent(50);
+    atom_op_e ops[$] = '{
+        AtomAdd,
+        AtomAnd,
+        AtomOr,
+        AtomXor,
+        AtomSwap,
+        AtomCas,
+        AtomSmin,
+        AtomSmax,
+        AtomUmin,
+        AtomUmax
+    };
+    logic dw;
+    addr_t addr;
+    dw   = rng.percent(50);
     addr = crw_line_addr(line) | addr_t'(dw ? rng.below(8) * 8 : rng.below(16) * 4);
-    void'(atomic(addr, ops[rng.below(ops.size())], dw, {rng.below(1 << 16), rng.below(1 << 16)},
-                 {32'h0, rng.below(4)}));
+    void'(atomic(
+        addr,
+        ops[rng.below(
+            ops.size()
+        )],
+        dw,
+        {
+          rng.below(1 << 16), rng.below(1 << 16)
+        },
+        {
+          32'h0, rng.below(4)
+        }
+    ));
   endfunction
 
   // ===========================================================================
@@ -1413,6 +1452,7 @@ class crw_core_bfm;
       snp_owed--;
       snp_free++;
     end
+    if (hold_rsp_credits) rsp_held_cycle = sb.cycle;
     if (rsp_owed > 0 && !hold_rsp_credits && !rng.percent(cfg.core_bp)) begin
       port.rsp_credit = 1'b1;
       rsp_owed--;
@@ -1456,7 +1496,8 @@ class crw_core_bfm;
     if (port.rsp_valid) begin
       // a delayed core holds the message and its credit until it consumes it
       if (rsp_delay > 0 || rsp_in_q.size() > 0) begin
-        if (rsp_free == 0) sb.fail(name(), $sformatf("RSP %s without a credit", port.rsp.op.name()));
+        if (rsp_free == 0)
+          sb.fail(name(), $sformatf("RSP %s without a credit", port.rsp.op.name()));
         else rsp_free--;
         rsp_in_q.push_back(port.rsp);
         rsp_in_ready.push_back(sb.cycle + rsp_delay);
