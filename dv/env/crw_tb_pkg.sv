@@ -32,5 +32,6 @@ package crw_tb_pkg;
   `include "crw_tests_release2.svh"
   `include "crw_tests_ports.svh"
   `include "crw_tests_proterr.svh"
+  `include "crw_tests_stall.svh"
 
 endpackage

@@ -12,6 +12,7 @@ typedef class crw_tests_cover;
 typedef class crw_tests_release2;
 typedef class crw_tests_ports;
 typedef class crw_tests_proterr;
+typedef class crw_tests_stall;
 
 class crw_tests;
   crw_env        env;
@@ -76,6 +77,7 @@ class crw_tests;
         crw_tests_release2 release2;
         crw_tests_ports ports;
         crw_tests_proterr proterr;
+        crw_tests_stall stall;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -122,6 +124,10 @@ class crw_tests;
         if (!found) begin
           proterr = new(env, this);
           proterr.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          stall = new(env);
+          stall.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
@@ -646,12 +652,12 @@ class crw_tests;
     if (cfg.sf_spread == 0) begin
       shared_pool(cfg.lines_per_core);
     end else begin
-      int unsigned sets[$];
+      int unsigned sets  [$];
       int unsigned slice;
       slice = rng.below(MaxSlices);
       for (int index = 0; index < cfg.sf_spread; index++) sets.push_back(rng.below(4096));
       for (int index = 0; index < cfg.lines_per_core; index++)
-        pool.push_back(env.line_in_sf_set(slice, sets[index % sets.size()]));
+      pool.push_back(env.line_in_sf_set(slice, sets[index%sets.size()]));
       foreach (env.cores[core]) env.cores[core].pool = pool;
     end
     pool = env.cores[0].pool;
@@ -683,7 +689,7 @@ class crw_tests;
   // Random states before traffic: dirty and clean lines in one core, shared
   // lines, dirty LLC lines, O owners and stale filter bits from silent drops
   task random_start(line_addr_t lines[$]);
-    int unsigned plan[$];
+    int unsigned plan [$];
     int unsigned owner[$];
     sb.info($sformatf("random start state of %0d lines", lines.size()));
     foreach (lines[index]) begin
@@ -694,7 +700,7 @@ class crw_tests;
       foreach (lines[index]) begin
         int unsigned core;
         int unsigned other;
-        line_addr_t line;
+        line_addr_t  line;
         line  = lines[index];
         core  = owner[index];
         other = (core + 1 + index % (MaxCores - 1)) % MaxCores;
@@ -1145,17 +1151,23 @@ class crw_tests;
              env.cores[0].txns[second_txn].phase inside {crw_core_bfm::TxQueued,
                                                          crw_core_bfm::TxSent,
                                                          crw_core_bfm::TxRetried})
-        @(posedge env.vif.clk);
+      @(posedge env.vif.clk);
       if (env.cores[0].txns[second_txn].phase inside {crw_core_bfm::TxQueued, crw_core_bfm::TxSent,
                                                       crw_core_bfm::TxRetried}) begin
-        sb.fail("test", $sformatf("round %0d: the read of line %h waited for the CompAck of line %h",
-                                  round, second, first));
+        sb.fail(
+            "test", $sformatf(
+            "round %0d: the read of line %h waited for the CompAck of line %h", round, second, first
+            ));
       end
       wait_core(1);
       if (env.cores[1].last_fill_cycle <= ack_at) begin
         sb.fail("test", $sformatf(
                 "round %0d: core 1 got line %h in cycle %0d, before core 0's CompAck was due in cycle %0d",
-                round, first, env.cores[1].last_fill_cycle, ack_at));
+                round,
+                first,
+                env.cores[1].last_fill_cycle,
+                ack_at
+                ));
       end
       env.wait_idle();
     end
