@@ -19,9 +19,10 @@ class crw_tests_stall extends crw_tests_ports;
 
   // Gap monitor of the random test
   bit              gap_watch;
-  bit              gap_stalled[MaxCores];
+  bit              gap_stalled       [MaxCores];
   int unsigned     gap_bound;
   longint unsigned gap_worst;
+  string           gap_worst_request;
 
   function new(crw_env env);
     super.new(env);
@@ -329,6 +330,18 @@ class crw_tests_stall extends crw_tests_ports;
               Stalled
               ));
     end
+    if (read_late) begin
+      longint unsigned last;
+      last = last_beat_cycle(Reader, read_txn, read_sent);
+      sb.info($sformatf(
+              "MEASURE held_read=%0d cycles from REQ at %0d to the last beat at %0d, %0d cycles after core %0d consumed again",
+              last - read_sent,
+              read_sent,
+              last,
+              last - resumed,
+              Stalled
+              ));
+    end
 
     // one Comp for every EvictClean
     foreach (stalled_txns[index]) begin
@@ -493,15 +506,25 @@ class crw_tests_stall extends crw_tests_ports;
                 ));
     end
     reader_grants = grant_count(Reader, reader_sent[0]);
-    sb.info($sformatf(
-            "MEASURE stalled_pool: core %0d got %0d Retries and %0d Grants, reads done %0d cycles after core %0d's first REQ (bound %0d)",
-            Reader,
-            reader_retries,
-            reader_grants,
-            finished - first_sent,
-            Stalled,
-            read_bound
-            ));
+    if (open)
+      sb.info($sformatf(
+              "MEASURE stalled_pool: core %0d got %0d Retries and %0d Grants, reads not done %0d cycles after core %0d's first REQ",
+              Reader,
+              reader_retries,
+              reader_grants,
+              read_bound,
+              Stalled
+              ));
+    else
+      sb.info($sformatf(
+              "MEASURE stalled_pool: core %0d got %0d Retries and %0d Grants, reads done %0d cycles after core %0d's first REQ (bound %0d)",
+              Reader,
+              reader_retries,
+              reader_grants,
+              finished - first_sent,
+              Stalled,
+              read_bound
+              ));
     if (!open) expect_eq(reader_grants, reader_retries, "Grants against Retries of core 6");
 
     // core 9 consumes again
@@ -518,6 +541,25 @@ class crw_tests_stall extends crw_tests_ports;
             ));
     wait_core_limit(Stalled, 4 * ServiceBound, "ReadShared of core 9");
     wait_core_limit(Reader, ServiceBound, "ReadShared of core 6");
+    reader_retries = 0;
+    foreach (reader_txns[index]) begin
+      longint unsigned retry;
+      longint unsigned last;
+      retry = rsp_cycle(Reader, reader_txns[index], "RspRetry", reader_sent[index]);
+      last  = last_beat_cycle(Reader, reader_txns[index], reader_sent[index]);
+      if (retry != 0) reader_retries++;
+      if (open)
+        sb.info($sformatf(
+                "core %0d's ReadShared of line %h sent at cycle %0d: %s, last beat at cycle %0d",
+                Reader,
+                reader_lines[index],
+                reader_sent[index],
+                retry != 0 ? $sformatf(
+                    "Retry at %0d", retry
+                ) : "no Retry",
+                last
+                ));
+    end
     expect_eq(grant_count(Reader, reader_sent[0]), reader_retries,
               "Grants against Retries of core 6");
 
@@ -628,6 +670,7 @@ class crw_tests_stall extends crw_tests_ports;
     // gap monitor
     gap_watch = 1;
     gap_worst = 0;
+    gap_worst_request = "none";
     fork
       gap_monitor();
     join_none
@@ -657,14 +700,18 @@ class crw_tests_stall extends crw_tests_ports;
           sb.fail("test", "no request of the stalled cores was open at the end of the stall");
       end
     end
-    env.drain();
-    env.readback();
     gap_watch = 0;
     sb.info($sformatf(
-            "MEASURE worst_gap=%0d cycles without a message from a slice to a waiting core (bound %0d)",
+            "MEASURE worst_gap=%0d cycles without a message from a slice to a waiting core (bound %0d), %s",
             gap_worst,
-            gap_bound
+            gap_bound,
+            gap_worst_request
             ));
+
+    // The drain queues every line of a core at once, which the gap bound does
+    // not cover, so the env's hang watchdog alone guards it
+    env.drain();
+    env.readback();
   endtask
 
   // Each waiting request is timed from its REQ or from the last message that
@@ -718,7 +765,17 @@ class crw_tests_stall extends crw_tests_ports;
           slice = bfm.txns[txn].slice;
           since = bfm.txns[txn].sent_cycle;
           if (last_message[core][slice] > since) since = last_message[core][slice];
-          if (sb.cycle - since > gap_worst) gap_worst = sb.cycle - since;
+          if (sb.cycle - since > gap_worst) begin
+            gap_worst = sb.cycle - since;
+            gap_worst_request = $sformatf(
+                "core%0d's %s of line %h to slice %0d sent at cycle %0d",
+                core,
+                bfm.txns[txn].op.name(),
+                bfm.txns[txn].line,
+                slice,
+                bfm.txns[txn].sent_cycle
+            );
+          end
           if (sb.cycle - since > gap_bound && !failed) begin
             sb.fail("test", $sformatf(
                     "core%0d's %s of line %h (txn %0d) sent at cycle %0d to slice %0d has had no message from the slice since cycle %0d, %0d cycles",
