@@ -183,7 +183,7 @@ which the test runners read, or in doc/verification.rst.
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
 - A core that stops consuming DAT can fill a slice link's DAT buffer with that slice's CompData for it, and the slice's CompData to every other port then waits until the core consumes, so a hit of another core took 1,016 cycles (stalled_requester_slice_dat).
-- A core that stops consuming RSP holds back its slice's Comp, Retry and Grant to every other core until it consumes again, so another core's EvictClean took 653 cycles and its retried reads got no Retry for 1,000 cycles, and under random traffic with three cores holding RSP or DAT credits another core's request waited over 300 cycles for any message from its slice (stalled_requester_slice_rsp, stalled_requester_retry_rsp, stalled_cores_random_rsp, stalled_cores_random_dat).
+- A core that stops consuming RSP holds back its slice's Comp, Retry and Grant to every other core until it consumes again, so another core's EvictClean took 653 cycles and its reads got no Retry for 1,017 cycles, and under random traffic with three cores holding RSP or DAT credits another core's request waited over 300 cycles for any message from its slice (stalled_requester_slice_rsp, stalled_requester_retry_rsp, stalled_cores_random_rsp, stalled_cores_random_dat).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first stalls (retry_pair_gap).
