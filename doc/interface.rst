@@ -829,9 +829,10 @@ accept Comp or CompData for an upgrade.
 Case   Filter before                  Snoop and data              R state  Filter after
 =====  =============================  ==========================  =======  ================
 CU1    R in *P*, *O* empty            None. Comp.                 E        {R}, unique R
-CU2    R in *P*, *O* not empty        SnpInvalidate to *O*, or    E        {R}, unique R
-                                      SnpMakeInvalid when no
-                                      owner but R is recorded.
+CU2    R in *P*, *O* not empty        SnpInvalidate to *O*. When  E        {R}, unique R
+                                      no owner but R is recorded,
+                                      SnpInvalidate or
+                                      SnpMakeInvalid.
                                       Comp after every answer.
                                       Dirty data is placed as in
                                       RU3.

@@ -309,17 +309,16 @@ written for the specification, and the model checks them as stated.
    always sent after the last snoop response.
 5. A CleanUnique from a recorded requester is an upgrade. With another
    owner, every other recorded core gets SnpInvalidate and the owner's dirty
-   data goes to the LLC or memory; otherwise they get SnpMakeInvalid. Comp
-   takes the requester from S to E and from O to M. A CleanUnique requester
-   that receives CompData no longer holds the line.
+   data goes to the LLC or memory; otherwise they get SnpInvalidate or
+   SnpMakeInvalid. Comp takes the requester from S to E and from O to M. A
+   CleanUnique requester that receives CompData no longer holds the line.
 6. ReadShared with an owner other than the requester forwards SnpShared,
    with a copy when the requester's partition allocates on fill. A recorded
    owner that issues ReadShared dropped a clean line, so the home clears the
    owner and sends no snoop.
-7. A clean holder (E or S, also in a writeback buffer) never returns data to
-   the home. An E owner answers SnpShared with a copy without data, and
-   SnpClean leaves an E owner in S. A snoop set therefore returns at most one
-   data message.
+7. The model's E owner answers SnpShared with a copy without data, one of
+   the answers that section 4.7 of the Interface Specification allows. A
+   snoop set therefore returns at most one data message.
 8. A core whose WriteBack or EvictClean waits for DBID, Comp or Grant
    answers snoops from its writeback buffer as the line's state. WriteData
    of a WriteBack carries cancel exactly when the buffer no longer holds M
