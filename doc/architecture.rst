@@ -308,8 +308,9 @@ Grant has left. A Grant of a pool is not loaded into the second register beside
 a waiting one, so a Grant can be overtaken only by the Grant loaded with it.
 Per core and pool the manager counts the Grants of others that have left since
 the core's last Retry or Grant, and a pair is loaded only while the first core
-has seen at most 14, so a core that is overtaken is still granted within 16
-Grants as they reach the cores.
+has seen at most 12. The count is registered and misses the two Grants that
+can leave in the cycle of the load, so a core that is overtaken is still
+granted within 16 Grants as they reach the cores.
 
 A core RSP output that has not allowed for 32 consecutive cycles counts as
 stalled. An offer for a stalled core is given back in that cycle. A Retry

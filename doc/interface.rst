@@ -1141,7 +1141,9 @@ reserves it and sends Grant with the pool to the next core with a pending
 count, in round-robin order over the 16 cores. A retried core is therefore
 granted within 16 Grants of that pool from that slice after its Retry. A core
 with *k* retries pending in one pool receives its *k*-th Grant within 16\ *k*
-Grants of that pool.
+Grants of that pool. Both bounds hold for a core that keeps returning RSP
+credits. A core for which the slice has had no RSP credit for 32 cycles is
+passed over, and its Retries and Grants wait until it returns credits.
 
 A core that receives Grant resends one of its retried requests to that slice
 and pool, with ``granted`` set. The request is accepted and takes the
