@@ -191,8 +191,11 @@ DAT beats held for one port, most     6      4      6       ``link_dat_cap``
 
 With one port that takes no RSP or DAT, the messages of the same slice to the
 other ports leave at 1.0 RSP and 1.0 DAT beat per cycle, and the link holds
-exactly the cap for the stalled port (unit test ``link_stall`` of
-``make test``).
+the cap for the stalled port (unit test ``link_stall`` of ``make test``).
+With twelve ports stalled, which together hold the whole shared part, the
+same slice still sends 1.0 RSP and 1.0 DAT beat per cycle spread over the
+other six ports (``link_stall_many`` of ``make test``). Once the shared part
+is full, a single port gets at most its own entries per credit round trip.
 
 A core port drops every core-to-core DAT beat of its core once every slice
 treats that core as snoop-disabled, and returns the credits of the dropped

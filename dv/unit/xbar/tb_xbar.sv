@@ -65,10 +65,12 @@ module tb_xbar;
   localparam int StallHomeLines = 20;
   localparam int StallHold = 600;
   localparam int StallHomeBound = 200;
-  // Slice that streams RSP and DAT to every port in link_stall while one port takes nothing
+  // Slice that streams RSP and DAT to the other ports in link_stall while one port takes
+  // nothing, and the ports below LinkManyStalled that take nothing in link_stall_many
   localparam int LinkSlice = 1;
   localparam int LinkStalled = 9;
-  localparam int LinkHeld = 12;
+  localparam int LinkManyStalled = 12;
+  localparam int LinkHeld = 8;
   localparam int LinkWarmup = 100;
   localparam int LinkWindow = 1000;
   // One RSP and one DAT beat per cycle, the rate of the slice link
@@ -349,7 +351,7 @@ module tb_xbar;
   int        stall_home_last;
 
   // Slice link test
-  int        link_next_port;
+  int        link_next_port    [        2];
   int        link_rsp_seen;
   int        link_dat_seen;
 
@@ -660,10 +662,15 @@ module tb_xbar;
         rsp_depth[HungCore] = 1;
         dat_depth[HungCore] = 2;
       end
-      "link_stall": begin
-        traffic_cycles         = 0;
-        rsp_depth[LinkStalled] = 2;
-        dat_depth[LinkStalled] = 4;
+      "link_stall", "link_stall_many": begin
+        traffic_cycles = 0;
+        /* verilator unroll_disable */
+        for (int port = 0; port < NumPorts; port++) begin
+          if (link_stalled(port)) begin
+            rsp_depth[port] = 2;
+            dat_depth[port] = 4;
+          end
+        end
       end
       "cut_to_slice", "cut_to_core", "fwd_stall": begin
         traffic_cycles = 0;
@@ -720,7 +727,7 @@ module tb_xbar;
       end
       expected = exp_datd[src][port].pop_front();
       left_sdat[src][port]++;
-      if (test == "link_stall" && src == LinkSlice && port != LinkStalled && link_counting()) begin
+      if (src == LinkSlice && link_free(port) && link_counting()) begin
         link_dat_seen++;
       end
     end else begin
@@ -915,8 +922,7 @@ module tb_xbar;
               fail($sformatf("RSP mismatch at port %0d from slice %0d", port, slice));
             end
             left_srsp[slice][port]++;
-            if (test == "link_stall" && slice == LinkSlice && port != LinkStalled &&
-                link_counting()) begin
+            if (slice == LinkSlice && link_free(port) && link_counting()) begin
               link_rsp_seen++;
             end
             if (port >= NumCores) begin
@@ -2293,75 +2299,183 @@ module tb_xbar;
   endtask
 
   // ===========================================================================
-  // Slice link with one port that takes nothing
+  // Slice link with ports that take nothing
   // ===========================================================================
+
+  function automatic bit link_stalled(int port);
+    return (test == "link_stall" && port == LinkStalled) ||
+           (test == "link_stall_many" && port < LinkManyStalled);
+  endfunction
+
+  function automatic bit link_free(int port);
+    return (test == "link_stall" || test == "link_stall_many") && !link_stalled(port);
+  endfunction
 
   function automatic bit link_counting();
     return phase == 1 && cyc >= phase_cycle + LinkWarmup &&
            cyc < phase_cycle + LinkWarmup + LinkWindow;
   endfunction
 
-  function automatic int link_other_port();
+  // RSP and DAT rotate apart, so each spreads over every free port
+  function automatic int link_other_port(bit dat);
     int port;
-    port           = link_next_port;
-    link_next_port = (link_next_port + 1) % NumPorts;
-    if (link_next_port == LinkStalled) begin
-      link_next_port = (link_next_port + 1) % NumPorts;
+    while (link_stalled(
+        link_next_port[dat]
+    )) begin
+      link_next_port[dat] = (link_next_port[dat] + 1) % NumPorts;
     end
+    port                = link_next_port[dat];
+    link_next_port[dat] = (link_next_port[dat] + 1) % NumPorts;
     return port;
   endfunction
 
-  // The stalled port takes two RSPs and two lines and then nothing. Its slice queues more for
-  // it than the link may hold and streams RSP and DAT to every other port at the link rate. The
-  // link must hold exactly its cap for the stalled port while the stream leaves at full rate.
+  // Queued messages and beats of the stream slice for the ports that still consume
+  function automatic int link_free_queued(bit dat);
+    int count;
+    count = 0;
+    if (dat) begin
+      /* verilator unroll_disable */
+      foreach (send_sdat[LinkSlice][index]) begin
+        count += int'(link_free(int'(send_sdat[LinkSlice][index].tgt)));
+      end
+    end else begin
+      /* verilator unroll_disable */
+      foreach (send_srsp[LinkSlice][index]) begin
+        count += int'(link_free(int'(send_srsp[LinkSlice][index].tgt)));
+      end
+    end
+    return count;
+  endfunction
+
+  // Entries of the shared part that the stalled ports hold, and the most they can hold
+  function automatic int link_shared_used(bit dat);
+    int used;
+    used = 0;
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      if (link_stalled(port)) begin
+        if (dat) begin
+          used += (sdat_owe[LinkSlice][port] > LinkDatOwn) ? sdat_owe[LinkSlice][port] - LinkDatOwn : 0;
+        end else begin
+          used += (srsp_owe[LinkSlice][port] > LinkRspOwn) ? srsp_owe[LinkSlice][port] - LinkRspOwn : 0;
+        end
+      end
+    end
+    return used;
+  endfunction
+
+  function automatic int link_shared_full(bit dat);
+    int stalled;
+    int most;
+    stalled = 0;
+    /* verilator unroll_disable */
+    for (int port = 0; port < NumPorts; port++) begin
+      stalled += int'(link_stalled(port));
+    end
+    most = dat ? stalled * (LinkDatCap - LinkDatOwn) : stalled * (LinkRspCap - LinkRspOwn);
+    if (dat) begin
+      return (most < DatDepth) ? most : DatDepth;
+    end
+    return (most < RspDepth) ? most : RspDepth;
+  endfunction
+
+  // The stalled ports take two RSPs and two lines each and then nothing. The slice queues more
+  // for them than the link may hold and streams RSP and DAT to the other ports at the link rate.
+  // The stalled ports must hold their own entries and as much of the shared part as their caps
+  // allow, while the stream leaves at full rate.
   task automatic link_stall_traffic();
     case (phase)
       0: begin
         if (all_init && credits_home() && cyc > phase_cycle + 20) begin
-          port_sink[LinkStalled][1] = 0;
-          port_sink[LinkStalled][2] = 0;
           /* verilator unroll_disable */
-          for (int count = 0; count < LinkHeld; count++) begin
-            send_srsp[LinkSlice].push_back(new_rsp(NodeSliceBase + LinkSlice, LinkStalled, 1'b1));
-            queue_dat(1'b1, LinkSlice, LinkStalled, 2, DatCompData);
+          for (int port = 0; port < NumPorts; port++) begin
+            if (!link_stalled(port)) begin
+              continue;
+            end
+            port_sink[port][1] = 0;
+            port_sink[port][2] = 0;
+            /* verilator unroll_disable */
+            for (int count = 0; count < LinkHeld; count++) begin
+              send_srsp[LinkSlice].push_back(new_rsp(NodeSliceBase + LinkSlice, port, 1'b1));
+              queue_dat(1'b1, LinkSlice, port, 2, DatCompData);
+            end
           end
-          link_next_port = (LinkStalled + 1) % NumPorts;
+          link_next_port = '{0, 0};
           phase          = 1;
           phase_cycle    = cyc;
         end
       end
       1: begin
         if (cyc < phase_cycle + LinkWarmup + LinkWindow) begin
-          while (send_srsp[LinkSlice].size() < LinkHeld + 8) begin
+          while (link_free_queued(
+              1'b0
+          ) < 8) begin
             send_srsp[LinkSlice].push_back(new_rsp(
-                                           NodeSliceBase + LinkSlice, link_other_port(), 1'b1));
+                                           NodeSliceBase + LinkSlice, link_other_port(1'b0), 1'b1));
           end
-          while (send_sdat[LinkSlice].size() < 2 * LinkHeld + 8) begin
-            queue_dat(1'b1, LinkSlice, link_other_port(), 2, DatCompData);
+          while (link_free_queued(
+              1'b1
+          ) < 16) begin
+            queue_dat(1'b1, LinkSlice, link_other_port(1'b1), 2, DatCompData);
           end
         end else begin
-          $display("MEASURE link_stall rsp_per_cycle=%0.3f dat_beats_per_cycle=%0.3f target=%0.1f",
+          $display("MEASURE %s rsp_per_cycle=%0.3f dat_beats_per_cycle=%0.3f target=%0.1f", test,
                    real'(link_rsp_seen) / real'(LinkWindow),
                    real'(link_dat_seen) / real'(LinkWindow), LinkRate);
           $display(
-              "link_stall: port %0d got %0d RSPs and %0d beats, link holds %0d RSPs and %0d beats for it",
-              LinkStalled, xret_srsp[LinkSlice][LinkStalled], xret_sdat[LinkSlice][LinkStalled],
-              srsp_owe[LinkSlice][LinkStalled], sdat_owe[LinkSlice][LinkStalled]);
+              "%s: stalled ports hold %0d of %0d shared RSP entries and %0d of %0d shared beats",
+              test, link_shared_used(1'b0), RspDepth, link_shared_used(1'b1), DatDepth);
           if (real'(link_rsp_seen) < LinkRate * real'(LinkWindow) ||
               real'(link_dat_seen) < LinkRate * real'(LinkWindow)) begin
-            fail("messages to free ports held back by the stalled port");
+            fail("messages to free ports held back by the stalled ports");
           end
-          if (srsp_owe[LinkSlice][LinkStalled] != LinkRspCap ||
-              sdat_owe[LinkSlice][LinkStalled] != LinkDatCap) begin
-            fail("the link did not hold its cap of entries for the stalled port");
+          if (link_shared_used(
+                  1'b0
+              ) != link_shared_full(
+                  1'b0
+              ) || link_shared_used(
+                  1'b1
+              ) != link_shared_full(
+                  1'b1
+              )) begin
+            fail($sformatf(
+                 "stalled ports hold %0d/%0d shared RSP/DAT entries, expected %0d/%0d",
+                 link_shared_used(
+                     1'b0
+                 ),
+                 link_shared_used(
+                     1'b1
+                 ),
+                 link_shared_full(
+                     1'b0
+                 ),
+                 link_shared_full(
+                     1'b1
+                 )
+                 ));
           end
-          if (xret_srsp[LinkSlice][LinkStalled] != rsp_depth[LinkStalled] ||
-              xret_sdat[LinkSlice][LinkStalled] != dat_depth[LinkStalled]) begin
-            fail("stalled port credits differ from the entries it took");
+          /* verilator unroll_disable */
+          for (int port = 0; port < NumPorts; port++) begin
+            if (!link_stalled(port)) begin
+              continue;
+            end
+            if (srsp_owe[LinkSlice][port] < LinkRspOwn || srsp_owe[LinkSlice][port] > LinkRspCap ||
+                sdat_owe[LinkSlice][port] < LinkDatOwn || sdat_owe[LinkSlice][port] > LinkDatCap) begin
+              fail($sformatf(
+                   "stalled port %0d holds %0d RSPs and %0d beats in the link",
+                   port,
+                   srsp_owe[LinkSlice][port],
+                   sdat_owe[LinkSlice][port]
+                   ));
+            end
+            if (xret_srsp[LinkSlice][port] != rsp_depth[port] ||
+                xret_sdat[LinkSlice][port] != dat_depth[port]) begin
+              fail($sformatf("stalled port %0d credits differ from the entries it took", port));
+            end
+            port_sink[port][1] = 100;
+            port_sink[port][2] = 100;
           end
-          port_sink[LinkStalled][1] = 100;
-          port_sink[LinkStalled][2] = 100;
-          phase                     = 2;
+          phase = 2;
         end
       end
       default: begin
@@ -2386,7 +2500,7 @@ module tb_xbar;
       end
       "cut_to_slice", "cut_to_core": cut_traffic();
       "fwd_stall": fwd_stall_traffic();
-      "link_stall": link_stall_traffic();
+      "link_stall", "link_stall_many": link_stall_traffic();
       default: begin
         if (traffic_on) begin
           random_traffic();
@@ -2406,7 +2520,7 @@ module tb_xbar;
       "hung_core": return phase == 7;
       "cut_to_slice", "cut_to_core": return phase == 4;
       "fwd_stall": return phase == 3;
-      "link_stall": return phase == 2;
+      "link_stall", "link_stall_many": return phase == 2;
       default: return 1'b1;
     endcase
   endfunction
@@ -2681,7 +2795,7 @@ module tb_xbar;
     cut_fill_pending  = 1'b0;
     cut_disable_cycle = 0;
     stall_home_last   = -1;
-    link_next_port    = 0;
+    link_next_port    = '{0, 0};
     link_rsp_seen     = 0;
     link_dat_seen     = 0;
     sink_dropped      = 0;
