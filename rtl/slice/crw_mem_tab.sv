@@ -266,43 +266,24 @@ module crw_mem_tab
     end
   end
 
-  // Every slot's tracker is also read at a fixed index, for the fill room of
-  // each slot
-  localparam int unsigned TrkReads = 3 + Slots;
+  // The fill room of every slot needs its tracker in every cycle, so the
+  // trackers are plain flops rather than a flop RAM behind read ports
+  dbid_t slot_trk_q[Slots];
 
-  slot_t [TrkReads-1:0] trk_rd_slot;
-  dbid_t [TrkReads-1:0] trk_rd;
-
-  always_comb begin
-    trk_rd_slot[0] = fill_slot_i;
-    trk_rd_slot[1] = r_slot_i;
-    trk_rd_slot[2] = in_slot_i;
-    for (int slot = 0; slot < Slots; slot++) begin
-      trk_rd_slot[3+slot] = slot_t'(slot);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_trk_q[slot] <= '0;
+      end
+    end else if (accept_i) begin
+      slot_trk_q[alloc_slot_i] <= trk_i;
     end
   end
 
-  crw_ram_flop #(
-      .data_t   (dbid_t),
-      .Depth    (Slots),
-      .ReadPorts(TrkReads)
-  ) u_slot_trk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .wr_en_i  (accept_i),
-      .wr_addr_i(alloc_slot_i),
-      .wr_data_i(trk_i),
-      .rd_addr_i(trk_rd_slot),
-      .rd_data_o(trk_rd)
-  );
-
-  assign fill_trk_o = trk_rd[0];
-  assign r_trk_o    = trk_rd[1];
-  assign in_trk_o   = trk_rd[2];
-
-  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot_trk
-    assign slot_trk_o[slot] = trk_rd[3+slot];
-  end
+  assign in_trk_o   = slot_trk_q[in_slot_i];
+  assign r_trk_o    = slot_trk_q[r_slot_i];
+  assign fill_trk_o = slot_trk_q[fill_slot_i];
+  assign slot_trk_o = slot_trk_q;
 
   // ===========================================================================
   // Slot table errors

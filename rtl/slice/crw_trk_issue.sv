@@ -318,7 +318,8 @@ module crw_trk_issue
   always_comb begin
     for (int i = 0; i < NumTrk; i++) begin
       iss_wait[i] = queued_i[i] && room_ok[i];
-      ready[i] = iss_wait[i] && !set_busy(set_idx_t'(line_i[i]), busy_valid_i, busy_set_i);
+      ready[i] = queued_i[i] && !set_busy(set_idx_t'(line_i[i]), busy_valid_i, busy_set_i) &&
+          room_ok[i];
     end
   end
 
