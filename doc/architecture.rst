@@ -1572,15 +1572,17 @@ RSP egress     round-robin pick over DBID    entry checked against its request b
 =============  ============================  ==========================================
 
 The candidate is checked again in cycle t+1 with that cycle's ready or request
-bit, which includes the set interlock, a pending CAM kill, the victim holds
-and the merge-buffer space. A candidate that has lost its eligibility in
-between is not offered, and the picker chooses again from the other entries
-in the same cycle, unless it is a starved entry that only its set interlock
-holds back, which stays (section 5.1). A candidate that is offered and not
-taken is held, so that
-an entry waiting for an even cycle or for egress space keeps its turn, unless
-a victim tracker is waiting behind a candidate that is not one. Reset clears
-both candidate registers, so nothing is read from a stale index after reset.
+bit, which includes the set interlock, a pending CAM kill, the victim holds,
+the merge-buffer space and the room of the requester. A candidate that has
+lost its eligibility in between is not offered, and the picker chooses again
+from the other entries in the same cycle, unless it is a starved entry that
+only its set interlock holds back, which stays (section 5.1). An issue
+candidate that is offered and not taken is held, so that an entry waiting for
+an even cycle or for egress space keeps its turn, unless a victim tracker is
+waiting behind a candidate that is not one. A loaded response that is not
+taken is replaced instead (section 5.1). Reset clears both candidate
+registers and the response register, so nothing is read from a stale index
+after reset.
 An aborted pass returns its entry to Ready, and the replay reads the same
 table row again, because the row is written only at acceptance. The table
 rows are not reset, because a row is read only through a candidate whose
