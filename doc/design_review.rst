@@ -121,6 +121,21 @@ is reset. They are a forwarding owner that goes silent after its forward
 (HN-R26), a dirty owner whose core is reset and enabled again (HN-R27), and an
 Atomic whose requester is disabled after its DBID (HN-R28).
 
+The per-port flow control from each slice to the ports, which mends a port
+that holds its DAT or RSP input and so stalls its slice's messages to every
+other port (HN-R43), was reviewed against the interface specification
+(sections 1.3, 4.2 and 4.15) and the crossbar, tracker, pipeline and data
+path sections of the microarchitecture document, by working cases through the
+RTL of crw_slice_egress, crw_pipe, crw_pipe_dwq, crw_dat_egr, crw_trk_issue,
+crw_trk_cand, crw_mem_rd, crw_xbar_link, crw_xbar_in and crw_xbar_retry. The
+cases were a port that stalls and resumes, several ports stalled at once,
+disabled cores, atomics, merge-buffer claims, I/O requesters and retries.
+The faults found are HN-R44 to HN-R50, and HN-R49 and HN-R50 are not yet
+mended. The review confirmed that passes issue only in even cycles and fills
+are taken only in odd cycles, that a fill is pushed in its take cycle or two
+cycles later, and that the pipe's response reservations end in the order they
+were made.
+
 ==========
 1 Findings
 ==========
@@ -542,4 +557,78 @@ yet covered. The table is updated as the tests land.
 |        | waits for the snoop answers, and the     |          | does not wait for its snoops.  |                                      |
 |        | assertion a_unlock0_locked fires on      |          | Request trackers keep the rule |                                      |
 |        | correct operation.                       |          | of TrkPost and TrkMerge.       |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R43 | Core R stops consuming DAT and reads     | high     | The link keeps two entries of  | stalled_requester_slice_dat,         |
+|        | XbarDatDepth + 4 new lines of slice S.   |          | each channel for every port    | stalled_requester_slice_rsp,         |
+|        | Their CompData fills S's link DAT        |          | plus a shared part and returns | stalled_requester_retry_rsp,         |
+|        | buffer, the slice has no DAT credit for  |          | credits per port. The slice    | stalled_cores_random_rsp and         |
+|        | any port, and a hit of core X waits      |          | commits a CompData, Comp or    | stalled_cores_random_dat, each also  |
+|        | until R consumes. The same holds on RSP  |          | DBID only when its port has    | at CrwCfgSmall, where                |
+|        | for Comps, and in the retry manager for  |          | room, counted from P0, the     | stalled_requester_slice_rsp_small is |
+|        | a Retry held in an offer register for R. |          | fill take and the response     | a known issue. Unit egress           |
+|        |                                          |          | take to the credit, so its     | stalled_port, unit xbar link_stall   |
+|        |                                          |          | in-order queues never wait.    | and link_stall_many, unit trk        |
+|        |                                          |          | The retry manager sends the    | room_stall, unit datmem              |
+|        |                                          |          | oldest Retry whose core allows | mem_fill_room, unit retry hung_rsp,  |
+|        |                                          |          | and gives back an offer after  | hung_rsp_retry and hung_rsp_grant.   |
+|        |                                          |          | 32 cycles without allow        |                                      |
+|        |                                          |          | (crw_slice_egress,             |                                      |
+|        |                                          |          | crw_trk_issue, crw_mem_rd,     |                                      |
+|        |                                          |          | crw_xbar_link,                 |                                      |
+|        |                                          |          | crw_xbar_retry).               |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R44 | With the room mask applied to the issue  | high     | An entry without room counts   | Unit trk room_stall and room_mix.    |
+|        | candidates' ready vector only, an entry  |          | as neither ready nor waiting,  |                                      |
+|        | of R that waits without room is marked   |          | so it is never marked starved  |                                      |
+|        | starved when the round passes it, and    |          | or held (crw_trk_issue).       |                                      |
+|        | the candidate register then holds it     |          |                                |                                      |
+|        | with no valid offer, so no stored entry  |          |                                |                                      |
+|        | of any core issues.                      |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R45 | A DBID or Comp for R is loaded into the  | high     | The response is offered while  | Unit trk room_stall.                 |
+|        | tracker's response register, which moves |          | its entry asks for it, and the |                                      |
+|        | its entry on and takes a merge buffer    |          | entry moves on and the merge   |                                      |
+|        | entry at the load, and R then has no     |          | buffer entry is taken only at  |                                      |
+|        | room. The register cannot be given back  |          | the take. A response not taken |                                      |
+|        | without losing the message, and holds    |          | is replaced by the next        |                                      |
+|        | every response of the slice.             |          | candidate (crw_trk_issue).     |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R46 | An atomic's old-line read pushes a       | high     | A claimed push ends its        | Unit egress random, and the atomic   |
+|        | CompData line that the merge buffer      |          | reservation and adds no beats  | and I/O partial-write top-level      |
+|        | claims before the egress. Counting it as |          | (crw_slice_egress).            | tests.                               |
+|        | beats owed to the requester leaks two    |          |                                |                                      |
+|        | beats per claim, and after three claims  |          |                                |                                      |
+|        | the core has no DAT room in that slice.  |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R47 | A fill offer for R is held in a flop     | high     | The fill offer toward the pipe | Unit datmem mem_fill_room and        |
+|        | while R loses room in the cycle before,  |          | is masked by the room of its   | small_mem_fill_room, with the link   |
+|        | and the pipe takes it, so R's owed beats |          | tracker in the same cycle, and | assertion a_dat_arrival_room.        |
+|        | pass its link allotment and the link has |          | an offer that loses room is    |                                      |
+|        | no entry for the arrival.                |          | withdrawn and made again later |                                      |
+|        |                                          |          | from the read buffer           |                                      |
+|        |                                          |          | (crw_mem_rd).                  |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R48 | Line reservations of passes held until   | medium   | A pass's reservation ends at   | perf_miss_stream.                    |
+|        | P9 and fill reservations counted with    |          | its P8 push, or in P5 when its |                                      |
+|        | their pushed beats take about 31         |          | outcome shows no delivery, and |                                      |
+|        | beat-cycles per missed line, so a miss   |          | a fill's at its push           |                                      |
+|        | stream of four cores in one slice        |          | (crw_slice_egress).            |                                      |
+|        | reaches about 0.40 lines per cycle       |          |                                |                                      |
+|        | against 0.5.                             |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R49 | A core that holds its RSP credits has    | high     | Not mended. A per-core share   | stalled_requester_slice_rsp_small    |
+|        | about 9 to 12 rejections waiting for     |          | of the store, with the REQs of | (known issue).                       |
+|        | their Retries in one slice's rejection   |          | that core alone held, would    |                                      |
+|        | store, and the store's REQ hold then     |          | mend the store.                |                                      |
+|        | stops the REQs of every core to that     |          |                                |                                      |
+|        | slice. At CrwCfgSmall its EvictCleans    |          |                                |                                      |
+|        | also hold both writeback trackers.       |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R50 | A filter victim falls on a line whose    | medium   | Not mended. Filter ways whose  | Planned.                             |
+|        | passed read waits for its requester's    |          | line has a passed tracker      |                                      |
+|        | DAT room, so the victim tracker waits    |          | could be kept out of the       |                                      |
+|        | until that core consumes. Once every     |          | victim choice.                 |                                      |
+|        | victim tracker is held in this way, the  |          |                                |                                      |
+|        | passes of other cores that need one      |          |                                |                                      |
+|        | abort and replay.                        |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
