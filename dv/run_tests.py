@@ -127,12 +127,12 @@ def verilator_command(top, inputs, mdir, jobs, flags):
     return command
 
 
-def verilate_and_compile(top, file_list, mdir, log, jobs, extra=()):
+def verilate_and_compile(top, file_list, mdir, log, jobs, extra=(), make_options=MAKE_OPTIONS):
     """Verilates one model and compiles it."""
     os.makedirs(mdir, exist_ok=True)
     command = verilator_command(top, ["-f", file_list, *model_sources(ROOT)], mdir, jobs,
                                 [*VERILATOR_FLAGS, *extra])
-    make = ["make", "-C", mdir, "-f", "V%s.mk" % top, *MAKE_OPTIONS, "V%s" % top]
+    make = ["make", "-C", mdir, "-f", "V%s.mk" % top, *make_options, "V%s" % top]
     env = make_env(jobs, make)
     return run_steps((command, make), log, env)
 

@@ -44,13 +44,20 @@ def source_bytes(file_list):
     return total
 
 
+# The retry testbench's test sequence becomes one coroutine of about 250,000 lines, which gcc
+# takes over half an hour to compile at -Os, so its evaluation code is built at -O0
+UNIT_MAKE_OPTIONS = {"retry": ["OPT_FAST=-O0", "OPT_SLOW=-O0"]}
+
+
 def build(unit, build_root, jobs, coverage):
     mdir = build_root / unit
     log = build_root / f"{unit}.build.log"
     extra = ["-O2"] + (run_tests.LINE_COVERAGE_FLAGS if coverage else [])
     start = time.time()
     ok = run_tests.verilate_and_compile(f"tb_{unit}", f"dv/unit/{unit}/tb.f", str(mdir),
-                                        str(log), jobs, extra=extra)
+                                        str(log), jobs, extra=extra,
+                                        make_options=UNIT_MAKE_OPTIONS.get(
+                                            unit, run_tests.MAKE_OPTIONS))
     return ok, mdir / f"Vtb_{unit}", log, time.time() - start
 
 
