@@ -764,15 +764,7 @@ where it is, in the LLC, the memory read buffer or the tracker. The data
 egress FIFO and the RSP queue, which lie between the commitment and the link,
 then send their heads in the cycle they are presented, so a port that stops
 consuming never holds back a message to another port. The link buffer of each
-channel holds entries of each port's own and a shared part, as given in the
-following table.
-
-=======  ==========================  ============================  ======================
-Channel  Own entries of a port       Most entries of one port      Shared part
-=======  ==========================  ============================  ======================
-DAT      2 beats (``LinkDatOwn``)    6 beats (``link_dat_cap``)    ``Cfg.XbarDatDepth``
-RSP      2 (``LinkRspOwn``)          4 (``link_rsp_cap``)          ``Cfg.XbarRspDepth``
-=======  ==========================  ============================  ======================
+channel holds entries of each port's own and a shared part (section 4.1).
 
 For every port and channel the egress counts the entries owed to the port,
 which are those committed and not yet credited back by the link. More entries

@@ -35,7 +35,7 @@ The following features are in the RTL and run at the top level.
 
 | Unit | Function |
 |---|---|
-| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants and a second Grant register per slice, so two Grants to different cores can leave a slice in one cycle, every message held for a snoop-disabled core dropped on every channel and its credit returns ignored, and its reservations released, up to four spare reservations per pool and cycle |
+| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, slice link RSP and DAT buffers with two entries of every port's own and credits returned per port, which the slice spends only on messages it has counted room for, so a port that stops consuming holds back no message of its slice to another port, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants, a rejection store that sends the oldest Retry whose core takes RSP, and a second Grant register per slice, so two Grants to different cores can leave a slice in one cycle, every message held for a snoop-disabled core dropped on every channel and its credit returns ignored, and its reservations released, up to four spare reservations per pool and cycle |
 | crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, a CompAck matched exactly by the index of the entry that holds its read (a CompAck-wait entry reserved at the decision pass, or the tracker), a reuse of a transaction ID logged while a read of it has not sent its completion, every transaction of a snoop-disabled requester ended without it, a read whose forwarding owner went silent served by the home only when its CompAck does not come, and an issue pick that puts a stored entry passed over at its turn ahead of the others. Its layout units are its four parts (crw_trk_queue, crw_trk_state, crw_trk_vic, crw_trk_issue), never the whole tracker, whose wrapper is a synthesis check of the paths between them |
 | crw_pipe | one pass every two cycles, LLC and filter set interlocks, slots A and B with corrections first, abort and replay with error actions, the read, upgrade, WriteBack, EvictClean, ReadOnce, WriteUnique, Atomic and maintenance flows with snoops, fills offered in the cycle after their last beat |
 | crw_tag | 2,048 x 16 tags under SECDED, RRPV and hint under parity, dirty shadow, 2-bit RRIP with the private-resident hint following filter presence, 8 partition way masks and allocation policies from the registers |
@@ -92,16 +92,20 @@ only in README.md and doc/architecture.rst.
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each, 8-beat core DAT buffers | at least 3.6 lines per cycle | 3.808 lines per cycle | `make test` (perf_hit_throughput) |
-| The same with the protocol's minimum of 4 beats | at least 3.6 lines per cycle | 3.732 lines per cycle | `make test` (perf_hit_throughput_min_dat) |
+| 16 requesters with 8 LLC read hits outstanding each, 8-beat core DAT buffers | at least 3.6 lines per cycle | 3.826 lines per cycle | `make test` (perf_hit_throughput) |
+| The same with the protocol's minimum of 4 beats | at least 3.6 lines per cycle | 3.812 lines per cycle | `make test` (perf_hit_throughput_min_dat) |
 | Miss streaming, 32 ReadShared misses to new lines of one slice kept outstanding, memory answering in 48 cycles | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
-| Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 100.0% of the clean run | `make test` (error_injection_target, error_injection_clean) |
+| Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 99.8% of the clean run | `make test` (error_injection_target, error_injection_clean) |
 | Errors that find their queue full | every error in ERR_COUNT within 32 cycles | met, 624 tag and 624 filter errors counted past the queue, the oldest 18 cycles after detection | `make test` (ras_error_stream) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
 | Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
-| Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 50,888 cycles | `make test` (flush_under_traffic) |
-| Top-level tests | every test passes or is listed | 182 passed, 2 listed failures | `make test` |
+| Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 51,436 cycles | `make test` (flush_under_traffic) |
+| Another core's hits while a core holds its DAT credits | first beat within 18 cycles | 4 of 4 whole within 19 cycles, worst 15 | `make test` (stalled_requester_slice_dat) |
+| Another core's hit and EvictClean while a core holds its RSP credits with its EvictCleans open | as unloaded, 18 cycles | hit 13 cycles, Comp 11 cycles (10 unloaded) | `make test` (stalled_requester_slice_rsp) |
+| Another core's retried reads while a core holds its RSP credits, memory answering in 200 cycles | done within 534 cycles | 442 cycles | `make test` (stalled_requester_retry_rsp) |
+| Random traffic with three cores holding their RSP or their DAT credits for 600 cycles | a message from its slice within 300 cycles for every waiting core | 91 and 83 cycles | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
+| Top-level tests | every test passes or is listed | 187 passed, 1 listed failure | `make test` |
 | Unit tests | every test passes or is listed | 182 passed, 2 listed failures | `make test` |
 | RTL lines over the unit and top-level tests | at least 90% | 99.1% of 5,084 lines | `make coverage` |
 | RTL branches over the unit and top-level tests | at least 90% | 98.6% of 1,848 branches | `make coverage` |
@@ -113,22 +117,22 @@ only in README.md and doc/architecture.rst.
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
-| trk_queue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished on this tree: clock-tree synthesis and global route found no setup or hold endpoint failing, and detailed route was stopped after 17 minutes for memory beside the tag run; met on an earlier tree with other RTL and without recovery, removal or minimum port delays (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC) | `make pnr PNR_UNIT=trk_queue` |
-| mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met, figures in the routed-unit table below | `make pnr PNR_UNIT=mnt` |
+| trk_queue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished on this tree: its RTL is that of the earlier tree, and its run here was killed for memory in detailed route after 2 h 29 min of flow steps, with 4 violations left in its fourth iteration, when the tree's checks started beside it; met on an earlier tree with other RTL and without recovery, removal or minimum port delays (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC) | `make pnr PNR_UNIT=trk_queue` |
+| mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not met on the first run of this tree: -12.9 ps of setup at WC, from `pass_i` through the egress's pass decode into its registered DAT room, with every other check met (routed-unit table below); met on the earlier tree, before the per-port egress | `make pnr PNR_UNIT=mnt` |
 | dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after three runs: at 40% utilization macro placement found no room (MPL-0065); at 20% with port delays from the ideal clock edge clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) with -397.7 ps; with port delays from the unit's clock tree clock-tree synthesis met hold with 3,930 buffers and global route met setup and hold, and detailed route was not started for memory | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | tag routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after four runs: on this tree clock-tree synthesis met hold with 655 buffers and global route met setup and hold, and detailed route was stopped after about 50 minutes at 40% of its first iteration, with 1,661 violations open and 12.4 GB held, so that the checks of the tree could run | `make pnr PNR_UNIT=tag` |
-| Paths between the units of the layout slice, WC and BC | no negative setup or hold slack | not met: only mnt is routed, so the check ran in its partial mode with seven units synthesized and five without a netlist of this tree; between units +299.0 ps setup at WC and +32.2 ps hold at BC, and on the slice's port paths -41.2 ps setup at WC and -3.7 ps hold at BC | `make slice-hold` |
-| Units with a netlist run from X in Icarus | every control output known after reset | 16 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, tag, sf, snp, mem, mnt, io_rd, io_wr, io_issue, and mnt also routed) and six on netlists of earlier trees with the same RTL | `make gate-x PNR_UNIT=<unit>` |
-| Units with a netlist in every slice, one top-level test | passes | trk_queue, trk_state, tag, mem and snp passed on their netlists of this tree, the six others on earlier trees with the same RTL; trk_queue and trk_state run without the slice properties, which read signals that their netlists do not keep; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
+| Paths between the units of the layout slice, WC and BC | no negative setup or hold slack | not run on this tree; on the earlier tree, with only mnt routed, the check ran in its partial mode with seven units synthesized and five without a netlist of this tree; between units +299.0 ps setup at WC and +32.2 ps hold at BC, and on the slice's port paths -41.2 ps setup at WC and -3.7 ps hold at BC | `make slice-hold` |
+| Units with a netlist run from X in Icarus | every control output known after reset | 15 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, trk_issue, tag, sf, snp, mem, io_rd, io_wr, io_issue) and five on netlists of earlier trees with the same RTL; mnt has not been run on a netlist of this tree | `make gate-x PNR_UNIT=<unit>` |
+| Units with a netlist in every slice, one top-level test | passes | trk_queue, trk_state, tag and snp passed on their netlists of this tree, and six others on earlier trees with the same RTL; trk_issue and mem have not been run on a netlist of this tree; trk_queue and trk_state run without the slice properties, which read signals that their netlists do not keep; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized at layout sizes, alone, and timed at WC and
 2,500 ps before placement (`make synth PNR_UNIT=<unit>`). The trk_queue,
-trk_state, tag, mem, mnt, io_rd, io_wr and io_issue rows are from this tree
+trk_state, trk_issue, tag, mem, io_rd, io_wr and io_issue rows are from this tree
 with the port drivers, loads and minimum delays of syn/constraints.sdc, and
 their netlists passed `make gate-x`; at BC before placement, with ideal
 clocks, mem shows -8.7 ps, tag -1.7 ps, io_rd -10.8 ps and io_wr -1.9 ps of
-hold. The trk_queue, trk_state, tag and mem netlists also passed
+hold. The trk_queue, trk_state and tag netlists also passed
 `make gate-test` with the test named. The io row is from this tree with the same SDC, shows -10.8 ps of hold
 at BC on the paths of io_rd, and has no reset-from-X testbench. The sf and
 snp rows are from this tree with the earlier SDC, which set no port driver,
@@ -143,7 +147,7 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | trk_queue | 18,184 | none | +753.9 ps | retry_grant_general |
 | trk_state | 37,369 | none | +943.2 ps | retry_grant_general |
 | trk_vic | 23,107 | none | +1,010.0 ps | dirty_victim_to_memory |
-| trk_issue | 26,611 | none | +514.0 ps | retry_grant_general |
+| trk_issue | 32,188 | none | +267.3 ps | not run on this netlist |
 | pipe | 32,359 | none | +594.7 ps | read_unique_writeback |
 | tag | 28,356 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.6 ps | read_shared_miss_hit |
 | sf | 34,422 | 4 fakeram7_256x256, 16 fakeregfile_32x46 | +811.0 ps | not run on this netlist |
@@ -151,15 +155,15 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | dat_arr | 22,171 | 48 fakeram7_256x256, 13 fakeregfile_32x46 | +274.6 ps | read_shared_miss_hit |
 | dat_buf | 27,354 | 13 fakeregfile_32x46, 15 fakeregfile_64x64 | +839.9 ps | read_unique_writeback |
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
-| mem | 38,369 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +894.8 ps | dirty_victim_to_memory |
-| mnt | 4,698 | none | +1,096.8 ps | not possible |
+| mem | 41,702 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +685.1 ps | not run on this netlist |
+| mnt | 18,937 | none | not timed before placement on this tree | not possible |
 | io | 54,127 | 12 fakeregfile_32x46 | +169.8 ps | not run |
 | io_rd | 16,026 | 6 fakeregfile_32x46 | +1,199.8 ps | not possible |
 | io_wr | 19,721 | 6 fakeregfile_32x46 | +1,306.4 ps | not possible |
 | io_issue | 18,357 | none | +1.9 ps | not possible |
 
 The units laid out on this tree with `make pnr PNR_UNIT=<unit>` on a frozen
-copy of the tree, beside three other layout runs, gave the figures of the
+copy of the tree, beside another layout run and the tree's checks, gave the figures of the
 following table from `syn/pnr_check.tcl`. After clock-tree synthesis the
 flow takes each port delay from a sink of the unit's own clock tree, with a
 20 ps skew margin (doc/architecture.rst, section 8.5). Slack is given at WC
@@ -168,7 +172,7 @@ largest step.
 
 | Unit | Cells | Macros | Routed nets | DRC | Setup | Hold | Recovery | Removal | Time | Memory |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mnt | 5,100 | none | 6,268 of 6,268 | 0 | +802.0 / +1,166.3 ps | +32.7 / +17.8 ps | +1,439.2 / +1,705.1 ps | +10.5 / +7.2 ps | 64 min (NUM_CORES=2) | 2.2 GB |
+| mnt | 17,830 | none | 19,048 of 19,048 | 0 | -12.9 / +1,053.2 ps | +21.9 / +12.6 ps | +1,242.7 / +1,630.6 ps | +12.5 / +10.3 ps | 71 min (NUM_CORES=2) | 5.4 GB |
 
 ## Known issues
 
@@ -182,8 +186,13 @@ which the test runners read, or in doc/verification.rst.
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
-- A core that stops consuming DAT can fill a slice link's DAT buffer with that slice's CompData for it, and the slice's CompData to every other port then waits until the core consumes, so a hit of another core took 1,016 cycles (stalled_requester_slice_dat).
-- A core that stops consuming RSP holds back its slice's Comp, Retry and Grant to every other core until it consumes again, so another core's EvictClean took 653 cycles and its reads got no Retry for 1,017 cycles, and under random traffic with three cores holding RSP or DAT credits another core's request waited over 300 cycles for any message from its slice (stalled_requester_slice_rsp, stalled_requester_retry_rsp, stalled_cores_random_rsp, stalled_cores_random_dat).
+- At CrwCfgSmall a core that holds its RSP credits held back another core's hit for 685 cycles and its EvictClean for 701 cycles (stalled_requester_slice_rsp_small): its EvictCleans hold both writeback trackers, and by reasoning the Retries of its other requests fill the slice's 8-entry rejection store, whose REQ hold stops every core's REQs to that slice (retry_store_stalled_core). The full build passes the same test.
+- The requests of a core that holds its RSP or DAT credits can keep every tracker of a pool, a filter victim tracker or a line in the CAM until it consumes again, and other cores' requests that need them wait (stalled_core_pool_hold, victim_wait_stalled_read, stalled_owner_line_wait).
+- A retry manager gives back a Retry or Grant for a core that stops consuming RSP only after 32 cycles, so that core holds back the manager's other messages for up to 32 cycles, and a core whose RSP output stalls between its Retry and its Grant loses the 16-Grant bound (retry_stall_window).
+- The decision pass of a CleanUnique waits for DAT room at its requester even when it is answered with Comp (cleanunique_dat_room).
+- At CrwCfgSmall, seeds 901 and 902 of the random DAT stall test, outside the suite, left a request of another core 304 cycles without a message from its slice, over the 300-cycle bound, and the cause has not been looked into (stalled_cores_random_dat_small_seeds).
+- The stall tests bound the wait for any message from a slice but not a retried request's wait for its Grant, and the core model still answers the RSP messages that arrive against credits the home already holds (stall_random_grant_wait, stall_rsp_model_credits, stall_grant_reservations).
+- The slice link DAT buffers hold 44 beats each in flops, about 114,000 data flops over the 8 links, and the crossbar has not been synthesized with them (link_buffer_flops).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first waits (retry_pair_gap).
@@ -191,12 +200,12 @@ which the test runners read, or in doc/verification.rst.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- Of the layout units only mnt has been routed on this tree. The tag and trk_queue runs were stopped in detailed route for memory and dat_mbuf's before it, each after clock-tree synthesis and global route met setup and hold; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; trk_state, trk_vic, trk_issue, pipe, sf, snp, dat_buf, mem, io_rd, io_wr and io_issue have not been laid out with the port delays of this tree.
+- No layout unit passes its routed checks on this tree. mnt, whose egress now counts the room of every port, routed with -12.9 ps of WC setup on its first run (mnt_room_setup); the trk_queue run was killed for memory in detailed route at 4 violations; tag's and dat_mbuf's detailed routes were not finished on the earlier tree with the same RTL; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; trk_issue and mem, changed for the per-port room, and trk_state, trk_vic, pipe, sf, snp, dat_buf, io_rd, io_wr and io_issue have not been laid out with the port delays of the current flow.
 - crw_io (54,127 cells) is split for layout into io_rd, io_wr and io_issue. None of them has been laid out, their netlists cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
-- Paths between units have been timed only in part: `make slice-hold` ran in its partial mode with mnt routed, seven units synthesized with ideal clocks and five without a netlist of this tree, the logic between units unplaced, parasitics on the driving side only, the slice tree taken to balance the units exactly, and recovery and removal between units not timed.
-- On the slice's port paths the partial `make slice-hold` run shows -41.2 ps of setup at WC from `ras_ctl_i.snp_disabled` through the slice's own OR into the tracker entries, and -3.7 ps of hold at BC from `link_i` through mnt's feedthrough into dat_mbuf's register-file write data, whose synthesized netlist has had no hold repair.
+- Paths between units have been timed only in part, on the earlier tree: `make slice-hold` ran in its partial mode with mnt routed, seven units synthesized with ideal clocks and five without a netlist of this tree, the logic between units unplaced, parasitics on the driving side only, the slice tree taken to balance the units exactly, and recovery and removal between units not timed.
+- On the slice's port paths the partial `make slice-hold` run of the earlier tree shows -41.2 ps of setup at WC from `ras_ctl_i.snp_disabled` through the slice's own OR into the tracker entries, and -3.7 ps of hold at BC from `link_i` through mnt's feedthrough into dat_mbuf's register-file write data, whose synthesized netlist has had no hold repair.
 - The 1,624 cells of `crw_slice` and `crw_trk` themselves, 32 of them flops, belong to no layout unit, so no layout run places or times them.
 - The crossbar has not been synthesized since its second Grant register.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
