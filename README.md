@@ -84,9 +84,9 @@ runs to its end and any failure fails the run.
 The following figures were measured on this tree by the make target named,
 except where a row says that a figure is from an earlier tree. The test,
 coverage, proof and mutant figures come from one `.ci/run` on a clean clone
-with an empty HOME, which passed in 2,332 s on eight cores with no other run
+with an empty HOME, which passed in 2,355 s on eight cores with no other run
 of the machine using its cores. The tree differs from the one that was run
-only in README.md and doc/architecture.rst.
+only in README.md.
 
 | Figure | Required | Measured | Target |
 |---|---|---|---|
@@ -97,7 +97,7 @@ only in README.md and doc/architecture.rst.
 | Miss streaming, 32 ReadShared misses to new lines of one slice kept outstanding, memory answering in 48 cycles | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
 | Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 99.8% of the clean run | `make test` (error_injection_target, error_injection_clean) |
 | Errors that find their queue full | every error in ERR_COUNT within 32 cycles | met, 624 tag and 624 filter errors counted past the queue, the oldest 18 cycles after detection | `make test` (ras_error_stream) |
-| Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.980 lines per cycle | `make test` (xbar dat_throughput) |
+| Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.999 lines per cycle | `make test` (xbar dat_throughput) |
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
 | Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
 | Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 51,436 cycles | `make test` (flush_under_traffic) |
@@ -106,9 +106,9 @@ only in README.md and doc/architecture.rst.
 | Another core's retried reads while a core holds its RSP credits, memory answering in 200 cycles | done within 534 cycles | 442 cycles | `make test` (stalled_requester_retry_rsp) |
 | Random traffic with three cores holding their RSP or their DAT credits for 600 cycles | a message from its slice within 300 cycles for every waiting core | 91 and 83 cycles | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
 | Top-level tests | every test passes or is listed | 187 passed, 1 listed failure | `make test` |
-| Unit tests | every test passes or is listed | 182 passed, 2 listed failures | `make test` |
-| RTL lines over the unit and top-level tests | at least 90% | 99.1% of 5,084 lines | `make coverage` |
-| RTL branches over the unit and top-level tests | at least 90% | 98.6% of 1,848 branches | `make coverage` |
+| Unit tests | every test passes or is listed | 195 passed, 2 listed failures | `make test` |
+| RTL lines over the unit and top-level tests | at least 90% | 99.0% of 5,360 lines | `make coverage` |
+| RTL branches over the unit and top-level tests | at least 90% | 98.6% of 1,903 branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 484 of 484 bins hit, 89 excluded | `make coverage` |
 | Proofs of the common blocks and the slice at depth 35 | every check passes | 25 of 25 | `make formal` |
 | Deeper slice proofs, covers and completion bound | every check passes | not run on this tree | `make formal-slice` |
@@ -196,7 +196,7 @@ which the test runners read, or in doc/verification.rst.
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first waits (retry_pair_gap).
-- The clean-clone `.ci/run` of this tree took 2,332 s with the machine to itself, over the half hour that CI aims at.
+- The clean-clone `.ci/run` of this tree took 2,355 s with the machine to itself, over the half hour that CI aims at.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
@@ -210,7 +210,7 @@ which the test runners read, or in doc/verification.rst.
 - The crossbar has not been synthesized since its second Grant register.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
 - The reset-from-X runs catch a flop without reset only where its value reaches a control output in a short sequence (gate_x_masked_flops).
-- The RTL is 24,431 lines, over the 16,000 to 20,000 of the requirements.
+- The RTL is 25,897 lines, over the 16,000 to 20,000 of the requirements.
 - Two pipe unit tests, hit_stream_egr4 and miss_stream_egr4, fail as sizing runs of a four-line egress.
 - The slice proofs are bounded (depth 35 and 37), the completion bound holds only for the first request after reset, and the harness leaves out atomics, I/O, maintenance, errors and disabled cores.
 - The bound slice properties check the filter superset only on changed lines and bound completion loosely (doc/verification.rst, section 3.6).
