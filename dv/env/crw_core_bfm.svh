@@ -1371,7 +1371,7 @@ class crw_core_bfm;
     end
 
     if (traffic) make_traffic();
-    while (rsp_in_q.size() > 0 && rsp_in_ready[0] <= sb.cycle) begin
+    while (!hold_rsp_credits && rsp_in_q.size() > 0 && rsp_in_ready[0] <= sb.cycle) begin
       void'(rsp_in_ready.pop_front());
       rsp_free++;
       take_rsp(rsp_in_q.pop_front());
@@ -1494,8 +1494,9 @@ class crw_core_bfm;
     end
     if (port.snp_valid) take_snoop(port.snp);
     if (port.rsp_valid) begin
-      // a delayed core holds the message and its credit until it consumes it
-      if (rsp_delay > 0 || rsp_in_q.size() > 0) begin
+      // A delayed core, or one that holds its RSP credits, keeps the message
+      // and its credit in its buffer until it consumes it
+      if (rsp_delay > 0 || rsp_in_q.size() > 0 || hold_rsp_credits) begin
         if (rsp_free == 0)
           sb.fail(name(), $sformatf("RSP %s without a credit", port.rsp.op.name()));
         else rsp_free--;
