@@ -11,6 +11,7 @@ class crw_env;
     int unsigned     beat;
     node_id_t        src;
     logic            poison;
+    pool_e           pool;
   } port_msg_t;
 
   crw_tb_cfg        cfg;
@@ -176,13 +177,19 @@ class crw_env;
   // ===========================================================================
 
   function void port_message(int unsigned core, string channel, string op, int unsigned txn,
-                             int unsigned beat, node_id_t src, logic poison);
-    if (log_ports) port_log[core].push_back('{sb.cycle, channel, op, txn, beat, src, poison});
+                             int unsigned beat, node_id_t src, logic poison, pool_e pool = PoolGen);
+    if (log_ports) port_log[core].push_back('{sb.cycle, channel, op, txn, beat, src, poison, pool});
     if (muted[core] && sb.cycle > mute_after[core]) begin
       late_messages[core]++;
       sb.fail($sformatf("core%0d", core), $sformatf(
               "%s %s txn %0d beat %0d from node %0d reached the snoop-disabled core %0d cycles after its bound",
-              channel, op, txn, beat, src, sb.cycle - mute_after[core]));
+              channel,
+              op,
+              txn,
+              beat,
+              src,
+              sb.cycle - mute_after[core]
+              ));
     end
   endfunction
 
@@ -190,10 +197,10 @@ class crw_env;
     foreach (cores[core]) begin
       port_out_t port;
       port = vif.core_out[core];
-      if (port.snp_valid)
-        port_message(core, "SNP", port.snp.op.name(), 0, 0, port.snp.src, 1'b0);
+      if (port.snp_valid) port_message(core, "SNP", port.snp.op.name(), 0, 0, port.snp.src, 1'b0);
       if (port.rsp_valid)
-        port_message(core, "RSP", port.rsp.op.name(), port.rsp.txn, 0, port.rsp.src, 1'b0);
+        port_message(core, "RSP", port.rsp.op.name(), port.rsp.txn, 0, port.rsp.src, 1'b0,
+                     port.rsp.pool);
       if (port.dat_valid)
         port_message(core, "DAT", port.dat.op.name(), port.dat.txn, port.dat.beat, port.dat.src,
                      port.dat.poison);
@@ -343,13 +350,15 @@ class crw_env;
       line_addr_t line;
       bit issued;
       @(posedge vif.clk);
-      line = lines[next];
+      line   = lines[next];
       issued = 0;
       for (int step = 0; step < MaxCores && !issued; step++) begin
         int unsigned core;
         core = (next + step) % MaxCores;
         if (cores[core].disabled || cores[core].busy >= 8 || cores[core].line_busy(line)) continue;
-        case (cores[core].state_of(line))
+        case (cores[core].state_of(
+            line
+        ))
           StI: issued = cores[core].read_unique(line, 1'b0) >= 0;
           StS: issued = cores[core].clean_unique(line, 1'b0) >= 0;
           StE, StM: issued = 1;

@@ -17,12 +17,37 @@ class crw_tests_stall extends crw_tests_ports;
   // section 4.3)
   localparam int unsigned RetryQueue = 16;
 
+  // Grants of one pool that a retried core may see after its Retry, per
+  // Retry pending (Interface Specification, section 4.15)
+  localparam int unsigned GrantRound = 16;
+
+  localparam int unsigned RetryLists = MaxSlices * NumRetryPools;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned grants;
+    int unsigned     rank;
+    int unsigned     txn;
+    bit              exempt;
+  } retry_wait_t;
+
   // Gap monitor of the random test
   bit              gap_watch;
-  bit              gap_stalled       [MaxCores];
+  bit              gap_stalled         [  MaxCores];
   int unsigned     gap_bound;
   longint unsigned gap_worst;
   string           gap_worst_request;
+
+  // Grant monitor
+  bit              grant_watch;
+  bit              grant_held          [  MaxCores];
+  retry_wait_t     grant_waits         [  MaxCores] [RetryLists][$];
+  longint unsigned grant_total         [RetryLists];
+  longint unsigned grant_checked;
+  longint unsigned grant_checked_of    [  MaxCores];
+  longint unsigned grant_worst;
+  int unsigned     grant_worst_rank;
+  string           grant_worst_request;
 
   function new(crw_env env);
     super.new(env);
@@ -51,6 +76,17 @@ class crw_tests_stall extends crw_tests_ports;
 
   function longint unsigned miss_latency();
     return MissPath + cfg.mem_latency - MissMemory;
+  endfunction
+
+  // The longest an accepted request may wait for a message from its slice:
+  // the miss path, a full memory read queue at one line per two cycles, and a
+  // pass of every tracker ahead at one pass per two cycles. The sum leaves out
+  // write-backs and back-invalidations, so it is raised to 300 cycles.
+  function int unsigned stall_gap_bound();
+    int unsigned bound;
+    bound = miss_latency() + 2 * BuildCfg.MemRd +
+        2 * (BuildCfg.TrkGen + BuildCfg.TrkWb + BuildCfg.TrkVic + BuildCfg.TrkIo);
+    return bound < 300 ? 300 : bound;
   endfunction
 
   // Cycle of the first RSP message of one opcode that reached a core for one
@@ -376,7 +412,7 @@ class crw_tests_stall extends crw_tests_ports;
   // mem_latency of the test. 60 cycles later core 6 reads 4 fresh lines of
   // slice 3, 2 cycles apart. Each of core 6's reads must be answered with
   // Retry within RetryBound cycles when it is retried, be granted by the
-  // rule of section 4.15 (checked by the core model) and complete within
+  // rule of section 4.15 (grant_monitor) and complete within
   // read_bound cycles of core 9's first REQ, while core 9 still holds its
   // credits. Core 9 then consumes again and every read must complete once.
   task stalled_requester_retry_rsp();
@@ -436,7 +472,9 @@ class crw_tests_stall extends crw_tests_ports;
       stalled_lines.push_back(env.line_in_set(LineSlice, ReaderReads + index));
 
     // core 9 stops consuming RSP and reads its lines at once
+    start_grant_monitor();
     env.cores[Stalled].hold_rsp_credits = !unstalled();
+    grant_hold(Stalled, !unstalled());
     foreach (stalled_lines[index]) begin
       int txn;
       txn = env.cores[Stalled].read_shared(stalled_lines[index]);
@@ -532,6 +570,7 @@ class crw_tests_stall extends crw_tests_ports;
     if (env.cores[Stalled].busy == 0 && !unstalled())
       sb.fail("test", "every read of the stalled core completed, so nothing was held");
     env.cores[Stalled].hold_rsp_credits = 0;
+    grant_hold(Stalled, 1'b0);
     resumed = sb.cycle;
     sb.info($sformatf(
             "core %0d consumes RSP again at cycle %0d with %0d reads open",
@@ -541,6 +580,7 @@ class crw_tests_stall extends crw_tests_ports;
             ));
     wait_core_limit(Stalled, 4 * ServiceBound, "ReadShared of core 9");
     wait_core_limit(Reader, ServiceBound, "ReadShared of core 6");
+    stop_grant_monitor();
     reader_retries = 0;
     foreach (reader_txns[index]) begin
       longint unsigned retry;
@@ -608,9 +648,10 @@ class crw_tests_stall extends crw_tests_ports;
   // credits, for stall_cycles cycles. While a request of any other core waits
   // at a slice for its answer, some RSP or DAT message from that slice must
   // reach the core within gap_bound cycles, and a queued REQ must find a
-  // credit within as many. The private lines keep out the forwards
-  // that section 4.2 lets a stalled requester delay. The drain and the
-  // read-back then compare every line with the reference.
+  // credit within as many. Every core that keeps returning RSP credits must
+  // be granted by the rule of section 4.15 (grant_monitor). The private lines
+  // keep out the forwards that section 4.2 lets a stalled requester delay.
+  // The drain and the read-back then compare every line with the reference.
   task stalled_cores_random(bit dat);
     localparam int unsigned StalledCores = 3;
 
@@ -627,14 +668,7 @@ class crw_tests_stall extends crw_tests_ports;
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
     void'($value$plusargs("stall_after=%d", stall_after));
 
-    // The longest an accepted request of another core may wait for a message
-    // from its slice: the miss path, a full memory read queue at one line per
-    // two cycles, and a pass of every tracker ahead at one pass per two cycles.
-    // The sum leaves out write-backs and back-invalidations, so it is raised
-    // to 300 cycles.
-    gap_bound = miss_latency() + 2 * BuildCfg.MemRd +
-        2 * (BuildCfg.TrkGen + BuildCfg.TrkWb + BuildCfg.TrkVic + BuildCfg.TrkIo);
-    if (gap_bound < 300) gap_bound = 300;
+    gap_bound = stall_gap_bound();
 
     env.start();
     env.log_ports = 1;
@@ -674,6 +708,7 @@ class crw_tests_stall extends crw_tests_ports;
     fork
       gap_monitor();
     join_none
+    start_grant_monitor();
 
     env.traffic(1);
     held_open = 0;
@@ -682,7 +717,10 @@ class crw_tests_stall extends crw_tests_ports;
       if (stall_cycles > 0 && sb.cycle == stall_start) begin
         foreach (picked[index]) begin
           if (dat) env.cores[picked[index]].hold_dat_credits = 1;
-          else env.cores[picked[index]].hold_rsp_credits = 1;
+          else begin
+            env.cores[picked[index]].hold_rsp_credits = 1;
+            grant_hold(picked[index], 1'b1);
+          end
         end
       end
       if (stall_cycles > 0 && sb.cycle == stall_end) begin
@@ -694,6 +732,7 @@ class crw_tests_stall extends crw_tests_ports;
           end
           env.cores[picked[index]].hold_dat_credits = 0;
           env.cores[picked[index]].hold_rsp_credits = 0;
+          grant_hold(picked[index], 1'b0);
         end
         sb.info($sformatf("the stalled cores resume with %0d requests open", held_open));
         if (held_open == 0)
@@ -709,8 +748,10 @@ class crw_tests_stall extends crw_tests_ports;
             ));
 
     // The drain queues every line of a core at once, which the gap bound does
-    // not cover, so the env's hang watchdog alone guards it
+    // not cover, so the env's hang watchdog alone guards it. The Grant bound
+    // counts Grants, not cycles, so it stays on.
     env.drain();
+    stop_grant_monitor();
     env.readback();
   endtask
 
@@ -787,6 +828,181 @@ class crw_tests_stall extends crw_tests_ports;
                     slice,
                     since,
                     sb.cycle - since
+                    ));
+            failed = 1;
+          end
+        end
+      end
+    end
+    if (failed) stop_hung();
+  endtask
+
+  // ===========================================================================
+  // Grant monitor
+  // ===========================================================================
+
+  // Retries and Grants are counted as they reach the core ports, because the
+  // testbench sees only the ports of the top. A Grant of another core that
+  // reaches its port in the cycle of the Retry is not counted against it.
+
+  task start_grant_monitor();
+    foreach (grant_held[core]) begin
+      grant_held[core] = 0;
+      grant_checked_of[core] = 0;
+      foreach (grant_waits[core][list]) grant_waits[core][list].delete();
+    end
+    foreach (grant_total[list]) grant_total[list] = 0;
+    grant_checked = 0;
+    grant_worst = 0;
+    grant_worst_rank = 1;
+    grant_worst_request = "none";
+    grant_watch = 1;
+    fork
+      grant_monitor();
+    join_none
+  endtask
+
+  function void stop_grant_monitor();
+    longint unsigned pending;
+    grant_watch = 0;
+    pending = 0;
+    foreach (grant_waits[core, list]) pending += grant_waits[core][list].size();
+    sb.info($sformatf(
+            "MEASURE worst_grant=%0d Grants of its pool after its Retry at rank %0d (bound %0d), %s, %0d Grants checked, %0d Retries still pending",
+            grant_worst,
+            grant_worst_rank,
+            GrantRound * grant_worst_rank,
+            grant_worst_request,
+            grant_checked,
+            pending
+            ));
+  endfunction
+
+  // A core that holds its RSP credits loses the bound for every Retry that is
+  // pending or reaches it while it holds them
+  function void grant_hold(int unsigned core, bit held);
+    grant_held[core] = held;
+    if (held)
+      foreach (grant_waits[core][list])
+      foreach (grant_waits[core][list][index]) grant_waits[core][list][index].exempt = 1;
+  endfunction
+
+  function int unsigned retry_list_of(crw_env::port_msg_t entry);
+    return (entry.src - NodeSliceBase) * NumRetryPools + int'(entry.pool);
+  endfunction
+
+  function bit from_slice(crw_env::port_msg_t entry);
+    return entry.channel == "RSP" && entry.src >= NodeSliceBase &&
+        entry.src < NodeSliceBase + MaxSlices;
+  endfunction
+
+  task grant_monitor();
+    int unsigned seen[MaxCores];
+    bit failed;
+    foreach (seen[core]) seen[core] = env.port_log[core].size();
+    failed = 0;
+    while (grant_watch && !failed) begin
+      longint unsigned arrived[RetryLists];
+      @(posedge env.vif.clk);
+      foreach (arrived[list]) arrived[list] = 0;
+
+      // Grants against the counts before this cycle
+      foreach (seen[core]) begin
+        for (int index = seen[core]; index < env.port_log[core].size(); index++) begin
+          crw_env::port_msg_t entry;
+          retry_wait_t        waiting;
+          int unsigned        list;
+          longint unsigned    waited;
+          entry = env.port_log[core][index];
+          if (entry.cycle != sb.cycle) begin
+            sb.fail("test", $sformatf(
+                    "grant monitor: core%0d message of cycle %0d read in cycle %0d",
+                    core,
+                    entry.cycle,
+                    sb.cycle
+                    ));
+            failed = 1;
+          end
+          if (!from_slice(entry) || entry.op != "RspGrant") continue;
+          list = retry_list_of(entry);
+          arrived[list]++;
+          if (grant_waits[core][list].size() == 0) begin
+            sb.fail("test", $sformatf(
+                    "core%0d got a Grant of pool %s from slice %0d with no Retry pending",
+                    core,
+                    entry.pool.name(),
+                    entry.src - NodeSliceBase
+                    ));
+            failed = 1;
+            continue;
+          end
+          waiting = grant_waits[core][list].pop_front();
+          waited  = grant_total[list] - waiting.grants + 1;
+          if (waiting.exempt) continue;
+          grant_checked++;
+          grant_checked_of[core]++;
+          if (waited * grant_worst_rank > grant_worst * waiting.rank) begin
+            grant_worst = waited;
+            grant_worst_rank = waiting.rank;
+            grant_worst_request = $sformatf(
+                "core%0d's txn %0d of slice %0d, Retry at cycle %0d, Grant at cycle %0d",
+                core,
+                waiting.txn,
+                entry.src - NodeSliceBase,
+                waiting.cycle,
+                entry.cycle
+            );
+          end
+          if (waited > GrantRound * waiting.rank) begin
+            sb.fail("test", $sformatf(
+                    "core%0d's txn %0d, retried by slice %0d in pool %s at cycle %0d with rank %0d, was granted at cycle %0d as Grant %0d of its pool after the Retry, over %0d",
+                    core,
+                    waiting.txn,
+                    entry.src - NodeSliceBase,
+                    entry.pool.name(),
+                    waiting.cycle,
+                    waiting.rank,
+                    entry.cycle,
+                    waited,
+                    GrantRound * waiting.rank
+                    ));
+            failed = 1;
+          end
+        end
+      end
+      foreach (grant_total[list]) grant_total[list] += arrived[list];
+
+      // Retries after the Grants of their cycle
+      foreach (seen[core]) begin
+        for (int index = seen[core]; index < env.port_log[core].size(); index++) begin
+          crw_env::port_msg_t entry;
+          int unsigned        list;
+          entry = env.port_log[core][index];
+          if (!from_slice(entry) || entry.op != "RspRetry") continue;
+          list = retry_list_of(entry);
+          grant_waits[core][list].push_back('{entry.cycle, grant_total[list],
+                                            grant_waits[core][list].size() + 1, entry.txn,
+                                            grant_held[core]});
+        end
+        seen[core] = env.port_log[core].size();
+      end
+
+      // Retries that can no longer be granted in time
+      foreach (grant_waits[core, list]) begin
+        foreach (grant_waits[core][list][index]) begin
+          retry_wait_t waiting;
+          waiting = grant_waits[core][list][index];
+          if (waiting.exempt || failed) continue;
+          if (grant_total[list] - waiting.grants >= GrantRound * waiting.rank) begin
+            sb.fail("test", $sformatf(
+                    "core%0d's txn %0d, retried by slice %0d in pool %0d at cycle %0d with rank %0d, has no Grant after %0d Grants of its pool",
+                    core,
+                    waiting.txn,
+                    list / NumRetryPools,
+                    list % NumRetryPools,
+                    waiting.cycle,
+                    waiting.rank,
+                    grant_total[list] - waiting.grants
                     ));
             failed = 1;
           end
