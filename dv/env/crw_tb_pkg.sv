@@ -33,5 +33,6 @@ package crw_tb_pkg;
   `include "crw_tests_ports.svh"
   `include "crw_tests_proterr.svh"
   `include "crw_tests_stall.svh"
+  `include "crw_tests_share.svh"
 
 endpackage

@@ -13,6 +13,7 @@ typedef class crw_tests_release2;
 typedef class crw_tests_ports;
 typedef class crw_tests_proterr;
 typedef class crw_tests_stall;
+typedef class crw_tests_share;
 
 class crw_tests;
   crw_env        env;
@@ -78,6 +79,7 @@ class crw_tests;
         crw_tests_ports ports;
         crw_tests_proterr proterr;
         crw_tests_stall stall;
+        crw_tests_share share;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -128,6 +130,10 @@ class crw_tests;
         if (!found) begin
           stall = new(env);
           stall.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          share = new(env);
+          share.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);
