@@ -117,8 +117,8 @@ class crw_tests_share extends crw_tests_stall;
 
     // the stalled cores stop consuming RSP and send their reads at once
     foreach (stalled[group]) begin
-      env.cores[stalled[group]].hold_rsp_credits = 1;
-      grant_hold(stalled[group], 1'b1);
+      env.cores[stalled[group]].hold_rsp_credits = !unstalled();
+      grant_hold(stalled[group], !unstalled());
     end
     foreach (stalled[group]) begin
       foreach (stalled_lines[group][index]) begin
@@ -197,7 +197,7 @@ class crw_tests_share extends crw_tests_stall;
     while (sb.cycle < first_sent + hold) @(posedge env.vif.clk);
     open_stalled = 0;
     foreach (stalled[group]) open_stalled += env.cores[stalled[group]].busy;
-    if (open_stalled == 0)
+    if (open_stalled == 0 && !unstalled())
       sb.fail("test", "every read of the stalled cores completed, so nothing was held");
     foreach (stalled[group]) begin
       env.cores[stalled[group]].hold_rsp_credits = 0;
