@@ -106,6 +106,102 @@ of its AR and its last beat. The reference records every change of a line
 while a read of it is open, so a line changed more than once in one cycle
 keeps each of its values.
 
+1.4 Stalled cores
+=================
+
+A core may take as long as it likes to consume SNP, RSP or DAT (Interface
+Specification, section 4.2), and the slices' messages to the other cores must
+not wait for it. The stall tests make one or more cores hold their RSP or DAT
+credits. A core model that holds its RSP credits also keeps every RSP message
+that arrives in its buffer without acting on it until it releases them, so its
+first Retries, Grants and Comps wait there as they would at a stalled core.
+
+Two monitors watch the cores that do not hold credits. The gap monitor
+requires that, while an accepted request waits at its slice, some RSP or DAT
+message of that slice reaches the core within the gap bound, and that a
+queued REQ finds a REQ credit within as many cycles. The bound is the miss
+path, two cycles per outstanding memory read and two cycles per tracker of
+the slice, and at least 300 cycles. The Grant monitor applies the rule of
+section 4.15 to every core that keeps returning RSP credits. A Retry that
+finds *k* Retries of its core, itself included, pending for that slice and
+pool must be followed by its Grant within 16\ *k* Grants of that pool from
+that slice, and a Retry that has seen 16\ *k* such Grants without its own
+fails at once. Retries and Grants are counted as they reach the core ports,
+because the testbench sees only the ports of the top, and a Grant to another
+core in the cycle of the Retry is not counted against it. A Retry that is
+pending when its core begins to hold its RSP credits, or that arrives while
+it holds them, is not checked.
+
+The stall tests are given in the following table.
+
+===============================  ====================================  ===============================
+Test                             Stimulus                              Checks
+===============================  ====================================  ===============================
+stalled_requester_slice_dat      Core 10 holds its DAT credits with    Core 11's hits of slice 6 whole
+                                 reads of slice 6 open                 within 19 cycles
+stalled_requester_slice_rsp      Core 9 holds its RSP credits with     Core 6's hit and EvictClean of
+                                 XbarRspDepth + 8 EvictCleans of       slice 3 within 19 and 18 cycles
+                                 slice 3 open
+stalled_requester_retry_rsp      Core 9 holds its RSP credits and      Core 6's four retried reads of
+                                 sends TrkGen + XbarRspDepth + 4       slice 3 done within a bound
+                                 reads of slice 3, memory at 200       derived from the pool, each
+                                 cycles                                Retry within 34 cycles, and the
+                                                                       Grant monitor
+stalled_cores_random_rsp,        Random private traffic, three cores   Gap and Grant monitors
+stalled_cores_random_dat         hold their RSP or DAT credits for
+                                 600 cycles
+stalled_cores_retry_share        Cores 1, 5, 9 and 13 hold their RSP   Gap and Grant monitors, and the
+                                 credits and send 20 ReadShared of     other cores' reads done while
+                                 new lines of slice 3 each. Cores 0,   the four hold, within a bound
+                                 4, 8 and 12 then send 8 each into     derived from the pool
+                                 the full pool, memory at 200 cycles
+===============================  ====================================  ===============================
+
+Every test also runs at ``CrwCfgSmall`` with the suffix ``_small``. The
+plusarg ``stall_off`` makes the stalled cores of the directed tests keep
+consuming, which turns a test into a control run of its other checks. It is
+never set in a listed test.
+
+1.5 Stall results
+=================
+
+The stall tests were run with ``dv/run_tests.py``, the runner of ``make test``
+and ``make test-small``, on those tests alone and without coverage, against
+the full build and ``CrwCfgSmall``. The gap bound is 300 cycles, except in
+stalled_cores_retry_share at the full build with memory at 200 cycles, where
+it is 374. The results are given in the following table.
+
+===============================  ===================================  ===================================
+Test                             Full build                           ``CrwCfgSmall``
+===============================  ===================================  ===================================
+stalled_requester_slice_dat      Passed, 4 of 4 hits within 19        Passed, 4 of 4 hits within 19
+                                 cycles, worst 15                     cycles, worst 15
+stalled_requester_slice_rsp      Passed, hit 13 cycles and Comp 11,   Failed as listed, hit 685 cycles
+                                 12 of 12 EvictCleans held open       and Comp 701, 10 of 10 held open
+stalled_requester_retry_rsp      Passed, reads done in 442 cycles     Passed, 446 cycles against 734,
+                                 against 534, 10 Grants checked,      8 Grants checked, worst 1 of 16
+                                 worst 1 of 16
+stalled_cores_random_rsp         Passed, worst gap 81 cycles, 906     Passed, worst gap 202 cycles,
+                                 Grants checked, worst 15 of 16       4,588 Grants checked, worst 16 of
+                                                                      16
+stalled_cores_random_dat         Passed, worst gap 83 cycles, 780     Passed, worst gap 250 cycles,
+                                 Grants checked, worst 13 of 16       4,476 Grants checked, worst 16 of
+                                                                      16
+stalled_cores_retry_share        Failed, core 0's first read had no   Failed, core 0's first read had no
+                                 message from slice 3 for 378         message from slice 3 for 302
+                                 cycles, and none of the other        cycles, and none of the other
+                                 cores' reads had completed           cores' reads had completed
+===============================  ===================================  ===================================
+
+Every worst Grant in the table was at rank 1. In both builds
+stalled_cores_retry_share found every core that sends to slice 3 with REQs
+queued and no REQ credit, after the slice had accepted exactly its general
+pool of the stalled cores' reads (32, or 4 at ``CrwCfgSmall``) and completed
+them. The REQ hold of the rejection store (Microarchitecture, section 4.3) is
+the likely cause, which has not been traced in the design. The Grant monitor
+has not been run against a planted fault, and the evidence that it can fail
+is that its worst counts reach the bound.
+
 ============
 2 Coverage
 ============

@@ -191,7 +191,8 @@ which the test runners read, or in doc/verification.rst.
 - A retry manager gives back a Retry or Grant for a core that stops consuming RSP only after 32 cycles, so that core holds back the manager's other messages for up to 32 cycles, and a core whose RSP output stalls between its Retry and its Grant loses the 16-Grant bound (retry_stall_window).
 - The decision pass of a CleanUnique waits for DAT room at its requester even when it is answered with Comp (cleanunique_dat_room).
 - At CrwCfgSmall, seeds 901 and 902 of the random DAT stall test, outside the suite, left a request of another core 304 cycles without a message from its slice, over the 300-cycle bound, and the cause has not been looked into (stalled_cores_random_dat_small_seeds).
-- The stall tests bound the wait for any message from a slice but not a retried request's wait for its Grant, and the core model still answers the RSP messages that arrive against credits the home already holds (stall_random_grant_wait, stall_rsp_model_credits, stall_grant_reservations).
+- Four cores that hold their RSP credits and keep sending requests to one slice stop the other cores' requests to that slice in both builds, one of them 378 cycles without a message at the full build and 302 at CrwCfgSmall against gap bounds of 374 and 300 (stalled_cores_retry_share, stalled_cores_retry_share_small), as the rejection store's REQ hold would (retry_store_stalled_core).
+- The stall tests count Grants as they reach the core ports rather than as the slice sends them, the core model of a core that holds its DAT credits still takes the beats that arrive against credits the home already holds, and stalled_requester_retry_rsp would not catch a design that reserves more entries for a stalled core's Grants (stall_grant_port_count, stall_dat_model_credits, stall_grant_reservations).
 - The slice link DAT buffers hold 44 beats each in flops, about 114,000 data flops over the 8 links, and the crossbar has not been synthesized with them (link_buffer_flops).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
