@@ -44,7 +44,6 @@ class crw_tests_stall extends crw_tests_ports;
   retry_wait_t     grant_waits         [  MaxCores] [RetryLists][$];
   longint unsigned grant_total         [RetryLists];
   longint unsigned grant_checked;
-  longint unsigned grant_checked_of    [  MaxCores];
   longint unsigned grant_worst;
   int unsigned     grant_worst_rank;
   string           grant_worst_request;
@@ -848,7 +847,6 @@ class crw_tests_stall extends crw_tests_ports;
   task start_grant_monitor();
     foreach (grant_held[core]) begin
       grant_held[core] = 0;
-      grant_checked_of[core] = 0;
       foreach (grant_waits[core][list]) grant_waits[core][list].delete();
     end
     foreach (grant_total[list]) grant_total[list] = 0;
@@ -940,7 +938,6 @@ class crw_tests_stall extends crw_tests_ports;
           waited  = grant_total[list] - waiting.grants + 1;
           if (waiting.exempt) continue;
           grant_checked++;
-          grant_checked_of[core]++;
           if (waited * grant_worst_rank > grant_worst * waiting.rank) begin
             grant_worst = waited;
             grant_worst_rank = waiting.rank;
