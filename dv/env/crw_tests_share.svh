@@ -76,8 +76,9 @@ class crw_tests_share extends crw_tests_stall;
     // Once the first wave of the stalled cores' reads has left the pool, it
     // serves the other cores' reads and at most one REQ buffer of new reads
     // of each stalled core, one read per entry per round of Retry, Grant and
-    // miss
-    competing = Groups * ReaderReads + Groups * BuildCfg.XbarReqDepth;
+    // miss. In a control run the four resend every read.
+    competing = Groups * ReaderReads +
+        Groups * (unstalled() ? StalledReads : BuildCfg.XbarReqDepth);
     rounds = (competing + BuildCfg.TrkGen - 1) / BuildCfg.TrkGen;
     read_bound = miss_latency() + 2 * BuildCfg.TrkGen + rounds * (RetryBound + miss_latency()) +
         ReaderGap * ReaderReads;
