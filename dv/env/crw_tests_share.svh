@@ -71,6 +71,7 @@ class crw_tests_share extends crw_tests_stall;
     int unsigned reader_grants;
     int unsigned stalled_retries;
     bit open;
+    string outcome;
     logic [31:0] data;
 
     // Once the first wave of the stalled cores' reads has left the pool, it
@@ -182,11 +183,13 @@ class crw_tests_share extends crw_tests_stall;
                   ));
       end
     end
+    outcome = "done";
+    if (open) outcome = "not done";
     sb.info($sformatf(
             "MEASURE retry_share: the other cores got %0d Retries and %0d Grants, reads %s %0d cycles after the first REQ of the stalled cores (bound %0d)",
             reader_retries,
             reader_grants,
-            open ? "not done" : "done",
+            outcome,
             finished - first_sent,
             read_bound
             ));
