@@ -202,6 +202,16 @@ the likely cause, which has not been traced in the design. The Grant monitor
 has not been run against a planted fault, and the evidence that it can fail
 is that its worst counts reach the bound.
 
+As a control, stalled_cores_retry_share was run at the full build with
+``+stall_off``, so that the four cores kept consuming. It passed. The other
+cores got 32 Retries and 32 Grants and finished in 718 cycles against a read
+bound of 790, the worst Grant of 80 checked was 8 of 16, and the worst gap
+was 162 cycles. The failure of the listed test therefore depends on the
+stall. The same control at ``CrwCfgSmall`` stopped at its read bound of 2,718
+cycles with 10 of the other cores' 32 reads open and both monitors quiet,
+because that bound did not count the reads that the four resend when they do
+not stall. The bound of a control run now counts them.
+
 ============
 2 Coverage
 ============
