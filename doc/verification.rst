@@ -210,7 +210,8 @@ was 162 cycles. The failure of the listed test therefore depends on the
 stall. The same control at ``CrwCfgSmall`` stopped at its read bound of 2,718
 cycles with 10 of the other cores' 32 reads open and both monitors quiet,
 because that bound did not count the reads that the four resend when they do
-not stall. The bound of a control run now counts them.
+not stall. The bound of a control run now counts them, and the control at
+``CrwCfgSmall`` has not been run again with it.
 
 ============
 2 Coverage
