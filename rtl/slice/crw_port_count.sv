@@ -32,12 +32,29 @@ module crw_port_count
     output port_vec_t                room_o
 );
 
-  localparam int unsigned Leaves = 32;
-  localparam int unsigned SumWidth = Width + $clog2(Leaves) + 1;
+  localparam int unsigned SumWidth = Width + $clog2(MaxPorts) + 1;
+  localparam int unsigned Leaves = 1 << $clog2(MaxPorts);
+  localparam int unsigned Cases = 4;
+  localparam int unsigned GrowMax = 2 * ((1 << AddWidth) - 1);
+  localparam int unsigned GrowWidth = $clog2(GrowMax + 1);
+  localparam int unsigned NeedWidth = $clog2(Need + 1);
+  localparam int unsigned GrowCodes = 1 << GrowWidth;
+  localparam int unsigned NeedCodes = 1 << NeedWidth;
+  localparam int unsigned Steps = GrowCodes + NeedCodes - 1;
+
+  // Port cases, indexed by {b add, a add}
+  localparam int unsigned CaseNone = 0;
+  localparam int unsigned CaseA = 1;
+  localparam int unsigned CaseB = 2;
+  localparam int unsigned CaseBoth = 3;
 
   typedef logic [Width-1:0] count_t;
   typedef logic [Width:0] wide_t;
+  typedef logic signed [Width+1:0] delta_t;
   typedef logic [SumWidth-1:0] sum_t;
+  typedef logic [GrowWidth-1:0] grow_t;
+  typedef logic [NeedWidth-1:0] need_t;
+  typedef logic [1:0] case_t;
 
   function automatic port_vec_t used_ports();
     port_vec_t used;
@@ -54,36 +71,70 @@ module crw_port_count
     return (value > wide_t'(Own)) ? value - wide_t'(Own) : '0;
   endfunction
 
+  // Growth of the shared part when Need more entries are added to a count
+  function automatic need_t need_growth(wide_t value);
+    return need_t'(excess(value + wide_t'(Need)) - excess(value));
+  endfunction
+
+  // ===========================================================================
+  // Early values of every port case
+  // ===========================================================================
+
+  // The adds arrive late in the cycle, so every count, growth and fit that an
+  // add can lead to is built here from the registered counts, the decrements
+  // and the loads. The add valids and ports then only select among them.
+  count_t             count_q  [MaxPorts];
+  wide_t              mid      [MaxPorts];
+  wide_t              amount   [   Cases];
+  wide_t              next_case[MaxPorts] [Cases];
+  grow_t              inc_case [MaxPorts] [Cases];
+  need_t              need_case[MaxPorts] [Cases];
+  logic   [Cases-1:0] own_case [MaxPorts];
+  logic   [Cases-1:0] cap_case [MaxPorts];
+
+  always_comb begin
+    amount[CaseNone] = '0;
+    amount[CaseA]    = wide_t'(a_count_i);
+    amount[CaseB]    = wide_t'(b_count_i);
+    amount[CaseBoth] = wide_t'(a_count_i) + wide_t'(b_count_i);
+
+    for (int port = 0; port < MaxPorts; port++) begin
+      if (!Used[port]) begin
+        mid[port] = '0;
+      end else if (load_i[port]) begin
+        mid[port] = wide_t'(load_value_i[port]);
+      end else begin
+        mid[port] = wide_t'(count_q[port]) - wide_t'(sub_i[port]);
+      end
+
+      for (int index = 0; index < Cases; index++) begin
+        next_case[port][index] = (Used[port] && !load_i[port]) ? mid[port] + amount[index] :
+                                                                   mid[port];
+        inc_case[port][index] = grow_t'(excess(next_case[port][index]) - excess(mid[port]));
+        need_case[port][index] = need_growth(next_case[port][index]);
+        own_case[port][index] = next_case[port][index] + wide_t'(Need) <= wide_t'(Own);
+        cap_case[port][index] = next_case[port][index] + wide_t'(Need) <= wide_t'(Cap);
+      end
+    end
+  end
+
   // ===========================================================================
   // Next counts
   // ===========================================================================
 
-  count_t    count_q[MaxPorts];
-  wide_t     mid    [MaxPorts];
-  wide_t     next   [MaxPorts];
-  wide_t     inc    [MaxPorts];
   port_vec_t a_hot;
+  port_vec_t b_at;
   port_vec_t b_hot;
+  case_t     port_case[MaxPorts];
+  wide_t     next     [MaxPorts];
 
-  // Decrements and loads arrive early, so the shared sum is built from them
-  // alone. The two late adds touch at most two ports, whose growth is
-  // selected and added after the tree.
   always_comb begin
     for (int port = 0; port < MaxPorts; port++) begin
-      a_hot[port] = a_valid_i && (a_port_i == node_id_t'(port));
-      b_hot[port] = b_valid_i && (b_port_i == node_id_t'(port)) && !a_hot[port];
-      if (!Used[port]) begin
-        mid[port]  = '0;
-        next[port] = '0;
-      end else if (load_i[port]) begin
-        mid[port]  = wide_t'(load_value_i[port]);
-        next[port] = mid[port];
-      end else begin
-        mid[port] = wide_t'(count_q[port]) - wide_t'(sub_i[port]);
-        next[port] = mid[port] + (a_hot[port] ? wide_t'(a_count_i) : '0) +
-                     ((b_valid_i && (b_port_i == node_id_t'(port))) ? wide_t'(b_count_i) : '0);
-      end
-      inc[port] = excess(next[port]) - excess(mid[port]);
+      a_hot[port]     = a_valid_i && (a_port_i == node_id_t'(port));
+      b_at[port]      = b_valid_i && (b_port_i == node_id_t'(port));
+      b_hot[port]     = b_at[port] && !a_hot[port];
+      port_case[port] = {b_at[port], a_hot[port]};
+      next[port]      = next_case[port][port_case[port]];
     end
   end
 
@@ -106,51 +157,92 @@ module crw_port_count
   end
 
   // ===========================================================================
-  // Shared part and room
+  // Shared part
   // ===========================================================================
 
-  sum_t  tree        [2*Leaves-1];
-  wide_t grow_a;
-  wide_t grow_b;
-  sum_t  shared_next;
+  // The running count is kept as a base and the growth of the late adds,
+  // which are summed one cycle later from flops.
+  sum_t   base_q;
+  grow_t  grow_q;
+  sum_t   shared_count;
+  delta_t delta        [  MaxPorts];
+  sum_t   tree         [2*Leaves-1];
+  sum_t   shared_early;
+
+  assign shared_count = base_q + sum_t'(grow_q);
 
   always_comb begin
+    for (int port = 0; port < MaxPorts; port++) begin
+      delta[port] = Used[port] ?
+          delta_t'(excess(mid[port])) - delta_t'(excess(wide_t'(count_q[port]))) : '0;
+    end
     for (int leaf = 0; leaf < Leaves; leaf++) begin
-      tree[Leaves-1+leaf] = (leaf < MaxPorts) ? sum_t'(excess(mid[leaf])) : '0;
+      tree[Leaves-1+leaf] = (leaf < MaxPorts) ? sum_t'(delta[leaf]) : '0;
     end
     for (int node = Leaves - 2; node >= 0; node--) begin
       tree[node] = tree[2*node+1] + tree[2*node+2];
     end
+    shared_early = shared_count + tree[0];
   end
+
+  // Growth of the two adds, at most two ports
+  grow_t grow_a;
+  grow_t grow_b;
+  grow_t grow;
 
   always_comb begin
     grow_a = '0;
     grow_b = '0;
     for (int port = 0; port < MaxPorts; port++) begin
-      grow_a |= a_hot[port] ? inc[port] : '0;
-      grow_b |= b_hot[port] ? inc[port] : '0;
+      if (Used[port]) begin
+        grow_a |= a_hot[port] ? inc_case[port][port_case[port]] : '0;
+        grow_b |= b_hot[port] ? inc_case[port][CaseB] : '0;
+      end
     end
-    shared_next = tree[0] + sum_t'(grow_a) + sum_t'(grow_b);
+    grow = grow_a + grow_b;
   end
 
-  // Room for Need more entries, from the next counts. The shared sum is
-  // compared once for each growth that Need entries can make, and each port
-  // selects its own.
-  localparam int unsigned GrowWidth = $clog2(Need + 1);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= '0;
+      grow_q <= '0;
+    end else begin
+      base_q <= shared_early;
+      grow_q <= grow;
+    end
+  end
 
-  logic      [       Need:0] shared_ok;
-  logic      [GrowWidth-1:0] need_grow [MaxPorts];
+  // ===========================================================================
+  // Room
+  // ===========================================================================
+
+  // Room for Need more entries. The shared part is compared once for every
+  // growth code, the growth of the adds picks a row, and each port picks the
+  // entry of its own added need.
+  logic      [    Steps-1:0] shared_ok;
+  logic      [NeedCodes-1:0] shared_fits;
+  logic      [    Cases-1:0] fits_case   [MaxPorts];
   port_vec_t                 fits;
   port_vec_t                 room_q;
 
   always_comb begin
-    for (int grow = 0; grow <= Need; grow++) begin
-      shared_ok[grow] = shared_next + sum_t'(grow) <= sum_t'(Shared);
+    for (int step = 0; step < Steps; step++) begin
+      shared_ok[step] = shared_early + sum_t'(step) <= sum_t'(Shared);
     end
+
+    shared_fits = '0;
+    for (int code = 0; code < GrowCodes; code++) begin
+      if (grow == grow_t'(code)) begin
+        shared_fits = shared_ok[code+:NeedCodes];
+      end
+    end
+
     for (int port = 0; port < MaxPorts; port++) begin
-      need_grow[port] = GrowWidth'(excess(next[port] + wide_t'(Need)) - excess(next[port]));
-      fits[port] = (next[port] + wide_t'(Need) <= wide_t'(Own)) ||
-                   ((next[port] + wide_t'(Need) <= wide_t'(Cap)) && shared_ok[need_grow[port]]);
+      for (int index = 0; index < Cases; index++) begin
+        fits_case[port][index] = own_case[port][index] ||
+                                 (cap_case[port][index] && shared_fits[need_case[port][index]]);
+      end
+      fits[port] = fits_case[port][port_case[port]];
     end
   end
 
@@ -170,6 +262,7 @@ module crw_port_count
   // ===========================================================================
 
   sum_t shared_now;
+  sum_t shared_next;
 
   always_comb begin
     shared_now = '0;
@@ -177,6 +270,8 @@ module crw_port_count
       shared_now += sum_t'(excess(wide_t'(count_q[port])));
     end
   end
+
+  assign shared_next = shared_early + sum_t'(grow);
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
@@ -206,6 +301,10 @@ module crw_port_count
   assert property (@(posedge clk) disable iff (!rst_n) a_valid_i |-> |a_hot);
   a_add_port_b :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_port_i < node_id_t'(MaxPorts));
+  a_grow_range :
+  assert property (@(posedge clk) disable iff (!rst_n) grow <= grow_t'(GrowMax));
+  a_shared_count :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_count == shared_now);
   a_shared_sum :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 shared_now == $past(shared_next));
   /* verilator lint_on SYNCASYNCNET */

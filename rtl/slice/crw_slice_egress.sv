@@ -367,11 +367,13 @@ module crw_slice_egress
       .count_o    (unused_rsv_dest_count)
   );
 
-  // A response to a snoop-disabled core is dropped at the head
+  // A response to a snoop-disabled core is dropped at the head. The owed
+  // counts leave link room for every queued response, so the head pops
+  // without looking at the link room.
   logic rsp_drop;
 
   assign rsp_drop    = !rspq_empty && to_disabled(rsp_o.tgt, disabled_i);
-  assign rspq_pop    = !rspq_empty && (rsp_drop || port_bit(rsp_link_room, rsp_o.tgt));
+  assign rspq_pop    = !rspq_empty;
   assign rsp_valid_o = rspq_pop && !rsp_drop;
 
   // ===========================================================================
@@ -485,7 +487,9 @@ module crw_slice_egress
       dat_link_room, egr_beat_i.tgt
   ));
   a_rsp_head_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !rspq_empty |-> rspq_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> port_bit(
+      rsp_link_room, rsp_o.tgt
+  ));
 
   // Commitments only with room, at most one line per cycle
   a_pass_rsv :
