@@ -807,19 +807,26 @@ because passes issue in even cycles and fills are taken in odd cycles, so at
 most one line is committed in a cycle. An RSP bit is set while two more
 messages fit, because a pipe reservation and a tracker response can commit in
 the same cycle. A tracker response is taken only while the RSP bit of its
-target is set. The shared part used is summed in a balanced tree from the
-counts less their decrements of the cycle, and the growth of the at most two
-ports that gain entries is added after the tree, which keeps the tracker's
-offer and the fill take off the tree.
+target is set.
+
+Each count and its room are kept by ``crw_port_count``. The shared part used
+is held as a running count, which changes every cycle by the change of each
+port's count above its own entries and by the growth of the at most two ports
+that gain entries. That growth is registered apart and added in the next
+cycle. The adds (the pass commitment, the fill take, the push and the
+tracker's offer) arrive late in the cycle, so every next count, growth and
+room that an add can give a port is computed from the registered counts, the
+decrements and the loads, as is the shared comparison for every growth that
+the adds can make. The adds then only select among these results.
 
 The data egress FIFO sends every beat in the cycle it is presented
 (``egr_ready_o`` is tied high), because its lines were committed with room.
-The RSP queue sends its head when the link has room for the head's port. The
-egress also counts the entries that the link holds for each port, for the
-snoop-disabled cores and for the assertions. Assertions check that every DAT
-beat finds room in the link for its port, that the RSP head never waits, that
-every commitment finds its room, and that every push finds the live
-reservation of its port.
+The RSP queue also sends its head in the cycle it is presented, for the same
+reason. The egress counts the entries that the link holds for each port, for
+the snoop-disabled cores and for the assertions. Assertions check that every
+DAT beat and every response finds room in the link for its port, that every
+commitment finds its room, and that every push finds the live reservation of
+its port.
 
 A snoop-disabled core is sent nothing more. Its counts are loaded from the
 entries that its link holds, with the one beat that a started CompData can

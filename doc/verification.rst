@@ -458,7 +458,8 @@ Check                  Property
 ``u_link_room``        The RSP and DAT entries that the slice has sent to a port and
                        not had credited stay within the port's link allotment, and the
                        shared part used by all ports within its size
-``u_rsp_flow``         The head of the slice's RSP queue leaves in every cycle
+``u_rsp_flow``         Every response that leaves the slice's RSP queue finds link room
+                       for its port
 ``u_reach``            The cover point chosen by ``Reach`` is never reached, a check that
                        must fail
 =====================  ==================================================================

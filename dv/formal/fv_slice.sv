@@ -1058,11 +1058,14 @@ module fv_slice
     end
   end
 
-  // The RSP queue head never waits on its destination. The data egress sends
-  // every beat at once, so u_link_room checks its room.
+  // The RSP queue and the data egress send their heads at once, so every
+  // response sent must find link room for its port. u_link_room checks the
+  // room of both channels from the link side.
   logic ok_rsp_flow;
 
-  assign ok_rsp_flow = u_slice.u_egress.rspq_empty || u_slice.u_egress.rspq_pop;
+  assign ok_rsp_flow = !u_slice.u_egress.rsp_valid_o ||
+      ((u_slice.u_egress.rsp_o.tgt < node_id_t'(MaxPorts)) &&
+       u_slice.u_egress.rsp_link_room[u_slice.u_egress.rsp_o.tgt]);
 
   // Completion within the bound
   logic ok_bound;
