@@ -55,7 +55,6 @@ module crw_port_count
   typedef logic [GrowWidth-1:0] grow_t;
   typedef logic [NeedWidth-1:0] need_t;
   typedef logic [1:0] case_t;
-  typedef logic signed [Width+2:0] margin_t;
 
   function automatic port_vec_t used_ports();
     port_vec_t used;
@@ -72,24 +71,26 @@ module crw_port_count
     return (value > wide_t'(Own)) ? value - wide_t'(Own) : '0;
   endfunction
 
+  // Growth of the shared part when Need more entries are added to a count
+  function automatic need_t need_growth(wide_t value);
+    return need_t'(excess(value + wide_t'(Need)) - excess(value));
+  endfunction
+
   // ===========================================================================
   // Early values of every port case
   // ===========================================================================
 
-  // The adds arrive late in the cycle, so every growth and fit that an add
-  // can lead to is built here from the registered counts, the decrements and
-  // the loads. The add valids and ports then only select among them. A port
-  // is described by its free own entries and its room under Cap, so each case
-  // costs small compares against the case amount.
-  count_t              count_q  [MaxPorts];
-  wide_t               mid      [MaxPorts];
-  wide_t               amount   [   Cases];
-  wide_t               free_own [MaxPorts];
-  margin_t             cap_left [MaxPorts];
-  grow_t               inc_case [MaxPorts] [Cases];
-  need_t               need_case[MaxPorts] [Cases];
-  logic    [Cases-1:0] own_case [MaxPorts];
-  logic    [Cases-1:0] cap_case [MaxPorts];
+  // The adds arrive late in the cycle, so every count, growth and fit that an
+  // add can lead to is built here from the registered counts, the decrements
+  // and the loads. The add valids and ports then only select among them.
+  count_t             count_q  [MaxPorts];
+  wide_t              mid      [MaxPorts];
+  wide_t              amount   [   Cases];
+  wide_t              next_case[MaxPorts] [Cases];
+  grow_t              inc_case [MaxPorts] [Cases];
+  need_t              need_case[MaxPorts] [Cases];
+  logic   [Cases-1:0] own_case [MaxPorts];
+  logic   [Cases-1:0] cap_case [MaxPorts];
 
   always_comb begin
     amount[CaseNone] = '0;
@@ -98,8 +99,6 @@ module crw_port_count
     amount[CaseBoth] = wide_t'(a_count_i) + wide_t'(b_count_i);
 
     for (int port = 0; port < MaxPorts; port++) begin
-      wide_t rest;
-
       if (!Used[port]) begin
         mid[port] = '0;
       end else if (load_i[port]) begin
@@ -107,16 +106,14 @@ module crw_port_count
       end else begin
         mid[port] = wide_t'(count_q[port]) - wide_t'(sub_i[port]);
       end
-      free_own[port] = (mid[port] < wide_t'(Own)) ? wide_t'(Own) - mid[port] : '0;
-      cap_left[port] = margin_t'(Cap) - margin_t'(Need) - margin_t'(mid[port]);
 
       for (int index = 0; index < Cases; index++) begin
-        rest = (free_own[port] > amount[index]) ? free_own[port] - amount[index] : '0;
-        inc_case[port][index] = (amount[index] > free_own[port]) ?
-            grow_t'(amount[index] - free_own[port]) : '0;
-        need_case[port][index] = (wide_t'(Need) > rest) ? need_t'(wide_t'(Need) - rest) : '0;
-        own_case[port][index] = amount[index] + wide_t'(Need) <= free_own[port];
-        cap_case[port][index] = margin_t'(amount[index]) <= cap_left[port];
+        next_case[port][index] = (Used[port] && !load_i[port]) ? mid[port] + amount[index] :
+                                                                   mid[port];
+        inc_case[port][index] = grow_t'(excess(next_case[port][index]) - excess(mid[port]));
+        need_case[port][index] = need_growth(next_case[port][index]);
+        own_case[port][index] = next_case[port][index] + wide_t'(Need) <= wide_t'(Own);
+        cap_case[port][index] = next_case[port][index] + wide_t'(Need) <= wide_t'(Cap);
       end
     end
   end
@@ -133,11 +130,11 @@ module crw_port_count
 
   always_comb begin
     for (int port = 0; port < MaxPorts; port++) begin
-      a_hot[port] = a_valid_i && (a_port_i == node_id_t'(port));
-      b_at[port] = b_valid_i && (b_port_i == node_id_t'(port));
-      b_hot[port] = b_at[port] && !a_hot[port];
-      port_case[port] = (Used[port] && !load_i[port]) ? {b_at[port], a_hot[port]} : case_t'(CaseNone);
-      next[port] = mid[port] + amount[port_case[port]];
+      a_hot[port]     = a_valid_i && (a_port_i == node_id_t'(port));
+      b_at[port]      = b_valid_i && (b_port_i == node_id_t'(port));
+      b_hot[port]     = b_at[port] && !a_hot[port];
+      port_case[port] = {b_at[port], a_hot[port]};
+      next[port]      = next_case[port][port_case[port]];
     end
   end
 
@@ -199,7 +196,7 @@ module crw_port_count
     for (int port = 0; port < MaxPorts; port++) begin
       if (Used[port]) begin
         grow_a |= a_hot[port] ? inc_case[port][port_case[port]] : '0;
-        grow_b |= b_hot[port] ? inc_case[port][port_case[port]] : '0;
+        grow_b |= b_hot[port] ? inc_case[port][CaseB] : '0;
       end
     end
     grow = grow_a + grow_b;
