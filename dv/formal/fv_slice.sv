@@ -1063,9 +1063,7 @@ module fv_slice
   // room of both channels from the link side.
   logic ok_rsp_flow;
 
-  assign ok_rsp_flow = !u_slice.u_egress.rsp_valid_o ||
-      ((u_slice.u_egress.rsp_o.tgt < node_id_t'(MaxPorts)) &&
-       u_slice.u_egress.rsp_link_room[u_slice.u_egress.rsp_o.tgt]);
+  assign ok_rsp_flow = !u_slice.u_egress.rsp_valid_o || u_slice.u_egress.rsp_link_fits;
 
   // Completion within the bound
   logic ok_bound;

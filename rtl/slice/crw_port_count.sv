@@ -14,7 +14,9 @@ module crw_port_count
     parameter int unsigned SubWidth   = 3,
     parameter int unsigned AddWidth   = 2,
     // Counts that must stay within the link allotment in every cycle
-    parameter bit          CheckBound = 1'b0
+    parameter bit          CheckBound = 1'b0,
+    // Build the room output, which a counter read only for its counts leaves out
+    parameter bit          RoomOut    = 1'b1
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -83,14 +85,10 @@ module crw_port_count
   // The adds arrive late in the cycle, so every count, growth and fit that an
   // add can lead to is built here from the registered counts, the decrements
   // and the loads. The add valids and ports then only select among them.
-  count_t             count_q  [MaxPorts];
-  wide_t              mid      [MaxPorts];
-  wide_t              amount   [   Cases];
-  wide_t              next_case[MaxPorts] [Cases];
-  grow_t              inc_case [MaxPorts] [Cases];
-  need_t              need_case[MaxPorts] [Cases];
-  logic   [Cases-1:0] own_case [MaxPorts];
-  logic   [Cases-1:0] cap_case [MaxPorts];
+  count_t count_q  [MaxPorts];
+  wide_t  mid      [MaxPorts];
+  wide_t  amount   [   Cases];
+  wide_t  next_case[MaxPorts] [Cases];
 
   always_comb begin
     amount[CaseNone] = '0;
@@ -110,10 +108,6 @@ module crw_port_count
       for (int index = 0; index < Cases; index++) begin
         next_case[port][index] = (Used[port] && !load_i[port]) ? mid[port] + amount[index] :
                                                                    mid[port];
-        inc_case[port][index] = grow_t'(excess(next_case[port][index]) - excess(mid[port]));
-        need_case[port][index] = need_growth(next_case[port][index]);
-        own_case[port][index] = next_case[port][index] + wide_t'(Need) <= wide_t'(Own);
-        cap_case[port][index] = next_case[port][index] + wide_t'(Need) <= wide_t'(Cap);
       end
     end
   end
@@ -124,7 +118,6 @@ module crw_port_count
 
   port_vec_t a_hot;
   port_vec_t b_at;
-  port_vec_t b_hot;
   case_t     port_case[MaxPorts];
   wide_t     next     [MaxPorts];
 
@@ -132,7 +125,6 @@ module crw_port_count
     for (int port = 0; port < MaxPorts; port++) begin
       a_hot[port]     = a_valid_i && (a_port_i == node_id_t'(port));
       b_at[port]      = b_valid_i && (b_port_i == node_id_t'(port));
-      b_hot[port]     = b_at[port] && !a_hot[port];
       port_case[port] = {b_at[port], a_hot[port]};
       next[port]      = next_case[port][port_case[port]];
     end
@@ -156,113 +148,141 @@ module crw_port_count
     end
   end
 
-  // ===========================================================================
-  // Shared part
-  // ===========================================================================
+  if (RoomOut) begin : g_room
 
-  // The running count is kept as a base and the growth of the late adds,
-  // which are summed one cycle later from flops.
-  sum_t   base_q;
-  grow_t  grow_q;
-  sum_t   shared_count;
-  delta_t delta        [  MaxPorts];
-  sum_t   tree         [2*Leaves-1];
-  sum_t   shared_early;
+    grow_t                 inc_case [MaxPorts] [Cases];
+    need_t                 need_case[MaxPorts] [Cases];
+    logic      [Cases-1:0] own_case [MaxPorts];
+    logic      [Cases-1:0] cap_case [MaxPorts];
+    port_vec_t             b_hot;
 
-  assign shared_count = base_q + sum_t'(grow_q);
-
-  always_comb begin
-    for (int port = 0; port < MaxPorts; port++) begin
-      delta[port] = Used[port] ?
-          delta_t'(excess(mid[port])) - delta_t'(excess(wide_t'(count_q[port]))) : '0;
-    end
-    for (int leaf = 0; leaf < Leaves; leaf++) begin
-      tree[Leaves-1+leaf] = (leaf < MaxPorts) ? sum_t'(delta[leaf]) : '0;
-    end
-    for (int node = Leaves - 2; node >= 0; node--) begin
-      tree[node] = tree[2*node+1] + tree[2*node+2];
-    end
-    shared_early = shared_count + tree[0];
-  end
-
-  // Growth of the two adds, at most two ports
-  grow_t grow_a;
-  grow_t grow_b;
-  grow_t grow;
-
-  always_comb begin
-    grow_a = '0;
-    grow_b = '0;
-    for (int port = 0; port < MaxPorts; port++) begin
-      if (Used[port]) begin
-        grow_a |= a_hot[port] ? inc_case[port][port_case[port]] : '0;
-        grow_b |= b_hot[port] ? inc_case[port][CaseB] : '0;
-      end
-    end
-    grow = grow_a + grow_b;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_q <= '0;
-      grow_q <= '0;
-    end else begin
-      base_q <= shared_early;
-      grow_q <= grow;
-    end
-  end
-
-  // ===========================================================================
-  // Room
-  // ===========================================================================
-
-  // Room for Need more entries. The shared part is compared once for every
-  // growth code, the growth of the adds picks a row, and each port picks the
-  // entry of its own added need.
-  logic      [    Steps-1:0] shared_ok;
-  logic      [NeedCodes-1:0] shared_fits;
-  logic      [    Cases-1:0] fits_case   [MaxPorts];
-  port_vec_t                 fits;
-  port_vec_t                 room_q;
-
-  always_comb begin
-    for (int step = 0; step < Steps; step++) begin
-      shared_ok[step] = shared_early + sum_t'(step) <= sum_t'(Shared);
-    end
-
-    shared_fits = '0;
-    for (int code = 0; code < GrowCodes; code++) begin
-      if (grow == grow_t'(code)) begin
-        shared_fits = shared_ok[code+:NeedCodes];
+    always_comb begin
+      for (int port = 0; port < MaxPorts; port++) begin
+        b_hot[port] = b_at[port] && !a_hot[port];
+        for (int index = 0; index < Cases; index++) begin
+          inc_case[port][index]  = grow_t'(excess(next_case[port][index]) - excess(mid[port]));
+          need_case[port][index] = need_growth(next_case[port][index]);
+          own_case[port][index]  = next_case[port][index] + wide_t'(Need) <= wide_t'(Own);
+          cap_case[port][index]  = next_case[port][index] + wide_t'(Need) <= wide_t'(Cap);
+        end
       end
     end
 
-    for (int port = 0; port < MaxPorts; port++) begin
-      for (int index = 0; index < Cases; index++) begin
-        fits_case[port][index] = own_case[port][index] ||
-                                 (cap_case[port][index] && shared_fits[need_case[port][index]]);
+    // ===========================================================================
+    // Shared part
+    // ===========================================================================
+
+    // The running count is kept as a base and the growth of the late adds,
+    // which are summed one cycle later from flops.
+    sum_t   base_q;
+    grow_t  grow_q;
+    sum_t   shared_count;
+    delta_t delta        [  MaxPorts];
+    sum_t   tree         [2*Leaves-1];
+    sum_t   shared_early;
+
+    assign shared_count = base_q + sum_t'(grow_q);
+
+    always_comb begin
+      for (int port = 0; port < MaxPorts; port++) begin
+        delta[port] = Used[port] ?
+            delta_t'(excess(mid[port])) - delta_t'(excess(wide_t'(count_q[port]))) : '0;
       end
-      fits[port] = fits_case[port][port_case[port]];
+      for (int leaf = 0; leaf < Leaves; leaf++) begin
+        tree[Leaves-1+leaf] = (leaf < MaxPorts) ? sum_t'(delta[leaf]) : '0;
+      end
+      for (int node = Leaves - 2; node >= 0; node--) begin
+        tree[node] = tree[2*node+1] + tree[2*node+2];
+      end
+      shared_early = shared_count + tree[0];
     end
-  end
 
-  // Every count resets to zero, so every port starts with room
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      room_q <= Used;
-    end else begin
-      room_q <= Used & (fits | open_i);
+    // Growth of the two adds, at most two ports
+    grow_t grow_a;
+    grow_t grow_b;
+    grow_t grow;
+
+    always_comb begin
+      grow_a = '0;
+      grow_b = '0;
+      for (int port = 0; port < MaxPorts; port++) begin
+        if (Used[port]) begin
+          grow_a |= a_hot[port] ? inc_case[port][port_case[port]] : '0;
+          grow_b |= b_hot[port] ? inc_case[port][CaseB] : '0;
+        end
+      end
+      grow = grow_a + grow_b;
     end
-  end
 
-  assign room_o = room_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        base_q <= '0;
+        grow_q <= '0;
+      end else begin
+        base_q <= shared_early;
+        grow_q <= grow;
+      end
+    end
+
+    // ===========================================================================
+    // Room
+    // ===========================================================================
+
+    // Room for Need more entries. The shared part is compared once for every
+    // growth code, the growth of the adds picks a row, and each port picks the
+    // entry of its own added need.
+    logic      [    Steps-1:0] shared_ok;
+    logic      [NeedCodes-1:0] shared_fits;
+    logic      [    Cases-1:0] fits_case   [MaxPorts];
+    port_vec_t                 fits;
+    port_vec_t                 room_q;
+
+    always_comb begin
+      for (int step = 0; step < Steps; step++) begin
+        shared_ok[step] = shared_early + sum_t'(step) <= sum_t'(Shared);
+      end
+
+      shared_fits = '0;
+      for (int code = 0; code < GrowCodes; code++) begin
+        if (grow == grow_t'(code)) begin
+          shared_fits = shared_ok[code+:NeedCodes];
+        end
+      end
+
+      for (int port = 0; port < MaxPorts; port++) begin
+        for (int index = 0; index < Cases; index++) begin
+          fits_case[port][index] = own_case[port][index] ||
+                                   (cap_case[port][index] && shared_fits[need_case[port][index]]);
+        end
+        fits[port] = fits_case[port][port_case[port]];
+      end
+    end
+
+    // Every count resets to zero, so every port starts with room
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        room_q <= Used;
+      end else begin
+        room_q <= Used & (fits | open_i);
+      end
+    end
+
+    assign room_o = room_q;
+
+  end else begin : g_no_room
+
+    logic unused_open;
+
+    assign unused_open = ^open_i;
+    assign room_o      = '0;
+
+  end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   sum_t shared_now;
-  sum_t shared_next;
 
   always_comb begin
     shared_now = '0;
@@ -270,8 +290,6 @@ module crw_port_count
       shared_now += sum_t'(excess(wide_t'(count_q[port])));
     end
   end
-
-  assign shared_next = shared_early + sum_t'(grow);
 
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
@@ -288,7 +306,7 @@ module crw_port_count
       end
     end else begin : g_unused
       a_port_absent :
-      assert property (@(posedge clk) disable iff (!rst_n) !a_hot[port] && !b_hot[port]);
+      assert property (@(posedge clk) disable iff (!rst_n) !a_hot[port] && !b_at[port]);
     end
   end
 
@@ -301,12 +319,19 @@ module crw_port_count
   assert property (@(posedge clk) disable iff (!rst_n) a_valid_i |-> |a_hot);
   a_add_port_b :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid_i |-> b_port_i < node_id_t'(MaxPorts));
-  a_grow_range :
-  assert property (@(posedge clk) disable iff (!rst_n) grow <= grow_t'(GrowMax));
-  a_shared_count :
-  assert property (@(posedge clk) disable iff (!rst_n) shared_count == shared_now);
-  a_shared_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 shared_now == $past(shared_next));
+
+  if (RoomOut) begin : g_room_check
+    sum_t shared_next;
+
+    assign shared_next = g_room.shared_early + sum_t'(g_room.grow);
+
+    a_grow_range :
+    assert property (@(posedge clk) disable iff (!rst_n) g_room.grow <= grow_t'(GrowMax));
+    a_shared_count :
+    assert property (@(posedge clk) disable iff (!rst_n) g_room.shared_count == shared_now);
+    a_shared_sum :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 shared_now == $past(shared_next));
+  end
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

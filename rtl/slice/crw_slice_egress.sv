@@ -246,7 +246,8 @@ module crw_slice_egress
       .Width     (DatWidth),
       .SubWidth  (SubWidth),
       .AddWidth  (2),
-      .CheckBound(1'b1)
+      .CheckBound(1'b1),
+      .RoomOut   (1'b0)
   ) u_dat_link (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -405,7 +406,8 @@ module crw_slice_egress
       .Width     (RspWidth),
       .SubWidth  (SubWidth),
       .AddWidth  (1),
-      .CheckBound(1'b1)
+      .CheckBound(1'b1),
+      .RoomOut   (1'b0)
   ) u_rsp_link (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -458,7 +460,9 @@ module crw_slice_egress
   // ===========================================================================
 
   logic unused_signals;
-  assign unused_signals = ^{rsv_dest_full, unused_rsv_dest_count, pass_kind, res_i};
+  assign unused_signals = ^{
+    rsv_dest_full, unused_rsv_dest_count, pass_kind, res_i, dat_link_room, rsp_link_room
+  };
 
   logic pass_push;
   logic fill_push;
@@ -481,15 +485,38 @@ module crw_slice_egress
   a_open_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(dat_sent_open_q && dat_drop_open_q));
 
+  // Link room from the link counts, read by the checks only
+  int unsigned dat_link_shared;
+  int unsigned rsp_link_shared;
+  logic        dat_link_fits;
+  logic        rsp_link_fits;
+
+  always_comb begin
+    dat_link_shared = 0;
+    rsp_link_shared = 0;
+    for (int port = 0; port < MaxPorts; port++) begin
+      if (int'(dat_link_count[port]) > LinkDatOwn) begin
+        dat_link_shared += int'(dat_link_count[port]) - LinkDatOwn;
+      end
+      if (int'(rsp_link_count[port]) > LinkRspOwn) begin
+        rsp_link_shared += int'(rsp_link_count[port]) - LinkRspOwn;
+      end
+    end
+    dat_link_fits = (egr_beat_i.tgt < node_id_t'(MaxPorts)) &&
+                    ((int'(dat_link_count[egr_beat_i.tgt]) < LinkDatOwn) ||
+                     ((int'(dat_link_count[egr_beat_i.tgt]) < int'(link_dat_cap(Cfg))) &&
+        (dat_link_shared < Cfg.XbarDatDepth)));
+    rsp_link_fits = (rsp_o.tgt < node_id_t'(MaxPorts)) &&
+                    ((int'(rsp_link_count[rsp_o.tgt]) < LinkRspOwn) ||
+                     ((int'(rsp_link_count[rsp_o.tgt]) < int'(link_rsp_cap(Cfg))) &&
+        (rsp_link_shared < Cfg.XbarRspDepth)));
+  end
+
   // The in-order queues never wait on a destination
   a_beat_link_room :
-  assert property (@(posedge clk) disable iff (!rst_n) dat_valid_o |-> port_bit(
-      dat_link_room, egr_beat_i.tgt
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) dat_valid_o |-> dat_link_fits);
   a_rsp_head_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> port_bit(
-      rsp_link_room, rsp_o.tgt
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o |-> rsp_link_fits);
 
   // Commitments only with room, at most one line per cycle
   a_pass_rsv :
