@@ -279,6 +279,7 @@ module crw_xbar_link
   req_flit_t                      req_flit;
   logic       [  CreditWidth-1:0] req_credit_count;
   logic                           req_room;
+  logic       [     NumCores-1:0] req_hold;
 
   crw_xbar_retry #(
       .Cfg        (Cfg),
@@ -298,6 +299,7 @@ module crw_xbar_link
       .req_i       (req_flit),
       .req_credit_i(req_credit_count),
       .req_room_o  (req_room),
+      .req_hold_o  (req_hold),
       .req_o       (ret_req_o),
       .req_data_o  (ret_data_o),
       .allow_i     (ret_allow_i),
@@ -323,6 +325,13 @@ module crw_xbar_link
   // ===========================================================================
 
   logic [NumPorts-1:0] req_busy_unused;
+  logic [NumPorts-1:0] req_allow;
+  logic [NumPorts-1:0] req_held;
+
+  // A core at its share of the rejection store is held here alone, so its REQs wait in its own
+  // port buffer. I/O is never rejected and never held.
+  assign req_held        = NumPorts'(req_hold);
+  assign req_src_allow_o = req_allow & ~req_held;
 
   crw_xbar_out_single #(
       .data_t     (req_flit_t),
@@ -335,7 +344,7 @@ module crw_xbar_link
       .data_i        (req_src_data_i),
       .last_i        ('1),
       .gnt_o         (req_src_gnt_o),
-      .allow_o       (req_src_allow_o),
+      .allow_o       (req_allow),
       .busy_o        (req_busy_unused),
       .cut_i         ('0),
       .enable_i      (req_room),
@@ -432,6 +441,8 @@ module crw_xbar_link
   a_dat_to_port :
   assert property (@(posedge clk) disable iff (!rst_n)
                    link_i.dat_valid |-> int'(link_i.dat.tgt) < NumPorts);
+  a_held_source_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_src_gnt_o & req_held) == '0);
   a_no_traffic_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
                    link_i.snp_valid || link_i.rsp_valid || link_i.dat_valid |-> link_i.init_done);

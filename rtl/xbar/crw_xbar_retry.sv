@@ -26,6 +26,7 @@ module crw_xbar_retry
     // REQ credits to this slice still in hand, and the REQ hold
     input  logic       [  CreditWidth-1:0] req_credit_i,
     output logic                           req_room_o,
+    output logic       [ Cfg.NumCores-1:0] req_hold_o,
     // Retry and Grant toward the core RSP outputs
     output logic       [     NumPorts-1:0] req_o,
     output rsp_t                           req_data_o,
@@ -43,10 +44,19 @@ module crw_xbar_retry
   localparam int unsigned PoolWidth = (NumRetryPools > 1) ? $clog2(NumRetryPools) : 1;
   localparam int unsigned NumKinds = 1 + NumRetryPools;
   localparam int unsigned ReqDepth = Cfg.XbarReqDepth;
-  localparam int unsigned QueueDepth = 4 * ReqDepth;
-  localparam int unsigned QueueWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned EntryWidth = TxnIdWidth + PoolWidth;
   localparam int unsigned RoomSlack = 4;
+  // Rejections one core may keep, so that a core with no entry is not held even when every
+  // REQ credit of the slice is out for its own REQs
+  localparam int unsigned CoreShare = ReqDepth + 2;
+  localparam int unsigned ShareSlack = 2;
+  // Cores that may sit at their share while the global hold stays off. One share more is left
+  // for the cores that consume.
+  localparam int unsigned StallCores = 3;
+  localparam int unsigned QueueDepth = (StallCores + 1) * CoreShare + ReqDepth + RoomSlack;
+  localparam int unsigned QueueWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned LoadWidth = QueueWidth + 1;
+  localparam int unsigned WindowWidth = $clog2(ReqDepth + 1);
+  localparam int unsigned EntryWidth = TxnIdWidth + PoolWidth;
   localparam int unsigned SentWidth = TxnIdWidth + 1;
   localparam int unsigned OwedWidth = 8;
   localparam int unsigned RoomWidth = QueueWidth + CreditWidth + 2;
@@ -142,6 +152,7 @@ module crw_xbar_retry
   retry_entry_t                  discard_entry;
   logic         [QueueWidth-1:0] queue_count;
   logic                          queue_full;
+  logic         [QueueWidth-1:0] core_count    [NumCores];
 
   // I/O requests are never rejected, so only core rejections are recorded
   assign push            = rej_valid_i && (int'(rej_i.src) < NumCores);
@@ -175,7 +186,8 @@ module crw_xbar_retry
       .discard_o     (discard),
       .discard_data_o(discard_entry),
       .count_o       (queue_count),
-      .full_o        (queue_full)
+      .full_o        (queue_full),
+      .core_count_o  (core_count)
   );
 
   logic unused_discard;
@@ -196,6 +208,80 @@ module crw_xbar_retry
       req_room_o <= (room_need <= RoomWidth'(QueueDepth));
     end
   end
+
+  // ===========================================================================
+  // Per-core hold
+  // ===========================================================================
+
+  // Sources of the last ReqDepth REQs the slice received, newest first. Credits carry no
+  // source, and the slice takes REQs in order, so the REQs whose credits are still out are the
+  // newest ones. Every REQ shifts the row, including I/O and disabled cores.
+  logic [NumCores-1:0] recent_q [ReqDepth];
+  logic [NumCores-1:0] req_core;
+
+  always_comb begin
+    req_core = '0;
+    if (int'(req_i.src) < NumCores) begin
+      req_core[req_i.src[CoreWidth-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < ReqDepth; slot++) begin
+        recent_q[slot] <= '0;
+      end
+    end else if (req_valid_i) begin
+      recent_q[0] <= req_core;
+      for (int slot = 1; slot < ReqDepth; slot++) begin
+        recent_q[slot] <= recent_q[slot-1];
+      end
+    end
+  end
+
+  // REQs of the row whose credits are out. The REQ of this cycle is counted apart. The length
+  // is kept at zero rather than wrapped if a count ever disagrees.
+  logic [  RoomWidth-1:0] credit_spent;
+  logic [WindowWidth-1:0] window_len;
+  logic [   NumCores-1:0] rej_core;
+  logic [  LoadWidth-1:0] core_load   [NumCores];
+  logic [   NumCores-1:0] hold_q;
+
+  assign credit_spent = RoomWidth'(req_credit_i) + RoomWidth'(req_valid_i);
+  assign window_len = (credit_spent > RoomWidth'(ReqDepth)) ? '0 :
+                      WindowWidth'(RoomWidth'(ReqDepth) - credit_spent);
+
+  always_comb begin
+    rej_core = '0;
+    if (rej_valid_i && (int'(rej_i.src) < NumCores)) begin
+      rej_core[rej_i.src[CoreWidth-1:0]] = 1'b1;
+    end
+  end
+
+  // Entries, the rejection about to be pushed, the REQ at the slice and the REQs in flight
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      core_load[core] = LoadWidth'(core_count[core]) + LoadWidth'(rej_core[core]) +
+                        LoadWidth'(req_valid_i && req_core[core]);
+      for (int slot = 0; slot < ReqDepth; slot++) begin
+        core_load[core] += LoadWidth'((slot < int'(window_len)) && recent_q[slot][core]);
+      end
+    end
+  end
+
+  // ShareSlack covers the REQ sent in the cycle of the compare and the one that the registered
+  // hold lets through next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        hold_q[core] <= (core_load[core] + LoadWidth'(ShareSlack) > LoadWidth'(CoreShare));
+      end
+    end
+  end
+
+  assign req_hold_o = hold_q;
 
   // ===========================================================================
   // Offer register
@@ -550,6 +636,10 @@ module crw_xbar_retry
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !queue_full);
   a_req_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(req_credit_i) <= ReqDepth);
+  // The REQ at the slice has spent its credit
+  a_credit_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(req_credit_i) + int'(req_valid_i) <= ReqDepth);
   a_gnt_offered :
   assert property (@(posedge clk) disable iff (!rst_n) gnt_i |-> req_o != '0);
   a_offer_onehot :
@@ -574,6 +664,11 @@ module crw_xbar_retry
   assert property (@(posedge clk) disable iff (!rst_n) not (offer_unallowed [* StallCycles + 1]));
   a_unallowed_offer2_leaves :
   assert property (@(posedge clk) disable iff (!rst_n) not (offer2_unallowed [* StallCycles + 1]));
+
+  for (genvar core = 0; core < NumCores; core++) begin : g_share_check
+    a_share_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(core_count[core]) <= CoreShare);
+  end
 
   for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_check
     a_no_grant_beside_waiting :

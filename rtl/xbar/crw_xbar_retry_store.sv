@@ -30,7 +30,9 @@ module crw_xbar_retry_store #(
     output logic                  discard_o,
     output logic [ DataWidth-1:0] discard_data_o,
     output logic [CountWidth-1:0] count_o,
-    output logic                  full_o
+    output logic                  full_o,
+    // entries per core
+    output logic [CountWidth-1:0] core_count_o  [NumCores]
 );
 
   // ===========================================================================
@@ -146,6 +148,50 @@ module crw_xbar_retry_store #(
   assign full_o  = (valid_q == '1);
 
   // ===========================================================================
+  // Entries per core
+  // ===========================================================================
+
+  // A push, a sent Retry and a discard can all fall on one core in the same cycle, so each is
+  // a term of its own
+  logic [ CoreWidth-1:0] lent_core;
+  logic [ CoreWidth-1:0] discard_core;
+  logic [CountWidth-1:0] core_count_q [NumCores];
+
+  always_comb begin
+    lent_core    = '0;
+    discard_core = '0;
+    for (int entry = 0; entry < Depth; entry++) begin
+      if (lent_q[entry]) begin
+        lent_core |= core_q[entry];
+      end
+      if (discard_pick[entry]) begin
+        discard_core |= core_q[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NumCores; core++) begin
+        core_count_q[core] <= '0;
+      end
+    end else begin
+      for (int core = 0; core < NumCores; core++) begin
+        core_count_q[core] <= core_count_q[core] +
+                              CountWidth'(push_i && (int'(push_core_i) == core)) -
+                              CountWidth'(sent_i && (int'(lent_core) == core)) -
+                              CountWidth'(discard_o && (int'(discard_core) == core));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NumCores; core++) begin
+      core_count_o[core] = core_count_q[core];
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -178,6 +224,12 @@ module crw_xbar_retry_store #(
   assert property (@(posedge clk) disable iff (!rst_n) !(sent_i && back_i));
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick));
+  for (genvar core = 0; core < NumCores; core++) begin : g_core_check
+    a_core_count :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(core_count_q[core]) == $countones(
+        entries_of(CoreWidth'(core))
+    ));
+  end
   for (genvar entry = 0; entry < Depth; entry++) begin : g_entry_check
     // No entry of the core recorded earlier is still held, unless its Retry leaves now
     a_retry_in_order :
