@@ -46,7 +46,8 @@ def source_bytes(file_list):
 
 # The retry testbench's test sequence becomes one coroutine of about 250,000 lines, which gcc
 # takes over half an hour to compile at -Os, so its evaluation code is built at -O0
-UNIT_MAKE_OPTIONS = {"retry": ["OPT_FAST=-O0", "OPT_SLOW=-O0"]}
+UNIT_MAKE_OPTIONS = {"retry": ["OPT_FAST=-O0", "OPT_SLOW=-O0"],
+                     "retry_small": ["OPT_FAST=-O0", "OPT_SLOW=-O0"]}
 
 
 def build(unit, build_root, jobs, coverage):

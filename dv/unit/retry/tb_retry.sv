@@ -2,38 +2,50 @@
 // tb_retry.sv : Retry manager and tracker allocation unit testbench
 // =============================================================================
 
-module tb_retry;
+module tb_retry
   import crw_pkg::*;
+#(
+    parameter cfg_t Cfg = CrwCfgFull
+);
 
-  localparam cfg_t Cfg = CrwCfgFull;
   localparam int NumCores = Cfg.NumCores;
   localparam int NumPorts = Cfg.NumCores + Cfg.NumIo;
   localparam int NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic;
   localparam int MaxOpen = 6;
   localparam int DrainLimit = 20000;
   localparam int GrantBound = 16;
+  // Rejections that one core may keep in the store, and the longest wait of a due REQ of a core
+  // that consumes while others hold their shares
+  localparam int CoreShare = Cfg.XbarReqDepth + 2;
+  localparam int LiveWait = 2000;
+  localparam int QuietList[3] = '{2, 7, 11};
   localparam logic [SliceIdWidth-1:0] SliceId = 3'd4;
 
   // ===========================================================================
   // Clock, reset and knobs
   // ===========================================================================
 
-  logic      clk = 1'b0;
-  logic      rst_n = 1'b0;
-  string     test = "release";
-  int        cycles = 6000;
-  int        req_pct = 70;
-  int        hold_min = 40;
-  int        hold_max = 400;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  string  test = "release";
+  int     cycles = 6000;
+  int     req_pct = 70;
+  int     hold_min = 40;
+  int     hold_max = 400;
   // A core whose RSP output stops allowing for good. After cycle hung_from it stops in the first
   // cycle in which an offer register holds a message for it (of kind hung_kind), so that the
   // message is caught there.
-  int        hung = -1;
-  longint    hung_from = 0;
-  string     hung_kind = "any";
-  bit        hung_on = 0;
-  int        errors = 0;
-  longint    now = 0;
+  int     hung = -1;
+  longint hung_from = 0;
+  string  hung_kind = "any";
+  bit     hung_on = 0;
+  // Share tests: this many cores of QuietList stop allowing on their RSP outputs and keep
+  // sending, each with up to quiet_open requests open
+  int     quiet_cores = 0;
+  int     quiet_open = 16;
+  bit     quiet_resume = 0;
+  int     errors = 0;
+  longint now = 0;
 
   always #5 clk = ~clk;
 
@@ -55,36 +67,38 @@ module tb_retry;
   // ===========================================================================
 
   // Slice side
-  logic                     req_valid;
-  req_flit_t                req;
-  logic                     slice_req_valid;
-  logic [       NumTrk-1:0] busy;
-  logic                     acc_valid;
-  dbid_t                    acc_idx;
-  logic                     rej_valid;
-  retry_rej_t               rej;
-  logic [NumRetryPools-1:0] reserve;
-  logic [NumRetryPools-1:0] grant_pend_q;
+  logic                           req_valid;
+  req_flit_t                      req;
+  logic                           slice_req_valid;
+  logic       [       NumTrk-1:0] busy;
+  logic                           acc_valid;
+  dbid_t                          acc_idx;
+  logic                           rej_valid;
+  retry_rej_t                     rej;
+  logic       [NumRetryPools-1:0] reserve;
+  logic       [NumRetryPools-1:0] grant_pend_q;
   unreserve_t [NumRetryPools-1:0] unreserve_q;
 
   // Crossbar side, behind the link registers
-  logic                     rej_valid_q;
-  retry_rej_t               rej_q;
-  logic [NumRetryPools-1:0] reserve_q;
-  logic [NumRetryPools-1:0] grant_pend;
+  logic                           rej_valid_q;
+  retry_rej_t                     rej_q;
+  logic       [NumRetryPools-1:0] reserve_q;
+  logic       [NumRetryPools-1:0] grant_pend;
   unreserve_t [NumRetryPools-1:0] unreserve;
-  logic                     room;
-  logic [     NumPorts-1:0] offer;
-  rsp_flit_t                offer_data;
-  logic [     NumPorts-1:0] allow;
-  logic                     gnt;
-  logic [     NumPorts-1:0] offer2;
-  rsp_flit_t                offer2_data;
-  logic                     gnt2;
+  logic                           room;
+  logic       [     NumPorts-1:0] offer;
+  rsp_flit_t                      offer_data;
+  logic       [     NumPorts-1:0] allow;
+  logic                           gnt;
+  logic       [     NumPorts-1:0] offer2;
+  rsp_flit_t                      offer2_data;
+  logic                           gnt2;
   // The RSP outputs take each offer in about two cycles of three
-  logic                     take_offer;
-  logic                     take_offer2;
-  logic [     NumCores-1:0] disabled;
+  logic                           take_offer;
+  logic                           take_offer2;
+  logic       [     NumCores-1:0] disabled;
+  logic       [     NumCores-1:0] hold;
+  logic       [              4:0] req_credit;
 
   crw_trk_alloc #(
       .Cfg(Cfg)
@@ -120,8 +134,9 @@ module tb_retry;
       .disabled_i  (disabled),
       .req_valid_i (req_valid),
       .req_i       (req),
-      .req_credit_i(5'(Cfg.XbarReqDepth)),
+      .req_credit_i(req_credit),
       .req_room_o  (room),
+      .req_hold_o  (hold),
       .req_o       (offer),
       .req_data_o  (offer_data),
       .allow_i     (allow),
@@ -169,15 +184,15 @@ module tb_retry;
     bit      granted;
   } send_t;
 
-  int       open_count [NumCores];
-  int       next_txn   [NumCores];
-  retried_t retried    [NumCores] [$];
-  int       grants_held[NumCores] [2];
-  send_t    send_q     [$];
-  longint   done_at    [NumTrk];
-  int       done_core  [NumTrk];
-  bit       stalled    [NumCores];
-  int       off_cycles [NumCores];
+  int       open_count  [NumCores];
+  int       next_txn    [NumCores];
+  retried_t retried     [NumCores] [$];
+  int       grants_held [NumCores] [2];
+  send_t    send_q      [       $];
+  longint   done_at     [  NumTrk];
+  int       done_core   [  NumTrk];
+  bit       stalled     [NumCores];
+  int       off_cycles  [NumCores];
   bit       traffic_on;
   bit       hold_offers;
   int       accepted;
@@ -197,31 +212,82 @@ module tb_retry;
     int rank;
   } waiting_t;
 
-  int       grant_seen [2];
-  retried_t retry_due  [NumCores] [$];
-  waiting_t retry_wait [NumCores] [2] [$];
+  int       grant_seen    [       2];
+  retried_t retry_due     [NumCores] [$];
+  waiting_t retry_wait    [NumCores] [2] [$];
   int       max_window;
   int       hung_flow;
   int       live_flow;
+  bit       quiet         [NumCores];
+  int       quiet_peak    [NumCores];
+  int       quiet_flow;
+  int       quiet_back;
+  longint   live_wait_max;
+  // REQ link model: a REQ chosen in one cycle reaches the slice in the next, as from the link's
+  // output register, and its credit is counted back three cycles after it reaches the slice
+  typedef struct {
+    longint due;
+    int     core;
+  } credit_back_t;
+
+  bit           next_valid;
+  req_flit_t    next_flit;
+  int           credits;
+  credit_back_t credit_back  [       $];
+  int           credit_out   [NumCores];
+  int           own_load     [NumCores];
+  int           rej_wait     [NumCores];
+  // Cycles in which one core's entry count takes a push, a sent Retry and a discard
+  int           count_triple;
+  bit           share_over;
+  bit           live_late;
 
   function automatic bit pool_of(req_op_e op);
     return (op == ReqWriteBack) || (op == ReqEvictClean);
   endfunction
 
-  logic [NumTrk-1:0]   busy_next;
+  logic [  NumTrk-1:0] busy_next;
   logic [NumCores-1:0] disabled_next;
 
   // Inputs of this cycle, applied on the falling edge
   task automatic drive();
-    busy      = busy_next;
-    disabled  = disabled_next;
-    req_valid = 1'b0;
-    if (room) begin
+    busy       = busy_next;
+    disabled   = disabled_next;
+    req_valid  = next_valid;
+    req        = next_flit;
+    next_valid = 1'b0;
+    while (credit_back.size() != 0 && credit_back[0].due <= now) begin
+      credits++;
+      if (credit_back[0].core >= 0) credit_out[credit_back[0].core]--;
+      void'(credit_back.pop_front());
+    end
+    if (req_valid) begin
+      credit_back.push_back('{due: now + 3, core: (int'(req.src) < NumCores) ? int'(req.src) : -1
+                            });
+      if (int'(req.src) < NumCores) credit_out[int'(req.src)]++;
+    end
+    req_credit = 5'(credits);
+
+    // A core is held only by its own rejections and REQs in flight
+    for (int core = 0; core < NumCores; core++) begin
+      if (hold[core] && !disabled[core] && own_load[core] + 2 <= CoreShare) begin
+        fail($sformatf(
+             "core %0d held with %0d rejections and REQs of its own, share %0d",
+             core,
+             own_load[core],
+             CoreShare
+             ));
+      end
+    end
+
+    if (room && credits > 0) begin
       int index;
       index = -1;
       send_q.shuffle();
       foreach (send_q[entry]) begin
-        if (index < 0 && send_q[entry].due <= now && !stalled[send_q[entry].core]) index = entry;
+        if (index < 0 && send_q[entry].due <= now && !stalled[send_q[entry].core] &&
+            !hold[send_q[entry].core])
+          index = entry;
       end
       if (index >= 0) begin
         req_flit_t flit;
@@ -230,8 +296,12 @@ module tb_retry;
         flit.src     = node_id_t'(send_q[index].core);
         flit.txn     = send_q[index].txn;
         flit.granted = send_q[index].granted;
-        req_valid    = 1'b1;
-        req          = flit;
+        next_valid   = 1'b1;
+        next_flit    = flit;
+        credits--;
+        if (!quiet[send_q[index].core] && now - send_q[index].due > live_wait_max) begin
+          live_wait_max = now - send_q[index].due;
+        end
         send_q.delete(index);
       end
     end
@@ -243,6 +313,9 @@ module tb_retry;
       $display("%s: core %0d stops at cycle %0d", test, hung, now);
     end
     if (hung_now()) allow[hung] = 1'b0;
+    for (int core = 0; core < NumCores; core++) begin
+      if (quiet[core]) allow[core] = 1'b0;
+    end
     take_offer  = chance(66) && !hold_offers;
     take_offer2 = chance(66) && !hold_offers;
   endtask
@@ -260,6 +333,52 @@ module tb_retry;
     second = u_retry.offer2_valid_q && u_retry.offer2_dest_q[core] && hung_kind != "retry";
     return first || second;
   endfunction
+
+  bit quiet_seen[NumCores];
+
+  function automatic bit quiet_active();
+    bit any;
+    any = 0;
+    for (int core = 0; core < NumCores; core++) any |= quiet[core];
+    return any;
+  endfunction
+
+  function automatic bit quiet_back_core(int core);
+    return core < NumCores && quiet_seen[core];
+  endfunction
+
+  // Rejections of a quiet core stay within its share, and no due REQ of another core waits
+  // longer than LiveWait
+  task automatic check_share();
+    for (int core = 0; core < NumCores; core++) begin
+      if (quiet[core]) begin
+        if (retry_due[core].size() > quiet_peak[core]) quiet_peak[core] = retry_due[core].size();
+        if (retry_due[core].size() > CoreShare && !share_over) begin
+          share_over = 1;
+          fail($sformatf(
+               "quiet core %0d keeps %0d rejections, share %0d",
+               core,
+               retry_due[core].size(),
+               CoreShare
+               ));
+        end
+      end
+    end
+    if (quiet_active() && !live_late) begin
+      foreach (send_q[entry]) begin
+        if (!live_late && !quiet[send_q[entry].core] && !stalled[send_q[entry].core] &&
+            now - send_q[entry].due > LiveWait) begin
+          live_late = 1;
+          fail($sformatf(
+               "REQ of core %0d due at cycle %0d not sent after %0d cycles",
+               send_q[entry].core,
+               send_q[entry].due,
+               LiveWait
+               ));
+        end
+      end
+    end
+  endtask
 
   // The Grant bound holds for every core that consumes and is not disabled
   function automatic bit bound_checked(int core);
@@ -281,21 +400,34 @@ module tb_retry;
       if (core == hung) hung_flow++;
       else live_flow++;
     end
+    if (quiet_active()) begin
+      if (quiet[core]) fail($sformatf("Retry or Grant reached quiet core %0d", core));
+      else quiet_flow++;
+    end else if (quiet_back_core(core) && data.op == RspRetry) begin
+      quiet_back++;
+    end
     if (data.op == RspRetry) begin
       retries++;
+      if (rej_wait[core] > 0) rej_wait[core]--;
       // Retries to one core follow the order of its rejections
       if (bound_checked(core)) begin
         if (retry_due[core].size() == 0) begin
           fail($sformatf("Retry to core %0d with no rejection waiting", core));
         end else if (retry_due[core][0].txn != data.txn ||
                      retry_due[core][0].pool != data.pool) begin
-          fail($sformatf("Retry to core %0d for txn %0d pool %0d, expected txn %0d pool %0d", core,
-                         data.txn, data.pool, retry_due[core][0].txn, retry_due[core][0].pool));
+          fail($sformatf(
+               "Retry to core %0d for txn %0d pool %0d, expected txn %0d pool %0d",
+               core,
+               data.txn,
+               data.pool,
+               retry_due[core][0].txn,
+               retry_due[core][0].pool
+               ));
         end
         if (retry_due[core].size() != 0) void'(retry_due[core].pop_front());
       end
       retry_wait[core][pool].push_back('{start: grant_seen[pool],
-                                         rank: retry_wait[core][pool].size() + 1});
+                                       rank: retry_wait[core][pool].size() + 1});
     end else if (data.op == RspGrant) begin
       grants++;
       grants_held[core][data.pool]++;
@@ -330,6 +462,11 @@ module tb_retry;
         if (!bound_checked(core)) begin
           retry_wait[core][pool].delete();
           retry_due[core].delete();
+        end else if (quiet[core]) begin
+          // The Grant bound holds for a core that consumes, so it counts from the resume
+          foreach (retry_wait[core][pool][entry]) begin
+            retry_wait[core][pool][entry].start = grant_seen[pool];
+          end
         end else if (retry_wait[core][pool].size() != 0 &&
                      grant_seen[pool] - retry_wait[core][pool][0].start >=
                      GrantBound * retry_wait[core][pool][0].rank) begin
@@ -362,9 +499,15 @@ module tb_retry;
       end else if (rej_valid) begin
         retried[core].push_back('{txn: req.txn, pool: pool_of(req.op)});
         retry_due[core].push_back('{txn: req.txn, pool: pool_of(req.op)});
+        rej_wait[core]++;
       end else begin
         fail("REQ neither accepted nor rejected");
       end
+    end
+
+    // What each core has of its own before this cycle's Retries leave
+    for (int core = 0; core < NumCores; core++) begin
+      own_load[core] = rej_wait[core] + credit_out[core];
     end
 
     // Retries and Grants leaving toward the cores, at most one per core and cycle
@@ -402,7 +545,7 @@ module tb_retry;
             grants_held[core][pool] = 0;
           end else begin
             send_q.push_back('{due: now + pick(1, 30), core: core, pool: pool[0],
-                               txn: retried[core][found].txn, granted: 1});
+                             txn: retried[core][found].txn, granted: 1});
             retried[core].delete(found);
             grants_held[core][pool]--;
           end
@@ -413,11 +556,13 @@ module tb_retry;
     // New requests
     if (traffic_on) begin
       for (int core = 0; core < NumCores; core++) begin
-        if (!stalled[core] && open_count[core] < MaxOpen && chance(req_pct / 4)) begin
+        if (!stalled[core] && open_count[core] < (quiet[core] ? quiet_open : MaxOpen) && chance(
+                req_pct / 4
+            )) begin
           open_count[core]++;
           requests++;
           send_q.push_back('{due: now + 1, core: core, pool: chance(25),
-                             txn: txn_id_t'(next_txn[core]), granted: 0});
+                           txn: txn_id_t'(next_txn[core]), granted: 0});
           next_txn[core]++;
         end
       end
@@ -425,8 +570,15 @@ module tb_retry;
 
     for (int core = 0; core < NumCores; core++) begin
       off_cycles[core] = disabled[core] ? off_cycles[core] + 1 : 0;
+      // The store discards what a disabled core left without a Retry
+      if (disabled[core]) rej_wait[core] = 0;
     end
     check_bound();
+    check_share();
+    if (u_retry.u_store.push_i && u_retry.u_store.sent_i && u_retry.u_store.discard_o &&
+        u_retry.u_store.push_core_i == u_retry.u_store.lent_core &&
+        u_retry.u_store.push_core_i == u_retry.u_store.discard_core)
+      count_triple++;
   endtask
 
   assign gnt  = (offer != '0) && take_offer;
@@ -448,15 +600,25 @@ module tb_retry;
     if (reserved != 0) fail($sformatf("%s: %0d reservations left in the pools", what, reserved));
     for (int pool = 0; pool < NumRetryPools; pool++) begin
       if (u_retry.u_pool.total_q[pool] != '0 || u_retry.u_pool.owed_q[pool] != '0) begin
-        fail($sformatf("%s: pool %0d has %0d retries and %0d reservations counted", what, pool,
-                       u_retry.u_pool.total_q[pool], u_retry.u_pool.owed_q[pool]));
+        fail($sformatf(
+             "%s: pool %0d has %0d retries and %0d reservations counted",
+             what,
+             pool,
+             u_retry.u_pool.total_q[pool],
+             u_retry.u_pool.owed_q[pool]
+             ));
       end
     end
     if (grant_pend != '0) fail($sformatf("%s: a grant is still pending", what));
     for (int core = 0; core < NumCores; core++) begin
       if (!stalled[core] && (retried[core].size() != 0 || open_count[core] != 0)) begin
-        fail($sformatf("%s: core %0d has %0d retried and %0d open requests", what, core,
-                       retried[core].size(), open_count[core]));
+        fail($sformatf(
+             "%s: core %0d has %0d retried and %0d open requests",
+             what,
+             core,
+             retried[core].size(),
+             open_count[core]
+             ));
       end
     end
   endtask
@@ -521,6 +683,77 @@ module tb_retry;
     end
   endtask
 
+  // Every core that is not quiet finishes what it waits for once new requests stop
+  task automatic wait_not_quiet(string what);
+    int waited;
+    bit idle;
+    traffic_on = 0;
+    waited = 0;
+    idle = 0;
+    while (!idle && waited < DrainLimit) begin
+      idle = 1;
+      for (int core = 0; core < NumCores; core++) begin
+        if (!quiet[core] && (open_count[core] != 0 || retried[core].size() != 0)) idle = 0;
+      end
+      if (!idle) run_for(1);
+      waited++;
+    end
+    for (int core = 0; core < NumCores; core++) begin
+      if (!quiet[core] && (open_count[core] != 0 || retried[core].size() != 0)) begin
+        fail($sformatf(
+             "%s: core %0d still has %0d retried and %0d open requests",
+             what,
+             core,
+             retried[core].size(),
+             open_count[core]
+             ));
+      end
+    end
+  endtask
+
+  // Some cores stop allowing on their RSP outputs and keep sending until each fills its share,
+  // while the others keep their traffic. With resume the quiet cores consume again under
+  // traffic, otherwise only after the others have finished.
+  task automatic share_run();
+    int count;
+    count = 0;
+    traffic_on = 1;
+    run_for(cycles / 4);
+    for (int index = 0; index < quiet_cores; index++) begin
+      quiet[QuietList[index]]      = 1;
+      quiet_seen[QuietList[index]] = 1;
+    end
+    $display("%s: %0d cores stop consuming at cycle %0d", test, quiet_cores, now);
+    run_for(cycles / 2);
+    for (int index = 0; index < quiet_cores; index++) begin
+      int core;
+      core = QuietList[index];
+      $display("%s: quiet core %0d kept at most %0d rejections", test, core, quiet_peak[core]);
+      if (quiet_peak[core] < CoreShare - 2) begin
+        fail($sformatf(
+             "quiet core %0d kept only %0d rejections, share %0d", core, quiet_peak[core], CoreShare
+             ));
+      end
+      count += quiet_peak[core];
+    end
+    if (quiet_flow == 0) fail("no Retry or Grant reached a core that consumes");
+    if (!quiet_resume) wait_not_quiet("beside the quiet cores");
+    $display("%s: longest wait of a due REQ of a core that consumes %0d cycles", test,
+             live_wait_max);
+    for (int core = 0; core < NumCores; core++) quiet[core] = 0;
+    if (quiet_resume) begin
+      traffic_on = 1;
+      run_for(cycles / 4);
+    end
+    drain("after the quiet cores consume again");
+    if (quiet_back < count) begin
+      fail(
+          $sformatf(
+          "%0d Retries reached the quiet cores after they resumed, %0d were held", quiet_back, count
+          ));
+    end
+  endtask
+
   // A core stops sending and is disabled some cycles later, as a timeout would, so Grants
   // pile up for it. Or it is disabled first and sends for a few more cycles, so the slice
   // drops its requests and resends.
@@ -541,7 +774,7 @@ module tb_retry;
     int waited;
     bit found;
     waited = 0;
-    found = 0;
+    found  = 0;
     while (!found && waited < 5000) begin
       foreach (send_q[entry]) if (send_q[entry].core == core && send_q[entry].granted) found = 1;
       if (!found) run_for(1);
@@ -584,7 +817,7 @@ module tb_retry;
       open_count[fill_core]++;
       requests++;
       send_q.push_back('{due: now + 1, core: fill_core, pool: 0,
-                         txn: txn_id_t'(next_txn[fill_core]), granted: 0});
+                       txn: txn_id_t'(next_txn[fill_core]), granted: 0});
       next_txn[fill_core]++;
     end
     run_for(100);
@@ -594,7 +827,7 @@ module tb_retry;
       open_count[core]++;
       requests++;
       send_q.push_back('{due: now + 1, core: core, pool: 0, txn: txn_id_t'(next_txn[core]),
-                         granted: 0});
+                       granted: 0});
       next_txn[core]++;
     end
     run_for(40);
@@ -638,7 +871,7 @@ module tb_retry;
       open_count[fill_core]++;
       requests++;
       send_q.push_back('{due: now + 1, core: fill_core, pool: (entry >= Cfg.TrkGen),
-                         txn: txn_id_t'(next_txn[fill_core]), granted: 0});
+                       txn: txn_id_t'(next_txn[fill_core]), granted: 0});
       next_txn[fill_core]++;
     end
     run_for(80);
@@ -648,7 +881,7 @@ module tb_retry;
       open_count[core]++;
       requests++;
       send_q.push_back('{due: now + 1, core: core, pool: (entry >= Cfg.TrkGen),
-                         txn: txn_id_t'(next_txn[core]), granted: 0});
+                       txn: txn_id_t'(next_txn[core]), granted: 0});
       next_txn[core]++;
     end
     waited = 0;
@@ -657,8 +890,12 @@ module tb_retry;
       waited++;
     end
     if (retried[core].size() != Cfg.TrkGen + Cfg.TrkWb) begin
-      fail($sformatf("core %0d has %0d rejections, %0d wanted", core, retried[core].size(),
-                     Cfg.TrkGen + Cfg.TrkWb));
+      fail($sformatf(
+           "core %0d has %0d rejections, %0d wanted",
+           core,
+           retried[core].size(),
+           Cfg.TrkGen + Cfg.TrkWb
+           ));
     end
 
     // The core keeps its Grants, one per entry of each pool
@@ -672,22 +909,28 @@ module tb_retry;
     held = $countones(u_alloc.rsvd_q);
     if (grants_held[core][0] != Cfg.TrkGen || grants_held[core][1] != Cfg.TrkWb ||
         held != Cfg.TrkGen + Cfg.TrkWb) begin
-      fail($sformatf("core %0d holds %0d and %0d Grants and %0d reservations before the disable",
-                     core, grants_held[core][0], grants_held[core][1], held));
+      fail($sformatf(
+           "core %0d holds %0d and %0d Grants and %0d reservations before the disable",
+           core,
+           grants_held[core][0],
+           grants_held[core][1],
+           held
+           ));
     end
 
     // Disabled: the bit reaches the manager in the first cycle below
     disabled_next[core] = 1'b1;
     waited = 0;
-    while ($countones(u_alloc.rsvd_q) != 0 && waited < 200) begin
+    while ($countones(
+        u_alloc.rsvd_q
+    ) != 0 && waited < 200) begin
       run_for(1);
       waited++;
     end
     $display("%s: %0d reservations released %0d cycles after the disable", test,
              Cfg.TrkGen + Cfg.TrkWb, waited);
     if (waited > 17) begin
-      fail($sformatf("reservations released %0d cycles after the disable, 16 allowed",
-                     waited - 1));
+      fail($sformatf("reservations released %0d cycles after the disable, 16 allowed", waited - 1));
     end
 
     hold_min = saved_min;
@@ -718,30 +961,43 @@ module tb_retry;
     void'($value$plusargs("hung=%d", hung));
     void'($value$plusargs("hung_from=%d", hung_from));
     void'($value$plusargs("hung_kind=%s", hung_kind));
-    req_valid  = 1'b0;
-    req        = '0;
-    busy       = '0;
-    busy_next  = '0;
-    allow      = '0;
-    take_offer = 1'b0;
-    take_offer2 = 1'b0;
-    disabled   = '0;
+    void'($value$plusargs("quiet_cores=%d", quiet_cores));
+    void'($value$plusargs("quiet_open=%d", quiet_open));
+    void'($value$plusargs("quiet_resume=%d", quiet_resume));
+    req_valid     = 1'b0;
+    req           = '0;
+    next_valid    = 1'b0;
+    next_flit     = '0;
+    credits       = Cfg.XbarReqDepth;
+    req_credit    = 5'(Cfg.XbarReqDepth);
+    busy          = '0;
+    busy_next     = '0;
+    allow         = '0;
+    take_offer    = 1'b0;
+    take_offer2   = 1'b0;
+    disabled      = '0;
     disabled_next = '0;
-    traffic_on = 0;
-    hold_offers = 0;
-    reserves   = 0;
-    releases   = 0;
-    accepted   = 0;
-    completed  = 0;
-    retries    = 0;
-    grants     = 0;
-    unreserves = 0;
-    dropped    = 0;
-    requests   = 0;
-    max_window = 0;
-    hung_flow  = 0;
-    live_flow  = 0;
-    grant_seen = '{0, 0};
+    traffic_on    = 0;
+    hold_offers   = 0;
+    reserves      = 0;
+    releases      = 0;
+    accepted      = 0;
+    completed     = 0;
+    retries       = 0;
+    grants        = 0;
+    unreserves    = 0;
+    dropped       = 0;
+    requests      = 0;
+    max_window    = 0;
+    hung_flow     = 0;
+    live_flow     = 0;
+    quiet_flow    = 0;
+    quiet_back    = 0;
+    live_wait_max = 0;
+    share_over    = 0;
+    count_triple  = 0;
+    live_late     = 0;
+    grant_seen    = '{0, 0};
     for (int core = 0; core < NumCores; core++) begin
       open_count[core]     = 0;
       next_txn[core]       = 0;
@@ -749,6 +1005,12 @@ module tb_retry;
       grants_held[core][1] = 0;
       stalled[core]        = 0;
       off_cycles[core]     = 0;
+      quiet[core]          = 0;
+      quiet_seen[core]     = 0;
+      quiet_peak[core]     = 0;
+      credit_out[core]     = 0;
+      rej_wait[core]       = 0;
+      own_load[core]       = 0;
     end
     for (int trk = 0; trk < NumTrk; trk++) begin
       done_at[trk]   = 0;
@@ -828,11 +1090,19 @@ module tb_retry;
         disabled_next[hung] = 1'b1;
         drain("after the hung core is disabled");
       end
+      // Cores that stop consuming fill their shares of the store and no more, and hold back
+      // no REQ, Retry or Grant of the other cores
+      "share": begin
+        if (quiet_cores < 1 || quiet_cores > 3) fail("share needs +quiet_cores=1 to 3");
+        share_run();
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
     if (retries == 0 || grants == 0) fail("no Retry or no Grant was sent");
     $display("%s: at most %0d Grants of a pool from a first Retry to its Grant", test, max_window);
+    $display("%s: %0d cycles with a push, a sent Retry and a discard of one core", test,
+             count_triple);
     if (errors == 0) begin
       $display(
           "TEST PASSED %s: %0d requests, %0d accepted, %0d retries, %0d grants, %0d given back, %0d dropped",
