@@ -285,13 +285,50 @@ disabled.
 The crossbar holds the retry manager of each slice. A core request that the
 slice rejects is recorded in the rejection store, and the manager sends Retry
 for it and counts it in its pool (general or writeback). I/O requests are
-never rejected. The store holds 16 entries (four times ``Cfg.XbarReqDepth``),
-and an entry stays in it until its Retry has left. REQs to the slice are held
-at the crossbar while the store could not take a rejection of every REQ that
-the slice may still hold, so no rejection is lost. The store keeps the age
-order of its entries, and the oldest entry whose core RSP output allows is
-loaded for sending. Retries to one core therefore leave in the order of their
-rejections, and a core that does not allow holds back no Retry for another.
+never rejected. An entry stays in the store until its Retry has left. The
+store keeps the age order of its entries, and the oldest entry whose core RSP
+output allows is loaded for sending. Retries to one core therefore leave in
+the order of their rejections, and a core that does not allow holds back no
+Retry for another.
+
+Each core has a share of the store, ``Cfg.XbarReqDepth`` + 2 entries. The
+manager keeps a count of entries per core, and adds to it the core's
+rejection about to be recorded, its REQ at the slice and its REQs whose
+credits are still out. The slice takes REQs in order, so the REQs whose
+credits are out are the newest ones, and the manager keeps the sources of the
+last ``Cfg.XbarReqDepth`` REQs for this. When that sum plus two exceeds the
+share, the core is held at the slice link's REQ output in the next cycle, and
+that link stops allowing its port alone. The two cover the REQ sent in the
+cycle of the compare and the one that the registered hold lets through. A
+core therefore never has more entries than its share, and its hold depends
+only on its own entries and REQs. A core with no entry and no rejection on
+its way is never held. A rejected REQ counts both as in flight and as a
+rejection for two cycles, so a core whose REQs keep being rejected is held
+once its entries and REQs in flight reach its share less two.
+
+REQs to the slice are also held for every core while the store could not
+take a rejection of every REQ that the slice may still hold, so no rejection
+is lost. The store is sized so that three cores at their share leave room
+for one further share before this hold is reached. With more cores at their
+share, or more entries of the cores that consume, it can still stop the REQs
+of every core to the slice until entries leave. The figures of the store are
+given in the following table.
+
+=======================================  ====  =====  ==============================
+Figure                                   Full  Small  Rule
+=======================================  ====  =====  ==============================
+Share of one core                        6     4      ``XbarReqDepth`` + 2
+Cores at their share, global hold off    3     3
+Store entries                            32    22     4 shares + ``XbarReqDepth`` + 4
+=======================================  ====  =====  ==============================
+
+The REQs of a held core for that slice wait in its own port REQ buffer, and
+its REQs to other slices pass them. Once that buffer holds only REQs for the
+held slice, the core's REQs to other slices wait as well, and so do its
+resends after a Grant, whose reservations then stay taken until the core's
+entries leave. Other ports are not affected. The store's age matrix has
+``Depth`` x ``Depth`` flops, 1,024 per slice in the full build, and the crossbar
+has not been synthesized at this depth.
 
 ``grant_pend`` is asserted for a pool while it has rejections not yet covered
 by a reservation. The tracker answers with ``reserve``, and the manager then
@@ -330,8 +367,8 @@ The manager is split into the modules given in the following table.
 ========================  ==============================================
 Module                    Contents
 ========================  ==============================================
-``crw_xbar_retry``        Offer registers, stall detection, REQ hold
-``crw_xbar_retry_store``  Rejection store, age order, discard
+``crw_xbar_retry``        Offer registers, stall detection, REQ holds
+``crw_xbar_retry_store``  Rejection store, age order, discard, core counts
 ``crw_xbar_retry_pool``   Pool and core counts, Grant round, spares
 ``crw_xbar_retry_pass``   Grants each waiting core has seen leave
 ========================  ==============================================

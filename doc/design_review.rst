@@ -130,11 +130,25 @@ RTL of crw_slice_egress, crw_pipe, crw_pipe_dwq, crw_dat_egr, crw_trk_issue,
 crw_trk_cand, crw_mem_rd, crw_xbar_link, crw_xbar_in and crw_xbar_retry. The
 cases were a port that stalls and resumes, several ports stalled at once,
 disabled cores, atomics, merge-buffer claims, I/O requesters and retries.
-The faults found are HN-R44 to HN-R50, and HN-R49 and HN-R50 are not yet
-mended. The review confirmed that passes issue only in even cycles and fills
-are taken only in odd cycles, that a fill is pushed in its take cycle or two
-cycles later, and that the pipe's response reservations end in the order they
-were made.
+The faults found are HN-R44 to HN-R50, and HN-R50 is not yet mended. The
+review confirmed that passes issue only in even cycles and fills are taken
+only in odd cycles, that a fill is pushed in its take cycle or two cycles
+later, and that the pipe's response reservations end in the order they were
+made.
+
+The per-core share of the rejection store that mends HN-R49 was reviewed as a
+plan, before its RTL was written, against the interface specification
+(sections 4.2 and 4.15) and the crossbar and retry manager sections of the
+microarchitecture document (sections 4.1 and 4.3), by working cases through
+crw_xbar_retry, crw_xbar_retry_store, crw_xbar_link, crw_xbar_in and the
+slice's REQ path. It confirmed the slack of the hold and that holding one
+source at one slice link holds back no other source. It led to three
+changes. The count of REQs in flight stops at zero rather than wrapping when
+the credit count and the REQ at the slice disagree. A core's entry count
+takes a push, a sent Retry and a discard of that core in one cycle as three
+terms. The retry testbench models the REQ credit loop and the link's output
+register, so that its checks reach the hold's slack. A probe of
+stalled_requester_slice_rsp_small found HN-R51, which is not mended.
 
 ==========
 1 Findings
@@ -616,13 +630,14 @@ yet covered. The table is updated as the tests land.
 |        | reaches about 0.40 lines per cycle       |          |                                |                                      |
 |        | against 0.5.                             |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R49 | A core that holds its RSP credits has    | high     | Not mended. A per-core share   | stalled_requester_slice_rsp_small    |
-|        | about 9 to 12 rejections waiting for     |          | of the store, with the REQs of | (known issue).                       |
-|        | their Retries in one slice's rejection   |          | that core alone held, would    |                                      |
-|        | store, and the store's REQ hold then     |          | mend the store.                |                                      |
-|        | stops the REQs of every core to that     |          |                                |                                      |
-|        | slice. At CrwCfgSmall its EvictCleans    |          |                                |                                      |
-|        | also hold both writeback trackers.       |          |                                |                                      |
+| HN-R49 | A core that holds its RSP credits has    | high     | Each core has a share of the   | Unit retry and retry_small           |
+|        | about 9 to 12 rejections waiting for     |          | store (XbarReqDepth + 2        | share_one, share_three and           |
+|        | their Retries in one slice's rejection   |          | entries) and is held alone at  | share_resume,                        |
+|        | store, and the store's REQ hold then     |          | that slice link once its       | stalled_requester_slice_rsp_small    |
+|        | stops the REQs of every core to that     |          | entries and REQs in flight     | (known issue, HN-R51).               |
+|        | slice.                                   |          | reach it. The store holds four |                                      |
+|        |                                          |          | shares and the room of its     |                                      |
+|        |                                          |          | global hold (crw_xbar_retry).  |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R50 | A filter victim falls on a line whose    | medium   | Not mended. Filter ways whose  | Planned.                             |
 |        | passed read waits for its requester's    |          | line has a passed tracker      |                                      |
@@ -631,4 +646,13 @@ yet covered. The table is updated as the tests land.
 |        | victim tracker is held in this way, the  |          |                                |                                      |
 |        | passes of other cores that need one      |          |                                |                                      |
 |        | abort and replay.                        |          |                                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R51 | The retry manager asks for reservations  | medium   | Not mended. Giving those       | stalled_requester_slice_rsp_small    |
+|        | while its recorded rejections exceed the |          | reservations back needs the    | (known issue).                       |
+|        | reservations it holds, also for a core   |          | slice to count their           |                                      |
+|        | whose RSP output has stalled, and gives  |          | rejections again               |                                      |
+|        | spares back only for disabled cores.     |          | (crw_trk_alloc).               |                                      |
+|        | Every entry of a pool can then stay      |          |                                |                                      |
+|        | reserved for a stalled core, and another |          |                                |                                      |
+|        | core's request to that pool is retried.  |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

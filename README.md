@@ -186,11 +186,14 @@ which the test runners read, or in doc/verification.rst.
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
-- At CrwCfgSmall a core that holds its RSP credits held back another core's hit for 685 cycles and its EvictClean for 701 cycles (stalled_requester_slice_rsp_small): its EvictCleans hold both writeback trackers, and by reasoning the Retries of its other requests fill the slice's 8-entry rejection store, whose REQ hold stops every core's REQs to that slice (retry_store_stalled_core). The full build passes the same test.
+- At CrwCfgSmall a core that holds its RSP credits leaves both writeback entries of a slice reserved for its rejections, so another core's EvictClean is retried once and gets its Comp 19 cycles after the REQ against a bound of 18 with no Retry (stalled_requester_slice_rsp_small). The other core's hit now takes 13 cycles, because the stalled core is held at its share of the rejection store.
+- Four or more cores at their share of one slice's rejection store can still trip its global REQ hold, which stops every core's REQs to that slice until entries leave (retry_share_bound).
+- A core held at its share of a slice's rejection store keeps its REQs for that slice in its own port buffer, and once that buffer holds only those, its REQs to other slices and its resends after a Grant wait too (retry_share_port_buffer).
+- The rejection store grew to 32 entries (22 at CrwCfgSmall), and the crossbar has not been synthesized at that depth (retry_store_depth_timing).
 - The requests of a core that holds its RSP or DAT credits can keep every tracker of a pool, a filter victim tracker or a line in the CAM until it consumes again, and other cores' requests that need them wait (stalled_core_pool_hold, victim_wait_stalled_read, stalled_owner_line_wait).
 - A retry manager gives back a Retry or Grant for a core that stops consuming RSP only after 32 cycles, so that core holds back the manager's other messages for up to 32 cycles, and a core whose RSP output stalls between its Retry and its Grant loses the 16-Grant bound (retry_stall_window).
 - The decision pass of a CleanUnique waits for DAT room at its requester even when it is answered with Comp (cleanunique_dat_room).
-- At CrwCfgSmall, seeds 901 and 902 of the random DAT stall test, outside the suite, left a request of another core 304 cycles without a message from its slice, over the 300-cycle bound, and the cause has not been looked into (stalled_cores_random_dat_small_seeds).
+- At CrwCfgSmall the random DAT stall test fails at its listed seed 823 (stalled_cores_random_dat_small), and seeds 901 and 902 did outside the suite, each leaving a request of another core 304 cycles without a message from its slice, over the 300-cycle bound. The cause has not been traced (stalled_cores_random_dat_small_seeds).
 - The stall tests bound the wait for any message from a slice but not a retried request's wait for its Grant, and the core model still answers the RSP messages that arrive against credits the home already holds (stall_random_grant_wait, stall_rsp_model_credits, stall_grant_reservations).
 - The slice link DAT buffers hold 44 beats each in flops, about 114,000 data flops over the 8 links, and the crossbar has not been synthesized with them (link_buffer_flops).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
