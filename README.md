@@ -186,7 +186,7 @@ which the test runners read, or in doc/verification.rst.
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
-- At CrwCfgSmall a core that holds its RSP credits leaves both writeback entries of a slice reserved for its rejections, so another core's EvictClean is retried once and gets its Comp 19 cycles after the REQ against a bound of 18 with no Retry (stalled_requester_slice_rsp_small). The other core's hit now takes 13 cycles, because the stalled core is held at its share of the rejection store.
+- At CrwCfgSmall a core that holds its RSP credits leaves both writeback entries of a slice reserved for its rejections, so another core's EvictClean is retried once and gets its Comp 19 cycles after the REQ against a bound of 18 with no Retry (stalled_requester_slice_rsp_small). The other core's hit now takes 13 cycles, because the stalled core is held at its share of the rejection store. The full build passes the same test.
 - Four or more cores at their share of one slice's rejection store can still trip its global REQ hold, which stops every core's REQs to that slice until entries leave (retry_share_bound).
 - A core held at its share of a slice's rejection store keeps its REQs for that slice in its own port buffer, and once that buffer holds only those, its REQs to other slices and its resends after a Grant wait too (retry_share_port_buffer).
 - The rejection store grew to 32 entries (22 at CrwCfgSmall), and the crossbar has not been synthesized at that depth (retry_store_depth_timing).
