@@ -147,7 +147,8 @@ changes. The count of REQs in flight stops at zero rather than wrapping when
 the credit count and the REQ at the slice disagree. A core's entry count
 takes a push, a sent Retry and a discard of that core in one cycle as three
 terms. The retry testbench models the REQ credit loop and the link's output
-register, so that its checks reach the hold's slack. A probe of
+register, so that its checks reach the hold's slack. The RTL and the
+testbench were read again after they were written, without a run. A probe of
 stalled_requester_slice_rsp_small found HN-R51, which is not mended.
 
 ==========
