@@ -15,6 +15,7 @@ module tb_count;
   int load_pct = 1;
   int open_pct = 5;
   int same_pct = 20;
+  int obey_pct = 80;
   int errors[Benches];
   int checks[Benches];
   logic done[Benches];
