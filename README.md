@@ -118,13 +118,13 @@ only in README.md.
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
 | trk_queue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished on this tree: its RTL is that of the earlier tree, and its run here was killed for memory in detailed route after 2 h 29 min of flow steps, with 4 violations left in its fourth iteration, when the tree's checks started beside it; met on an earlier tree with other RTL and without recovery, removal or minimum port delays (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC) | `make pnr PNR_UNIT=trk_queue` |
-| mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not met on the first run of this tree: -12.9 ps of setup at WC, from `pass_i` through the egress's pass decode into its registered DAT room, with every other check met (routed-unit table below); met on the earlier tree, before the per-port egress | `make pnr PNR_UNIT=mnt` |
+| mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not run on this tree, whose port counters select their room from early cases; the earlier tree's per-port egress routed with -12.9 ps of setup at WC, from `pass_i` through the pass decode into the registered DAT room, with every other check met (routed-unit table below) | `make pnr PNR_UNIT=mnt` |
 | dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after three runs: at 40% utilization macro placement found no room (MPL-0065); at 20% with port delays from the ideal clock edge clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) with -397.7 ps; with port delays from the unit's clock tree clock-tree synthesis met hold with 3,930 buffers and global route met setup and hold, and detailed route was not started for memory | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | tag routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after four runs: on this tree clock-tree synthesis met hold with 655 buffers and global route met setup and hold, and detailed route was stopped after about 50 minutes at 40% of its first iteration, with 1,661 violations open and 12.4 GB held, so that the checks of the tree could run | `make pnr PNR_UNIT=tag` |
 | Paths between the units of the layout slice, WC and BC | no negative setup or hold slack | not run on this tree; on the earlier tree, with only mnt routed, the check ran in its partial mode with seven units synthesized and five without a netlist of this tree; between units +299.0 ps setup at WC and +32.2 ps hold at BC, and on the slice's port paths -41.2 ps setup at WC and -3.7 ps hold at BC | `make slice-hold` |
 | Units with a netlist run from X in Icarus | every control output known after reset | 15 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, trk_issue, tag, sf, snp, mem, io_rd, io_wr, io_issue) and five on netlists of earlier trees with the same RTL; mnt has not been run on a netlist of this tree | `make gate-x PNR_UNIT=<unit>` |
-| Units with a netlist in every slice, one top-level test | passes | trk_queue, trk_state, tag and snp passed on their netlists of this tree, and six others on earlier trees with the same RTL; trk_issue and mem have not been run on a netlist of this tree; trk_queue and trk_state run without the slice properties, which read signals that their netlists do not keep; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
+| Units with a netlist in every slice, one top-level test | passes | trk_queue, trk_state, trk_issue, mem, tag and snp passed on their netlists of this tree, and four others on earlier trees with the same RTL; trk_queue and trk_state run without the slice properties, which read signals that their netlists do not keep; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized at layout sizes, alone, and timed at WC and
 2,500 ps before placement (`make synth PNR_UNIT=<unit>`). The trk_queue,
@@ -132,8 +132,10 @@ trk_state, trk_issue, tag, mem, io_rd, io_wr and io_issue rows are from this tre
 with the port drivers, loads and minimum delays of syn/constraints.sdc, and
 their netlists passed `make gate-x`; at BC before placement, with ideal
 clocks, mem shows -8.7 ps, tag -1.7 ps, io_rd -10.8 ps and io_wr -1.9 ps of
-hold. The trk_queue, trk_state and tag netlists also passed
-`make gate-test` with the test named. The io row is from this tree with the same SDC, shows -10.8 ps of hold
+hold. The trk_queue, trk_state, trk_issue, mem and tag netlists also passed
+`make gate-test` with the test named. The mnt row is from this tree with the
+same SDC, and its worst path runs from `res_i` through the release of a pass
+into the registered DAT room of u_dat_owe. The io row is from this tree with the same SDC, shows -10.8 ps of hold
 at BC on the paths of io_rd, and has no reset-from-X testbench. The sf and
 snp rows are from this tree with the earlier SDC, which set no port driver,
 load or minimum delay, and the sf and snp netlists passed `make gate-x`, the
@@ -147,7 +149,7 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | trk_queue | 18,184 | none | +753.9 ps | retry_grant_general |
 | trk_state | 37,369 | none | +943.2 ps | retry_grant_general |
 | trk_vic | 23,107 | none | +1,010.0 ps | dirty_victim_to_memory |
-| trk_issue | 32,188 | none | +267.3 ps | not run on this netlist |
+| trk_issue | 32,188 | none | +267.3 ps | retry_grant_general |
 | pipe | 32,359 | none | +594.7 ps | read_unique_writeback |
 | tag | 28,356 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.6 ps | read_shared_miss_hit |
 | sf | 34,422 | 4 fakeram7_256x256, 16 fakeregfile_32x46 | +811.0 ps | not run on this netlist |
@@ -155,8 +157,8 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | dat_arr | 22,171 | 48 fakeram7_256x256, 13 fakeregfile_32x46 | +274.6 ps | read_shared_miss_hit |
 | dat_buf | 27,354 | 13 fakeregfile_32x46, 15 fakeregfile_64x64 | +839.9 ps | read_unique_writeback |
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
-| mem | 41,702 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +685.1 ps | not run on this netlist |
-| mnt | 18,937 | none | not timed before placement on this tree | not possible |
+| mem | 41,702 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +685.1 ps | dirty_victim_to_memory |
+| mnt | 19,467 | none | -69.5 ps | not possible |
 | io | 54,127 | 12 fakeregfile_32x46 | +169.8 ps | not run |
 | io_rd | 16,026 | 6 fakeregfile_32x46 | +1,199.8 ps | not possible |
 | io_wr | 19,721 | 6 fakeregfile_32x46 | +1,306.4 ps | not possible |
@@ -204,7 +206,7 @@ which the test runners read, or in doc/verification.rst.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- No layout unit passes its routed checks on this tree. mnt, whose egress now counts the room of every port, routed with -12.9 ps of WC setup on its first run (mnt_room_setup); the trk_queue run was killed for memory in detailed route at 4 violations; tag's and dat_mbuf's detailed routes were not finished on the earlier tree with the same RTL; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; trk_issue and mem, changed for the per-port room, and trk_state, trk_vic, pipe, sf, snp, dat_buf, io_rd, io_wr and io_issue have not been laid out with the port delays of the current flow.
+- No layout unit passes its routed checks on this tree. mnt, whose egress counts the room of every port, was not laid out with the port counters of this tree, which miss WC by 69.5 ps before placement on the path from `res_i` into the DAT room (mnt_room_setup), and its earlier per-port egress routed with -12.9 ps; the trk_queue run was killed for memory in detailed route at 4 violations; tag's and dat_mbuf's detailed routes were not finished on the earlier tree with the same RTL; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; trk_issue and mem, changed for the per-port room, and trk_state, trk_vic, pipe, sf, snp, dat_buf, io_rd, io_wr and io_issue have not been laid out with the port delays of the current flow.
 - crw_io (54,127 cells) is split for layout into io_rd, io_wr and io_issue. None of them has been laid out, their netlists cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
