@@ -59,6 +59,7 @@ class crw_tests_stall extends crw_tests_ports;
       "stalled_requester_retry_rsp": stalled_requester_retry_rsp();
       "stalled_cores_random_rsp":    stalled_cores_random(1'b0);
       "stalled_cores_random_dat":    stalled_cores_random(1'b1);
+      "victim_wait_stalled_read":    victim_wait_stalled_read();
       default:                       found = 0;
     endcase
   endtask
@@ -751,6 +752,173 @@ class crw_tests_stall extends crw_tests_ports;
     // counts Grants, not cycles, so it stays on.
     env.drain();
     stop_grant_monitor();
+    env.readback();
+  endtask
+
+  // ===========================================================================
+  // Filter victim of a line whose read waits for a stalled requester
+  // ===========================================================================
+
+  // Cores 2 and 3 share SfWays - 1 lines in each of TrkVic filter sets of
+  // slice 4, and SfWays lines in one more set. Core 5 takes two CompData of
+  // slice 1 into its 4-beat DAT buffer, stops consuming DAT and reads one
+  // fresh line in each of the first sets, which fills them. Each read passes
+  // and its data cannot reach core 5, and its line has the fewest sharers of
+  // its set. Core 7 then misses once in each of those sets, and each miss
+  // evicts a filter entry. Core 9 misses in the last set, which needs a
+  // victim tracker too. While core 5 still holds its credits, core 9's read
+  // must deliver its last beat within the slice wait bound of the random
+  // stall tests. Core 5 then consumes again, and it must still hold each of
+  // its lines, because no filter victim may be taken from a line whose read
+  // has passed while another way of the set has none.
+  task victim_wait_stalled_read();
+    localparam int unsigned Stalled = 5;
+    localparam int unsigned SharerA = 2;
+    localparam int unsigned SharerB = 3;
+    localparam int unsigned Evictor = 7;
+    localparam int unsigned Reader = 9;
+    localparam int unsigned LineSlice = 4;
+    localparam int unsigned FillSlice = 1;
+    localparam int unsigned FirstSet = 1;
+    localparam int unsigned Settle = 200;
+    localparam int unsigned Hold = 1500;
+
+    int unsigned sets;
+    longint unsigned bound;
+    line_addr_t shared_lines[$];
+    line_addr_t held_lines[$];
+    line_addr_t evict_lines[$];
+    line_addr_t reader_line;
+    line_addr_t filled[2];
+    int held_txns[$];
+    longint unsigned stalled_since;
+    longint unsigned resumed;
+    int read_txn;
+    longint unsigned read_sent;
+    longint unsigned latency;
+    bit read_late;
+    logic [31:0] data;
+
+    sets  = BuildCfg.TrkVic;
+    bound = stall_gap_bound();
+    env.start();
+    env.log_ports = 1;
+    if (cfg.dat_depth != 4)
+      sb.fail("test", $sformatf(
+              "the stalled core's DAT buffer is %0d beats, the case needs 4", cfg.dat_depth));
+
+    // lines of one slice, by filter set
+    for (int set = 0; set <= sets; set++) begin
+      int unsigned ways;
+      ways = (set < sets) ? BuildCfg.SfWays - 1 : BuildCfg.SfWays;
+      for (int way = 0; way < ways; way++)
+      shared_lines.push_back(env.line_in_sf_set(LineSlice, FirstSet + set));
+      if (set < sets) begin
+        held_lines.push_back(env.line_in_sf_set(LineSlice, FirstSet + set));
+        evict_lines.push_back(env.line_in_sf_set(LineSlice, FirstSet + set));
+      end else begin
+        reader_line = env.line_in_sf_set(LineSlice, FirstSet + set);
+      end
+    end
+
+    // two sharers for every shared line
+    foreach (shared_lines[index]) begin
+      while (env.cores[SharerA].busy >= 8) @(posedge env.vif.clk);
+      issue(env.cores[SharerA].read_shared(shared_lines[index]) >= 0, "ReadShared of core 2");
+    end
+    wait_core_limit(SharerA, ServiceBound * sets, "ReadShared of core 2");
+    foreach (shared_lines[index]) begin
+      while (env.cores[SharerB].busy >= 8) @(posedge env.vif.clk);
+      issue(env.cores[SharerB].read_shared(shared_lines[index]) >= 0, "ReadShared of core 3");
+    end
+    wait_core_limit(SharerB, ServiceBound * sets, "ReadShared of core 3");
+
+    // the stalled core's DAT buffer fills and stays full
+    env.cores[Stalled].hold_dat_credits = !unstalled();
+    foreach (filled[index]) begin
+      filled[index] = env.line_in_slice(FillSlice);
+      issue_wait(Stalled, env.cores[Stalled].read_shared(filled[index]), filled[index],
+                 "ReadShared into the DAT buffer");
+    end
+    if (!unstalled() &&
+        (env.cores[Stalled].dat_free != 0 || env.cores[Stalled].dat_owed != cfg.dat_depth))
+      sb.fail("test", $sformatf(
+              "core %0d holds %0d of its %0d DAT buffer beats, and the home %0d credits",
+              Stalled,
+              env.cores[Stalled].dat_owed,
+              cfg.dat_depth,
+              env.cores[Stalled].dat_free
+              ));
+
+    // the stalled core's reads, one per set
+    stalled_since = sb.cycle;
+    foreach (held_lines[index]) begin
+      int txn;
+      txn = env.cores[Stalled].read_shared(held_lines[index]);
+      issue(txn >= 0, "ReadShared of core 5");
+      held_txns.push_back(txn);
+    end
+    env.wait_cycles(Settle);
+    foreach (held_txns[index]) begin
+      if (!unstalled() && env.cores[Stalled].txns[held_txns[index]].phase != crw_core_bfm::TxSent)
+        sb.fail("test", $sformatf(
+                "core %0d's ReadShared of line %h is not waiting for its data %0d cycles after its REQ",
+                Stalled,
+                held_lines[index],
+                Settle
+                ));
+    end
+
+    // one filter eviction in each of those sets
+    foreach (evict_lines[index]) begin
+      issue(env.cores[Evictor].read_shared(evict_lines[index]) >= 0, "ReadShared of core 7");
+    end
+    wait_core_limit(Evictor, ServiceBound, "ReadShared of core 7");
+
+    // a miss of another core that needs a victim tracker
+    timed_read(Reader, reader_line, bound, "ReadShared of core 9", read_txn, read_sent, latency,
+               read_late);
+    if (read_late)
+      sb.fail("test", $sformatf(
+              "core %0d's ReadShared of line %h sent at cycle %0d has no whole CompData %0d cycles later, while core %0d holds %0d reads of slice %0d without DAT credits",
+              Reader,
+              reader_line,
+              read_sent,
+              bound,
+              Stalled,
+              env.cores[Stalled].busy,
+              LineSlice
+              ));
+    else sb.info($sformatf("MEASURE victim_stalled_read=%0d cycles to the last beat", latency));
+
+    // the stalled core consumes again
+    while (sb.cycle < stalled_since + Hold) @(posedge env.vif.clk);
+    env.cores[Stalled].hold_dat_credits = 0;
+    resumed = sb.cycle;
+    sb.info($sformatf("core %0d consumes DAT again at cycle %0d", Stalled, resumed));
+    wait_core_limit(Stalled, ServiceBound, "ReadShared of core 5");
+    wait_core_limit(Reader, ServiceBound, "ReadShared of core 9");
+    if (read_late) begin
+      longint unsigned last;
+      last = last_beat_cycle(Reader, read_txn, read_sent);
+      sb.info($sformatf(
+              "MEASURE held_victim_read=%0d cycles from REQ at %0d to the last beat at %0d, %0d cycles after core %0d consumed again",
+              last - read_sent,
+              read_sent,
+              last,
+              last - resumed,
+              Stalled
+              ));
+    end
+
+    // no back-invalidation of the stalled core's lines
+    foreach (held_lines[index])
+      expect_state(Stalled, held_lines[index], StE, "core 5's line after it consumed again");
+    read_reg(crw_ref_regs::SnpDisable, data);
+    expect_eq(data, 0, "SNP_DISABLE at the end");
+    expect_no_errors("end of the test");
+    env.wait_idle();
+    env.drain();
     env.readback();
   endtask
 
