@@ -10,10 +10,12 @@ failures are reported as XFAIL and do not fail the run.
 """
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import pathlib
 import shlex
 import sys
+import threading
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
@@ -44,10 +46,12 @@ def source_bytes(file_list):
     return total
 
 
-# The retry testbench's test sequence becomes one coroutine of about 250,000 lines, which gcc
-# takes over half an hour to compile at -Os, so its evaluation code is built at -O0
+# The retry testbench's test sequence becomes one coroutine of about 360,000 lines, which gcc
+# takes over half an hour to compile at -Os, so its evaluation code is built at -O0. That
+# compile still holds about 3.5 GB, so the two retry benches are built one at a time.
 UNIT_MAKE_OPTIONS = {"retry": ["OPT_FAST=-O0", "OPT_SLOW=-O0"],
                      "retry_small": ["OPT_FAST=-O0", "OPT_SLOW=-O0"]}
+LARGE_BUILD = threading.Lock()
 
 
 def build(unit, build_root, jobs, coverage):
@@ -55,10 +59,11 @@ def build(unit, build_root, jobs, coverage):
     log = build_root / f"{unit}.build.log"
     extra = ["-O2"] + (run_tests.LINE_COVERAGE_FLAGS if coverage else [])
     start = time.time()
-    ok = run_tests.verilate_and_compile(f"tb_{unit}", f"dv/unit/{unit}/tb.f", str(mdir),
-                                        str(log), jobs, extra=extra,
-                                        make_options=UNIT_MAKE_OPTIONS.get(
-                                            unit, run_tests.MAKE_OPTIONS))
+    with LARGE_BUILD if unit in UNIT_MAKE_OPTIONS else contextlib.nullcontext():
+        ok = run_tests.verilate_and_compile(f"tb_{unit}", f"dv/unit/{unit}/tb.f", str(mdir),
+                                            str(log), jobs, extra=extra,
+                                            make_options=UNIT_MAKE_OPTIONS.get(
+                                                unit, run_tests.MAKE_OPTIONS))
     return ok, mdir / f"Vtb_{unit}", log, time.time() - start
 
 
