@@ -860,7 +860,8 @@ The data egress FIFO sends every beat in the cycle it is presented
 (``egr_ready_o`` is tied high), because its lines were committed with room.
 The RSP queue also sends its head in the cycle it is presented, for the same
 reason. The egress counts the entries that the link holds for each port, for
-the snoop-disabled cores and for the assertions. Assertions check that every
+the snoop-disabled cores and for the assertions. These two counters build no room
+output (``RoomOut`` cleared), because only their counts are read. Assertions check that every
 DAT beat and every response finds room in the link for its port, that every
 commitment finds its room, and that every push finds the live reservation of
 its port.
