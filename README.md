@@ -60,7 +60,8 @@ The register map for software is include/crw_regs.h.
 
 The test command is `make lint test elab coverage formal mutants`, which
 `.ci/run` runs with `make -k` after installing what it uses, so every check
-runs to its end and any failure fails the run.
+runs to its end and any failure fails the run. It runs `elab` first and
+alone, because the full-size elaboration is the largest step in memory.
 
 | Target | What it does |
 |---|---|
@@ -118,12 +119,13 @@ only in README.md.
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
 | trk_queue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished on this tree: its RTL is that of the earlier tree, and its run here was killed for memory in detailed route after 2 h 29 min of flow steps, with 4 violations left in its fourth iteration, when the tree's checks started beside it; met on an earlier tree with other RTL and without recovery, removal or minimum port delays (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC) | `make pnr PNR_UNIT=trk_queue` |
+| trk_issue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met: 40,071 of 40,071 nets routed, 0 DRC, +64.1 ps setup at WC, +21.8 ps hold at BC (routed-unit table below) | `make pnr PNR_UNIT=trk_issue` |
 | mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not run on this tree, whose port counters select their room from early cases; the earlier tree's per-port egress routed with -12.9 ps of setup at WC, from `pass_i` through the pass decode into the registered DAT room, with every other check met (routed-unit table below) | `make pnr PNR_UNIT=mnt` |
 | dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after three runs: at 40% utilization macro placement found no room (MPL-0065); at 20% with port delays from the ideal clock edge clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) with -397.7 ps; with port delays from the unit's clock tree clock-tree synthesis met hold with 3,930 buffers and global route met setup and hold, and detailed route was not started for memory | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | tag routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after four runs: on this tree clock-tree synthesis met hold with 655 buffers and global route met setup and hold, and detailed route was stopped after about 50 minutes at 40% of its first iteration, with 1,661 violations open and 12.4 GB held, so that the checks of the tree could run | `make pnr PNR_UNIT=tag` |
 | Paths between the units of the layout slice, WC and BC | no negative setup or hold slack | not run on this tree; on the earlier tree, with only mnt routed, the check ran in its partial mode with seven units synthesized and five without a netlist of this tree; between units +299.0 ps setup at WC and +32.2 ps hold at BC, and on the slice's port paths -41.2 ps setup at WC and -3.7 ps hold at BC | `make slice-hold` |
-| Units with a netlist run from X in Icarus | every control output known after reset | 15 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, trk_issue, tag, sf, snp, mem, io_rd, io_wr, io_issue) and five on netlists of earlier trees with the same RTL; mnt has not been run on a netlist of this tree | `make gate-x PNR_UNIT=<unit>` |
+| Units with a netlist run from X in Icarus | every control output known after reset | 15 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, trk_issue, tag, sf, snp, mem, io_rd, io_wr, io_issue) and five on netlists of earlier trees with the same RTL, and trk_issue also on its routed netlist (6_final.v); mnt has not been run on a netlist of this tree | `make gate-x PNR_UNIT=<unit>` |
 | Units with a netlist in every slice, one top-level test | passes | trk_queue, trk_state, trk_issue, mem, tag and snp passed on their netlists of this tree, and four others on earlier trees with the same RTL; trk_queue and trk_state run without the slice properties, which read signals that their netlists do not keep; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized at layout sizes, alone, and timed at WC and
@@ -164,9 +166,11 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | io_wr | 19,721 | 6 fakeregfile_32x46 | +1,306.4 ps | not possible |
 | io_issue | 18,357 | none | +1.9 ps | not possible |
 
-The units laid out on this tree with `make pnr PNR_UNIT=<unit>` on a frozen
-copy of the tree, beside another layout run and the tree's checks, gave the figures of the
-following table from `syn/pnr_check.tcl`. After clock-tree synthesis the
+The units laid out with `make pnr PNR_UNIT=<unit>` on a frozen copy of a
+tree gave the figures of the following table from `syn/pnr_check.tcl`. The
+trk_issue row is from a copy whose RTL for that unit is that of this tree, run
+beside the tree's checks. The mnt row is from the earlier tree, before the
+port counters of this tree, beside another layout run. After clock-tree synthesis the
 flow takes each port delay from a sink of the unit's own clock tree, with a
 20 ps skew margin (doc/architecture.rst, section 8.5). Slack is given at WC
 and BC, and the time and memory are those of the flow's steps and of its
@@ -174,12 +178,14 @@ largest step.
 
 | Unit | Cells | Macros | Routed nets | DRC | Setup | Hold | Recovery | Removal | Time | Memory |
 |---|---|---|---|---|---|---|---|---|---|---|
+| trk_issue | 35,402 | none | 40,071 of 40,071 | 0 | +64.1 / +800.6 ps | +49.9 / +21.8 ps | +1,518.5 / +1,736.8 ps | +27.1 / +14.2 ps | 158 min (NUM_CORES=5) | 11.5 GB |
 | mnt | 17,830 | none | 19,048 of 19,048 | 0 | -12.9 / +1,053.2 ps | +21.9 / +12.6 ps | +1,242.7 / +1,630.6 ps | +12.5 / +10.3 ps | 71 min (NUM_CORES=2) | 5.4 GB |
 
 ## Known issues
 
-The block is not at release 1.0: one unit of the layout slice has been
-routed on this tree, and the full-size synthesis has not finished. Each item
+The block is not at release 1.0: one unit of the layout slice, trk_issue,
+passes its routed checks on this tree, and the full-size synthesis has not
+finished. Each item
 below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
@@ -206,7 +212,7 @@ which the test runners read, or in doc/verification.rst.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- No layout unit passes its routed checks on this tree. mnt, whose egress counts the room of every port, was not laid out with the port counters of this tree, which miss WC by 69.5 ps before placement on the path from `res_i` into the DAT room (mnt_room_setup), and its earlier per-port egress routed with -12.9 ps; the trk_queue run was killed for memory in detailed route at 4 violations; tag's and dat_mbuf's detailed routes were not finished on the earlier tree with the same RTL; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; trk_issue and mem, changed for the per-port room, and trk_state, trk_vic, pipe, sf, snp, dat_buf, io_rd, io_wr and io_issue have not been laid out with the port delays of the current flow.
+- Of the layout units only trk_issue passes its routed checks on this tree. mnt, whose egress counts the room of every port, was not laid out with the port counters of this tree, which miss WC by 69.5 ps before placement on the path from `res_i` into the DAT room (mnt_room_setup), and its earlier per-port egress routed with -12.9 ps; the trk_queue run was killed for memory in detailed route at 4 violations; tag's and dat_mbuf's detailed routes were not finished on the earlier tree with the same RTL; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; mem, changed for the per-port room, and trk_state, trk_vic, pipe, sf, snp, dat_buf, io_rd, io_wr and io_issue have not been laid out with the port delays of the current flow.
 - crw_io (54,127 cells) is split for layout into io_rd, io_wr and io_issue. None of them has been laid out, their netlists cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
