@@ -425,6 +425,9 @@ class crw_tests_release extends crw_tests_xdis;
       if (txn.phase == crw_core_bfm::TxSent && txn.slice == RetrySlice) waiting_rsp++;
       if (txn.phase == crw_core_bfm::TxRetried) retried++;
     end
+    // a core that holds its RSP credits keeps the Retries that reached it unread
+    foreach (env.cores[Hung].rsp_in_q[index])
+      if (env.cores[Hung].rsp_in_q[index].op == RspRetry) retried++;
     sb.info($sformatf(
             "MEASURE hung_core: %0d reads wait for CompData, %0d for a Retry, %0d retried wait for a Grant",
             waiting_data, waiting_rsp, retried));
