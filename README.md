@@ -85,7 +85,7 @@ alone, because the full-size elaboration is the largest step in memory.
 The following figures were measured on this tree by the make target named,
 except where a row says that a figure is from an earlier tree. The test,
 coverage, proof and mutant figures come from one `.ci/run` on a clean clone
-with an empty HOME, which passed in 2,355 s on eight cores with no other run
+with an empty HOME, which passed in 2,369 s on eight cores with no other run
 of the machine using its cores. The tree differs from the one that was run
 only in README.md.
 
@@ -100,16 +100,18 @@ only in README.md.
 | Errors that find their queue full | every error in ERR_COUNT within 32 cycles | met, 624 tag and 624 filter errors counted past the queue, the oldest 18 cycles after detection | `make test` (ras_error_stream) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.999 lines per cycle | `make test` (xbar dat_throughput) |
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
-| Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.100 atomics per cycle | `make test` (perf_atomic_stream) |
+| Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.104 atomics per cycle | `make test` (perf_atomic_stream) |
 | Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 51,436 cycles | `make test` (flush_under_traffic) |
 | Another core's hits while a core holds its DAT credits | first beat within 18 cycles | 4 of 4 whole within 19 cycles, worst 15 | `make test` (stalled_requester_slice_dat) |
 | Another core's hit and EvictClean while a core holds its RSP credits with its EvictCleans open | as unloaded, 18 cycles | hit 13 cycles, Comp 11 cycles (10 unloaded) | `make test` (stalled_requester_slice_rsp) |
 | Another core's retried reads while a core holds its RSP credits, memory answering in 200 cycles | done within 534 cycles | 442 cycles | `make test` (stalled_requester_retry_rsp) |
-| Random traffic with three cores holding their RSP or their DAT credits for 600 cycles | a message from its slice within 300 cycles for every waiting core | 91 and 83 cycles | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
-| Top-level tests | every test passes or is listed | 187 passed, 1 listed failure | `make test` |
-| Unit tests | every test passes or is listed | 195 passed, 2 listed failures | `make test` |
-| RTL lines over the unit and top-level tests | at least 90% | 99.0% of 5,360 lines | `make coverage` |
-| RTL branches over the unit and top-level tests | at least 90% | 98.6% of 1,903 branches | `make coverage` |
+| Random traffic with three cores holding their RSP or their DAT credits for 600 cycles | a message from its slice within 300 cycles for every waiting core | 81 and 83 cycles | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
+| The same, Grants to the cores that keep returning RSP credits | each within 16 Grants of its pool after its Retry | worst 13 and 9 of 906 and 786 Grants | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
+| Four cores retried at one slice while four others hold their RSP credits and keep sending to it | done within 790 cycles, a message within 374 cycles | 498 cycles, worst gap 154 cycles, 32 Retries and 32 Grants | `make test` (stalled_cores_retry_share) |
+| Top-level tests | every test passes or is listed | 188 passed, 2 listed failures | `make test` |
+| Unit tests | every test passes or is listed | 206 passed, 2 listed failures | `make test` |
+| RTL lines over the unit and top-level tests | at least 90% | 99.0% of 5,454 lines | `make coverage` |
+| RTL branches over the unit and top-level tests | at least 90% | 98.7% of 1,934 branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 484 of 484 bins hit, 89 excluded | `make coverage` |
 | Proofs of the common blocks and the slice at depth 35 | every check passes | 25 of 25 | `make formal` |
 | Deeper slice proofs, covers and completion bound | every check passes | not run on this tree | `make formal-slice` |
@@ -189,7 +191,7 @@ finished. Each item
 below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
-- perf_atomic_stream fails by construction at 0.100 atomics per cycle: an atomic takes three passes and one of four merge-buffer entries.
+- perf_atomic_stream fails by construction at 0.104 atomics per cycle: an atomic takes three passes and one of four merge-buffer entries.
 - io_read_atomic_race at seed 538, outside the suite, fails a data check of line e2f5403 at cycle 5,441 with every bridge tried, and its cause has not been found (io_read_atomic_race_seed538).
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
@@ -198,17 +200,17 @@ which the test runners read, or in doc/verification.rst.
 - Four or more cores at their share of one slice's rejection store can still trip its global REQ hold, which stops every core's REQs to that slice until entries leave (retry_share_bound).
 - A core held at its share of a slice's rejection store keeps its REQs for that slice in its own port buffer, and once that buffer holds only those, its REQs to other slices and its resends after a Grant wait too (retry_share_port_buffer).
 - The rejection store grew to 32 entries (22 at CrwCfgSmall), and the crossbar has not been synthesized at that depth (retry_store_depth_timing).
-- The requests of a core that holds its RSP or DAT credits can keep every tracker of a pool, a filter victim tracker or a line in the CAM until it consumes again, and other cores' requests that need them wait (stalled_core_pool_hold, victim_wait_stalled_read, stalled_owner_line_wait).
+- The requests of a core that holds its RSP or DAT credits can keep every tracker of a pool or a line in the CAM until it consumes again, and other cores' requests that need them wait (stalled_core_pool_hold, stalled_owner_line_wait).
 - A retry manager gives back a Retry or Grant for a core that stops consuming RSP only after 32 cycles, so that core holds back the manager's other messages for up to 32 cycles, and a core whose RSP output stalls between its Retry and its Grant loses the 16-Grant bound (retry_stall_window).
 - The decision pass of a CleanUnique waits for DAT room at its requester even when it is answered with Comp (cleanunique_dat_room).
-- At CrwCfgSmall the random DAT stall test fails at its listed seed 823 (stalled_cores_random_dat_small), and seeds 901 and 902 did outside the suite, each leaving a request of another core 304 cycles without a message from its slice, over the 300-cycle bound. The cause has not been traced (stalled_cores_random_dat_small_seeds).
-- Four cores that hold their RSP credits and keep sending requests to one slice stop the other cores' requests to that slice in both builds, one of them 378 cycles without a message at the full build and 302 at CrwCfgSmall against gap bounds of 374 and 300 (stalled_cores_retry_share, stalled_cores_retry_share_small), as the rejection store's REQ hold would (retry_store_stalled_core).
+- A filter victim tracker taken for the line of a read whose requester holds its DAT credits waits for that read's CompAck, and the passes of other cores that need a victim tracker abort until the requester consumes again: another core's read took 1,311 cycles in the full build and 1,325 at CrwCfgSmall against 300 (victim_wait_stalled_read, victim_wait_stalled_read_small), and the random DAT stall test at CrwCfgSmall fails at its listed seed 823 and at seeds 901 and 902 with 304-cycle gaps (stalled_cores_random_dat_small, stalled_cores_random_dat_small_seeds).
+- The small form of the four-core rejection share test failed before each core had a share of the rejection store and has not been run since (stalled_cores_retry_share_small). The full form passes.
 - The stall tests count Grants as they reach the core ports rather than as the slice sends them, the core model of a core that holds its DAT credits still takes the beats that arrive against credits the home already holds, and stalled_requester_retry_rsp would not catch a design that reserves more entries for a stalled core's Grants (stall_grant_port_count, stall_dat_model_credits, stall_grant_reservations).
 - The slice link DAT buffers hold 44 beats each in flops, about 114,000 data flops over the 8 links, and the crossbar has not been synthesized with them (link_buffer_flops).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first waits (retry_pair_gap).
-- The clean-clone `.ci/run` of this tree took 2,355 s with the machine to itself, over the half hour that CI aims at.
+- The clean-clone `.ci/run` of this tree took 2,369 s with the machine to itself, over the half hour that CI aims at.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
