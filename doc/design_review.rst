@@ -640,13 +640,14 @@ yet covered. The table is updated as the tests land.
 |        |                                          |          | shares and the room of its     |                                      |
 |        |                                          |          | global hold (crw_xbar_retry).  |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R50 | A filter victim falls on a line whose    | medium   | Not mended. Filter ways whose  | Planned.                             |
-|        | passed read waits for its requester's    |          | line has a passed tracker      |                                      |
-|        | DAT room, so the victim tracker waits    |          | could be kept out of the       |                                      |
-|        | until that core consumes. Once every     |          | victim choice.                 |                                      |
-|        | victim tracker is held in this way, the  |          |                                |                                      |
-|        | passes of other cores that need one      |          |                                |                                      |
-|        | abort and replay.                        |          |                                |                                      |
+| HN-R50 | A filter victim falls on a line whose    | medium   | Not mended. Filter ways whose  | victim_wait_stalled_read and its     |
+|        | passed read waits for its requester,     |          | line has a passed transaction  | small form (known issue).            |
+|        | which holds its DAT credits, for its     |          | could be ranked last in the    |                                      |
+|        | CompData or its CompAck, so the victim   |          | victim choice.                 |                                      |
+|        | tracker waits until that core consumes.  |          |                                |                                      |
+|        | Once every victim tracker is held in     |          |                                |                                      |
+|        | this way, the passes of other cores that |          |                                |                                      |
+|        | need one abort and replay.               |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R51 | The retry manager asks for reservations  | medium   | Not mended. Giving those       | stalled_requester_slice_rsp_small    |
 |        | while its recorded rejections exceed the |          | reservations back needs the    | (known issue).                       |

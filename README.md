@@ -87,7 +87,7 @@ except where a row says that a figure is from an earlier tree. The test,
 coverage, proof and mutant figures come from one `.ci/run` on a clean clone
 with an empty HOME, which passed in 2,369 s on eight cores with no other run
 of the machine using its cores. The tree differs from the one that was run
-only in README.md.
+only in README.md and doc/design_review.rst.
 
 | Figure | Required | Measured | Target |
 |---|---|---|---|
