@@ -495,6 +495,7 @@ package crw_pkg;
     logic                     rej_valid;
     retry_rej_t               rej;
     logic [NumRetryPools-1:0] reserve;
+    core_vec_t [NumRetryPools-1:0] share_held;
     logic                     init_done;
   } slice_out_t;
 

@@ -924,6 +924,7 @@ module crw_slice
     link_o.rej_valid  = rej_valid;
     link_o.rej        = rej;
     link_o.reserve    = reserve;
+    link_o.share_held = '0;
     link_o.init_done  = init_done;
   end
 
