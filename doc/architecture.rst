@@ -833,7 +833,8 @@ push. Fills are pushed in take order, in their take cycle or two cycles later
 and always in odd cycles, while passes push in even cycles, so each push in an
 odd cycle ends the oldest fill reservation. A push that the merge buffer
 claims ends its reservation and adds no beats, because it never reaches the
-link. Pipe reservations end in pass order, so a
+link. A fill pushed in its take cycle is counted as a line reservation like
+the others. Pipe reservations end in pass order, so a
 four-entry FIFO of their ports tells whose reservation a cancel or a
 completion ends.
 
@@ -846,6 +847,14 @@ messages fit, because a pipe reservation and a tracker response can commit in
 the same cycle. A tracker response is taken only while the RSP bit of its
 target is set.
 
+The pass outcome, the push and the pipe cancel arrive late in the cycle, so
+the end of a line reservation, the beats of a push and a cancelled pipe
+reservation are registered and reach the counts one cycle after the event.
+A line is therefore given back one cycle late, and a push's beats are counted
+together with the end of its reservation, which holds at least as many. The
+counts are never below the entries owed, and the room is late only in giving
+entries back.
+
 Each count and its room are kept by ``crw_port_count``. The shared part used
 is held as a running count, which changes every cycle by the change of each
 port's count above its own entries and by the growth of the at most two ports
@@ -854,7 +863,12 @@ cycle. The adds (the pass commitment, the fill take, the push and the
 tracker's offer) arrive late in the cycle, so every next count, growth and
 room that an add can give a port is computed from the registered counts, the
 decrements and the loads, as is the shared comparison for every growth that
-the adds can make. The adds then only select among these results.
+the adds can make. The adds then only select among these results. The link
+credits are late too. They are taken into the own-part and most-entries tests
+of their port, but the shared comparison of a cycle uses the counts before
+that cycle's credits, so a credit that shrinks the shared part gives that
+room back one cycle late. The shrink is summed from flops in the next cycle,
+like the growth.
 
 The data egress FIFO sends every beat in the cycle it is presented
 (``egr_ready_o`` is tied high), because its lines were committed with room.
@@ -866,9 +880,10 @@ DAT beat and every response finds room in the link for its port, that every
 commitment finds its room, and that every push finds the live reservation of
 its port.
 
-A snoop-disabled core is sent nothing more. Its counts are loaded from the
-entries that its link holds, with the one beat that a started CompData can
-still send it, and its room bits stay set. Its messages are dropped at the
+A snoop-disabled core is sent nothing more. From the cycle after the disable,
+its counts are loaded from the entries that its link holds, with the one beat
+that a started CompData can still send it, and its room bits are set from the
+disable on. Its messages are dropped at the
 head of the queues.
 
 A pass that lacks a resource found only in P4 aborts, and the tracker replays

@@ -909,6 +909,14 @@ package crw_pkg;
     return (!kind.egr || egr_ok) && (!kind.rsp || rsp_ok);
   endfunction
 
+  // A link port that holds count entries takes need more when they fit in its
+  // own part, or fit under its cap and shared_ok says the shared part takes
+  // what goes past the own part
+  function automatic logic link_entries_fit(int unsigned count, int unsigned need,
+                                            int unsigned own, int unsigned cap, logic shared_ok);
+    return (count + need <= own) || ((count + need <= cap) && shared_ok);
+  endfunction
+
   typedef enum logic [1:0] {
     PassDone   = 2'd0,
     PassAbort  = 2'd1,

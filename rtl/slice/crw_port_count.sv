@@ -21,6 +21,7 @@ module crw_port_count
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic      [SubWidth-1:0] sub_i       [MaxPorts],
+    input  port_vec_t                credit_i,
     input  port_vec_t                load_i,
     input  logic      [   Width-1:0] load_value_i[MaxPorts],
     input  logic                     a_valid_i,
@@ -82,13 +83,15 @@ module crw_port_count
   // Early values of every port case
   // ===========================================================================
 
-  // The adds arrive late in the cycle, so every count, growth and fit that an
-  // add can lead to is built here from the registered counts, the decrements
-  // and the loads. The add valids and ports then only select among them.
-  count_t count_q  [MaxPorts];
-  wide_t  mid      [MaxPorts];
-  wide_t  amount   [   Cases];
-  wide_t  next_case[MaxPorts] [Cases];
+  // The adds and the credits arrive late in the cycle, so every count, growth
+  // and fit that they can lead to is built here from the registered counts,
+  // the early decrements and the loads. The add valids and ports and the
+  // credits then only select among them.
+  count_t    count_q  [MaxPorts];
+  port_vec_t credit;
+  wide_t     mid      [MaxPorts];
+  wide_t     amount   [   Cases];
+  wide_t     next_case[MaxPorts] [Cases];
 
   always_comb begin
     amount[CaseNone] = '0;
@@ -97,6 +100,7 @@ module crw_port_count
     amount[CaseBoth] = wide_t'(a_count_i) + wide_t'(b_count_i);
 
     for (int port = 0; port < MaxPorts; port++) begin
+      credit[port] = Used[port] && !load_i[port] && credit_i[port];
       if (!Used[port]) begin
         mid[port] = '0;
       end else if (load_i[port]) begin
@@ -119,6 +123,7 @@ module crw_port_count
   port_vec_t a_hot;
   port_vec_t b_at;
   case_t     port_case[MaxPorts];
+  wide_t     next_add [MaxPorts];
   wide_t     next     [MaxPorts];
 
   always_comb begin
@@ -126,7 +131,8 @@ module crw_port_count
       a_hot[port]     = a_valid_i && (a_port_i == node_id_t'(port));
       b_at[port]      = b_valid_i && (b_port_i == node_id_t'(port));
       port_case[port] = {b_at[port], a_hot[port]};
-      next[port]      = next_case[port][port_case[port]];
+      next_add[port]  = next_case[port][port_case[port]];
+      next[port]      = next_add[port] - wide_t'(credit[port]);
     end
   end
 
@@ -150,11 +156,9 @@ module crw_port_count
 
   if (RoomOut) begin : g_room
 
-    grow_t                 inc_case [MaxPorts] [Cases];
-    need_t                 need_case[MaxPorts] [Cases];
-    logic      [Cases-1:0] own_case [MaxPorts];
-    logic      [Cases-1:0] cap_case [MaxPorts];
-    port_vec_t             b_hot;
+    grow_t     inc_case [MaxPorts][Cases];
+    need_t     need_case[MaxPorts][Cases];
+    port_vec_t b_hot;
 
     always_comb begin
       for (int port = 0; port < MaxPorts; port++) begin
@@ -162,8 +166,6 @@ module crw_port_count
         for (int index = 0; index < Cases; index++) begin
           inc_case[port][index]  = grow_t'(excess(next_case[port][index]) - excess(mid[port]));
           need_case[port][index] = need_growth(next_case[port][index]);
-          own_case[port][index]  = next_case[port][index] + wide_t'(Need) <= wide_t'(Own);
-          cap_case[port][index]  = next_case[port][index] + wide_t'(Need) <= wide_t'(Cap);
         end
       end
     end
@@ -172,16 +174,20 @@ module crw_port_count
     // Shared part
     // ===========================================================================
 
-    // The running count is kept as a base and the growth of the late adds,
-    // which are summed one cycle later from flops.
+    // The running count is kept as a base, the growth of the late adds and the
+    // shrink of the late credits, the last two summed one cycle later from
+    // flops. The room of a cycle tests the shared part as it stands before
+    // that cycle's credits, which gives a credited entry of the shared part
+    // back one cycle late and keeps the credits off the sum.
     sum_t   base_q;
     grow_t  grow_q;
+    sum_t   shrink_q;
     sum_t   shared_count;
     delta_t delta        [  MaxPorts];
     sum_t   tree         [2*Leaves-1];
     sum_t   shared_early;
 
-    assign shared_count = base_q + sum_t'(grow_q);
+    assign shared_count = base_q + sum_t'(grow_q) - shrink_q;
 
     always_comb begin
       for (int port = 0; port < MaxPorts; port++) begin
@@ -214,13 +220,31 @@ module crw_port_count
       grow = grow_a + grow_b;
     end
 
+    // A credit shrinks the shared part when it takes a count down from above Own
+    port_vec_t shrink_at;
+    sum_t      shrink_tree[2*Leaves-1];
+
+    always_comb begin
+      for (int port = 0; port < MaxPorts; port++) begin
+        shrink_at[port] = credit[port] && (next_add[port] > wide_t'(Own));
+      end
+      for (int leaf = 0; leaf < Leaves; leaf++) begin
+        shrink_tree[Leaves-1+leaf] = (leaf < MaxPorts) ? sum_t'(shrink_at[leaf]) : '0;
+      end
+      for (int node = Leaves - 2; node >= 0; node--) begin
+        shrink_tree[node] = shrink_tree[2*node+1] + shrink_tree[2*node+2];
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        base_q <= '0;
-        grow_q <= '0;
+        base_q   <= '0;
+        grow_q   <= '0;
+        shrink_q <= '0;
       end else begin
-        base_q <= shared_early;
-        grow_q <= grow;
+        base_q   <= shared_early;
+        grow_q   <= grow;
+        shrink_q <= shrink_tree[0];
       end
     end
 
@@ -230,14 +254,17 @@ module crw_port_count
 
     // Room for Need more entries. The shared part is compared once for every
     // growth code, the growth of the adds picks a row, and each port picks the
-    // entry of its own added need.
+    // entry of its own added need. The own part and the cap are tested with
+    // the credit of the port, the shared part without.
     logic      [    Steps-1:0] shared_ok;
     logic      [NeedCodes-1:0] shared_fits;
-    logic      [    Cases-1:0] fits_case   [MaxPorts];
+    logic      [    Cases-1:0] fits_case   [MaxPorts][2];
     port_vec_t                 fits;
     port_vec_t                 room_q;
 
     always_comb begin
+      wide_t held;
+
       for (int step = 0; step < Steps; step++) begin
         shared_ok[step] = shared_early + sum_t'(step) <= sum_t'(Shared);
       end
@@ -250,11 +277,14 @@ module crw_port_count
       end
 
       for (int port = 0; port < MaxPorts; port++) begin
-        for (int index = 0; index < Cases; index++) begin
-          fits_case[port][index] = own_case[port][index] ||
-                                   (cap_case[port][index] && shared_fits[need_case[port][index]]);
+        for (int taken = 0; taken < 2; taken++) begin
+          for (int index = 0; index < Cases; index++) begin
+            held = next_case[port][index] - wide_t'(taken);
+            fits_case[port][taken][index] =
+                link_entries_fit(32'(held), Need, Own, Cap, shared_fits[need_case[port][index]]);
+          end
         end
-        fits[port] = fits_case[port][port_case[port]];
+        fits[port] = fits_case[port][credit[port]][port_case[port]];
       end
     end
 
@@ -297,7 +327,8 @@ module crw_port_count
     if (Used[port]) begin : g_used
       a_no_underflow :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       !load_i[port] |-> wide_t'(count_q[port]) >= wide_t'(sub_i[port]));
+                       !load_i[port] |-> wide_t'(count_q[port]) >=
+                       wide_t'(sub_i[port]) + wide_t'(credit_i[port]));
       a_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n) !next[port][Width]);
       if (CheckBound) begin : g_bound
@@ -323,7 +354,7 @@ module crw_port_count
   if (RoomOut) begin : g_room_check
     sum_t shared_next;
 
-    assign shared_next = g_room.shared_early + sum_t'(g_room.grow);
+    assign shared_next = g_room.shared_early + sum_t'(g_room.grow) - g_room.shrink_tree[0];
 
     a_grow_range :
     assert property (@(posedge clk) disable iff (!rst_n) g_room.grow <= grow_t'(GrowMax));

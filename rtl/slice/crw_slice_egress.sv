@@ -57,7 +57,7 @@ module crw_slice_egress
   localparam int unsigned CountWidth = $clog2(RspDepth + 1);
   localparam int unsigned SumWidth = CountWidth + 1;
   localparam int unsigned LineBeats = 2;
-  localparam int unsigned DatWidth = $clog2(link_dat_cap(Cfg) + LineBeats + 1);
+  localparam int unsigned DatWidth = $clog2(link_dat_cap(Cfg) + 2 * LineBeats + 1);
   localparam int unsigned RspWidth = $clog2(link_rsp_cap(Cfg) + 2);
   localparam int unsigned SubWidth = 3;
 
@@ -82,10 +82,20 @@ module crw_slice_egress
   endfunction
 
   // A disabled core is sent nothing more, so its owed counts follow what its
-  // link holds and its room stays set
+  // link holds and its room stays set. The counts are loaded from the next
+  // cycle on, to keep the disable off the sum of the shared part.
   port_vec_t disabled_ports;
+  port_vec_t disabled_q;
 
   assign disabled_ports = port_vec_t'(disabled_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_q <= '0;
+    end else begin
+      disabled_q <= disabled_ports;
+    end
+  end
 
   // ===========================================================================
   // Line reservations
@@ -103,10 +113,12 @@ module crw_slice_egress
   logic       dat_commit;
   node_id_t   dat_commit_port;
   hold_t      pass_hold_q     [PassHold];
+  hold_t      pass_drop_q;
+  hold_t      pass_end_q;
   hold_t      fill_hold_q     [       2];
   hold_t      fill_head;
   logic       fill_end;
-  logic       fill_direct;
+  hold_t      fill_end_q;
   port_vec_t  pass_release;
   port_vec_t  fill_release;
 
@@ -120,13 +132,18 @@ module crw_slice_egress
     end
   end
 
+  // Passes and fills take turns by phase, so the flop of the phase picks the
+  // port of the commit
   assign pass_kind       = pass_kind_of(pass_i);
   assign pass_egr        = pass_valid_i && pass_kind.egr;
-  assign dat_commit      = pass_egr || (fill_take_i && !fill_direct);
-  assign dat_commit_port = pass_egr ? pass_i.req.src : fill_src_i;
+  assign dat_commit      = pass_egr || fill_take_i;
+  assign dat_commit_port = phase_odd_q ? fill_src_i : pass_i.req.src;
 
   // A pass holds its line until its P8 push, or until its outcome shows that
-  // it delivers nothing in P8
+  // it delivers nothing in P8. Every release reaches the owed count one cycle
+  // after its cause, from flops, because the outcome and the push come late
+  // in the cycle. The line is then given back one cycle late, which only
+  // costs room.
   assign pass_no_dlv     = !((res_i.status == PassDone) && res_i.exp_dlv && !res_i.exp_fill);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,19 +151,26 @@ module crw_slice_egress
       for (int stage = 0; stage < PassHold; stage++) begin
         pass_hold_q[stage] <= '0;
       end
+      pass_drop_q <= '0;
+      pass_end_q  <= '0;
     end else begin
       pass_hold_q[0] <= '{valid: pass_egr, port: pass_egr ? pass_i.req.src : '0};
       for (int stage = 1; stage < PassHold; stage++) begin
         pass_hold_q[stage] <= pass_hold_q[stage-1];
       end
       pass_hold_q[PassResult].valid <= pass_hold_q[PassResult-1].valid && !pass_no_dlv;
+      pass_drop_q <= '{
+          valid: pass_hold_q[PassResult-1].valid && pass_no_dlv,
+          port: pass_hold_q[PassResult-1].port
+      };
+      pass_end_q <= pass_hold_q[PassHold-1];
     end
   end
 
   assign pass_release = port_hot(
-      pass_hold_q[PassResult-1].valid && pass_no_dlv, pass_hold_q[PassResult-1].port
+      pass_drop_q.valid, pass_drop_q.port
   ) | port_hot(
-      pass_hold_q[PassHold-1].valid, pass_hold_q[PassHold-1].port
+      pass_end_q.valid, pass_end_q.port
   );
 
   // Fills are pushed in take order, in their take cycle or two cycles later, so
@@ -162,6 +186,7 @@ module crw_slice_egress
     if (!rst_n) begin
       fill_hold_q[0] <= '0;
       fill_hold_q[1] <= '0;
+      fill_end_q     <= '0;
     end else begin
       hold_t fill_next[2];
       fill_next = fill_hold_q;
@@ -173,13 +198,34 @@ module crw_slice_egress
         fill_next[1] = '0;
       end
       fill_hold_q <= fill_next;
+      fill_end_q  <= '{valid: fill_end, port: fill_head.port};
     end
   end
 
-  // A fill pushed in its take cycle adds only its beats, so that no count
-  // falls below zero before the adds of the cycle
-  assign fill_direct  = fill_end && !fill_hold_q[0].valid;
-  assign fill_release = port_hot(fill_end && fill_hold_q[0].valid, fill_hold_q[0].port);
+  // A fill pushed in its take cycle is counted as a line too, and released
+  // with the others
+  assign fill_release = port_hot(fill_end_q.valid, fill_end_q.port);
+
+  // Pushed beats are added with the release of their line, one cycle late
+  typedef struct packed {
+    logic     valid;
+    node_id_t port;
+    logic     one_beat;
+  } push_t;
+
+  push_t push_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= '0;
+    end else begin
+      push_q <= '{
+          valid: push_valid_i && !push_claim_i,
+          port: push_tgt_i,
+          one_beat: push_one_beat_i
+      };
+    end
+  end
 
   // ===========================================================================
   // DAT beats
@@ -229,9 +275,8 @@ module crw_slice_egress
   always_comb begin
     for (int port = 0; port < MaxPorts; port++) begin
       dat_disabled_owe[port] = dat_link_count[port] + dat_count_t'(dat_open_hot[port]);
-      dat_link_sub[port] = sub_t'(dat_credit_i[port]);
-      dat_owe_sub[port]  = sub_t'(dat_credit_i[port]) +
-                           (pass_release[port] ? sub_t'(LineBeats) : '0) +
+      dat_link_sub[port] = '0;
+      dat_owe_sub[port]  = (pass_release[port] ? sub_t'(LineBeats) : '0) +
                            (fill_release[port] ? sub_t'(LineBeats) : '0);
     end
   end
@@ -252,6 +297,7 @@ module crw_slice_egress
       .clk         (clk),
       .rst_n       (rst_n),
       .sub_i       (dat_link_sub),
+      .credit_i    (dat_credit_i),
       .load_i      ('0),
       .load_value_i(dat_link_count),
       .a_valid_i   (dat_valid_o),
@@ -280,14 +326,15 @@ module crw_slice_egress
       .clk         (clk),
       .rst_n       (rst_n),
       .sub_i       (dat_owe_sub),
-      .load_i      (disabled_ports),
+      .credit_i    (dat_credit_i),
+      .load_i      (disabled_q),
       .load_value_i(dat_disabled_owe),
       .a_valid_i   (dat_commit),
       .a_port_i    (dat_commit_port),
       .a_count_i   (2'(LineBeats)),
-      .b_valid_i   (push_valid_i && !push_claim_i),
-      .b_port_i    (push_tgt_i),
-      .b_count_i   (push_one_beat_i ? 2'd1 : 2'(LineBeats)),
+      .b_valid_i   (push_q.valid),
+      .b_port_i    (push_q.port),
+      .b_count_i   (push_q.one_beat ? 2'd1 : 2'(LineBeats)),
       .open_i      (disabled_ports),
       .count_o     (dat_owe_count),
       .room_o      (dat_room_o)
@@ -381,18 +428,25 @@ module crw_slice_egress
   // RSP room
   // ===========================================================================
 
-  port_vec_t  rsp_cancel;
+  port_vec_t  rsp_cancel_q;
   rsp_count_t rsp_link_count[MaxPorts];
   rsp_count_t rsp_owe_count [MaxPorts];
   sub_t       rsp_link_sub  [MaxPorts];
   sub_t       rsp_owe_sub   [MaxPorts];
 
-  assign rsp_cancel = port_hot(pipe_cancel_i, rsv_head);
+  // A cancelled reservation is given back one cycle late, from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_cancel_q <= '0;
+    end else begin
+      rsp_cancel_q <= port_hot(pipe_cancel_i, rsv_head);
+    end
+  end
 
   always_comb begin
     for (int port = 0; port < MaxPorts; port++) begin
-      rsp_link_sub[port] = sub_t'(rsp_credit_i[port]);
-      rsp_owe_sub[port]  = sub_t'(rsp_credit_i[port]) + sub_t'(rsp_cancel[port]);
+      rsp_link_sub[port] = '0;
+      rsp_owe_sub[port]  = sub_t'(rsp_cancel_q[port]);
     end
   end
 
@@ -412,6 +466,7 @@ module crw_slice_egress
       .clk         (clk),
       .rst_n       (rst_n),
       .sub_i       (rsp_link_sub),
+      .credit_i    (rsp_credit_i),
       .load_i      ('0),
       .load_value_i(rsp_link_count),
       .a_valid_i   (rsp_valid_o),
@@ -442,7 +497,8 @@ module crw_slice_egress
       .clk         (clk),
       .rst_n       (rst_n),
       .sub_i       (rsp_owe_sub),
-      .load_i      (disabled_ports),
+      .credit_i    (rsp_credit_i),
+      .load_i      (disabled_q),
       .load_value_i(rsp_link_count),
       .a_valid_i   (pipe_rsv_i),
       .a_port_i    (pass_i.req.src),
@@ -502,14 +558,24 @@ module crw_slice_egress
         rsp_link_shared += int'(rsp_link_count[port]) - LinkRspOwn;
       end
     end
-    dat_link_fits = (egr_beat_i.tgt < node_id_t'(MaxPorts)) &&
-                    ((int'(dat_link_count[egr_beat_i.tgt]) < LinkDatOwn) ||
-                     ((int'(dat_link_count[egr_beat_i.tgt]) < int'(link_dat_cap(Cfg))) &&
-        (dat_link_shared < Cfg.XbarDatDepth)));
-    rsp_link_fits = (rsp_o.tgt < node_id_t'(MaxPorts)) &&
-                    ((int'(rsp_link_count[rsp_o.tgt]) < LinkRspOwn) ||
-                     ((int'(rsp_link_count[rsp_o.tgt]) < int'(link_rsp_cap(Cfg))) &&
-        (rsp_link_shared < Cfg.XbarRspDepth)));
+    dat_link_fits = (egr_beat_i.tgt < node_id_t'(MaxPorts)) && link_entries_fit(
+      32'(dat_link_count[egr_beat_i.tgt]),
+      1,
+      LinkDatOwn,
+      link_dat_cap(
+        Cfg
+      ),
+      dat_link_shared < Cfg.XbarDatDepth
+    );
+    rsp_link_fits = (rsp_o.tgt < node_id_t'(MaxPorts)) && link_entries_fit(
+      32'(rsp_link_count[rsp_o.tgt]),
+      1,
+      LinkRspOwn,
+      link_rsp_cap(
+        Cfg
+      ),
+      rsp_link_shared < Cfg.XbarRspDepth
+    );
   end
 
   // The in-order queues never wait on a destination

@@ -57,6 +57,7 @@ module tb_count_bench
   // ===========================================================================
 
   logic      [SubWidth-1:0] sub       [MaxPorts];
+  port_vec_t                credit;
   port_vec_t                load;
   logic      [   Width-1:0] load_value[MaxPorts];
   logic                     a_valid;
@@ -83,6 +84,7 @@ module tb_count_bench
       .clk         (clk),
       .rst_n       (rst_n),
       .sub_i       (sub),
+      .credit_i    (credit),
       .load_i      (load),
       .load_value_i(load_value),
       .a_valid_i   (a_valid),
@@ -103,13 +105,15 @@ module tb_count_bench
   // Each port holds a count, and its excess over Own is taken from the shared
   // part. A port has room when Need more entries fit in its own part, or fit
   // under Cap with the shared part, after this cycle's changes, or when it is
-  // held open.
-  int        model_count    [MaxPorts];
+  // held open. The shared part is tested on the counts before this cycle's
+  // credits, so a credit gives shared room back one cycle late.
+  int        model_count     [MaxPorts];
   port_vec_t model_room;
 
   // Event counts that every run must reach
   int        shared_decided;
   int        shared_refused;
+  int        credit_deferred;
   int        both_same;
   int        both_other;
   int        loads_seen;
@@ -117,34 +121,45 @@ module tb_count_bench
 
   function automatic void model_step();
     int next[MaxPorts];
+    int uncredited[MaxPorts];
     int shared;
+    int shared_uncredited;
 
     shared = 0;
+    shared_uncredited = 0;
     for (int port = 0; port < MaxPorts; port++) begin
       if (!port_used(port)) begin
+        uncredited[port] = 0;
         next[port] = 0;
       end else if (load[port]) begin
-        next[port] = int'(load_value[port]);
+        uncredited[port] = int'(load_value[port]);
+        next[port] = uncredited[port];
       end else begin
-        next[port] = model_count[port] - int'(sub[port]);
-        if (a_valid && int'(a_port) == port) next[port] += int'(a_count);
-        if (b_valid && int'(b_port) == port) next[port] += int'(b_count);
+        uncredited[port] = model_count[port] - int'(sub[port]);
+        if (a_valid && int'(a_port) == port) uncredited[port] += int'(a_count);
+        if (b_valid && int'(b_port) == port) uncredited[port] += int'(b_count);
+        next[port] = uncredited[port] - int'(credit[port]);
       end
       shared += excess(next[port]);
+      shared_uncredited += excess(uncredited[port]);
     end
 
     for (int port = 0; port < MaxPorts; port++) begin
       bit own_fit;
       bit cap_fit;
       bit shared_fit;
+      bit exact_fit;
       own_fit = next[port] + int'(Need) <= int'(Own);
       cap_fit = next[port] + int'(Need) <= int'(Cap);
-      shared_fit = shared - excess(next[port]) + excess(next[port] + int'(Need)) <= int'(Shared);
+      shared_fit = shared_uncredited - excess(uncredited[port]) +
+          excess(uncredited[port] + int'(Need)) <= int'(Shared);
+      exact_fit = shared - excess(next[port]) + excess(next[port] + int'(Need)) <= int'(Shared);
       model_room[port] = port_used(port) && (open[port] || own_fit || (cap_fit && shared_fit));
       model_count[port] = next[port];
       if (port_used(port) && !open[port] && !own_fit && cap_fit) begin
         shared_decided++;
         if (!shared_fit) shared_refused++;
+        if (exact_fit && !shared_fit) credit_deferred++;
       end
     end
   endfunction
@@ -164,6 +179,7 @@ module tb_count_bench
   task automatic drive();
     int mid[MaxPorts];
 
+    credit = '0;
     for (int port = 0; port < MaxPorts; port++) begin
       sub[port] = '0;
       load_value[port] = '0;
@@ -175,13 +191,22 @@ module tb_count_bench
         load_value[port] = Width'($urandom_range(Ceiling));
         mid[port] = int'(load_value[port]);
         loads_seen++;
+
+        // a loaded count ignores its credit
+        credit[port] = chance(sub_pct);
       end else begin
         if (chance(sub_pct) || model_count[port] > Ceiling) begin
           int most;
           most = (model_count[port] < SubMax) ? model_count[port] : SubMax;
           sub[port] = SubWidth'($urandom_range(most));
+
+          // half the time one entry of the decrement comes as the late credit
+          if (sub[port] != 0 && chance(50)) begin
+            sub[port]--;
+            credit[port] = 1'b1;
+          end
         end
-        mid[port] = model_count[port] - int'(sub[port]);
+        mid[port] = model_count[port] - int'(sub[port]) - int'(credit[port]);
       end
       open[port] = chance(open_pct);
     end
@@ -221,6 +246,7 @@ module tb_count_bench
     checks = 0;
     done = 1'b0;
     held = '0;
+    credit = '0;
     load = '0;
     open = '0;
     a_valid = 1'b0;
@@ -231,6 +257,7 @@ module tb_count_bench
     b_count = '0;
     shared_decided = 0;
     shared_refused = 0;
+    credit_deferred = 0;
     both_same = 0;
     both_other = 0;
     loads_seen = 0;
@@ -280,15 +307,16 @@ module tb_count_bench
     end
 
     $display(
-        "%s: %0d checks, %0d errors, %0d shared decisions (%0d refused), %0d same-port and %0d two-port double adds, %0d loads, %0d room changes",
-        Name, checks, errors, shared_decided, shared_refused, both_same, both_other, loads_seen,
-        room_changes);
+        "%s: %0d checks, %0d errors, %0d shared decisions (%0d refused, %0d of them for a credit of the cycle), %0d same-port and %0d two-port double adds, %0d loads, %0d room changes",
+        Name, checks, errors, shared_decided, shared_refused, credit_deferred, both_same,
+        both_other, loads_seen, room_changes);
 
-    // A run that never reached the shared decision or the double adds
-    // proves nothing about them
+    // A run that never reached the shared decision, the double adds or a
+    // refusal for a credit of the cycle proves nothing about them
     if (shared_decided < cycles / 20 || shared_refused < cycles / 100 ||
         shared_decided - shared_refused < cycles / 100 || both_same < cycles / 100 ||
-        both_other < cycles / 100 || loads_seen == 0 || room_changes < cycles / 20) begin
+        both_other < cycles / 100 || loads_seen == 0 || room_changes < cycles / 20 ||
+        credit_deferred == 0) begin
       errors++;
       $display("TEST FAILED %s: stimulus too weak", Name);
     end

@@ -17,6 +17,7 @@ module tb_egress;
   localparam int FillLate = 2;
   localparam int PipeDone = 5;
   localparam int PipeCancel = 4;
+  localparam int Late = 1;
   localparam int DrainLimit = 5000;
 
   // Rates that the stalled-port test requires of the other ports
@@ -146,8 +147,13 @@ module tb_egress;
   // Count model
   // ===========================================================================
 
+  // The owed counts take every release, cancel and pushed beat one cycle
+  // after it (Late), and the shared part of the room is tested on the counts
+  // before the last credits (the credited entries are kept in *_back)
   int dat_owe [NumNodes];
   int rsp_owe [NumNodes];
+  int dat_back[NumNodes];
+  int rsp_back[NumNodes];
   int dat_link[NumNodes];
   int rsp_link[NumNodes];
   int dat_held[NumNodes];
@@ -158,15 +164,18 @@ module tb_egress;
     return (value > own) ? value - own : 0;
   endfunction
 
-  function automatic bit fits(int owe[NumNodes], int port, int need, int own, int cap, int shared);
+  function automatic bit fits(int owe[NumNodes], int back[NumNodes], int port, int need, int own,
+                              int cap, int shared);
     int used;
+    int uncredited;
     used = 0;
-    for (int index = 0; index < NumNodes; index++) used += excess(owe[index], own);
+    for (int index = 0; index < NumNodes; index++) used += excess(owe[index] + back[index], own);
     if (owe[port] + need <= own) return 1'b1;
+    uncredited = owe[port] + back[port];
     return (owe[port] + need <= cap) && (used - excess(
-        owe[port], own
+        uncredited, own
     ) + excess(
-        owe[port] + need, own
+        uncredited + need, own
     ) <= shared);
   endfunction
 
@@ -181,6 +190,8 @@ module tb_egress;
 
   node_id_t  release_at        [int] [$];
   push_t     push_at           [int] [$];
+  push_t     owe_add_at        [int] [$];
+  node_id_t  unreserve_at      [int] [$];
   node_id_t  done_at           [int] [$];
   node_id_t  cancel_at         [int] [$];
   int        lines_pending = 0;
@@ -403,9 +414,9 @@ module tb_egress;
         if (dat_room[node] || rsp_room[node]) fail($sformatf("room for absent port %0d", node));
         continue;
       end
-      want_dat = fits(dat_owe, node, 2, LinkDatOwn, DatCap, DatShared) ||
+      want_dat = fits(dat_owe, dat_back, node, 2, LinkDatOwn, DatCap, DatShared) ||
           disabled_seen[node%16] && (node < MaxCores);
-      want_rsp = fits(rsp_owe, node, 2, LinkRspOwn, RspCap, RspShared) ||
+      want_rsp = fits(rsp_owe, rsp_back, node, 2, LinkRspOwn, RspCap, RspShared) ||
           disabled_seen[node%16] && (node < MaxCores);
       room_checks++;
       if (dat_room[node] !== want_dat)
@@ -503,12 +514,12 @@ module tb_egress;
         push_at[cycle+PassPush].push_back('{one_beat: test != "stalled_port" && chance(10),
                                           claim: 1'b0, tgt: pass.req.src});
         lines_pending++;
-        release_at[cycle+PassPush].push_back(pass.req.src);
+        release_at[cycle+PassPush+Late].push_back(pass.req.src);
       end else if (kind.egr && pick < 80) begin
         // a merge's read, whose line the merge buffer takes
         outcome.status = PassDone;
         push_at[cycle+PassPush].push_back('{one_beat: 1'b0, claim: 1'b1, tgt: pass.req.src});
-        release_at[cycle+PassResult].push_back(pass.req.src);
+        release_at[cycle+PassResult+Late].push_back(pass.req.src);
       end else begin
         // a miss, an abort or a read that waits for snoops
         outcome.status   = (pick < 90) ? PassDone : PassAbort;
@@ -516,7 +527,7 @@ module tb_egress;
         outcome.exp_fill = outcome.exp_dlv && chance(80);
         if (outcome.exp_dlv && !outcome.exp_fill && outcome.status == PassDone)
           outcome.status = PassAbort;
-        if (kind.egr) release_at[cycle+PassResult].push_back(pass.req.src);
+        if (kind.egr) release_at[cycle+PassResult+Late].push_back(pass.req.src);
       end
       res_at[cycle+PassResult] = outcome;
     end
@@ -534,17 +545,17 @@ module tb_egress;
       dat_owe[fill_src] += 2;
       dat_commits[fill_src]++;
       if (fill_now) begin
-        release_at[cycle].push_back(fill_src);
+        release_at[cycle+Late].push_back(fill_src);
       end else begin
         push_at[cycle+FillLate].push_back(
             '{one_beat: 1'b0, claim: test != "stalled_port" && chance(10), tgt: fill_src});
-        release_at[cycle+FillLate].push_back(fill_src);
+        release_at[cycle+FillLate+Late].push_back(fill_src);
         lines_pending++;
       end
     end
     if (push_valid) begin
       if (!push_claim) begin
-        dat_owe[push_tgt] += push_one_beat ? 1 : 2;
+        owe_add_at[cycle+Late].push_back('{one_beat: push_one_beat, claim: 1'b0, tgt: push_tgt});
         add_line(push_tgt, push_one_beat);
       end
       if (!fill_now) begin
@@ -557,9 +568,18 @@ module tb_egress;
       foreach (release_at[cycle][k]) dat_owe[release_at[cycle][k]] -= 2;
       release_at.delete(cycle);
     end
+    if (owe_add_at.exists(cycle)) begin
+      foreach (owe_add_at[cycle][k])
+      dat_owe[owe_add_at[cycle][k].tgt] += owe_add_at[cycle][k].one_beat ? 1 : 2;
+      owe_add_at.delete(cycle);
+    end
     if (cancel_at.exists(cycle)) begin
-      rsp_owe[cancel_at[cycle][0]] -= 1;
+      unreserve_at[cycle+Late].push_back(cancel_at[cycle][0]);
       cancel_at.delete(cycle);
+    end
+    if (unreserve_at.exists(cycle)) begin
+      rsp_owe[unreserve_at[cycle][0]] -= 1;
+      unreserve_at.delete(cycle);
     end
     if (done_at.exists(cycle)) begin
       rspq_model.push_back(pipe_rsp);
@@ -579,6 +599,8 @@ module tb_egress;
 
     // Credits
     for (int node = 0; node < NumNodes; node++) begin
+      dat_back[node] = dat_credit[node];
+      rsp_back[node] = rsp_credit[node];
       if (dat_credit[node]) begin
         dat_owe[node]--;
         dat_link[node]--;
@@ -589,10 +611,12 @@ module tb_egress;
       end
     end
 
-    // A disabled core is owed what its link held at the start of the cycle,
-    // and the beat that a started line can still send it
+    // A core disabled in the last cycle is owed what its link held at the
+    // start of this cycle, and the beat that a started line can still send it
     for (int node = 0; node < MaxCores; node++) begin
-      if (disabled[node]) begin
+      if (disabled_seen[node]) begin
+        dat_back[node] = 0;
+        rsp_back[node] = 0;
         dat_owe[node] = dat_link_start[node] +
                         ((send_open_start && open_tgt_start == node_id_t'(node)) ? 1 : 0);
         rsp_owe[node] = rsp_link_start[node];
@@ -631,7 +655,8 @@ module tb_egress;
     end
     return egr_fifo.size() == 0 && rspq_model.size() == 0 && !trk_valid && lines_pending == 0 &&
            push_at.size() == 0 && done_at.size() == 0 && cancel_at.size() == 0 &&
-           release_at.size() == 0 && res_at.size() == 0;
+           release_at.size() == 0 && owe_add_at.size() == 0 && unreserve_at.size() == 0 &&
+           res_at.size() == 0;
   endfunction
 
   initial begin
