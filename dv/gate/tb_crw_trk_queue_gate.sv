@@ -25,6 +25,7 @@ module tb_crw_trk_queue_gate;
   localparam int ReqWidth = 74;
   localparam int RejWidth = 15;
   localparam int Pools = 2;
+  localparam int Cores = 16;
   localparam int UnreserveWidth = 3;
   localparam int LineOffWidth = 6;
 
@@ -45,6 +46,7 @@ module tb_crw_trk_queue_gate;
   reg  [               Pools-1:0] grant_pend_i;
   wire [               Pools-1:0] reserve_o;
   reg  [Pools*UnreserveWidth-1:0] unreserve_i;
+  wire [         Pools*Cores-1:0] share_held_o;
   reg                             ack_valid_i;
   reg  [           NodeWidth-1:0] ack_src_i;
   reg  [            TxnWidth-1:0] ack_txn_i;
@@ -94,6 +96,7 @@ module tb_crw_trk_queue_gate;
       .grant_pend_i (grant_pend_i),
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i),
+      .share_held_o (share_held_o),
       .ack_valid_i  (ack_valid_i),
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),
@@ -147,10 +150,11 @@ module tb_crw_trk_queue_gate;
 
   // Outputs that must be known on every falling edge after reset, and the
   // fields that are read only with their valids
-  wire [NumTrk*4+NumAck+NumNode+10-1:0] control = {
+  wire [NumTrk*4+NumAck+NumNode+Pools*Cores+10-1:0] control = {
     rej_valid_o,
     grant_unres_o,
     reserve_o,
+    share_held_o,
     acc_valid_o,
     alloc_o,
     link_valid_o,

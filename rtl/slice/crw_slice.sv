@@ -171,6 +171,7 @@ module crw_slice
   logic                             grant_unres;
   logic                             txn_reuse;
   logic         [NumRetryPools-1:0] reserve;
+  core_vec_t    [NumRetryPools-1:0] share_held;
   logic                             iss_valid;
   pass_req_t                        iss;
   logic                             iss_ready;
@@ -245,6 +246,7 @@ module crw_slice
       .grant_pend_i     (link_i.grant_pend),
       .reserve_o        (reserve),
       .unreserve_i      (link_i.unreserve),
+      .share_held_o     (share_held),
       .ack_valid_i      (ack_valid),
       .ack_src_i        (ack_src),
       .ack_txn_i        (ack_txn),
@@ -924,7 +926,7 @@ module crw_slice
     link_o.rej_valid  = rej_valid;
     link_o.rej        = rej;
     link_o.reserve    = reserve;
-    link_o.share_held = '0;
+    link_o.share_held = share_held;
     link_o.init_done  = init_done;
   end
 

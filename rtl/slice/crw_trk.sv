@@ -11,6 +11,7 @@ module crw_trk
     parameter  type         pass_req_t = crw_pkg::pass_req_t,
     parameter  type         pass_res_t = crw_pkg::pass_res_t,
     parameter  type         mnt_req_t  = crw_pkg::mnt_req_t,
+    parameter  int unsigned ShareScale = 1,
     localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
 ) (
     input  logic                             clk,
@@ -28,6 +29,7 @@ module crw_trk
     input  logic         [NumRetryPools-1:0] grant_pend_i,
     output logic         [NumRetryPools-1:0] reserve_o,
     input  unreserve_t   [NumRetryPools-1:0] unreserve_i,
+    output core_vec_t    [NumRetryPools-1:0] share_held_o,
     // CompAck from the RSP ingress
     input  logic                             ack_valid_i,
     input  node_id_t                         ack_src_i,
@@ -293,8 +295,9 @@ module crw_trk
   // ===========================================================================
 
   crw_trk_queue #(
-      .Cfg  (Cfg),
-      .req_t(req_t)
+      .Cfg       (Cfg),
+      .req_t     (req_t),
+      .ShareScale(ShareScale)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -307,6 +310,7 @@ module crw_trk
       .grant_pend_i (grant_pend_i),
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i),
+      .share_held_o (share_held_o),
       .ack_valid_i  (ack_valid_i),
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),

@@ -5,8 +5,9 @@
 module crw_trk_alloc
   import crw_pkg::*;
 #(
-    parameter  cfg_t        Cfg    = CrwCfgFull,
-    localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
+    parameter  cfg_t        Cfg        = CrwCfgFull,
+    parameter  int unsigned ShareScale = 1,
+    localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -16,8 +17,10 @@ module crw_trk_alloc
     input  node_id_t                       req_src_i,
     input  txn_id_t                        req_txn_i,
     input  logic                           req_granted_i,
-    // entries that hold a transaction
+    // entries that hold a transaction, their requesters, and those that free now
     input  logic       [       NumTrk-1:0] busy_i,
+    input  node_id_t                       src_i        [NumTrk],
+    input  logic       [       NumTrk-1:0] free_i,
     // accepted request and its entry
     output logic                           acc_valid_o,
     output dbid_t                          acc_idx_o,
@@ -28,7 +31,9 @@ module crw_trk_alloc
     output logic                           grant_unres_o,
     input  logic       [NumRetryPools-1:0] grant_pend_i,
     output logic       [NumRetryPools-1:0] reserve_o,
-    input  unreserve_t [NumRetryPools-1:0] unreserve_i
+    input  unreserve_t [NumRetryPools-1:0] unreserve_i,
+    // cores that the share rule keeps from a new entry of each pool
+    output core_vec_t  [NumRetryPools-1:0] share_held_o
 );
 
   localparam int unsigned GenBase = 0;
@@ -39,9 +44,24 @@ module crw_trk_alloc
   localparam int unsigned OwedW = $clog2(MaxCores * (1 << TxnIdWidth) + 1);
   localparam int unsigned RelGroups = UnreserveMax;
   localparam int unsigned RelW = $clog2(NumTrk + UnreserveMax + 1);
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned PoolMax = (Cfg.TrkGen > Cfg.TrkWb) ? Cfg.TrkGen : Cfg.TrkWb;
+  localparam int unsigned CountW = $clog2(PoolMax + 1);
+  localparam int unsigned LimitW = $clog2(ShareScale * PoolMax + 1);
 
   typedef logic [NumTrk-1:0] trk_vec_t;
   typedef logic [TrkIdxW-1:0] trk_idx_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [LimitW-1:0] limit_t;
+
+  localparam count_t PoolSize[NumRetryPools] = '{count_t'(Cfg.TrkGen), count_t'(Cfg.TrkWb)};
+
+  if (NumCores > MaxCores) begin : g_cores_check
+    $error("crw_trk_alloc: more cores than the share vectors hold");
+  end
+  if (ShareScale < 1) begin : g_scale_check
+    $error("crw_trk_alloc: ShareScale must be at least 1");
+  end
 
   function automatic trk_vec_t range_mask(int unsigned base, int unsigned size);
     trk_vec_t mask;
@@ -78,6 +98,15 @@ module crw_trk_alloc
     return index_of(vec & ~or_above(vec));
   endfunction
 
+  function automatic count_t count_of(trk_vec_t vec);
+    count_t total;
+    total = '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      total = total + count_t'(vec[i]);
+    end
+    return total;
+  endfunction
+
   // Retry pools are indexed by pool_e (PoolGen, PoolWb)
   localparam trk_vec_t RetryMask[NumRetryPools] = '{
       range_mask(GenBase, Cfg.TrkGen),
@@ -97,38 +126,56 @@ module crw_trk_alloc
       range_mask(IoBase + IoHalf, Cfg.TrkIo - IoHalf)
   };
 
-  trk_vec_t                     rsvd_q;
-  trk_vec_t                     free_unres;
+  trk_vec_t                      rsvd_q;
+  trk_vec_t                      free_unres;
 
-  pool_e                        req_pool;
-  logic                         req_io;
-  logic                         req_io_port;
-  logic                         req_wb_pool;
+  pool_e                         req_pool;
+  logic                          req_io;
+  logic                          req_io_port;
+  logic                          req_wb_pool;
 
-  trk_vec_t                     cand        [NumRetryPools];
-  trk_vec_t                     held        [NumRetryPools];
-  logic     [NumRetryPools-1:0] rsv_fire;
-  logic     [        OwedW-1:0] owed_q      [NumRetryPools];
-  logic     [        OwedW-1:0] owed_inc    [NumRetryPools];
-  logic     [        OwedW-1:0] owed_dec    [NumRetryPools];
-  logic     [NumRetryPools-1:0] rej_pool;
-  trk_idx_t                     rsv_idx     [NumRetryPools];
-  trk_idx_t                     new_idx     [NumRetryPools];
-  logic     [NumRetryPools-1:0] new_ok;
-  trk_idx_t                     held_idx    [NumRetryPools];
-  logic     [NumRetryPools-1:0] held_ok;
-  logic     [         RelW-1:0] rel_q       [NumRetryPools];
-  logic     [         RelW-1:0] rel_total   [NumRetryPools];
-  logic     [         RelW-1:0] rel_freed   [NumRetryPools];
-  logic     [    RelGroups-1:0] grp_has     [NumRetryPools];
-  logic     [    RelGroups-1:0] grp_fire    [NumRetryPools];
-  trk_idx_t                     grp_idx     [NumRetryPools] [RelGroups];
-  trk_vec_t                     taken;
-  trk_vec_t                     io_cand;
+  trk_vec_t                      cand         [NumRetryPools];
+  trk_vec_t                      held         [NumRetryPools];
+  logic      [NumRetryPools-1:0] rsv_fire;
+  logic      [        OwedW-1:0] owed_q       [NumRetryPools];
+  logic      [        OwedW-1:0] owed_inc     [NumRetryPools];
+  logic      [        OwedW-1:0] owed_dec     [NumRetryPools];
+  logic      [NumRetryPools-1:0] rej_pool;
+  trk_idx_t                      rsv_idx      [NumRetryPools];
+  trk_idx_t                      new_idx      [NumRetryPools];
+  logic      [NumRetryPools-1:0] new_ok;
+  trk_idx_t                      held_idx     [NumRetryPools];
+  logic      [NumRetryPools-1:0] held_ok;
+  logic      [         RelW-1:0] rel_q        [NumRetryPools];
+  logic      [         RelW-1:0] rel_total    [NumRetryPools];
+  logic      [         RelW-1:0] rel_freed    [NumRetryPools];
+  logic      [    RelGroups-1:0] grp_has      [NumRetryPools];
+  logic      [    RelGroups-1:0] grp_fire     [NumRetryPools];
+  trk_idx_t                      grp_idx      [NumRetryPools] [RelGroups];
+  trk_vec_t                      taken;
+  trk_vec_t                      io_cand;
 
-  logic                         accept;
-  logic                         take_rsv;
-  trk_idx_t                     pick_idx;
+  logic                          accept;
+  logic                          take_rsv;
+  trk_idx_t                      pick_idx;
+
+  // share rule
+  core_vec_t                     entry_core   [       NumTrk];
+  core_vec_t                     req_onehot;
+  logic                          req_core;
+  count_t                        held_q       [NumRetryPools] [ MaxCores];
+  count_t                        held_left    [NumRetryPools] [ MaxCores];
+  count_t                        held_up      [NumRetryPools] [ MaxCores];
+  count_t                        idle_q       [NumRetryPools];
+  count_t                        idle_back    [NumRetryPools];
+  count_t                        idle_down    [NumRetryPools];
+  limit_t                        share_limit  [NumRetryPools];
+  core_vec_t                     share_ok     [NumRetryPools];
+  logic      [NumRetryPools-1:0] share_src_ok;
+  logic                          share_pass;
+  logic      [NumRetryPools-1:0] acc_pool;
+  core_vec_t [NumRetryPools-1:0] share_held_q;
+  logic      [        OwedW-1:0] owed_base    [NumRetryPools];
 
   // ===========================================================================
   // Request pool
@@ -175,6 +222,67 @@ module crw_trk_alloc
   assign reserve_o = rsv_fire;
 
   // ===========================================================================
+  // Share rule
+  // ===========================================================================
+
+  // A core may take a new entry of a retry pool only while it holds fewer busy
+  // entries of the pool than ShareScale times the entries that are not busy,
+  // reserved ones included. The counts are registers kept in step with busy_i,
+  // so the accept path only selects a per-core flag by req_src_i.
+  always_comb begin
+    req_core   = req_src_i < node_id_t'(NumCores);
+    req_onehot = req_core ? (core_vec_t'(1) << req_src_i[CoreIdxWidth-1:0]) : '0;
+    for (int i = 0; i < NumTrk; i++) begin
+      entry_core[i] = (src_i[i] < node_id_t'(NumCores)) ?
+                      (core_vec_t'(1) << src_i[i][CoreIdxWidth-1:0]) : '0;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumRetryPools; p++) begin
+      idle_back[p]   = idle_q[p] + count_of(free_i & RetryMask[p]);
+      idle_down[p]   = idle_back[p] - count_t'(1);
+      share_limit[p] = limit_t'(ShareScale) * limit_t'(idle_q[p]);
+      for (int c = 0; c < MaxCores; c++) begin
+        trk_vec_t freed;
+        for (int i = 0; i < NumTrk; i++) begin
+          freed[i] = free_i[i] && RetryMask[p][i] && entry_core[i][c];
+        end
+        held_left[p][c] = held_q[p][c] - count_of(freed);
+        held_up[p][c]   = held_left[p][c] + count_t'(1);
+        share_ok[p][c]  = (c >= NumCores) || (limit_t'(held_q[p][c]) < share_limit[p]);
+      end
+      share_src_ok[p] = !req_core || share_ok[p][req_src_i[CoreIdxWidth-1:0]];
+    end
+  end
+
+  assign share_pass = share_src_ok[req_wb_pool];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_held_q <= '0;
+      for (int p = 0; p < NumRetryPools; p++) begin
+        idle_q[p] <= PoolSize[p];
+        for (int c = 0; c < MaxCores; c++) begin
+          held_q[p][c] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NumRetryPools; p++) begin
+        share_held_q[p] <= ~share_ok[p];
+        idle_q[p]       <= acc_pool[p] ? idle_down[p] : idle_back[p];
+        for (int c = 0; c < MaxCores; c++) begin
+          if (c < NumCores) begin
+            held_q[p][c] <= (acc_pool[p] && req_onehot[c]) ? held_up[p][c] : held_left[p][c];
+          end
+        end
+      end
+    end
+  end
+
+  assign share_held_o = share_held_q;
+
+  // ===========================================================================
   // Accept or reject
   // ===========================================================================
 
@@ -188,7 +296,7 @@ module crw_trk_alloc
       take_rsv = 1'b1;
       pick_idx = held_idx[req_wb_pool];
     end else begin
-      accept   = new_ok[req_wb_pool];
+      accept   = new_ok[req_wb_pool] && share_pass;
       pick_idx = new_idx[req_wb_pool];
     end
   end
@@ -201,12 +309,16 @@ module crw_trk_alloc
   assign acc_idx_o   = dbid_t'(pick_idx);
   assign rej_valid_o = req_valid_i && !accept && (req_pool != PoolIo);
 
-  // The late reject and reserve only select among precomputed counts
+  // The late reject, accept and reserve only select among precomputed counts.
+  // A reservation given back counts its rejection as owed again, so that the
+  // pool reserves for it once its core can be granted.
   always_comb begin
     for (int p = 0; p < NumRetryPools; p++) begin
-      rej_pool[p] = rej_valid_o && (req_wb_pool == (p == int'(PoolWb)));
-      owed_inc[p] = owed_q[p] + OwedW'(1);
-      owed_dec[p] = owed_q[p] - OwedW'(1);
+      acc_pool[p]  = acc_valid_o && (req_pool != PoolIo) && (req_wb_pool == (p == int'(PoolWb)));
+      rej_pool[p]  = rej_valid_o && (req_wb_pool == (p == int'(PoolWb)));
+      owed_base[p] = owed_q[p] + OwedW'(unreserve_i[p]);
+      owed_inc[p]  = owed_base[p] + OwedW'(1);
+      owed_dec[p]  = owed_base[p] - OwedW'(1);
     end
   end
 
@@ -221,6 +333,8 @@ module crw_trk_alloc
           owed_q[p] <= owed_inc[p];
         end else if (rsv_fire[p] && !rej_pool[p]) begin
           owed_q[p] <= owed_dec[p];
+        end else begin
+          owed_q[p] <= owed_base[p];
         end
       end
     end
@@ -291,7 +405,52 @@ module crw_trk_alloc
   // Assertions
   // ===========================================================================
 
+  // Share counts rebuilt from the entries, and room in the owed counts
+  count_t                        held_ref  [NumRetryPools] [MaxCores];
+  count_t                        idle_ref  [NumRetryPools];
+  core_vec_t [NumRetryPools-1:0] share_ref;
+  logic      [NumRetryPools-1:0] owed_room;
+
+  always_comb begin
+    for (int p = 0; p < NumRetryPools; p++) begin
+      idle_ref[p] = PoolSize[p] - count_t'($countones(busy_i & RetryMask[p]));
+      for (int c = 0; c < MaxCores; c++) begin
+        trk_vec_t owned;
+        for (int i = 0; i < NumTrk; i++) begin
+          owned[i] = busy_i[i] && RetryMask[p][i] && (src_i[i] == node_id_t'(c));
+        end
+        held_ref[p][c] = (c < NumCores) ? count_t'($countones(owned)) : '0;
+        share_ref[p][c] = (c < NumCores) &&
+                          (limit_t'(held_ref[p][c]) >= limit_t'(ShareScale) * limit_t'(idle_ref[p]));
+      end
+      owed_room[p] = (int'(owed_q[p]) + int'(unreserve_i[p]) + int'(rej_pool[p])) < (1 << OwedW);
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */
+  for (genvar p = 0; p < NumRetryPools; p++) begin : g_share_check
+    a_idle_count :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_q[p] == idle_ref[p]);
+    a_share_held :
+    assert property (@(posedge clk) disable iff (!rst_n) share_held_o[p] == $past(share_ref[p]));
+    a_owed_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) owed_room[p]);
+    for (genvar c = 0; c < MaxCores; c++) begin : g_core
+      a_held_count :
+      assert property (@(posedge clk) disable iff (!rst_n) held_q[p][c] == held_ref[p][c]);
+    end
+  end
+  a_share_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid_o && (req_pool != PoolIo) && !take_rsv && req_core |->
+        !share_ref[req_wb_pool][req_src_i[CoreIdxWidth-1:0]]);
+  a_reject_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rej_valid_o && new_ok[req_wb_pool] && !(req_granted_i && held_ok[req_wb_pool]) |->
+        share_ref[req_wb_pool][req_src_i[CoreIdxWidth-1:0]] && req_core);
+  a_free_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (free_i & ~busy_i & (RetryMask[0] | RetryMask[1])) == '0);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid_o |-> !busy_i[pick_idx]);
   a_alloc_in_pool :
@@ -327,9 +486,6 @@ module crw_trk_alloc
   a_unreserve_within_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     (int'(rel_total[0]) <= $countones(held[0])) && (int'(rel_total[1]) <= $countones(held[1])));
-  a_owed_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(&owed_q[0] && rej_pool[0]) && !(&owed_q[1] && rej_pool[1]));
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -5,12 +5,13 @@
 module crw_trk_queue
   import crw_pkg::*;
 #(
-    parameter  cfg_t        Cfg     = CrwCfgFull,
-    parameter  type         req_t   = crw_pkg::req_flit_t,
-    localparam int unsigned NumTrk  = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
-    localparam int unsigned NumAck  = Cfg.AckWait,
-    localparam int unsigned NumNode = NumTrk + NumAck,
-    localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1
+    parameter  cfg_t        Cfg        = CrwCfgFull,
+    parameter  type         req_t      = crw_pkg::req_flit_t,
+    parameter  int unsigned ShareScale = 1,
+    localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
+    localparam int unsigned NumAck     = Cfg.AckWait,
+    localparam int unsigned NumNode    = NumTrk + NumAck,
+    localparam int unsigned AckIdxW    = (NumAck > 1) ? $clog2(NumAck) : 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -25,6 +26,7 @@ module crw_trk_queue
     input  logic       [NumRetryPools-1:0] grant_pend_i,
     output logic       [NumRetryPools-1:0] reserve_o,
     input  unreserve_t [NumRetryPools-1:0] unreserve_i,
+    output core_vec_t  [NumRetryPools-1:0] share_held_o,
     // CompAck from the RSP ingress
     input  logic                           ack_valid_i,
     input  node_id_t                       ack_src_i,
@@ -84,6 +86,9 @@ module crw_trk_queue
   // Signals
   // ===========================================================================
 
+  // allocation
+  trk_vec_t                 free;
+
   // line queue
   logic       [NumNode-1:0] link_tail;
   logic       [NumNode-1:0] link_target;
@@ -115,7 +120,8 @@ module crw_trk_queue
   // ===========================================================================
 
   crw_trk_alloc #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .ShareScale(ShareScale)
   ) u_alloc (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -125,6 +131,8 @@ module crw_trk_queue
       .req_txn_i    (req_i.txn),
       .req_granted_i(req_i.granted),
       .busy_i       (busy_i),
+      .src_i        (src_i),
+      .free_i       (free),
       .acc_valid_o  (acc_valid_o),
       .acc_idx_o    (acc_idx_o),
       .rej_valid_o  (rej_valid_o),
@@ -132,8 +140,12 @@ module crw_trk_queue
       .grant_unres_o(grant_unres_o),
       .grant_pend_i (grant_pend_i),
       .reserve_o    (reserve_o),
-      .unreserve_i  (unreserve_i)
+      .unreserve_i  (unreserve_i),
+      .share_held_o (share_held_o)
   );
+
+  // Entries that leave now, by completion or by a move to a CompAck-wait entry
+  assign free = done_i | move_o;
 
   assign alloc_o = acc_valid_o ? trk_vec_t'(dbid_onehot(acc_idx_o)) : '0;
 

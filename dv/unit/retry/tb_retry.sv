@@ -78,6 +78,9 @@ module tb_retry
   logic       [NumRetryPools-1:0] reserve;
   logic       [NumRetryPools-1:0] grant_pend_q;
   unreserve_t [NumRetryPools-1:0] unreserve_q;
+  node_id_t                       trk_src      [NumTrk];
+  logic       [       NumTrk-1:0] trk_free;
+  core_vec_t  [NumRetryPools-1:0] share_held;
 
   // Crossbar side, behind the link registers
   logic                           rej_valid_q;
@@ -111,13 +114,16 @@ module tb_retry
       .req_txn_i    (req.txn),
       .req_granted_i(req.granted),
       .busy_i       (busy),
+      .src_i        (trk_src),
+      .free_i       (trk_free),
       .acc_valid_o  (acc_valid),
       .acc_idx_o    (acc_idx),
       .rej_valid_o  (rej_valid),
       .rej_o        (rej),
       .grant_pend_i (grant_pend_q),
       .reserve_o    (reserve),
-      .unreserve_i  (unreserve_q)
+      .unreserve_i  (unreserve_q),
+      .share_held_o (share_held)
   );
 
   crw_xbar_retry #(
@@ -248,6 +254,12 @@ module tb_retry
 
   logic [  NumTrk-1:0] busy_next;
   logic [NumCores-1:0] disabled_next;
+
+  // Trackers that complete in this cycle, and the core of each
+  for (genvar trk = 0; trk < NumTrk; trk++) begin : g_trk_src
+    assign trk_src[trk] = node_id_t'(done_core[trk]);
+  end
+  assign trk_free = busy & ~busy_next;
 
   // Inputs of this cycle, applied on the falling edge
   task automatic drive();

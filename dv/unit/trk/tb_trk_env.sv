@@ -29,6 +29,7 @@ module tb_trk_env
   localparam int VicSpacing = 4;
   localparam int MaxCycles = 400000;
   localparam logic [SliceIdWidth-1:0] SliceId = 3'd5;
+  localparam int ShareScale = 1;
 
   localparam int PoolSize[2] = '{Cfg.TrkGen, Cfg.TrkWb};
 
@@ -68,6 +69,8 @@ module tb_trk_env
   retry_rej_t                       rej;
   logic         [NumRetryPools-1:0] grant_pend;
   logic         [NumRetryPools-1:0] reserve;
+  unreserve_t   [NumRetryPools-1:0] unreserve;
+  core_vec_t    [NumRetryPools-1:0] share_held;
   logic                             ack_valid;
   node_id_t                         ack_src;
   txn_id_t                          ack_txn;
@@ -144,7 +147,8 @@ module tb_trk_env
   logic         [       NumTrk-1:0] fill_room;
 
   crw_trk #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .ShareScale(ShareScale)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -157,7 +161,8 @@ module tb_trk_env
       .txn_reuse_o      (txn_reuse),
       .grant_pend_i     (grant_pend),
       .reserve_o        (reserve),
-      .unreserve_i      ('0),
+      .unreserve_i      (unreserve),
+      .share_held_o     (share_held),
       .ack_valid_i      (ack_valid),
       .ack_src_i        (ack_src),
       .ack_txn_i        (ack_txn),
@@ -275,6 +280,7 @@ module tb_trk_env
   int min_done, min_rej_gen, min_rej_wb, min_grant, min_spec, min_kill;
   int min_abort, min_moved, min_ackfull, min_depth, min_dbid, min_lock;
   int min_vic;
+  int min_rej_share;
 
   task automatic set_defaults();
     traffic_cycles = 20000;
@@ -319,6 +325,7 @@ module tb_trk_env
     vic_pct        = 0;
     vic_line_pct   = 0;
     min_vic        = 0;
+    min_rej_share  = 0;
     min_done       = 1000;
     min_rej_gen    = 0;
     min_rej_wb     = 0;
@@ -377,6 +384,7 @@ module tb_trk_env
         min_rej_gen    = 500;
         min_rej_wb     = 500;
         min_grant      = 1000;
+        min_rej_share  = 50;
       end
       "wb_flow": begin
         w_rs          = 5;
@@ -622,6 +630,7 @@ module tb_trk_env
   int n_moved, n_ackfull, n_depth, n_dbid, n_lock, n_iss, n_io, n_resets;
   int n_hold_full;
   int n_vic;
+  int n_rej_share;
   int n_bypass;
 
   task automatic fail(string message);
@@ -692,6 +701,7 @@ module tb_trk_env
     drv_merge     = -1;
     rsp_shown     = 1'b0;
     rsp_room_last = '1;
+    sh_valid      = 1'b0;
     foreach (stall_until[p]) stall_until[p] = 0;
     last_progress = cyc;
   endtask
@@ -700,6 +710,7 @@ module tb_trk_env
     req_valid       <= 1'b0;
     req             <= '0;
     grant_pend      <= '0;
+    unreserve       <= '0;
     ack_valid       <= 1'b0;
     ack_src         <= '0;
     ack_txn         <= '0;
@@ -853,15 +864,28 @@ module tb_trk_env
 
   int arrival_id;
 
+  // Share rule bounds of the previous cycle, which share_held shows now
+  bit sh_valid;
+  bit sh_may[2][NumCores];
+  bit sh_sure[2][NumCores];
+
   task automatic check_occupancy(int c);
     int bmin[4];
     int bmax[4];
+    int hmin[2][NumSrc];
+    int hmax[2][NumSrc];
     int bmin_all, bmax_all;
     int eligible, moved_live, maybe_in_ackw, must_free, lower, resv_live;
     llc_way_vec_t mask;
     for (int p = 0; p < 4; p++) begin
       bmin[p] = 0;
       bmax[p] = 0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int s = 0; s < NumSrc; s++) begin
+        hmin[p][s] = 0;
+        hmax[p][s] = 0;
+      end
     end
     eligible      = 0;
     moved_live    = 0;
@@ -873,6 +897,10 @@ module tb_trk_env
       if (reqs[k].acc < c) begin
         if (c < reqs[k].free_min) bmin[reqs[k].pool]++;
         if (c < reqs[k].free_max) bmax[reqs[k].pool]++;
+        if (reqs[k].pool < 2) begin
+          if (c < reqs[k].free_min) hmin[reqs[k].pool][reqs[k].flit.src]++;
+          if (c < reqs[k].free_max) hmax[reqs[k].pool][reqs[k].flit.src]++;
+        end
       end
       if (reqs[k].ackonly_at >= 0 && reqs[k].free_min <= c) begin
         maybe_in_ackw++;
@@ -935,6 +963,22 @@ module tb_trk_env
       fail($sformatf("live count %0d outside [%0d, %0d]", live_count, lower, bmax_all - must_free));
     end
 
+    // share rule: a core's held count against ShareScale times the entries not busy
+    for (int p = 0; p < 2; p++) begin
+      for (int core = 0; core < NumCores; core++) begin
+        if (sh_valid && share_held[p][core] && !sh_may[p][core])
+          fail($sformatf("core %0d held from pool %0d, which it may enter", core, p));
+        if (sh_valid && !share_held[p][core] && sh_sure[p][core])
+          fail($sformatf("core %0d not held from pool %0d beyond its share", core, p));
+        sh_may[p][core]  = hmax[p][core] >= ShareScale * (PoolSize[p] - bmax[p]);
+        sh_sure[p][core] = hmin[p][core] >= ShareScale * (PoolSize[p] - bmin[p]);
+      end
+      for (int core = NumCores; core < MaxCores; core++) begin
+        if (share_held[p][core]) fail($sformatf("share_held set for absent core %0d", core));
+      end
+    end
+    sh_valid = 1'b1;
+
     // reservations
     for (int p = 0; p < 2; p++) begin
       int sure_free = PoolSize[p] - bmax[p] - rsv[p];
@@ -967,10 +1011,26 @@ module tb_trk_env
       end else begin
         int sure_free = PoolSize[pool] - bmax[pool] - rsv[pool] - int'(reserve[pool]);
         int may_free = PoolSize[pool] - bmin[pool] - rsv[pool] - int'(reserve[pool]);
+        bit share_may = 1'b1;
+        bit share_sure = 1'b1;
+        if (int'(req.src) < NumCores) begin
+          share_may  = hmin[pool][req.src] < ShareScale * (PoolSize[pool] - bmin[pool]);
+          share_sure = hmax[pool][req.src] < ShareScale * (PoolSize[pool] - bmax[pool]);
+        end
         if (accepted && may_free < 1)
           fail($sformatf("pool %0d accepted with at most %0d free", pool, may_free));
-        if (!accepted && sure_free >= 1)
-          fail($sformatf("pool %0d rejected with %0d free", pool, sure_free));
+        if (accepted && !share_may)
+          fail($sformatf(
+               "pool %0d accepted src %0d holding at least %0d with at most %0d not busy",
+               pool,
+               req.src,
+               hmin[pool][req.src],
+               PoolSize[pool] - bmin[pool]
+               ));
+        if (!accepted && sure_free >= 1 && share_sure)
+          fail($sformatf("pool %0d rejected src %0d with %0d free within its share", pool, req.src,
+                         sure_free));
+        if (!accepted && sure_free >= 1) n_rej_share++;
       end
       if (rej_valid && (rej.src != req.src || rej.txn != req.txn ||
                         rej.pool != pool_e'(pool))) begin
@@ -1815,6 +1875,8 @@ module tb_trk_env
   dbid_t          stage_unlock_trk = '0;
   port_vec_t      stage_dat_room = '1;
   port_vec_t      stage_rsp_room = '1;
+  logic       [NumRetryPools-1:0] stage_grant_pend = '0;
+  unreserve_t [NumRetryPools-1:0] stage_unreserve = '0;
 
   // Every pass is answered five cycles after its issue as a read that
   // expects its CompAck, and a speculative pass killed in the next cycle
@@ -1848,6 +1910,8 @@ module tb_trk_env
     rsp_ready_q   <= !directed_rsp_stall;
     dat_room      <= stage_dat_room;
     rsp_room      <= stage_rsp_room;
+    grant_pend    <= stage_grant_pend;
+    unreserve     <= stage_unreserve;
     mbuf_free     <= !directed_mbuf_full;
     egr_ok_q      <= 1'b1;
     rsp_ok_q      <= 1'b1;
@@ -2089,6 +2153,7 @@ module tb_trk_env
   `include "tb_trk_starve.svh"
   `include "tb_trk_port.svh"
   `include "tb_trk_room.svh"
+  `include "tb_trk_share.svh"
 
   // ===========================================================================
   // Directed cases: snoops and atomics of disabled cores
@@ -2582,6 +2647,9 @@ module tb_trk_env
       fail($sformatf("only %0d cycles with a lock probed, need %0d", n_lock, min_lock));
     if (n_resets < num_resets) fail("reset under traffic did not run");
     if (n_vic < min_vic) fail($sformatf("only %0d victim passes, need %0d", n_vic, min_vic));
+    if (n_rej_share < min_rej_share)
+      fail($sformatf(
+           "only %0d rejects by the share rule, need %0d", n_rej_share, min_rej_share));
     if (n_bypass < min_bypass)
       fail(
           $sformatf(
@@ -2650,6 +2718,10 @@ module tb_trk_env
       room_stall();
       wait (1'b0);
     end
+    if (test == "share_limit") begin
+      share_limit();
+      wait (1'b0);
+    end
     if (test == "mnt_unlock_in_snoop") begin
       mnt_unlock_in_snoop();
       wait (1'b0);
@@ -2683,6 +2755,7 @@ module tb_trk_env
     n_io = 0;
     n_resets = 0;
     n_vic = 0;
+    n_rej_share = 0;
     n_bypass = 0;
     next_id = 0;
     model_reset();
@@ -2708,6 +2781,7 @@ module tb_trk_env
     $display("%s: rejects %0d/%0d granted %0d dbid %0d moves %0d", test, n_rej_gen, n_rej_wb,
              n_grant, n_dbid, n_moved);
     $display("%s: passes and responses past a stalled port %0d", test, n_bypass);
+    $display("%s: rejects by the share rule with an entry free %0d", test, n_rej_share);
     $display("%s: ackw-full cycles %0d reads kept their tracker %0d depth %0d io %0d resets %0d",
              test, n_ackfull, n_hold_full, n_depth, n_io, n_resets);
     final_checks();
