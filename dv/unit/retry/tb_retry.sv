@@ -815,6 +815,7 @@ module tb_retry
   task automatic drop_reserved(int core);
     int fill_core;
     int held;
+    int fill_held;
     int saved_min;
     int saved_max;
     saved_min   = hold_min;
@@ -823,7 +824,8 @@ module tb_retry
     hold_min    = 400;
     hold_max    = 400;
 
-    // Fill the general pool
+    // Fill the general pool. The share rule rejects the last requests of each fill core, and
+    // their reservations wait with the held offers, so they are counted apart.
     for (int entry = 0; entry < Cfg.TrkGen; entry++) begin
       fill_core = 1 + entry % 4;
       open_count[fill_core]++;
@@ -833,6 +835,7 @@ module tb_retry
       next_txn[fill_core]++;
     end
     run_for(100);
+    fill_held = reserves - releases;
 
     // Rejected while the pool is full
     repeat (2) begin
@@ -849,14 +852,14 @@ module tb_retry
 
     // Reserved for once the fill completes
     run_for(400);
-    held = reserves - releases;
+    held = reserves - releases - fill_held;
     if (held != 2) fail($sformatf("%0d reservations held before the disable, 2 wanted", held));
 
     // Released within 16 cycles of the bit
     stalled[core] = 1;
     disabled_next[core] = 1'b1;
     run_for(17);
-    held = reserves - releases;
+    held = reserves - releases - fill_held;
     if (held != 0) fail($sformatf("%0d reservations held 16 cycles after the disable", held));
 
     hold_offers = 0;
