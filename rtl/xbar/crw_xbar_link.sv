@@ -97,6 +97,7 @@ module crw_xbar_link
   logic                           rej_valid_q;
   retry_rej_t                     rej_q;
   logic       [NumRetryPools-1:0] reserve_q;
+  core_vec_t  [NumRetryPools-1:0] share_held_q;
   logic                           init_done_q;
 
   // A target that is no port goes to the core of its low bits, which flags it
@@ -124,6 +125,7 @@ module crw_xbar_link
       rej_valid_q  <= 1'b0;
       rej_q        <= '0;
       reserve_q    <= '0;
+      share_held_q <= '0;
       init_done_q  <= 1'b0;
     end else begin
       snp_valid_q  <= link_i.snp_valid;
@@ -137,6 +139,7 @@ module crw_xbar_link
       rej_valid_q  <= link_i.rej_valid;
       rej_q        <= link_i.rej;
       reserve_q    <= link_i.reserve;
+      share_held_q <= link_i.share_held;
       init_done_q  <= link_i.init_done;
     end
   end
@@ -278,7 +281,6 @@ module crw_xbar_link
   logic                           req_valid;
   req_flit_t                      req_flit;
   logic       [  CreditWidth-1:0] req_credit_count;
-  logic                           req_room;
   logic       [     NumCores-1:0] req_hold;
 
   crw_xbar_retry #(
@@ -295,10 +297,10 @@ module crw_xbar_link
       .grant_pend_o(grant_pend),
       .unreserve_o (unreserve),
       .disabled_i  (disabled_i),
+      .share_held_i(share_held_q),
       .req_valid_i (req_valid),
       .req_i       (req_flit),
       .req_credit_i(req_credit_count),
-      .req_room_o  (req_room),
       .req_hold_o  (req_hold),
       .req_o       (ret_req_o),
       .req_data_o  (ret_data_o),
@@ -347,7 +349,7 @@ module crw_xbar_link
       .allow_o       (req_allow),
       .busy_o        (req_busy_unused),
       .cut_i         ('0),
-      .enable_i      (req_room),
+      .enable_i      (1'b1),
       .sink_i        (1'b0),
       .credit_i      (req_credit_q),
       .credit_count_o(req_credit_count),

@@ -23,9 +23,10 @@ module crw_xbar_retry
     input  logic       [ Cfg.NumCores-1:0] disabled_i,
     input  logic                           req_valid_i,
     input  req_flit_t                      req_i,
-    // REQ credits to this slice still in hand, and the REQ hold
+    // cores that may take no further entry of each pool
+    input  core_vec_t  [NumRetryPools-1:0] share_held_i,
+    // REQ credits to this slice still in hand, and the per-core REQ hold
     input  logic       [  CreditWidth-1:0] req_credit_i,
-    output logic                           req_room_o,
     output logic       [ Cfg.NumCores-1:0] req_hold_o,
     // Retry and Grant toward the core RSP outputs
     output logic       [     NumPorts-1:0] req_o,
@@ -44,22 +45,17 @@ module crw_xbar_retry
   localparam int unsigned PoolWidth = (NumRetryPools > 1) ? $clog2(NumRetryPools) : 1;
   localparam int unsigned NumKinds = 1 + NumRetryPools;
   localparam int unsigned ReqDepth = Cfg.XbarReqDepth;
-  localparam int unsigned RoomSlack = 4;
   // Rejections one core may keep, so that a core with no entry is not held even when every
-  // REQ credit of the slice is out for its own REQs
+  // REQ credit of the slice is out for its own REQs. Each core's FIFO in the store holds
+  // exactly its share, so the per-core hold alone keeps room for every rejection.
   localparam int unsigned CoreShare = ReqDepth + 2;
   localparam int unsigned ShareSlack = 2;
-  // Cores that may sit at their share while the global hold stays off. One share more is left
-  // for the cores that consume.
-  localparam int unsigned StallCores = 3;
-  localparam int unsigned QueueDepth = (StallCores + 1) * CoreShare + ReqDepth + RoomSlack;
-  localparam int unsigned QueueWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned LoadWidth = QueueWidth + 1;
+  localparam int unsigned CountWidth = $clog2(CoreShare + 1);
+  localparam int unsigned LoadWidth = $clog2(CoreShare + ReqDepth + ShareSlack + 3);
   localparam int unsigned WindowWidth = $clog2(ReqDepth + 1);
-  localparam int unsigned EntryWidth = TxnIdWidth + PoolWidth;
+  localparam int unsigned SpentWidth = CreditWidth + 1;
   localparam int unsigned SentWidth = TxnIdWidth + 1;
   localparam int unsigned OwedWidth = 8;
-  localparam int unsigned RoomWidth = QueueWidth + CreditWidth + 2;
   localparam int unsigned PassWidth = 5;
   // Grants of a pool that a core may have seen leave before a second Grant is loaded beside its
   // own, so that it is still granted within 16 if the second one overtakes it. The count is
@@ -69,11 +65,6 @@ module crw_xbar_retry
   // Cycles without allow after which a core RSP output counts as stalled
   localparam int unsigned StallCycles = 32;
   localparam int unsigned StallWidth = $clog2(StallCycles + 1);
-
-  typedef struct packed {
-    txn_id_t              txn;
-    logic [PoolWidth-1:0] pool;
-  } retry_entry_t;
 
   // ===========================================================================
   // Disabled cores
@@ -136,28 +127,49 @@ module crw_xbar_retry
   end
 
   // ===========================================================================
+  // Cores at their pool share
+  // ===========================================================================
+
+  // The slice sends, registered, the cores that may take no further entry of each pool. The
+  // Grant round of that pool passes over them, and their rejections ask for no reservation.
+  logic [NumCores-1:0] share_held[NumRetryPools];
+
+  always_comb begin
+    for (int pool = 0; pool < NumRetryPools; pool++) begin
+      share_held[pool] = share_held_i[pool][NumCores-1:0];
+    end
+  end
+
+  if (NumCores < MaxCores) begin : g_held_unused
+    logic unused_held;
+    always_comb begin
+      unused_held = 1'b0;
+      for (int pool = 0; pool < NumRetryPools; pool++) begin
+        unused_held ^= ^share_held_i[pool][MaxCores-1:NumCores];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Rejection store
   // ===========================================================================
 
-  logic                          push;
-  retry_entry_t                  push_entry;
-  logic         [  NumCores-1:0] retry_ready;
-  logic                          head_valid;
-  logic         [ CoreWidth-1:0] head_core;
-  retry_entry_t                  head;
-  logic                          lend;
-  logic                          retry_sent;
-  logic                          retry_back;
-  logic                          discard;
-  retry_entry_t                  discard_entry;
-  logic         [QueueWidth-1:0] queue_count;
-  logic                          queue_full;
-  logic         [QueueWidth-1:0] core_count    [NumCores];
+  logic                     push;
+  logic    [  NumCores-1:0] retry_ready;
+  logic                     head_valid;
+  logic    [ CoreWidth-1:0] head_core;
+  logic    [ PoolWidth-1:0] head_pool;
+  txn_id_t                  head_txn;
+  logic                     lend;
+  logic                     retry_sent;
+  logic                     retry_back;
+  logic                     discard;
+  logic    [ PoolWidth-1:0] discard_pool;
+  logic    [CountWidth-1:0] core_count   [     NumCores];
+  logic    [CountWidth-1:0] wait_count   [NumRetryPools] [NumCores];
 
   // I/O requests are never rejected, so only core rejections are recorded
-  assign push            = rej_valid_i && (int'(rej_i.src) < NumCores);
-  assign push_entry.txn  = rej_i.txn;
-  assign push_entry.pool = rej_i.pool[PoolWidth-1:0];
+  assign push = rej_valid_i && (int'(rej_i.src) < NumCores);
 
   // A Retry is loaded only for a core whose RSP output allows now
   logic [NumCores-1:0] core_allow;
@@ -167,47 +179,30 @@ module crw_xbar_retry
 
   crw_xbar_retry_store #(
       .NumCores (NumCores),
-      .Depth    (QueueDepth),
-      .DataWidth(EntryWidth)
+      .Depth    (CoreShare),
+      .DataWidth(TxnIdWidth),
+      .NumPools (NumRetryPools)
   ) u_store (
       .clk           (clk),
       .rst_n         (rst_n),
       .push_i        (push),
       .push_core_i   (rej_i.src[CoreWidth-1:0]),
-      .push_data_i   (push_entry),
+      .push_pool_i   (rej_i.pool[PoolWidth-1:0]),
+      .push_data_i   (rej_i.txn),
       .ready_i       (retry_ready),
       .drop_i        (disabled_q),
       .offer_valid_o (head_valid),
       .offer_core_o  (head_core),
-      .offer_data_o  (head),
+      .offer_pool_o  (head_pool),
+      .offer_data_o  (head_txn),
       .lend_i        (lend),
       .sent_i        (retry_sent),
       .back_i        (retry_back),
       .discard_o     (discard),
-      .discard_data_o(discard_entry),
-      .count_o       (queue_count),
-      .full_o        (queue_full),
-      .core_count_o  (core_count)
+      .discard_pool_o(discard_pool),
+      .core_count_o  (core_count),
+      .wait_count_o  (wait_count)
   );
-
-  logic unused_discard;
-  assign unused_discard = ^discard_entry.txn;
-
-  // REQs to the slice are held while the store could not take a rejection of every REQ the
-  // slice may still hold. RoomSlack covers the registered hold (one send and one rejection
-  // before it acts), the send it lets through, and a rejection reported a cycle after its credit.
-  logic [RoomWidth-1:0] room_need;
-
-  assign room_need = RoomWidth'(queue_count) + RoomWidth'(ReqDepth) - RoomWidth'(req_credit_i) +
-                     RoomWidth'(RoomSlack);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_room_o <= 1'b0;
-    end else begin
-      req_room_o <= (room_need <= RoomWidth'(QueueDepth));
-    end
-  end
 
   // ===========================================================================
   // Per-core hold
@@ -241,15 +236,15 @@ module crw_xbar_retry
 
   // REQs of the row whose credits are out. The REQ of this cycle is counted apart. The length
   // is kept at zero rather than wrapped if a count ever disagrees.
-  logic [  RoomWidth-1:0] credit_spent;
+  logic [ SpentWidth-1:0] credit_spent;
   logic [WindowWidth-1:0] window_len;
   logic [   NumCores-1:0] rej_core;
   logic [  LoadWidth-1:0] core_load   [NumCores];
   logic [   NumCores-1:0] hold_q;
 
-  assign credit_spent = RoomWidth'(req_credit_i) + RoomWidth'(req_valid_i);
-  assign window_len = (credit_spent > RoomWidth'(ReqDepth)) ? '0 :
-                      WindowWidth'(RoomWidth'(ReqDepth) - credit_spent);
+  assign credit_spent = SpentWidth'(req_credit_i) + SpentWidth'(req_valid_i);
+  assign window_len = (credit_spent > SpentWidth'(ReqDepth)) ? '0 :
+                      WindowWidth'(SpentWidth'(ReqDepth) - credit_spent);
 
   always_comb begin
     rej_core = '0;
@@ -384,8 +379,8 @@ module crw_xbar_retry
     if (kind_pick[0]) begin
       offer_d.op              = RspRetry;
       offer_d.tgt             = node_id_t'(head_core);
-      offer_d.txn             = head.txn;
-      offer_d.pool            = pool_e'(head.pool);
+      offer_d.txn             = head_txn;
+      offer_d.pool            = pool_e'(head_pool);
       offer_dest_d[head_core] = 1'b1;
     end else begin
       offer_d.op = RspGrant;
@@ -473,7 +468,7 @@ module crw_xbar_retry
   always_comb begin
     retry_behind_d = 1'b0;
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      if (int'(head.pool) == pool) begin
+      if (int'(head_pool) == pool) begin
         retry_behind_d = second_waits[pool] || (take2 && pool2_pick[pool]);
       end
     end
@@ -552,8 +547,8 @@ module crw_xbar_retry
       left_grants[1][pool] = gnt2_i && (int'(offer2_pool) == pool);
       granted[pool]        = first_takes[pool];
       granted2[pool]       = take2 && pool2_pick[pool];
-      recorded[pool]       = push && (int'(push_entry.pool) == pool);
-      dropped[pool]        = discard && (int'(discard_entry.pool) == pool);
+      recorded[pool]       = push && (int'(rej_i.pool) == pool);
+      dropped[pool]        = discard && (int'(discard_pool) == pool);
       resent[pool]         = resend_q && (int'(resend_pool_q) == pool);
       withdrawn[pool]      = cancel && (offer_q.op == RspGrant) && (int'(offer_q.pool) == pool);
       withdrawn2[pool]     = cancel2 && (int'(offer2_pool) == pool);
@@ -563,14 +558,17 @@ module crw_xbar_retry
   end
 
   crw_xbar_retry_pool #(
-      .NumCores (NumCores),
-      .SentWidth(SentWidth),
-      .OwedWidth(OwedWidth)
+      .NumCores  (NumCores),
+      .SentWidth (SentWidth),
+      .OwedWidth (OwedWidth),
+      .CountWidth(CountWidth)
   ) u_pool (
       .clk          (clk),
       .rst_n        (rst_n),
       .disabled_i   (disabled_q),
       .stalled_i    (stalled),
+      .share_held_i (share_held),
+      .wait_count_i (wait_count),
       .recorded_i   (recorded),
       .dropped_i    (dropped),
       .reserve_i    (reserve_i),
@@ -578,7 +576,7 @@ module crw_xbar_retry
       .resend_core_i(resend_core_q),
       .retry_lent_i (lend),
       .retry_core_i (head_core),
-      .retry_pool_i (head.pool),
+      .retry_pool_i (head_pool),
       .retry_back_i (retry_back),
       .back_pool_i  (offer_q.pool[PoolWidth-1:0]),
       .granted_i    (granted),
@@ -632,8 +630,6 @@ module crw_xbar_retry
   a_retry_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rej_valid_i |-> int'(rej_i.pool) < NumRetryPools);
-  a_rejection_recorded :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !queue_full);
   a_req_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(req_credit_i) <= ReqDepth);
   // The REQ at the slice has spent its credit

@@ -8,15 +8,20 @@ module crw_xbar_retry_pool
     parameter  int unsigned NumCores   = 16,
     parameter  int unsigned SentWidth  = TxnIdWidth + 1,
     parameter  int unsigned OwedWidth  = 8,
+    parameter  int unsigned CountWidth = 3,
     localparam int unsigned CoreWidth  = $clog2(NumCores),
     localparam int unsigned TotalWidth = SentWidth + CoreWidth,
     localparam int unsigned PoolWidth  = (NumRetryPools > 1) ? $clog2(NumRetryPools) : 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    // cores the slice treats as snoop-disabled, and cores whose RSP output has stalled
+    // cores the slice treats as snoop-disabled, cores whose RSP output has stalled, and cores
+    // that may take no further entry of each pool
     input  logic       [     NumCores-1:0] disabled_i,
     input  logic       [     NumCores-1:0] stalled_i,
+    input  logic       [     NumCores-1:0] share_held_i [NumRetryPools],
+    // rejections of each pool and core waiting in the store for their Retry
+    input  logic       [   CountWidth-1:0] wait_count_i [NumRetryPools][NumCores],
     // rejections recorded and discarded, reservations made, and resends after a Grant
     input  logic       [NumRetryPools-1:0] recorded_i,
     input  logic       [NumRetryPools-1:0] dropped_i,
@@ -58,6 +63,9 @@ module crw_xbar_retry_pool
   // Retries loaded into the first register and not yet granted, and the Grants sent and not
   // yet used by a resend. A Retry counts from its load, so that the round stops at its core
   // rather than passing it while the Retry waits.
+  localparam int unsigned PendWidth = ((SentWidth > CountWidth) ? SentWidth : CountWidth) + 1;
+  localparam int unsigned GrantWidth = PendWidth + CoreWidth;
+
   logic [TotalWidth-1:0] total_q   [NumRetryPools];
   logic [ OwedWidth-1:0] owed_q    [NumRetryPools];
   logic [ SentWidth-1:0] sent_q    [NumRetryPools] [NumCores];
@@ -68,14 +76,25 @@ module crw_xbar_retry_pool
   logic [  NumCores-1:0] core_next [NumRetryPools];
   logic [  NumCores-1:0] next_any  [NumRetryPools];
 
-  // A reservation that finds no retried core is kept and granted to the next one. The round
-  // skips a core whose RSP output has stalled, and its pending count is kept.
+  // The round passes over a core whose RSP output has stalled or that is at its share of the
+  // pool, and that core keeps its pending count. Only the rejections of the cores that can be
+  // granted now, whether their Retry has left or not, ask for a reservation.
+  logic [  NumCores-1:0] passed    [NumRetryPools];
+  logic [ PendWidth-1:0] pending   [NumRetryPools] [NumCores];
+  logic [GrantWidth-1:0] grantable [NumRetryPools];
+
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      grant_pend_o[pool] = total_q[pool] > TotalWidth'(owed_q[pool]);
+      grantable[pool] = '0;
       for (int core = 0; core < NumCores; core++) begin
-        sent_any[pool][core] = (sent_q[pool][core] != '0) && !disabled_i[core] && !stalled_i[core];
+        passed[pool][core] = disabled_i[core] || stalled_i[core] || share_held_i[pool][core];
+        pending[pool][core] = PendWidth'(wait_count_i[pool][core]) + PendWidth'(sent_q[pool][core]);
+        sent_any[pool][core] = (sent_q[pool][core] != '0) && !passed[pool][core];
+        if (!passed[pool][core]) begin
+          grantable[pool] += GrantWidth'(pending[pool][core]);
+        end
       end
+      grant_pend_o[pool] = grantable[pool] > GrantWidth'(owed_q[pool]);
     end
   end
 
@@ -111,22 +130,19 @@ module crw_xbar_retry_pool
   // ===========================================================================
 
   unreserve_t                  spare        [NumRetryPools];
-  logic       [TotalWidth-1:0] excess       [NumRetryPools];
-  logic       [TotalWidth-1:0] spare_limit  [NumRetryPools];
+  logic       [GrantWidth-1:0] excess       [NumRetryPools];
   logic       [TotalWidth-1:0] sent_cleared [NumRetryPools];
   logic       [TotalWidth-1:0] out_reclaimed[NumRetryPools];
-  logic       [TotalWidth-1:0] release_q    [NumRetryPools];
   logic       [           1:0] grant_count  [NumRetryPools];
   logic       [           1:0] cancel_count [NumRetryPools];
   logic       [           1:0] return_count [NumRetryPools];
 
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
-      excess[pool]       = (TotalWidth'(owed_q[pool]) > total_q[pool]) ?
-                           (TotalWidth'(owed_q[pool]) - total_q[pool]) : '0;
-      spare_limit[pool] = (excess[pool] < release_q[pool]) ? excess[pool] : release_q[pool];
-      spare[pool]        = (spare_limit[pool] > TotalWidth'(UnreserveMax)) ?
-                           unreserve_t'(UnreserveMax) : unreserve_t'(spare_limit[pool]);
+      excess[pool]       = (GrantWidth'(owed_q[pool]) > grantable[pool]) ?
+                           (GrantWidth'(owed_q[pool]) - grantable[pool]) : '0;
+      spare[pool]        = (excess[pool] > GrantWidth'(UnreserveMax)) ?
+                           unreserve_t'(UnreserveMax) : unreserve_t'(excess[pool]);
       grant_count[pool] = 2'(granted_i[pool]) + 2'(granted2_i[pool]);
       cancel_count[pool] = 2'(withdrawn_i[pool]) + 2'(withdrawn2_i[pool]);
       return_count[pool] = 2'(returned_i[pool]) + 2'(returned2_i[pool]);
@@ -148,10 +164,10 @@ module crw_xbar_retry_pool
     end
   end
 
-  // Reservations beyond the retries still waiting are handed back to the slice's pool, up to
-  // UnreserveMax per cycle and up to the number of retries and Grants that disabled cores left
-  // behind. The slice may still reserve for those retries later, because its own count of them
-  // is not lowered. A spare that no disable explains is kept for the next retried core.
+  // Reservations beyond the rejections of the cores that can be granted now are handed back to
+  // the slice's pool, up to UnreserveMax per cycle. The slice counts each one as owed again, so
+  // it reserves anew once a passed-over core can be granted. A reservation already taken by a
+  // Grant is no longer counted in owed_q, so it is never handed back.
   always_comb begin
     for (int pool = 0; pool < NumRetryPools; pool++) begin
       unreserve_o[pool] = spare[pool];
@@ -165,7 +181,6 @@ module crw_xbar_retry_pool
       for (int pool = 0; pool < NumRetryPools; pool++) begin
         total_q[pool]    <= '0;
         owed_q[pool]     <= '0;
-        release_q[pool]  <= '0;
         core_ptr_q[pool] <= '0;
         for (int core = 0; core < NumCores; core++) begin
           sent_q[pool][core] <= '0;
@@ -181,9 +196,6 @@ module crw_xbar_retry_pool
                          OwedWidth'(grant_count[pool]) - OwedWidth'(spare[pool]) +
                          OwedWidth'(out_reclaimed[pool]) + OwedWidth'(cancel_count[pool]) +
                          OwedWidth'(return_count[pool]);
-        release_q[pool] <= release_q[pool] + TotalWidth'(dropped_i[pool]) + sent_cleared[pool] +
-                           out_reclaimed[pool] + TotalWidth'(cancel_count[pool]) -
-                           TotalWidth'(spare[pool]);
 
         // The round moves past the last core granted this cycle
         if (granted2_i[pool]) begin
@@ -237,6 +249,15 @@ module crw_xbar_retry_pool
   // Assertions
   // ===========================================================================
 
+  function automatic logic [GrantWidth-1:0] pending_sum(logic [PoolWidth-1:0] pool);
+    logic [GrantWidth-1:0] sum;
+    sum = '0;
+    for (int core = 0; core < NumCores; core++) begin
+      sum += GrantWidth'(pending[pool][core]);
+    end
+    return sum;
+  endfunction
+
   // The reset is sampled by disable iff only, never by logic
   /* verilator lint_off SYNCASYNCNET */
   for (genvar pool = 0; pool < NumRetryPools; pool++) begin : g_pool_check
@@ -252,8 +273,23 @@ module crw_xbar_retry_pool
     assert property (@(posedge clk) disable iff (!rst_n) granted_i[pool] |-> $onehot(
         core_pick[pool]
     ));
-    a_release_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) release_q[pool] != '1);
+    // Every retry waiting is counted at its core, in the store or as a Retry loaded and not
+    // granted
+    a_total_matches :
+    assert property (@(posedge clk) disable iff (!rst_n) GrantWidth'(total_q[pool]) == pending_sum(
+        PoolWidth'(pool)
+    ));
+    // What is handed back leaves a reservation for every rejection that can be granted now
+    a_spare_keeps_grantable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     GrantWidth'(owed_q[pool]) - GrantWidth'(spare[pool]) >= grantable[pool] ||
+                     spare[pool] == '0);
+    a_no_grant_to_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     granted_i[pool] |-> (core_pick[pool] & share_held_i[pool]) == '0);
+    a_no_second_to_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     granted2_i[pool] |-> (second_core_o[pool] & share_held_i[pool]) == '0);
     a_spare_no_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
                      OwedWidth'(spare[pool]) <= owed_q[pool] - OwedWidth'(grant_count[pool]));

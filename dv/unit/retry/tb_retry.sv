@@ -18,6 +18,12 @@ module tb_retry
   // that consumes while others hold their shares
   localparam int CoreShare = Cfg.XbarReqDepth + 2;
   localparam int LiveWait = 2000;
+  // Share test with many cores: the reads of each stalled core, and the longest wait from a
+  // read of the core that consumes to its acceptance
+  localparam int ManyCores = 12;
+  localparam int ManyReads = (Cfg.TrkGen > 8) ? 24 : 10;
+  localparam int ManyCore = 13;
+  localparam int ServeWait = 1000;
   localparam int QuietList[3] = '{2, 7, 11};
   localparam logic [SliceIdWidth-1:0] SliceId = 3'd4;
 
@@ -76,6 +82,7 @@ module tb_retry
   logic                           rej_valid;
   retry_rej_t                     rej;
   logic       [NumRetryPools-1:0] reserve;
+  logic                           grant_unres;
   logic       [NumRetryPools-1:0] grant_pend_q;
   unreserve_t [NumRetryPools-1:0] unreserve_q;
 
@@ -83,9 +90,9 @@ module tb_retry
   logic                           rej_valid_q;
   retry_rej_t                     rej_q;
   logic       [NumRetryPools-1:0] reserve_q;
+  core_vec_t  [NumRetryPools-1:0] share_held;
   logic       [NumRetryPools-1:0] grant_pend;
   unreserve_t [NumRetryPools-1:0] unreserve;
-  logic                           room;
   logic       [     NumPorts-1:0] offer;
   rsp_flit_t                      offer_data;
   logic       [     NumPorts-1:0] allow;
@@ -115,6 +122,7 @@ module tb_retry
       .acc_idx_o    (acc_idx),
       .rej_valid_o  (rej_valid),
       .rej_o        (rej),
+      .grant_unres_o(grant_unres),
       .grant_pend_i (grant_pend_q),
       .reserve_o    (reserve),
       .unreserve_i  (unreserve_q)
@@ -132,10 +140,10 @@ module tb_retry
       .grant_pend_o(grant_pend),
       .unreserve_o (unreserve),
       .disabled_i  (disabled),
+      .share_held_i(share_held),
       .req_valid_i (req_valid),
       .req_i       (req),
       .req_credit_i(req_credit),
-      .req_room_o  (room),
       .req_hold_o  (hold),
       .req_o       (offer),
       .req_data_o  (offer_data),
@@ -196,6 +204,7 @@ module tb_retry
   bit       traffic_on;
   bit       hold_offers;
   int       accepted;
+  int       accepted_of [NumCores];
   int       completed;
   int       retries;
   int       grants;
@@ -280,7 +289,7 @@ module tb_retry
       end
     end
 
-    if (room && credits > 0) begin
+    if (credits > 0) begin
       int index;
       index = -1;
       send_q.shuffle();
@@ -489,10 +498,15 @@ module tb_retry
     if (req_valid) begin
       int core;
       core = int'(req.src);
+      // A reservation is given back only while no Grant in flight needs it
+      if (slice_req_valid && grant_unres) begin
+        fail($sformatf("resend of core %0d after a Grant found no reservation", core));
+      end
       if (!slice_req_valid) begin
         dropped++;
       end else if (acc_valid) begin
         accepted++;
+        if (core < NumCores) accepted_of[core]++;
         done_at[acc_idx]   = now + pick(hold_min, hold_max);
         done_core[acc_idx] = core;
         busy_next[acc_idx] = 1'b1;
@@ -754,6 +768,62 @@ module tb_retry
     end
   endtask
 
+  // Twelve cores stop consuming and each sends ReadShared for many new lines at once, so each
+  // is held at its share. One other core then sends four reads two cycles apart, and each must
+  // be accepted within ServeWait cycles, its Retry, Grant and resend included.
+  task automatic share_many_run();
+    longint sent_at;
+    int     served;
+    int     waited;
+    hold_min = 200;
+    hold_max = 200;
+    for (int core = 0; core < ManyCores; core++) begin
+      quiet[core]      = 1;
+      quiet_seen[core] = 1;
+      for (int read = 0; read < ManyReads; read++) begin
+        open_count[core]++;
+        requests++;
+        send_q.push_back('{due: now + 1, core: core, pool: 0, txn: txn_id_t'(next_txn[core]),
+                         granted: 0});
+        next_txn[core]++;
+      end
+    end
+    run_for(60);
+
+    sent_at = now;
+    served  = accepted_of[ManyCore];
+    for (int read = 0; read < 4; read++) begin
+      open_count[ManyCore]++;
+      requests++;
+      send_q.push_back('{due: now + 1, core: ManyCore, pool: 0,
+                       txn: txn_id_t'(next_txn[ManyCore]), granted: 0});
+      next_txn[ManyCore]++;
+      run_for(2);
+    end
+    waited = 0;
+    while (accepted_of[ManyCore] - served < 4 && waited < ServeWait) begin
+      run_for(1);
+      waited++;
+    end
+    $display("%s: core %0d had %0d of its 4 reads accepted %0d cycles after the first", test,
+             ManyCore, accepted_of[ManyCore] - served, now - sent_at);
+    if (accepted_of[ManyCore] - served < 4) begin
+      fail($sformatf(
+           "core %0d had %0d of its 4 reads accepted within %0d cycles",
+           ManyCore,
+           accepted_of[ManyCore] - served,
+           ServeWait
+           ));
+    end
+    for (int core = 0; core < ManyCores; core++) begin
+      $display("%s: stalled core %0d keeps %0d rejections", test, core, retry_due[core].size());
+    end
+
+    for (int core = 0; core < NumCores; core++) quiet[core] = 0;
+    drain("after the stalled cores consume again");
+    if (quiet_back < ManyCores) fail("the stalled cores got no Retry after they resumed");
+  endtask
+
   // A core stops sending and is disabled some cycles later, as a timeout would, so Grants
   // pile up for it. Or it is disabled first and sends for a few more cycles, so the slice
   // drops its requests and resends.
@@ -970,6 +1040,7 @@ module tb_retry
     next_flit     = '0;
     credits       = Cfg.XbarReqDepth;
     req_credit    = 5'(Cfg.XbarReqDepth);
+    share_held    = '0;
     busy          = '0;
     busy_next     = '0;
     allow         = '0;
@@ -1000,6 +1071,7 @@ module tb_retry
     grant_seen    = '{0, 0};
     for (int core = 0; core < NumCores; core++) begin
       open_count[core]     = 0;
+      accepted_of[core]    = 0;
       next_txn[core]       = 0;
       grants_held[core][0] = 0;
       grants_held[core][1] = 0;
@@ -1095,6 +1167,10 @@ module tb_retry
       "share": begin
         if (quiet_cores < 1 || quiet_cores > 3) fail("share needs +quiet_cores=1 to 3");
         share_run();
+      end
+      // Twelve cores at their share, and one core whose REQs and resends keep reaching the slice
+      "share_many": begin
+        share_many_run();
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

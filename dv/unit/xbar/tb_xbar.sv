@@ -75,6 +75,20 @@ module tb_xbar;
   localparam int LinkWindow = 1000;
   // One RSP and one DAT beat per cycle, the rate of the slice link
   localparam real LinkRate = 1.0;
+  // Cycles after a share bit is set in which a Grant loaded before the manager saw it may still
+  // reach the core, and cycles in which reservations beyond the rejections that can be granted
+  // must be given back
+  localparam int HeldLag = 40;
+  // A rejection, a reservation, a share bit and a stalled output each reach grant_pend a few
+  // cycles apart in the model and in the crossbar, so changes that cancel in the model can leave
+  // the crossbar's grant_pend different for up to three cycles
+  localparam int PendLag = 4;
+  localparam int GiveBackLimit = 40;
+  // Core and slice of give_back, and the rejections of each of its two rounds
+  localparam int GiveCore = 9;
+  localparam int GiveSlice = 5;
+  localparam int GiveReqs = 6;
+  localparam int GiveDeadline = 3000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -158,6 +172,38 @@ module tb_xbar;
   end
 
   assign dut_port_disabled = u_dut.disabled_all_q;
+
+  // Cores whose RSP output each retry manager counts as stalled, which its Grant round passes over
+  logic      [NumCores-1:0] dut_stalled   [NumSlices];
+
+  // Per pool, the retries the manager counts as grantable and its reservations not yet granted,
+  // and per core its retries not yet granted, printed when grant_pend differs from the model
+  int                       dut_grantable [NumSlices] [NumPools];
+  int                       dut_owed      [NumSlices] [NumPools];
+  int                       dut_pending   [NumSlices] [NumPools] [NumCores];
+  // Cores with a Grant of each pool in either offer register. Such a Grant no longer counts at
+  // the manager but still counts in the model until it arrives, also once its core is passed over.
+  core_vec_t                dut_grant_held[NumSlices] [NumPools];
+
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_stall_probe
+    assign dut_stalled[slice] = u_dut.g_link[slice].u_link.u_retry.stalled;
+    for (genvar pool = 0; pool < NumPools; pool++) begin : g_pool
+      assign dut_grantable[slice][pool] = int'(u_dut.g_link[slice].u_link.u_retry.u_pool.grantable[pool]);
+      assign dut_owed[slice][pool] = int'(u_dut.g_link[slice].u_link.u_retry.u_pool.owed_q[pool]);
+      assign dut_grant_held[slice][pool] =
+          ((u_dut.g_link[slice].u_link.u_retry.offer_valid_q &&
+            u_dut.g_link[slice].u_link.u_retry.offer_q.op == RspGrant &&
+            int'(u_dut.g_link[slice].u_link.u_retry.offer_q.pool) == pool) ?
+           core_vec_t'(u_dut.g_link[slice].u_link.u_retry.offer_dest_q) : '0) |
+          ((u_dut.g_link[slice].u_link.u_retry.offer2_valid_q &&
+            int'(u_dut.g_link[slice].u_link.u_retry.offer2_q.pool) == pool) ?
+           core_vec_t'(u_dut.g_link[slice].u_link.u_retry.offer2_dest_q) : '0);
+      for (genvar core = 0; core < NumCores; core++) begin : g_core
+        assign dut_pending[slice][pool][core] =
+            int'(u_dut.g_link[slice].u_link.u_retry.u_pool.pending[pool][core]);
+      end
+    end
+  end
 
   // Disable bits that the ports act on in the next cycle
   core_vec_t dut_port_disabling;
@@ -307,6 +353,16 @@ module tb_xbar;
   int        retries_seen;
   bit        pend_model_q      [NumSlices] [ NumPools];
   int        pend_stable       [NumSlices] [ NumPools];
+  int        pend_miss         [NumSlices] [ NumPools];
+  // Slice model of the rejections owed a reservation, which counts every given-back one again,
+  // the cores it marks at their pool share, and the cycle each bit was set
+  int        res_owed          [NumSlices] [ NumPools];
+  core_vec_t share_held        [NumSlices] [ NumPools];
+  int        held_since        [NumSlices] [ NumPools] [NumCores];
+  int        excess_cycles     [NumSlices] [ NumPools];
+  int        given_back        [NumSlices];
+  int        held_grants;
+  int        held_pending;
 
   // Directed tests
   int        phase;
@@ -357,6 +413,10 @@ module tb_xbar;
   int        link_next_port    [        2];
   int        link_rsp_seen;
   int        link_dat_seen;
+
+  // Give-back test
+  int        give_unreserved;
+  int        give_start;
 
   // I/O port test
   int        io_open           [    NumIo] [NumSlices];
@@ -683,6 +743,19 @@ module tb_xbar;
         end
         dat_depth[StallRequester] = 4;
       end
+      // Sinks at full rate, so that a Grant loaded before a share bit leaves within HeldLag
+      "share_held": begin
+        traffic_cycles = 8000;
+        port_req_rate  = 40;
+        port_rsp_rate  = 4;
+        slice_rsp_rate = 10;
+        reject_rate    = 60;
+        reserve_rate   = 30;
+      end
+      "give_back": begin
+        traffic_cycles = 0;
+        reserve_rate   = 100;
+      end
       "io_ports": begin
         traffic_cycles = 6000;
         port_req_rate  = 30;
@@ -798,6 +871,18 @@ module tb_xbar;
       end
       if (grant_total[slice][pool] > res_total[slice][pool]) begin
         fail($sformatf("more Grants than reservations at slice %0d pool %0d", slice, pool));
+      end
+      if (share_held[slice][pool][port] && cyc - held_since[slice][pool][port] > HeldLag) begin
+        fail($sformatf(
+             "Grant of slice %0d pool %0d reached core %0d held at its share since cycle %0d",
+             slice,
+             pool,
+             port,
+             held_since[slice][pool][port]
+             ));
+      end
+      if (share_held[slice][pool][port]) begin
+        held_grants++;
       end
       if (retry_wait[slice][port][pool] == 0) begin
         fail($sformatf(
@@ -1194,7 +1279,8 @@ module tb_xbar;
           io_open[int'(req.src)-NumCores][slice]--;
         end
         if (int'(req.src) < NumCores &&
-            ((test == "hung_core" && int'(req.src) == HungCore) || chance(
+            ((test == "hung_core" && int'(req.src) == HungCore) ||
+             (test == "give_back" && int'(req.src) == GiveCore) || chance(
                 reject_rate
             ))) begin
           retry_t entry;
@@ -1202,6 +1288,7 @@ module tb_xbar;
           entry.pool = 1'($urandom());
           exp_retry[slice][req.src].push_back(entry);
           rej_total[slice][entry.pool]++;
+          res_owed[slice][entry.pool]++;
           next_slice[slice].rej_valid = 1'b1;
           next_slice[slice].rej.src   = req.src;
           next_slice[slice].rej.txn   = req.txn;
@@ -1233,15 +1320,22 @@ module tb_xbar;
         end
       end
 
-      // Tracker model: an entry frees and is reserved while grants are pending, and a
-      // reservation handed back returns to the pool
+      // Tracker model: an entry frees and is reserved while grants are pending and a
+      // rejection is owed one. A reservation handed back returns to the pool and its rejection
+      // is owed one again.
       /* verilator unroll_disable */
       for (int pool = 0; pool < NumPools; pool++) begin
         res_total[slice][pool] -= int'(slice_in[slice].unreserve[pool]);
-        if (slice_in[slice].grant_pend[pool] && chance(reserve_rate)) begin
+        res_owed[slice][pool] += int'(slice_in[slice].unreserve[pool]);
+        given_back[slice] += int'(slice_in[slice].unreserve[pool]);
+        if (slice_in[slice].grant_pend[pool] && res_owed[slice][pool] > 0 && chance(
+                reserve_rate
+            )) begin
           next_slice[slice].reserve[pool] = 1'b1;
           res_total[slice][pool]++;
+          res_owed[slice][pool]--;
         end
+        next_slice[slice].share_held[pool] = share_held[slice][pool];
       end
     end
   endtask
@@ -2494,6 +2588,151 @@ module tb_xbar;
     endcase
   endtask
 
+  // Cores at random are marked at their share of a pool at a slice for a while, beside retry
+  // traffic, and every bit is cleared for the drain
+  task automatic share_held_traffic();
+    if (traffic_on) begin
+      random_traffic();
+    end
+    /* verilator unroll_disable */
+    for (int slice = 0; slice < NumSlices; slice++) begin
+      /* verilator unroll_disable */
+      for (int pool = 0; pool < NumPools; pool++) begin
+        /* verilator unroll_disable */
+        for (int core = 0; core < NumCores; core++) begin
+          if (draining) begin
+            share_held[slice][pool][core] = 1'b0;
+          end else if (cyc % 50 == 0) begin
+            if (share_held[slice][pool][core]) begin
+              share_held[slice][pool][core] = !chance(40);
+            end else if (chance(8)) begin
+              share_held[slice][pool][core] = 1'b1;
+              held_since[slice][pool][core] = cyc;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic give_requests();
+    /* verilator unroll_disable */
+    for (int count = 0; count < GiveReqs; count++) begin
+      req_flit_t req;
+      req         = new_req(GiveCore, GiveSlice);
+      req.op      = ReqReadShared;
+      req.granted = 1'b0;
+      send_req[GiveCore].push_back(req);
+    end
+  endtask
+
+  function automatic int give_pending();
+    return pending_of(GiveSlice, GiveCore, 0) + pending_of(GiveSlice, GiveCore, 1);
+  endfunction
+
+  function automatic int give_waiting();
+    return retry_wait[GiveSlice][GiveCore][0] + retry_wait[GiveSlice][GiveCore][1];
+  endfunction
+
+  // One core's rejections at one slice are reserved for while its RSP output takes nothing,
+  // so its Retries and Grants wait. Once it counts as stalled the reservations are given back,
+  // and once it consumes again its rejections are reserved for anew and granted. Then the core
+  // is marked at its share of both pools, and its new rejections get Retries but no
+  // reservation and no Grant until the bits clear.
+  task automatic give_back_traffic();
+    case (phase)
+      0: begin
+        if (all_init && cyc > phase_cycle + 100) begin
+          port_sink[GiveCore][1] = 0;
+          give_requests();
+          give_unreserved = given_back[GiveSlice];
+          give_start      = cyc;
+          phase           = 1;
+          phase_cycle     = cyc;
+        end
+      end
+      1: begin
+        if (give_pending() == GiveReqs && dut_stalled[GiveSlice][GiveCore] &&
+            given_back[GiveSlice] > give_unreserved &&
+            res_total[GiveSlice][0] == grant_total[GiveSlice][0] &&
+            res_total[GiveSlice][1] == grant_total[GiveSlice][1]) begin
+          $display("give_back: %0d reservations given back %0d cycles after the first request",
+                   given_back[GiveSlice] - give_unreserved, cyc - give_start);
+          port_sink[GiveCore][1] = 100;
+          phase                  = 2;
+          phase_cycle            = cyc;
+        end else if (cyc > phase_cycle + GiveDeadline) begin
+          fail($sformatf(
+               "stalled core %0d: %0d retries, %0d reservations given back, %0d and %0d held",
+               GiveCore,
+               give_pending(),
+               given_back[GiveSlice] - give_unreserved,
+               res_total[GiveSlice][0] - grant_total[GiveSlice][0],
+               res_total[GiveSlice][1] - grant_total[GiveSlice][1]
+               ));
+          phase = 5;
+        end
+      end
+      2: begin
+        if (give_pending() == 0) begin
+          $display("give_back: the stalled core's retries granted %0d cycles after it resumed",
+                   cyc - phase_cycle);
+          /* verilator unroll_disable */
+          for (int pool = 0; pool < NumPools; pool++) begin
+            share_held[GiveSlice][pool][GiveCore] = 1'b1;
+            held_since[GiveSlice][pool][GiveCore] = cyc;
+          end
+          give_requests();
+          phase       = 3;
+          phase_cycle = cyc;
+        end else if (cyc > phase_cycle + GiveDeadline) begin
+          fail($sformatf(
+               "core %0d still has %0d retries %0d cycles after it resumed",
+               GiveCore,
+               give_pending(),
+               GiveDeadline
+               ));
+          phase = 5;
+        end
+      end
+      3: begin
+        // The bits reach the manager two cycles after they are set here
+        if (cyc > phase_cycle + 8 && slice_in[GiveSlice].grant_pend != '0) begin
+          fail("grant_pend raised for the retries of a core held at its share");
+          phase = 5;
+        end else if (give_waiting() == GiveReqs && cyc > phase_cycle + 200) begin
+          /* verilator unroll_disable */
+          for (int pool = 0; pool < NumPools; pool++) begin
+            share_held[GiveSlice][pool][GiveCore] = 1'b0;
+          end
+          phase       = 4;
+          phase_cycle = cyc;
+        end else if (cyc > phase_cycle + GiveDeadline) begin
+          fail($sformatf("core %0d got %0d of its %0d Retries", GiveCore, give_waiting(), GiveReqs
+               ));
+          phase = 5;
+        end
+      end
+      4: begin
+        if (give_pending() == 0) begin
+          $display("give_back: the held core's retries granted %0d cycles after the clear",
+                   cyc - phase_cycle);
+          phase = 5;
+        end else if (cyc > phase_cycle + GiveDeadline) begin
+          fail($sformatf(
+               "core %0d still has %0d retries %0d cycles after the clear",
+               GiveCore,
+               give_pending(),
+               GiveDeadline
+               ));
+          phase = 5;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
   task automatic generate_traffic();
     case (test)
       "hol_req": hol_req_traffic();
@@ -2512,6 +2751,8 @@ module tb_xbar;
       "cut_to_slice", "cut_to_core": cut_traffic();
       "fwd_stall": fwd_stall_traffic();
       "link_stall", "link_stall_many": link_stall_traffic();
+      "share_held": share_held_traffic();
+      "give_back": give_back_traffic();
       default: begin
         if (traffic_on) begin
           random_traffic();
@@ -2532,6 +2773,7 @@ module tb_xbar;
       "cut_to_slice", "cut_to_core": return phase == 4;
       "fwd_stall": return phase == 3;
       "link_stall", "link_stall_many": return phase == 2;
+      "give_back": return phase == 5;
       default: return 1'b1;
     endcase
   endfunction
@@ -2539,6 +2781,17 @@ module tb_xbar;
   // ===========================================================================
   // Invariants
   // ===========================================================================
+
+  // Retries of a core and pool not yet granted, whether the Retry has reached the core or not
+  function automatic int pending_of(int slice, int core, int pool);
+    int count;
+    count = retry_wait[slice][core][pool];
+    /* verilator unroll_disable */
+    foreach (exp_retry[slice][core][index]) begin
+      count += int'(int'(exp_retry[slice][core][index].pool) == pool);
+    end
+    return count;
+  endfunction
 
   task automatic check_invariants();
     int srsp_total;
@@ -2592,29 +2845,77 @@ module tb_xbar;
              "slice %0d holds %0d RSPs and %0d beats in its link", slice, srsp_total, sdat_total));
       end
 
-      // grant_pend follows the retries not yet covered by a reservation, after settling
+      // grant_pend follows the retries of the cores that can be granted now and are not yet
+      // covered by a reservation, after settling. Reservations beyond those retries must be
+      // given back.
       /* verilator unroll_disable */
       for (int pool = 0; pool < NumPools; pool++) begin
         bit model;
-        model = (rej_total[slice][pool] - res_total[slice][pool]) > 0;
+        int grantable;
+        int reserved;
+        grantable = rej_total[slice][pool] - grant_total[slice][pool];
+        /* verilator unroll_disable */
+        for (int core = 0; core < NumCores; core++) begin
+          if (share_held[slice][pool][core] || dut_stalled[slice][core] ||
+              dut_link_disabled[slice][core]) begin
+            grantable -= pending_of(slice, core, pool) - int'(dut_grant_held[slice][pool][core]);
+            if (share_held[slice][pool][core] && pending_of(slice, core, pool) > 0) begin
+              held_pending++;
+            end
+          end
+        end
+        reserved = res_total[slice][pool] - grant_total[slice][pool];
+        model = grantable > reserved;
+        excess_cycles[slice][pool] = (reserved > grantable) ? excess_cycles[slice][pool] + 1 : 0;
+        if (excess_cycles[slice][pool] > GiveBackLimit) begin
+          fail($sformatf(
+               "slice %0d pool %0d kept %0d reservations for %0d retries that can be granted",
+               slice,
+               pool,
+               reserved,
+               grantable
+               ));
+          excess_cycles[slice][pool] = 0;
+        end
         if (model != pend_model_q[slice][pool]) begin
           pend_stable[slice][pool] = 0;
         end else begin
           pend_stable[slice][pool]++;
         end
         pend_model_q[slice][pool] = model;
-        if (pend_stable[slice][pool] >= 8 && slice_in[slice].grant_pend[pool] != model) begin
+        pend_miss[slice][pool] = (slice_in[slice].grant_pend[pool] != model) ?
+            pend_miss[slice][pool] + 1 : 0;
+        if (pend_stable[slice][pool] >= 8 && pend_miss[slice][pool] >= PendLag) begin
+          /* verilator unroll_disable */
+          for (int core = 0; core < NumCores; core++) begin
+            if (dut_pending[slice][pool][core] != pending_of(slice, core, pool)) begin
+              $display(
+                  "core %0d: %0d retries in the manager, %0d in the model, held %0d stalled %0d",
+                  core, dut_pending[slice][pool][core], pending_of(slice, core, pool),
+                  share_held[slice][pool][core], dut_stalled[slice][core]);
+            end
+          end
           fail($sformatf(
-               "grant_pend of slice %0d pool %0d is %0d, expected %0d",
+               "grant_pend of slice %0d pool %0d is %0d, expected %0d: %0d of %0d retries can be granted and %0d reserved, manager %0d and %0d",
                slice,
                pool,
                slice_in[slice].grant_pend[pool],
-               model
+               model,
+               grantable,
+               rej_total[slice][pool] - grant_total[slice][pool],
+               reserved,
+               dut_grantable[slice][pool],
+               dut_owed[slice][pool]
                ));
         end
         /* verilator unroll_disable */
         for (int core = 0; core < NumCores; core++) begin
           if (!bound_kept(core)) continue;
+          // A core at its share is passed over, so its bound counts from the clear
+          if (share_held[slice][pool][core]) begin
+            window_start[slice][core][pool] = grant_seen[slice][pool];
+            continue;
+          end
           if (retry_wait[slice][core][pool] > 0 &&
               grant_seen[slice][pool] - window_start[slice][core][pool] >= GrantBound) begin
             fail($sformatf(
@@ -2820,6 +3121,10 @@ module tb_xbar;
     hung_seen_retry   = 1'b0;
     hung_seen_data    = 1'b0;
     hung_blocked      = 0;
+    held_grants       = 0;
+    held_pending      = 0;
+    give_unreserved   = 0;
+    give_start        = 0;
     // Disabled before reset, so the crossbar never counts a credit of these ports
     /* verilator unroll_disable */
     for (int port = 0; port < NumPorts; port++) begin
@@ -2865,6 +3170,7 @@ module tb_xbar;
       slice_rsp_owed[slice] = RspDepth;
       slice_dat_owed[slice] = DatDepth;
       slice_open[slice]     = -1;
+      given_back[slice]     = 0;
       init_cycle[slice]     = $urandom_range(80, 20);
       slice_ready[slice]    = 1'b0;
       snp_credit[slice]     = 0;
@@ -2883,17 +3189,22 @@ module tb_xbar;
       end
       /* verilator unroll_disable */
       for (int pool = 0; pool < NumPools; pool++) begin
-        rej_total[slice][pool]    = 0;
-        res_total[slice][pool]    = 0;
-        grant_total[slice][pool]  = 0;
-        grant_seen[slice][pool]   = 0;
-        last_granted[slice][pool] = NumCores - 1;
-        pend_model_q[slice][pool] = 1'b0;
-        pend_stable[slice][pool]  = 0;
+        rej_total[slice][pool]     = 0;
+        res_total[slice][pool]     = 0;
+        grant_total[slice][pool]   = 0;
+        grant_seen[slice][pool]    = 0;
+        last_granted[slice][pool]  = NumCores - 1;
+        pend_model_q[slice][pool]  = 1'b0;
+        pend_stable[slice][pool]   = 0;
+        pend_miss[slice][pool]     = 0;
+        res_owed[slice][pool]      = 0;
+        share_held[slice][pool]    = '0;
+        excess_cycles[slice][pool] = 0;
         /* verilator unroll_disable */
         for (int core = 0; core < NumCores; core++) begin
           retry_wait[slice][core][pool]   = 0;
           window_start[slice][core][pool] = 0;
+          held_since[slice][pool][core]   = 0;
         end
       end
     end
@@ -3071,6 +3382,14 @@ module tb_xbar;
       end
       if (retries_seen == 0) begin
         fail("no core request was retried beside the bridge traffic");
+      end
+    end
+    if (test == "share_held") begin
+      $display(
+          "share_held: %0d cycles of a core at its share of a slice pool with retries waiting, %0d Grants within %0d cycles of a bit",
+          held_pending, held_grants, HeldLag);
+      if (held_pending == 0) begin
+        fail("no core at its share had a retry waiting");
       end
     end
     if (test == "snoop_stall" || test == "snoop_throughput" || test == "snoop_order") begin
