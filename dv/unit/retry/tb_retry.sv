@@ -471,8 +471,9 @@ module tb_retry
         if (!bound_checked(core)) begin
           retry_wait[core][pool].delete();
           retry_due[core].delete();
-        end else if (quiet[core]) begin
-          // The Grant bound holds for a core that consumes, so it counts from the resume
+        end else if (quiet[core] || u_retry.share_held[pool][core]) begin
+          // The Grant bound holds for a core that consumes and is not at its share of the pool,
+          // so it counts from the resume or the clear
           foreach (retry_wait[core][pool][entry]) begin
             retry_wait[core][pool][entry].start = grant_seen[pool];
           end
