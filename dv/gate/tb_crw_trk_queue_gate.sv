@@ -47,6 +47,8 @@ module tb_crw_trk_queue_gate;
   wire [               Pools-1:0] reserve_o;
   reg  [Pools*UnreserveWidth-1:0] unreserve_i;
   wire [         Pools*Cores-1:0] share_held_o;
+  reg  [                    17:0] dat_room_i;
+  reg  [                    17:0] rsp_room_i;
   reg                             ack_valid_i;
   reg  [           NodeWidth-1:0] ack_src_i;
   reg  [            TxnWidth-1:0] ack_txn_i;
@@ -97,6 +99,8 @@ module tb_crw_trk_queue_gate;
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i),
       .share_held_o (share_held_o),
+      .dat_room_i   (dat_room_i),
+      .rsp_room_i   (rsp_room_i),
       .ack_valid_i  (ack_valid_i),
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),
@@ -259,6 +263,8 @@ module tb_crw_trk_queue_gate;
       req_i        = 'x;
       grant_pend_i = 'x;
       unreserve_i  = 'x;
+      dat_room_i   = 'x;
+      rsp_room_i   = 'x;
       ack_valid_i  = 1'bx;
       ack_src_i    = 'x;
       ack_txn_i    = 'x;
@@ -278,6 +284,8 @@ module tb_crw_trk_queue_gate;
       req_i        = 'x;
       grant_pend_i = '0;
       unreserve_i  = '0;
+      dat_room_i   = '1;
+      rsp_room_i   = '1;
       ack_valid_i  = 1'b0;
       ack_src_i    = 'x;
       ack_txn_i    = 'x;

@@ -11,7 +11,6 @@ module crw_trk
     parameter  type         pass_req_t = crw_pkg::pass_req_t,
     parameter  type         pass_res_t = crw_pkg::pass_res_t,
     parameter  type         mnt_req_t  = crw_pkg::mnt_req_t,
-    parameter  int unsigned ShareScale = 1,
     localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
 ) (
     input  logic                             clk,
@@ -295,9 +294,8 @@ module crw_trk
   // ===========================================================================
 
   crw_trk_queue #(
-      .Cfg       (Cfg),
-      .req_t     (req_t),
-      .ShareScale(ShareScale)
+      .Cfg  (Cfg),
+      .req_t(req_t)
   ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -311,6 +309,8 @@ module crw_trk
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i),
       .share_held_o (share_held_o),
+      .dat_room_i   (dat_room_i),
+      .rsp_room_i   (rsp_room_i),
       .ack_valid_i  (ack_valid_i),
       .ack_src_i    (ack_src_i),
       .ack_txn_i    (ack_txn_i),

@@ -5,9 +5,8 @@
 module crw_trk_alloc
   import crw_pkg::*;
 #(
-    parameter  cfg_t        Cfg        = CrwCfgFull,
-    parameter  int unsigned ShareScale = 1,
-    localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
+    parameter  cfg_t        Cfg    = CrwCfgFull,
+    localparam int unsigned NumTrk = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -21,6 +20,9 @@ module crw_trk_alloc
     input  logic       [       NumTrk-1:0] busy_i,
     input  node_id_t                       src_i        [NumTrk],
     input  logic       [       NumTrk-1:0] free_i,
+    // egress room per port
+    input  port_vec_t                      dat_room_i,
+    input  port_vec_t                      rsp_room_i,
     // accepted request and its entry
     output logic                           acc_valid_o,
     output dbid_t                          acc_idx_o,
@@ -45,6 +47,8 @@ module crw_trk_alloc
   localparam int unsigned RelGroups = UnreserveMax;
   localparam int unsigned RelW = $clog2(NumTrk + UnreserveMax + 1);
   localparam int unsigned NumCores = Cfg.NumCores;
+  // A core without room may hold at most this many times the entries not busy
+  localparam int unsigned ShareScale = 1;
   localparam int unsigned PoolMax = (Cfg.TrkGen > Cfg.TrkWb) ? Cfg.TrkGen : Cfg.TrkWb;
   localparam int unsigned CountW = $clog2(PoolMax + 1);
   localparam int unsigned LimitW = $clog2(ShareScale * PoolMax + 1);
@@ -58,9 +62,6 @@ module crw_trk_alloc
 
   if (NumCores > MaxCores) begin : g_cores_check
     $error("crw_trk_alloc: more cores than the share vectors hold");
-  end
-  if (ShareScale < 1) begin : g_scale_check
-    $error("crw_trk_alloc: ShareScale must be at least 1");
   end
 
   function automatic trk_vec_t range_mask(int unsigned base, int unsigned size);
@@ -225,10 +226,13 @@ module crw_trk_alloc
   // Share rule
   // ===========================================================================
 
-  // A core may take a new entry of a retry pool only while it holds fewer busy
-  // entries of the pool than ShareScale times the entries that are not busy,
-  // reserved ones included. The counts are registers kept in step with busy_i,
-  // so the accept path only selects a per-core flag by req_src_i.
+  // A core without egress room may take a new entry of a retry pool only while
+  // it holds fewer busy entries of the pool than ShareScale times the entries
+  // that are not busy, reserved ones included, so cores that stop consuming
+  // leave part of every pool to the others. A core with room is not limited,
+  // so streams of consuming cores can use the whole pool. The counts are
+  // registers kept in step with busy_i, so the accept path only selects a
+  // per-core flag by req_src_i.
   always_comb begin
     req_core   = req_src_i < node_id_t'(NumCores);
     req_onehot = req_core ? (core_vec_t'(1) << req_src_i[CoreIdxWidth-1:0]) : '0;
@@ -250,7 +254,8 @@ module crw_trk_alloc
         end
         held_left[p][c] = held_q[p][c] - count_of(freed);
         held_up[p][c]   = held_left[p][c] + count_t'(1);
-        share_ok[p][c]  = (c >= NumCores) || (limit_t'(held_q[p][c]) < share_limit[p]);
+        share_ok[p][c]  = (c >= NumCores) || (dat_room_i[c] && rsp_room_i[c]) ||
+                          (limit_t'(held_q[p][c]) < share_limit[p]);
       end
       share_src_ok[p] = !req_core || share_ok[p][req_src_i[CoreIdxWidth-1:0]];
     end
@@ -420,7 +425,7 @@ module crw_trk_alloc
           owned[i] = busy_i[i] && RetryMask[p][i] && (src_i[i] == node_id_t'(c));
         end
         held_ref[p][c] = (c < NumCores) ? count_t'($countones(owned)) : '0;
-        share_ref[p][c] = (c < NumCores) &&
+        share_ref[p][c] = (c < NumCores) && !(dat_room_i[c] && rsp_room_i[c]) &&
                           (limit_t'(held_ref[p][c]) >= limit_t'(ShareScale) * limit_t'(idle_ref[p]));
       end
       owed_room[p] = (int'(owed_q[p]) + int'(unreserve_i[p]) + int'(rej_pool[p])) < (1 << OwedW);

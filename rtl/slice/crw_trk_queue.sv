@@ -5,13 +5,12 @@
 module crw_trk_queue
   import crw_pkg::*;
 #(
-    parameter  cfg_t        Cfg        = CrwCfgFull,
-    parameter  type         req_t      = crw_pkg::req_flit_t,
-    parameter  int unsigned ShareScale = 1,
-    localparam int unsigned NumTrk     = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
-    localparam int unsigned NumAck     = Cfg.AckWait,
-    localparam int unsigned NumNode    = NumTrk + NumAck,
-    localparam int unsigned AckIdxW    = (NumAck > 1) ? $clog2(NumAck) : 1
+    parameter  cfg_t        Cfg     = CrwCfgFull,
+    parameter  type         req_t   = crw_pkg::req_flit_t,
+    localparam int unsigned NumTrk  = Cfg.TrkGen + Cfg.TrkWb + Cfg.TrkIo + Cfg.TrkVic,
+    localparam int unsigned NumAck  = Cfg.AckWait,
+    localparam int unsigned NumNode = NumTrk + NumAck,
+    localparam int unsigned AckIdxW = (NumAck > 1) ? $clog2(NumAck) : 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -27,6 +26,9 @@ module crw_trk_queue
     output logic       [NumRetryPools-1:0] reserve_o,
     input  unreserve_t [NumRetryPools-1:0] unreserve_i,
     output core_vec_t  [NumRetryPools-1:0] share_held_o,
+    // egress room per port
+    input  port_vec_t                      dat_room_i,
+    input  port_vec_t                      rsp_room_i,
     // CompAck from the RSP ingress
     input  logic                           ack_valid_i,
     input  node_id_t                       ack_src_i,
@@ -120,8 +122,7 @@ module crw_trk_queue
   // ===========================================================================
 
   crw_trk_alloc #(
-      .Cfg       (Cfg),
-      .ShareScale(ShareScale)
+      .Cfg(Cfg)
   ) u_alloc (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -133,6 +134,8 @@ module crw_trk_queue
       .busy_i       (busy_i),
       .src_i        (src_i),
       .free_i       (free),
+      .dat_room_i   (dat_room_i),
+      .rsp_room_i   (rsp_room_i),
       .acc_valid_o  (acc_valid_o),
       .acc_idx_o    (acc_idx_o),
       .rej_valid_o  (rej_valid_o),

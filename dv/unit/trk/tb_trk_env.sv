@@ -147,8 +147,7 @@ module tb_trk_env
   logic         [       NumTrk-1:0] fill_room;
 
   crw_trk #(
-      .Cfg       (Cfg),
-      .ShareScale(ShareScale)
+      .Cfg(Cfg)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -384,7 +383,9 @@ module tb_trk_env
         min_rej_gen    = 500;
         min_rej_wb     = 500;
         min_grant      = 1000;
-        min_rej_share  = 50;
+        min_rej_share  = 20;
+        stall_pct      = 1;
+        stall_len      = 150;
       end
       "wb_flow": begin
         w_rs          = 5;
@@ -963,15 +964,17 @@ module tb_trk_env
       fail($sformatf("live count %0d outside [%0d, %0d]", live_count, lower, bmax_all - must_free));
     end
 
-    // share rule: a core's held count against ShareScale times the entries not busy
+    // share rule: a core without room, its held count against ShareScale times the entries not busy
     for (int p = 0; p < 2; p++) begin
       for (int core = 0; core < NumCores; core++) begin
+        bit roomy;
+        roomy = dat_room[core] && rsp_room[core];
         if (sh_valid && share_held[p][core] && !sh_may[p][core])
           fail($sformatf("core %0d held from pool %0d, which it may enter", core, p));
         if (sh_valid && !share_held[p][core] && sh_sure[p][core])
           fail($sformatf("core %0d not held from pool %0d beyond its share", core, p));
-        sh_may[p][core]  = hmax[p][core] >= ShareScale * (PoolSize[p] - bmax[p]);
-        sh_sure[p][core] = hmin[p][core] >= ShareScale * (PoolSize[p] - bmin[p]);
+        sh_may[p][core]  = !roomy && (hmax[p][core] >= ShareScale * (PoolSize[p] - bmax[p]));
+        sh_sure[p][core] = !roomy && (hmin[p][core] >= ShareScale * (PoolSize[p] - bmin[p]));
       end
       for (int core = NumCores; core < MaxCores; core++) begin
         if (share_held[p][core]) fail($sformatf("share_held set for absent core %0d", core));
@@ -1013,7 +1016,7 @@ module tb_trk_env
         int may_free = PoolSize[pool] - bmin[pool] - rsv[pool] - int'(reserve[pool]);
         bit share_may = 1'b1;
         bit share_sure = 1'b1;
-        if (int'(req.src) < NumCores) begin
+        if (int'(req.src) < NumCores && !(dat_room[req.src] && rsp_room[req.src])) begin
           share_may  = hmin[pool][req.src] < ShareScale * (PoolSize[pool] - bmin[pool]);
           share_sure = hmax[pool][req.src] < ShareScale * (PoolSize[pool] - bmax[pool]);
         end

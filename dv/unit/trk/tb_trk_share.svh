@@ -2,13 +2,15 @@
 // tb_trk_share.svh : Directed case for the per-core share of a pool
 // =============================================================================
 
-// The pipe takes no pass, so every entry taken stays busy. Core 1 sends reads
-// of new lines and must be rejected once it holds its share of the general
-// pool, while the rest of the pool is free, and share_held must show it. The
+// The pipe takes no pass, so every entry taken stays busy. Cores 1 and 2 have
+// no DAT room. Core 1 sends reads of new lines and must be rejected once it
+// holds its share of the general pool, while the rest of the pool is free, and
+// share_held must show it. The
 // reservation for its rejection is given back and must be made again once a
 // grant is pending. Core 1's Grant takes it past its share, and a granted read
 // without a reservation is held to the rule. Core 2 is then accepted up to its
 // share of what is left, and the writeback pool keeps a count of its own.
+// Core 3, with room, then takes entries past its share.
 bit share_on = 1'b0;
 int share_reserves  [NumRetryPools];
 
@@ -88,6 +90,7 @@ endtask
 task automatic share_limit();
   localparam int First = 1;
   localparam int Second = 2;
+  localparam int Roomy = 3;
   int         first_gen;
   int         second_gen;
   int         first_wb;
@@ -105,6 +108,8 @@ task automatic share_limit();
   directed_start();
   pipe_on  = 1'b0;
   share_on = 1'b1;
+  stage_dat_room[First]  = 1'b0;
+  stage_dat_room[Second] = 1'b0;
   repeat (4) @(negedge clk);
 
   // core 1 up to its share of the general pool
@@ -157,6 +162,23 @@ task automatic share_limit();
   // the writeback pool
   share_fill(ReqEvictClean, First, PoolWb, 100, first_wb, taken, flit);
   if (share_held[PoolWb][Second]) fail("share_held of core 2 set in the writeback pool");
+
+  // a core with room takes the general entries left, past its share
+  taken = 0;
+  rejected = 1'b0;
+  while (!rejected && taken < Cfg.TrkGen) begin
+    line = directed_line(taken % 8);
+    script_line[line] = '0;
+    flit = room_flit(ReqReadShared, node_id_t'(Roomy), txn_id_t'(300 + taken), line);
+    share_send(flit, rejected);
+    if (!rejected) taken++;
+  end
+  if (taken != Cfg.TrkGen - first_gen - 1 - second_gen)
+    fail($sformatf("core %0d with room took %0d general entries of %0d left", Roomy, taken,
+                   Cfg.TrkGen - first_gen - 1 - second_gen));
+  if (share_held[PoolGen][Roomy]) fail("share_held set for a core with room");
+  stage_dat_room[First]  = 1'b1;
+  stage_dat_room[Second] = 1'b1;
 
   // drain
   share_on = 1'b0;
