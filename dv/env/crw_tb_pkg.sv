@@ -34,5 +34,6 @@ package crw_tb_pkg;
   `include "crw_tests_proterr.svh"
   `include "crw_tests_stall.svh"
   `include "crw_tests_share.svh"
+  `include "crw_tests_hold.svh"
 
 endpackage

@@ -14,6 +14,7 @@ typedef class crw_tests_ports;
 typedef class crw_tests_proterr;
 typedef class crw_tests_stall;
 typedef class crw_tests_share;
+typedef class crw_tests_hold;
 
 class crw_tests;
   crw_env        env;
@@ -80,6 +81,7 @@ class crw_tests;
         crw_tests_proterr proterr;
         crw_tests_stall stall;
         crw_tests_share share;
+        crw_tests_hold hold;
         bit found;
         coh = new(env);
         coh.run_named(cfg.test, found);
@@ -134,6 +136,10 @@ class crw_tests;
         if (!found) begin
           share = new(env);
           share.run_named(cfg.test, found);
+        end
+        if (!found) begin
+          hold = new(env);
+          hold.run_named(cfg.test, found);
         end
         if (!found) begin
           $display("TEST FAILED %s: no such test", cfg.test);

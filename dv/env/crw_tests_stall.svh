@@ -59,7 +59,7 @@ class crw_tests_stall extends crw_tests_ports;
       "stalled_requester_retry_rsp": stalled_requester_retry_rsp();
       "stalled_cores_random_rsp":    stalled_cores_random(1'b0);
       "stalled_cores_random_dat":    stalled_cores_random(1'b1);
-      "victim_wait_stalled_read":    victim_wait_stalled_read();
+      "victim_wait_stalled_read":    victim_wait_stalled_read(1'b0);
       default:                       found = 0;
     endcase
   endtask
@@ -771,7 +771,14 @@ class crw_tests_stall extends crw_tests_ports;
   // stall tests. Core 5 then consumes again, and it must still hold each of
   // its lines, because no filter victim may be taken from a line whose read
   // has passed while another way of the set has none.
-  task victim_wait_stalled_read();
+  //
+  // With evicting set, core 7 misses 300 cycles after core 5's reads, and
+  // each of its misses evicts core 5's entry, the one with the fewest present
+  // cores (section 4.14), and takes a victim tracker. Core 7's reads must
+  // complete, and core 9's read must deliver its last beat at the pace of a
+  // miss whose pass evicts an entry of two sharers, while core 5 still holds
+  // its credits. Core 5 then consumes again and must hold none of its lines.
+  task victim_wait_stalled_read(bit evicting);
     localparam int unsigned Stalled = 5;
     localparam int unsigned SharerA = 2;
     localparam int unsigned SharerB = 3;
@@ -780,9 +787,13 @@ class crw_tests_stall extends crw_tests_ports;
     localparam int unsigned LineSlice = 4;
     localparam int unsigned FillSlice = 1;
     localparam int unsigned FirstSet = 1;
-    localparam int unsigned Settle = 200;
     localparam int unsigned Hold = 1500;
 
+    // The evicting pass reuses the way at once and the victim tracker issues
+    // ahead of it (section 4.14), so the miss takes one more pass slot
+    localparam int unsigned VictimPass = 2;
+
+    int unsigned settle;
     int unsigned sets;
     longint unsigned bound;
     line_addr_t shared_lines[$];
@@ -799,8 +810,9 @@ class crw_tests_stall extends crw_tests_ports;
     bit read_late;
     logic [31:0] data;
 
-    sets  = BuildCfg.TrkVic;
-    bound = stall_gap_bound();
+    sets   = BuildCfg.TrkVic;
+    settle = evicting ? 300 : 200;
+    bound  = evicting ? miss_latency() + VictimPass : stall_gap_bound();
     env.start();
     env.log_ports = 1;
     if (cfg.dat_depth != 4)
@@ -858,14 +870,14 @@ class crw_tests_stall extends crw_tests_ports;
       issue(txn >= 0, "ReadShared of core 5");
       held_txns.push_back(txn);
     end
-    env.wait_cycles(Settle);
+    env.wait_cycles(settle);
     foreach (held_txns[index]) begin
       if (!unstalled() && env.cores[Stalled].txns[held_txns[index]].phase != crw_core_bfm::TxSent)
         sb.fail("test", $sformatf(
                 "core %0d's ReadShared of line %h is not waiting for its data %0d cycles after its REQ",
                 Stalled,
                 held_lines[index],
-                Settle
+                settle
                 ));
     end
 
@@ -911,9 +923,11 @@ class crw_tests_stall extends crw_tests_ports;
               ));
     end
 
-    // no back-invalidation of the stalled core's lines
+    // back-invalidation of the stalled core's lines only when evicted
+    if (evicting) env.wait_idle();
     foreach (held_lines[index])
-      expect_state(Stalled, held_lines[index], StE, "core 5's line after it consumed again");
+      expect_state(Stalled, held_lines[index], evicting ? StI : StE,
+                   "core 5's line after it consumed again");
     read_reg(crw_ref_regs::SnpDisable, data);
     expect_eq(data, 0, "SNP_DISABLE at the end");
     expect_no_errors("end of the test");
