@@ -25,6 +25,8 @@ module tb_retry
   localparam int ManyCore = 13;
   localparam int ServeWait = 1000;
   localparam int QuietList[3] = '{2, 7, 11};
+  // Cores that fill a pool in drop_reserved and release_limit
+  localparam int FillList[6] = '{1, 2, 3, 4, 5, 7};
   localparam logic [SliceIdWidth-1:0] SliceId = 3'd4;
 
   // ===========================================================================
@@ -868,11 +870,38 @@ module tb_retry
     traffic_on = 1;
   endtask
 
+  // A pool is filled one request a cycle in order, the first core taking half the entries and
+  // each next core half of those left, so that no fill request finds its core at its share of
+  // the pool while the slice limits each core to fewer entries than the pool has free
+  task automatic fill_pool(int pool, int size, int offset);
+    int left;
+    int sent;
+    int index;
+    left  = size;
+    sent  = 0;
+    index = 0;
+    while (left > 0) begin
+      int take;
+      int core;
+      take = (left / 2 > 0) ? left / 2 : 1;
+      core = FillList[index];
+      repeat (take) begin
+        open_count[core]++;
+        requests++;
+        send_q.push_back('{due: now + 1 + offset + sent, core: core, pool: pool[0],
+                         txn: txn_id_t'(next_txn[core]), granted: 0});
+        next_txn[core]++;
+        sent++;
+      end
+      left -= take;
+      index++;
+    end
+  endtask
+
   // Two rejections of one core, the first in the offer register and the second still queued,
   // both reserved for. The offer is held, so the queued one is discarded at the head when the
   // core is disabled, in the same cycle as its sent retry is cleared.
   task automatic drop_reserved(int core);
-    int fill_core;
     int held;
     int saved_min;
     int saved_max;
@@ -883,15 +912,8 @@ module tb_retry
     hold_max    = 400;
 
     // Fill the general pool
-    for (int entry = 0; entry < Cfg.TrkGen; entry++) begin
-      fill_core = 1 + entry % 4;
-      open_count[fill_core]++;
-      requests++;
-      send_q.push_back('{due: now + 1, core: fill_core, pool: 0,
-                       txn: txn_id_t'(next_txn[fill_core]), granted: 0});
-      next_txn[fill_core]++;
-    end
-    run_for(100);
+    fill_pool(0, Cfg.TrkGen, 0);
+    run_for(Cfg.TrkGen + 100);
 
     // Rejected while the pool is full
     repeat (2) begin
@@ -926,7 +948,6 @@ module tb_retry
   // A core holds a Grant for every entry of both pools when it is disabled, the most that one
   // slice can hold for it, and every reservation must be back within 16 cycles of the bit
   task automatic release_limit(int core);
-    int fill_core;
     int held;
     int waited;
     int saved_min;
@@ -937,15 +958,9 @@ module tb_retry
     hold_max  = 300;
 
     // Fill both pools from other cores
-    for (int entry = 0; entry < Cfg.TrkGen + Cfg.TrkWb; entry++) begin
-      fill_core = 1 + entry % 4;
-      open_count[fill_core]++;
-      requests++;
-      send_q.push_back('{due: now + 1, core: fill_core, pool: (entry >= Cfg.TrkGen),
-                       txn: txn_id_t'(next_txn[fill_core]), granted: 0});
-      next_txn[fill_core]++;
-    end
-    run_for(80);
+    fill_pool(0, Cfg.TrkGen, 0);
+    fill_pool(1, Cfg.TrkWb, Cfg.TrkGen);
+    run_for(Cfg.TrkGen + Cfg.TrkWb + 80);
 
     // One rejection per entry, all of the same core
     for (int entry = 0; entry < Cfg.TrkGen + Cfg.TrkWb; entry++) begin
