@@ -286,55 +286,54 @@ The crossbar holds the retry manager of each slice. A core request that the
 slice rejects is recorded in the rejection store, and the manager sends Retry
 for it and counts it in its pool (general or writeback). I/O requests are
 never rejected. An entry stays in the store until its Retry has left. The
-store keeps the age order of its entries, and the oldest entry whose core RSP
-output allows is loaded for sending. Retries to one core therefore leave in
-the order of their rejections, and a core that does not allow holds back no
-Retry for another.
+store holds one FIFO per core, so Retries to one core leave in the order of
+their rejections. Among the cores whose RSP output allows, the oldest entry
+of the next core in round-robin order is loaded for sending, and a core that
+does not allow holds back no Retry for another.
 
-Each core has a share of the store, ``Cfg.XbarReqDepth`` + 2 entries. The
-manager keeps a count of entries per core, and adds to it the core's
-rejection about to be recorded, its REQ at the slice and its REQs whose
-credits are still out. The slice takes REQs in order, so the REQs whose
-credits are out are the newest ones, and the manager keeps the sources of the
-last ``Cfg.XbarReqDepth`` REQs for this. When that sum plus two exceeds the
-share, the core is held at the slice link's REQ output in the next cycle, and
-that link stops allowing its port alone. The two cover the REQ sent in the
-cycle of the compare and the one that the registered hold lets through. A
+Each core has a share of the store, ``Cfg.XbarReqDepth`` + 2 entries, which is
+the depth of its FIFO. The manager keeps a count of entries per core, and adds
+to it the core's rejection about to be recorded, its REQ at the slice and its
+REQs whose credits are still out. The slice takes REQs in order, so the REQs
+whose credits are out are the newest ones, and the manager keeps the sources
+of the last ``Cfg.XbarReqDepth`` REQs for this. When that sum plus two exceeds
+the share, the core is held at the slice link's REQ output in the next cycle,
+and that link stops allowing its port alone. The two cover the REQ sent in
+the cycle of the compare and the one that the registered hold lets through. A
 core therefore never has more entries than its share, and its hold depends
 only on its own entries and REQs. A core with no entry and no rejection on
 its way is never held. A rejected REQ counts both as in flight and as a
 rejection for two cycles, so a core whose REQs keep being rejected is held
-once its entries and REQs in flight reach its share less two.
-
-REQs to the slice are also held for every core while the store could not
-take a rejection of every REQ that the slice may still hold, so no rejection
-is lost. The store is sized so that three cores at their share leave room
-for one further share before this hold is reached. With more cores at their
-share, or more entries of the cores that consume, it can still stop the REQs
-of every core to the slice until entries leave. The figures of the store are
+once its entries and REQs in flight reach its share less two. Because every
+FIFO holds its core's whole share, no rejection can find the store full, and
+the REQs of other cores are never held for it. The figures of the store are
 given in the following table.
 
 =======================================  ====  =====  ==============================
 Figure                                   Full  Small  Rule
 =======================================  ====  =====  ==============================
-Share of one core                        6     4      ``XbarReqDepth`` + 2
-Cores at their share, global hold off    3     3
-Store entries                            32    22     4 shares + ``XbarReqDepth`` + 4
+Share of one core, FIFO depth            6     4      ``XbarReqDepth`` + 2
+Store entries                            96    64     16 FIFOs
 =======================================  ====  =====  ==============================
 
 The REQs of a held core for that slice wait in its own port REQ buffer, and
 its REQs to other slices pass them. Once that buffer holds only REQs for the
 held slice, the core's REQs to other slices wait as well, and so do its
 resends after a Grant, whose reservations then stay taken until the core's
-entries leave. Other ports are not affected. The store's age matrix has
-``Depth`` x ``Depth`` flops, 1,024 per slice in the full build, and the crossbar
-has not been synthesized at this depth.
+entries leave. Other ports are not affected.
 
-``grant_pend`` is asserted for a pool while it has rejections not yet covered
-by a reservation. The tracker answers with ``reserve``, and the manager then
-sends Grant to the next core whose Retry has left, in round-robin order over
-the 16 cores. A reservation that finds no retried core yet (its Retry is still
-in the store) is kept as a spare and granted to the next retried core. Retry
+``grant_pend`` is asserted for a pool while the rejections of the cores that
+can be granted exceed the reservations the manager holds. A core cannot be
+granted while it is disabled, while its RSP output is stalled (below), or
+while the slice marks it in ``share_held`` for that pool (section 5.1). The
+tracker answers with ``reserve``, and the manager then sends Grant to the next
+such core whose Retry has left, in round-robin order over the 16 cores. A
+reservation that finds no retried core yet (its Retry is still in the store)
+is kept as a spare and granted to the next retried core. Reservations beyond
+the rejections of the cores that can be granted are given back with
+``unreserve``, up to four per pool and cycle, and the slice counts each one as
+a rejection it owes again, so it reserves for that rejection once its core can
+be granted. Retry
 and Grant messages share one offer register toward the core RSP outputs, which
 is refilled as it leaves, so one message can go every cycle. A second register
 carries Grants only, to the next core of the round after the first register's
@@ -368,7 +367,7 @@ The manager is split into the modules given in the following table.
 Module                    Contents
 ========================  ==============================================
 ``crw_xbar_retry``        Offer registers, stall detection, REQ holds
-``crw_xbar_retry_store``  Rejection store, age order, discard, core counts
+``crw_xbar_retry_store``  Rejection FIFOs, core round, discard, counts
 ``crw_xbar_retry_pool``   Pool and core counts, Grant round, spares
 ``crw_xbar_retry_pass``   Grants each waiting core has seen leave
 ========================  ==============================================
@@ -395,17 +394,19 @@ Spare reservation                Granted to the next retried core, or given
 ===============================  =============================================
 
 A reservation is spare when the pool holds more reservations than retries
-still waiting. With the tracker's own count of uncovered rejections this only
-follows a disable, because a rejection reaches the manager before the
-reservation that covers it. Each pool counts the retries and Grants that
+still waiting. With the tracker's own count of uncovered rejections this
+follows a disable or a core that can no longer be granted, because a
+rejection reaches the manager before the reservation that covers it. Each pool counts the retries and Grants that
 disabled cores left behind, and gives back up to four spares per cycle
 (``UnreserveMax``) while that count is not zero. A core can hold a Grant for
 every entry of a pool, 32 in the general pool, so at one spare per cycle the
 last would leave after the 16 cycles that the specification allows. A spare
 beyond it is kept for the next retried core, as
-before. The tracker's count is not lowered by a disable, so after one it may
-reserve a few entries too many while ``grant_pend`` is set, and those come
-back as spares under the same count. Per core and pool the manager counts the
+before. The tracker's count is not lowered by a disable, and it counts every
+reservation given back as owed again, so after a disable it may keep
+reserving a few entries too many while ``grant_pend`` is set. Those come back
+as spares and are owed again, so the surplus does not drain until the block is
+reset. Per core and pool the manager counts the
 Grants sent and not yet resent, and a resend from a core that is not disabled
 lowers that count.
 
@@ -443,7 +444,7 @@ Signal           Dir  Type                      Description
 ``io_in_i``      in   port_in_t [NumIo]         I/O bridges, bridge to home
 ``io_out_o``     out  port_out_t [NumIo]        I/O bridges, home to bridge
 ``slice_in_o``   out  slice_in_t [NumSlices]    Slice links, 481 bits each
-``slice_out_i``  in   slice_out_t [NumSlices]   Slice links, 477 bits each
+``slice_out_i``  in   slice_out_t [NumSlices]   Slice links, 509 bits each
 ``disabled_i``   in   core_vec_t [NumSlices]    Cores each slice treats as
                                                 snoop-disabled
 ===============  ===  ========================  ===================================
@@ -466,6 +467,8 @@ Field              Direction  Width  Description
 ``rej``            to xbar    15     Rejected request {src, txn, pool}
 ``reserve``        to xbar    2      An entry of the pool was reserved, send
                                      Grant
+``share_held``     to xbar    2 x 16 Cores held at their share of each pool,
+                                     passed over for Grants
 ``init_done``      to xbar    1      Reset-time walk done, credits may start
 =================  =========  =====  ===========================================
 
@@ -513,7 +516,17 @@ CompAck-wait  8      48 to 55  Reads whose data has left, waiting for CompAck
 
 A request is accepted when its pool has an entry that is neither busy nor
 reserved, or when it carries ``granted`` and its pool has a reserved entry.
-Otherwise it is dropped and reported to the retry manager in the same cycle.
+A core without DAT or RSP room at the slice (``dat_room_i``, ``rsp_room_i``)
+is held to its share of each retry pool. Its request without ``granted`` is
+accepted only while it holds fewer busy entries of the pool than the pool has entries that
+are not busy, reserved ones included. One such core therefore keeps at most
+half a pool, and *k* of them leave about 1/(*k* + 1) of it to the other cores.
+A core with room is not limited, so the streams of consuming cores can use the
+whole pool. Otherwise the request is dropped and reported to the retry
+manager in the same cycle. The counts per core and pool are registers, kept in
+step with the entries that are taken and that end or move to a CompAck-wait
+entry, and the allocator sends the cores that the rule holds, registered, as
+``share_held``.
 Each retry pool counts its rejections not yet covered by a reservation. A free
 entry is reserved, and ``reserve_o`` pulsed, only while ``grant_pend_i`` is
 asserted and that count is not zero. The count is needed because

@@ -149,7 +149,22 @@ takes a push, a sent Retry and a discard of that core in one cycle as three
 terms. The retry testbench models the REQ credit loop and the link's output
 register, so that its checks reach the hold's slack. The RTL and the
 testbench were read again after they were written, without a run. A probe of
-stalled_requester_slice_rsp_small found HN-R51, which is not mended.
+stalled_requester_slice_rsp_small found HN-R51.
+
+The share of each tracker pool that mends HN-R52 was reviewed after its first
+RTL was written, against the interface specification (sections 4.2 and 4.15)
+and the tracker and retry manager sections of the microarchitecture document,
+by working cases through crw_trk_alloc, crw_trk_queue, crw_trk, crw_slice,
+crw_xbar_retry, crw_xbar_retry_pool and crw_xbar_link. That version held every
+core to its share, and the review showed that four cores streaming misses to
+one slice could then keep only about 26 of the 32 general trackers busy, which
+perf_miss_stream confirmed at 0.43 lines per cycle. The rule was then limited
+to cores without room. The review found no way for a granted request to lose
+its reservation and no deadlock between the owed count, the reservations and
+``grant_pend``. It found that a reservation given back after a disable is owed
+again, so the surplus reservations that follow a disable do not drain, which
+is listed as a known issue (owed_after_disable). The rejection store and the
+rule as limited to cores without room were not part of that review.
 
 ==========
 1 Findings
@@ -632,13 +647,13 @@ yet covered. The table is updated as the tests land.
 |        | against 0.5.                             |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R49 | A core that holds its RSP credits has    | high     | Each core has a share of the   | Unit retry and retry_small           |
-|        | about 9 to 12 rejections waiting for     |          | store (XbarReqDepth + 2        | share_one, share_three and           |
-|        | their Retries in one slice's rejection   |          | entries) and is held alone at  | share_resume,                        |
-|        | store, and the store's REQ hold then     |          | that slice link once its       | stalled_requester_slice_rsp_small    |
-|        | stops the REQs of every core to that     |          | entries and REQs in flight     | (known issue, HN-R51).               |
-|        | slice.                                   |          | reach it. The store holds four |                                      |
-|        |                                          |          | shares and the room of its     |                                      |
-|        |                                          |          | global hold (crw_xbar_retry).  |                                      |
+|        | about 9 to 12 rejections waiting for     |          | store (XbarReqDepth + 2        | share_one, share_three, share_resume |
+|        | their Retries in one slice's rejection   |          | entries), held as a FIFO of    | and share_many,                      |
+|        | store, and the store's REQ hold then     |          | that depth, and is held alone  | stalled_cores_retry_share and its    |
+|        | stops the REQs of every core to that     |          | at that slice link once its    | small form.                          |
+|        | slice.                                   |          | entries and REQs in flight     |                                      |
+|        |                                          |          | reach it (crw_xbar_retry,      |                                      |
+|        |                                          |          | crw_xbar_retry_store).         |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R50 | A filter victim falls on a line whose    | medium   | Not mended. Filter ways whose  | victim_wait_stalled_read and its     |
 |        | passed read waits for its requester,     |          | line has a passed transaction  | small form (known issue).            |
@@ -649,12 +664,28 @@ yet covered. The table is updated as the tests land.
 |        | this way, the passes of other cores that |          |                                |                                      |
 |        | need one abort and replay.               |          |                                |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R51 | The retry manager asks for reservations  | medium   | Not mended. Giving those       | stalled_requester_slice_rsp_small    |
-|        | while its recorded rejections exceed the |          | reservations back needs the    | (known issue).                       |
-|        | reservations it holds, also for a core   |          | slice to count their           |                                      |
-|        | whose RSP output has stalled, and gives  |          | rejections again               |                                      |
-|        | spares back only for disabled cores.     |          | (crw_trk_alloc).               |                                      |
-|        | Every entry of a pool can then stay      |          |                                |                                      |
-|        | reserved for a stalled core, and another |          |                                |                                      |
-|        | core's request to that pool is retried.  |          |                                |                                      |
+| HN-R51 | The retry manager asks for reservations  | medium   | grant_pend counts only the     | Unit xbar give_back and share_held,  |
+|        | while its recorded rejections exceed the |          | rejections of cores that can   | stalled_requester_slice_rsp_small.   |
+|        | reservations it holds, also for a core   |          | be granted, reservations       |                                      |
+|        | whose RSP output has stalled, and gives  |          | beyond them are given back,    |                                      |
+|        | spares back only for disabled cores.     |          | and the slice owes each given- |                                      |
+|        | Every entry of a pool can then stay      |          | back reservation again         |                                      |
+|        | reserved for a stalled core, and another |          | (crw_xbar_retry_pool,          |                                      |
+|        | core's request to that pool is retried.  |          | crw_trk_alloc).                |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R52 | A core that stops consuming DAT or RSP   | high     | A core without DAT or RSP room | Unit trk share_limit,                |
+|        | keeps every tracker that its requests    |          | at the slice is accepted only  | share_limit_small and retry_storm,   |
+|        | have taken, because a request is         |          | while it holds fewer busy      | stalled_requester_pool_dat,          |
+|        | accepted whenever its pool has a free    |          | entries of the pool than the   | stalled_requester_pool_rsp and their |
+|        | entry and an entry whose requester has   |          | pool has entries not busy, and | small forms.                         |
+|        | no room only waits. Its requests can     |          | is passed over for Grants      |                                      |
+|        | take a whole pool, and other cores are   |          | while it does not              |                                      |
+|        | retried and never granted until it       |          | (crw_trk_alloc,                |                                      |
+|        | consumes again.                          |          | crw_xbar_retry_pool).          |                                      |
++--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
+| HN-R53 | The rejection store is sized for three   | high     | The store is one FIFO of its   | Unit retry and retry_small           |
+|        | cores at their share. With twelve cores  |          | share per core, so no          | share_many, stalled_cores_store_rsp  |
+|        | that stop consuming RSP, its global REQ  |          | rejection can find it full,    | and its small form (known issues,    |
+|        | hold stops the REQs and granted resends  |          | and the global hold is removed | Retry time).                         |
+|        | of every core to that slice.             |          | (crw_xbar_retry_store).        |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+

@@ -1135,15 +1135,21 @@ with owner none leaves the current data in the LLC or memory (HN-R19).
 A core request that finds no free entry in its pool is dropped, its REQ credit
 is returned, and the slice sends Retry with the request's ``txn`` and the pool
 (general for ReadShared, ReadUnique, CleanUnique and Atomic, writeback for
-WriteBack and EvictClean). The slice counts a pending grant for that core and
-pool. When an entry of the pool frees while grants are pending, the slice
-reserves it and sends Grant with the pool to the next core with a pending
+WriteBack and EvictClean). A core for which the slice has no room to send a
+CompData line or two responses is also held to its share of each pool, and
+its request is retried while it holds as many busy entries of the pool as the
+pool has entries not busy. A core with room is never held to a share. The
+slice counts a pending grant for that core and pool. When an entry of the
+pool frees while grants are pending, the slice reserves it and sends Grant with the pool to the next core with a pending
 count, in round-robin order over the 16 cores. A retried core is therefore
 granted within 16 Grants of that pool from that slice after its Retry. A core
 with *k* retries pending in one pool receives its *k*-th Grant within 16\ *k*
 Grants of that pool. Both bounds hold for a core that keeps returning RSP
-credits. A core for which the slice has had no RSP credit for 32 cycles is
-passed over, and its Retries and Grants wait until it returns credits.
+credits and is not held to its share. A core for which the slice has had no
+RSP credit for 32 cycles is passed over, and its Retries and Grants wait until
+it returns credits. A core held to its share of a pool is passed over for the
+Grants of that pool, and no entry is reserved for it, until its share allows
+one more entry.
 
 A core that receives Grant resends one of its retried requests to that slice
 and pool, with ``granted`` set. The request is accepted and takes the
