@@ -55,6 +55,8 @@ module crw_trk_queue_layout
     output logic       [NumNodeLayout-1:0] node_live_o,
     output line_addr_t                     node_line_o  [NumNodeLayout],
     output logic       [ NumAckLayout-1:0] ackw_live_o,
+    input  logic       [ NumAckLayout-1:0] ackw_hold_i,
+    output logic       [ NumAckLayout-1:0] ackw_end_o,
     output dbid_t                          hold_o       [ NumTrkLayout],
     output logic                           hold_set_o,
     output logic       [ AckIdxLayout-1:0] hold_idx_o
@@ -107,6 +109,8 @@ module crw_trk_queue_layout
       .node_live_o(node_live_o),
       .node_line_o(node_line_o),
       .ackw_live_o(ackw_live_o),
+      .ackw_hold_i(ackw_hold_i),
+      .ackw_end_o(ackw_end_o),
       .hold_o(hold_o),
       .hold_set_o(hold_set_o),
       .hold_idx_o(hold_idx_o)

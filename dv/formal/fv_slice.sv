@@ -993,6 +993,12 @@ module fv_slice
                                  LineAddr[l][AddrWidth-1:LineOffWidth]) &&
                                 u_slice.u_trk.u_vic.vic_tgt_q[k][c]);
         end
+        for (int n = 0; n < NumTrk + Cfg.AckWait; n++) begin
+          covered = covered || (u_slice.u_trk.u_vic.park_q[n] &&
+                                (u_slice.u_trk.node_line[n] ==
+                                 LineAddr[l][AddrWidth-1:LineOffWidth]) &&
+                                u_slice.u_trk.u_vic.rec_tgt_q[n][c]);
+        end
         for (int t = 0; t < NumTrk; t++) begin
           covered = covered || (u_slice.u_snp.active_q[t] && u_slice.u_snp.pend_q[t][c] &&
                                 (u_slice.u_snp.line_q[t] == LineAddr[l][AddrWidth-1:LineOffWidth]));

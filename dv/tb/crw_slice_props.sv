@@ -178,9 +178,14 @@ module crw_slice_props
     return 1'b0;
   endfunction
 
+  // A victim parked on a node keeps its targets there, and the node's line is the victim's
   function automatic logic victim_covers(line_addr_t line, int unsigned core);
     for (int k = 0; k < NumVic; k++) begin
       if (trk_busy[VicBase+k] && (trk_line[VicBase+k] == line) && vic_tgt[k][core]) return 1'b1;
+    end
+    for (int n = 0; n < NumTrk + NumAck; n++) begin
+      if (u_trk.u_vic.park_q[n] && (u_trk.node_line[n] == line) && u_trk.u_vic.rec_tgt_q[n][core])
+        return 1'b1;
     end
     return 1'b0;
   endfunction

@@ -212,6 +212,12 @@ module crw_trk
   logic        [      NumVic-1:0] vic_live;
   line_addr_t                     vic_line       [ NumVic];
   trk_vec_t                       vic_first;
+  trk_vec_t                       trk_end_vec;
+  trk_vec_t                       vic_state_vec;
+  trk_vec_t                       park_vec;
+  trk_vec_t                       trk_hold_vec;
+  logic        [      NumAck-1:0] ackw_hold;
+  logic        [      NumAck-1:0] ackw_end;
   logic                           claim;
   logic        [     VicIdxW-1:0] pick_vic;
   logic        [LineOffWidth-1:0] pick_vic_off;
@@ -340,6 +346,8 @@ module crw_trk
       .node_live_o  (node_live),
       .node_line_o  (node_line),
       .ackw_live_o  (ackw_live),
+      .ackw_hold_i  (ackw_hold),
+      .ackw_end_o   (ackw_end),
       .hold_o       (hold_vec),
       .hold_set_o   (hold_set_o),
       .hold_idx_o   (hold_idx)
@@ -383,6 +391,8 @@ module crw_trk
       .blocked_i        (blocked_q),
       .vic_hold_i       (vic_hold_q),
       .vic_wait_i       (vic_wait_vec),
+      .park_i           (park_vec),
+      .end_hold_i       (trk_hold_vec),
       .iss_i            (iss_vec),
       .res_i            (res_vec),
       .res_fields_i     (res_i),
@@ -430,6 +440,8 @@ module crw_trk
       .dbid_req_o       (dbid_req),
       .comp_req_o       (comp_req),
       .done_o           (done_vec),
+      .end_o            (trk_end_vec),
+      .vic_o            (vic_state_vec),
       .move_cand_o      (move_cand),
       .ack_hit_o        (ack_trk_vec),
       .pass_o           (pass_vec),
@@ -463,6 +475,11 @@ module crw_trk
       .node_line_i  (node_line),
       .ackw_live_i  (ackw_live),
       .iss_fire_i   (iss_fire),
+      .trk_end_i    (trk_end_vec),
+      .ackw_end_i   (ackw_end),
+      .vic_state_i  (vic_state_vec),
+      .move_i       (move_vec),
+      .hold_i       (hold_vec),
       .res_valid_i  (res_valid_i),
       .res_i        (res_i),
       .vic_addr_i   (vic_addr_i),
@@ -488,6 +505,9 @@ module crw_trk
       .vic_live_o   (vic_live),
       .vic_line_o   (vic_line),
       .vic_first_o  (vic_first),
+      .park_o       (park_vec),
+      .trk_hold_o   (trk_hold_vec),
+      .ackw_hold_o  (ackw_hold),
       .sel_i        (pick_vic),
       .sel_offset_o (pick_vic_off),
       .sel_targets_o(pick_targets),

@@ -33,6 +33,9 @@ module crw_trk_ackw
     input  core_vec_t                disabled_i,
     output logic       [ NumAck-1:0] hit_o,
     output logic                     ack_match_o,
+    // entries with a filter victim parked on them, and entries that would end
+    input  logic       [ NumAck-1:0] end_hold_i,
+    output logic       [ NumAck-1:0] end_o,
     // line queue
     input  logic       [ NumAck-1:0] link_i,
     input  dbid_t                    link_succ_i,
@@ -44,6 +47,7 @@ module crw_trk_ackw
 
   logic       [NumAck-1:0] valid_q;
   logic       [NumAck-1:0] resv_q;
+  logic       [NumAck-1:0] acked_q;
   line_addr_t              line_q     [NumAck];
   node_id_t                src_q      [NumAck];
   txn_id_t                 txn_q      [NumAck];
@@ -72,15 +76,19 @@ module crw_trk_ackw
 
   assign free_valid_o = !(&(valid_q | resv_q));
 
-  // Entry k is named by index NumTrk + k in CompData and CompAck
+  // Entry k is named by index NumTrk + k in CompData and CompAck. An entry
+  // held for a parked victim keeps its line after the CompAck, and a second
+  // CompAck with its IDs is then unmatched.
   always_comb begin
     for (int k = 0; k < NumAck; k++) begin
-      ack_hit[k] = ack_valid_i && valid_q[k] && (ack_dbid_i == dbid_t'(NumTrk + k)) &&
-                   (src_q[k] == ack_src_i) && (txn_q[k] == ack_txn_i);
+      ack_hit[k] = ack_valid_i && valid_q[k] && !acked_q[k] &&
+                   (ack_dbid_i == dbid_t'(NumTrk + k)) && (src_q[k] == ack_src_i) &&
+                   (txn_q[k] == ack_txn_i);
       // A snoop-disabled core never sends its CompAck, so its entries end at once
       src_dis[k]  = valid_q[k] && (src_q[k] < node_id_t'(MaxCores)) &&
                     disabled_i[src_q[k][CoreIdxWidth-1:0]];
-      hit_o[k] = ack_hit[k] || src_dis[k];
+      end_o[k] = ack_hit[k] || src_dis[k] || (valid_q[k] && acked_q[k]);
+      hit_o[k] = end_o[k] && !end_hold_i[k];
       move_vec[k] = move_valid_i && (move_dst_i == AckIdxW'(k));
       resv_vec[k] = resv_valid_i && (free_idx_o == AckIdxW'(k));
     end
@@ -96,6 +104,7 @@ module crw_trk_ackw
     if (!rst_n) begin
       valid_q    <= '0;
       resv_q     <= '0;
+      acked_q    <= '0;
       has_succ_q <= '0;
       for (int k = 0; k < NumAck; k++) begin
         succ_q[k] <= '0;
@@ -106,6 +115,11 @@ module crw_trk_ackw
           resv_q[k] <= 1'b1;
         end else if (move_vec[k] || release_i[k]) begin
           resv_q[k] <= 1'b0;
+        end
+        if (move_vec[k] || hit_o[k]) begin
+          acked_q[k] <= 1'b0;
+        end else if (end_o[k]) begin
+          acked_q[k] <= 1'b1;
         end
         if (move_vec[k]) begin
           valid_q[k]    <= 1'b1;
@@ -154,6 +168,8 @@ module crw_trk_ackw
   a_link_live_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
     (link_i & ~(valid_q & ~has_succ_q & ~hit_o)) == '0);
+  a_acked_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (acked_q & ~valid_q) == '0);
   a_link_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(link_i));
   /* verilator lint_on SYNCASYNCNET */

@@ -37,6 +37,8 @@ module crw_trk_entry
     input  logic                      blocked_i,
     input  logic                      vic_hold_i,
     input  logic                      vic_wait_i,
+    input  logic                      park_i,
+    input  logic                      end_hold_i,
     input  logic                      iss_i,
     input  logic                      res_i,
     input  pass_res_t                 res_fields_i,
@@ -86,6 +88,8 @@ module crw_trk_entry
     output logic                      dbid_req_o,
     output logic                      comp_req_o,
     output logic                      done_o,
+    output logic                      end_o,
+    output logic                      vic_o,
     output logic                      move_cand_o,
     output logic                      ack_hit_o,
     output logic                      open_o,
@@ -283,8 +287,12 @@ module crw_trk_entry
   // A pass result is taken into TrkPost, and the entry completes from there
   // in the next cycle. Completing in the result cycle would put the result,
   // the line CAM and the successor's state on one path.
-  assign done_o = (state_q == TrkPost) && !post_left;
-  assign free = done_o || move_i;
+  // A request with a filter victim parked on it ends only once that victim
+  // has a tracker again, so that the line stays held until then. A victim
+  // tracker that parks its record frees from TrkVic.
+  assign end_o  = (state_q == TrkPost) && !post_left;
+  assign done_o = (end_o && !end_hold_i) || (Victim && (state_q == TrkVic) && park_i);
+  assign free   = done_o || move_i;
 
   // A tracker moves in the cycle its last other expectation clears. One that
   // is the link target in this cycle stays, because its successor pointer is
@@ -403,7 +411,9 @@ module crw_trk_entry
           end
         end
         TrkVic: begin
-          if (!vic_wait_i) begin
+          if (park_i) begin
+            state_q <= TrkFree;
+          end else if (!vic_wait_i) begin
             state_q <= TrkReady;
           end
         end
@@ -631,6 +641,7 @@ module crw_trk_entry
   assign busy_o       = (state_q != TrkFree);
   assign active_o     = !(state_q inside {TrkFree, TrkLink, TrkWait}) && !Victim;
   assign pass_o       = (state_q == TrkPass);
+  assign vic_o        = Victim && (state_q == TrkVic);
   assign link_state_o = (state_q == TrkLink);
   assign wait_o       = (state_q == TrkWait);
   assign snp_o        = (state_q == TrkSnp);
@@ -673,6 +684,10 @@ module crw_trk_entry
   assert property (@(posedge clk) disable iff (!rst_n) free |-> !lock_q || unlock_i);
   a_dbid_requested :
   assert property (@(posedge clk) disable iff (!rst_n) dbid_i |-> dbid_req_o);
+  a_park_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) park_i |-> Victim && (state_q == TrkVic));
+  a_end_hold_request :
+  assert property (@(posedge clk) disable iff (!rst_n) end_hold_i |-> !Victim);
   a_comp_requested :
   assert property (@(posedge clk) disable iff (!rst_n) comp_i |-> comp_req_o);
   /* verilator lint_on SYNCASYNCNET */

@@ -67,6 +67,9 @@ module crw_trk_queue
     output logic       [      NumNode-1:0] node_live_o,
     output line_addr_t                     node_line_o  [NumNode],
     output logic       [       NumAck-1:0] ackw_live_o,
+    // CompAck-wait entries held for a parked victim, and those that would end
+    input  logic       [       NumAck-1:0] ackw_hold_i,
+    output logic       [       NumAck-1:0] ackw_end_o,
     // index that holds each tracker's read until its CompAck
     output dbid_t                          hold_o       [ NumTrk],
     output logic                           hold_set_o,
@@ -285,6 +288,8 @@ module crw_trk_queue
       .disabled_i     (disabled_i),
       .hit_o          (ackw_hit),
       .ack_match_o    (ackw_match_o),
+      .end_hold_i     (ackw_hold_i),
+      .end_o          (ackw_end_o),
       .link_i         (link_tail[NumNode-1:NumTrk]),
       .link_succ_i    (link_idx_o),
       .live_o         (ackw_live_o),

@@ -567,6 +567,11 @@ module tb_trk_env
     int         alloc;
     bit         issued;
     int         done;
+    // A request of the line is live, so the victim may park on it and free
+    // its tracker, and take a tracker again, maybe another, as that request ends
+    bit         parkable;
+    int         hold_pool;
+    int         issue_at;
   } victim_t;
 
   typedef struct {
@@ -921,13 +926,22 @@ module tb_trk_env
     bmin_all = bmin[PoolGen] + bmin[PoolWb] + bmin[PoolIo];
     bmax_all = bmax[PoolGen] + bmax[PoolWb] + bmax[PoolIo];
 
-    // A victim is counted live from the cycle after its allocation to its pass result
+    // A victim is counted live from the cycle after its allocation to its pass
+    // result. One that may have parked is counted for certain only from its
+    // pass, and the request it parked on may stay live past its own end until
+    // the victim has a tracker again.
     for (int k = victims.size() - 1; k >= 0; k--) begin
       if (c > victims[k].done + VicSlack) begin
         victims.delete(k);
       end else begin
-        if (c >= victims[k].alloc + VicSlack && c < victims[k].done) bmin_all++;
+        if (!victims[k].parkable && c >= victims[k].alloc + VicSlack && c < victims[k].done)
+          bmin_all++;
+        if (victims[k].parkable && c > victims[k].issue_at && c < victims[k].done) bmin_all++;
         bmax_all++;
+        if (victims[k].parkable && c <= victims[k].issue_at) begin
+          bmax_all++;
+          bmax[victims[k].hold_pool]++;
+        end
       end
     end
     lower = bmin_all + ((eligible > NumAck - moved_live) ? eligible - (NumAck - moved_live) : 0);
@@ -1048,6 +1062,29 @@ module tb_trk_env
     end
   endtask
 
+  task automatic check_victim_line(int id, pass_phase_e phase, int c);
+    foreach (victims[k]) begin
+      if (victims[k].line == reqs[id].line && phase == PhDecide &&
+          c >= victims[k].alloc + VicSlack && c < victims[k].done) begin
+        fail($sformatf(
+             "request %0d made its filter pass while victim trk %0d of its line was live",
+             id,
+             victims[k].trk
+             ));
+      end
+    end
+  endtask
+
+  // Victims that may be parked on a request of the line, which then stays
+  // live in the tracker after its end in the model
+  function automatic int parked_on(line_addr_t line, bit any);
+    int count = 0;
+    foreach (victims[k]) begin
+      if (victims[k].parkable && !victims[k].issued && (any || victims[k].line == line)) count++;
+    end
+    return count;
+  endfunction
+
   task automatic check_kill(int c);
     bit found = 1'b0;
     foreach (passes[k]) begin
@@ -1061,8 +1098,17 @@ module tb_trk_env
           reqs[passes[k].id].st        = StPending;
           reqs[passes[k].id].kill_pend = 1'b1;
           n_kill++;
+        end else if (kill_valid && kill_trk == dbid_t'(passes[k].trk) && parked_on(
+                reqs[passes[k].id].line, 1'b0
+            ) != 0) begin
+          passes[k].killed             = 1'b1;
+          reqs[passes[k].id].st        = StPending;
+          reqs[passes[k].id].kill_pend = 1'b1;
+          n_kill++;
         end else if (kill_valid) begin
           fail($sformatf("speculative pass of trk %0d killed on a free line", passes[k].trk));
+        end else begin
+          check_victim_line(passes[k].id, PhDecide, passes[k].issue);
         end
       end
     end
@@ -1075,7 +1121,14 @@ module tb_trk_env
     foreach (victims[k]) begin
       if (victims[k].trk == int'(iss.trk) && !victims[k].issued) index = k;
     end
+    foreach (victims[k]) begin
+      if (victims[k].parkable && !victims[k].issued &&
+          victims[k].line == iss.req.addr[AddrWidth-1:LineOffWidth])
+        index = k;
+    end
     if (index < 0) fail($sformatf("victim pass of trk %0d, which holds no victim", iss.trk));
+    victims[index].trk      = int'(iss.trk);
+    victims[index].issue_at = c;
     if (iss.spec || iss.req.addr[AddrWidth-1:LineOffWidth] != victims[index].line)
       fail($sformatf("victim pass of trk %0d for another line", iss.trk));
     if (iss.targets != victims[index].targets || iss.vic_own != victims[index].own ||
@@ -1129,16 +1182,8 @@ module tb_trk_env
     end
     if (iss.req != reqs[id].flit) fail("pass carries a different request");
     if (iss.poison) fail("poisoned pass, though nothing here poisons a line");
-    foreach (victims[k]) begin
-      if (victims[k].line == reqs[id].line && iss.phase == PhDecide &&
-          c >= victims[k].alloc + VicSlack && c < victims[k].done) begin
-        fail($sformatf(
-             "request %0d made its filter pass while victim trk %0d of its line was live",
-             id,
-             victims[k].trk
-             ));
-      end
-    end
+    // A speculative pass is checked once it is known not to be killed
+    if (!iss.spec) check_victim_line(id, iss.phase, c);
     bind_dbid(id, int'(iss.trk), c);
     if (reqs[id].st != StPending)
       fail($sformatf("request %0d issued in state %0d", id, reqs[id].st));
@@ -1283,7 +1328,7 @@ module tb_trk_env
       reqs[id].hold = int'(hold_dbid);
     end else if (want) begin
       n_hold_full++;
-      if (live_resv < NumAck)
+      if (live_resv + parked_on('0, 1'b1) < NumAck)
         fail($sformatf(
              "request %0d kept its tracker with %0d of %0d entries reserved", id, live_resv, NumAck
              ));
@@ -1613,14 +1658,23 @@ module tb_trk_env
         if (taken.size() != 0) line = taken[$urandom_range(taken.size()-1)];
       end
     end
-    victim.trk     = int'(vic_trk);
-    victim.line    = line;
-    victim.targets = core_vec_t'($urandom);
-    victim.own     = sf_own_e'($urandom_range(3));
-    victim.owner   = core_idx_t'($urandom);
-    victim.alloc   = nc;
-    victim.issued  = 1'b0;
-    victim.done    = Never;
+    victim.trk       = int'(vic_trk);
+    victim.line      = line;
+    victim.targets   = core_vec_t'($urandom);
+    victim.own       = sf_own_e'($urandom_range(3));
+    victim.owner     = core_idx_t'($urandom);
+    victim.alloc     = nc;
+    victim.issued    = 1'b0;
+    victim.done      = Never;
+    victim.parkable  = 1'b0;
+    victim.hold_pool = PoolGen;
+    victim.issue_at  = Never;
+    foreach (reqs[k]) begin
+      if (reqs[k].line == line && !victim.parkable) begin
+        victim.parkable  = 1'b1;
+        victim.hold_pool = reqs[k].pool;
+      end
+    end
     victims.push_back(victim);
     result.vic_alloc = 1'b1;
     result.vic_trk   = vic_trk;
@@ -2089,6 +2143,7 @@ module tb_trk_env
   `include "tb_trk_starve.svh"
   `include "tb_trk_port.svh"
   `include "tb_trk_room.svh"
+  `include "tb_trk_park.svh"
 
   // ===========================================================================
   // Directed cases: snoops and atomics of disabled cores
@@ -2648,6 +2703,10 @@ module tb_trk_env
     end
     if (test == "room_stall") begin
       room_stall();
+      wait (1'b0);
+    end
+    if (test == "victim_parked") begin
+      victim_parked();
       wait (1'b0);
     end
     if (test == "mnt_unlock_in_snoop") begin
