@@ -289,9 +289,10 @@ module crw_trk_entry
   // the line CAM and the successor's state on one path.
   // A request with a filter victim parked on it ends only once that victim
   // has a tracker again, so that the line stays held until then. A victim
-  // tracker that parks its record frees from TrkVic.
+  // tracker that parks its record goes from TrkVic to TrkFree without done_o,
+  // which keeps the line compare of the park off the completion paths.
   assign end_o  = (state_q == TrkPost) && !post_left;
-  assign done_o = (end_o && !end_hold_i) || (Victim && (state_q == TrkVic) && park_i);
+  assign done_o = end_o && !end_hold_i;
   assign free   = done_o || move_i;
 
   // A tracker moves in the cycle its last other expectation clears. One that
