@@ -559,6 +559,22 @@ and no pass for the line reads the filter before the holders are invalidated
 (HN-R1). A request that arrives for the line while the victim is live is not
 issued speculatively.
 
+A filter victim whose only wait is one passed core tracker or CompAck-wait
+entry that has not ended parks on that node instead, because such a node can
+wait for a port that does not consume. The victim stores its presence, owner
+state and owner with the node (23 flops per node, and an owner state of
+unknown carries the error flag) and frees its tracker. The node then keeps
+its line until the victim has a tracker again. A tracker holds its end in
+TrkPost, and a CompAck-wait entry stays valid after its CompAck and treats a
+second CompAck as unmatched. A tracker that moves into its CompAck-wait entry
+takes the record along. When the node would end, it reserves an idle victim
+tracker ahead of the P4 offer and of maintenance, in round-robin order over
+the nodes, takes it one cycle later and ends one cycle after that, so every
+later transaction of the line meets a live victim tracker. One victim parks
+per cycle, a node holds at most one record, and a victim that would park on a
+node that already holds one waits in its tracker. I/O trackers never hold a
+record, and maintenance trackers and flush victims wait in their tracker.
+
 A transaction makes up to three passes. The first, the filter pass, reads the
 filter and LLC state, decides, writes the filter entry and sends the snoop. A
 placement pass writes data that the tracker holds in its ingress line (a

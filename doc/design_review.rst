@@ -130,7 +130,7 @@ RTL of crw_slice_egress, crw_pipe, crw_pipe_dwq, crw_dat_egr, crw_trk_issue,
 crw_trk_cand, crw_mem_rd, crw_xbar_link, crw_xbar_in and crw_xbar_retry. The
 cases were a port that stalls and resumes, several ports stalled at once,
 disabled cores, atomics, merge-buffer claims, I/O requesters and retries.
-The faults found are HN-R44 to HN-R50, and HN-R50 is not yet mended. The
+The faults found are HN-R44 to HN-R50. The
 review confirmed that passes issue only in even cycles and fills are taken
 only in odd cycles, that a fill is pushed in its take cycle or two cycles
 later, and that the pipe's response reservations end in the order they were
@@ -599,7 +599,7 @@ yet covered. The table is updated as the tests land.
 |        |                                          |          | take to the credit, so its     | stalled_port, unit xbar link_stall   |
 |        |                                          |          | in-order queues never wait.    | and link_stall_many, unit trk        |
 |        |                                          |          | The retry manager sends the    | room_stall, unit datmem              |
-|        |                                          |          | oldest Retry whose core allows | mem_fill_room, unit retry hung_rsp,  |
+|        |                                          |          | next Retry whose core allows   | mem_fill_room, unit retry hung_rsp,  |
 |        |                                          |          | and gives back an offer after  | hung_rsp_retry and hung_rsp_grant.   |
 |        |                                          |          | 32 cycles without allow        |                                      |
 |        |                                          |          | (crw_slice_egress,             |                                      |
@@ -655,14 +655,14 @@ yet covered. The table is updated as the tests land.
 |        |                                          |          | reach it (crw_xbar_retry,      |                                      |
 |        |                                          |          | crw_xbar_retry_store).         |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
-| HN-R50 | A filter victim falls on a line whose    | medium   | Not mended. Filter ways whose  | victim_wait_stalled_read and its     |
-|        | passed read waits for its requester,     |          | line has a passed transaction  | small form (known issue).            |
-|        | which holds its DAT credits, for its     |          | could be ranked last in the    |                                      |
-|        | CompData or its CompAck, so the victim   |          | victim choice.                 |                                      |
-|        | tracker waits until that core consumes.  |          |                                |                                      |
-|        | Once every victim tracker is held in     |          |                                |                                      |
-|        | this way, the passes of other cores that |          |                                |                                      |
-|        | need one abort and replay.               |          |                                |                                      |
+| HN-R50 | A filter victim falls on a line whose    | medium   | The victim parks its presence  | Unit trk victim_parked and           |
+|        | passed read waits for its requester,     |          | and owner state on the passed  | victim_parked_small,                 |
+|        | which holds its DAT credits, for its     |          | transaction it waits for and   | victim_wait_stalled_read,            |
+|        | CompData or its CompAck, so the victim   |          | frees its tracker, and the     | victim_evict_stalled_read and their  |
+|        | tracker waits until that core consumes.  |          | transaction keeps its line     | small forms,                         |
+|        | Once every victim tracker is held in     |          | until the victim has a tracker | stalled_cores_random_dat_small.      |
+|        | this way, the passes of other cores that |          | again (crw_trk_vic,            |                                      |
+|        | need one abort and replay.               |          | crw_trk_ackw, crw_trk_entry).  |                                      |
 +--------+------------------------------------------+----------+--------------------------------+--------------------------------------+
 | HN-R51 | The retry manager asks for reservations  | medium   | grant_pend counts only the     | Unit xbar give_back and share_held,  |
 |        | while its recorded rejections exceed the |          | rejections of cores that can   | stalled_requester_slice_rsp_small.   |

@@ -1120,10 +1120,16 @@ pass until its WriteData is in, so the back-invalidation may reach the core
 after the DBID (section 4.13). The trackers of maintenance commands are placed
 in the line order in the same way, except that a WriteBack or EvictClean sent
 DBID counts as passed for them, so that a clean command includes its data. When no victim tracker is free the evicting pass aborts and is
-replayed later, which is not visible at the ports. This cannot starve: a
-victim tracker waits only for transactions that have made their pass and need
-no further tracker, victim trackers issue ahead of every other pass, so each
-victim tracker completes and frees, and the replayed pass then finds one. A
+replayed later, which is not visible at the ports. A filter victim whose line
+has one passed core transaction that has not ended does not keep its tracker.
+Its presence and owner state are stored with that transaction, the tracker
+frees, and the transaction keeps its line until its end, when the victim takes
+the next free victim tracker ahead of every evicting pass and every
+maintenance command. This cannot starve: a filter victim tracker never waits
+for a transaction whose end depends on a port, victim trackers issue ahead of
+every other pass, so each victim tracker completes and frees, and the replayed
+pass then finds one. A maintenance tracker, and a filter victim of a line
+whose passed transaction is an I/O request, waits in its tracker. A
 back-invalidation that a target leaves silent (section 8.3) writes the line
 poisoned when that target was the owner of the evicted entry or the entry was
 unknown. Another silent target can hold only a clean copy, because an entry

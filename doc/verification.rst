@@ -155,6 +155,22 @@ stalled_cores_retry_share        Cores 1, 5, 9 and 13 hold their RSP   Gap and G
                                  new lines of slice 3 each. Cores 0,   the four hold, within a bound
                                  4, 8 and 12 then send 8 each into     derived from the pool
                                  the full pool, memory at 200 cycles
+stalled_requester_pool_dat       Core 10 holds its DAT credits and     Core 11's hit within a hit plus
+                                 sends TrkGen + 4 reads of slice 6,    one Retry and Grant round trip
+                                 4 cycles apart                        (87 cycles)
+stalled_requester_pool_rsp       Core 9 holds its RSP credits with     Core 6's EvictClean answered
+                                 EvictCleans of 20 held lines of       within 86 cycles
+                                 slice 3 open
+stalled_cores_store_rsp          Cores 1 to 12 hold their RSP          Core 14's reads done within 534
+                                 credits and send TrkGen / 2 + 8       cycles, each Retry within 34,
+                                 reads of slice 3 each at once,        and the gap and Grant monitors
+                                 memory at 200 cycles
+victim_wait_stalled_read,        Core 5 holds its DAT credits with     Core 9's read of the last set
+victim_evict_stalled_read        passed reads in V full filter sets,   within 300 cycles, or within a
+                                 core 7 evicts their entries           miss (64 cycles) in the
+                                                                       evicting form, and core 5's
+                                                                       lines invalidated after it
+                                                                       resumes
 ===============================  ====================================  ===============================
 
 Every test also runs at ``CrwCfgSmall`` with the suffix ``_small``. The
@@ -166,52 +182,34 @@ never set in a listed test.
 =================
 
 The stall tests were run with ``dv/run_tests.py``, the runner of ``make test``
-and ``make test-small``, on those tests alone and without coverage, against
-the full build and ``CrwCfgSmall``. The gap bound is 300 cycles, except in
-stalled_cores_retry_share at the full build with memory at 200 cycles, where
-it is 374. The results are given in the following table.
+and ``make test-small``, against the full build and ``CrwCfgSmall``, on the
+tree whose RTL is that of this document. The results are given in the
+following table.
 
 ===============================  ===================================  ===================================
 Test                             Full build                           ``CrwCfgSmall``
 ===============================  ===================================  ===================================
 stalled_requester_slice_dat      Passed, 4 of 4 hits within 19        Passed, 4 of 4 hits within 19
                                  cycles, worst 15                     cycles, worst 15
-stalled_requester_slice_rsp      Passed, hit 13 cycles and Comp 11,   Failed as listed, hit 685 cycles
-                                 12 of 12 EvictCleans held open       and Comp 701, 10 of 10 held open
-stalled_requester_retry_rsp      Passed, reads done in 442 cycles     Passed, 446 cycles against 734,
-                                 against 534, 10 Grants checked,      8 Grants checked, worst 1 of 16
-                                 worst 1 of 16
-stalled_cores_random_rsp         Passed, worst gap 81 cycles, 906     Passed, worst gap 202 cycles,
-                                 Grants checked, worst 15 of 16       4,588 Grants checked, worst 16 of
-                                                                      16
-stalled_cores_random_dat         Passed, worst gap 83 cycles, 780     Passed, worst gap 250 cycles,
-                                 Grants checked, worst 13 of 16       4,476 Grants checked, worst 16 of
-                                                                      16
-stalled_cores_retry_share        Failed, core 0's first read had no   Failed, core 0's first read had no
-                                 message from slice 3 for 378         message from slice 3 for 302
-                                 cycles, and none of the other        cycles, and none of the other
-                                 cores' reads had completed           cores' reads had completed
+stalled_requester_slice_rsp      Passed, hit 13 cycles and Comp 11    Passed, hit 13 cycles and Comp 11
+stalled_requester_retry_rsp      Passed, reads done in 434 cycles     Passed
+                                 against 534
+stalled_cores_random_rsp,        Passed                               Passed, worst gap 212 cycles and
+stalled_cores_random_dat                                              worst Grant 16 of 16 (DAT)
+stalled_cores_retry_share        Passed, 498 cycles against 790,      Failed as listed, the stalled
+                                 worst gap 154 cycles                 cores' reads hang after they
+                                                                      resume
+stalled_requester_pool_dat       Passed, 14 cycles, no Retry          Passed, 14 cycles, no Retry
+stalled_requester_pool_rsp       Passed, 11 cycles, no Retry          Passed, 11 cycles, no Retry
+stalled_cores_store_rsp          Failed as listed on the Retry        Failed as listed on the Retry
+                                 check, 39 and 50 cycles against      check, 40 to 55 cycles against
+                                 34, reads done in 442 cycles         34, reads done in 444 cycles
+                                 against 534, worst gap 203           against 478, worst gap 203
+victim_wait_stalled_read         Passed, 62 cycles                    Passed, 62 cycles
+victim_evict_stalled_read        Passed, 62 cycles against 64, and    Passed, 62 cycles against 64, and
+                                 core 5's lines invalidated after it  core 5's lines invalidated after it
+                                 resumes                              resumes
 ===============================  ===================================  ===================================
-
-Every worst Grant in the table was at rank 1. In both builds
-stalled_cores_retry_share found every core that sends to slice 3 with REQs
-queued and no REQ credit, after the slice had accepted exactly its general
-pool of the stalled cores' reads (32, or 4 at ``CrwCfgSmall``) and completed
-them. The REQ hold of the rejection store (Microarchitecture, section 4.3) is
-the likely cause, which has not been traced in the design. The Grant monitor
-has not been run against a planted fault, and the evidence that it can fail
-is that its worst counts reach the bound.
-
-As a control, stalled_cores_retry_share was run at the full build with
-``+stall_off``, so that the four cores kept consuming. It passed. The other
-cores got 32 Retries and 32 Grants and finished in 718 cycles against a read
-bound of 790, the worst Grant of 80 checked was 8 of 16, and the worst gap
-was 162 cycles. The failure of the listed test therefore depends on the
-stall. The same control at ``CrwCfgSmall`` stopped at its read bound of 2,718
-cycles with 10 of the other cores' 32 reads open and both monitors quiet,
-because that bound did not count the reads that the four resend when they do
-not stall. The bound of a control run now counts them, and the control at
-``CrwCfgSmall`` has not been run again with it.
 
 ============
 2 Coverage
@@ -1185,7 +1183,7 @@ ID    Location                            Kind      Test                        
 31    slice/crw_mnt_scrub.sv:62           control   scrub                         killed
 32    ras/crw_ras_err.sv:103              data      events                        killed
 33    ras/crw_ras_err.sv:185              control   access_types                  killed
-34    xbar/crw_xbar_retry.sv:576          data      drop_reserved                 killed
+34    xbar/crw_xbar_retry_pool.sv:143     data      release                       killed
 35    slice/crw_snp.sv:133                control   answers                       killed
 36    slice/crw_tag_entry_dec.sv:58       data      small_clean                   killed
 37    slice/crw_trk_entry.sv:368          control   same_line_pileup              killed
@@ -1297,16 +1295,13 @@ Rows        Test                What the testbench lacked, and what the test add
                                 them on the line of a live request, and checks each victim
                                 pass, that no request of the line makes its filter pass while
                                 the victim is live, and that the victim frees.
-34          retry               The other four tests of the unit pass with the fault. It
-            drop_reserved       changes what is given back when a queued rejection of a
-                                disabled core is discarded in the cycle that a sent retry of
-                                the same core is cleared, and both are reserved for. The test
-                                holds the offer register, so that the first rejection waits in
-                                it and the second in the queue, and both are reserved for.
-                                The core is then disabled, and both reservations must reach
-                                the allocator within 16 cycles (Interface Specification,
-                                section 8.3). Traffic then resumes, and the pools are checked
-                                whole.
+34          retry               The fault adds the grantable rejections to the
+            release             reservations held where it should subtract them, so the
+                                manager gives back up to four reservations whenever it holds
+                                more than it can grant. In the test, which stalls and
+                                disables cores under random traffic, the give-back then
+                                exceeds the reservations held and a_spare_no_underflow
+                                fails. It is the first test of the unit to fail.
 49          top                 The test checked that each holder was sent its snoop, but not
             mnt_range_traffic   that no other core was. With the fault, a CLEAN_RANGE pass on a
                                 line with a recorded owner snoops every core, where the
@@ -1503,8 +1498,10 @@ before the move, the testbench checks the index that the tracker entry then
 holds, and the CompAck carries that index, because the queue matches a
 CompAck by its index as well as its IDs.
 
-The netlists of this tree have the sizes and setup slack of the following
-table, from the ``1_3_sta`` log of ``make synth PNR_UNIT=<unit>`` at WC and
+The netlists of an earlier tree have the sizes and setup slack of the
+following table. trk_queue, trk_state and trk_vic have changed since, and
+their figures on this tree, with the current SDC, are given in the README.
+The figures come from the ``1_3_sta`` log of ``make synth PNR_UNIT=<unit>`` at WC and
 2,500 ps, with the earlier SDC, which set no port driver, load or minimum
 delay. The slack was the same as written and after floorplan-stage sizing
 in every unit, with no failing endpoint.

@@ -923,8 +923,21 @@ class crw_tests_stall extends crw_tests_ports;
               ));
     end
 
-    // back-invalidation of the stalled core's lines only when evicted
-    if (evicting) env.wait_idle();
+    // back-invalidation of the stalled core's lines only when evicted. A victim
+    // parked on a read takes its tracker after that read ends, so its snoop can
+    // follow the last port transaction and is waited for up to ServiceBound.
+    if (evicting) begin
+      bit pending;
+      env.wait_idle();
+      for (int guard = 0; guard < ServiceBound; guard++) begin
+        pending = 1'b0;
+        foreach (held_lines[index])
+          if (env.cores[Stalled].state_of(held_lines[index]) != StI) pending = 1'b1;
+        if (!pending) break;
+        @(posedge env.vif.clk);
+      end
+      env.wait_idle();
+    end
     foreach (held_lines[index])
       expect_state(Stalled, held_lines[index], evicting ? StI : StE,
                    "core 5's line after it consumed again");

@@ -82,6 +82,8 @@ module tb_crw_trk_queue_gate;
   wire [             NumNode-1:0] node_live_o;
   wire [   NumNode*LineWidth-1:0] node_line_o;
   wire [              NumAck-1:0] ackw_live_o;
+  reg  [              NumAck-1:0] ackw_hold_i;
+  wire [              NumAck-1:0] ackw_end_o;
   wire [    NumTrk*DbidWidth-1:0] hold_o;
   wire                            hold_set_o;
   wire [         AckIdxWidth-1:0] hold_idx_o;
@@ -99,6 +101,8 @@ module tb_crw_trk_queue_gate;
       .reserve_o    (reserve_o),
       .unreserve_i  (unreserve_i),
       .share_held_o (share_held_o),
+      .ackw_hold_i  (ackw_hold_i),
+      .ackw_end_o   (ackw_end_o),
       .dat_room_i   (dat_room_i),
       .rsp_room_i   (rsp_room_i),
       .ack_valid_i  (ack_valid_i),
@@ -263,6 +267,7 @@ module tb_crw_trk_queue_gate;
       req_i        = 'x;
       grant_pend_i = 'x;
       unreserve_i  = 'x;
+      ackw_hold_i  = 'x;
       dat_room_i   = 'x;
       rsp_room_i   = 'x;
       ack_valid_i  = 1'bx;
@@ -284,6 +289,7 @@ module tb_crw_trk_queue_gate;
       req_i        = 'x;
       grant_pend_i = '0;
       unreserve_i  = '0;
+      ackw_hold_i  = '0;
       dat_room_i   = '1;
       rsp_room_i   = '1;
       ack_valid_i  = 1'b0;

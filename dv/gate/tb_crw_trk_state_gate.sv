@@ -118,10 +118,18 @@ module tb_crw_trk_state_gate;
   wire [           NumTrk-1:0] dlv_ok_o;
   wire [           NumTrk-1:0] wdata_ok_o;
   wire [           NumTrk-1:0] mbuf_drop_o;
+  reg  [           NumTrk-1:0] park_i;
+  reg  [           NumTrk-1:0] end_hold_i;
+  wire [           NumTrk-1:0] end_o;
+  wire [           NumTrk-1:0] vic_o;
 
   crw_trk_state_layout u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .park_i           (park_i),
+      .end_hold_i       (end_hold_i),
+      .end_o            (end_o),
+      .vic_o            (vic_o),
       .disabled_i       (disabled_i),
       .alloc_i          (alloc_i),
       .alloc_req_i      (alloc_req_i),
@@ -402,6 +410,8 @@ module tb_crw_trk_state_gate;
       wdata_i           = 'x;
       wdata_cancel_i    = 1'bx;
       mbuf_done_i       = 'x;
+      park_i            = 'x;
+      end_hold_i        = 'x;
       snp_done_i        = 'x;
       snp_done_fwded_i  = 1'bx;
       snp_done_data_i   = 1'bx;
@@ -449,6 +459,8 @@ module tb_crw_trk_state_gate;
       wdata_i           = '0;
       wdata_cancel_i    = 1'bx;
       mbuf_done_i       = '0;
+      park_i            = '0;
+      end_hold_i        = '0;
       snp_done_i        = '0;
       snp_done_fwded_i  = 1'bx;
       snp_done_data_i   = 1'bx;

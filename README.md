@@ -35,8 +35,8 @@ The following features are in the RTL and run at the top level.
 
 | Unit | Function |
 |---|---|
-| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, slice link RSP and DAT buffers with two entries of every port's own and credits returned per port, which the slice spends only on messages it has counted room for, so a port that stops consuming holds back no message of its slice to another port, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants, a rejection store that sends the oldest Retry whose core takes RSP, and a second Grant register per slice, so two Grants to different cores can leave a slice in one cycle, every message held for a snoop-disabled core dropped on every channel and its credit returns ignored, and its reservations released, up to four spare reservations per pool and cycle |
-| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, a CompAck matched exactly by the index of the entry that holds its read (a CompAck-wait entry reserved at the decision pass, or the tracker), a reuse of a transaction ID logged while a read of it has not sent its completion, every transaction of a snoop-disabled requester ended without it, a read whose forwarding owner went silent served by the home only when its CompAck does not come, and an issue pick that puts a stored entry passed over at its turn ahead of the others. Its layout units are its four parts (crw_trk_queue, crw_trk_state, crw_trk_vic, crw_trk_issue), never the whole tracker, whose wrapper is a synthesis check of the paths between them |
+| crw_xbar | 16 core ports and 2 I/O bridge ports to 8 slices, credits on every channel, two register stages per direction, no head-of-line blocking on REQ or DAT, slice link RSP and DAT buffers with two entries of every port's own and credits returned per port, which the slice spends only on messages it has counted room for, so a port that stops consuming holds back no message of its slice to another port, both DAT offers of a slice granted in one cycle at two outputs, log-depth round-robin arbiters, multicast snoops held in one slot per tracker and delivered to each core as its credit allows, core-to-core DAT, retry manager with round-robin grants to the cores that can take an entry and the reservations beyond them given back, a rejection store of one FIFO per core that holds that core's whole share and sends Retries in round-robin order over the cores that take RSP, and a second Grant register per slice, so two Grants to different cores can leave a slice in one cycle, every message held for a snoop-disabled core dropped on every channel and its credit returns ignored, and its reservations released, up to four spare reservations per pool and cycle |
+| crw_trk | 8 writeback, 4 victim, 4 I/O and 32 general trackers in per-entry state machines (crw_trk_entry) with the rest of each request in a table read at a registered candidate, line CAM with same-line queueing in arrival order, speculative issue with CAM kill, retry and reserved grants, a share of each retry pool for a core without egress room at the slice (fewer busy entries than the pool has entries not busy), reported to the retry manager for its Grant round, way locks, 8 CompAck-wait entries, a victim pool (crw_trk_vic) ordered after passed and ahead of unpassed trackers of its line, whose filter victim that waits for one passed core transaction leaves its record on that transaction and frees its tracker until the transaction ends, a CompAck matched exactly by the index of the entry that holds its read (a CompAck-wait entry reserved at the decision pass, or the tracker), a reuse of a transaction ID logged while a read of it has not sent its completion, every transaction of a snoop-disabled requester ended without it, a read whose forwarding owner went silent served by the home only when its CompAck does not come, and an issue pick that puts a stored entry passed over at its turn ahead of the others. Its layout units are its four parts (crw_trk_queue, crw_trk_state, crw_trk_vic, crw_trk_issue), never the whole tracker, whose wrapper is a synthesis check of the paths between them |
 | crw_pipe | one pass every two cycles, LLC and filter set interlocks, slots A and B with corrections first, abort and replay with error actions, the read, upgrade, WriteBack, EvictClean, ReadOnce, WriteUnique, Atomic and maintenance flows with snoops, fills offered in the cycle after their last beat |
 | crw_tag | 2,048 x 16 tags under SECDED, RRPV and hint under parity, dirty shadow, 2-bit RRIP with the private-resident hint following filter presence, 8 partition way masks and allocation policies from the registers |
 | crw_sf | 4,096 x 16 entries per slice, presence and owner under parity, tag under SECDED, safe form after a parity error, fewest-sharers victim with back-invalidation through the victim pool |
@@ -93,20 +93,24 @@ only in README.md and doc/design_review.rst.
 |---|---|---|---|
 | Unloaded read hit, REQ valid to first CompData beat at the core port | at most 18 cycles | 13 cycles | `make test` (perf_hit_latency) |
 | Snooped dirty forward, request to first beat at the requester, owner's delay excluded | at most 30 cycles | 12 cycles | `make test` (snoop_dirty_forward_latency) |
-| 16 requesters with 8 LLC read hits outstanding each, 8-beat core DAT buffers | at least 3.6 lines per cycle | 3.826 lines per cycle | `make test` (perf_hit_throughput) |
-| The same with the protocol's minimum of 4 beats | at least 3.6 lines per cycle | 3.812 lines per cycle | `make test` (perf_hit_throughput_min_dat) |
+| 16 requesters with 8 LLC read hits outstanding each, 8-beat core DAT buffers | at least 3.6 lines per cycle | 3.819 lines per cycle | `make test` (perf_hit_throughput) |
+| The same with the protocol's minimum of 4 beats | at least 3.6 lines per cycle | 3.793 lines per cycle | `make test` (perf_hit_throughput_min_dat) |
 | Miss streaming, 32 ReadShared misses to new lines of one slice kept outstanding, memory answering in 48 cycles | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
 | Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 99.8% of the clean run | `make test` (error_injection_target, error_injection_clean) |
 | Errors that find their queue full | every error in ERR_COUNT within 32 cycles | met, 624 tag and 624 filter errors counted past the queue, the oldest 18 cycles after detection | `make test` (ras_error_stream) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.999 lines per cycle | `make test` (xbar dat_throughput) |
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
 | Atomics to different lines of one slice that the LLC holds and no core holds | one per pass slot, 0.5 per cycle | not met: 0.104 atomics per cycle | `make test` (perf_atomic_stream) |
-| Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 51,436 cycles | `make test` (flush_under_traffic) |
+| Flush under traffic from all 16 cores, MNT_CMD write to irq_o | | 50,394 cycles | `make test` (flush_under_traffic) |
 | Another core's hits while a core holds its DAT credits | first beat within 18 cycles | 4 of 4 whole within 19 cycles, worst 15 | `make test` (stalled_requester_slice_dat) |
 | Another core's hit and EvictClean while a core holds its RSP credits with its EvictCleans open | as unloaded, 18 cycles | hit 13 cycles, Comp 11 cycles (10 unloaded) | `make test` (stalled_requester_slice_rsp) |
-| Another core's retried reads while a core holds its RSP credits, memory answering in 200 cycles | done within 534 cycles | 442 cycles | `make test` (stalled_requester_retry_rsp) |
-| Random traffic with three cores holding their RSP or their DAT credits for 600 cycles | a message from its slice within 300 cycles for every waiting core | 81 and 83 cycles | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
-| The same, Grants to the cores that keep returning RSP credits | each within 16 Grants of its pool after its Retry | worst 13 and 9 of 906 and 786 Grants | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
+| Another core's retried reads while a core holds its RSP credits, memory answering in 200 cycles | done within 534 cycles | 434 cycles | `make test` (stalled_requester_retry_rsp) |
+| Random traffic with three cores holding their RSP or their DAT credits for 600 cycles | a message from its slice within 300 cycles for every waiting core | 81 and 89 cycles | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
+| The same, Grants to the cores that keep returning RSP credits | each within 16 Grants of its pool after its Retry | worst 14 and 9 of 909 and 799 Grants | `make test` (stalled_cores_random_rsp, stalled_cores_random_dat) |
+| Another core's hit while a core that holds its DAT credits sends TrkGen + 4 reads to the slice | a hit, with at most one Retry and Grant (87 cycles) | 14 cycles, no Retry | `make test` (stalled_requester_pool_dat) |
+| Another core's EvictClean while a core that holds its RSP credits has EvictCleans of 20 lines open at the slice | an unloaded EvictClean, with at most one Retry and Grant (86 cycles) | 11 cycles, no Retry | `make test` (stalled_requester_pool_rsp) |
+| Another core's retried reads while twelve cores hold their RSP credits and send 24 reads each to the slice, memory answering in 200 cycles | done within 534 cycles, each Retry within 34 cycles | reads done in 442 cycles; not met on Retries, 39 and 50 cycles | `make test` (stalled_cores_store_rsp) |
+| Another core's miss in a full filter set while a core that holds its DAT credits has passed reads in every other set with a victim | within 300 cycles | 62 cycles | `make test` (victim_wait_stalled_read) |
 | Four cores retried at one slice while four others hold their RSP credits and keep sending to it | done within 790 cycles, a message within 374 cycles | 498 cycles, worst gap 154 cycles, 32 Retries and 32 Grants | `make test` (stalled_cores_retry_share) |
 | Top-level tests | every test passes or is listed | 188 passed, 2 listed failures | `make test` |
 | Unit tests | every test passes or is listed | 206 passed, 2 listed failures | `make test` |
@@ -120,26 +124,30 @@ only in README.md and doc/design_review.rst.
 | Pipeline model, two runs | no violation, under five minutes each | not run on this tree | `make model` |
 | One slice at layout sizes, WC, 2,500 ps | 0 ps or more, at most 250,000 cells | not run on this tree (345,259 cells and +16.7 ps on an earlier tree) | `make synth SYNTH_TOP=layout` |
 | Full-size crw_hn synthesis | to the end within 90 minutes | not met: two flat runs on earlier trees, one stopped in ABC after 3 h 16 min and one unfinished after 2 h 40 min | `make synth` |
-| trk_queue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished on this tree: its RTL is that of the earlier tree, and its run here was killed for memory in detailed route after 2 h 29 min of flow steps, with 4 violations left in its fourth iteration, when the tree's checks started beside it; met on an earlier tree with other RTL and without recovery, removal or minimum port delays (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC) | `make pnr PNR_UNIT=trk_queue` |
+| trk_queue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not run on this tree, whose allocator counts each core's entries for the pool share (24,783 cells before placement); met on an earlier tree with other RTL and without recovery, removal or minimum port delays (21,106 cells, +459.6 ps setup WC, +41.3 ps hold BC) | `make pnr PNR_UNIT=trk_queue` |
 | trk_issue routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met: 40,071 of 40,071 nets routed, 0 DRC, +64.1 ps setup at WC, +21.8 ps hold at BC (routed-unit table below) | `make pnr PNR_UNIT=trk_issue` |
-| mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not run on this tree, whose port counters select their room from early cases; the earlier tree's per-port egress routed with -12.9 ps of setup at WC, from `pass_i` through the pass decode into the registered DAT room, with every other check met (routed-unit table below) | `make pnr PNR_UNIT=mnt` |
+| mnt routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | met: 23,114 of 23,114 nets routed, 0 DRC, +83.9 ps setup at WC, +6.7 ps hold at BC (routed-unit table below); the first run of this session, on the port counters of the earlier tree, routed with -148.2 ps of setup at WC | `make pnr PNR_UNIT=mnt` |
 | dat_mbuf routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after three runs: at 40% utilization macro placement found no room (MPL-0065); at 20% with port delays from the ideal clock edge clock-tree synthesis stopped at its hold buffer limit (RSZ-0060) with -397.7 ps; with port delays from the unit's clock tree clock-tree synthesis met hold with 3,930 buffers and global route met setup and hold, and detailed route was not started for memory | `make pnr PNR_UNIT=dat_mbuf` |
 | dat_arr routed, WC and BC | every net routed, no DRC, no negative slack | not finished: -505.6 ps WC after clock-tree synthesis, from `acc_i` into the read metadata register; its RTL has not changed since the run began | `make pnr PNR_UNIT=dat_arr` |
 | tag routed, WC and BC | every net routed, no DRC, no negative setup, hold, recovery or removal slack | not finished after four runs: on this tree clock-tree synthesis met hold with 655 buffers and global route met setup and hold, and detailed route was stopped after about 50 minutes at 40% of its first iteration, with 1,661 violations open and 12.4 GB held, so that the checks of the tree could run | `make pnr PNR_UNIT=tag` |
 | Paths between the units of the layout slice, WC and BC | no negative setup or hold slack | not run on this tree; on the earlier tree, with only mnt routed, the check ran in its partial mode with seven units synthesized and five without a netlist of this tree; between units +299.0 ps setup at WC and +32.2 ps hold at BC, and on the slice's port paths -41.2 ps setup at WC and -3.7 ps hold at BC | `make slice-hold` |
-| Units with a netlist run from X in Icarus | every control output known after reset | 15 of 16 passed, ten on netlists of this tree (trk_queue, trk_state, trk_issue, tag, sf, snp, mem, io_rd, io_wr, io_issue) and five on netlists of earlier trees with the same RTL, and trk_issue also on its routed netlist (6_final.v); mnt has not been run on a netlist of this tree | `make gate-x PNR_UNIT=<unit>` |
-| Units with a netlist in every slice, one top-level test | passes | trk_queue, trk_state, trk_issue, mem, tag and snp passed on their netlists of this tree, and four others on earlier trees with the same RTL; trk_queue and trk_state run without the slice properties, which read signals that their netlists do not keep; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
+| Units with a netlist run from X in Icarus | every control output known after reset | 16 of 16 passed, twelve on netlists of this tree (trk_queue, trk_state, trk_vic, trk_issue, tag, sf, snp, mem, mnt, io_rd, io_wr, io_issue) and four on netlists of earlier trees with the same RTL, trk_issue and mnt also on their routed netlists (6_final.v), mnt only there | `make gate-x PNR_UNIT=<unit>` |
+| Units with a netlist in every slice, one top-level test | passes | trk_issue, mem, tag and snp passed on their netlists of this tree, and four others on earlier trees with the same RTL; the netlists of trk_queue, trk_state and trk_vic of this tree have not been run; mnt wraps four modules and the io units are outside the slices, so they cannot be run | `make gate-test GATE_UNIT=<unit>` |
 
 The layout units were synthesized at layout sizes, alone, and timed at WC and
 2,500 ps before placement (`make synth PNR_UNIT=<unit>`). The trk_queue,
-trk_state, trk_issue, tag, mem, io_rd, io_wr and io_issue rows are from this tree
+trk_state and trk_vic rows are from this tree with syn/constraints.sdc, and
+their netlists passed `make gate-x` but have not been run in the top-level
+testbench. The trk_issue,
+tag, mem, io_rd, io_wr and io_issue rows are from this tree
 with the port drivers, loads and minimum delays of syn/constraints.sdc, and
 their netlists passed `make gate-x`; at BC before placement, with ideal
 clocks, mem shows -8.7 ps, tag -1.7 ps, io_rd -10.8 ps and io_wr -1.9 ps of
-hold. The trk_queue, trk_state, trk_issue, mem and tag netlists also passed
-`make gate-test` with the test named. The mnt row is from this tree with the
-same SDC, and its worst path runs from `res_i` through the release of a pass
-into the registered DAT room of u_dat_owe. The io row is from this tree with the same SDC, shows -10.8 ps of hold
+hold. The trk_issue, mem and tag netlists also passed
+`make gate-test` with the test named. The mnt row is from a frozen copy whose
+maintenance unit has the RTL of this tree, with the same SDC, and its worst
+path runs from the registered release of a pass into the DAT room of
+u_dat_owe. The io row is from this tree with the same SDC, shows -10.8 ps of hold
 at BC on the paths of io_rd, and has no reset-from-X testbench. The sf and
 snp rows are from this tree with the earlier SDC, which set no port driver,
 load or minimum delay, and the sf and snp netlists passed `make gate-x`, the
@@ -150,9 +158,9 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 
 | Unit | Cells | Macros | WC slack | gate-test |
 |---|---|---|---|---|
-| trk_queue | 18,184 | none | +753.9 ps | retry_grant_general |
-| trk_state | 37,369 | none | +943.2 ps | retry_grant_general |
-| trk_vic | 23,107 | none | +1,010.0 ps | dirty_victim_to_memory |
+| trk_queue | 24,783 | none | +601.4 ps | not run on this netlist |
+| trk_state | 38,570 | none | +928.4 ps | not run on this netlist |
+| trk_vic | 38,947 | none | +465.3 ps | not run on this netlist |
 | trk_issue | 32,188 | none | +267.3 ps | retry_grant_general |
 | pipe | 32,359 | none | +594.7 ps | read_unique_writeback |
 | tag | 28,356 | 4 fakeram7_256x256, 17 fakeregfile_32x46 | +921.6 ps | read_shared_miss_hit |
@@ -162,7 +170,7 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 | dat_buf | 27,354 | 13 fakeregfile_32x46, 15 fakeregfile_64x64 | +839.9 ps | read_unique_writeback |
 | dat_mbuf | 31,058 | 27 fakeregfile_32x46 | +1,069.0 ps | atomic_ops |
 | mem | 41,702 | 27 fakeregfile_32x46, 1 fakeregfile_64x64 | +685.1 ps | dirty_victim_to_memory |
-| mnt | 19,467 | none | -69.5 ps | not possible |
+| mnt | 21,099 | none | +378.4 ps | not possible |
 | io | 54,127 | 12 fakeregfile_32x46 | +169.8 ps | not run |
 | io_rd | 16,026 | 6 fakeregfile_32x46 | +1,199.8 ps | not possible |
 | io_wr | 19,721 | 6 fakeregfile_32x46 | +1,306.4 ps | not possible |
@@ -171,8 +179,9 @@ each read only under a reset valid bit (doc/architecture.rst, section 8.8).
 The units laid out with `make pnr PNR_UNIT=<unit>` on a frozen copy of a
 tree gave the figures of the following table from `syn/pnr_check.tcl`. The
 trk_issue row is from a copy whose RTL for that unit is that of this tree, run
-beside the tree's checks. The mnt row is from the earlier tree, before the
-port counters of this tree, beside another layout run. After clock-tree synthesis the
+beside the tree's checks. The mnt row is from a copy whose RTL for that unit
+is that of this tree, run beside the tree's tests, and `make gate-x` passed on
+its routed netlist (6_final.v). After clock-tree synthesis the
 flow takes each port delay from a sink of the unit's own clock tree, with a
 20 ps skew margin (doc/architecture.rst, section 8.5). Slack is given at WC
 and BC, and the time and memory are those of the flow's steps and of its
@@ -181,13 +190,13 @@ largest step.
 | Unit | Cells | Macros | Routed nets | DRC | Setup | Hold | Recovery | Removal | Time | Memory |
 |---|---|---|---|---|---|---|---|---|---|---|
 | trk_issue | 35,402 | none | 40,071 of 40,071 | 0 | +64.1 / +800.6 ps | +49.9 / +21.8 ps | +1,518.5 / +1,736.8 ps | +27.1 / +14.2 ps | 158 min (NUM_CORES=5) | 11.5 GB |
-| mnt | 17,830 | none | 19,048 of 19,048 | 0 | -12.9 / +1,053.2 ps | +21.9 / +12.6 ps | +1,242.7 / +1,630.6 ps | +12.5 / +10.3 ps | 71 min (NUM_CORES=2) | 5.4 GB |
+| mnt | 21,903 | none | 23,114 of 23,114 | 0 | +83.9 / +1,126.1 ps | +13.8 / +6.7 ps | +1,217.6 / +1,615.3 ps | +4.8 / +3.1 ps | 41 min (NUM_CORES=3) | 7.0 GB |
 
 ## Known issues
 
-The block is not at release 1.0: one unit of the layout slice, trk_issue,
-passes its routed checks on this tree, and the full-size synthesis has not
-finished. Each item
+The block is not at release 1.0: two units of the layout slice, trk_issue
+and mnt, pass their routed checks on this tree, and the full-size synthesis
+has not finished. Each item
 below is one line. The longer account of each is in dv/tests/known_issues.txt,
 which the test runners read, or in doc/verification.rst.
 
@@ -196,15 +205,15 @@ which the test runners read, or in doc/verification.rst.
 - An I/O bridge keeps the txn of a ReadOnce that the home served poisoned reserved for 512 to 1,024 cycles, and the home gives no bound on how late the owner's forward can still arrive (io_forward_after_reservation).
 - A read whose forwarding owner goes silent waits 1,536 to 2,048 cycles for its CompAck before the home serves it, and a requester that holds its DAT credits longer can receive two CompData.
 - A passed read of a disabled core whose CompData was never sent leaves the core recorded as owner, so a later read of the line is poisoned without need.
-- At CrwCfgSmall a core that holds its RSP credits leaves both writeback entries of a slice reserved for its rejections, so another core's EvictClean is retried once and gets its Comp 19 cycles after the REQ against a bound of 18 with no Retry (stalled_requester_slice_rsp_small). The other core's hit now takes 13 cycles, because the stalled core is held at its share of the rejection store. The full build passes the same test.
-- Four or more cores at their share of one slice's rejection store can still trip its global REQ hold, which stops every core's REQs to that slice until entries leave (retry_share_bound).
 - A core held at its share of a slice's rejection store keeps its REQs for that slice in its own port buffer, and once that buffer holds only those, its REQs to other slices and its resends after a Grant wait too (retry_share_port_buffer).
-- The rejection store grew to 32 entries (22 at CrwCfgSmall), and the crossbar has not been synthesized at that depth (retry_store_depth_timing).
-- The requests of a core that holds its RSP or DAT credits can keep every tracker of a pool or a line in the CAM until it consumes again, and other cores' requests that need them wait (stalled_core_pool_hold, stalled_owner_line_wait).
+- The rejection store is 16 FIFOs of one core's share (96 entries, 64 at CrwCfgSmall), and the crossbar has not been synthesized with them or with the pool's sum of grantable rejections (retry_store_depth_timing).
+- The pool share holds only a core that has no room when its request arrives, so a core that takes many entries while it consumes and then stops keeps them, and enough cores without room still take a whole pool (pool_share_with_room). A request of another core to a line that a stalled core's WriteBack or EvictClean holds waits in the CAM (stalled_owner_line_wait).
+- After a disable the slice owes again the reservations given back for the disabled core, so it may keep reserving a few entries too many while a Grant is pending, until reset (owed_after_disable). Grants loaded in the two cycles before the retry manager sees a core's share bit still go, and their resends take that core past its share (share_grant_overshoot).
+- With twelve cores holding their RSP credits at one slice, another core's reads are done in 442 cycles against 534, but its first Retries take 39 and 50 cycles against the 34 that the test allows, because the stalled cores' Retries are offered until their outputs have not allowed for 32 cycles (stalled_cores_store_rsp and its small form).
 - A retry manager gives back a Retry or Grant for a core that stops consuming RSP only after 32 cycles, so that core holds back the manager's other messages for up to 32 cycles, and a core whose RSP output stalls between its Retry and its Grant loses the 16-Grant bound (retry_stall_window).
 - The decision pass of a CleanUnique waits for DAT room at its requester even when it is answered with Comp (cleanunique_dat_room).
-- A filter victim tracker taken for the line of a read whose requester holds its DAT credits waits for that read's CompAck, and the passes of other cores that need a victim tracker abort until the requester consumes again: another core's read took 1,311 cycles in the full build and 1,325 at CrwCfgSmall against 300 (victim_wait_stalled_read, victim_wait_stalled_read_small), and the random DAT stall test at CrwCfgSmall fails at its listed seed 823 and at seeds 901 and 902 with 304-cycle gaps (stalled_cores_random_dat_small, stalled_cores_random_dat_small_seeds).
-- The small form of the four-core rejection share test failed before each core had a share of the rejection store and has not been run since (stalled_cores_retry_share_small). The full form passes.
+- A maintenance tracker or flush victim, and a filter victim of a line whose passed transaction is an I/O request, still wait in their tracker for a transaction that can depend on a port (maintenance_victim_stalled_holder).
+- At CrwCfgSmall, in the four-core rejection share test, the other cores' reads now meet their bounds, but three reads of the stalled cores never complete after those cores resume, with one CompData stopped after its first beat and three memory reads open; copies with either crossbar show the same, and the cause has not been traced (stalled_cores_retry_share_small). The full form passes.
 - The stall tests count Grants as they reach the core ports rather than as the slice sends them, the core model of a core that holds its DAT credits still takes the beats that arrive against credits the home already holds, and stalled_requester_retry_rsp would not catch a design that reserves more entries for a stalled core's Grants (stall_grant_port_count, stall_dat_model_credits, stall_grant_reservations).
 - The slice link DAT buffers hold 44 beats each in flops, about 114,000 data flops over the 8 links, and the crossbar has not been synthesized with them (link_buffer_flops).
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
@@ -214,7 +223,7 @@ which the test runners read, or in doc/verification.rst.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
-- Of the layout units only trk_issue passes its routed checks on this tree. mnt, whose egress counts the room of every port, was not laid out with the port counters of this tree, which miss WC by 69.5 ps before placement on the path from `res_i` into the DAT room (mnt_room_setup), and its earlier per-port egress routed with -12.9 ps; the trk_queue run was killed for memory in detailed route at 4 violations; tag's and dat_mbuf's detailed routes were not finished on the earlier tree with the same RTL; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; mem, changed for the per-port room, and trk_state, trk_vic, pipe, sf, snp, dat_buf, io_rd, io_wr and io_issue have not been laid out with the port delays of the current flow.
+- Of the layout units only trk_issue and mnt pass their routed checks on this tree. trk_queue, trk_state and trk_vic changed for the pool share and the parked victims and have not been laid out with this RTL, and trk_vic grew to 38,947 cells, near the 40,000 of one layout run; the trk_queue run of an earlier tree was killed for memory in detailed route at 4 violations; tag's and dat_mbuf's detailed routes were not finished on the earlier tree with the same RTL; dat_arr ends clock-tree synthesis at -505.6 ps on an earlier tree with the same RTL; mem, changed for the per-port room, and pipe, sf, snp, dat_buf, io_rd, io_wr and io_issue have not been laid out with the port delays of the current flow.
 - crw_io (54,127 cells) is split for layout into io_rd, io_wr and io_issue. None of them has been laid out, their netlists cannot run in the top-level testbench, and io_issue meets WC before placement by only 1.9 ps (io_issue_setup_margin). crw_snp is 2,182 cells under the 40,000 of one layout run.
 - Some signals between slice units leave their unit through logic, so unit-by-unit port delays do not hold for them (slice_unit_feedthroughs).
 - The testbench cores answer SnpShared only as the table of Interface Specification, section 4.7, gives, so the other two answers that the section allows are not exercised.
@@ -224,7 +233,7 @@ which the test runners read, or in doc/verification.rst.
 - The crossbar has not been synthesized since its second Grant register.
 - The whole block has no gate-level run: its 3,399,282-cell netlist at CrwCfgSmall did not fit either simulator in 24 GB.
 - The reset-from-X runs catch a flop without reset only where its value reaches a control output in a short sequence (gate_x_masked_flops).
-- The RTL is 25,897 lines, over the 16,000 to 20,000 of the requirements.
+- The RTL is 26,569 lines, over the 16,000 to 20,000 of the requirements.
 - Two pipe unit tests, hit_stream_egr4 and miss_stream_egr4, fail as sizing runs of a four-line egress.
 - The slice proofs are bounded (depth 35 and 37), the completion bound holds only for the first request after reset, and the harness leaves out atomics, I/O, maintenance, errors and disabled cores.
 - The bound slice properties check the filter superset only on changed lines and bound completion loosely (doc/verification.rst, section 3.6).
