@@ -85,9 +85,9 @@ alone, because the full-size elaboration is the largest step in memory.
 The following figures were measured on this tree by the make target named,
 except where a row says that a figure is from an earlier tree. The test,
 coverage, proof and mutant figures come from one `.ci/run` on a clean clone
-with an empty HOME, which passed in 2,369 s on eight cores with no other run
+with an empty HOME, which passed in 1,900 s on eight cores with no other run
 of the machine using its cores. The tree differs from the one that was run
-only in README.md and doc/design_review.rst.
+only in README.md.
 
 | Figure | Required | Measured | Target |
 |---|---|---|---|
@@ -96,7 +96,7 @@ only in README.md and doc/design_review.rst.
 | 16 requesters with 8 LLC read hits outstanding each, 8-beat core DAT buffers | at least 3.6 lines per cycle | 3.819 lines per cycle | `make test` (perf_hit_throughput) |
 | The same with the protocol's minimum of 4 beats | at least 3.6 lines per cycle | 3.793 lines per cycle | `make test` (perf_hit_throughput_min_dat) |
 | Miss streaming, 32 ReadShared misses to new lines of one slice kept outstanding, memory answering in 48 cycles | one request every two cycles, 24 reads in flight | 0.500 lines per cycle, 24.5 reads in flight on average | `make test` (perf_miss_stream) |
-| Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 99.8% of the clean run | `make test` (error_injection_target, error_injection_clean) |
+| Error injection over 200,000 cycles, flips at 1 per 2,000 tag and data accesses and 1 per 10,000 filter lookups | no mismatch, every error logged, at least 80% of the clean run | met, 100.0% of the clean run | `make test` (error_injection_target, error_injection_clean) |
 | Errors that find their queue full | every error in ERR_COUNT within 32 cycles | met, 624 tag and 624 filter errors counted past the queue, the oldest 18 cycles after detection | `make test` (ras_error_stream) |
 | Crossbar DAT, 8 slices to 16 cores | at least 3.6 lines per cycle | 3.999 lines per cycle | `make test` (xbar dat_throughput) |
 | Last Grant after a disabled core's reservations are released | 16 cycles plus 6 of transit | 15 cycles | `make test` (retry_release_rate) |
@@ -112,10 +112,10 @@ only in README.md and doc/design_review.rst.
 | Another core's retried reads while twelve cores hold their RSP credits and send 24 reads each to the slice, memory answering in 200 cycles | done within 534 cycles, each Retry within 34 cycles | reads done in 442 cycles; not met on Retries, 39 and 50 cycles | `make test` (stalled_cores_store_rsp) |
 | Another core's miss in a full filter set while a core that holds its DAT credits has passed reads in every other set with a victim | within 300 cycles | 62 cycles | `make test` (victim_wait_stalled_read) |
 | Four cores retried at one slice while four others hold their RSP credits and keep sending to it | done within 790 cycles, a message within 374 cycles | 498 cycles, worst gap 154 cycles, 32 Retries and 32 Grants | `make test` (stalled_cores_retry_share) |
-| Top-level tests | every test passes or is listed | 188 passed, 2 listed failures | `make test` |
-| Unit tests | every test passes or is listed | 206 passed, 2 listed failures | `make test` |
-| RTL lines over the unit and top-level tests | at least 90% | 99.0% of 5,454 lines | `make coverage` |
-| RTL branches over the unit and top-level tests | at least 90% | 98.7% of 1,934 branches | `make coverage` |
+| Top-level tests | every test passes or is listed | 192 passed, 2 listed failures | `make test` |
+| Unit tests | every test passes or is listed | 214 passed, 2 listed failures | `make test` |
+| RTL lines over the unit and top-level tests | at least 90% | 99.1% of 5,685 lines | `make coverage` |
+| RTL branches over the unit and top-level tests | at least 90% | 98.6% of 1,990 branches | `make coverage` |
 | Cover points of the test plan | every bin hit | 484 of 484 bins hit, 89 excluded | `make coverage` |
 | Proofs of the common blocks and the slice at depth 35 | every check passes | 25 of 25 | `make formal` |
 | Deeper slice proofs, covers and completion bound | every check passes | not run on this tree | `make formal-slice` |
@@ -219,7 +219,7 @@ which the test runners read, or in doc/verification.rst.
 - WriteData whose first beat arrives before its tracker sends DBID and whose last beat arrives after it is written half, which a requester that keeps the protocol never sends (wdata_split_dbid).
 - A maintenance pass whose snoops collect data before its locked data read is done would fire a_unlock0_locked or a_unlock1_locked, which no run has shown (mnt_lock_after_snoop).
 - The two Grants that a retry manager sends in one cycle can leave a core 17 Grants after its last one when the first waits (retry_pair_gap).
-- The clean-clone `.ci/run` of this tree took 2,369 s with the machine to itself, over the half hour that CI aims at.
+- The clean-clone `.ci/run` of this tree took 1,900 s with the machine to itself, over the half hour that CI aims at.
 - The protocol model takes 510 s and 590 s for its two runs at a high load, over the five minutes of the requirements.
 - The layout slice is over its cell budget: 345,259 cells against 250,000, on an earlier tree.
 - The full-size synthesis of crw_hn stopped twice in ABC in the crossbar, flat, and has not been run with its hierarchy kept.
